@@ -1,0 +1,927 @@
+=====================================
+Nitre-DSP Lane Interface Specification
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+Nitre-DSP (``nt_top``) is the digital signal processor of one 106.25 Gb/s PAM4
+SerDes lane. It runs on one clock, the recovered line clock divided by 160
+(332.03 MHz, 3011.8 ps), and moves one word of 160 symbols per cycle in each
+direction. No datapath stage stalls, so every pipeline depth is fixed and the
+latency from any input port to any output port is the same after every reset.
+
+The receive path is a straight pipeline. ADC words enter ``nt_rxfe``, which
+corrects each slice and feeds ``nt_ffe``. The FFE output goes to both detectors,
+``nt_lbdfe`` and ``nt_mlse``. The detector mode selects which decisions reach
+``nt_dec`` and the host. The loop-break DFE always runs, because its decisions
+and error samples drive ``nt_cdr``, ``nt_adapt`` and ``nt_mon`` in both modes.
+``nt_seq`` steps the lane through start-up and recovery, and ``nt_regs`` holds
+the configuration, the coefficient banks and the status.
+
+The transmit path is ``nt_tx``. Host bits or PRBS are Gray mapped, optionally
+precoded, shaped by a 4-tap FIR and sent as DAC codes. A near-end loopback
+returns the DAC word to the receive input.
+
+The block is built from the units below. Latency is counted in cycles from the
+unit's input port to its output port.
+
+.. table:: Units
+
+   ============  ==============================================================  =========
+   Unit          Function                                                        Latency
+   ============  ==============================================================  =========
+   ``nt_rxfe``   input register, loopback mux, slice correction, saturation      3
+                 counter, signal detect, slice adaptation
+   ``nt_ffe``    24-tap FFE, same taps on all 160 phases                         6
+   ``nt_lbdfe``  one-tap loop-break DFE, error samples                           4 (errors 5)
+   ``nt_mlse``   four-state Viterbi for a 1+aD target, block-parallel            9
+   ``nt_dec``    detector select, polarity, 1/(1+D) decode, Gray demap           1
+   ``nt_tx``     source mux, PRBS, Gray map, precoder, FIR                       3
+   ``nt_cdr``    Mueller-Muller votes, loop filter, PI code, lock detector       3 to PI code
+   ``nt_adapt``  live coefficient set, SS-LMS, freeze masks, divergence guard    --
+   ``nt_seq``    start-up and recovery sequencer, snapshots, profiles            --
+   ``nt_mon``    PRBS checker, burst histogram, MSE and SNR, eye scanner         --
+   ``nt_regs``   APB4 slave, register map, coefficient banks, interrupt          --
+   ============  ==============================================================  =========
+
+Sizes are module parameters with the full-size defaults of the table below.
+Reduced configurations are legal where the word is a multiple of the DFE
+segment, the MLSE block and the slice count. The requirements' targets are
+measured at full size.
+
+.. table:: Size parameters
+
+   ===========  =======  ==================================
+   Parameter    Default  Meaning
+   ===========  =======  ==================================
+   ``N_SYM``    160      symbols per word
+   ``N_SLICE``  32       ADC slices
+   ``SEG``      8        DFE loop segment length
+   ``BLK``      16       MLSE block length and overlap
+   ===========  =======  ==================================
+
+The FFE has 24 taps and the detectors have four levels in every configuration.
+
+
+Clock and reset
+===============
+
+``i_clk`` is the only clock. ``i_rst_n`` is a synchronous, active-low reset that
+acts on the whole block. It is the only reset, so the requirement on the reset
+of one clock domain alone is met by this one reset. While ``i_rst_n`` is low:
+
+- every control register, pipeline valid bit, loop state, counter and register
+  field takes the reset value given in this document;
+- ``o_tx_ready`` and ``o_pready`` are low, so no transfer is accepted;
+- ``o_rx_valid``, ``o_link_up`` and ``o_irq`` are low.
+
+``o_tx_ready`` and ``o_pready`` rise in the first cycle after reset ends, so a
+host word or an APB access can complete in that cycle. Datapath registers
+without a reset (sample and coefficient pipelines) never reach a loop state or
+an output while their valid bit is low, so their start-up value does not matter.
+
+The sequencer restart (``CMD.SEQ_RESTART``) is not a reset. It returns
+``nt_seq`` to its first state and leaves the datapath, the registers and the
+coefficient banks as they are.
+
+
+Ports
+=====
+
+Words are packed with element 0 in the least significant bits. Sample 0 of a
+word is the oldest in time, and sample i comes from ADC slice i mod 32. Every
+port is synchronous to ``i_clk``. The ports are listed below.
+
+.. table:: Top-level ports
+
+   ================  ===  =====  =========  ====================================================
+   Name              Dir  Width  Reset      Description
+   ================  ===  =====  =========  ====================================================
+   ``i_clk``         in   1      --         DSP clock, 332.03 MHz
+   ``i_rst_n``       in   1      --         synchronous reset, active low
+   ``i_adc_data``    in   1280   --         160 samples, signed 8-bit, sample i in [8i+7:8i]
+   ``o_dac_data``    out  1120   0          160 DAC codes, signed 7-bit, code i in [7i+6:7i]
+   ``o_pi_code``     out  7      0          interpolator code, 64 steps per UI, modulo 128
+   ``o_vga_code``    out  6      32         VGA code of the live set
+   ``o_ctle_code``   out  4      0          CTLE code of the live set
+   ``i_tx_data``     in   320    --         host transmit bits, symbol i in [2i+1:2i]
+   ``i_tx_valid``    in   1      --         host transmit word valid
+   ``o_tx_ready``    out  1      0          transmit word accepted when valid and ready
+   ``o_rx_data``     out  320    --         host receive bits, symbol i in [2i+1:2i]
+   ``o_rx_valid``    out  1      0          host receive word valid
+   ``o_link_up``     out  1      0          sequencer is in tracking
+   ``i_psel``        in   1      --         APB4 select
+   ``i_penable``     in   1      --         APB4 enable
+   ``i_pwrite``      in   1      --         APB4 write
+   ``i_paddr``       in   12     --         APB4 byte address
+   ``i_pwdata``      in   32     --         APB4 write data
+   ``i_pstrb``       in   4      --         APB4 write strobes
+   ``i_pprot``       in   3      --         APB4 protection, accepted and ignored
+   ``o_prdata``      out  32     0          APB4 read data
+   ``o_pready``      out  1      0          APB4 ready
+   ``o_pslverr``     out  1      0          APB4 error response
+   ``o_irq``         out  1      0          interrupt, level, active high
+   ================  ===  =====  =========  ====================================================
+
+Host transmit
+-------------
+
+``o_tx_ready`` is high in every cycle after reset. A word is taken when
+``i_tx_valid`` and ``o_tx_ready`` are both high. When the host source is
+selected and no word is offered in a cycle, the transmitter sends a word of zero
+bits in its place, adds one to ``TX_UNDERRUN_CNT`` and sets
+``INT_STATUS.TX_UNDERRUN``. With a PRBS or zero source selected, offered words
+are taken and discarded.
+
+Host receive
+------------
+
+``o_rx_valid`` is the word valid bit at the output of ``nt_dec``. It is low
+after reset until the first word that entered ``nt_rxfe`` after reset reaches
+the host port, and low for the seam cycles of a detector mode change (section
+`Detector mode change`_). ``o_rx_data`` is not defined while ``o_rx_valid`` is
+low.
+
+APB4
+----
+
+The register port is an APB4 slave with a 12-bit byte address and 32-bit
+registers on word addresses. The slave has no wait states. ``o_pready`` is high
+in every access phase after reset, so every access takes two cycles. Read data
+is captured at the end of the setup phase and driven in the access phase.
+Writes take effect at the end of the access phase and honour ``i_pstrb`` per
+byte lane. ``i_pprot`` is ignored.
+
+``o_pslverr`` is high in the access phase, and the access has no effect, for:
+
+- an address with no register (including ``i_paddr[1:0]`` not zero);
+- a write to a read-only register.
+
+Reads have no side effects. Write-only command bits read as zero.
+
+Interrupt
+---------
+
+``o_irq`` is high while any bit of ``INT_STATUS`` is set with its enable bit set
+in ``INT_ENABLE``. It is registered, so it follows the status by one cycle.
+
+
+Number formats
+==============
+
+The FFE output LSB is the unit for levels, thresholds, the DFE tap, errors and
+MLSE expected values, so the detectors need no rescaling. Decisions are 2-bit
+level indices 0 to 3 for the nominal symbols -3, -1, +1 and +3.
+
+.. table:: Number formats
+
+   ======================  =========  ==========================================================
+   Quantity                Format     Meaning
+   ======================  =========  ==========================================================
+   ADC sample x            s8         ADC LSB
+   slice offset o(s)       s10.2      ADC LSB, value = code / 4
+   slice gain g(s)         u10.9      value = code / 512, reset 512 (1.0)
+   corrected sample        s8         ADC LSB
+   FFE tap c(k)            s10.7      value = code / 128
+   FFE output y            s10        1/4 ADC LSB (the FFE output LSB)
+   PAM4 level L(q)         s10        FFE output LSB
+   DFE tap h1              s10        FFE output LSB
+   target a                u8.8       value = code / 256
+   feedback F(p)           s12        FFE output LSB
+   doubled threshold U     s12        twice the FFE output LSB
+   error sample e          s12        FFE output LSB
+   MLSE branch metric      u10        section `Sequence detector`_
+   TX FIR tap              s6         DAC LSB per unit of nominal symbol
+   DAC code                s7         DAC LSB
+   PI code                 u7         1/64 UI, modulo 128
+   CDR phase accumulator   u7.24      PI steps, modulo 128
+   CDR integrator I        s27        2^-24 PI step per cycle
+   ======================  =========  ==========================================================
+
+Rounding is always half away from zero and is written rnd(). For an integer sum
+v and a shift s, rnd(v / 2^s) is ``(v + 2^(s-1) - 1) >>> s`` for negative v and
+``(v + 2^(s-1)) >>> s`` otherwise. Saturation to a signed n-bit range is written
+sat_n(). No other rounding or saturation exists in the datapath.
+
+
+Words, valid bit and coefficient sets
+=====================================
+
+Word valid
+----------
+
+Every word carries a valid bit through every pipeline. The valid bit of the
+word in the ``nt_rxfe`` input register is zero in reset and one in every cycle
+after reset. Every loop state holds its reset value until a valid word reaches
+it, and it is updated only by valid words. The loop states are the FFE tail,
+the DFE seed, the decoder and precoder carries, the MLSE tail block, the CDR
+vote carry and loop filter, the adaptation correlators, the monitors and the
+receive PRBS checker. The transmit path has its own valid bit, which is one in
+every cycle after reset, and the transmit PRBS state, precoder carry and FIR
+history change only while it is one.
+
+Coefficient set
+---------------
+
+A coefficient set holds the detector mode, the main-cursor position m, the 24
+FFE taps, h1, a and the four levels. The set in the live bank when a word enters
+the ``nt_rxfe`` input register is the set of that word. It travels with the
+word, and every computation on a symbol uses the set of the symbol's own word:
+
+- FFE output word w is computed entirely with set w, including the products on
+  the tail samples of word w-1;
+- the DFE decisions and errors of word w use set w, including the feedback from
+  the seed, which is the last decision of word w-1;
+- every MLSE branch metric uses the set of its symbol's word, so a window that
+  straddles two words uses both sets;
+- the detector mode of word w selects the decisions that reach the host.
+
+The VGA and CTLE codes belong to the bank but act before the ADC, so they are
+driven to their ports directly from the live bank and do not travel.
+
+Banks
+-----
+
+``nt_regs`` and ``nt_adapt`` hold the banks below. Each bank holds a set plus
+the VGA and CTLE codes.
+
+.. table:: Coefficient banks
+
+   ==========  =========  ==================================================================
+   Bank        Owner      Content
+   ==========  =========  ==================================================================
+   shadow      nt_regs    written by APB, has no effect until committed
+   committed   nt_regs    copy of the shadow bank at the last commit
+   live        nt_adapt   the set in force, changed by commit, adaptation and restore
+   candidate   nt_adapt   live bank captured by the sequencer
+   last-good   nt_adapt   promoted candidate, restored on rollback
+   ==========  =========  ==================================================================
+
+All banks reset to the reset set: mode DFE, m = 0, c(0) = 128 (1.0) and every
+other tap 0, h1 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. The
+reset levels match the near-end loopback with the reset TX FIR.
+
+A commit (``CMD.COMMIT``) copies the whole shadow bank into the committed bank
+and the live bank in one cycle, so the next word uses the new set in full.
+Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
+``nt_cdr``, and each owner keeps its own candidate and last-good copies.
+
+Requests that meet
+------------------
+
+Several writers can meet on the live bank in one cycle. The outcome is fixed:
+
+.. table:: Live-bank arbitration
+
+   ===================================  ======================================================
+   Requests in one cycle                Outcome
+   ===================================  ======================================================
+   restore and commit                   restore applied, commit held and applied next cycle
+   restore and adaptation step          restore applied, step dropped
+   commit and adaptation step           commit applied, step dropped
+   restore, commit and step             restore applied, commit next cycle, step dropped
+   fallback and any other               fallback applied, commit held, step dropped
+   ===================================  ======================================================
+
+A held commit is applied in the next cycle without a restore, because the
+sequencer never issues a restore in two consecutive cycles. A restore clears the
+adaptation correlators. ``STATUS.COMMIT_PEND`` is high while a commit is held,
+and ``INT_STATUS.COMMIT_DONE`` is set when it is applied.
+
+A restore takes the detector mode, m and every coefficient that is frozen (by
+``ADAPT_FREEZE``) or never adapted in tracking (c(m-1)) from the committed
+bank, and only the adapting coefficients from the last-good bank. A host commit
+therefore survives every rollback.
+
+Other meetings on one resource:
+
+- an APB write and a hardware update of the same register field (a slice offset
+  or gain) in one cycle: the APB write is applied and the hardware update of
+  that cycle is dropped;
+- a hardware set and an APB write-one-to-clear of the same ``INT_STATUS`` bit in
+  one cycle: the bit stays set;
+- a ``CMD.CLR_CNT`` and a counter increment in one cycle: the counter is cleared
+  and the increment is lost.
+
+
+Receive datapath
+================
+
+Front end
+---------
+
+``nt_rxfe`` registers the ADC word, or the loopback word when ``CTRL.LOOPBACK``
+is set. Loopback sample i is the DAC code of symbol i times two, so the DAC range
+maps onto the ADC range. The DAC word looped back in cycle t enters the input
+register at the end of cycle t, as an ADC word presented in cycle t would.
+
+Sample i is corrected with the offset and gain of slice s = i mod 32:
+
+   x'(i) = sat_8( rnd( (4 x(i) - o(s)) g(s) / 2^11 ) )
+
+where o and g are the codes of section `Number formats`_. The product is exact.
+
+The saturation counter ``ADC_SAT_CNT`` adds the number of input-register samples
+equal to -128 or +127 in every valid word, saturates at 2^32 - 1 and is cleared
+by ``CMD.CLR_CNT``. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the
+count rises.
+
+Signal detect accumulates the magnitudes of the corrected samples of valid
+words over a window of 2^(``SIGDET.WIN``+4) cycles, starting with the first
+valid word after reset. At the end of each window, with A the sum and
+n = ``SIGDET.WIN``+4, the detect flag is set if A >= 160 ``SIGDET.ON`` 2^n,
+cleared if A < 160 ``SIGDET.OFF`` 2^n and kept otherwise. The flag resets to
+zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window ends.
+The magnitude of -128 is 128.
+
+Slice adaptation is described in section `Slice adaptation`_.
+
+Feed-forward equalizer
+----------------------
+
+FFE output j of word w, for j = 0 to 159, is
+
+   y(j) = sat_10( rnd( sum_{k=0..23} c(k) x'(j - k) / 2^5 ) )
+
+with the taps of set w. Negative indices j - k reach the last 23 corrected
+samples of word w-1, which are zero until a valid word has passed. The sum is
+exact (23 bits).
+
+The main-cursor position m names the tap that holds the gain reference. It does
+not change the datapath: the symbol whose main-cursor sample is x'(i) leaves as
+y(i + m). The last m symbols of an ADC word therefore leave in the next FFE word,
+one cycle later. The adaptation regressor of tap k for output j is x'(j - k).
+
+Loop-break DFE
+--------------
+
+The DFE output is defined by the serial one-symbol-at-a-time DFE below, and the
+loop-break structure must produce exactly the same decisions on every symbol.
+With p = d(n-1) the previous decision, the feedback value is
+
+- DFE mode: F(p) = h1 s(p), with s(0..3) = -3, -1, +1, +3;
+- MLSE mode: F(p) = rnd( a L(p) / 2^8 ).
+
+The decision is the number of thresholds met,
+
+   d(n) = sum_{k=1..3} [ 2 (y(n) - F(p)) >= L(k-1) + L(k) ]
+
+with exact arithmetic. Levels out of order still give a defined decision. The
+seed d(-1) of word w is the last decision of the previous valid word, and zero
+until a valid word has passed.
+
+The hardware compares 2 y(n) with the doubled shifted threshold
+U_k(p) = L(k-1) + L(k) + 2 F(p), saturated to -1024 .. +1024. This saturation is
+exact because 2 y lies in -1024 .. +1022, so a threshold above the range is
+never met and one below it is always met.
+
+The error sample is
+
+   e(n) = sat_12( y(n) - F(d(n-1)) - L(d(n)) )
+
+with the set of the symbol's word, in both modes.
+
+Sequence detector
+-----------------
+
+The trellis state is the last decision. The expected value of the transition
+from state p to state q is E(p, q) = L(q) + F_MLSE(p), with
+F_MLSE(p) = rnd(a L(p) / 2^8) from the symbol's own set. The branch metric of
+symbol n for that transition is
+
+   BM(n, p, q) = min( ((|y(n) - E(p, q)| + R) >> S)^2, 2^W - 1 )
+
+with S = 3, W = 10 and R = 2^(S-1). S and W were fixed by the metric sweep
+described in the channel model document.
+
+Symbol n of the stream belongs to block b(n) = floor(n / 16) of the word. The
+block matrix of a block is the (min, +) product of its 16 branch matrices, and
+the detector decides each block from a 48-symbol window made of the previous
+block (warm-up), the block itself and the next block (tail). The previous block
+of block 0 is block 9 of the previous valid word, and the next block of block 9
+is block 0 of the next word. Until a valid word has passed, the previous block
+matrix is all zero.
+
+The decisions are defined by the following algorithm, which the model and the
+hardware implement identically. Products, minima and argmins use exact integers.
+
+1. Branch matrices B_n(p, q) = BM(n, p, q).
+2. Block matrix by a four-level tree. Level 1 forms B_{2i} x B_{2i+1} for i = 0
+   to 7, level 2 pairs the level-1 results in order, and so on. The product
+   (A x C)(p, q) = min_r A(p, r) + C(r, q) stores the argmin r for every (p, q).
+3. Warm-up vector v0(q) = min_p M_prev(p, q).
+4. Block step v1(q) = min_p v0(p) + M(p, q), storing the argmin p.
+5. Tail step v2(q) = min_p v1(p) + M_next(p, q), storing the argmin p.
+6. End state e2 = argmin_q v2(q). Block-end state e1 = argmin of step 5 at e2.
+   Block-start state e0 = argmin of step 4 at e1.
+7. The 16 decisions of the block are expanded from (e0, e1) through the stored
+   argmins of the tree: the level-4 argmin at (e0, e1) is decision 7, the
+   level-3 argmins give decisions 3 and 11, and so on, down to level 1, and
+   decision 15 is e1.
+
+Every argmin takes the lowest index among equal values. The decisions of word w
+leave with the set and mode of word w.
+
+Decoder
+-------
+
+``nt_dec`` takes the decisions of the path selected by the detector mode. It
+inverts polarity (q to 3 - q) when ``CTRL.RX_INVERT`` is set, then decodes the
+precoder as g(n) = (q(n) + q(n-1)) mod 4 when ``CTRL.RX_PRECODE`` is set, with
+q(n-1) carried across valid words from zero. It then Gray demaps symbol 0, 1, 2,
+3 to bits b1 b0 = 00, 01, 11, 10. Symbol i fills host bits 2i+1 (b1) and 2i (b0).
+The carry is the last symbol after the polarity inversion.
+
+Detector mode change
+--------------------
+
+The two detector paths differ in depth by D = 5 cycles (MLSE 9, DFE 4). In each
+cycle the decoder sees the word leaving the DFE path and the word leaving the
+MLSE path, which is D words older. If both have the same mode, that mode's
+word is decoded. If the modes differ, the cycle is a seam cycle: nothing is
+decoded, the decoder carry holds and ``o_rx_valid`` is low. ``o_rx_valid`` is
+also low in the first cycle after the last seam cycle, because that word was
+decoded with a carry from the other path. A switch therefore gives exactly
+D + 1 = 6 cycles with ``o_rx_valid`` low, and:
+
+- DFE to MLSE at word s: the valid words run up to s-1 and resume at s+1. Word s
+  is dropped.
+- MLSE to DFE at word s: the valid words run up to s-6 and resume at s+6. The 11
+  words s-5 to s+5 are dropped.
+
+No word is repeated and the valid words stay in order.
+
+
+Transmit path
+=============
+
+``nt_tx`` selects the source with ``CTRL.TX_SRC``: host bits, PRBS-15, PRBS-31 or
+all zeros. PRBS-15 is s(n) = s(n-15) xor s(n-14) and PRBS-31 is
+s(n) = s(n-31) xor s(n-28). The generator state resets to all ones and advances
+by 320 bits in every valid cycle, whichever source is selected. Bit k of a word
+is s(320 t + k), so bit 0 is first in time, and the first word after reset
+starts with s(0) computed from the all-ones state.
+
+Symbol i takes bits b1 = bit 2i+1 and b0 = bit 2i and Gray maps b1 b0 = 00, 01,
+11, 10 to g = 0, 1, 2, 3. With ``CTRL.TX_PRECODE`` set the precoder sends
+p(n) = (g(n) - p(n-1)) mod 4, with p(n-1) carried across words from zero.
+Otherwise p(n) = g(n).
+
+The FIR acts on the nominal symbols a(n) = 2 p(n) - 3:
+
+   dac(n) = sat_7( c_pre a(n+1) + c_main a(n) + c_post1 a(n-1) + c_post2 a(n-2) )
+
+with the taps of ``TX_FIR``. The history a(n-1), a(n-2) of the first word after
+reset is -3 (symbol 0). a(n+1) of the last symbol of a word is the first symbol
+of the next word, so the FIR runs one word behind the map. The DAC word is the
+loopback word.
+
+A host word taken in cycle t appears on ``o_dac_data`` in cycle t + 3.
+
+
+Clock recovery
+==============
+
+Votes
+-----
+
+``nt_cdr`` takes the error samples and decisions of the DFE error stage. With
+sgn(e) = +1 for e >= 0 and -1 otherwise, and sgn(d) = +1 for d >= 2 and -1
+otherwise, symbol n votes
+
+   v(n) = ( sgn(e(n)) sgn(d(n-1)) - sgn(e(n-1)) sgn(d(n)) ) / 2
+
+which is -1, 0 or +1. e(n-1) and d(n-1) of symbol 0 are carried across valid
+words from e = 0 and d = 0. The word vote is V = sat_8(sum of v(n)). A positive
+vote means the sampling instant is early.
+
+Loop filter
+-----------
+
+The loop updates in every cycle with a valid vote word while it is enabled and
+not held. With kp and ki the gains of the active profile (acquire or track),
+values in units of 2^-24 PI step:
+
+- P = V 2^kp and dI = V 2^ki;
+- inc = P + I, and the applied increment is inc clamped to -2^24 .. +2^24, one
+  step either way;
+- phase = (phase + clamped inc) mod 2^31, and the PI code is phase[30:24];
+- I = sat_27(I + dI), except that I is kept when inc > 2^24 and dI > 0, or when
+  inc < -2^24 and dI < 0.
+
+A positive code step delays the sampling instant by 1/64 UI. The code therefore
+moves by -1, 0 or +1 modulo 128 in every cycle. The integrator range of +/-4
+steps per cycle covers +/-200 ppm (2.05 steps per cycle). The vote word entering
+``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. Phase and I
+reset to zero.
+
+The one-step limit caps tracking at 1/64 UI per 160 UI, 97.7 ppm, below the
+200 ppm that the requirements ask the lane to acquire. The one-step limit is a
+correctness property of the requirements and is kept, so the 200 ppm case is a
+known issue of the block.
+
+Lock detector
+-------------
+
+The lock detector works on windows of 2^(``CDR_LOCK1.WIN``+4) cycles with a
+valid vote while the loop is enabled. At the end of a window, with n the window
+exponent, B = min(|sum of V| >> n, 255) and M = min(|I_end - I_start| >> 12,
+255). A window is good if B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if
+B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``. Lock is set after two consecutive good
+windows and cleared after one bad window or when the loop is disabled. Clearing
+lock while the loop is enabled is a loss of lock, which sets
+``INT_STATUS.LOL``.
+
+Snapshot
+--------
+
+The integrator has candidate and last-good copies, driven by the sequencer's
+snapshot commands like the coefficient banks. A restore loads I from last-good
+and keeps the phase. A fallback zeroes I.
+
+
+Loops and sequencer
+===================
+
+The adaptation, slice adaptation, sequencer and monitor rules of this section
+are fixed with those units. The rules below are binding on them.
+
+Adaptation
+----------
+
+``nt_adapt`` owns the live bank. Correlators form sign(e) sign(regressor) sums
+for every coefficient over each valid word and accumulate them over a window
+of 2^(``adapt_win``+4) words from the active profile. An update engine visits
+one coefficient group per cycle, steps each coefficient whose accumulated
+correlation passes the dead zone by one LSB, clamps it to its range and skips
+frozen ones. The FFE regressor of tap k for output j is x'(j - k). The
+main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
+cleared and ``ADAPT_CTRL.MAIN_EN`` is set. c(m-1) is never adapted while the CDR
+loop is closed. h1 and a are both kept converged in both modes, the tap of the
+inactive mode on a decimated subset of symbols with its own error.
+
+The divergence guard flags levels out of order, adjacent levels closer than
+``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
+clamp counts only together with a high MSE, and frozen taps are excluded, so a
+committed maximum DFE tap is legal.
+
+Slice adaptation
+----------------
+
+Slice offsets step toward zero mean and slice gains toward the all-slice mean
+magnitude, sign-sign over a window of 2^(``slice_win``+4) cycles, with clamps
+and candidate and last-good copies. After every gain update the mean deviation
+of the 32 gains from 1.0 is removed from all of them, so that a stuck slice
+cannot pull the healthy slices to their clamp.
+
+Sequencer
+---------
+
+``nt_seq`` steps through signal detect, VGA, CDR acquisition, staged adaptation
+(levels and main tap, then all taps and the DFE tap) and tracking. Every
+waiting state has a timeout from the active profile and a retry count.
+``o_link_up`` is high in tracking.
+
+In tracking a candidate snapshot is captured every ``snap_interval`` x 256
+cycles while lock holds and the MSE is below its limit. It is promoted to
+last-good only after a clean period longer than the worst-case detection time of
+the slowest health detector, which is two of its full windows plus any windows
+its hysteresis needs, plus the pipeline depth. Any fault in that period
+discards the candidate. Before the first promotion the last-good bank is the
+committed bank, and a commit also copies the committed bank to last-good and
+discards the candidate.
+
+Loss of signal, loss of lock or divergence restores the last-good bank and
+reacquires. After a loss of signal the restore is applied when signal detect
+returns, and the CDR, VGA and adaptation are held while the lane waits. Loss of
+lock reacquires from CDR acquisition and divergence from staged adaptation.
+After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without reaching tracking,
+the sequencer falls back to the committed bank with a zeroed integrator, counts
+the event and starts again from signal detect.
+
+With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
+the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
+``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
+
+Monitors
+--------
+
+The PRBS checker works on the 320 host receive bits of valid words with the
+pattern of ``CTRL.CHK_PAT``. It seeds itself from received bits, checks the
+following words, counts bit and word errors and reseeds after more than
+``CHK_CTRL.LIMIT`` erroneous words in a window of 16 words.
+
+
+Latency
+=======
+
+Latency is counted in cycles from the cycle in which a word is presented at an
+input port to the cycle in which it is at the output port. The budget below
+gives the worst symbol of a word, from the symbol's main-cursor sample at
+``i_adc_data`` to its bits at ``o_rx_data``. The FFE column includes the cycle
+that the last m symbols of a word spend in the next FFE word.
+
+.. table:: Receive latency
+
+   =========  =====  =====  ========  ===  =====  =====
+   Mode       rxfe   ffe    detector  dec  Total  Limit
+   =========  =====  =====  ========  ===  =====  =====
+   DFE        3      6 + 1  4         1    15     16
+   MLSE       3      6 + 1  9         1    20     22
+   =========  =====  =====  ========  ===  =====  =====
+
+A symbol whose main-cursor sample is sample i of the ADC word presented in cycle
+t reaches the host port in cycle t + 14 in DFE mode and t + 19 in MLSE mode if
+i + m < 160, and one cycle later otherwise.
+
+
+Register map
+============
+
+Registers are 32 bits wide on word addresses. Unlisted bits read as zero and
+ignore writes. The access types are RW (read and write), RO (read only, a write
+gives PSLVERR), WO (write only, reads as zero) and W1C (write one to clear). The
+C register header ``sw/nt_regs.h`` gives every address and field.
+
+.. table:: Register summary
+
+   ===============  ==============  ======  ========================================
+   Address          Name            Access  Function
+   ===============  ==============  ======  ========================================
+   0x000            ID              RO      0x4E54_0100
+   0x004            CTRL            RW      lane control
+   0x008            CMD             WO      commands
+   0x00C            STATUS          RO      live status
+   0x010            INT_STATUS      W1C     sticky events
+   0x014            INT_ENABLE      RW      interrupt enables
+   0x018            TX_FIR          RW      transmit FIR taps
+   0x01C            SIGDET          RW      signal detect window and thresholds
+   0x020            ADC_SAT_CNT     RO      ADC rail samples
+   0x024            TX_UNDERRUN_CNT RO      host words missing
+   0x028            SLICE_CTRL      RW      slice adaptation
+   0x030 - 0x03C    PROF0_*         RW      normal profile
+   0x040 - 0x04C    PROF1_*         RW      fast-acquire profile
+   0x050            CDR_LOCK0       RW      lock thresholds
+   0x054            CDR_LOCK1       RW      lock window
+   0x058            CDR_STATUS      RO      PI code and lock
+   0x05C            CDR_INTEG       RO      frequency integrator
+   0x060            ADAPT_FREEZE    RW      per-coefficient freeze mask
+   0x064            ADAPT_CTRL      RW      adaptation control
+   0x068            GUARD           RW      divergence guard limits
+   0x06C            SEQ_CTRL        RW      sequencer control
+   0x070            SEQ_STATUS      RO      sequencer state and counts
+   0x080            MON_CTRL        RW      monitor control
+   0x084            MSE             RO      mean squared error
+   0x088            SNR             RO      SNR estimate
+   0x08C            CHK_STATUS      RO      PRBS checker status
+   0x090            CHK_ERR_BITS    RO      PRBS bit errors
+   0x094            CHK_ERR_WORDS   RO      PRBS word errors
+   0x098            CHK_CTRL        RW      PRBS checker control
+   0x100 - 0x17C    SHADOW          RW      shadow bank
+   0x180 - 0x1FC    LIVE            RO      live bank
+   0x200 - 0x27C    COMMITTED       RO      committed bank
+   0x280 - 0x2FC    LASTGOOD        RO      last-good bank
+   0x400 - 0x47C    SLICE[0..31]    RW      live slice offset and gain
+   0x480 - 0x4FC    SLICE_LG[0..31] RO      last-good slice offset and gain
+   0x600 - 0x6FC    EYE[0..63]      RO      eye scanner counts
+   0x700 - 0x73C    BURST[0..15]    RO      error-burst histogram
+   ===============  ==============  ======  ========================================
+
+Control and status
+------------------
+
+The fields of the control and status registers are listed below.
+
+.. table:: CTRL (0x004, RW, reset 0)
+
+   =====  ==================  ==========================================================
+   Bits   Field               Function
+   =====  ==================  ==========================================================
+   0      LOOPBACK            receive input from the DAC word
+   1      RX_PRECODE          1/(1+D) decoding in ``nt_dec``
+   2      RX_INVERT           receive polarity inversion
+   3      TX_PRECODE          transmit precoder
+   5:4    TX_SRC              0 host, 1 PRBS-15, 2 PRBS-31, 3 zero
+   6      CHK_PAT             checker pattern, 0 PRBS-15, 1 PRBS-31
+   7      CHK_EN              PRBS checker enable
+   8      PROFILE             0 normal, 1 fast-acquire
+   9      SEQ_EN              sequencer enable
+   10     CDR_EN              CDR loop enable while the sequencer is disabled
+   11     CDR_TRACK           track gains while the sequencer is disabled
+   12     ADAPT_EN            adaptation enable while the sequencer is disabled
+   13     SLICE_ADAPT_EN      slice adaptation enable while the sequencer is disabled
+   14     EYE_EN              eye scanner enable
+   =====  ==================  ==========================================================
+
+.. table:: CMD (0x008, WO)
+
+   =====  ==================  ==========================================================
+   Bits   Field               Function
+   =====  ==================  ==========================================================
+   0      COMMIT              copy the shadow bank to the committed and live banks
+   1      SEQ_RESTART         return the sequencer to its first state
+   2      CLR_CNT             clear every event counter and histogram
+   3      CHK_RESEED          reseed the PRBS checker
+   =====  ==================  ==========================================================
+
+.. table:: STATUS (0x00C, RO)
+
+   =====  ==================  ==========================================================
+   Bits   Field               Function
+   =====  ==================  ==========================================================
+   0      SIG_DET             signal detect flag
+   1      CDR_LOCK            CDR lock
+   2      LINK_UP             sequencer in tracking
+   3      COMMIT_PEND         a commit is held behind a restore
+   4      CHK_LOCK            PRBS checker locked
+   5      DIVERGED            divergence guard flag
+   11:8   SEQ_STATE           sequencer state
+   =====  ==================  ==========================================================
+
+.. table:: INT_STATUS (0x010, W1C) and INT_ENABLE (0x014, RW), reset 0
+
+   =====  ==================  ==========================================================
+   Bits   Field               Event
+   =====  ==================  ==========================================================
+   0      COMMIT_DONE         a commit was applied
+   1      LOS                 signal detect fell
+   2      LOL                 CDR lost lock
+   3      DIVERGE             divergence guard fired
+   4      ROLLBACK            last-good bank restored
+   5      FALLBACK            committed bank restored after repeated rollbacks
+   6      TIMEOUT             a sequencer state timed out
+   7      TX_UNDERRUN         host source selected and no word offered
+   8      CHK_LOL             PRBS checker lost lock
+   9      LINK_UP             sequencer entered tracking
+   10     ADC_SAT             ADC samples at a rail
+   =====  ==================  ==========================================================
+
+.. table:: TX_FIR (0x018, RW)
+
+   =====  ==================  =======  =============================================
+   Bits   Field               Reset    Function
+   =====  ==================  =======  =============================================
+   5:0    PRE                 0        pre-cursor tap, s6
+   13:8   MAIN                21       main tap, s6
+   21:16  POST1               0        first post-cursor tap, s6
+   29:24  POST2               0        second post-cursor tap, s6
+   =====  ==================  =======  =============================================
+
+.. table:: SIGDET (0x01C, RW)
+
+   =====  ==================  =======  =============================================
+   Bits   Field               Reset    Function
+   =====  ==================  =======  =============================================
+   3:0    WIN                 4        window 2^(WIN+4) cycles
+   15:8   ON                  16       set threshold, mean magnitude in ADC LSB
+   23:16  OFF                 8        clear threshold, mean magnitude in ADC LSB
+   =====  ==================  =======  =============================================
+
+``ADC_SAT_CNT`` (0x020) and ``TX_UNDERRUN_CNT`` (0x024) are 32-bit saturating
+counters, cleared by ``CMD.CLR_CNT``.
+
+Clock recovery registers
+------------------------
+
+Each profile has four registers, PROFn_CDR, PROFn_ADAPT, PROFn_TIMEOUT and
+PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
+
+.. table:: Profile registers
+
+   ===============  =====  ==============  =====================  ================================
+   Register         Bits   Field           Reset (normal, fast)   Function
+   ===============  =====  ==============  =====================  ================================
+   PROFn_CDR        4:0    KP_ACQ          12, 14                 acquire proportional gain
+   PROFn_CDR        12:8   KI_ACQ          4, 6                   acquire integral gain
+   PROFn_CDR        20:16  KP_TRK          10, 12                 track proportional gain
+   PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain
+   PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
+   PROFn_ADAPT      15:8   DEAD_ZONE       8, 8                   correlation dead zone
+   PROFn_ADAPT      19:16  SLICE_WIN       8, 6                   slice window 2^(SLICE_WIN+4)
+   PROFn_TIMEOUT    7:0    SD              64, 32                 signal detect, x 256 cycles
+   PROFn_TIMEOUT    15:8   VGA             32, 16                 VGA, x 256 cycles
+   PROFn_TIMEOUT    23:16  CDR             64, 32                 CDR acquisition, x 256 cycles
+   PROFn_TIMEOUT    31:24  ADAPT           128, 64                staged adaptation, x 256 cycles
+   PROFn_SNAP       7:0    INTERVAL        16, 8                  candidate interval, x 256 cycles
+   PROFn_SNAP       15:8   CLEAN           32, 16                 clean period, x 256 cycles
+   ===============  =====  ==============  =====================  ================================
+
+.. table:: CDR_LOCK0 (0x050) and CDR_LOCK1 (0x054), RW
+
+   ==========  =====  ==============  =======  ===================================
+   Register    Bits   Field           Reset    Function
+   ==========  =====  ==============  =======  ===================================
+   CDR_LOCK0   7:0    BAL_LOCK        8        largest balance of a good window
+   CDR_LOCK0   15:8   BAL_UNLOCK      32       smallest balance of a bad window
+   CDR_LOCK0   23:16  MOV_LOCK        16       largest movement of a good window
+   CDR_LOCK0   31:24  MOV_UNLOCK      128      smallest movement of a bad window
+   CDR_LOCK1   3:0    WIN             6        window 2^(WIN+4) cycles
+   ==========  =====  ==============  =======  ===================================
+
+``CDR_STATUS`` (0x058) holds the PI code in bits 6:0 and the lock flag in bit 8.
+``CDR_INTEG`` (0x05C) holds the integrator I sign-extended to 32 bits.
+
+Adaptation, sequencer and monitor registers
+-------------------------------------------
+
+.. table:: Adaptation, sequencer and monitor fields
+
+   ==============  =====  ==============  =======  ==========================================
+   Register        Bits   Field           Reset    Function
+   ==============  =====  ==============  =======  ==========================================
+   ADAPT_FREEZE    23:0   TAP             0        freeze FFE tap k (bit k)
+   ADAPT_FREEZE    24     H1              0        freeze h1
+   ADAPT_FREEZE    25     A               0        freeze a
+   ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
+   ADAPT_FREEZE    27     VGA             0        freeze the VGA code
+   ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
+   ADAPT_CTRL      15:8   VGA_TARGET      64       VGA target mean magnitude, ADC LSB
+   GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit
+   GUARD           25:16  MIN_SPACING     32       smallest adjacent level spacing
+   SEQ_CTRL        3:0    MAX_ROLLBACK    4        rollbacks before fallback
+   SEQ_STATUS      3:0    STATE           0        sequencer state
+   SEQ_STATUS      15:8   ROLLBACKS       0        rollback count, saturating
+   SEQ_STATUS      23:16  FALLBACKS       0        fallback count, saturating
+   SEQ_STATUS      31:24  TIMEOUTS        0        timeout count, saturating
+   MON_CTRL        3:0    MSE_WIN         6        MSE window 2^(MSE_WIN+4) cycles
+   MON_CTRL        11:8   EYE_DWELL       4        eye dwell 2^(EYE_DWELL+4) cycles
+   CHK_CTRL        3:0    LIMIT           4        erroneous words per 16 before reseed
+   ==============  =====  ==============  =======  ==========================================
+
+``MSE`` (0x084) is the mean squared error of the last closed window in FFE
+output LSB squared, 16 bits. ``SNR`` (0x088) is the SNR estimate in 1/16 dB.
+``CHK_STATUS`` (0x08C) holds the lock flag in bit 0. ``CHK_ERR_BITS`` (0x090) and
+``CHK_ERR_WORDS`` (0x094) are 32-bit saturating counters cleared by
+``CMD.CLR_CNT``.
+
+Coefficient banks
+-----------------
+
+The four coefficient banks share one layout of 32 registers at their base
+address. SHADOW is RW. LIVE, COMMITTED and LASTGOOD are RO. A read of the
+LIVE bank is not atomic across registers while adaptation runs.
+
+.. table:: Bank layout (offset from the bank base)
+
+   ===============  =====  ==============  =========================================
+   Offset           Bits   Field           Format
+   ===============  =====  ==============  =========================================
+   0x00 + 4k        9:0    FFE_TAP[k]      s10.7, k = 0 .. 23
+   0x60             9:0    H1              s10
+   0x64             7:0    A               u8.8
+   0x68 + 4q        9:0    LEVEL[q]        s10, q = 0 .. 3
+   0x78             5:0    VGA             u6
+   0x78             11:8   CTLE            u4
+   0x7C             2:0    MAIN_POS        0 .. 7
+   0x7C             8      MODE            0 DFE, 1 MLSE
+   ===============  =====  ==============  =========================================
+
+Slice registers
+---------------
+
+``SLICE[s]`` (0x400 + 4s, RW) holds the live offset of slice s in bits 9:0
+(s10.2, reset 0) and its gain in bits 25:16 (u10.9, reset 512). A write loads the
+live values. ``SLICE_LG[s]`` (0x480 + 4s, RO) holds the last-good copy in the
+same layout.
+
+Tables
+------
+
+``EYE[b]`` (0x600 + 4b, RO) is the count of eye bin b from the last complete
+scan. ``BURST[l]`` (0x700 + 4l, RO) counts error bursts of length l + 1, with
+bursts of 16 or more in ``BURST[15]``.
+
+
+Internal interfaces
+===================
+
+Datapath units pass a word, its valid bit and its coefficient set. A unit that
+outputs a word in cycle t + 1 drives the set of that word on ``o_coef_next`` in
+cycle t, so that the next unit can register values derived from the set
+(thresholds, feedback values, expected values, tap multiples) in step with the
+word. Each unit registers ``i_coef_next`` and uses it with the word that arrives
+in the following cycle.
+
+.. table:: Datapath unit ports (beyond i_clk and i_rst_n)
+
+   ===========  ===============================================================================
+   Unit         Ports
+   ===========  ===============================================================================
+   nt_rxfe      i_adc_word, i_dac_word, i_loopback, i_live_coef, o_word, o_valid, o_coef_next
+   nt_ffe       i_word, i_valid, i_coef_next, o_y, o_valid, o_coef_next
+   nt_lbdfe     i_y, i_valid, i_coef_next, o_dec, o_dec_valid, o_dec_mode, o_err, o_err_dec,
+                o_err_y, o_err_valid, o_err_coef
+   nt_mlse      i_y, i_valid, i_coef_next, o_dec, o_valid, o_mode
+   nt_dec       i_dfe_dec, i_dfe_valid, i_dfe_mode, i_mlse_dec, i_mlse_valid, i_mlse_mode,
+                i_invert, i_precode, o_bits, o_valid
+   nt_tx        i_tx_data, i_tx_valid, o_tx_ready, i_src, i_precode, i_fir_pre, i_fir_main,
+                i_fir_post1, i_fir_post2, o_dac_word, o_underrun
+   ===========  ===============================================================================
+
+Words are packed arrays indexed by symbol (``sample_t [N_SYM-1:0]``,
+``ffe_out_t [N_SYM-1:0]``, ``sym_t [N_SYM-1:0]``, ``err_t [N_SYM-1:0]``). The
+error stage of ``nt_lbdfe`` outputs, one cycle after the decisions, the errors
+with their decisions, FFE outputs and set.
