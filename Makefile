@@ -1,0 +1,108 @@
+# =============================================================================
+# Makefile : lint, test, elab, synth, formal, mutants
+# =============================================================================
+
+PYTHON     ?= python3
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+TOP_F      := rtl/nt_top.f
+LINT_VLT   := rtl/nt_lint.vlt
+PERIOD_PS  := 3011.8
+ASAP7_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+              SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120
+
+export TMPDIR := /tmp
+
+.PHONY: ci lint test elab synth formal mutants mutants-draw sweep clean
+
+# Per-landing CI: the test command of the README
+ci: lint elab test formal mutants
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped build
+# -----------------------------------------------------------------------------
+LINT_BUILDS := "" "-GN_SYM=32" "-GN_SYM=16 -GSEG=4"
+
+lint:
+	@for params in $(LINT_BUILDS); do \
+	  echo "lint: verilator nt_top $$params"; \
+	  verilator --lint-only -Wall $(LINT_VLT) -F $(TOP_F) --top-module nt_top $$params || exit 1; \
+	done
+	slang -q -F $(TOP_F) --top nt_top -Wextra --error-limit=50
+	slang -q -F $(TOP_F) --top nt_top -Wextra -G N_SYM=32
+
+# -----------------------------------------------------------------------------
+# Test: build each simulation once, run modules in parallel
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/model
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py -j $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Elab: latches, loops, undriven and multiply driven nets
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Synth: one unit to ASAP7 and OpenSTA at the slow corner
+#   make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=160"
+# -----------------------------------------------------------------------------
+UNIT   ?= nt_lbdfe
+PARAMS ?=
+SYN_OUT = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))
+
+$(BUILD)/lib/.done:
+	@mkdir -p $(BUILD)/lib
+	@for lib in $(SS_LIBS); do \
+	  src=$$(ls $(ASAP7_LIB)/asap7sc7p5t_$$lib.lib* | head -1); \
+	  case $$src in *.gz) zcat $$src > $(BUILD)/lib/$$lib.lib ;; *) cp $$src $(BUILD)/lib/$$lib.lib ;; esac; \
+	done
+	@touch $@
+
+synth: $(BUILD)/lib/.done
+	@mkdir -p $(SYN_OUT)
+	NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" NT_OUT=$(SYN_OUT) \
+	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
+	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) \
+	NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
+	  sta -no_init -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log
+	@grep -E "Chip area|Number of cells" $(SYN_OUT)/stat.txt | tail -2
+	@cat $(SYN_OUT)/wns.txt
+
+# -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs
+# -----------------------------------------------------------------------------
+SBY_FILES := $(wildcard dv/formal/*/*.sby)
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@test -n "$(SBY_FILES)" || { echo "formal: no proofs found"; exit 1; }
+	@for sby in $(SBY_FILES); do \
+	  name=$$(basename $$sby .sby); \
+	  echo "formal: $$sby"; \
+	  sby -f -d $(BUILD)/formal/$$name $$sby > $(BUILD)/formal/$$name.log 2>&1; \
+	  tail -1 $(BUILD)/formal/$$name.log; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$name.log || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Mutants: one-line RTL faults from dv/mutants/table.tsv
+# -----------------------------------------------------------------------------
+mutants:
+	NT_BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py -j $(JOBS)
+
+mutants-draw:
+	bash dv/mutants/draw.sh $(UNITS)
+
+# -----------------------------------------------------------------------------
+# Metric sweep of the sequence detector (outside CI)
+# -----------------------------------------------------------------------------
+sweep:
+	$(PYTHON) dv/model/nt_sweep.py
+
+clean:
+	rm -rf $(BUILD)

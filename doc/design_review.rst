@@ -1,0 +1,190 @@
+=====================================
+Nitre-DSP Design Review Record
+=====================================
+
+.. sectnum::
+
+Scope
+=====
+
+The lane architecture was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported faults that they could show. A second reading of the plan against the
+requirements added four more cases. Every fault is listed below with its
+failing case, its severity, the fix or the reason for none, and the test or run
+that covers it. A covering test named here is in the suite. Where the covering
+test or run does not exist yet, the entry says so.
+
+Findings
+========
+
+The findings of the first review are listed below.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-1
+     - The DFE seed loop ran through 20 chained 4:1 muxes, about 2.4 to 4.4 ns
+       at the slow corner against a 3.0 ns cycle, and a loop cannot be
+       pipelined.
+     - high
+     - A look-ahead tree composes the 20 overlap maps into one word map, so
+       the loop is one mux. The pre-cell chain is feed-forward from the seed
+       register and has its own stage.
+     - ``make synth UNIT=nt_lbdfe`` (full size, slow corner). Unit testbench
+       against the serial DFE and the 16-way proof.
+   * - DR-2
+     - With 4- or 8-step look-ahead the sequence detector needed 11 to 17
+       cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
+     - high
+     - 16-step look-ahead: block matrices from a four-level (min, +) tree, two
+       vector steps per window, trace-back and argmin expansion, 9 cycles.
+     - Top-level latency test in MLSE mode. One MLSE block synthesized and
+       timed.
+   * - DR-3
+     - The squared branch metric in FFE output LSB, capped at a few bits,
+       saturated on the correct branch at the target SNR, so every metric
+       tied.
+     - high
+     - Metric min(((abs(y - E) + round) >> S) squared, 2^W - 1) with S and W
+       fixed by a model sweep.
+     - ``make sweep``, recorded in the channel model document. SER test in
+       MLSE mode.
+   * - DR-4
+     - A one-step-per-cycle PI limit tracks at most 97.7 ppm, while 200 ppm
+       needs 2.05 steps per cycle. The two requirements cannot both hold.
+     - high
+     - The one-step limit is kept and the integrator covers 200 ppm. The
+       200 ppm acquisition stays in the suite as a known issue with its
+       measured limit.
+     - Acquisition at +200 and -200 ppm, and a sweep of the largest offset
+       that locks.
+   * - DR-5
+     - With the slew limit outside the loop, at 90 ppm and a large initial
+       error the target ran ahead of the code, the modulo-128 gap passed 64 and
+       the code reversed.
+     - high
+     - The code is the accumulator's integer part. Each increment is clamped
+       to one step and the integrator is held in the clamped direction.
+     - Acquisition at 90 ppm with a 32-step initial error across the wrap.
+       Step property as SVA and as a proof.
+   * - DR-6
+     - With c(m-1) adapting in tracking, every phase where the residual first
+       pre-cursor is zero is a rest point of both loops, so the phase
+       random-walks until c(m-1) reaches its clamp.
+     - high
+     - c(m-1) is never adapted while the CDR loop is closed.
+     - Long tracking run with every other tap adapting.
+   * - DR-7
+     - The plan's FFE formula needed the next word, and the main-cursor cycle
+       was missing from the latency budget. An adapter following the formula
+       would correlate against samples 7 positions off.
+     - medium
+     - y(j) = sum c(k) x(j - k) from the tail and the current word, regressor
+       x(j - k), and one cycle added for the last m symbols of a word.
+     - Latency test at m = 0 and m = 7. Random coefficient test at m = 0 to 7.
+   * - DR-8
+     - Sequence detector windows straddle words. Under a commit the model held
+       one set per word while the hardware scored the tail with the next
+       word's set.
+     - medium
+     - Every computation on a symbol uses the set of the symbol's own word,
+       and FFE word w uses set w on the tail samples.
+     - Commit under traffic in DFE mode and in MLSE mode, bit-exact.
+   * - DR-9
+     - A snapshot taken after a fault began but before the detectors saw it
+       became last-good, so every rollback restored the bad set and the lane
+       looped forever.
+     - high
+     - Candidate promoted only after a clean period. Restore when signal
+       detect returns, with loops held while waiting. Fallback to the committed
+       set after repeated rollbacks.
+     - Forced divergence just before a snapshot interval. Fault campaign with
+       no hang.
+   * - DR-10
+     - Words left in the pipeline at reset release updated the DFE seed and
+       the CDR accumulator, so the first words differed from the model. From X,
+       unknowns entered the loops and never left.
+     - medium
+     - A valid bit travels with every word, and every loop state holds its
+       reset value until its input word is valid.
+     - Reset in mid-traffic, bit-exact. Synthesized netlist started from X.
+   * - DR-11
+     - A DFE to MLSE switch repeated 7 words and the reverse lost 7, with valid
+       high, and a was stale after a switch from DFE mode.
+     - medium
+     - The mode travels with the set. Seam words are dropped with host valid
+       low. h1 and a are both kept converged in both modes.
+     - Mode switch in both directions under traffic.
+   * - DR-12
+     - The divergence guard flagged a tap held at its clamp, which defeated the
+       maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
+       bits.
+     - medium
+     - The guard uses level order, spacing and MSE. A clamped tap counts only
+       with high MSE, and frozen taps are excluded. The doubled shifted
+       thresholds saturate exactly and the error is formed at 12 bits.
+     - Maximum DFE tap with precoding on and off, bit-exact, with no rollback.
+   * - DR-13
+     - The required runs come to about 665,000 full-size cycles, 3.5 to 12
+       minutes serially before the build, and mutants and coverage at full size
+       add far more.
+     - medium
+     - Build once per configuration, run tests as parallel processes, and run
+       mutants and coverage on unit or reduced-size builds.
+     - Simulation speed and CI wall time recorded in the README.
+
+The cases of the second reading are listed below.
+
+.. list-table:: Second reading
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-14
+     - Levels +/-100 and +/-300 give T3 = 200. With h1 = 150 after a +3 the
+       feedback is 450. At y = 511 a serial DFE slices 61 and decides index 2,
+       while a shifted threshold saturated to the FFE range (511) is met and
+       decides index 3. A model that copies the saturation agrees with the
+       hardware, so the tests pass.
+     - high
+     - The decision is defined on the serial DFE without saturation. The
+       hardware compares 2y with doubled thresholds saturated to -1024 ..
+       +1024, which is exact because 2y lies in -1024 .. +1022.
+     - Rail case in the maximum-tap test, against the serial DFE reference.
+   * - DR-15
+     - A rollback restored a last-good set captured before a host commit. The
+       mode bit and c(m-1), which never adapts in tracking, went back to the
+       old values for good, with no status.
+     - high
+     - A restore takes the mode, m, every frozen tap and c(m-1) from the
+       committed bank. A commit also copies the committed bank to last-good and
+       discards the candidate.
+     - Commit followed by a forced rollback (test plan).
+   * - DR-16
+     - With a 1,024-cycle MSE window, a candidate captured 100 cycles after
+       divergence began was promoted before the first fully bad window closed,
+       and the good set was overwritten.
+     - high
+     - The clean period exceeds the worst-case detection time: two full
+       windows of the slowest detector, the windows its hysteresis needs and
+       the pipeline depth.
+     - Forced divergence just before a snapshot interval (test plan).
+   * - DR-17
+     - A stuck ADC slice lowered the all-slice mean magnitude, so every healthy
+       slice kept stepping its gain down to its clamp, and the common gain
+       could wander even without a fault.
+     - medium
+     - After every gain update the mean deviation of the 32 gains from 1.0 is
+       removed from all of them.
+     - Stuck-slice injection with slice adaptation on (test plan).

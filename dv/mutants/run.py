@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : apply each mutant to a copy and run its catching test
+# =============================================================================
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+UNITS = ROOT / "dv" / "mutants" / "units.txt"
+BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "mutants"
+TIME_LIMIT = 1200
+
+
+def rows():
+    lines = TABLE.read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def active_units():
+    return {line.split("#")[0].strip() for line in UNITS.read_text().splitlines()} - {""}
+
+
+def run_row(row):
+    work = BUILD / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for part in ["rtl", "dv", "sw"]:
+        shutil.copytree(ROOT / part, work / part, ignore=shutil.ignore_patterns("__pycache__"))
+    shutil.copy(ROOT / "README.md", work / "README.md")
+
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    config, module = row["test"].split(":")
+    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2")
+    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1"]
+    try:
+        built = subprocess.run(command + ["--build-only"], cwd=work, env=env,
+                               capture_output=True, timeout=TIME_LIMIT)
+        if built.returncode != 0:
+            return row, "build error (no kill)"
+        ran = subprocess.run(command + ["--no-build"], cwd=work, env=env,
+                             capture_output=True, text=True, timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired:
+        return row, "time-out (no kill)"
+    (work / "result.txt").write_text(ran.stdout)
+    return row, "killed" if ran.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    selected = [row for row in rows() if row["unit"] in active_units()]
+    if not selected:
+        print("mutants: no rows for the active units")
+        return 1
+    jobs = max(1, args.jobs // 2)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(run_row, selected))
+
+    bad = 0
+    for row, outcome in results:
+        waived = bool(row.get("waiver", "").strip())
+        if outcome != "killed" and not (outcome == "survived" and waived):
+            bad += 1
+        note = f" waived: {row['waiver']}" if waived and outcome == "survived" else ""
+        print(f"{row['id']}  {row['unit']:9s} {outcome:22s} {row['test']:24s} {row['file']}:{row['line']}{note}")
+    print(f"mutants: {len(results)} run, {sum(o == 'killed' for _, o in results)} killed, {bad} not accepted")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,66 @@
+# Nitre-DSP
+
+Nitre-DSP is the DSP of one 106.25 Gb/s PAM4 SerDes lane, written in
+SystemVerilog. It moves 160 symbols per cycle in each direction at 332.03 MHz,
+the 53.125 GBd line rate divided by 160, which is the only clock in the block.
+The interface specification is `doc/interface.rst` and the register header for
+software is `sw/nt_regs.h`.
+
+```
+                 +--------------------------- nt_top ----------------------------+
+ i_adc_data ---->| nt_rxfe --> nt_ffe --+--> nt_lbdfe --+--> nt_dec ------------>|--> o_rx_data
+ (160 x 8)       |    ^                 |        |       |   (select, decode,    |    (320 bits)
+                 |    | loopback        +--> nt_mlse ----+    Gray demap)        |
+                 |    |                          |errors                          |
+                 |    |          +---------------+-------------+                  |
+                 |    |          v               v             v                  |
+ o_pi_code  <----|----|------ nt_cdr         nt_adapt        nt_mon               |
+ o_vga_code <----|----|----------------------- (live bank)                         |
+                 |    |                          ^                                 |
+ i_tx_data  ---->| nt_tx ---------------------------------------------------------|--> o_dac_data
+ (320 bits)      |                   nt_seq ----+---- nt_regs <-- APB4            |    (160 x 7)
+                 +----------------------------------------------------------------+
+```
+
+## Features
+
+- 160 symbols per cycle, one clock, no stalls, fixed latency after every reset.
+- ADC front end with per-slice offset and gain correction for a 32-slice
+  interleaved 8-bit ADC, saturation counter and signal detect.
+- 24-tap FFE with the main cursor in any of the first 8 positions, radix-8
+  Booth products in carry-save form and one carry-propagate add.
+- One-tap loop-break DFE with 20 segments of 8 symbols and 4 sub-chains each,
+  equal to a serial DFE on every symbol, with a one-mux seed loop.
+- Four-state sequence detector for a 1+aD target with 16-step look-ahead,
+  selectable against the DFE per coefficient set.
+- 1/(1+D) precoder and decoder, Gray mapping, polarity inversion.
+- PRBS-15/31 generator, 4-tap TX FIR and near-end loopback.
+- APB4 registers with shadow, committed, live and last-good coefficient banks
+  and atomic commit at a word boundary.
+
+## Using it
+
+Test command: `make ci`
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
+| `make test` | every cocotb test, each configuration built once, modules in parallel |
+| `make elab` | Yosys structural checks: latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs |
+| `make mutants` | one-line RTL faults against their catching tests |
+| `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner |
+| `make sweep` | sequence-detector metric sweep (outside CI) |
+
+`.ci/run` installs the Python packages into `build/venv` and runs the test
+command above.
+
+## Measured results
+
+Results are filled in as each measurement is run.
+
+## Known issues
+
+The list below holds every failing test, missed target and feature not yet
+built, one line each with its reason. Tests named here in the form
+`module::test` run in CI and do not fail it.
