@@ -1,0 +1,222 @@
+.. ============================================================================
+.. regs.rst : register unit nt_regs
+.. ============================================================================
+
+================
+Register Unit
+================
+
+.. sectnum::
+
+Design
+======
+
+``nt_regs`` is the APB4 slave of the lane. It holds every RW register of the
+map, the interrupt status and enables, the shadow and committed coefficient
+banks, and the read path to the status, banks, slices and monitor tables owned
+by other units. The register map, the access types and the bank layout are
+those of the Nitre-DSP Lane Interface Specification, sections APB4, Interrupt,
+Banks, Requests that meet and Register map. This document gives the structure,
+the cycle in which every access acts and the choices that the specification
+leaves to the unit.
+
+The unit is built from three modules:
+
+1. ``nt_regs_apb`` runs the handshake. It captures the read data and the error
+   response at the end of the setup phase, checks the address, and merges the
+   write data with the current register value by byte strobe.
+2. ``nt_regs_bank`` holds the shadow and committed banks and the commit hold.
+3. ``nt_regs`` decodes the map. The RW registers are kept as a table of 32-bit
+   words with a reset value and a write mask each, so unlisted bits are never
+   stored and read as zero. The fields reach the units through ``cfg_t``.
+
+The register field types, the word addresses and the table of RW registers are
+in the package ``nt_regs_pkg``.
+
+Ports
+=====
+
+The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
+
+.. table:: nt_regs ports
+
+   =======================  ===  ===========================  ==============================================
+   Name                     Dir  Type                         Function
+   =======================  ===  ===========================  ==============================================
+   ``i_clk``                in   logic                        DSP clock
+   ``i_rst_n``              in   logic                        synchronous reset, active low
+   ``i_psel``               in   logic                        APB4 select
+   ``i_penable``            in   logic                        APB4 enable
+   ``i_pwrite``             in   logic                        APB4 write
+   ``i_paddr``              in   12 bits                      APB4 byte address
+   ``i_pwdata``             in   ``word_t``                   APB4 write data
+   ``i_pstrb``              in   4 bits                       APB4 write strobes
+   ``i_pprot``              in   3 bits                       APB4 protection, ignored
+   ``o_prdata``             out  ``word_t``                   APB4 read data
+   ``o_pready``             out  logic                        APB4 ready
+   ``o_pslverr``            out  logic                        APB4 error response
+   ``o_irq``                out  logic                        interrupt
+   ``o_cfg``                out  ``cfg_t``                    fields of the RW registers
+   ``o_cmd``                out  ``cmd_t``                    ``SEQ_RESTART``, ``CLR_CNT``, ``CHK_RESEED``
+   ``i_sts``                in   ``sts_t``                    status, counters and event pulses
+   ``i_restore``            in   logic                        restore request of the sequencer
+   ``i_fallback``           in   logic                        fallback request of the sequencer
+   ``o_commit``             out  logic                        commit applied to the live bank
+   ``o_commit_bank``        out  ``bank_t``                   committed bank at the end of the cycle
+   ``i_live``               in   ``bank_t``                   live bank of ``nt_adapt``
+   ``i_lastgood``           in   ``bank_t``                   last-good bank of ``nt_adapt``
+   ``o_slice_wr_offset``    out  logic                        write of a slice offset
+   ``o_slice_wr_gain``      out  logic                        write of a slice gain
+   ``o_slice_index``        out  5 bits                       slice written
+   ``o_slice_offset``       out  ``ofs_t``                    offset written
+   ``o_slice_gain``         out  ``gain_t``                   gain written
+   ``i_slice_offset``       in   ``ofs_t [N_SLICE-1:0]``      live slice offsets
+   ``i_slice_gain``         in   ``gain_t [N_SLICE-1:0]``     live slice gains
+   ``i_slice_lg_offset``    in   ``ofs_t [N_SLICE-1:0]``      last-good slice offsets
+   ``i_slice_lg_gain``      in   ``gain_t [N_SLICE-1:0]``     last-good slice gains
+   ``i_eye``                in   ``word_t [63:0]``            eye scanner counts
+   ``i_burst``              in   ``word_t [15:0]``            burst histogram counts
+   =======================  ===  ===========================  ==============================================
+
+``cfg_t`` carries the active profile only, selected by ``CTRL.PROFILE``. The
+INT_STATUS bits ROLLBACK and FALLBACK are set from ``i_restore`` and
+``i_fallback``, and COMMIT_DONE from ``o_commit``. The other bits are set by the
+pulses in ``i_sts.events``. Every pulse sets its bit at the end of its cycle.
+
+Access timing
+=============
+
+Let the setup phase of an access be in cycle t - 1 and its access phase in
+cycle t. The unit has no wait states, so every access phase lasts one cycle.
+Every write acts at the end of cycle t, including the commands and slice
+writes, so an access that starts in cycle t + 1 already sees its effect.
+
+.. table:: Effect of an access with its access phase in cycle t
+
+   ==============================  ==================================================================
+   Access                          Effect
+   ==============================  ==================================================================
+   read                            data of the end of cycle t - 1 on ``o_prdata`` in cycle t
+   error (unmapped or RO write)    ``o_pslverr`` high in cycle t, no state changes
+   RW register write               new value from cycle t + 1
+   INT_STATUS write                bits written as one cleared at the end of cycle t
+   CMD write                       ``o_cmd`` bit high in cycle t only
+   SLICE write                     ``o_slice_wr_offset`` or ``o_slice_wr_gain`` high in cycle t
+   CMD.COMMIT                      ``o_commit`` high in cycle t, or t + 1 when held
+   ==============================  ==================================================================
+
+``o_prdata`` and ``o_pslverr`` are zero outside access phases. Write data is
+merged per byte lane with the register value of cycle t. A write whose strobes
+are all zero changes nothing and gets no error.
+
+``o_pready`` is ``i_rst_n`` itself, so it is low in every reset cycle and high
+from the first cycle after reset. The read capture has no reset, so an access
+whose setup phase falls in the last reset cycle completes in the first cycle
+after reset with the reset values of the registers. An access phase that meets
+a reset cycle is stretched, and it keeps its captured data until
+``o_pready`` rises.
+
+Commit
+======
+
+A write of one to ``CMD.COMMIT`` in cycle t loads the committed bank from the
+shadow bank and drives ``o_commit`` in cycle t, so the committed and live banks
+take the new set at the same clock edge. If ``i_restore`` or ``i_fallback`` is
+high in cycle t, the commit is held: ``o_commit`` stays low, the committed bank
+keeps its old value for the restore or fallback, and ``STATUS.COMMIT_PEND`` is
+high in cycle t + 1. The commit is applied in cycle t + 1. If the sequencer
+raised a restore or fallback again in that cycle, the commit would stay held
+until the first free cycle, and an assertion flags this case.
+
+.. table:: Commit meeting a restore
+
+   =====  =========  ============  ===========  ===================
+   Cycle  Sequencer  ``o_commit``  COMMIT_PEND  Live bank at end
+   =====  =========  ============  ===========  ===================
+   t      restore    0             0            restored set
+   t + 1  none       1             1            committed set
+   t + 2  none       0             0            committed set
+   =====  =========  ============  ===========  ===================
+
+``o_commit_bank`` is the committed bank as it stands at the end of the cycle,
+so it is the shadow bank while ``o_commit`` is high and the committed bank
+otherwise. ``nt_adapt`` reads it for a commit, a restore and a fallback alike.
+INT_STATUS.COMMIT_DONE is set at the end of the cycle in which ``o_commit`` is
+high.
+
+Slices
+======
+
+A SLICE write drives the slice index and both fields, merged by byte lane
+with the live values of cycle t. The offset is written when lane 0 or 1 is
+strobed and the gain when lane 2 or 3 is strobed. A field that is not written
+keeps its hardware update of that cycle. Slice registers with an index of
+``N_SLICE`` or above are unmapped in reduced configurations.
+
+Choices left open by the specification
+======================================
+
+The map leaves the points below open, and the unit decides them as stated.
+
+.. table:: Decided behaviour
+
+   ====  ======================================================================
+   No.   Decision
+   ====  ======================================================================
+   1     SLICE_CTRL has bit 0 OFFSET_FREEZE and bit 1 GAIN_FREEZE, reset 0,
+         which stop the offset and gain steps of slice adaptation.
+   2     ``SNR`` holds a 16-bit value in bits 15:0.
+   3     Every write, including CMD bits and SLICE writes, acts at the end of
+         the access phase, as in the access timing table.
+   4     The committed bank is loaded when the commit is applied, together
+         with the live bank. A restore that holds a commit reads the previous
+         committed bank.
+   5     STATUS.COMMIT_PEND is high only in the cycle after a commit met a
+         restore or fallback.
+   6     INT_STATUS.ROLLBACK is set by every restore and FALLBACK by every
+         fallback request.
+   7     A setup phase in the last reset cycle returns the reset values.
+   8     Bank fields read zero-extended. Only ``CDR_INTEG`` is sign-extended.
+   9     A SLICE write with strobes on one field only leaves the other field
+         and its hardware update alone.
+   10    ``STATUS.CDR_LOCK`` and ``CDR_STATUS`` bit 8 show the same input, as
+         do ``STATUS.CHK_LOCK`` and ``CHK_STATUS`` bit 0, and
+         ``STATUS.SEQ_STATE`` and ``SEQ_STATUS.STATE``.
+   ====  ======================================================================
+
+Assertions
+==========
+
+The modules carry the concurrent assertions below, which run in Verilator with
+``--assert``. They are left out where ``SYNTHESIS`` is defined.
+
+.. table:: Concurrent assertions
+
+   ========================  ============  ====================================================
+   Assertion                 Module        Property
+   ========================  ============  ====================================================
+   ``a_pready_reset``        nt_regs_apb   ready low in reset
+   ``a_pready_access``       nt_regs_apb   ready high in every access phase after reset
+   ``a_pslverr_access``      nt_regs_apb   error only in an access phase
+   ``a_prdata_access``       nt_regs_apb   read data non-zero only in a read access phase
+   ``a_error_no_write``      nt_regs_apb   no write with an error response
+   ``a_setup_then_access``   nt_regs_apb   requester follows a setup phase with an access
+   ``a_access_stable``       nt_regs_apb   requester holds address, direction and data
+   ``a_request_not_held``    nt_regs_bank  no commit request while one is held
+   ``a_hold_one_cycle``      nt_regs_bank  no restore or fallback while a commit is held
+   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle
+   ``a_commit_not_busy``     nt_regs_bank  no commit with a restore or fallback
+   ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a commit
+   ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit
+   ``a_held_applied``        nt_regs_bank  a held commit is applied in the next cycle
+   ``a_cmd_in_access``       nt_regs       command pulses only in a write access phase
+   ``a_slice_in_access``     nt_regs       slice writes only in a write access phase
+   ``a_ro_never_written``    nt_regs       no write to a read-only address
+   ``a_error_no_change``     nt_regs       RW registers and shadow unchanged after an error
+   ``a_set_wins``            nt_regs       a set bit is set after a clear in the same cycle
+   ``a_irq_registered``      nt_regs       interrupt is the masked status one cycle later
+   ``a_commit_done``         nt_regs       COMMIT_DONE set after every commit
+   ========================  ============  ====================================================
+
+The unit has no testbench of its own, because the register map is tested at
+the top level.

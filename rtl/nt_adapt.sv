@@ -1,0 +1,310 @@
+// =============================================================================
+// nt_adapt.sv : live, candidate and last-good coefficient banks
+// =============================================================================
+
+module nt_adapt
+  import nt_pkg::*;
+  import nt_regs_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    // Host commit
+    input  logic       i_commit,
+    input  bank_t      i_commit_bank,
+    // Sequencer snapshots and freeze mask
+    input  snap_cmd_t  i_snap,
+    input  freeze_t    i_freeze,
+    // Engine step
+    input  logic       i_step_valid,
+    input  coef_mask_t i_step_up,
+    input  coef_mask_t i_step_down,
+    output logic       o_step_taken,
+    // Banks
+    output bank_t      o_live,
+    output bank_t      o_candidate,
+    output bank_t      o_lastgood
+);
+
+  // ===========================================================================
+  // Coefficient ranges
+  // ===========================================================================
+  localparam tap_t TAP_MAX = tap_t'((1 << (TAP_W - 1)) - 1);
+  localparam tap_t TAP_MIN = tap_t'(-(1 << (TAP_W - 1)));
+  localparam h1_t H1_MAX = h1_t'((1 << (H1_W - 1)) - 1);
+  localparam h1_t H1_MIN = h1_t'(-(1 << (H1_W - 1)));
+  localparam level_t LEVEL_MAX = level_t'((1 << (LVL_W - 1)) - 1);
+  localparam level_t LEVEL_MIN = level_t'(-(1 << (LVL_W - 1)));
+  localparam target_t A_MAX = '1;
+  localparam logic [VGA_W-1:0] VGA_MAX = '1;
+  localparam logic [VGA_W-1:0] VGA_ONE = VGA_W'(1'b1);
+
+  // ===========================================================================
+  // Banks
+  // ===========================================================================
+  bank_t live_r;
+  bank_t live_nxt;
+  bank_t candidate_r;
+  bank_t candidate_nxt;
+  logic candidate_valid_r;
+  logic candidate_valid_nxt;
+  bank_t lastgood_r;
+  bank_t lastgood_nxt;
+
+  // ===========================================================================
+  // Freeze mask per coefficient
+  // ===========================================================================
+  coef_mask_t frozen;
+
+  always_comb begin
+    frozen.tap   = i_freeze.tap;
+    frozen.h1    = i_freeze.h1;
+    frozen.a     = i_freeze.a;
+    frozen.level = {NT_LEVELS{i_freeze.levels}};
+    frozen.vga   = i_freeze.vga;
+  end
+
+  // ===========================================================================
+  // Engine step
+  // ===========================================================================
+  // Steps arrive as up and down bits applied to the bank as it stands, so an
+  // engine that read the bank before a commit or restore never writes back a
+  // stale value.
+  coef_mask_t up;
+  coef_mask_t down;
+  bank_t      stepped;
+
+  assign up   = i_step_up & ~frozen;
+  assign down = i_step_down & ~frozen;
+
+  always_comb begin
+    stepped = live_r;
+
+    for (int k = 0; k < NT_TAPS; k++) begin
+      if (up.tap[k] && live_r.coef.ffe[k] != TAP_MAX) begin
+        stepped.coef.ffe[k] = live_r.coef.ffe[k] + tap_t'(1);
+      end else if (down.tap[k] && live_r.coef.ffe[k] != TAP_MIN) begin
+        stepped.coef.ffe[k] = live_r.coef.ffe[k] - tap_t'(1);
+      end
+    end
+
+    if (up.h1 && live_r.coef.h1 != H1_MAX) begin
+      stepped.coef.h1 = live_r.coef.h1 + h1_t'(1);
+    end else if (down.h1 && live_r.coef.h1 != H1_MIN) begin
+      stepped.coef.h1 = live_r.coef.h1 - h1_t'(1);
+    end
+
+    if (up.a && live_r.coef.a != A_MAX) begin
+      stepped.coef.a = live_r.coef.a + target_t'(1);
+    end else if (down.a && live_r.coef.a != '0) begin
+      stepped.coef.a = live_r.coef.a - target_t'(1);
+    end
+
+    for (int q = 0; q < NT_LEVELS; q++) begin
+      if (up.level[q] && live_r.coef.level[q] != LEVEL_MAX) begin
+        stepped.coef.level[q] = live_r.coef.level[q] + level_t'(1);
+      end else if (down.level[q] && live_r.coef.level[q] != LEVEL_MIN) begin
+        stepped.coef.level[q] = live_r.coef.level[q] - level_t'(1);
+      end
+    end
+
+    if (up.vga && live_r.vga != VGA_MAX) begin
+      stepped.vga = live_r.vga + VGA_ONE;
+    end else if (down.vga && live_r.vga != '0) begin
+      stepped.vga = live_r.vga - VGA_ONE;
+    end
+  end
+
+  // ===========================================================================
+  // Restore merge
+  // ===========================================================================
+  // Mode, main position, frozen coefficients, the first pre-cursor tap and the
+  // CTLE code come from the committed bank, the adapting rest from last-good.
+  // With the main cursor at position 0 there is no first pre-cursor tap.
+  bank_t               restored;
+  logic  [NT_TAPS-1:0] held_tap;
+  logic  [ MAIN_W-1:0] committed_main;
+
+  assign committed_main = i_commit_bank.coef.main_pos;
+
+  always_comb begin
+    for (int k = 0; k < NT_TAPS; k++) begin
+      held_tap[k] = i_freeze.tap[k] || (committed_main != '0 && k == int'(committed_main) - 1);
+    end
+
+    restored = lastgood_r;
+    restored.coef.mode = i_commit_bank.coef.mode;
+    restored.coef.main_pos = i_commit_bank.coef.main_pos;
+    for (int k = 0; k < NT_TAPS; k++) begin
+      if (held_tap[k]) begin
+        restored.coef.ffe[k] = i_commit_bank.coef.ffe[k];
+      end
+    end
+    if (i_freeze.h1) begin
+      restored.coef.h1 = i_commit_bank.coef.h1;
+    end
+    if (i_freeze.a) begin
+      restored.coef.a = i_commit_bank.coef.a;
+    end
+    if (i_freeze.levels) begin
+      restored.coef.level = i_commit_bank.coef.level;
+    end
+    if (i_freeze.vga) begin
+      restored.vga = i_commit_bank.vga;
+    end
+    restored.ctle = i_commit_bank.ctle;
+  end
+
+  // ===========================================================================
+  // Live bank arbitration
+  // ===========================================================================
+  logic bank_request;
+
+  assign bank_request = i_snap.fallback || i_snap.restore || i_commit;
+  assign o_step_taken = i_step_valid && !bank_request;
+
+  always_comb begin
+    if (i_snap.fallback) begin
+      live_nxt = i_commit_bank;
+    end else if (i_snap.restore) begin
+      live_nxt = restored;
+    end else if (i_commit) begin
+      live_nxt = i_commit_bank;
+    end else if (o_step_taken) begin
+      live_nxt = stepped;
+    end else begin
+      live_nxt = live_r;
+    end
+  end
+
+  // ===========================================================================
+  // Candidate and last-good
+  // ===========================================================================
+  // A commit also lands in last-good and drops the candidate, so no later
+  // promotion or restore can bring back a set older than the host commit.
+  always_comb begin
+    candidate_nxt       = candidate_r;
+    candidate_valid_nxt = candidate_valid_r;
+    lastgood_nxt        = lastgood_r;
+
+    if (i_snap.capture) begin
+      candidate_nxt       = live_r;
+      candidate_valid_nxt = 1'b1;
+    end
+
+    if (i_commit) begin
+      candidate_valid_nxt = 1'b0;
+      lastgood_nxt        = i_commit_bank;
+    end else if (i_snap.promote && candidate_valid_r) begin
+      lastgood_nxt = candidate_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r            <= reset_bank();
+      candidate_r       <= reset_bank();
+      candidate_valid_r <= 1'b0;
+      lastgood_r        <= reset_bank();
+    end else begin
+      live_r            <= live_nxt;
+      candidate_r       <= candidate_nxt;
+      candidate_valid_r <= candidate_valid_nxt;
+      lastgood_r        <= lastgood_nxt;
+    end
+  end
+
+  assign o_live = live_r;
+  assign o_candidate = candidate_r;
+  assign o_lastgood = lastgood_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Last-good equals the committed bank until the first promotion after reset
+  // or after the latest commit.
+  logic lastgood_is_committed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lastgood_is_committed_r <= 1'b1;
+    end else if (i_commit) begin
+      lastgood_is_committed_r <= 1'b1;
+    end else if (i_snap.promote && candidate_valid_r) begin
+      lastgood_is_committed_r <= 1'b0;
+    end
+  end
+
+  function automatic logic step_bounded(bank_t prior, bank_t next);
+    logic bounded;
+    bounded = (next.coef.mode == prior.coef.mode) && (next.coef.main_pos == prior.coef.main_pos)
+        && (next.ctle == prior.ctle);
+    for (int k = 0; k < NT_TAPS; k++) begin
+      bounded &= (next.coef.ffe[k] - prior.coef.ffe[k]) inside {tap_t'(-1), tap_t'(0), tap_t'(1)};
+    end
+    bounded &= (next.coef.h1 - prior.coef.h1) inside {h1_t'(-1), h1_t'(0), h1_t'(1)};
+    bounded &= (next.coef.a - prior.coef.a) inside {target_t'(-1), target_t'(0), target_t'(1)};
+    for (int q = 0; q < NT_LEVELS; q++) begin
+      bounded &= (next.coef.level[q] - prior.coef.level[q])
+          inside {level_t'(-1), level_t'(0), level_t'(1)};
+    end
+    bounded &= (next.vga - prior.vga) inside {VGA_MAX, '0, VGA_ONE};
+    return bounded;
+  endfunction
+
+  // nt_regs holds a commit that meets a restore or fallback
+  a_commit_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_commit |-> !i_snap.restore && !i_snap.fallback);
+
+  a_step_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_step_valid |-> (i_step_up & i_step_down) == '0);
+
+  a_step_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_step_valid && bank_request |-> !o_step_taken);
+
+  a_step_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_taken |=> step_bounded(
+      $past(live_r), live_r
+  ));
+
+  a_live_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !bank_request && !i_step_valid |=> $stable(
+      live_r
+  ));
+
+  a_commit_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> live_r == $past(
+      i_commit_bank
+  ) && lastgood_r == $past(
+      i_commit_bank
+  ) && !candidate_valid_r);
+
+  a_fallback_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap.fallback |=> live_r == $past(
+      i_commit_bank
+  ));
+
+  a_restore_config :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snap.restore && !i_snap.fallback |=> live_r.coef.mode == $past(
+      i_commit_bank.coef.mode
+  ) && live_r.coef.main_pos == $past(
+      i_commit_bank.coef.main_pos
+  ));
+
+  a_lastgood_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_commit && !(i_snap.promote && candidate_valid_r) |=> $stable(
+      lastgood_r
+  ));
+
+  a_lastgood_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lastgood_is_committed_r && !i_commit |-> lastgood_r == i_commit_bank);
+`endif
+
+endmodule
