@@ -1,0 +1,192 @@
+.. ============================================================================
+.. cdr.rst : clock recovery unit nt_cdr
+.. ============================================================================
+
+=====================
+nt_cdr Clock Recovery
+=====================
+
+.. sectnum::
+
+Design
+======
+
+``nt_cdr`` turns the error samples and decisions of the DFE error stage into
+the interpolator code. The vote, loop filter and lock rules are those of the
+Nitre-DSP Lane Interface Specification, section Clock recovery. This document
+gives the structure, the cycle in which each input acts and the choices that
+the specification leaves to the unit.
+
+The unit is a three-stage pipeline followed by a lock detector:
+
+1. The vote stage (``nt_cdr_vote``) forms the sign-sign Mueller-Muller vote of
+   every symbol and sums the votes in groups of 32 symbols (16 where the word
+   is not a multiple of 32). The error and decision signs of the last symbol of
+   each valid word are carried into the next word.
+2. The sum stage (``nt_cdr_loop``) adds the group sums, saturates the word vote
+   V to 8 bits and shifts it by the active gains into the proportional term P
+   and the integrator step dI.
+3. The update stage (``nt_cdr_loop``) clamps the increment, advances the phase
+   accumulator and updates the integrator. The phase and the integrator are
+   the only loop state, and both close in this one cycle.
+
+The lock detector (``nt_cdr_lock``) accumulates the word votes of the update
+stage over a window and evaluates the window in two further stages.
+
+Ports
+=====
+
+The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
+
+.. table:: nt_cdr ports
+
+   ================  ===  =======================  ==================================================
+   Name              Dir  Type                     Function
+   ================  ===  =======================  ==================================================
+   ``i_clk``         in   logic                    DSP clock
+   ``i_rst_n``       in   logic                    synchronous reset, active low
+   ``i_err``         in   ``err_t [N_SYM-1:0]``    error samples of the DFE error stage
+   ``i_dec``         in   ``sym_t [N_SYM-1:0]``    decisions that go with ``i_err``
+   ``i_valid``       in   logic                    word valid of the DFE error stage
+   ``i_enable``      in   logic                    loop enable
+   ``i_track``       in   logic                    track gains when 1, acquire gains when 0
+   ``i_hold``        in   logic                    freeze phase and integrator
+   ``i_kp_acq``      in   5 bits                   acquire proportional gain exponent
+   ``i_ki_acq``      in   5 bits                   acquire integral gain exponent
+   ``i_kp_trk``      in   5 bits                   track proportional gain exponent
+   ``i_ki_trk``      in   5 bits                   track integral gain exponent
+   ``i_bal_lock``    in   8 bits                   ``CDR_LOCK0.BAL_LOCK``
+   ``i_bal_unlock``  in   8 bits                   ``CDR_LOCK0.BAL_UNLOCK``
+   ``i_mov_lock``    in   8 bits                   ``CDR_LOCK0.MOV_LOCK``
+   ``i_mov_unlock``  in   8 bits                   ``CDR_LOCK0.MOV_UNLOCK``
+   ``i_lock_win``    in   4 bits                   ``CDR_LOCK1.WIN``
+   ``i_snap``        in   ``snap_cmd_t``           snapshot commands of the sequencer
+   ``o_pi_code``     out  ``pi_code_t``            interpolator code, phase bits 30:24
+   ``o_lock``        out  logic                    lock flag
+   ``o_lol``         out  logic                    one-cycle pulse on loss of lock
+   ``o_integ``       out  signed ``INTEG_W``       frequency integrator I
+   ``o_vote``        out  signed ``VOTE_W``        saturated word vote V of the update stage
+   ================  ===  =======================  ==================================================
+
+Every register of the unit resets to zero, including the vote carry, the phase,
+the integrator and its candidate and last-good copies.
+
+Timing
+======
+
+Let a word be presented on ``i_err``, ``i_dec`` and ``i_valid`` in cycle t. The
+inputs act in the cycles given below.
+
+.. table:: Cycle in which each input acts on the word of cycle t
+
+   ===================================================  ========  =============================================
+   Input                                                Cycle     Effect
+   ===================================================  ========  =============================================
+   ``i_err``, ``i_dec``, ``i_valid``                    t         votes, carry update on a valid word
+   ``i_track``, gain exponents                          t + 1     P and dI of the word
+   ``i_enable``, ``i_hold``                             t + 2     whether the word updates the loop
+   ``i_snap``                                           any       acts on the integrator in its own cycle
+   ===================================================  ========  =============================================
+
+The word updates the phase and the integrator in cycle t + 2 when it is valid,
+``i_enable`` is high and ``i_hold`` is low in that cycle. ``o_pi_code`` and
+``o_integ`` show the result from cycle t + 3. ``o_vote`` shows V of the word in
+cycle t + 2, whether or not the word is valid.
+
+Loop arithmetic
+===============
+
+P and dI are computed in units of 2^-24 PI step and saturated before the
+update stage, P to the signed 29-bit range (magnitude 2^28) and dI to the
+signed 28-bit range (magnitude 2^27). Both limits lie beyond the values that
+can change a result, because the integrator is bounded by 2^26 and the clamp
+acts at 2^24. The loop therefore follows the rules of the specification exactly
+for every gain from 0 to 31.
+
+The increment P + I is compared with +/-2^24 beside a three-input sum of the
+phase, P and I, and the clamp selects between that sum and the phase plus or
+minus one step. The 31-bit accumulator wraps modulo 2^31.
+
+Snapshot commands act on the integrator in the cycle in which they are given,
+in place of that cycle's integrator update:
+
+.. table:: Snapshot commands
+
+   =============  ==================================================================
+   Command        Effect at the end of the cycle
+   =============  ==================================================================
+   ``capture``    candidate takes the integrator value of the cycle (before update)
+   ``promote``    last-good takes the candidate value of the cycle (before capture)
+   ``restore``    integrator takes the last-good value
+   ``fallback``   integrator takes zero, and wins over ``restore``
+   =============  ==================================================================
+
+The phase is never loaded by a command. A restore or fallback in an update
+cycle still advances the phase by the clamped increment formed with the
+integrator value before the command.
+
+Lock detector
+=============
+
+A cycle counts in the window when the update stage holds a valid word and
+``i_enable`` is high, whatever the state of ``i_hold``. With n = ``i_lock_win`` + 4,
+a window ends at the first counted cycle in which the low n bits of the counted
+cycle number are all ones, and the count then restarts from zero. A change of
+``i_lock_win`` therefore applies to the window that is running.
+
+I_start is ``o_integ`` in the first counted cycle of the window, and I_end is
+``o_integ`` in the cycle after the last counted cycle, so it includes the last
+update. The balance B and movement M are formed as in the specification. The
+window outcome is then decided as follows:
+
+.. table:: Window outcome
+
+   ========================  ==================================================
+   Window                    Effect
+   ========================  ==================================================
+   bad                       lock cleared, good count cleared, pulse if locked
+   good and not bad          lock set if the previous window was also good
+   neither                   good count cleared, lock kept
+   ========================  ==================================================
+
+A window that is both good and bad (possible only with a lock threshold above
+its unlock threshold) counts as bad. Windows stay consecutive across cycles
+that do not count. The lock flag and the loss-of-lock pulse change in the third
+cycle after the last counted cycle of the window. While ``i_enable`` is low the
+window count, the sum, the evaluation pipeline, the good count and the lock
+flag are cleared, and no pulse is given.
+
+Assertions and proof
+====================
+
+The modules carry the concurrent assertions below, which run in Verilator with
+``--assert``. They are left out where ``SYNTHESIS`` is defined.
+
+.. table:: Concurrent assertions
+
+   =======================  ===========  =======================================================
+   Assertion                Module       Property
+   =======================  ===========  =======================================================
+   ``a_pi_step``            nt_cdr_loop  PI code moves by -1, 0 or +1 modulo 128
+   ``a_hold_phase``         nt_cdr_loop  phase unchanged after a held or disabled cycle
+   ``a_hold_integ``         nt_cdr_loop  integrator unchanged likewise, unless restored
+   ``a_integ_range``        nt_cdr_loop  saturated integrator sum within the signed 27-bit range
+   ``a_windup_up``          nt_cdr_loop  integrator does not rise while clamped upward
+   ``a_windup_down``        nt_cdr_loop  integrator does not fall while clamped downward
+   ``a_vote_exclusive``     nt_cdr_vote  no symbol votes both ways
+   ``a_group_range``        nt_cdr_vote  each group sum within +/- the group size
+   ``a_lol_on_fall``        nt_cdr_lock  a pulse comes only with lock falling
+   ``a_lol_pulse``          nt_cdr_lock  the pulse lasts one cycle
+   ``a_disable_unlock``     nt_cdr_lock  no lock and no pulse after a disabled cycle
+   ``a_lock_needs_window``  nt_cdr_lock  lock rises only after a window evaluation
+   ``a_pi_known``           nt_cdr       PI code never unknown out of reset
+   ``a_status_known``       nt_cdr       lock and pulse never unknown out of reset
+   =======================  ===========  =======================================================
+
+The step property is also proved with SymbiYosys at ``N_SYM`` = 16 from any
+initial state of the design. The harness ``nt_cdr_step_fv`` checks with
+immediate assertions that the code moves by -1, 0 or +1 modulo 128 in every
+cycle after one out of reset, and that it does not move after a cycle with
+``i_enable`` low or ``i_hold`` high. The proof is unbounded (abc pdr) and is
+run from the repository root as
+``sby -f -d <build>/nt_cdr_step dv/formal/cdr/nt_cdr_step.sby``.

@@ -1,0 +1,263 @@
+// =============================================================================
+// nt_cdr_loop.sv : CDR vote sum and second-order loop filter
+// =============================================================================
+
+module nt_cdr_loop
+  import nt_pkg::*;
+#(
+    parameter  int N_SYM   = NT_SYMS,
+    parameter  int GROUP   = 16,
+    localparam int N_GROUP = N_SYM / GROUP,
+    localparam int GROUP_W = $clog2(GROUP) + 2
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic signed [N_GROUP-1:0][GROUP_W-1:0] i_group,
+    input  logic                                   i_valid,
+    input  logic                                   i_enable,
+    input  logic                                   i_track,
+    input  logic                                   i_hold,
+    input  logic        [        4:0]              i_kp_acq,
+    input  logic        [        4:0]              i_ki_acq,
+    input  logic        [        4:0]              i_kp_trk,
+    input  logic        [        4:0]              i_ki_trk,
+    input  snap_cmd_t                              i_snap,
+    output pi_code_t                               o_pi_code,
+    output logic signed [INTEG_W-1:0]              o_integ,
+    output logic signed [ VOTE_W-1:0]              o_vote,
+    output logic                                   o_vote_valid
+);
+
+  // ===========================================================================
+  // Widths and limits
+  // ===========================================================================
+  localparam int SUM_W = ($clog2(N_SYM) + 2 > VOTE_W + 1) ? $clog2(N_SYM) + 2 : VOTE_W + 1;
+  localparam int PHASE_W = PI_W + PHASE_FRAC;
+  localparam int SHIFT_W = VOTE_W + 32;
+
+  // P saturates at 2^28, well past the clamp, so that the clamp decision is
+  // unchanged. dI saturates at 2^27, past the whole integrator range.
+  localparam int PROP_W = INTEG_W + 2;
+  localparam int DINT_W = INTEG_W + 1;
+  localparam int INC_W = PROP_W + 1;
+
+  localparam logic signed [SUM_W-1:0] VOTE_MAX = SUM_W'((1 <<< (VOTE_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] VOTE_MIN = -SUM_W'(1 <<< (VOTE_W - 1));
+  localparam logic signed [SHIFT_W-1:0] PROP_MAX = (SHIFT_W'(1) <<< (PROP_W - 1)) - 1;
+  localparam logic signed [SHIFT_W-1:0] PROP_MIN = -(SHIFT_W'(1) <<< (PROP_W - 1));
+  localparam logic signed [SHIFT_W-1:0] DINT_MAX = (SHIFT_W'(1) <<< (DINT_W - 1)) - 1;
+  localparam logic signed [SHIFT_W-1:0] DINT_MIN = -(SHIFT_W'(1) <<< (DINT_W - 1));
+  localparam logic signed [DINT_W:0] INTEG_MAX = ((DINT_W + 1)'(1) <<< (INTEG_W - 1)) - 1;
+  localparam logic signed [DINT_W:0] INTEG_MIN = -((DINT_W + 1)'(1) <<< (INTEG_W - 1));
+  localparam logic signed [INC_W-1:0] STEP = INC_W'(1) <<< PHASE_FRAC;
+  localparam logic [PHASE_W-1:0] PHASE_STEP = PHASE_W'(1) <<< PHASE_FRAC;
+
+  // ===========================================================================
+  // Sum stage
+  // ===========================================================================
+  logic signed [  SUM_W-1:0] vote_sum;
+  logic signed [ VOTE_W-1:0] vote_nxt;
+  logic        [        4:0] kp;
+  logic        [        4:0] ki;
+  logic signed [SHIFT_W-1:0] prop_wide;
+  logic signed [SHIFT_W-1:0] dinteg_wide;
+  logic signed [ PROP_W-1:0] prop_nxt;
+  logic signed [ DINT_W-1:0] dinteg_nxt;
+
+  logic signed [ VOTE_W-1:0] vote_r;
+  logic signed [ PROP_W-1:0] prop_r;
+  logic signed [ DINT_W-1:0] dinteg_r;
+  logic                      valid_r;
+
+  always_comb begin
+    vote_sum = '0;
+    for (int g = 0; g < N_GROUP; g++) begin
+      vote_sum = vote_sum + SUM_W'($signed(i_group[g]));
+    end
+  end
+
+  always_comb begin
+    if (vote_sum > VOTE_MAX) begin
+      vote_nxt = VOTE_W'(VOTE_MAX);
+    end else if (vote_sum < VOTE_MIN) begin
+      vote_nxt = VOTE_W'(VOTE_MIN);
+    end else begin
+      vote_nxt = VOTE_W'(vote_sum);
+    end
+  end
+
+  // Gain shifts
+  assign kp          = i_track ? i_kp_trk : i_kp_acq;
+  assign ki          = i_track ? i_ki_trk : i_ki_acq;
+  assign prop_wide   = SHIFT_W'(vote_nxt) <<< kp;
+  assign dinteg_wide = SHIFT_W'(vote_nxt) <<< ki;
+
+  always_comb begin
+    if (prop_wide > PROP_MAX) begin
+      prop_nxt = PROP_W'(PROP_MAX);
+    end else if (prop_wide < PROP_MIN) begin
+      prop_nxt = PROP_W'(PROP_MIN);
+    end else begin
+      prop_nxt = PROP_W'(prop_wide);
+    end
+
+    if (dinteg_wide > DINT_MAX) begin
+      dinteg_nxt = DINT_W'(DINT_MAX);
+    end else if (dinteg_wide < DINT_MIN) begin
+      dinteg_nxt = DINT_W'(DINT_MIN);
+    end else begin
+      dinteg_nxt = DINT_W'(dinteg_wide);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vote_r   <= '0;
+      prop_r   <= '0;
+      dinteg_r <= '0;
+      valid_r  <= 1'b0;
+    end else begin
+      vote_r   <= vote_nxt;
+      prop_r   <= prop_nxt;
+      dinteg_r <= dinteg_nxt;
+      valid_r  <= i_valid;
+    end
+  end
+
+  // ===========================================================================
+  // Update stage
+  // ===========================================================================
+  logic signed [INTEG_W-1:0] integ_r;
+  logic        [PHASE_W-1:0] phase_r;
+  logic signed [  INC_W-1:0] inc;
+  logic                      update;
+  logic                      clamp_up;
+  logic                      clamp_down;
+  logic                      integ_keep;
+  logic        [PHASE_W-1:0] phase_free;
+  logic        [PHASE_W-1:0] phase_nxt;
+  logic signed [   DINT_W:0] integ_sum;
+  logic signed [   DINT_W:0] integ_sat;
+  logic signed [INTEG_W-1:0] integ_nxt;
+
+  logic signed [INTEG_W-1:0] candidate_r;
+  logic signed [INTEG_W-1:0] lastgood_r;
+
+  assign update     = valid_r && i_enable && !i_hold;
+  assign inc        = INC_W'(prop_r) + INC_W'(integ_r);
+  assign clamp_up   = inc > STEP;
+  assign clamp_down = inc < -STEP;
+
+  // The unclamped phase is one three-input sum, so the clamp decision runs
+  // beside it rather than ahead of it.
+  assign phase_free = phase_r + PHASE_W'(prop_r) + PHASE_W'(integ_r);
+
+  always_comb begin
+    phase_nxt = phase_r;
+    if (update) begin
+      if (clamp_up) begin
+        phase_nxt = phase_r + PHASE_STEP;
+      end else if (clamp_down) begin
+        phase_nxt = phase_r - PHASE_STEP;
+      end else begin
+        phase_nxt = phase_free;
+      end
+    end
+  end
+
+  // Integrator with anti-windup
+  assign integ_sum  = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(dinteg_r);
+  assign integ_keep = (clamp_up && dinteg_r > 0) || (clamp_down && dinteg_r < 0);
+
+  always_comb begin
+    if (integ_sum > INTEG_MAX) begin
+      integ_sat = INTEG_MAX;
+    end else if (integ_sum < INTEG_MIN) begin
+      integ_sat = INTEG_MIN;
+    end else begin
+      integ_sat = integ_sum;
+    end
+  end
+
+  always_comb begin
+    integ_nxt = integ_r;
+    if (i_snap.fallback) begin
+      integ_nxt = '0;
+    end else if (i_snap.restore) begin
+      integ_nxt = lastgood_r;
+    end else if (update && !integ_keep) begin
+      integ_nxt = INTEG_W'(integ_sat);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      integ_r <= '0;
+    end else begin
+      phase_r <= phase_nxt;
+      integ_r <= integ_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Integrator snapshots
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      candidate_r <= '0;
+      lastgood_r  <= '0;
+    end else begin
+      if (i_snap.capture) begin
+        candidate_r <= integ_r;
+      end
+      if (i_snap.promote) begin
+        lastgood_r <= candidate_r;
+      end
+    end
+  end
+
+  assign o_pi_code    = phase_r[PHASE_W-1:PHASE_FRAC];
+  assign o_integ      = integ_r;
+  assign o_vote       = vote_r;
+  assign o_vote_valid = valid_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_pi_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> pi_code_t'(o_pi_code - $past(
+      o_pi_code
+  )) inside {7'd0, 7'd1, 7'd127});
+
+  a_hold_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_enable || i_hold) |=> $stable(
+      phase_r
+  ));
+
+  a_hold_integ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((!i_enable || i_hold) && !i_snap.restore && !i_snap.fallback) |=> $stable(
+      integ_r
+  ));
+
+  a_integ_range :
+  assert property (@(posedge i_clk) integ_sat >= INTEG_MIN && integ_sat <= INTEG_MAX);
+
+  a_windup_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (update && clamp_up && !i_snap.restore && !i_snap.fallback) |=> integ_r <= $past(
+      integ_r
+  ));
+
+  a_windup_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (update && clamp_down && !i_snap.restore && !i_snap.fallback) |=> integ_r >= $past(
+      integ_r
+  ));
+`endif
+
+endmodule
