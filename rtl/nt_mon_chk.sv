@@ -1,0 +1,241 @@
+// =============================================================================
+// nt_mon_chk.sv : auto-locking PRBS checker
+// =============================================================================
+
+module nt_mon_chk
+  import nt_pkg::*;
+#(
+    parameter  int N_SYM   = NT_SYMS,
+    localparam int N_BIT   = 2 * N_SYM,
+    localparam int COUNT_W = 32
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic [  N_BIT-1:0] i_bits,
+    input  logic               i_valid,
+    input  logic               i_enable,
+    input  logic               i_pattern,
+    input  logic [        3:0] i_limit,
+    input  logic               i_reseed,
+    input  logic               i_clr,
+    output logic               o_lock,
+    output logic               o_lol,
+    output logic [COUNT_W-1:0] o_err_bits,
+    output logic [COUNT_W-1:0] o_err_words
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int STATE_W = 31;
+  localparam int PRBS15_W = 15;
+  localparam int LOCK_WORDS = 4;
+  localparam int STREAK_W = $clog2(LOCK_WORDS);
+  localparam int WINDOW_W = 4;
+  localparam int BAD_W = WINDOW_W + 1;
+  localparam int GROUP = 16;
+  localparam int N_GROUP = N_BIT / GROUP;
+  localparam int GROUP_W = $clog2(GROUP + 1);
+  localparam int WORD_W = $clog2(N_BIT + 1);
+  localparam logic [WINDOW_W-1:0] WINDOW_LAST = '1;
+
+  // ===========================================================================
+  // Expected word
+  // ===========================================================================
+  logic [STATE_W-1:0] state_r;
+  logic [  N_BIT-1:0] expected;
+  logic [  N_BIT-1:0] mismatch;
+  logic               word_error;
+
+  nt_mon_lfsr #(
+      .N_BIT(N_BIT)
+  ) u_lfsr (
+      .i_state  (state_r),
+      .i_pattern(i_pattern),
+      .o_bits   (expected)
+  );
+
+  assign mismatch   = expected ^ i_bits;
+  assign word_error = |mismatch;
+
+  // ===========================================================================
+  // Lock state
+  // ===========================================================================
+  logic                seeded_r;
+  logic [STREAK_W-1:0] streak_r;
+  logic                lock_r;
+  logic                lol_r;
+  logic [WINDOW_W-1:0] window_r;
+  logic [   BAD_W-1:0] bad_r;
+
+  logic                active;
+  logic [   BAD_W-1:0] bad_sum;
+  logic                too_many;
+  logic                zero_seed;
+
+  assign active = i_valid && i_enable && !i_reseed;
+  assign bad_sum = bad_r + BAD_W'(word_error);
+  assign too_many = bad_sum > BAD_W'(i_limit);
+
+  // An all-zero seed would predict an all-zero stream and lock onto a dead
+  // lane, so it leaves the checker unseeded.
+  assign zero_seed = i_pattern ? i_bits[N_BIT-1-:STATE_W] == '0 : i_bits[N_BIT-1-:PRBS15_W] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r  <= '0;
+      seeded_r <= 1'b0;
+      streak_r <= '0;
+      lock_r   <= 1'b0;
+      lol_r    <= 1'b0;
+      window_r <= '0;
+      bad_r    <= '0;
+    end else begin
+      lol_r <= 1'b0;
+      if (!i_enable || i_reseed) begin
+        seeded_r <= 1'b0;
+        streak_r <= '0;
+        lock_r   <= 1'b0;
+        window_r <= '0;
+        bad_r    <= '0;
+      end else if (i_valid && lock_r) begin
+        if (too_many) begin
+          state_r  <= i_bits[N_BIT-1-:STATE_W];
+          seeded_r <= !zero_seed;
+          lock_r   <= 1'b0;
+          lol_r    <= 1'b1;
+          window_r <= '0;
+          bad_r    <= '0;
+        end else begin
+          state_r  <= expected[N_BIT-1-:STATE_W];
+          window_r <= window_r + 1'b1;
+          bad_r    <= (window_r == WINDOW_LAST) ? '0 : bad_sum;
+        end
+      end else if (i_valid) begin
+        // Unlocked words reload the state, so an error reseeds at once
+        state_r  <= i_bits[N_BIT-1-:STATE_W];
+        seeded_r <= !zero_seed;
+        if (seeded_r && !word_error) begin
+          if (streak_r == STREAK_W'(LOCK_WORDS - 1)) begin
+            streak_r <= '0;
+            lock_r   <= 1'b1;
+            window_r <= '0;
+            bad_r    <= '0;
+          end else begin
+            streak_r <= streak_r + 1'b1;
+          end
+        end else begin
+          streak_r <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_lock = lock_r;
+  assign o_lol  = lol_r;
+
+  // ===========================================================================
+  // Error counts
+  // ===========================================================================
+  logic [N_GROUP-1:0][GROUP_W-1:0] group_nxt;
+  logic [N_GROUP-1:0][GROUP_W-1:0] group_r;
+  logic                            group_count_r;
+  logic                            group_error_r;
+
+  logic [ WORD_W-1:0]              word_bits;
+  logic [ WORD_W-1:0]              word_bits_r;
+  logic                            word_count_r;
+  logic                            word_error_r;
+
+  logic [COUNT_W-1:0]              err_bits_r;
+  logic [COUNT_W-1:0]              err_words_r;
+  logic [  COUNT_W:0]              err_bits_sum;
+  logic [  COUNT_W:0]              err_words_sum;
+
+  always_comb begin
+    for (int g = 0; g < N_GROUP; g++) begin
+      group_nxt[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        group_nxt[g] = group_nxt[g] + GROUP_W'(mismatch[g*GROUP+i]);
+      end
+    end
+  end
+
+  always_comb begin
+    word_bits = '0;
+    for (int g = 0; g < N_GROUP; g++) begin
+      word_bits = word_bits + WORD_W'(group_r[g]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_r       <= '0;
+      group_count_r <= 1'b0;
+      group_error_r <= 1'b0;
+      word_bits_r   <= '0;
+      word_count_r  <= 1'b0;
+      word_error_r  <= 1'b0;
+    end else begin
+      group_r       <= group_nxt;
+      group_count_r <= active && lock_r;
+      group_error_r <= word_error;
+      word_bits_r   <= word_bits;
+      word_count_r  <= group_count_r;
+      word_error_r  <= group_error_r;
+    end
+  end
+
+  // Saturating counters
+  assign err_bits_sum  = {1'b0, err_bits_r} + (COUNT_W + 1)'(word_bits_r);
+  assign err_words_sum = {1'b0, err_words_r} + (COUNT_W + 1)'(word_error_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clr) begin
+      err_bits_r  <= '0;
+      err_words_r <= '0;
+    end else if (word_count_r) begin
+      err_bits_r  <= err_bits_sum[COUNT_W] ? '1 : err_bits_sum[COUNT_W-1:0];
+      err_words_r <= err_words_sum[COUNT_W] ? '1 : err_words_sum[COUNT_W-1:0];
+    end
+  end
+
+  assign o_err_bits  = err_bits_r;
+  assign o_err_words = err_words_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  initial begin
+    assert (N_BIT % GROUP == 0)
+    else $fatal(1, "word width must be a multiple of the count group");
+  end
+
+  a_lol_on_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> !o_lock && $past(o_lock));
+
+  a_lol_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |=> !o_lol);
+
+  a_bad_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= BAD_W'(WINDOW_LAST));
+
+  a_bits_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clr |=> o_err_bits >= $past(
+      o_err_bits
+  ));
+
+  a_words_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clr |=> o_err_words >= $past(
+      o_err_words
+  ));
+
+  a_word_has_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_error_r == (word_bits_r != '0));
+
+  a_unlocked_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_count_r |-> $past(lock_r));
+`endif
+
+endmodule
