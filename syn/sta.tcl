@@ -14,8 +14,8 @@ link_design $top
 source [file join [file dirname [info script]] nt.sdc]
 
 report_checks -path_delay max -group_path_count 5 -fields {slew cap fanout} -digits 1 > $out/timing.txt
-report_wns -digits 1 > $out/wns.txt
+report_worst_slack -max -digits 1 > $out/wns.txt
 report_tns -digits 1 >> $out/wns.txt
 report_checks -path_delay max -digits 1
-report_wns -digits 1
+report_worst_slack -max -digits 1
 report_tns -digits 1
