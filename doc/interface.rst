@@ -78,8 +78,11 @@ of one clock domain alone is met by this one reset. While ``i_rst_n`` is low:
 - ``o_tx_ready`` and ``o_pready`` are low, so no transfer is accepted;
 - ``o_rx_valid``, ``o_link_up`` and ``o_irq`` are low.
 
-``o_tx_ready`` and ``o_pready`` rise in the first cycle after reset ends, so a
-host word or an APB access can complete in that cycle. Datapath registers
+Reset ends at the first rising edge of ``i_clk`` at which ``i_rst_n`` is high.
+The ADC word presented in the cycle before that edge is the first valid receive
+word. ``o_tx_ready`` and ``o_pready`` are high from the cycle after that edge,
+so the first host word is taken, and an APB access can complete, in that
+cycle. Datapath registers
 without a reset (sample and coefficient pipelines) never reach a loop state or
 an output while their valid bit is low, so their start-up value does not matter.
 
@@ -133,7 +136,7 @@ Host transmit
 ``i_tx_valid`` and ``o_tx_ready`` are both high. When the host source is
 selected and no word is offered in a cycle, the transmitter sends a word of zero
 bits in its place, adds one to ``TX_UNDERRUN_CNT`` and sets
-``INT_STATUS.TX_UNDERRUN``. With a PRBS or zero source selected, offered words
+``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
 are taken and discarded.
 
 Host receive
@@ -265,7 +268,10 @@ other tap 0, h1 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. Th
 reset levels match the near-end loopback with the reset TX FIR.
 
 A commit (``CMD.COMMIT``) copies the whole shadow bank into the committed bank
-and the live bank in one cycle, so the next word uses the new set in full.
+and the live bank in one cycle, so the next word uses the new set in full. For
+a ``CMD.COMMIT`` write whose access phase is in cycle t, the banks change at the
+end of cycle t + 1, the ADC word presented in cycle t + 2 is the first with the
+new set, and ``INT_STATUS.COMMIT_DONE`` reads as set from cycle t + 2.
 Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 ``nt_cdr``, and each owner keeps its own candidate and last-good copies.
 
@@ -441,11 +447,17 @@ Detector mode change
 The two detector paths differ in depth by D = 5 cycles (MLSE 9, DFE 4). In each
 cycle the decoder sees the word leaving the DFE path and the word leaving the
 MLSE path, which is D words older. If both have the same mode, that mode's
-word is decoded. If the modes differ, the cycle is a seam cycle: nothing is
+word is decoded. A word whose valid bit is low counts as DFE mode
+and is never decoded. If the modes differ, the cycle is a seam cycle: nothing is
 decoded, the decoder carry holds and ``o_rx_valid`` is low. ``o_rx_valid`` is
 also low in the first cycle after the last seam cycle, because that word was
-decoded with a carry from the other path. A switch therefore gives exactly
-D + 1 = 6 cycles with ``o_rx_valid`` low, and:
+decoded with a carry from the other path. A decoded word is valid only if the
+previous cycle decoded a word from the same path, or if it is the first word
+decoded after reset, so that its carry is right. A word decoded from the MLSE
+path is also not valid if a word was decoded from the DFE path in any of the
+previous D cycles, because those DFE words are newer. Mode changes closer than
+D words apart therefore drop more words but never reorder them. A single
+switch gives exactly D + 1 = 6 cycles with ``o_rx_valid`` low, and:
 
 - DFE to MLSE at word s: the valid words run up to s-1 and resume at s+1. Word s
   is dropped.
@@ -477,7 +489,9 @@ The FIR acts on the nominal symbols a(n) = 2 p(n) - 3:
 with the taps of ``TX_FIR``. The history a(n-1), a(n-2) of the first word after
 reset is -3 (symbol 0). a(n+1) of the last symbol of a word is the first symbol
 of the next word, so the FIR runs one word behind the map. The DAC word is the
-loopback word.
+loopback word. ``o_dac_data`` is zero until the first transmit word reaches it.
+PRBS-15 and PRBS-31 have separate generators, and both advance in every valid
+transmit cycle.
 
 A host word taken in cycle t appears on ``o_dac_data`` in cycle t + 3.
 
@@ -506,7 +520,8 @@ not held. With kp and ki the gains of the active profile (acquire or track),
 values in units of 2^-24 PI step:
 
 - P = V 2^kp and dI = V 2^ki;
-- inc = P + I, and the applied increment is inc clamped to -2^24 .. +2^24, one
+- inc = P + I, with I the integrator before this cycle's update, and the
+  applied increment is inc clamped to -2^24 .. +2^24, one
   step either way;
 - phase = (phase + clamped inc) mod 2^31, and the PI code is phase[30:24];
 - I = sat_27(I + dI), except that I is kept when inc > 2^24 and dI > 0, or when
@@ -529,7 +544,8 @@ Lock detector
 The lock detector works on windows of 2^(``CDR_LOCK1.WIN``+4) cycles with a
 valid vote while the loop is enabled. At the end of a window, with n the window
 exponent, B = min(|sum of V| >> n, 255) and M = min(|I_end - I_start| >> 12,
-255). A window is good if B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if
+255), where I_start is I before the window's first update and I_end is I after
+its last. A window is good if B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if
 B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``. Lock is set after two consecutive good
 windows and cleared after one bad window or when the loop is disabled. Clearing
 lock while the loop is enabled is a loss of lock, which sets
@@ -642,7 +658,12 @@ Register map
 ============
 
 Registers are 32 bits wide on word addresses. Unlisted bits read as zero and
-ignore writes. The access types are RW (read and write), RO (read only, a write
+ignore writes. A write whose access phase is in cycle t acts from cycle t + 1:
+``nt_tx`` applies TX_SRC, TX_PRECODE and the FIR taps to every word taken from
+cycle t + 1, and a DAC word uses the settings of the cycle in which its word was
+taken. ``nt_rxfe`` applies LOOPBACK to words presented from cycle t + 1, and
+``nt_dec`` applies RX_INVERT and RX_PRECODE to words that it decodes from cycle
+t + 1. The access types are RW (read and write), RO (read only, a write
 gives PSLVERR), WO (write only, reads as zero) and W1C (write one to clear). The
 C register header ``sw/nt_regs.h`` gives every address and field.
 
@@ -916,9 +937,9 @@ in the following cycle.
                 o_err_y, o_err_valid, o_err_coef
    nt_mlse      i_y, i_valid, i_coef_next, o_dec, o_valid, o_mode
    nt_dec       i_dfe_dec, i_dfe_valid, i_dfe_mode, i_mlse_dec, i_mlse_valid, i_mlse_mode,
-                i_invert, i_precode, o_bits, o_valid
+                i_invert, i_precode, o_bits, o_valid, o_seam
    nt_tx        i_tx_data, i_tx_valid, o_tx_ready, i_src, i_precode, i_fir_pre, i_fir_main,
-                i_fir_post1, i_fir_post2, o_dac_word, o_underrun
+                i_fir_post1, i_fir_post2, i_clr_cnt, o_dac_word, o_underrun, o_underrun_cnt
    ===========  ===============================================================================
 
 Words are packed arrays indexed by symbol (``sample_t [N_SYM-1:0]``,

@@ -43,6 +43,10 @@ package nt_pkg;
   localparam int PHASE_FRAC = 24;  // CDR phase fraction bits
   localparam int INTEG_W   = 27;   // CDR frequency integrator, signed
 
+  // Detector depths from FFE output to decisions
+  localparam int DFE_LATENCY  = 4;
+  localparam int MLSE_LATENCY = 9;
+
   // MLSE branch metric scale and width (fixed by the metric sweep)
   localparam int BM_SHIFT  = 3;
   localparam int BM_W      = 10;

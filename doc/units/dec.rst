@@ -1,0 +1,101 @@
+===========================
+nt_dec Decoder
+===========================
+
+.. sectnum::
+
+Design
+======
+
+``nt_dec`` takes the decision words of both detector paths, selects one by
+detector mode, inverts polarity, decodes the 1/(1+D) mod-4 precoder and Gray
+demaps the symbols to host bits. It is one register stage, so a word present
+at the inputs in cycle t leaves on ``o_bits`` in cycle t+1. The decode rules
+and the seam rule are those of the Lane Interface Specification, sections
+Decoder and Detector mode change.
+
+Ports
+=====
+
+The ports are listed below. Every port is synchronous to ``i_clk``.
+
+.. table:: Ports
+
+   =================  ===  ==========  =====  ==================================================
+   Name               Dir  Type        Reset  Description
+   =================  ===  ==========  =====  ==================================================
+   ``i_clk``          in   logic       --     clock
+   ``i_rst_n``        in   logic       --     synchronous reset, active low
+   ``i_dfe_dec``      in   sym_t [N]   --     DFE path decisions
+   ``i_dfe_valid``    in   logic       --     DFE path word valid
+   ``i_dfe_mode``     in   det_mode_e  --     detector mode of the DFE path word
+   ``i_mlse_dec``     in   sym_t [N]   --     MLSE path decisions
+   ``i_mlse_valid``   in   logic       --     MLSE path word valid
+   ``i_mlse_mode``    in   det_mode_e  --     detector mode of the MLSE path word
+   ``i_invert``       in   logic       --     polarity inversion
+   ``i_precode``      in   logic       --     precoding decode
+   ``o_bits``         out  2 N_SYM     --     host bits, symbol i in [2i+1:2i]
+   ``o_valid``        out  logic       0      host word valid
+   ``o_seam``         out  logic       0      the word slot is a seam cycle
+   =================  ===  ==========  =====  ==================================================
+
+The parameter ``N_SYM`` sets the word size. It defaults to 160, and the unit
+also elaborates at 16 and 32.
+
+Path select and seam
+====================
+
+The mode of each path is forced to DFE while its valid bit is low, and the
+two modes are compared. When they are equal, the DFE path mode selects the
+word and its valid bit. When they differ, the cycle decodes nothing and
+``o_seam`` is high one cycle later. ``o_valid`` is the decode of the cycle
+before, cleared when the cycle before that was a seam cycle, so the register
+that drives ``o_seam`` also holds the rule for the first word after a seam.
+That word still loads the carry. Because the DFE path is the shallower one, no
+word is decoded while the DFE path word is invalid.
+
+``i_invert`` and ``i_precode`` act on the word decoded in the same cycle.
+
+Decode
+======
+
+Every symbol is first inverted (q to 3-q, a bitwise complement of the level
+index) when ``i_invert`` is high. With ``i_precode`` high, symbol n is then
+added mod 4 to symbol n-1 of the same word, and symbol 0 to the carry. The
+carry is the last symbol of the previous decoded word after inversion and before
+decoding. It resets to 0 and loads only in cycles that decode a word. Each
+decode depends on its own word and the carry register alone, so the word is a
+single level of 2-bit adders with no ripple.
+
+``o_bits`` loads only in cycles that decode a word and has no reset, because
+it is undefined while ``o_valid`` is low.
+
+Limitations
+===========
+
+The seam rule assumes that mode changes are at least D+1 = 6 words apart.
+Two changes closer than that can report a word with ``o_valid`` high out of
+order or decoded with the carry of a word that is not its predecessor. For
+example, with words 0 to 3 in DFE mode, word 4 in MLSE mode, words 5 to 7 in
+DFE mode, words 8 and 9 in MLSE mode, word 10 in DFE mode and MLSE mode after
+it, word 9 leaves valid after word 10, and word 10 is decoded with the carry
+of word 4.
+
+Assertions
+==========
+
+The concurrent assertions at the end of ``nt_dec`` are listed below.
+
+.. table:: Assertions
+
+   ========================  ===========================================================
+   Name                      Property
+   ========================  ===========================================================
+   a_valid_reset             valid and seam are low after a reset cycle
+   a_seam_not_valid          a seam slot is never valid
+   a_after_seam              the slot after a seam slot is not valid
+   a_valid_source            a valid word came from valid words of the DFE and selected paths
+   a_carry_hold              the carry holds in cycles that decode nothing
+   a_dfe_mode_known          the DFE path mode is known while its word is valid
+   a_mlse_mode_known         the MLSE path mode is known while its word is valid
+   ========================  ===========================================================

@@ -1,0 +1,149 @@
+===========================
+nt_tx Transmit Path
+===========================
+
+.. sectnum::
+
+Design
+======
+
+``nt_tx`` turns one host or PRBS word of 2 N_SYM bits per cycle into N_SYM
+DAC codes. The word is Gray mapped, optionally precoded with 1/(1+D) mod 4
+and shaped by a four-tap FIR with one pre-cursor and two post-cursor taps.
+The unit has no backpressure. It accepts a word in every cycle after reset and
+sends a DAC word in every cycle, three cycles later. The rules for the source,
+the map, the precoder and the FIR are those of the Lane Interface
+Specification, section Transmit path, and the handshake is that of section
+Host transmit.
+
+The pipeline has three register stages. The table below lists them.
+
+.. table:: Pipeline stages
+
+   =====  ==============================  ===========================================
+   Stage  Logic before the register       Registers
+   =====  ==============================  ===========================================
+   1      PRBS generators, source select  source bits, precode flag, FIR taps, valid
+   2      Gray map, precoder prefix,      precoded symbols, tap multiples, valid,
+          tap multiples                   carry
+   3      FIR, saturation                 DAC codes, FIR history
+   =====  ==============================  ===========================================
+
+A host word taken in cycle t is in stage 1 in cycle t+1, in stage 2 in cycle
+t+2 and on ``o_dac_word`` in cycle t+3.
+
+Ports
+=====
+
+The ports are listed below. Every port is synchronous to ``i_clk``.
+
+.. table:: Ports
+
+   ===================  ===  ==========  =====  ==================================================
+   Name                 Dir  Type        Reset  Description
+   ===================  ===  ==========  =====  ==================================================
+   ``i_clk``            in   logic       --     clock
+   ``i_rst_n``          in   logic       --     synchronous reset, active low
+   ``i_tx_data``        in   2 N_SYM     --     host bits, symbol i in [2i+1:2i]
+   ``i_tx_valid``       in   logic       --     host word offered
+   ``o_tx_ready``       out  logic       0      host word accepted when valid and ready
+   ``i_src``            in   tx_src_e    --     host, PRBS-15, PRBS-31 or zero
+   ``i_precode``        in   logic       --     precoder enable
+   ``i_fir_pre``        in   txtap_t     --     pre-cursor tap
+   ``i_fir_main``       in   txtap_t     --     main tap
+   ``i_fir_post1``      in   txtap_t     --     first post-cursor tap
+   ``i_fir_post2``      in   txtap_t     --     second post-cursor tap
+   ``i_clr_cnt``        in   logic       --     clear the underrun counter
+   ``o_dac_word``       out  dac_t [N]   0      DAC codes, code i for symbol i
+   ``o_underrun``       out  logic       0      host source selected and no word offered
+   ``o_underrun_cnt``   out  32 bits     0      underrun count (``TX_UNDERRUN_CNT``)
+   ===================  ===  ==========  =====  ==================================================
+
+The parameter ``N_SYM`` sets the word size. It defaults to 160, and the unit
+also elaborates at 16 and 32.
+
+Handshake and controls
+======================
+
+The transmit valid bit is a register that is cleared in reset and set in
+every later cycle, gated by ``i_rst_n`` itself. It drives ``o_tx_ready``, so
+ready is low in the first cycle of a reset that arrives under traffic, which a
+register alone could not give. The PRBS generators, the precoder carry and the
+FIR history move only with valid words.
+
+The source select, the precoder enable and the four FIR taps are registered
+with the word in stage 1 and travel with it, so a change acts on whole words.
+The first symbol of the next word, which the pre tap of the last symbol uses,
+is precoded with the next word's own enable.
+
+``o_underrun`` is registered and is high in the cycle after a ready cycle with
+the host source selected and ``i_tx_valid`` low. The 32-bit underrun counter
+counts the same events at the same edge and saturates at its maximum.
+``i_clr_cnt`` clears it and takes priority over an increment in the same cycle.
+
+PRBS generator
+==============
+
+Two generators run side by side, one for PRBS-15 and one for PRBS-31, and
+both advance by 2 N_SYM bits in every cycle after reset, whichever source is
+selected. Each holds the last ORDER bits of its sequence, oldest in bit 0, and
+resets to all ones.
+
+Every output bit and every next-state bit is a fixed XOR of state bits. The
+masks are computed at elaboration by unrolling the recurrence over mask
+vectors, so the logic is a single reduction of at most ORDER inputs per bit,
+five XOR levels for PRBS-31. No bit depends on another output bit.
+
+Precoder
+========
+
+The precoder recurrence is a ripple of N_SYM subtractions, which is too deep
+for one cycle. With q(n) = (-1)^n p(n) it becomes a running sum,
+q(n) = q(n-1) + (-1)^n g(n) mod 4, which a Sklansky prefix tree of 2-bit adders
+forms in ceil(log2(N_SYM)) levels (8 at full size). The carry p(-1) from the
+previous word is applied after the tree with the sign of each position, so it
+does not add to the depth. With the precoder off the Gray symbols pass
+unchanged, and the carry still loads the last symbol sent.
+
+The carry resets to 0 and loads only while the stage 1 word is valid.
+
+FIR
+===
+
+The four multiples of each tap (-3c, -c, +c, +3c) are formed once per word in
+stage 2 and registered with the word. They are shared by all symbols, so each
+symbol needs only four 4:1 selections of 8-bit values and a four-input 10-bit
+sum before saturation to the DAC code. Each multiple register drives every
+symbol of the word (160 loads at full size) and relies on buffer insertion in
+layout. The history of the last two symbols of the previous word resets
+to level index 0. The pre tap of the last symbol takes symbol 0 of the word in
+stage 2, straight from the precoder output, so the FIR stage sees a word and
+the first symbol of its successor in the same cycle.
+
+The DAC register resets to zero and loads only while the stage 2 word is
+valid, so it holds zero for the three cycles after reset until the first word
+arrives.
+
+Assertions
+==========
+
+The concurrent assertions at the end of ``nt_tx``, ``nt_tx_fir`` and
+``nt_tx_prbs`` are listed below.
+
+.. table:: Assertions
+
+   ========================  ===========================================================
+   Name                      Property
+   ========================  ===========================================================
+   a_ready_reset             ready is low while ``i_rst_n`` is low
+   a_ready_run               ready is high after two cycles with ``i_rst_n`` high
+   a_underrun_count          the counter follows every unsaturated, uncleared underrun
+   a_underrun_host           an underrun follows a cycle with the host selected and no word
+   a_next_word_valid         the FIR stage always has a valid successor word
+   a_carry_hold              the precoder carry holds while stage 1 is not valid
+   a_precode_recurrence      every prefix output meets p(n) + p(n-1) = g(n) mod 4
+   a_code_range              every code is within three times the summed tap magnitudes
+   a_state_reset             each PRBS state is all ones after reset
+   a_state_hold              each PRBS state holds when not advanced
+   a_state_nonzero           each PRBS state never reaches zero
+   ========================  ===========================================================
