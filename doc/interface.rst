@@ -163,7 +163,11 @@ byte lane. ``i_pprot`` is ignored.
 - an address with no register (including ``i_paddr[1:0]`` not zero);
 - a write to a read-only register.
 
-Reads have no side effects. Write-only command bits read as zero.
+Reads have no side effects. Write-only command bits read as zero. A command
+bit is a one-cycle pulse in the access phase of its write. An access whose
+setup phase is in the last reset cycle completes in the first cycle after reset
+with the reset values. ``o_prdata`` and ``o_pslverr`` are zero outside access
+phases. A write with no strobe changes nothing and gives no error.
 
 Interrupt
 ---------
@@ -297,10 +301,17 @@ sequencer never issues a restore in two consecutive cycles. A restore clears the
 adaptation correlators. ``STATUS.COMMIT_PEND`` is high while a commit is held,
 and ``INT_STATUS.COMMIT_DONE`` is set when it is applied.
 
-A restore takes the detector mode, m and every coefficient that is frozen (by
-``ADAPT_FREEZE``) or never adapted in tracking (c(m-1)) from the committed
-bank, and only the adapting coefficients from the last-good bank. A host commit
-therefore survives every rollback.
+A restore takes the detector mode, m, the CTLE code, every coefficient that is
+frozen by ``ADAPT_FREEZE`` in the cycle of the restore and c(m-1) for m > 0
+(never adapted in tracking) from the committed bank, and only the adapting
+coefficients from the last-good bank. A commit also copies the committed bank
+to last-good and discards the candidate, so a host commit survives every
+rollback. A fallback loads the live and last-good banks from the committed bank
+and discards the candidate. A commit wins over a capture or promote in the same
+cycle. A promote with no candidate captured since the last commit, fallback or
+reset has no effect, and a promote and a capture in one cycle promote the old
+candidate. ``INT_STATUS.ROLLBACK`` is set by every restore and
+``INT_STATUS.FALLBACK`` by every fallback, at the end of its cycle.
 
 Other meetings on one resource:
 
@@ -530,8 +541,9 @@ values in units of 2^-24 PI step:
 A positive code step delays the sampling instant by 1/64 UI. The code therefore
 moves by -1, 0 or +1 modulo 128 in every cycle. The integrator range of +/-4
 steps per cycle covers +/-200 ppm (2.05 steps per cycle). The vote word entering
-``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. Phase and I
-reset to zero.
+``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. The gains and
+the acquire or track selection of a vote word are those in force in cycle t + 1,
+and the enable and hold those of cycle t + 2. Phase and I reset to zero.
 
 The one-step limit caps tracking at 1/64 UI per 160 UI, 97.7 ppm, below the
 200 ppm that the requirements ask the lane to acquire. The one-step limit is a
@@ -547,7 +559,13 @@ exponent, B = min(|sum of V| >> n, 255) and M = min(|I_end - I_start| >> 12,
 255), where I_start is I before the window's first update and I_end is I after
 its last. A window is good if B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if
 B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``. Lock is set after two consecutive good
-windows and cleared after one bad window or when the loop is disabled. Clearing
+windows and cleared after one bad window or when the loop is disabled. A window
+ends at the first counted cycle in which the low n bits of the count of counted
+cycles are all ones, so a change of the window size applies to the running
+window. A window that is both good and bad is bad. Windows stay consecutive
+across cycles that do not count. The lock flag changes three cycles after the
+last counted cycle of the window. While the loop is disabled the detector
+clears and gives no loss of lock. Clearing
 lock while the loop is enabled is a loss of lock, which sets
 ``INT_STATUS.LOL``.
 
@@ -555,8 +573,11 @@ Snapshot
 --------
 
 The integrator has candidate and last-good copies, driven by the sequencer's
-snapshot commands like the coefficient banks. A restore loads I from last-good
-and keeps the phase. A fallback zeroes I.
+snapshot commands like the coefficient banks. A capture copies I to the
+candidate and a promote copies the candidate to last-good, each from its value
+before the cycle. A restore loads I from last-good and a fallback zeroes I. A
+restore or fallback replaces the integrator update of its cycle, a fallback
+wins over a restore, and the phase update of the cycle is unaffected.
 
 
 Loops and sequencer
@@ -626,9 +647,55 @@ Monitors
 --------
 
 The PRBS checker works on the 320 host receive bits of valid words with the
-pattern of ``CTRL.CHK_PAT``. It seeds itself from received bits, checks the
-following words, counts bit and word errors and reseeds after more than
-``CHK_CTRL.LIMIT`` erroneous words in a window of 16 words.
+pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
+``CMD.CHK_RESEED``, with ``CHK_CTRL.LIMIT`` as its limit.
+
+Each valid word is compared with the word predicted from the state with the
+pattern of ``CTRL.CHK_PAT`` in the same cycle. A word is clean when all its bits
+match the prediction and erroneous otherwise. The checker keeps a seed flag, a
+clean-word count C while unlocked, and a window position and an erroneous-word
+count E while locked. In every cycle the first of the following rules that
+applies is used:
+
+1. ``CTRL.CHK_EN`` low or ``CMD.CHK_RESEED`` high. The checker becomes unseeded and
+   unlocked, and C, the window position and E are cleared. The word of the
+   cycle is ignored and not counted, and no loss-of-lock pulse is given.
+2. ``i_valid`` low. Nothing changes.
+3. Unlocked. The state is loaded with the last 31 received bits of the word.
+   The checker becomes seeded, unless the bits that the pattern uses (the last
+   15 for PRBS-15, all 31 for PRBS-31) are all zero, in which case it becomes
+   unseeded. If it was seeded before the word and the word is clean, C rises by
+   one, and when C reaches 4 the lock is set and C, the window position and E
+   are cleared. Otherwise C is cleared. Nothing is counted.
+4. Locked. The word is counted (see below). With E' = E + 1 for
+   an erroneous word and E' = E otherwise, E' > ``CHK_LIMIT`` clears the lock,
+   gives a loss-of-lock pulse and loads the state and the seed flag from the
+   word as in rule 3, with C = 0. Otherwise the state takes the last 31
+   predicted bits, E takes E', and after the 16th word of the window the
+   window restarts with E = 0.
+
+After a reset, an enable or a reseed the first valid word seeds the checker,
+the next four valid words must all be clean, the lock is set by the fifth, and
+counting starts with the sixth. An error while unlocked reseeds the checker
+from that word at once. The word that causes a loss of lock is counted. With
+``CHK_LIMIT`` = 15 a loss of lock needs all 16 words of a window to be
+erroneous. An all-zero stream never locks the checker, because a zero seed is
+refused. A change of ``CTRL.CHK_PAT`` while locked normally leads
+to a loss of lock and a new seed with the new pattern.
+
+``STATUS.CHK_LOCK`` and ``INT_STATUS.CHK_LOL`` reflect a word presented to the
+checker in cycle t from cycle t + 1.
+
+A word is counted when it is valid, ``CTRL.CHK_EN`` is high, ``CMD.CHK_RESEED`` is low
+and the lock is high in the cycle in which it is presented. A counted word
+adds its number of mismatched bits (0 to 320) to ``CHK_ERR_BITS`` and one to
+``CHK_ERR_WORDS`` if that number is not zero. Both counters saturate at
+2^32 - 1.
+
+The count of a word presented in cycle t is included in the outputs from cycle
+t + 3. ``CMD.CLR_CNT`` in cycle c clears both counters at the end of the cycle, so the
+words presented up to cycle c - 2 are discarded and the words from cycle c - 1
+on are counted.
 
 
 Latency
@@ -905,7 +972,10 @@ Slice registers
 
 ``SLICE[s]`` (0x400 + 4s, RW) holds the live offset of slice s in bits 9:0
 (s10.2, reset 0) and its gain in bits 25:16 (u10.9, reset 512). A write loads the
-live values. ``SLICE_LG[s]`` (0x480 + 4s, RO) holds the last-good copy in the
+offset if byte lane 0 or 1 is strobed and the gain if lane 2 or 3 is strobed.
+Unstrobed bits of a written field keep the live value, and a field that is not
+written keeps its hardware update of that cycle. In reduced configurations the
+SLICE registers at index N_SLICE and above are unmapped. ``SLICE_LG[s]`` (0x480 + 4s, RO) holds the last-good copy in the
 same layout.
 
 Tables
