@@ -1,0 +1,66 @@
+// =============================================================================
+// nt_lbdfe_err.sv : DFE error samples
+// =============================================================================
+
+module nt_lbdfe_err
+  import nt_pkg::*;
+#(
+    parameter int N_SYM = NT_SYMS
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  ffe_out_t [    N_SYM-1:0] i_y,
+    input  sym_t     [    N_SYM-1:0] i_dec,
+    input  sym_t                     i_seed,
+    input  fb_t      [NT_LEVELS-1:0] i_fb,
+    input  level_t   [NT_LEVELS-1:0] i_level,
+    output err_t     [    N_SYM-1:0] o_err
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int DIFF_W = FB_W + 2;
+  localparam logic signed [DIFF_W-1:0] ERR_MAX = DIFF_W'((1 << (ERR_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] ERR_MIN = DIFF_W'(-(1 << (ERR_W - 1)));
+
+  sym_t        [ N_SYM-1:0] prev;
+  logic signed [DIFF_W-1:0] diff    [N_SYM];
+  err_t        [ N_SYM-1:0] err_nxt;
+  err_t        [ N_SYM-1:0] err_r;
+
+  // ===========================================================================
+  // Error samples
+  // ===========================================================================
+  assign prev = {i_dec[N_SYM-2:0], i_seed};
+
+  always_comb begin
+    for (int n = 0; n < N_SYM; n++) begin
+      diff[n] = DIFF_W'(i_y[n]) - DIFF_W'(i_fb[prev[n]]) - DIFF_W'(i_level[i_dec[n]]);
+      if (diff[n] > ERR_MAX) begin
+        err_nxt[n] = err_t'(ERR_MAX);
+      end else if (diff[n] < ERR_MIN) begin
+        err_nxt[n] = err_t'(ERR_MIN);
+      end else begin
+        err_nxt[n] = err_t'(diff[n]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r <= err_nxt;
+  end
+
+  assign o_err = err_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar n = 0; n < N_SYM; n++) begin : g_sign
+    a_err_keeps_sign :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_nxt[n] < 0) == (diff[n] < 0));
+  end
+`endif
+
+endmodule
