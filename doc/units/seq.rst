@@ -1,0 +1,352 @@
+.. ============================================================================
+.. seq.rst : start-up and recovery sequencer nt_seq
+.. ============================================================================
+
+=================================
+nt_seq Start-up and Recovery
+=================================
+
+.. sectnum::
+
+Design
+======
+
+``nt_seq`` brings the lane up from signal detect to tracking and brings it back
+after a loss of signal, a loss of lock or a divergence. It drives the enables
+of the CDR, the VGA, the slice adaptation and the coefficient adaptation, and
+it issues the snapshot commands that every bank owner obeys. The sequencer
+rules of the Nitre-DSP Lane Interface Specification, section Loops and
+sequencer, apply. This document gives the structure and the exact rules.
+
+The unit is one module with three parts:
+
+1. A state machine with one state timer. Every waiting state compares the
+   timer with its profile timeout, and every recovery goes through one
+   rollback decision that chooses a restore or a fallback.
+2. The candidate logic of the tracking state, with an interval counter and a
+   clean-period counter.
+3. Limit registers that form the clean period, the stage dwell and the MSE
+   health flags from the profile and the programmed window sizes. They depend
+   on registers only and are registered before the state logic uses them.
+
+The snapshot commands, the timeout and link events and the counts are
+registered. The state, ``o_link_up`` and the loop controls are decoded from the
+state register. Every input is used in the cycle in which it is presented.
+
+Ports
+=====
+
+The ports of ``nt_seq`` are listed below. The MSE and window inputs and
+``i_clear``, ``i_vga_settled`` and ``o_vga_en`` come in addition to the ports of
+the first top-level instance.
+
+.. table:: nt_seq ports
+
+   ======================  ===  ================  =====================================================
+   Name                    Dir  Type              Function
+   ======================  ===  ================  =====================================================
+   ``i_clk``               in   logic             DSP clock
+   ``i_rst_n``             in   logic             synchronous reset, active low
+   ``i_enable``            in   logic             ``CTRL.SEQ_EN``
+   ``i_restart``           in   logic             ``CMD.SEQ_RESTART`` pulse
+   ``i_clear``             in   logic             ``CMD.CLR_CNT`` pulse
+   ``i_profile``           in   ``profile_t``     active profile
+   ``i_max_rollback``      in   4 bits            ``SEQ_CTRL.MAX_ROLLBACK``
+   ``i_manual_cdr_en``     in   logic             ``CTRL.CDR_EN``
+   ``i_manual_track``      in   logic             ``CTRL.CDR_TRACK``
+   ``i_manual_adapt``      in   logic             ``CTRL.ADAPT_EN``
+   ``i_manual_slice``      in   logic             ``CTRL.SLICE_ADAPT_EN``
+   ``i_sig_det``           in   logic             signal detect flag of ``nt_rxfe``
+   ``i_cdr_lock``          in   logic             lock flag of ``nt_cdr``
+   ``i_diverged``          in   logic             divergence guard flag of ``nt_adapt``
+   ``i_vga_settled``       in   logic             VGA settled flag of ``nt_adapt``
+   ``i_mse``               in   16 bits           MSE of the window that ends in this cycle
+   ``i_mse_valid``         in   logic             one-cycle pulse at every MSE window end
+   ``i_mse_limit``         in   16 bits           ``GUARD.MSE_LIMIT``
+   ``i_mse_win``           in   4 bits            ``MON_CTRL.MSE_WIN``
+   ``i_lock_win``          in   4 bits            ``CDR_LOCK1.WIN``
+   ``i_sd_win``            in   4 bits            ``SIGDET.WIN``
+   ``o_cdr_en``            out  logic             CDR loop enable
+   ``o_cdr_track``         out  logic             CDR track gains when 1, acquire gains when 0
+   ``o_hold``              out  logic             hold of the CDR, VGA and slice adaptation
+   ``o_adapt_en``          out  logic             coefficient adaptation enable
+   ``o_adapt_stage``       out  2 bits            0 levels and main tap, 1 all taps and h1, 2 tracking
+   ``o_vga_en``            out  logic             VGA adaptation enable
+   ``o_slice_adapt_en``    out  logic             slice adaptation enable
+   ``o_snap``              out  ``snap_cmd_t``    capture, promote, restore and fallback pulses
+   ``o_link_up``           out  logic             state is TRACK
+   ``o_state``             out  4 bits            state, ``SEQ_STATUS.STATE``
+   ``o_rollbacks``         out  8 bits            restores, saturating
+   ``o_fallbacks``         out  8 bits            fallbacks, saturating
+   ``o_timeouts``          out  8 bits            timeouts, saturating
+   ``o_timeout_event``     out  logic             one-cycle pulse per timeout
+   ``o_link_event``        out  logic             one-cycle pulse in the first TRACK cycle
+   ======================  ===  ================  =====================================================
+
+The module has two parameters. ``STAGE_WINDOWS`` (default 8) is the dwell of
+each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is the
+detection pipeline allowance in cycles. It must be at least the delay from an
+ADC word to the last health flag that the word can change. The CDR lock path
+takes 20 cycles (15 to the DFE error stage and 5 to the lock flag), so the
+default leaves 12 cycles for the MSE monitor and the divergence guard.
+
+Sequencer rules
+===============
+
+In this section a cycle is the cycle in which the sequencer sees its inputs
+and takes a decision. A decision changes the state and the counters at the end
+of that cycle, and its command or event pulse is on the output in the next
+cycle, together with the new state. A field written as ``X`` x 256 means the
+profile field times 256 cycles.
+
+States
+------
+
+The states and their encodings are listed below. The waiting states are
+SIGDET, VGA, CDR, STAGE0, STAGE1 and LOS.
+
+.. table:: States
+
+   =====  ==========  =========================================================
+   Code   State       Purpose
+   =====  ==========  =========================================================
+   0      IDLE        sequencer disabled, controls follow the CTRL bits
+   1      RESET       first state, one cycle with every loop off
+   2      SIGDET      wait for signal detect
+   3      VGA         wait for the VGA to settle
+   4      CDR         CDR acquisition, wait for lock
+   5      STAGE0      adaptation of the levels and the main tap
+   6      STAGE1      adaptation of all taps and the DFE tap
+   7      TRACK       tracking, ``o_link_up`` high, snapshots
+   8      LOS         loss of signal, loops held until signal detect returns
+   =====  ==========  =========================================================
+
+The state resets to IDLE. Every register of the unit is reset.
+
+Loop controls
+-------------
+
+The controls are decoded from the state as follows.
+
+.. table:: Controls by state
+
+   ===========  ======  =====  ====  =====  =====  ===  =====
+   State        cdr_en  track  hold  adapt  stage  vga  slice
+   ===========  ======  =====  ====  =====  =====  ===  =====
+   IDLE         CDR_EN  TRACK  0     ADAPT  2      ADA  SLICE
+   RESET        0       0      0     0      0      0    0
+   SIGDET       0       0      0     0      0      0    0
+   VGA          0       0      0     0      0      1    1
+   CDR          1       0      0     0      0      1    1
+   STAGE0       1       1      0     1      0      1    1
+   STAGE1       1       1      0     1      1      1    1
+   TRACK        1       1      0     1      2      1    1
+   LOS          0       0      1     0      0      1    1
+   ===========  ======  =====  ====  =====  =====  ===  =====
+
+In IDLE, CDR_EN, TRACK, ADAPT and SLICE are ``CTRL.CDR_EN``, ``CTRL.CDR_TRACK``,
+``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN`` of the same cycle, and ADA is
+``CTRL.ADAPT_EN`` again, so the VGA adapts with the coefficients.
+
+In LOS the CDR is disabled rather than held. The lock detector counts its
+windows while the loop is held, so with no signal it could report a loss of
+lock. Disabled, it clears its lock without a loss-of-lock event, and the
+phase and the integrator keep their values because a disabled loop does not
+update. The VGA and the slice adaptation stay enabled and are frozen by
+``o_hold``. The sequencer ignores ``i_cdr_lock`` in every state except STAGE0,
+STAGE1 and TRACK, where it is a fault, and CDR, where it is the exit
+condition.
+
+Priority in a cycle
+-------------------
+
+Each cycle applies the first rule that matches:
+
+1. ``i_enable`` low: the next state is IDLE.
+2. ``i_restart`` high, or the state is IDLE: the next state is RESET.
+3. ``o_snap.restore`` or ``o_snap.fallback`` high in this cycle: the state is
+   kept and no decision is taken. This keeps restores and fallbacks at least
+   two cycles apart, so a commit that ``nt_regs`` holds behind one is always
+   applied in the next cycle.
+4. The rule of the current state, below.
+
+Rules 1 and 2 issue no command. A restart leaves the banks, the datapath, the
+registers and the counts as they are. It clears the rollback streak and drops
+a pending candidate.
+
+State rules
+-----------
+
+Within a state the conditions are tested in the order listed, and the first
+that holds decides. LOS means ``i_sig_det`` low, LOL means ``i_cdr_lock`` low
+and DIV means ``i_diverged`` high while the guard is armed. A rollback to a
+state is described under Rollback.
+
+.. table:: Transitions
+
+   ==========  ==================================  ==================================
+   State       Condition                           Action
+   ==========  ==================================  ==================================
+   RESET       always                              SIGDET
+   SIGDET      ``i_sig_det``                       VGA
+   SIGDET      timer >= ``to_sd`` x 256            timeout, stay
+   VGA         LOS                                 LOS
+   VGA         ``i_vga_settled``                   CDR
+   VGA         timer >= ``to_vga`` x 256           timeout, rollback to VGA
+   CDR         LOS                                 LOS
+   CDR         ``i_cdr_lock``                      STAGE0
+   CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
+   STAGE0/1    LOS                                 LOS
+   STAGE0/1    LOL                                 rollback to CDR
+   STAGE0/1    DIV                                 rollback to STAGE0
+   STAGE0/1    stage done                          STAGE1 from STAGE0, TRACK from STAGE1
+   STAGE0/1    timer >= ``to_adapt`` x 256         timeout, rollback to STAGE0
+   TRACK       LOS                                 LOS
+   TRACK       LOL                                 rollback to CDR
+   TRACK       DIV                                 rollback to STAGE0
+   TRACK       otherwise                           candidate rules
+   LOS         ``i_sig_det``                       rollback to VGA
+   LOS         timer >= ``to_sd`` x 256            timeout, stay
+   ==========  ==================================  ==================================
+
+A stage is done when the timer has reached the stage dwell, the MSE flag is
+set, the guard is armed and ``i_diverged`` is low. The dwell is
+``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
+``to_adapt`` x 256 above the dwell, or every stage times out.
+
+Every timeout sets ``o_timeout_event`` for one cycle and adds one to
+``o_timeouts``. TRACK is the only state without a timeout. IDLE and RESET do
+not wait, and every state is entered only from RESET or from a waiting state,
+so the sequencer never hangs.
+
+State timer
+-----------
+
+The timer holds the number of cycles spent in the state, including the current
+cycle. It is 1 in the first cycle of a state and restarts at 1 after every
+change of state and after every timeout, restore or fallback, including those
+that return to the same state. It saturates at its maximum. A waiting state
+with timeout field T therefore leaves, or retries, after exactly T x 256
+cycles. With T = 0 it times out in its first cycle, or in its second when it
+was entered by a restore or fallback (rule 3).
+
+Rollback
+--------
+
+A rollback to state S takes the streak count, the number of restores since
+tracking was last reached:
+
+- streak below ``i_max_rollback``: a restore, ``o_rollbacks`` plus one, the
+  streak plus one, and the next state is S;
+- streak at or above ``i_max_rollback``: a fallback, ``o_fallbacks`` plus one,
+  the streak cleared, and the next state is SIGDET.
+
+With ``i_max_rollback`` zero every rollback is a fallback. After a loss of
+signal the rollback is taken when signal detect returns, so the restore is
+applied with the signal present and the lane starts again from VGA. The streak
+saturates at 15 and is cleared in every cycle whose next state is TRACK, IDLE
+or RESET, and by a fallback.
+
+Counts
+------
+
+``o_rollbacks``, ``o_fallbacks`` and ``o_timeouts`` saturate at 255. They
+change at the end of the decision cycle, so they show the new value together
+with the command or event pulse. ``i_clear`` clears all three, and an increment
+in the same cycle is lost. Neither a restart nor ``i_enable`` clears them.
+
+MSE flag
+--------
+
+At the end of a cycle with ``i_mse_valid`` high the MSE flag is set if
+``i_mse`` <= ``i_mse_limit`` and cleared otherwise. A window above the limit
+also raises an MSE fault for the next cycle. The flag is cleared instead, and
+the window of that cycle dropped, at the end of every cycle whose next state
+is STAGE0, STAGE1 or TRACK and which enters it, retries it or restores into
+it. The flag therefore describes the last window that ended in the current
+state.
+
+Guard arming
+------------
+
+``i_diverged`` can still describe the bank from before a restore, so the
+guard is disarmed by every restore and fallback decision and while the next
+state is IDLE or RESET. After a disarm the sequencer waits ``PIPE_DEPTH``
+cycles, then counts ``i_mse_valid`` pulses, and the guard is armed from the
+cycle after the second counted pulse. A disarmed guard makes DIV false and
+also keeps the stages from finishing, so a divergence that persists after a
+restore ends in a fallback.
+
+Candidate rules
+---------------
+
+A candidate is pending from its capture until its promotion or discard, and
+leaving TRACK drops it. The rules in a TRACK cycle with no LOS, LOL or DIV are:
+
+- pending, with an MSE fault in this cycle: discard, with no command;
+- pending, with the clean count at or above P: promote;
+- not pending, with the interval count at or above ``snap_interval`` x 256
+  and the MSE flag set: capture.
+
+The interval count is 1 in the first TRACK cycle and in the cycle of each
+capture pulse, and rises by one per cycle, saturating at 65,535. A capture
+pulse therefore comes at least ``snap_interval`` x 256 cycles after the
+previous capture pulse or after the first TRACK cycle, and never while a
+candidate is pending.
+
+The clean count is 1 in the cycle of the capture pulse and rises by one per
+pending cycle. With no fault, the promote pulse comes exactly P cycles after
+the capture pulse. Any LOS, LOL, DIV or MSE fault in the cycles from the
+capture pulse to the cycle before the promote pulse discards the candidate.
+``nt_adapt`` ignores a promote of a candidate that a host commit has discarded.
+
+The clean period P is
+
+   P = max( ``snap_clean`` x 256, 2^(E + 5) + ``PIPE_DEPTH`` )
+
+where E = max(``i_mse_win``, ``i_lock_win``, ``i_sd_win``) is the largest
+window field, so 2^(E + 5) is two windows of the slowest detector.
+Each detector reports a fault at the end of its first bad window (the lock
+detector clears lock after one bad window, signal detect clears its flag at one
+window below the clear threshold, and the MSE is compared at every window end),
+so the hysteresis adds no window. A fault present at the ADC input at the
+capture is seen at the latest two windows plus the pipeline later, which is
+before the promotion. P is formed from the register fields with a shift and an
+add, and a change of a field reaches P within two cycles. It is at most
+2^20 + ``PIPE_DEPTH`` cycles.
+
+Snapshot commands
+-----------------
+
+``o_snap`` carries at most one command per cycle. Capture and promote are
+issued only in TRACK. Restore and fallback are issued only by a rollback, and
+never in consecutive cycles. Before the first promotion after a reset or a
+commit, the last-good bank is the committed bank, so an early rollback
+restores the committed set.
+
+Assertions
+==========
+
+The module carries the concurrent assertions below, which run in Verilator
+with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
+
+.. table:: Concurrent assertions
+
+   =========================  ==================================================================
+   Assertion                  Property
+   =========================  ==================================================================
+   ``a_state_legal``          the state is one of the nine encodings
+   ``a_snap_one``             at most one snapshot command per cycle
+   ``a_restore_gap``          no restore or fallback in the cycle after either
+   ``a_link_up_track``        ``o_link_up`` high exactly in TRACK
+   ``a_snapshot_in_track``    capture and promote only in TRACK
+   ``a_capture_healthy``      a capture follows a cycle with lock, signal and the MSE flag
+   ``a_promote_clean``        a promote follows a full clean period with no MSE fault
+   ``a_waiting_leaves``       a waiting state at its timeout changes state or times out
+   ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
+   ``a_idle_manual``          in IDLE the controls equal the CTRL bits
+   ``a_hold_only_los``        ``o_hold`` only in LOS
+   ``a_outputs_known``        commands, state and controls never unknown out of reset
+   =========================  ==================================================================
+
+The unit has no testbench of its own. Its rules are tested at the top level.

@@ -1,0 +1,581 @@
+// =============================================================================
+// nt_seq.sv : start-up and recovery sequencer
+// =============================================================================
+
+module nt_seq
+  import nt_pkg::*;
+  import nt_regs_pkg::SEQ_STATE_W;
+  import nt_regs_pkg::SEQ_COUNT_W;
+  import nt_regs_pkg::MSE_W;
+#(
+    parameter int STAGE_WINDOWS = 8,
+    parameter int PIPE_DEPTH    = 32
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_enable,
+    input  logic                        i_restart,
+    input  logic                        i_clear,
+    input  profile_t                    i_profile,
+    input  logic      [            3:0] i_max_rollback,
+    input  logic                        i_manual_cdr_en,
+    input  logic                        i_manual_track,
+    input  logic                        i_manual_adapt,
+    input  logic                        i_manual_slice,
+    input  logic                        i_sig_det,
+    input  logic                        i_cdr_lock,
+    input  logic                        i_diverged,
+    input  logic                        i_vga_settled,
+    input  logic      [      MSE_W-1:0] i_mse,
+    input  logic                        i_mse_valid,
+    input  logic      [      MSE_W-1:0] i_mse_limit,
+    input  logic      [            3:0] i_mse_win,
+    input  logic      [            3:0] i_lock_win,
+    input  logic      [            3:0] i_sd_win,
+    output logic                        o_cdr_en,
+    output logic                        o_cdr_track,
+    output logic                        o_hold,
+    output logic                        o_adapt_en,
+    output logic      [            1:0] o_adapt_stage,
+    output logic                        o_vga_en,
+    output logic                        o_slice_adapt_en,
+    output snap_cmd_t                   o_snap,
+    output logic                        o_link_up,
+    output logic      [SEQ_STATE_W-1:0] o_state,
+    output logic      [SEQ_COUNT_W-1:0] o_rollbacks,
+    output logic      [SEQ_COUNT_W-1:0] o_fallbacks,
+    output logic      [SEQ_COUNT_W-1:0] o_timeouts,
+    output logic                        o_timeout_event,
+    output logic                        o_link_event
+);
+
+  // ===========================================================================
+  // States, widths and limits
+  // ===========================================================================
+  typedef enum logic [SEQ_STATE_W-1:0] {
+    ST_IDLE   = 4'd0,
+    ST_RESET  = 4'd1,
+    ST_SIGDET = 4'd2,
+    ST_VGA    = 4'd3,
+    ST_CDR    = 4'd4,
+    ST_STAGE0 = 4'd5,
+    ST_STAGE1 = 4'd6,
+    ST_TRACK  = 4'd7,
+    ST_LOS    = 4'd8
+  } state_e;
+
+  localparam int FIELD_W = 8;
+  localparam int UNIT_SHIFT = 8;  // timeouts, interval and clean in 256 cycles
+  localparam int WIN_BASE = 4;  // window 2^(field + 4) cycles
+  localparam int WIN_FIELD_W = 4;
+  localparam int WIN_EXP_W = WIN_FIELD_W + 1;
+  localparam int WIN_EXP_MAX = (1 << WIN_FIELD_W) - 1 + WIN_BASE;
+  localparam int STAGE_COUNT_W = $clog2(STAGE_WINDOWS + 1);
+  localparam int TIMER_W = WIN_EXP_MAX + STAGE_COUNT_W + 1;
+  localparam int SPAN_W = FIELD_W + UNIT_SHIFT;
+  localparam int CLEAN_W = WIN_EXP_MAX + 2;
+  localparam int STREAK_W = 4;
+  localparam int ARM_COUNT = 2;
+  localparam int ARM_W = 2;
+  localparam int SETTLE_W = $clog2(PIPE_DEPTH + 1);
+
+  localparam logic [1:0] STAGE_LEVELS = 2'd0;
+  localparam logic [1:0] STAGE_ALL = 2'd1;
+  localparam logic [1:0] STAGE_TRACK = 2'd2;
+
+  localparam logic [TIMER_W-1:0] TIMER_MAX = '1;
+  localparam logic [SPAN_W-1:0] SPAN_MAX = '1;
+  localparam logic [CLEAN_W-1:0] CLEAN_MAX = '1;
+  localparam logic [STREAK_W-1:0] STREAK_MAX = '1;
+  localparam logic [SEQ_COUNT_W-1:0] COUNT_MAX = '1;
+
+  state_e                   state_r;
+  state_e                   state_nxt;
+
+  // ===========================================================================
+  // Profile limits
+  // ===========================================================================
+  // The limits depend on registers only, so they are registered once and the
+  // state logic never sees the shifters or the window maximum.
+  logic   [WIN_FIELD_W-1:0] win_slowest;
+  logic   [  WIN_EXP_W-1:0] adapt_exp;
+  logic   [  WIN_EXP_W-1:0] bound_exp;
+  logic   [    CLEAN_W-1:0] bound_nxt;
+  logic   [    CLEAN_W-1:0] clean_floor;
+  logic   [    TIMER_W-1:0] dwell_nxt;
+
+  logic   [    CLEAN_W-1:0] bound_r;
+  logic   [    CLEAN_W-1:0] period_r;
+  logic   [    TIMER_W-1:0] dwell_r;
+
+  always_comb begin
+    win_slowest = i_mse_win;
+    if (i_lock_win > win_slowest) win_slowest = i_lock_win;
+    if (i_sd_win > win_slowest) win_slowest = i_sd_win;
+  end
+
+  // Two full windows of the slowest detector plus the pipeline
+  assign bound_exp   = WIN_EXP_W'(win_slowest) + WIN_EXP_W'(WIN_BASE + 1);
+  assign bound_nxt   = (CLEAN_W'(1) << bound_exp) + CLEAN_W'(PIPE_DEPTH);
+  assign clean_floor = CLEAN_W'({i_profile.snap_clean, UNIT_SHIFT'(0)});
+
+  assign adapt_exp   = WIN_EXP_W'(i_profile.adapt_win) + WIN_EXP_W'(WIN_BASE);
+  assign dwell_nxt   = TIMER_W'(STAGE_WINDOWS) << adapt_exp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r  <= '0;
+      period_r <= CLEAN_MAX;
+      dwell_r  <= TIMER_MAX;
+    end else begin
+      bound_r  <= bound_nxt;
+      period_r <= (bound_r > clean_floor) ? bound_r : clean_floor;
+      dwell_r  <= dwell_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // MSE health
+  // ===========================================================================
+  logic mse_ok_r;
+  logic mse_high_r;
+  logic clear_mse;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mse_ok_r   <= 1'b0;
+      mse_high_r <= 1'b0;
+    end else begin
+      mse_high_r <= i_mse_valid && (i_mse > i_mse_limit);
+      if (clear_mse) begin
+        mse_ok_r <= 1'b0;
+      end else if (i_mse_valid) begin
+        mse_ok_r <= i_mse <= i_mse_limit;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Divergence arming
+  // ===========================================================================
+  // The guard flag can still describe the bank from before a restore, so it
+  // is ignored until two MSE windows have closed after the restored words
+  // reached the monitor. A stage cannot finish before then either, so a
+  // lasting divergence ends in a fallback rather than a brief link-up.
+  logic                disarm;
+  logic [SETTLE_W-1:0] settle_r;
+  logic [   ARM_W-1:0] windows_r;
+  logic                armed;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || disarm) begin
+      settle_r  <= '0;
+      windows_r <= '0;
+    end else if (settle_r != SETTLE_W'(PIPE_DEPTH)) begin
+      settle_r <= settle_r + 1'b1;
+    end else if (i_mse_valid && windows_r != ARM_W'(ARM_COUNT)) begin
+      windows_r <= windows_r + 1'b1;
+    end
+  end
+
+  assign armed = windows_r == ARM_W'(ARM_COUNT);
+
+  // ===========================================================================
+  // State timer and timeouts
+  // ===========================================================================
+  // The timer holds the number of cycles spent in the state including the
+  // current one, so a state times out after exactly its limit.
+  logic [TIMER_W-1:0] timer_r;
+  logic [FIELD_W-1:0] timeout_field;
+  logic [TIMER_W-1:0] timeout_limit;
+  logic               time_up;
+  logic               stage_done;
+  logic               restart_timer;
+
+  always_comb begin
+    case (state_r)
+      ST_SIGDET, ST_LOS:    timeout_field = i_profile.to_sd;
+      ST_VGA:               timeout_field = i_profile.to_vga;
+      ST_CDR:               timeout_field = i_profile.to_cdr;
+      ST_STAGE0, ST_STAGE1: timeout_field = i_profile.to_adapt;
+      default:              timeout_field = '1;
+    endcase
+  end
+
+  assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
+  assign time_up       = timer_r >= timeout_limit;
+  assign stage_done    = timer_r >= dwell_r && mse_ok_r && armed && !i_diverged;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart_timer) begin
+      timer_r <= TIMER_W'(1);
+    end else if (timer_r != TIMER_MAX) begin
+      timer_r <= timer_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Candidate timers
+  // ===========================================================================
+  logic               pending_r;
+  logic [ SPAN_W-1:0] since_r;
+  logic [CLEAN_W-1:0] clean_r;
+  logic [ SPAN_W-1:0] interval_limit;
+  logic               interval_due;
+  logic               clean_due;
+
+  assign interval_limit = {i_profile.snap_interval, UNIT_SHIFT'(0)};
+  assign interval_due   = since_r >= interval_limit;
+  assign clean_due      = clean_r >= period_r;
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+  logic                  snap_busy;
+  logic                  los;
+  logic                  lol;
+  logic                  diverged;
+  logic                  rollback;
+  state_e                rollback_to;
+  logic                  timeout;
+  logic                  capture;
+  logic                  promote;
+  logic                  discard;
+  logic                  restore;
+  logic                  fallback;
+  logic                  entering;
+  logic   [STREAK_W-1:0] streak_r;
+
+  assign snap_busy = o_snap.restore || o_snap.fallback;
+  assign los       = !i_sig_det;
+  assign lol       = !i_cdr_lock;
+  assign diverged  = i_diverged && armed;
+
+  always_comb begin
+    state_nxt   = state_r;
+    rollback    = 1'b0;
+    rollback_to = ST_SIGDET;
+    timeout     = 1'b0;
+    capture     = 1'b0;
+    promote     = 1'b0;
+    discard     = 1'b0;
+
+    if (!i_enable) begin
+      state_nxt = ST_IDLE;
+    end else if (i_restart || state_r == ST_IDLE) begin
+      state_nxt = ST_RESET;
+    end else if (!snap_busy) begin
+      case (state_r)
+        ST_RESET: begin
+          state_nxt = ST_SIGDET;
+        end
+
+        ST_SIGDET: begin
+          if (i_sig_det) state_nxt = ST_VGA;
+          else if (time_up) timeout = 1'b1;
+        end
+
+        ST_VGA: begin
+          if (los) begin
+            state_nxt = ST_LOS;
+          end else if (i_vga_settled) begin
+            state_nxt = ST_CDR;
+          end else if (time_up) begin
+            timeout     = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_VGA;
+          end
+        end
+
+        ST_CDR: begin
+          if (los) begin
+            state_nxt = ST_LOS;
+          end else if (i_cdr_lock) begin
+            state_nxt = ST_STAGE0;
+          end else if (time_up) begin
+            timeout     = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_CDR;
+          end
+        end
+
+        ST_STAGE0, ST_STAGE1: begin
+          if (los) begin
+            state_nxt = ST_LOS;
+          end else if (lol) begin
+            rollback    = 1'b1;
+            rollback_to = ST_CDR;
+          end else if (diverged) begin
+            rollback    = 1'b1;
+            rollback_to = ST_STAGE0;
+          end else if (stage_done) begin
+            state_nxt = (state_r == ST_STAGE0) ? ST_STAGE1 : ST_TRACK;
+          end else if (time_up) begin
+            timeout     = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_STAGE0;
+          end
+        end
+
+        ST_TRACK: begin
+          if (los) begin
+            state_nxt = ST_LOS;
+          end else if (lol) begin
+            rollback    = 1'b1;
+            rollback_to = ST_CDR;
+          end else if (diverged) begin
+            rollback    = 1'b1;
+            rollback_to = ST_STAGE0;
+          end else if (pending_r) begin
+            if (mse_high_r) discard = 1'b1;
+            else if (clean_due) promote = 1'b1;
+          end else if (interval_due && mse_ok_r) begin
+            capture = 1'b1;
+          end
+        end
+
+        ST_LOS: begin
+          if (i_sig_det) begin
+            rollback    = 1'b1;
+            rollback_to = ST_VGA;
+          end else if (time_up) begin
+            timeout = 1'b1;
+          end
+        end
+
+        default: begin
+          state_nxt = ST_RESET;
+        end
+      endcase
+    end
+
+    // Rollback or, after too many in a row, fallback
+    restore  = rollback && (streak_r < i_max_rollback);
+    fallback = rollback && (streak_r >= i_max_rollback);
+    if (restore) state_nxt = rollback_to;
+    if (fallback) state_nxt = ST_SIGDET;
+  end
+
+  assign entering      = state_nxt != state_r;
+  assign restart_timer = entering || timeout || restore || fallback;
+  assign clear_mse     = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
+  assign disarm        = restore || fallback || state_nxt inside {ST_IDLE, ST_RESET};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Candidate and rollback streak
+  // ===========================================================================
+  logic track_next;
+
+  assign track_next = state_nxt == ST_TRACK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !track_next) begin
+      pending_r <= 1'b0;
+      clean_r   <= '0;
+    end else if (capture) begin
+      pending_r <= 1'b1;
+      clean_r   <= CLEAN_W'(1);
+    end else if (promote || discard) begin
+      pending_r <= 1'b0;
+      clean_r   <= '0;
+    end else if (pending_r && clean_r != CLEAN_MAX) begin
+      clean_r <= clean_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (track_next && state_r != ST_TRACK) || capture) begin
+      since_r <= SPAN_W'(1);
+    end else if (since_r != SPAN_MAX) begin
+      since_r <= since_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fallback || track_next || state_nxt inside {ST_IDLE, ST_RESET}) begin
+      streak_r <= '0;
+    end else if (restore && streak_r != STREAK_MAX) begin
+      streak_r <= streak_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Commands, events and counts
+  // ===========================================================================
+  snap_cmd_t                   snap_nxt;
+  logic                        timeout_event_r;
+  logic                        link_event_r;
+  logic      [SEQ_COUNT_W-1:0] rollbacks_r;
+  logic      [SEQ_COUNT_W-1:0] fallbacks_r;
+  logic      [SEQ_COUNT_W-1:0] timeouts_r;
+
+  always_comb begin
+    snap_nxt          = '0;
+    snap_nxt.capture  = capture;
+    snap_nxt.promote  = promote;
+    snap_nxt.restore  = restore;
+    snap_nxt.fallback = fallback;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_snap          <= '0;
+      timeout_event_r <= 1'b0;
+      link_event_r    <= 1'b0;
+    end else begin
+      o_snap          <= snap_nxt;
+      timeout_event_r <= timeout;
+      link_event_r    <= track_next && state_r != ST_TRACK;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      rollbacks_r <= '0;
+      fallbacks_r <= '0;
+      timeouts_r  <= '0;
+    end else begin
+      if (restore && rollbacks_r != COUNT_MAX) rollbacks_r <= rollbacks_r + 1'b1;
+      if (fallback && fallbacks_r != COUNT_MAX) fallbacks_r <= fallbacks_r + 1'b1;
+      if (timeout && timeouts_r != COUNT_MAX) timeouts_r <= timeouts_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Loop controls
+  // ===========================================================================
+  always_comb begin
+    o_cdr_en         = 1'b0;
+    o_cdr_track      = 1'b0;
+    o_hold           = 1'b0;
+    o_adapt_en       = 1'b0;
+    o_adapt_stage    = STAGE_LEVELS;
+    o_vga_en         = 1'b0;
+    o_slice_adapt_en = 1'b0;
+
+    case (state_r)
+      ST_IDLE: begin
+        o_cdr_en         = i_manual_cdr_en;
+        o_cdr_track      = i_manual_track;
+        o_adapt_en       = i_manual_adapt;
+        o_adapt_stage    = STAGE_TRACK;
+        o_vga_en         = i_manual_adapt;
+        o_slice_adapt_en = i_manual_slice;
+      end
+
+      ST_VGA: begin
+        o_vga_en         = 1'b1;
+        o_slice_adapt_en = 1'b1;
+      end
+
+      ST_CDR: begin
+        o_cdr_en         = 1'b1;
+        o_vga_en         = 1'b1;
+        o_slice_adapt_en = 1'b1;
+      end
+
+      ST_STAGE0, ST_STAGE1, ST_TRACK: begin
+        o_cdr_en         = 1'b1;
+        o_cdr_track      = 1'b1;
+        o_adapt_en       = 1'b1;
+        o_vga_en         = 1'b1;
+        o_slice_adapt_en = 1'b1;
+        if (state_r == ST_STAGE1) o_adapt_stage = STAGE_ALL;
+        if (state_r == ST_TRACK) o_adapt_stage = STAGE_TRACK;
+      end
+
+      // The CDR is disabled rather than held, so its lock clears without a
+      // loss-of-lock event while the held loop counts windows of no signal.
+      ST_LOS: begin
+        o_hold           = 1'b1;
+        o_vga_en         = 1'b1;
+        o_slice_adapt_en = 1'b1;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_link_up       = state_r == ST_TRACK;
+  assign o_state         = state_r;
+  assign o_rollbacks     = rollbacks_r;
+  assign o_fallbacks     = fallbacks_r;
+  assign o_timeouts      = timeouts_r;
+  assign o_timeout_event = timeout_event_r;
+  assign o_link_event    = link_event_r;
+
+  logic unused_profile;
+  assign unused_profile = ^{i_profile.kp_acq, i_profile.ki_acq, i_profile.kp_trk,
+                            i_profile.ki_trk, i_profile.dead_zone, i_profile.slice_win};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic waiting;
+
+  assign waiting = state_r inside {ST_SIGDET, ST_VGA, ST_CDR, ST_STAGE0, ST_STAGE1, ST_LOS};
+
+  a_state_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r inside {ST_IDLE, ST_RESET, ST_SIGDET, ST_VGA, ST_CDR, ST_STAGE0, ST_STAGE1, ST_TRACK,
+                    ST_LOS});
+
+  a_snap_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_snap));
+
+  a_restore_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snap.restore || o_snap.fallback |=> !o_snap.restore && !o_snap.fallback);
+
+  a_link_up_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_up == (state_r == ST_TRACK));
+
+  a_snapshot_in_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_snap.capture || o_snap.promote |-> state_r == ST_TRACK);
+
+  a_capture_healthy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.capture |-> $past(
+      i_cdr_lock && i_sig_det && mse_ok_r
+  ));
+
+  a_promote_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.promote |-> $past(
+      pending_r && clean_r >= period_r && !mse_high_r
+  ));
+
+  a_waiting_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enable && !i_restart && waiting && time_up && !snap_busy
+    |=> state_r != $past(
+      state_r
+  ) || o_timeout_event);
+
+  a_disabled_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> state_r == ST_IDLE);
+
+  a_idle_manual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_IDLE |-> {o_cdr_en, o_cdr_track, o_adapt_en, o_slice_adapt_en, o_hold}
+        == {i_manual_cdr_en, i_manual_track, i_manual_adapt, i_manual_slice, 1'b0});
+
+  a_hold_only_los :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> state_r == ST_LOS);
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_snap, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
+  ));
+`endif
+
+endmodule
