@@ -583,8 +583,9 @@ wins over a restore, and the phase update of the cycle is unaffected.
 Loops and sequencer
 ===================
 
-The adaptation, slice adaptation, sequencer and monitor rules of this section
-are fixed with those units. The rules below are binding on them.
+This section gives the behaviour of the loops. The cycle-exact rules of each
+loop are in its unit document, cited below, which is part of this
+specification.
 
 Adaptation
 ----------
@@ -594,7 +595,11 @@ for every coefficient over each valid word and accumulate them over a window
 of 2^(``adapt_win``+4) words from the active profile. An update engine visits
 one coefficient group per cycle, steps each coefficient whose accumulated
 correlation passes the dead zone by one LSB, clamps it to its range and skips
-frozen ones. The FFE regressor of tap k for output j is x'(j - k). The
+frozen ones. A coefficient steps when its window sum A satisfies
+abs(A) > DEAD_ZONE 2^(WIN+4). FFE-tap and active-tap terms count once per
+symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
+terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
+in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
 cleared and ``ADAPT_CTRL.MAIN_EN`` is set. c(m-1) is never adapted while the CDR
 loop is closed. h1 and a are both kept converged in both modes, the tap of the
@@ -602,8 +607,8 @@ inactive mode on a decimated subset of symbols with its own error.
 
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
-clamp counts only together with a high MSE, and frozen taps are excluded, so a
-committed maximum DFE tap is legal.
+clamp counts only when the window MSE exceeds half of ``GUARD.MSE_LIMIT``, and
+frozen taps are excluded, so a committed maximum DFE tap is legal.
 
 Slice adaptation
 ----------------
@@ -639,12 +644,28 @@ After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without reaching tracking,
 the sequencer falls back to the committed bank with a zeroed integrator, counts
 the event and starts again from signal detect.
 
+The clean period is max(``snap_clean`` x 256, 2^(E+5) + 32) cycles, with E
+the largest of ``MON_CTRL.MSE_WIN``, ``CDR_LOCK1.WIN`` and ``SIGDET.WIN``.
+While signal detect is low after a loss of signal, the CDR loop is disabled and
+the VGA and slice adaptation are held, so no loss of lock is reported.
+``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
+``SEQ_STATUS`` and ``CMD.SEQ_RESTART`` does not. The exact rules are in the
+nt_seq Start-up and Recovery document, section Sequencer rules.
+
 With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 ``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
 
 Monitors
 --------
+
+The MSE estimator squares min(abs(e), 255) for the first 128 symbols of every
+valid error word, sums over windows of 2^(``MON_CTRL.MSE_WIN``+4) cycles
+starting with the first valid word, and reports floor(S / 2^(MSE_WIN+11)) in
+FFE output LSB squared in ``MSE``. The exact rules are in the MSE Estimator
+document, section MSE estimator rules. The SNR estimate, the error-burst
+histogram and the eye scanner are defined in the nt_mon Lane Monitors
+document.
 
 The PRBS checker works on the 320 host receive bits of valid words with the
 pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
