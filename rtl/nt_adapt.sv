@@ -5,24 +5,47 @@
 module nt_adapt
   import nt_pkg::*;
   import nt_regs_pkg::*;
-(
-    input  logic       i_clk,
-    input  logic       i_rst_n,
+  import nt_adapt_pkg::*;
+#(
+    parameter int N_SYM = NT_SYMS
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // Host commit
-    input  logic       i_commit,
-    input  bank_t      i_commit_bank,
-    // Sequencer snapshots and freeze mask
-    input  snap_cmd_t  i_snap,
-    input  freeze_t    i_freeze,
-    // Engine step
-    input  logic       i_step_valid,
-    input  coef_mask_t i_step_up,
-    input  coef_mask_t i_step_down,
-    output logic       o_step_taken,
+    input  logic                    i_commit,
+    input  bank_t                   i_commit_bank,
+    // Sequencer
+    input  snap_cmd_t               i_snap,
+    input  logic                    i_adapt_en,
+    input  logic        [      1:0] i_adapt_stage,
+    input  logic                    i_vga_en,
+    input  logic                    i_cdr_en,
+    input  logic                    i_hold,
+    // Configuration
+    input  freeze_t                 i_freeze,
+    input  adapt_ctrl_t             i_adapt_ctrl,
+    input  guard_t                  i_guard,
+    input  logic        [      3:0] i_adapt_win,
+    input  logic        [      7:0] i_dead_zone,
+    // Corrected samples from nt_rxfe
+    input  sample_t     [N_SYM-1:0] i_word,
+    input  logic                    i_word_valid,
+    // DFE error stage
+    input  err_t        [N_SYM-1:0] i_err,
+    input  sym_t        [N_SYM-1:0] i_err_dec,
+    input  ffe_out_t    [N_SYM-1:0] i_err_y,
+    input  logic                    i_err_valid,
+    input  coef_t                   i_err_coef,
+    // Window MSE
+    input  logic        [MSE_W-1:0] i_mse,
+    input  logic                    i_mse_valid,
+    // Status
+    output logic                    o_diverged,
+    output logic                    o_vga_settled,
     // Banks
-    output bank_t      o_live,
-    output bank_t      o_candidate,
-    output bank_t      o_lastgood
+    output bank_t                   o_live,
+    output bank_t                   o_candidate,
+    output bank_t                   o_lastgood
 );
 
   // ===========================================================================
@@ -41,14 +64,95 @@ module nt_adapt
   // ===========================================================================
   // Banks
   // ===========================================================================
-  bank_t live_r;
-  bank_t live_nxt;
-  bank_t candidate_r;
-  bank_t candidate_nxt;
-  logic candidate_valid_r;
-  logic candidate_valid_nxt;
-  bank_t lastgood_r;
-  bank_t lastgood_nxt;
+  bank_t              live_r;
+  bank_t              live_nxt;
+  bank_t              candidate_r;
+  bank_t              candidate_nxt;
+  logic               candidate_valid_r;
+  logic               candidate_valid_nxt;
+  bank_t              lastgood_r;
+  bank_t              lastgood_nxt;
+
+  // ===========================================================================
+  // Correlators
+  // ===========================================================================
+  logic               bank_clear;
+  logic               corr_run;
+  acc_t  [N_COEF-1:0] sums;
+  logic               sums_valid;
+
+  assign bank_clear = i_snap.restore || i_snap.fallback || i_commit;
+  assign corr_run   = (i_adapt_en || i_vga_en) && !i_hold;
+
+  nt_adapt_corr #(
+      .N_SYM(N_SYM)
+  ) u_corr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_word      (i_word),
+      .i_word_valid(i_word_valid),
+      .i_err       (i_err),
+      .i_err_dec   (i_err_dec),
+      .i_err_y     (i_err_y),
+      .i_err_valid (i_err_valid),
+      .i_err_coef  (i_err_coef),
+      .i_run       (corr_run),
+      .i_clear     (bank_clear),
+      .i_win       (i_adapt_win),
+      .i_vga_target(i_adapt_ctrl.vga_target),
+      .o_sums      (sums),
+      .o_sums_valid(sums_valid)
+  );
+
+  // ===========================================================================
+  // Update engine
+  // ===========================================================================
+  logic       step_valid;
+  coef_mask_t step_up;
+  coef_mask_t step_down;
+  logic       step_taken;
+
+  nt_adapt_engine u_engine (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sums       (sums),
+      .i_sums_valid (sums_valid),
+      .i_clear      (bank_clear),
+      .i_adapt_en   (i_adapt_en),
+      .i_stage      (i_adapt_stage),
+      .i_vga_en     (i_vga_en),
+      .i_cdr_en     (i_cdr_en),
+      .i_hold       (i_hold),
+      .i_main_en    (i_adapt_ctrl.main_en),
+      .i_freeze     (i_freeze),
+      .i_win        (i_adapt_win),
+      .i_dead_zone  (i_dead_zone),
+      .i_main_pos   (live_r.coef.main_pos),
+      .i_vga        (live_r.vga),
+      .o_step_valid (step_valid),
+      .o_step_up    (step_up),
+      .o_step_down  (step_down),
+      .o_vga_settled(o_vga_settled)
+  );
+
+  // ===========================================================================
+  // Divergence guard
+  // ===========================================================================
+  nt_adapt_guard u_guard (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_live     (live_r.coef),
+      .i_freeze   (i_freeze),
+      .i_main_en  (i_adapt_ctrl.main_en),
+      .i_cdr_en   (i_cdr_en),
+      .i_adapt_en (i_adapt_en),
+      .i_hold     (i_hold),
+      .i_guard    (i_guard),
+      .i_mse      (i_mse),
+      .i_mse_valid(i_mse_valid),
+      .i_clear    (bank_clear),
+      .o_diverged (o_diverged)
+  );
 
   // ===========================================================================
   // Freeze mask per coefficient
@@ -73,8 +177,8 @@ module nt_adapt
   coef_mask_t down;
   bank_t      stepped;
 
-  assign up   = i_step_up & ~frozen;
-  assign down = i_step_down & ~frozen;
+  assign up   = step_up & ~frozen;
+  assign down = step_down & ~frozen;
 
   always_comb begin
     stepped = live_r;
@@ -159,8 +263,8 @@ module nt_adapt
   // ===========================================================================
   logic bank_request;
 
-  assign bank_request = i_snap.fallback || i_snap.restore || i_commit;
-  assign o_step_taken = i_step_valid && !bank_request;
+  assign bank_request = bank_clear;
+  assign step_taken   = step_valid && !bank_request;
 
   always_comb begin
     if (i_snap.fallback) begin
@@ -169,7 +273,7 @@ module nt_adapt
       live_nxt = restored;
     end else if (i_commit) begin
       live_nxt = i_commit_bank;
-    end else if (o_step_taken) begin
+    end else if (step_taken) begin
       live_nxt = stepped;
     end else begin
       live_nxt = live_r;
@@ -259,20 +363,19 @@ module nt_adapt
 
   a_step_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_step_valid |-> (i_step_up & i_step_down) == '0);
+    step_valid |-> (step_up & step_down) == '0);
 
   a_step_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_step_valid && bank_request |-> !o_step_taken);
+    step_valid && bank_request |-> !step_taken);
 
   a_step_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_taken |=> step_bounded(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_taken |=> step_bounded(
       $past(live_r), live_r
   ));
 
   a_live_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !bank_request && !i_step_valid |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bank_request && !step_valid |=> $stable(
       live_r
   ));
 

@@ -24,6 +24,13 @@ steps from the update engine. Every bank is a register that is loaded whole
 in one cycle, so a word always sees one complete set. A valid flag marks the
 candidate that may still be promoted.
 
+The loops around the bank are sign-sign LMS. ``nt_adapt_corr`` correlates the
+error samples of the DFE error stage with the delayed signs of the corrected
+samples and with the decisions, and sums the correlations over a window.
+``nt_adapt_engine`` visits the window sums one group of four coefficients per
+cycle and requests steps of one LSB. ``nt_adapt_guard`` watches the live bank
+and the window MSE of ``nt_mon`` for divergence.
+
 Ports
 =====
 
@@ -31,26 +38,42 @@ The ports of ``nt_adapt`` are listed below.
 
 .. table:: nt_adapt ports
 
-   ==================  ===  ===============  ====================================================
-   Name                Dir  Type             Function
-   ==================  ===  ===============  ====================================================
-   ``i_clk``           in   logic            DSP clock
-   ``i_rst_n``         in   logic            synchronous reset, active low
-   ``i_commit``        in   logic            host commit, one cycle
-   ``i_commit_bank``   in   ``bank_t``       committed bank at the end of the cycle
-   ``i_snap``          in   ``snap_cmd_t``   capture, promote, restore and fallback
-   ``i_freeze``        in   ``freeze_t``     fields of ``ADAPT_FREEZE``
-   ``i_step_valid``    in   logic            engine step request
-   ``i_step_up``       in   ``coef_mask_t``  coefficients to raise by one LSB
-   ``i_step_down``     in   ``coef_mask_t``  coefficients to lower by one LSB
-   ``o_step_taken``    out  logic            the step of this cycle is applied
-   ``o_live``          out  ``bank_t``       live bank
-   ``o_candidate``     out  ``bank_t``       candidate bank
-   ``o_lastgood``      out  ``bank_t``       last-good bank
-   ==================  ===  ===============  ====================================================
+   ===================  ===  ==================  ===============================================
+   Name                 Dir  Type                Function
+   ===================  ===  ==================  ===============================================
+   ``N_SYM``            par  int                 symbols per word
+   ``i_clk``            in   logic               DSP clock
+   ``i_rst_n``          in   logic               synchronous reset, active low
+   ``i_commit``         in   logic               host commit, one cycle
+   ``i_commit_bank``    in   ``bank_t``          committed bank at the end of the cycle
+   ``i_snap``           in   ``snap_cmd_t``      capture, promote, restore and fallback
+   ``i_adapt_en``       in   logic               ``nt_seq`` ``o_adapt_en``
+   ``i_adapt_stage``    in   logic [1:0]         ``nt_seq`` ``o_adapt_stage``
+   ``i_vga_en``         in   logic               ``nt_seq`` ``o_vga_en``
+   ``i_cdr_en``         in   logic               ``nt_seq`` ``o_cdr_en``
+   ``i_hold``           in   logic               ``nt_seq`` ``o_hold``
+   ``i_freeze``         in   ``freeze_t``        fields of ``ADAPT_FREEZE``
+   ``i_adapt_ctrl``     in   ``adapt_ctrl_t``    fields of ``ADAPT_CTRL``
+   ``i_guard``          in   ``guard_t``         fields of ``GUARD``
+   ``i_adapt_win``      in   logic [3:0]         ``PROFn_ADAPT.WIN`` of the active profile
+   ``i_dead_zone``      in   logic [7:0]         ``PROFn_ADAPT.DEAD_ZONE`` of the active profile
+   ``i_word``           in   ``sample_t`` x N    ``nt_rxfe`` ``o_word``
+   ``i_word_valid``     in   logic               ``nt_rxfe`` ``o_valid``
+   ``i_err``            in   ``err_t`` x N       ``nt_lbdfe`` ``o_err``
+   ``i_err_dec``        in   ``sym_t`` x N       ``nt_lbdfe`` ``o_err_dec``
+   ``i_err_y``          in   ``ffe_out_t`` x N   ``nt_lbdfe`` ``o_err_y``
+   ``i_err_valid``      in   logic               ``nt_lbdfe`` ``o_err_valid``
+   ``i_err_coef``       in   ``coef_t``          ``nt_lbdfe`` ``o_err_coef``
+   ``i_mse``            in   logic [15:0]        ``nt_mon`` ``o_mse``
+   ``i_mse_valid``      in   logic               ``nt_mon`` ``o_mse_valid``
+   ``o_diverged``       out  logic               divergence flag, sticky
+   ``o_vga_settled``    out  logic               VGA loop settled
+   ``o_live``           out  ``bank_t``          live bank
+   ``o_candidate``      out  ``bank_t``          candidate bank
+   ``o_lastgood``       out  ``bank_t``          last-good bank
+   ===================  ===  ==================  ===============================================
 
-``coef_mask_t`` has one bit for each FFE tap, h1, a, each level and the VGA
-code. Every bank and the candidate flag reset to the reset set of the
+Every bank and the candidate flag reset to the reset set of the
 specification, and the candidate flag to zero.
 
 Requests
@@ -126,20 +149,171 @@ the restore.
 Engine step
 ===========
 
-The update engine drives ``i_step_valid`` with one mask of coefficients to
-raise and one to lower, and the core applies the steps to the live bank as it
+The update engine drives a step request with one mask of coefficients to
+raise and one to lower (``coef_mask_t``, one bit for each FFE tap, h1, a,
+each level and the VGA code), and the core applies the steps to the live bank as it
 stands in that cycle. An engine that read the bank before a commit or restore
 therefore never writes a stale value back. A coefficient moves by one LSB and
 stops at the end of its range, which is the full range of its format:
 -512 to 511 for the taps, h1 and the levels, 0 to 255 for a and 0 to 63 for the
-VGA code. Frozen coefficients are not stepped. The engine must never raise and
-lower one coefficient in the same request. The main-cursor hold and the rule
-for c(m-1) while the CDR loop is closed belong to the engine.
+VGA code. Frozen coefficients are not stepped. The engine never raises and
+lowers one coefficient in the same request. A step in a cycle with a commit,
+restore or fallback is dropped.
+
+Adaptation rules
+================
+
+Sign convention
+---------------
+
+In this section sgn(v) is +1 for v >= 0 and -1 otherwise, N is ``N_SYM``, and
+a word means a word of the DFE error stage with ``i_err_valid`` high. For a
+decision q, the regressor sign r(q) is +1 for q >= 2 and -1 otherwise. Every
+correlation is signed so that a positive sum raises its coefficient.
+
+Regressor alignment
+-------------------
+
+The error word of FFE word w leaves the DFE error stage 11 cycles after the
+corrected word w left ``nt_rxfe``. The signs of the corrected samples are
+delayed by 11 cycles to meet it. The regressor of tap k for output j is
+x'(j - k), and an index below zero reaches the last 23 corrected samples
+before word w. Those samples are zero until a valid word has passed, and
+sgn(0) = +1. An assertion checks that the delayed ``i_word_valid`` equals
+``i_err_valid``.
+
+The previous decision d(n-1) of symbol 0 is the last decision of the previous
+word, and 0 until a valid word has passed.
+
+Word terms
+----------
+
+Every word adds the terms below to the window sums. e(n) is the error sample,
+d(n) the decision and y(n) the FFE output of symbol n, all from the error stage.
+
+.. table:: Correlation term of one word
+
+   ===============  ==================================================================
+   Coefficient      Term
+   ===============  ==================================================================
+   FFE tap k        - sum_n sgn(e(n)) sgn(x'(n - k))
+   tap in force     sum_n sgn(e(n)) r(d(n-1))
+   other tap        8 sum_{n mod 8 = 7} sgn(e2(n)) r(d(n-1))
+   level q          4 sum_{n : d(n) = q} sgn(e(n))
+   ===============  ==================================================================
+
+The tap in force is h1 in DFE mode and a in MLSE mode, and the other tap is
+the remaining one, by the mode of the word's own set. The other tap uses its
+own error on every eighth symbol,
+
+   e2(n) = y(n) - F2(d(n-1)) - L(d(n))
+
+with exact arithmetic, where F2(p) = rnd(a L(p) / 2^8) in DFE mode and
+F2(p) = h1 s(p) in MLSE mode, with the word's own a, h1 and levels. The
+weights 8 and 4 bring the term of the other tap and of a level to the scale of
+a full-word term, so one dead zone serves every coefficient.
+
+The VGA term comes from the corrected words at ``i_word``, one per valid word
+there. With S the sum of the magnitudes of the N corrected samples (the
+magnitude of -128 is 128) and T = ``ADAPT_CTRL.VGA_TARGET``, the term is +16
+if S < N T, -16 if S > N T and 0 otherwise. A raised VGA code is taken to
+raise the signal.
+
+Window
+------
+
+The sums run while the loops run, that is while (``i_adapt_en`` or
+``i_vga_en``) and not ``i_hold``. A window closes with the word that brings the
+word count to 2^(``WIN``+4), with ``WIN`` read in that cycle (or with the next
+word if ``WIN`` has been lowered below the count). The closed sums are handed
+to the engine and the next window starts from zero. Each sum is 30 bits,
+which holds the largest level sum of the longest window, so no sum saturates.
+
+The sums and the word count are cleared, and any closed window not yet
+visited is dropped, in every cycle in which the loops do not run and in the
+cycle of a commit, restore or fallback. After a commit, restore or fallback in
+cycle c, the terms of error words at the error stage output up to cycle c + 14
+and of corrected words at ``i_word`` up to cycle c + 15 are discarded, because
+they come from sets older than the new one. The first word kept is the first
+word of the new set.
+
+Update engine
+-------------
+
+The engine visits the closed sums in the eight cycles that follow the close,
+one group of four coefficients per cycle in the order of the ``coef_mask_t``
+bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
+1, then levels 2 and 3 and the VGA code). With A the sum of a coefficient and
+
+   D = ``DEAD_ZONE`` x 2^(``WIN``+4)
+
+read in the visit cycle, the coefficient is raised by one LSB if A > D and
+lowered if A < -D. The dead zone is therefore a bound on the mean correlation
+per word. The request of a visit reaches the bank core in the next cycle, and
+it is cancelled if a commit, restore or fallback occurs in the visit cycle.
+The bank core applies the clamps and drops a request that meets a commit,
+restore or fallback.
+
+A coefficient is stepped only if it is allowed in the visit cycle.
+
+.. table:: Coefficients allowed to step
+
+   ===================  =================================================================
+   Coefficient          Allowed when
+   ===================  =================================================================
+   c(m)                 loops on, ``ADAPT_CTRL.MAIN_EN`` set, not frozen
+   c(m - 1), m > 0      loops on, stage not 0, not frozen, ``i_cdr_en`` low
+   other FFE taps       loops on, stage not 0, not frozen
+   h1, a                loops on, stage not 0, not frozen
+   levels               loops on, ``ADAPT_FREEZE.LEVELS`` clear
+   VGA code             ``i_vga_en`` high, ``i_hold`` low, not frozen
+   ===================  =================================================================
+
+Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
+position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
+the levels and the main tap, and stages 1 and 2 behave the same. Both h1 and a
+are allowed in both detector modes.
+
+VGA settled
+-----------
+
+``o_vga_settled`` is updated at the visit of the VGA code. It is set if no VGA
+step was due (-D <= A <= D), if the code is frozen, or if the due step points
+past the end of the range (up at 63 or down at 0), and cleared otherwise. It is
+also cleared, and stays low, while ``i_vga_en`` is low or ``i_hold`` is high,
+and in the cycle after a commit, restore or fallback.
+
+Divergence guard
+----------------
+
+``o_diverged`` is set at the end of a cycle in which ``i_adapt_en`` is high,
+``i_hold`` is low and one of the conditions below holds. It stays set until
+the end of a cycle with a commit, restore or fallback, which clears it.
+
+.. table:: Divergence conditions
+
+   ===========================  ===============================================================
+   Condition                    Test
+   ===========================  ===============================================================
+   levels                       L(q+1) - L(q) <= 0 or < ``GUARD.MIN_SPACING`` for some q,
+                                on the live bank of the previous cycle, unless the levels
+                                are frozen
+   MSE                          ``i_mse_valid`` and ``i_mse`` > ``GUARD.MSE_LIMIT``
+   clamp                        ``i_mse_valid``, ``i_mse`` > ``GUARD.MSE_LIMIT`` / 2 (rounded
+                                down), and in the live bank of the previous cycle a tap
+                                that may step is at -512 or 511, or an unfrozen h1 at -512 or
+                                511, or an unfrozen a at 255
+   ===========================  ===============================================================
+
+For the clamp test a tap may step unless it is frozen, it is c(m) with
+``ADAPT_CTRL.MAIN_EN`` clear, or it is c(m - 1) with ``i_cdr_en`` high. A
+committed maximum DFE tap with h1 frozen therefore never counts, and the
+levels and the VGA code have no clamp test.
 
 Assertions
 ==========
 
-The module carries the concurrent assertions below, which run in Verilator
+The modules carry the concurrent assertions below, which run in Verilator
 with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
 
 .. table:: Concurrent assertions
@@ -157,7 +331,18 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_restore_config``        mode and m come from the committed bank on a restore
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
+   ``a_err_aligned``           delayed sample valid equals the error word valid
+   ``a_sums_pulse``            closed-window strobe lasts one cycle
+   ``a_clear_sums``            no window closes and the sums are zero after a bank request
+   ``a_window_min``            no window is shorter than 16 words
+   ``a_visit_done``            a window never closes while the previous one is visited
+   ``a_first_pre_held``        no step of c(m - 1) while the CDR loop is enabled
+   ``a_frozen_held``           no step of a frozen coefficient
+   ``a_step_known``            step strobe and settled flag are never unknown
+   ``a_diverged_sticky``       the flag holds until a bank request
+   ``a_diverged_clear``        a bank request clears the flag
+   ``a_diverged_cause``        the flag rises only after a condition held
    ==========================  ============================================================
 
-The unit has no testbench of its own. Its banks are tested at the top level
-through the register map and the sequencer.
+The unit has no testbench of its own. Its banks and loops are tested at the
+top level through the register map and the sequencer.

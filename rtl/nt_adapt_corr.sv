@@ -1,0 +1,428 @@
+// =============================================================================
+// nt_adapt_corr.sv : sign-sign correlators and window sums
+// =============================================================================
+
+module nt_adapt_corr
+  import nt_pkg::*;
+  import nt_adapt_pkg::*;
+#(
+    parameter int N_SYM = NT_SYMS
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    // Corrected samples
+    input  sample_t  [ N_SYM-1:0] i_word,
+    input  logic                  i_word_valid,
+    // DFE error stage
+    input  err_t     [ N_SYM-1:0] i_err,
+    input  sym_t     [ N_SYM-1:0] i_err_dec,
+    input  ffe_out_t [ N_SYM-1:0] i_err_y,
+    input  logic                  i_err_valid,
+    // Only the mode, h1, a and the levels of the set are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  coef_t                 i_err_coef,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Control
+    input  logic                  i_run,
+    input  logic                  i_clear,
+    input  logic     [       3:0] i_win,
+    input  logic     [       7:0] i_vga_target,
+    // Window sums
+    output acc_t     [N_COEF-1:0] o_sums,
+    output logic                  o_sums_valid
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int TAIL = NT_TAPS - 1;
+  localparam int REG_W = N_SYM + TAIL;
+  localparam int N_DEC = N_SYM / DECIM;
+  localparam int CNT_W = $clog2(N_SYM + 1);
+  localparam int DCNT_W = $clog2(N_DEC + 1);
+  localparam int VGA_GRP = 16;
+  localparam int N_VPART = N_SYM / VGA_GRP;
+  localparam int MAG_W = ADC_W + 1;
+  localparam int VPART_W = MAG_W + $clog2(VGA_GRP);
+  localparam int VSUM_W = MAG_W + $clog2(N_SYM) + 1;
+  localparam int IERR_W = FB_W + 2;
+  localparam int PROD_W = A_W + LVL_W + 1;
+  localparam int COUNT_W = WIN_EXP_MAX;
+
+  // ===========================================================================
+  // Regressor sign delay
+  // ===========================================================================
+  // Only the sign bits travel, so the delay costs one bit per sample.
+  logic [N_SYM-1:0] sign_line_r[ERR_DELAY];
+  logic [ERR_DELAY-1:0] valid_line_r;
+  logic [N_SYM-1:0] word_sign;
+  logic [TAIL-1:0] tail_r;
+  logic [N_SYM-1:0] aligned_sign;
+  logic [REG_W-1:0] regress;
+  logic aligned_valid;
+
+  always_comb begin
+    for (int i = 0; i < N_SYM; i++) begin
+      word_sign[i] = i_word[i][ADC_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sign_line_r[0] <= word_sign;
+    for (int s = 1; s < ERR_DELAY; s++) begin
+      sign_line_r[s] <= sign_line_r[s-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_line_r <= '0;
+    end else begin
+      valid_line_r <= {valid_line_r[ERR_DELAY-2:0], i_word_valid};
+    end
+  end
+
+  assign aligned_sign  = sign_line_r[ERR_DELAY-1];
+  assign aligned_valid = valid_line_r[ERR_DELAY-1];
+  assign regress       = {aligned_sign, tail_r};
+
+  // Tail of the previous valid word, zero (non-negative) until one has passed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else if (aligned_valid) begin
+      tail_r <= regress[REG_W-1-:TAIL];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: error word capture
+  // ===========================================================================
+  sym_t carry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_r <= '0;
+    end else if (i_err_valid) begin
+      carry_r <= i_err_dec[N_SYM-1];
+    end
+  end
+
+  logic                      valid1_r;
+  logic      [    N_SYM-1:0] err_neg1_r;
+  logic      [    REG_W-1:0] regress1_r;
+  sym_t      [    N_SYM-1:0] dec1_r;
+  sym_t      [    N_SYM-1:0] prev1_r;
+  ffe_out_t  [    N_DEC-1:0] ydec1_r;
+  det_mode_e                 mode1_r;
+  h1_t                       h1_1_r;
+  target_t                   a1_r;
+  level_t    [NT_LEVELS-1:0] level1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+    end else begin
+      valid1_r <= i_err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < N_SYM; n++) begin
+      err_neg1_r[n] <= i_err[n][ERR_W-1];
+    end
+    regress1_r <= regress;
+    dec1_r     <= i_err_dec;
+    prev1_r    <= {i_err_dec[N_SYM-2:0], carry_r};
+    for (int i = 0; i < N_DEC; i++) begin
+      ydec1_r[i] <= i_err_y[DECIM*i+DECIM-1];
+    end
+    mode1_r  <= i_err_coef.mode;
+    h1_1_r   <= i_err_coef.h1;
+    a1_r     <= i_err_coef.a;
+    level1_r <= i_err_coef.level;
+  end
+
+  // ===========================================================================
+  // Stage 2: popcounts and inactive feedback table
+  // ===========================================================================
+  logic                      valid2_r;
+  logic      [    CNT_W-1:0] tap_miss2_r [  NT_TAPS];
+  logic      [    CNT_W-1:0] act_miss2_r;
+  logic      [    CNT_W-1:0] lvl_count2_r[NT_LEVELS];
+  logic      [    CNT_W-1:0] lvl_pos2_r  [NT_LEVELS];
+  fb_t       [NT_LEVELS-1:0] fb_inact2_r;
+  ffe_out_t  [    N_DEC-1:0] ydec2_r;
+  sym_t      [    N_DEC-1:0] ddec2_r;
+  sym_t      [    N_DEC-1:0] pdec2_r;
+  det_mode_e                 mode2_r;
+  level_t    [NT_LEVELS-1:0] level2_r;
+
+  logic      [    N_SYM-1:0] prev_neg1;
+  fb_t       [NT_LEVELS-1:0] fb_inact;
+
+  always_comb begin
+    for (int n = 0; n < N_SYM; n++) begin
+      prev_neg1[n] = !prev1_r[n][1];
+    end
+  end
+
+  // Feedback of the mode that is not in force: a L(p) in DFE mode, h1 s(p)
+  // in MLSE mode
+  always_comb begin
+    logic signed [PROD_W-1:0] product;
+    // The rounded product lies within -511 .. 509, so its high bits are sign
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [PROD_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    fb_t h1_wide;
+
+    h1_wide = fb_t'(h1_1_r);
+    for (int p = 0; p < NT_LEVELS; p++) begin
+      product = $signed({1'b0, a1_r}) * PROD_W'(level1_r[p]);
+      if (product < 0) begin
+        rounded = (product + PROD_W'(127)) >>> A_W;
+      end else begin
+        rounded = (product + PROD_W'(128)) >>> A_W;
+      end
+      if (mode1_r == MODE_DFE) begin
+        fb_inact[p] = fb_t'(rounded);
+      end else begin
+        case (p)
+          0:       fb_inact[p] = -(h1_wide + (h1_wide <<< 1));
+          1:       fb_inact[p] = -h1_wide;
+          2:       fb_inact[p] = h1_wide;
+          default: fb_inact[p] = h1_wide + (h1_wide <<< 1);
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid2_r <= 1'b0;
+    end else begin
+      valid2_r <= valid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NT_TAPS; k++) begin
+      tap_miss2_r[k] <= CNT_W'($countones(err_neg1_r ^ regress1_r[TAIL-k+:N_SYM]));
+    end
+    act_miss2_r <= CNT_W'($countones(err_neg1_r ^ prev_neg1));
+    for (int q = 0; q < NT_LEVELS; q++) begin
+      logic [N_SYM-1:0] at_level;
+      for (int n = 0; n < N_SYM; n++) begin
+        at_level[n] = dec1_r[n] == sym_t'(q);
+      end
+      lvl_count2_r[q] <= CNT_W'($countones(at_level));
+      lvl_pos2_r[q]   <= CNT_W'($countones(at_level & ~err_neg1_r));
+    end
+    fb_inact2_r <= fb_inact;
+    ydec2_r     <= ydec1_r;
+    for (int i = 0; i < N_DEC; i++) begin
+      ddec2_r[i] <= dec1_r[DECIM*i+DECIM-1];
+      pdec2_r[i] <= dec1_r[DECIM*i+DECIM-2];
+    end
+    mode2_r  <= mode1_r;
+    level2_r <= level1_r;
+  end
+
+  // ===========================================================================
+  // Stage 3: inactive error and terms
+  // ===========================================================================
+  logic               valid3_r;
+  term_t [N_COEF-1:0] term3_r;
+  logic  [ N_DEC-1:0] inact_miss;
+  term_t [N_COEF-1:0] term;
+
+  always_comb begin
+    logic signed [IERR_W-1:0] inact_err;
+    for (int i = 0; i < N_DEC; i++) begin
+      inact_err = IERR_W'(ydec2_r[i]) - IERR_W'(fb_inact2_r[pdec2_r[i]])
+          - IERR_W'(level2_r[ddec2_r[i]]);
+      inact_miss[i] = inact_err[IERR_W-1] ^ !pdec2_r[i][1];
+    end
+  end
+
+  always_comb begin
+    term_t active;
+    term_t inactive;
+    logic [DCNT_W-1:0] inact_count;
+
+    term = '0;
+    for (int k = 0; k < NT_TAPS; k++) begin
+      term[k] = (term_t'(tap_miss2_r[k]) <<< 1) - term_t'(N_SYM);
+    end
+
+    inact_count = DCNT_W'($countones(inact_miss));
+    active      = term_t'(N_SYM) - (term_t'(act_miss2_r) <<< 1);
+    inactive    = (term_t'(N_DEC) - (term_t'(inact_count) <<< 1)) <<< DECIM_SHIFT;
+    if (mode2_r == MODE_DFE) begin
+      term[IDX_H1] = active;
+      term[IDX_A]  = inactive;
+    end else begin
+      term[IDX_H1] = inactive;
+      term[IDX_A]  = active;
+    end
+
+    for (int q = 0; q < NT_LEVELS; q++) begin
+      term[IDX_LEVEL+q] = ((term_t'(lvl_pos2_r[q]) <<< 1) - term_t'(lvl_count2_r[q])) <<< LEVEL_SHIFT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid3_r <= 1'b0;
+    end else begin
+      valid3_r <= valid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    term3_r <= term;
+  end
+
+  // ===========================================================================
+  // VGA vote
+  // ===========================================================================
+  logic                vvalid1_r;
+  logic  [VPART_W-1:0] vpart1_r  [N_VPART];
+  logic                vvalid2_r;
+  term_t               vterm2_r;
+  logic  [ VSUM_W-1:0] vsum;
+  logic  [ VSUM_W-1:0] vtarget;
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < N_VPART; g++) begin
+      logic [VPART_W-1:0] part;
+      part = '0;
+      for (int i = 0; i < VGA_GRP; i++) begin
+        logic signed [MAG_W-1:0] sample;
+        logic signed [MAG_W-1:0] magnitude;
+        sample    = MAG_W'(i_word[VGA_GRP*g+i]);
+        magnitude = (sample < 0) ? -sample : sample;
+        part      = part + VPART_W'(magnitude);
+      end
+      vpart1_r[g] <= part;
+    end
+  end
+
+  always_comb begin
+    vsum = '0;
+    for (int g = 0; g < N_VPART; g++) begin
+      vsum = vsum + VSUM_W'(vpart1_r[g]);
+    end
+    vtarget = VSUM_W'(N_SYM) * VSUM_W'(i_vga_target);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vvalid1_r <= 1'b0;
+      vvalid2_r <= 1'b0;
+    end else begin
+      vvalid1_r <= i_word_valid;
+      vvalid2_r <= vvalid1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (vsum < vtarget) begin
+      vterm2_r <= term_t'(1 << VGA_SHIFT);
+    end else if (vsum > vtarget) begin
+      vterm2_r <= -term_t'(1 << VGA_SHIFT);
+    end else begin
+      vterm2_r <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: accumulators and window
+  // ===========================================================================
+  logic [SETTLE_W-1:0] settle_r;
+  logic [ COUNT_W-1:0] count_r;
+  logic [ COUNT_W-1:0] count_last;
+  logic                take;
+  logic                vtake;
+  logic                window_end;
+  acc_t [  N_COEF-1:0] acc_r;
+  acc_t [  N_COEF-1:0] acc_sum;
+  acc_t [  N_COEF-1:0] sums_r;
+  logic                sums_valid_r;
+
+  // Terms from words of an older set are dropped after every bank request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (i_clear) begin
+      settle_r <= SETTLE_W'(SETTLE);
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
+
+  assign take       = valid3_r && i_run && !i_clear && settle_r == '0;
+  assign vtake      = vvalid2_r && i_run && !i_clear && settle_r == '0;
+  assign count_last = COUNT_W'((1 << (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE))) - 1);
+  assign window_end = take && count_r >= count_last;
+
+  always_comb begin
+    for (int i = 0; i < N_COEF; i++) begin
+      acc_sum[i] = acc_r[i];
+      if (take) begin
+        acc_sum[i] = acc_sum[i] + acc_t'(term3_r[i]);
+      end
+    end
+    if (vtake) begin
+      acc_sum[IDX_VGA] = acc_sum[IDX_VGA] + acc_t'(vterm2_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_run) begin
+      count_r      <= '0;
+      acc_r        <= '0;
+      sums_valid_r <= 1'b0;
+    end else begin
+      sums_valid_r <= window_end;
+      if (window_end) begin
+        count_r <= '0;
+        acc_r   <= '0;
+      end else begin
+        if (take) count_r <= count_r + 1'b1;
+        acc_r <= acc_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sums_r <= '0;
+    end else if (window_end) begin
+      sums_r <= acc_sum;
+    end
+  end
+
+  assign o_sums       = sums_r;
+  assign o_sums_valid = sums_valid_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Corrected samples and error words line up
+  a_err_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aligned_valid == i_err_valid);
+
+  a_sums_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sums_valid |=> !o_sums_valid);
+
+  a_clear_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !o_sums_valid && acc_r == '0);
+
+  a_window_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |-> count_r >= COUNT_W'(15));
+`endif
+
+endmodule

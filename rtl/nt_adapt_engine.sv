@@ -1,0 +1,213 @@
+// =============================================================================
+// nt_adapt_engine.sv : time-shared coefficient update engine
+// =============================================================================
+
+module nt_adapt_engine
+  import nt_pkg::*;
+  import nt_regs_pkg::*;
+  import nt_adapt_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    // Window sums
+    input  acc_t       [N_COEF-1:0] i_sums,
+    input  logic                    i_sums_valid,
+    input  logic                    i_clear,
+    // Enables and configuration
+    input  logic                    i_adapt_en,
+    input  logic       [       1:0] i_stage,
+    input  logic                    i_vga_en,
+    input  logic                    i_cdr_en,
+    input  logic                    i_hold,
+    input  logic                    i_main_en,
+    input  freeze_t                 i_freeze,
+    input  logic       [       3:0] i_win,
+    input  logic       [       7:0] i_dead_zone,
+    // Live values the masks depend on
+    input  logic       [MAIN_W-1:0] i_main_pos,
+    input  logic       [ VGA_W-1:0] i_vga,
+    // Step request to the bank
+    output logic                    o_step_valid,
+    output coef_mask_t              o_step_up,
+    output coef_mask_t              o_step_down,
+    output logic                    o_vga_settled
+);
+
+  localparam logic [1:0] STAGE_LEVELS = 2'd0;
+  localparam logic [VGA_W-1:0] VGA_MAX = '1;
+
+  // ===========================================================================
+  // Coefficients allowed to move
+  // ===========================================================================
+  logic [N_COEF-1:0] allowed;
+  logic              loops_on;
+  logic              all_stages;
+
+  assign loops_on   = i_adapt_en && !i_hold;
+  assign all_stages = i_stage != STAGE_LEVELS;
+
+  always_comb begin
+    allowed = '0;
+    for (int k = 0; k < NT_TAPS; k++) begin
+      logic is_main;
+      logic is_first_pre;
+      is_main = k == int'(i_main_pos);
+      is_first_pre = i_main_pos != '0 && k == int'(i_main_pos) - 1;
+      allowed[k] = loops_on && !i_freeze.tap[k] && (is_main ? i_main_en : all_stages)
+          && !(is_first_pre && i_cdr_en);
+    end
+    allowed[IDX_H1] = loops_on && all_stages && !i_freeze.h1;
+    allowed[IDX_A]  = loops_on && all_stages && !i_freeze.a;
+    for (int q = 0; q < NT_LEVELS; q++) begin
+      allowed[IDX_LEVEL+q] = loops_on && !i_freeze.levels;
+    end
+    allowed[IDX_VGA] = i_vga_en && !i_hold && !i_freeze.vga;
+  end
+
+  // ===========================================================================
+  // Group visits
+  // ===========================================================================
+  logic               visiting_r;
+  logic [GROUP_W-1:0] group_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      visiting_r <= 1'b0;
+      group_r    <= '0;
+    end else if (i_sums_valid) begin
+      visiting_r <= 1'b1;
+      group_r    <= '0;
+    end else if (visiting_r) begin
+      visiting_r <= group_r != GROUP_W'(N_GROUPS - 1);
+      group_r    <= group_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Dead zone compare, one group per cycle
+  // ===========================================================================
+  acc_t                  threshold;
+  acc_t [GROUP_SIZE-1:0] picked;
+  logic [GROUP_SIZE-1:0] due_up;
+  logic [GROUP_SIZE-1:0] due_down;
+  logic [    N_COEF-1:0] up;
+  logic [    N_COEF-1:0] down;
+
+  assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+
+  always_comb begin
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      picked[i]   = i_sums[{group_r, 2'(i)}];
+      due_up[i]   = picked[i] > threshold;
+      due_down[i] = picked[i] < -threshold;
+    end
+  end
+
+  always_comb begin
+    up   = '0;
+    down = '0;
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      up[{group_r, 2'(i)}]   = visiting_r && due_up[i];
+      down[{group_r, 2'(i)}] = visiting_r && due_down[i];
+    end
+    up   = up & allowed;
+    down = down & allowed;
+  end
+
+  // ===========================================================================
+  // Step register
+  // ===========================================================================
+  // The step is registered to keep the compare out of the bank path. A bank
+  // request in the compare cycle cancels it, so no step from an older window
+  // lands on a restored or committed set.
+  logic       step_valid_r;
+  coef_mask_t step_up_r;
+  coef_mask_t step_down_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_valid_r <= 1'b0;
+    end else begin
+      step_valid_r <= !i_clear && (|up || |down);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_up_r   <= coef_mask_t'(up[MASK_W-1:0]);
+    step_down_r <= coef_mask_t'(down[MASK_W-1:0]);
+  end
+
+  assign o_step_valid = step_valid_r;
+  assign o_step_up    = step_valid_r ? step_up_r : '0;
+  assign o_step_down  = step_valid_r ? step_down_r : '0;
+
+  // ===========================================================================
+  // VGA settled
+  // ===========================================================================
+  // Settled means no VGA step was due at the last visit, or none could be
+  // taken because the code is frozen or at the end of its range.
+  localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
+  localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
+
+  logic vga_settled_r;
+  logic vga_visit;
+  logic vga_blocked;
+
+  assign vga_visit = visiting_r && group_r == GROUP_W'(VGA_GROUP);
+  assign vga_blocked = i_freeze.vga || (due_up[VGA_SLOT] && i_vga == VGA_MAX)
+      || (due_down[VGA_SLOT] && i_vga == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_vga_en || i_hold) begin
+      vga_settled_r <= 1'b0;
+    end else if (vga_visit) begin
+      vga_settled_r <= vga_blocked || !(due_up[VGA_SLOT] || due_down[VGA_SLOT]);
+    end
+  end
+
+  assign o_vga_settled = vga_settled_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic       [NT_TAPS-1:0] first_pre;
+  coef_mask_t               frozen;
+
+  always_comb begin
+    first_pre = '0;
+    if (i_main_pos != '0) first_pre[int'(i_main_pos)-1] = 1'b1;
+    frozen.tap   = i_freeze.tap;
+    frozen.h1    = i_freeze.h1;
+    frozen.a     = i_freeze.a;
+    frozen.level = {NT_LEVELS{i_freeze.levels}};
+    frozen.vga   = i_freeze.vga;
+  end
+
+  // A new window never arrives while the previous one is being visited
+  a_visit_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sums_valid |-> !visiting_r);
+
+  a_step_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step_up & o_step_down) == '0);
+
+  // c(m-1) stays put while the CDR loop runs
+  a_first_pre_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && i_cdr_en && $past(
+      i_cdr_en
+  ) && $stable(
+      i_main_pos
+  ) |-> ((o_step_up.tap | o_step_down.tap) & first_pre) == '0);
+
+  a_frozen_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $stable(
+      i_freeze
+  ) |-> ((o_step_up | o_step_down) & frozen) == '0);
+
+  a_step_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_step_valid, o_vga_settled}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,52 @@
+// =============================================================================
+// nt_adapt_pkg.sv : adaptation engine sizes and indices
+// =============================================================================
+
+package nt_adapt_pkg;
+  import nt_pkg::*;
+
+  // ===========================================================================
+  // Coefficient indices (bit positions of coef_mask_t)
+  // ===========================================================================
+  localparam int N_COEF = 32;  // coef_mask_t bits plus one spare
+  localparam int MASK_W = NT_TAPS + NT_LEVELS + 3;
+  localparam int IDX_H1 = NT_TAPS;
+  localparam int IDX_A = NT_TAPS + 1;
+  localparam int IDX_LEVEL = NT_TAPS + 2;
+  localparam int IDX_VGA = NT_TAPS + 2 + NT_LEVELS;
+
+  // ===========================================================================
+  // Update engine groups
+  // ===========================================================================
+  localparam int GROUP_SIZE = 4;
+  localparam int N_GROUPS = N_COEF / GROUP_SIZE;
+  localparam int GROUP_W = $clog2(N_GROUPS);
+
+  // ===========================================================================
+  // Windows and weights
+  // ===========================================================================
+  localparam int WIN_BASE = 4;  // window is 2^(WIN+4) words
+  localparam int WIN_EXP_MAX = 19;  // WIN = 15
+  localparam int WIN_EXP_W = 5;
+  localparam int DECIM = NT_SEG;  // inactive tap uses one symbol per segment
+  localparam int DECIM_SHIFT = $clog2(DECIM);
+  localparam int LEVEL_SHIFT = 2;  // level terms weighted by 4
+  localparam int VGA_SHIFT = 4;  // word-level VGA vote weighted by 16
+
+  // Error word of FFE word w leaves the DFE error stage this many cycles after
+  // word w leaves nt_rxfe (FFE 6, DFE errors 5).
+  localparam int ERR_DELAY = 11;
+
+  // Cycles after a bank request whose terms still come from older sets
+  // (rxfe 3, FFE and DFE errors 11, correlator stages 3).
+  localparam int SETTLE = 17;
+  localparam int SETTLE_W = $clog2(SETTLE + 1);
+
+  // Accumulator holds the largest level sum over the longest window
+  localparam int TERM_W = $clog2((NT_LEVELS * NT_SYMS) + 1) + 1;
+  localparam int ACC_W = TERM_W + WIN_EXP_MAX;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+endpackage
