@@ -14,7 +14,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint test elab synth formal mutants mutants-draw sweep clean
+.PHONY: ci lint test elab synth pnr formal mutants mutants-draw sweep clean
 
 # Per-landing CI: the test command of the README
 ci: lint elab test formal mutants
@@ -72,6 +72,19 @@ synth: $(BUILD)/lib/.done
 	  sta -no_init -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log
 	@grep -E "Chip area|Number of cells" $(SYN_OUT)/stat.txt | tail -2
 	@cat $(SYN_OUT)/wns.txt
+
+# -----------------------------------------------------------------------------
+# Pnr: OpenROAD flow on one unit, outside per-landing CI
+#   make pnr UNIT=nt_lbdfe PNR_PARAMS="N_SYM 32" PNR_TAG=_32
+# -----------------------------------------------------------------------------
+PNR_PARAMS ?=
+PNR_TAG    ?=
+
+pnr:
+	@mkdir -p $(BUILD)/pnr
+	cd $(BUILD)/pnr && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(PNR_PARAMS)" NT_TAG=$(PNR_TAG) \
+	  NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs

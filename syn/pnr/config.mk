@@ -1,0 +1,23 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration for one unit on ASAP7
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(NT_UNIT)
+export DESIGN_NICKNAME     = $(NT_UNIT)$(NT_TAG)
+export VERILOG_FILES       = $(shell sed -e 's#//.*##' -e '/^\s*$$/d' -e 's#^#$(NT_ROOT)/rtl/#' $(NT_ROOT)/rtl/$(NT_UNIT).f)
+export VERILOG_TOP_PARAMS  = $(NT_PARAMS)
+export SDC_FILE            = $(NT_ROOT)/syn/pnr/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 45
+export PLACE_DENSITY       = 0.55
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2

@@ -1,0 +1,17 @@
+# =============================================================================
+# constraint.sdc : layout clock and port constraints
+# =============================================================================
+
+# 53.125 GBd divided by 160, in picoseconds
+set clock_period 3011.8
+set io_max       600.0
+set io_min       30.0
+
+create_clock -name clk -period $clock_period [get_ports i_clk]
+set_clock_uncertainty 50.0 [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $io_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $io_min -clock clk [all_outputs]
