@@ -1,0 +1,152 @@
+========================================
+Feed-Forward Equalizer Microarchitecture
+========================================
+
+.. sectnum::
+
+Design
+======
+
+``nt_ffe`` computes the 24-tap FFE of the interface specification (section
+Receive datapath, Feed-forward equalizer) for every symbol of a word in one
+pass. Each output phase is a private multiply-accumulate tree. The tap
+multiples are formed once per coefficient set and shared, and the samples are
+Booth encoded once and shared by the 24 phases that use them. The unit has a
+fixed latency of 6 cycles and never stalls.
+
+The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline, with every
+stage written as one loop over the phases, and ``nt_ffe_pkg.sv`` contains the
+digit and multiple types, the Booth encoders and the carry-save reduction
+function.
+
+Ports
+=====
+
+The ports are those of the specification. ``N_SYM`` must be a multiple of the
+phase group of 16, so 16, 32 and 160 are legal.
+
+.. table:: Ports
+
+   ===============  ===  ==========================  ==========================================
+   Name             Dir  Type                        Description
+   ===============  ===  ==========================  ==========================================
+   ``i_word``       in   ``sample_t [N_SYM-1:0]``    corrected samples from ``nt_rxfe``
+   ``i_valid``      in   ``logic``                   word valid
+   ``i_coef_next``  in   ``coef_t``                  set of the word on ``i_word`` next cycle
+   ``o_y``          out  ``ffe_out_t [N_SYM-1:0]``   equalized word, 6 cycles after ``i_word``
+   ``o_valid``      out  ``logic``                   word valid, ``i_valid`` delayed by 6
+   ``o_coef_next``  out  ``coef_t``                  set of the word on ``o_y`` next cycle
+   ===============  ===  ==========================  ==========================================
+
+Pipeline
+========
+
+The stages are listed below. Stage n is the register loaded at the end of
+cycle n-1, counting the cycle in which the word is on ``i_word`` as cycle 0.
+
+.. table:: Pipeline stages
+
+   =====  =========================================================  ===============================
+   Stage  Logic before the register                                  Register content
+   =====  =========================================================  ===============================
+   1      Booth encoding of the word, tap multiples of the set       digits, tail, multiples per group
+   2      partial-product select, 6 levels of 3:2 compressors        7 rows of 23 bits per phase
+   3      4 levels of 3:2 compressors                                2 rows of 23 bits per phase
+   4      23-bit carry-propagate add                                 sum with rounding half
+   5      shift by 5, tie correction                                 18-bit rounded value
+   6      saturation to 10 bits                                      ``o_y``
+   =====  =========================================================  ===============================
+
+The valid bit is a 6-deep shift register with reset. The coefficient set is
+registered from ``i_coef_next`` one cycle ahead of its word and delayed by five
+more registers to ``o_coef_next``. Sample, digit, row and coefficient registers
+have no reset.
+
+Arithmetic
+==========
+
+Booth digits
+------------
+
+Each 8-bit sample x is recoded into three radix-8 digits, x = d0 + 8 d1 +
+64 d2. The low digits lie in -4 .. +4 and the top digit, taken from sample bits
+7, 6 and 5 with bit 7 repeated as the sign, lies in -2 .. +2. A low digit is
+held as a sign and a one-hot magnitude, and the top digit as one-hot +1, +2,
+-1 and -2.
+
+Tap multiples
+-------------
+
+For every tap c the unit forms c (10 bits), 3c = 2c + c (12 bits) and -c (11
+bits) in stage 1. 2c, 4c and -2c are wiring. Every group of 16 phases has its
+own registered copy of the 72 multiples, which cuts the fan-out of a tap to the
+16 phases of its group. The copies carry the ``keep`` attribute, because they
+are identical and synthesis would otherwise merge them.
+
+Partial-product rows
+--------------------
+
+Every phase sums 73 rows of 23 bits modulo 2^23. The exact sum fits in 22 bits,
+so the modular sum is exact.
+
+.. table:: Rows of one phase
+
+   ========  =========================================================  ===========
+   Rows      Content                                                    Bits used
+   ========  =========================================================  ===========
+   0 - 23    digit 0 of x(j-k) times c(k), k = 0 .. 23                  11:0
+   24 - 47   digit 1 of x(j-k) times c(k), shifted by 3                 14:3
+   48 - 71   digit 2 of x(j-k) times c(k), shifted by 6, with the       17:0
+             negate bits of digits 0 and 1 at bits 0 and 3
+   72        constant row                                               22:0
+   ========  =========================================================  ===========
+
+A low digit selects c, 2c, 3c or 4c as a 12-bit signed multiple P and inverts
+all bits when the digit is negative. The missing +1 of the inversion is placed
+in the top-digit row of the same tap, whose low 6 bits are otherwise zero. The
+top digit selects c, 2c, -c or -2c directly and needs no inversion.
+
+Sign extension is avoided by inverting the sign bit of every 12-bit row value,
+which adds 2^11 at its weight. The constant row removes these offsets and adds
+the rounding half:
+
+   K = 16 - 24 (2^11 + 2^14 + 2^17)  modulo 2^23
+
+Rows are grouped by digit so that each first-level triple has aligned bit
+ranges.
+
+Reduction
+---------
+
+The function ``csa_reduce`` applies word-level 3:2 compressors to whole rows:
+the sum row is a ^ b ^ c and the carry row is maj(a, b, c) shifted left by
+one, with the carry out of bit 22 dropped. Each level turns every triple into
+two rows and moves the remaining rows down, so 73 rows take 10 levels (73, 49,
+33, 22, 15, 10, 7, 5, 4, 3, 2).
+
+Rounding
+--------
+
+With t the 23-bit sum including the half, the output before saturation is
+(t >>> 5) - e, where e = 1 when t[4:0] is zero and t is negative or
+t[22:5] is zero. This is the case of a negative sum exactly on the half, which
+adding the half has rounded toward zero. The result is then saturated to
+-512 .. +511.
+
+Tail
+====
+
+The tail register holds the Booth digits of the last 23 samples of the stream
+of valid words. It resets to zero digits and loads only in a cycle in which
+stage 1 holds a valid word. At N_SYM = 160 it is the tail of the previous valid
+word. When ``N_SYM`` is below 23 the tail spans more than one previous word
+(at N_SYM = 16 it holds 7 samples of word w-2 and all of word w-1).
+
+Timing
+======
+
+The critical cycle is cycle 1, which holds the select mux behind the digit and
+multiple fan-out and 6 compressor levels. The split between stages 2 and 3 is
+the ``LEVELS_FIRST`` constant of ``nt_ffe`` and can be moved without changing
+the latency. Each digit register drives the muxes of 24 phases across
+12 bits, so the digit fan-out is left to buffering in layout.

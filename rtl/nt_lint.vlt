@@ -1,0 +1,10 @@
+// =============================================================================
+// nt_lint.vlt : Verilator lint waivers, each with its reason
+// =============================================================================
+`verilator_config
+
+// Shared packages hold constants for every unit and every configuration, so
+// any one build leaves some of them unread.
+lint_off -rule UNUSEDPARAM -file "*/nt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/nt_regs_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/nt_adapt_pkg.sv"
