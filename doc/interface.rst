@@ -1,6 +1,6 @@
-=====================================
+======================================
 Nitre-DSP Lane Interface Specification
-=====================================
+======================================
 
 .. sectnum::
 
@@ -340,11 +340,19 @@ Sample i is corrected with the offset and gain of slice s = i mod 32:
    x'(i) = sat_8( rnd( (4 x(i) - o(s)) g(s) / 2^11 ) )
 
 where o and g are the codes of section `Number formats`_. The product is exact.
+The word in the input register is corrected with the live slice offsets and
+gains held in that cycle, so a slice update (APB write, restore or fallback)
+applied at the end of cycle t first acts on the word presented in cycle t. An
+APB write of ``SLICE[s]`` loads the live, candidate and last-good copies of
+slice s and a host copy, and wins over every hardware update of slice s in that
+cycle. A restore loads the live copies from last-good, and a fallback loads
+them from the host copies.
 
 The saturation counter ``ADC_SAT_CNT`` adds the number of input-register samples
 equal to -128 or +127 in every valid word, saturates at 2^32 - 1 and is cleared
-by ``CMD.CLR_CNT``. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the
-count rises.
+by ``CMD.CLR_CNT``. A rail sample of the word presented in cycle t is counted
+in cycle t + 3. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the count
+rises.
 
 Signal detect accumulates the magnitudes of the corrected samples of valid
 words over a window of 2^(``SIGDET.WIN``+4) cycles, starting with the first
@@ -352,7 +360,10 @@ valid word after reset. At the end of each window, with A the sum and
 n = ``SIGDET.WIN``+4, the detect flag is set if A >= 160 ``SIGDET.ON`` 2^n,
 cleared if A < 160 ``SIGDET.OFF`` 2^n and kept otherwise. The flag resets to
 zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window ends.
-The magnitude of -128 is 128.
+The magnitude of -128 is 128. The window counts valid words at the output of
+``nt_rxfe`` and closes with the word that brings the count to 2^n. The set test
+takes priority when both tests hold, and a ``SIGDET.WIN`` lowered during a
+window closes it at the next valid word with the new n.
 
 Slice adaptation is described in section `Slice adaptation`_.
 
@@ -364,7 +375,8 @@ FFE output j of word w, for j = 0 to 159, is
    y(j) = sat_10( rnd( sum_{k=0..23} c(k) x'(j - k) / 2^5 ) )
 
 with the taps of set w. Negative indices j - k reach the last 23 corrected
-samples of word w-1, which are zero until a valid word has passed. The sum is
+samples of the valid words before word w (the last 23 samples of word w-1 when
+N_SYM is 23 or more), which are zero until enough valid words have passed. The sum is
 exact (23 bits).
 
 The main-cursor position m names the tap that holds the gain reference. It does
