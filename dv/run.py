@@ -123,6 +123,9 @@ def run_module(name, module, seed):
     python_path = os.pathsep.join(
         [str(ROOT / config["tests"]), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests" / "top")]
     )
+    for path in (ROOT / config["tests"], ROOT / "dv" / "model", ROOT / "dv" / "tests" / "top"):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
     runner = get_runner("verilator")
     runner.build_dir = build_dir
     with open(log, "w") as log_file:
@@ -132,6 +135,7 @@ def run_module(name, module, seed):
             runner.test(
                 test_module=module,
                 hdl_toplevel=config["top"],
+                hdl_toplevel_lang="verilog",
                 build_dir=build_dir,
                 test_dir=test_dir,
                 results_xml=str(results),

@@ -56,9 +56,19 @@ module nt_regs_apb
     end
   end
 
-  // o_pready follows the reset input itself, so an access phase can complete
-  // in the first cycle after reset ends.
-  assign o_pready = i_rst_n;
+  // Ready rises at the edge that ends reset, so an access phase can complete
+  // in the first cycle after it.
+  logic ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b0;
+    end else begin
+      ready_r <= 1'b1;
+    end
+  end
+
+  assign o_pready = ready_r;
 
   // ===========================================================================
   // Setup-phase capture
@@ -108,10 +118,10 @@ module nt_regs_apb
   // ===========================================================================
 `ifndef SYNTHESIS
   a_pready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
   a_pready_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && $past(i_rst_n) |-> o_pready);
 
   a_pslverr_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
