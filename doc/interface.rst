@@ -82,7 +82,9 @@ Reset ends at the first rising edge of ``i_clk`` at which ``i_rst_n`` is high.
 The ADC word presented in the cycle before that edge is the first valid receive
 word. ``o_tx_ready`` and ``o_pready`` are high from the cycle after that edge,
 so the first host word is taken, and an APB access can complete, in that
-cycle. Datapath registers
+cycle. In the cycle before that edge, with ``i_rst_n`` already high, every
+output still holds its reset value. The transmit valid bit is one from the
+first cycle with ``o_tx_ready`` high. Datapath registers
 without a reset (sample and coefficient pipelines) never reach a loop state or
 an output while their valid bit is low, so their start-up value does not matter.
 
@@ -275,7 +277,10 @@ A commit (``CMD.COMMIT``) copies the whole shadow bank into the committed bank
 and the live bank in one cycle, so the next word uses the new set in full. For
 a ``CMD.COMMIT`` write whose access phase is in cycle t, the banks change at the
 end of cycle t + 1, the ADC word presented in cycle t + 2 is the first with the
-new set, and ``INT_STATUS.COMMIT_DONE`` reads as set from cycle t + 2.
+new set, ``o_vga_code`` and ``o_ctle_code`` show the new codes from cycle
+t + 2, and ``INT_STATUS.COMMIT_DONE`` is set at the end of cycle t + 1, so a
+read whose setup phase is in cycle t + 2 or later returns it set and
+``o_irq`` follows from cycle t + 3.
 Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 ``nt_cdr``, and each owner keeps its own candidate and last-good copies.
 
@@ -577,7 +582,8 @@ cycles are all ones, so a change of the window size applies to the running
 window. A window that is both good and bad is bad. Windows stay consecutive
 across cycles that do not count. The lock flag changes three cycles after the
 last counted cycle of the window. While the loop is disabled the detector
-clears and gives no loss of lock. Clearing
+clears and gives no loss of lock, and the first window after the loop is
+enabled again starts with the first counted cycle. Clearing
 lock while the loop is enabled is a loss of lock, which sets
 ``INT_STATUS.LOL``.
 

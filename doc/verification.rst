@@ -1,0 +1,160 @@
+=====================================
+Nitre-DSP Verification Plan
+=====================================
+
+.. sectnum::
+
+Reference model
+===============
+
+The lane is checked against one bit-accurate transaction model written in
+Python with NumPy from the Lane Interface Specification. The model works word
+by word. It holds every loop state of the specification (FFE tail, DFE seed,
+MLSE previous block, decoder and precoder carries, PRBS state, FIR history and
+the CDR vote carry and loop filter), and each state starts from its reset value
+and changes only with valid words.
+
+The model is organised as follows.
+
+.. table:: Model parts
+
+   ==================  ===============================================================
+   Part                Content
+   ==================  ===============================================================
+   ``nt_ref``          arithmetic, coefficient sets and banks, transmitter, slice
+                       correction, FFE, serial DFE, decoder, cycle-stepped lane
+   ``nt_ref_mlse``     branch metrics, (min, +) block tree, windows and trace-back
+   ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
+   ``nt_regmap``       register addresses and fields read from the C register header
+   ==================  ===============================================================
+
+The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
+computed with exact integers. The sequence detector follows the numbered steps
+of the specification, including the tree order and the lowest-index argmin on
+ties.
+
+The cycle-stepped lane counts cycle 0 as the last cycle before the first
+rising edge with ``i_rst_n`` high, so the ADC word presented in cycle t is
+receive word t. Reset, the first valid words, the DAC start, the commit timing,
+the timing of register writes, the PRBS generators, the seam rule and the CDR
+update follow the Lane Interface Specification (sections Clock and reset,
+Banks, Register map, Transmit path, Detector mode change and Loop filter), and
+the model adds no convention of its own.
+
+Model self-checks
+=================
+
+The model is checked by pytest against independent implementations and exact
+arithmetic. The checks run with ``python -m pytest dv/tests/model`` and take
+about ten seconds. Every random stimulus comes from a NumPy generator with the
+seed given below.
+
+.. table:: Model self-checks
+
+   ===============================  =====================================================  ==========  ==========================
+   Check                            What it compares                                       Seed        Covers
+   ===============================  =====================================================  ==========  ==========================
+   test_ref_arith                   rnd() against exact half-away rounding, saturation,    11 to 14    number formats
+                                    word packing, Gray map, precoder prefix against a
+                                    serial loop, decoder inverting the precoder
+   test_ref_tx                      PRBS-15 and PRBS-31 against a bit-serial generator,    21          transmit path
+                                    PRBS-15 period and weight, FIR with history and next
+                                    word against a per-symbol sum, sources and underrun
+   test_ref_ffe                     slice correction and the FFE with its tail against     31, 32      front end, FFE
+                                    exact rational sums over a stream of words
+   test_ref_dfe                     serial DFE against a loop-break formulation            41 to 45    DFE equality, DR-12,
+                                    (saturated doubled thresholds, sub-chains, overlap                 seed across words
+                                    maps, look-ahead word map, pre-cell, post-cell) at
+                                    160-way with 8-symbol segments and 16-way with
+                                    4-symbol segments, both modes, maximum taps,
+                                    threshold edges, every seed, the rail case and
+                                    12-bit error saturation
+   test_ref_mlse                    every decided block lies on an optimal path of its     51 to 57    sequence detector, DR-8
+                                    48-symbol window found by a serial search, clean
+                                    target recovered, ties to the lowest state, zero
+                                    warm-up on the first word, windows across two sets
+   test_ref_lane                    transmitter through loopback to host bits for host,    61, 62      build order, DR-10,
+                                    PRBS-15 and PRBS-31 with precoding and polarity on                 DR-11, commit under
+                                    and off, mode switch seams in both directions,                     traffic, latency
+                                    commits under traffic in both modes, reset, and
+                                    per-symbol latency at m = 0 and 7
+   test_ref_cdr                     votes against the per-symbol formula, code step of     71, 72      DR-5, one-step property
+                                    at most one, integrator hold in the clamp, latency
+                                    of three cycles, lock hysteresis, integrator
+                                    movement over the whole window
+   test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
+                                    shadow strobes and commit timing, register table
+                                    with access types, reset values and field masks
+   ===============================  =====================================================  ==========  ==========================
+
+Top-level tests
+===============
+
+The top-level tests drive ``nt_top`` at full size under cocotb on Verilator with
+assertions on. Every test module runs as its own simulation, and every test
+draws its stimulus from a NumPy generator with a fixed seed.
+
+Testbench
+---------
+
+The shared testbench drives inputs at the falling edge and samples outputs
+after the design has settled, so cycle numbers match the specification. It
+holds the lane model and a mirror of CTRL, TX_FIR, INT_ENABLE and the shadow
+bank, which is updated by every completed APB write from the cycle after its
+access phase. In every cycle after reset it compares the following ports with
+the model:
+
+- ``o_tx_ready``, ``o_dac_data`` and ``o_rx_valid`` in every cycle;
+- ``o_rx_data`` in every cycle with ``o_rx_valid`` high;
+- ``o_vga_code`` and ``o_ctle_code`` against the live set, ``o_pi_code`` and
+  ``o_link_up`` at zero, because the tests keep the loops and the sequencer off;
+- ``o_irq`` low while INT_ENABLE is zero;
+- ``o_pready`` high and ``o_pslverr`` as the register map gives it in every
+  access phase, with ``i_pprot`` drawn at random for every transfer.
+
+Every output must hold its reset value of the port table from the second reset
+cycle up to and including cycle 0, the last cycle before the edge at which
+reset ends. Every failure names the test, the seed, the cycle, the
+expected value and the value seen, with the first mismatching word and symbol.
+A cycle watchdog ends every test that runs past its budget.
+
+Slice register writes reach the datapath at a time that the specification does
+not give, so the testbench stops comparing ``o_rx_data`` after the first slice
+write. The read-back test also writes random CTRL values, which start the loops
+and the sequencer, so it compares neither ``o_rx_data`` nor the loop outputs.
+
+Tests
+-----
+
+The test modules are listed below.
+
+.. table:: Top-level tests
+
+   ==================  ========  =============================================================
+   Module              Seeds     Content
+   ==================  ========  =============================================================
+   test_loopback       101, 102  host, PRBS-15 and PRBS-31 through loopback with precoding and
+                                 polarity on and off, error-free against the sent bits, host
+                                 gaps, random TX FIR taps and the DAC rails
+   test_random_ffe     201, 202  random ADC words through random committed sets at main-cursor
+                                 positions 0 to 7 in DFE mode, levels in and out of order
+   test_commit         301, 302  commits at random cycles under loopback traffic with sets that
+                                 decide differently, commits two cycles apart
+   test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
+                                 random words, and the rail case with the FFE output at +511
+                                 after a +3 and at -512 after a 0 decision
+   test_reset          501, 502  six resets at random cycles and of random length under traffic,
+                                 an APB access in the first cycle after each, a reset in the
+                                 cycle after a commit write, ports held in a long reset
+   test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
+                                 the specification gives it, the same after three resets
+   test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
+                                 accesses, every PSTRB pattern, W1C, CMD.CLR_CNT, COMMIT_DONE
+                                 timing and ``o_irq``
+   test_mlse           801-832   MLSE mode through loopback and on random words with precoding on
+                                 and off, commits under traffic, mode switches both ways with the
+                                 exact seam
+   ==================  ========  =============================================================
+
+No result against the RTL is claimed here. The results of a run are those that
+``make test`` reports.

@@ -1,0 +1,154 @@
+# =============================================================================
+# nt_adc.py : time-interleaved ADC with interpolator phase
+# =============================================================================
+
+from collections import deque
+
+import numpy as np
+
+from nt_channel import OVERSAMPLE
+
+SYMS = 160
+SLICES = 32
+PI_STEPS = 64
+PI_CODES = 128
+ADC_MIN = -128
+ADC_MAX = 127
+
+
+class Adc:
+    """32-slice 8-bit ADC sampling the channel at the interpolator phase.
+
+    step() takes the codes driven in a cycle and returns the word presented
+    in the same cycle, which was sampled with the codes driven `delay`
+    cycles earlier. A PI step of +1 delays sampling by 1/64 UI. The signed
+    code difference is accumulated, so the phase has no wrap. ppm, phase,
+    signal_on and stuck may be changed between words.
+    """
+
+    def __init__(self, channel, tx, delay=2, ppm=0.0, phase=0.0,
+                 pi_code=0, vga_code=32, ctle_code=0,
+                 offset=None, gain=None, seed=1):
+        self.channel = channel
+        self.tx = tx
+        self.delay = delay
+        self.ppm = ppm
+        self.phase = phase
+        self.offset = np.zeros(SLICES) if offset is None else np.asarray(offset, float)
+        self.gain = np.ones(SLICES) if gain is None else np.asarray(gain, float)
+        self.rng = np.random.default_rng(seed)
+
+        self.signal_on = True
+        self.stuck = {}
+
+        self.vga_code = vga_code
+        self.ctle_code = ctle_code
+        self._codes = deque([(pi_code, vga_code, ctle_code)] * delay)
+        self._pi_code = pi_code
+        self._accumulated = pi_code
+        self._time = 0.0
+        self._levels = np.zeros(0)
+        self._first = 0
+        self._white = np.zeros(channel.NOISE_TAPS - 1)
+
+        self.instants = np.zeros(SYMS)
+        self.noise = np.zeros(SYMS)
+
+    # -------------------------------------------------------------------------
+    # Cycle
+    # -------------------------------------------------------------------------
+    def step(self, pi_code, vga_code=None, ctle_code=None):
+        """Codes driven this cycle; returns this cycle's ADC word."""
+        if vga_code is not None:
+            self.vga_code = int(vga_code)
+        if ctle_code is not None:
+            self.ctle_code = int(ctle_code)
+        self._codes.append((int(pi_code) % PI_CODES, self.vga_code, self.ctle_code))
+        pi_code, vga_code, ctle_code = self._codes.popleft()
+        return self.sample_word(pi_code, vga_code, ctle_code)
+
+    def sample_word(self, pi_code, vga_code, ctle_code):
+        """Word sampled with the given codes, without the code pipeline."""
+        step = (pi_code - self._pi_code + PI_STEPS) % PI_CODES - PI_STEPS
+        self._accumulated += step
+        self._pi_code = pi_code
+
+        # far-end UI advance per sample; ppm may change between words
+        spacing = 1.0 + 1e-6 * self.ppm
+        instants = (self._time + spacing * np.arange(SYMS)
+                    + self._accumulated / PI_STEPS + self.phase)
+        self._time += spacing * SYMS
+        self.instants = instants
+
+        signal = self._signal(instants, ctle_code)
+        noise = self._noise(ctle_code)
+        if not self.signal_on:
+            signal = np.zeros(SYMS)
+        self.noise = noise
+
+        slice_index = np.arange(SYMS) % SLICES
+        analog = self.channel.vga_gain(vga_code) * (signal + noise)
+        value = self.gain[slice_index] * analog + self.offset[slice_index]
+        word = np.clip(np.floor(value + 0.5), ADC_MIN, ADC_MAX).astype(np.int64)
+        for slice_number, code in self.stuck.items():
+            word[slice_index == slice_number] = code
+        return word
+
+    # -------------------------------------------------------------------------
+    # Signal and noise
+    # -------------------------------------------------------------------------
+    def _signal(self, instants, ctle_code):
+        pre, post = self.channel.PRE, self.channel.POST
+        pulse = self.channel.pulse(ctle_code)
+        span = pre + post
+
+        base = np.floor(instants).astype(np.int64)
+        fine = (instants - base) * OVERSAMPLE
+        fine_base = np.floor(fine).astype(np.int64)
+        weight = fine - fine_base
+
+        low, high = base.min(), base.max()
+        self._fill(low - post + 1, high + pre)
+        start = low - post + 1 - self._first
+        levels = self._levels[start:start + high - low + span]
+
+        # one UI-spaced convolution per grid offset in use, then linear
+        # interpolation between neighbouring offsets
+        row = base - low
+        signal = np.zeros(len(instants))
+        for offset in np.unique(fine_base):
+            pick = fine_base == offset
+            early = np.convolve(levels, pulse[offset::OVERSAMPLE][:span], mode="valid")
+            late = np.convolve(levels, pulse[offset + 1::OVERSAMPLE][:span], mode="valid")
+            signal[pick] = ((1.0 - weight[pick]) * early[row[pick]]
+                            + weight[pick] * late[row[pick]])
+        return signal
+
+    def _fill(self, low, high):
+        # symbols before the stream start are idle (zero)
+        if low < self._first:
+            self._levels = np.concatenate([np.zeros(self._first - low), self._levels])
+            self._first = low
+        end = self._first + len(self._levels)
+        if high >= end:
+            fresh = np.zeros(high + 1 - end)
+            live = np.arange(end, high + 1) >= 0
+            if live.any():
+                fresh[live] = self.tx.levels(int(live.sum()))
+            self._levels = np.concatenate([self._levels, fresh])
+        if low - self._first > 4 * SYMS:
+            self._levels = self._levels[low - self._first:]
+            self._first = low
+
+    def _noise(self, ctle_code):
+        taps = self.channel.noise_filter(ctle_code)
+        white = self.channel.noise_rms * self.rng.standard_normal(SYMS)
+        joined = np.concatenate([self._white, white])
+        self._white = joined[-(len(taps) - 1):]
+        return np.convolve(joined, taps, mode="valid")
+
+
+def capture(channel, tx, words, pi_code, vga_code, ctle_code, seed=1):
+    """ADC words at fixed codes, returned as one sample array."""
+    adc = Adc(channel, tx, pi_code=pi_code, vga_code=vga_code, ctle_code=ctle_code, seed=seed)
+    return np.concatenate([adc.step(pi_code) for _ in range(words)])

@@ -1,0 +1,248 @@
+# =============================================================================
+# nt_floatrx.py : double-precision FFE, DFE and Viterbi receiver
+# =============================================================================
+
+import numpy as np
+from scipy.linalg import solve, toeplitz
+
+from nt_channel import Channel
+
+TAPS = 24
+MAIN_POSITIONS = 8
+LEVELS = np.array([-3.0, -1.0, 1.0, 3.0])
+SYMBOL_POWER = 5.0
+QUANT_NOISE = 1.0 / 12.0
+
+# accuracy operating point: noise is set per mode for a model SER near 1e-4
+CTLE_CODE = 8
+VGA_CODE = 32
+NOISE = {"dfe": 0.042, "mlse": 0.0485}
+PEAK = 384
+
+# block formats
+TAP_MIN, TAP_MAX = -512, 511
+FFE_SHIFT = 5
+A_FRAC = 8
+A_MAX = 255
+
+
+# -----------------------------------------------------------------------------
+# MMSE solution
+# -----------------------------------------------------------------------------
+def symbol_response(channel, ctle_code, vga_code, phase, fir=(0.0, 1.0, 0.0)):
+    """UI-spaced response in ADC LSB per level unit, index 0 at -PRE UI."""
+    return channel.vga_gain(vga_code) * channel.sampled(ctle_code, phase, fir)
+
+
+def noise_lags(channel, ctle_code, vga_code, count=TAPS):
+    """Noise autocorrelation at the ADC in LSB squared, with quantization."""
+    lags = np.arange(count)
+    out = channel.vga_gain(vga_code) ** 2 * channel.noise_autocorrelation(ctle_code, lags)
+    out[0] += QUANT_NOISE
+    return out
+
+
+def solve_mmse(response, noise, main, pre, taps=TAPS):
+    """Joint MMSE of the FFE taps and the first post-cursor, unit target.
+
+    response[i] is the response i - pre UI after a symbol's main-cursor
+    sample. The result holds the taps, the equalized main cursor, first
+    post-cursor and first pre-cursor, and the unbiased SNR.
+    """
+    # row k: output n + main sees x(n + main - k); column r: symbol n - r
+    span = len(response)
+    reach = np.arange(-taps - pre, span)
+    index = main - np.arange(taps)[:, None] + reach[None, :] + pre
+    inside = (index >= 0) & (index < span)
+    matrix = np.where(inside, response[np.clip(index, 0, span - 1)], 0.0)
+    cursor = int(np.nonzero(reach == 0)[0][0])
+
+    r_xx = SYMBOL_POWER * matrix @ matrix.T + toeplitz(noise[:taps])
+    r_post = SYMBOL_POWER * matrix[:, cursor + 1]
+    gram = np.zeros((taps + 1, taps + 1))
+    gram[:taps, :taps] = r_xx
+    gram[:taps, taps] = r_post
+    gram[taps, :taps] = r_post
+    gram[taps, taps] = SYMBOL_POWER
+    cross = np.zeros(taps + 1)
+    cross[:taps] = SYMBOL_POWER * matrix[:, cursor]
+    weights = solve(gram, cross, assume_a="pos")
+    taps_out = weights[:taps]
+
+    equalized = taps_out @ matrix
+    main_gain = equalized[cursor]
+    post = equalized[cursor + 1]
+    residual = equalized.copy()
+    residual[cursor] = 0.0
+    residual[cursor + 1] = 0.0
+    distortion = SYMBOL_POWER * np.sum(residual ** 2)
+    noise_power = taps_out @ toeplitz(noise[:taps]) @ taps_out
+    return {
+        "taps": taps_out,
+        "main_gain": main_gain,
+        "post": post,
+        "pre": equalized[cursor - 1],
+        "mse": SYMBOL_POWER - cross @ weights,
+        "snr_db": 10 * np.log10(main_gain ** 2 * SYMBOL_POWER / (distortion + noise_power)),
+        "sigma": np.sqrt(distortion + noise_power),
+        "matrix": matrix,
+        "cursor": cursor,
+    }
+
+
+def best_setting(channel, ctle_code, vga_code, fir=(0.0, 1.0, 0.0),
+                 phases=None, mains=range(MAIN_POSITIONS)):
+    """Phase (UI) and main-cursor position with the highest unbiased SNR."""
+    phases = np.arange(64) / 64 if phases is None else phases
+    noise = noise_lags(channel, ctle_code, vga_code)
+    best = None
+    for phase in phases:
+        response = symbol_response(channel, ctle_code, vga_code, phase, fir)
+        for main in mains:
+            result = solve_mmse(response, noise, main, channel.PRE)
+            if best is None or result["snr_db"] > best["snr_db"]:
+                best = dict(result, phase=phase, main=main)
+    return best
+
+
+# -----------------------------------------------------------------------------
+# Receiver
+# -----------------------------------------------------------------------------
+def ffe(samples, taps):
+    """y(j) = sum c(k) x(j - k), samples before the first are zero."""
+    return np.convolve(samples, taps)[:len(samples)]
+
+
+def dfe(equalized, main_gain, post, first=0, chunk=1 << 16):
+    """Serial one-tap DFE on the unit levels scaled by main_gain."""
+    levels = main_gain * LEVELS
+    thresholds = 0.5 * (levels[1:] + levels[:-1])
+    feedback = post * LEVELS
+    out = np.empty(len(equalized), dtype=np.int8)
+    last = first
+    for start in range(0, len(equalized), chunk):
+        block = equalized[start:start + chunk]
+        candidates = np.stack(
+            [np.searchsorted(thresholds, block - feedback[p]) for p in range(4)], axis=1)
+        decided = []
+        for row in candidates.tolist():
+            last = row[last]
+            decided.append(last)
+        out[start:start + len(block)] = decided
+    return out
+
+
+def viterbi(equalized, expected, chunk=1 << 16):
+    """Full-length serial Viterbi, squared Euclidean metric.
+
+    expected[p, q] is the noiseless output for previous symbol p and symbol q.
+    Ties go to the lower state index.
+    """
+    count = len(equalized)
+    survivor = bytearray(count)
+    m0 = m1 = m2 = m3 = 0.0
+    e = [[float(expected[p, q]) for p in range(4)] for q in range(4)]
+
+    # plain Python floats, because four states are too few for NumPy to pay
+    # off; the four survivor indices of a step are packed into one byte
+    n = 0
+    for start in range(0, count, chunk):
+        for y in equalized[start:start + chunk].tolist():
+            new = []
+            packed = 0
+            for q in range(4):
+                row = e[q]
+                c0 = m0 + (y - row[0]) ** 2
+                c1 = m1 + (y - row[1]) ** 2
+                c2 = m2 + (y - row[2]) ** 2
+                c3 = m3 + (y - row[3]) ** 2
+                if c0 <= c1:
+                    best, arg = c0, 0
+                else:
+                    best, arg = c1, 1
+                if c2 < best:
+                    best, arg = c2, 2
+                if c3 < best:
+                    best, arg = c3, 3
+                new.append(best)
+                packed |= arg << (2 * q)
+            m0, m1, m2, m3 = new
+            survivor[n] = packed
+            n += 1
+        low = min(m0, m1, m2, m3)
+        m0, m1, m2, m3 = m0 - low, m1 - low, m2 - low, m3 - low
+
+    metrics = [m0, m1, m2, m3]
+    state = metrics.index(min(metrics))
+    out = bytearray(count)
+    for n in range(count - 1, -1, -1):
+        out[n] = state
+        state = (survivor[n] >> (2 * state)) & 3
+    return np.frombuffer(bytes(out), dtype=np.int8).copy()
+
+
+class FloatRx:
+    """Double-precision receiver for one MMSE setting from best_setting()."""
+
+    def __init__(self, setting):
+        self.setting = setting
+        self.taps = np.asarray(setting["taps"])
+        self.main = setting["main"]
+        self.main_gain = setting["main_gain"]
+        self.post = setting["post"]
+
+    def equalize(self, samples):
+        """Output n estimates the symbol whose main-cursor sample is x(n)."""
+        full = ffe(np.asarray(samples, dtype=float), self.taps)
+        return full[self.main:]
+
+    def detect_dfe(self, samples):
+        return dfe(self.equalize(samples), self.main_gain, self.post)
+
+    def detect_mlse(self, samples):
+        expected = self.main_gain * LEVELS[None, :] + self.post * LEVELS[:, None]
+        return viterbi(self.equalize(samples), expected)
+
+
+def operating_point(mode, noise=None, ctle_code=CTLE_CODE, vga_code=VGA_CODE):
+    """Channel, MMSE setting and PI code of the accuracy runs for a mode."""
+    noise = NOISE[mode] if noise is None else noise
+    channel = Channel(noise_rms=noise)
+    setting = best_setting(channel, ctle_code, vga_code)
+    pi_code = int(round(setting["phase"] * 64))
+    return channel, setting, pi_code
+
+
+# -----------------------------------------------------------------------------
+# Quantized coefficient set
+# -----------------------------------------------------------------------------
+def round_half_away(value):
+    value = np.asarray(value, dtype=float)
+    return (np.sign(value) * np.floor(np.abs(value) + 0.5)).astype(np.int64)
+
+
+def quantize(setting, peak=PEAK):
+    """Block coefficient codes for a setting, largest E(p, q) near peak.
+
+    Returns FFE taps (code / 128), levels and h1 in FFE output LSB, target a
+    (code / 256) and the main-cursor position.
+    """
+    main_gain = setting["main_gain"]
+    post = setting["post"]
+    scale = peak / (3.0 * (abs(main_gain) + abs(post)))
+    taps = round_half_away(setting["taps"] * scale * 2 ** FFE_SHIFT)
+    taps = np.clip(taps, TAP_MIN, TAP_MAX)
+
+    # levels and h1 follow the quantized taps
+    equalized = taps / 2 ** FFE_SHIFT @ setting["matrix"]
+    cursor = setting["cursor"]
+    levels = round_half_away(equalized[cursor] * LEVELS)
+    h1 = int(round_half_away(equalized[cursor + 1]))
+    target = round_half_away(2 ** A_FRAC * equalized[cursor + 1] / equalized[cursor])
+    return {
+        "main": int(setting["main"]),
+        "ffe": taps,
+        "levels": levels,
+        "h1": h1,
+        "a": int(np.clip(target, 0, A_MAX)),
+    }

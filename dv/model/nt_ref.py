@@ -1,0 +1,594 @@
+# =============================================================================
+# nt_ref.py : bit-accurate transaction model of the lane
+# =============================================================================
+
+from dataclasses import dataclass, replace
+from functools import lru_cache
+
+import numpy as np
+
+from nt_ref_mlse import MlseDetector
+
+# =============================================================================
+# Sizes, latencies and codes
+# =============================================================================
+N_SYM = 160
+N_SLICE = 32
+N_TAPS = 24
+SEG = 8
+BLK = 16
+N_BITS = 2 * N_SYM
+
+MODE_DFE = 0
+MODE_MLSE = 1
+
+SRC_HOST = 0
+SRC_PRBS15 = 1
+SRC_PRBS31 = 2
+SRC_ZERO = 3
+
+LAT_RXFE = 3
+LAT_FFE = 6
+LAT_DFE = 4
+LAT_DFE_ERR = 5
+LAT_MLSE = 9
+LAT_DEC = 1
+LAT_TX = 3
+
+# ADC word presented in cycle t reaches the decoder input in cycle t + depth
+DFE_DEPTH = LAT_RXFE + LAT_FFE + LAT_DFE
+MLSE_DEPTH = LAT_RXFE + LAT_FFE + LAT_MLSE
+SEAM_D = MLSE_DEPTH - DFE_DEPTH
+
+SYMBOL_VALUE = np.array([-3, -1, 1, 3], dtype=np.int64)
+
+# Gray code b1 b0 = 00, 01, 11, 10 for symbols 0..3 (its own inverse)
+GRAY = np.array([0, 1, 3, 2], dtype=np.int64)
+
+RESET_LEVELS = (-504, -168, 168, 504)
+
+
+# =============================================================================
+# Arithmetic
+# =============================================================================
+def rnd(value, shift):
+    """Round half away from zero of value / 2**shift (arrays or ints)."""
+    if shift == 0:
+        return value
+    half = 1 << (shift - 1)
+    if isinstance(value, np.ndarray):
+        return np.where(value < 0, value + half - 1, value + half) >> shift
+    if value < 0:
+        return (value + half - 1) >> shift
+    return (value + half) >> shift
+
+
+def sat(value, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    if isinstance(value, np.ndarray):
+        return np.clip(value, low, high)
+    return min(max(value, low), high)
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# =============================================================================
+# Word packing (element 0 in the least significant bits)
+# =============================================================================
+def pack(values, width):
+    mask = (1 << width) - 1
+    word = 0
+    for index, value in enumerate(np.asarray(values).tolist()):
+        word |= (int(value) & mask) << (width * index)
+    return word
+
+
+def unpack(word, width, count, signed=False):
+    word = int(word)
+    mask = (1 << width) - 1
+    raw = [(word >> (width * index)) & mask for index in range(count)]
+    if signed:
+        raw = [to_signed(value, width) for value in raw]
+    return np.array(raw, dtype=np.int64)
+
+
+def pack_bits(bits):
+    return int.from_bytes(np.packbits(np.asarray(bits, dtype=np.uint8),
+                                      bitorder="little").tobytes(), "little")
+
+
+def unpack_bits(word, count=N_BITS):
+    raw = int(word).to_bytes((count + 7) // 8, "little")
+    bits = np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little")
+    return bits[:count].astype(np.uint8)
+
+
+# =============================================================================
+# Symbols and bits
+# =============================================================================
+def bits_to_symbols(bits):
+    bits = np.asarray(bits, dtype=np.int64)
+    return GRAY[2 * bits[1::2] + bits[0::2]]
+
+
+def symbols_to_bits(symbols):
+    value = GRAY[np.asarray(symbols, dtype=np.int64)]
+    bits = np.empty(2 * len(value), dtype=np.uint8)
+    bits[0::2] = value & 1
+    bits[1::2] = value >> 1
+    return bits
+
+
+def precode(gray, carry):
+    """p(n) = (g(n) - p(n-1)) mod 4 as a prefix sum. Returns (p, carry)."""
+    gray = np.asarray(gray, dtype=np.int64)
+    sign = np.where(np.arange(len(gray)) % 2 == 0, 1, -1)
+    alternate = -carry + np.cumsum(sign * gray)
+    symbols = (sign * alternate) % 4
+    return symbols, int(symbols[-1])
+
+
+def decode_precode(symbols, carry):
+    """g(n) = (q(n) + q(n-1)) mod 4. Returns (g, carry)."""
+    symbols = np.asarray(symbols, dtype=np.int64)
+    previous = np.concatenate(([carry], symbols[:-1]))
+    return (symbols + previous) % 4, int(symbols[-1])
+
+
+# =============================================================================
+# PRBS generators
+# =============================================================================
+class Prbs:
+    """s(n) = s(n-LONG) xor s(n-SHORT), started from all ones."""
+
+    TAPS = {15: (15, 14), 31: (31, 28)}
+
+    def __init__(self, order):
+        self.long, self.short = self.TAPS[order]
+        self.history = np.ones(self.long, dtype=np.uint8)
+
+    def next_bits(self, count=N_BITS):
+        buffer = np.concatenate((self.history,
+                                 np.zeros(count, dtype=np.uint8)))
+        start = self.long
+        end = start + count
+        while start < end:
+            stop = min(start + self.short, end)
+            buffer[start:stop] = (buffer[start - self.long:stop - self.long]
+                                  ^ buffer[start - self.short:stop - self.short])
+            start = stop
+        self.history = buffer[-self.long:].copy()
+        return buffer[self.long:].copy()
+
+
+# =============================================================================
+# Coefficient set
+# =============================================================================
+@dataclass(frozen=True)
+class CoefSet:
+    mode: int = MODE_DFE
+    main_pos: int = 0
+    ffe: tuple = (128,) + (0,) * (N_TAPS - 1)
+    h1: int = 0
+    a: int = 0
+    level: tuple = RESET_LEVELS
+    vga: int = 32
+    ctle: int = 0
+
+    def with_main(self, main_pos, gain=128):
+        taps = [0] * N_TAPS
+        taps[main_pos] = gain
+        return replace(self, main_pos=main_pos, ffe=tuple(taps))
+
+    def bank_words(self):
+        """The 32 bank registers in bank order."""
+        words = [tap & 0x3FF for tap in self.ffe]
+        words.append(self.h1 & 0x3FF)
+        words.append(self.a & 0xFF)
+        words.extend(level & 0x3FF for level in self.level)
+        words.append((self.vga & 0x3F) | ((self.ctle & 0xF) << 8))
+        words.append((self.main_pos & 0x7) | ((self.mode & 1) << 8))
+        return words
+
+    @classmethod
+    def from_bank_words(cls, words):
+        return cls(mode=(words[31] >> 8) & 1,
+                   main_pos=words[31] & 0x7,
+                   ffe=tuple(to_signed(word, 10) for word in words[:N_TAPS]),
+                   h1=to_signed(words[24], 10),
+                   a=words[25] & 0xFF,
+                   level=tuple(to_signed(word, 10) for word in words[26:30]),
+                   vga=words[30] & 0x3F,
+                   ctle=(words[30] >> 8) & 0xF)
+
+    @classmethod
+    def random(cls, rng, mode=MODE_DFE, main_pos=None, tap_scale=24,
+               level_spread=None):
+        """Random legal set: main tap near unity at m, small side taps."""
+        if main_pos is None:
+            main_pos = int(rng.integers(0, 8))
+        taps = rng.integers(-tap_scale, tap_scale + 1, N_TAPS)
+        taps[main_pos] = rng.integers(96, 160)
+        if level_spread is None:
+            outer = int(rng.integers(300, 510))
+            inner = int(rng.integers(60, outer - 60))
+            level = (-outer + int(rng.integers(-8, 9)),
+                     -inner + int(rng.integers(-8, 9)),
+                     inner + int(rng.integers(-8, 9)),
+                     outer + int(rng.integers(-8, 9)))
+        else:
+            level = tuple(int(v) for v in rng.integers(-512, 512, 4))
+        return cls(mode=mode, main_pos=main_pos,
+                   ffe=tuple(int(t) for t in taps),
+                   h1=int(rng.integers(-512, 512)),
+                   a=int(rng.integers(0, 256)),
+                   level=level,
+                   vga=int(rng.integers(0, 64)),
+                   ctle=int(rng.integers(0, 16)))
+
+
+@lru_cache(maxsize=4096)
+def feedback(coef):
+    """F(p) for p = 0..3 in the mode of the set."""
+    if coef.mode == MODE_DFE:
+        return tuple(coef.h1 * int(s) for s in SYMBOL_VALUE)
+    return tuple(rnd(coef.a * level, 8) for level in coef.level)
+
+
+# =============================================================================
+# Coefficient banks
+# =============================================================================
+BANK_MASKS = ([0x3FF] * N_TAPS + [0x3FF, 0xFF] + [0x3FF] * 4
+              + [0xF3F, 0x107])
+
+# A commit whose access phase is in cycle t changes the banks at the end of
+# cycle t + 1, so the ADC word presented in cycle t + 2 is the first to use it.
+COMMIT_DELAY = 2
+
+
+class Banks:
+    """Shadow bank as written over APB, and the live set by cycle."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.shadow = CoefSet().bank_words()
+        self.committed = CoefSet()
+        self.changes = [(0, CoefSet())]
+
+    def write_shadow(self, index, value, strobe=0xF):
+        lanes = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+        merged = (self.shadow[index] & ~lanes) | (value & lanes)
+        self.shadow[index] = merged & BANK_MASKS[index]
+
+    def write_set(self, coef):
+        self.shadow = list(coef.bank_words())
+
+    def commit(self, access_cycle):
+        self.committed = CoefSet.from_bank_words(self.shadow)
+        self.changes.append((access_cycle + COMMIT_DELAY, self.committed))
+
+    def live_at(self, cycle):
+        live = self.changes[0][1]
+        for start, coef in self.changes:
+            if cycle >= start:
+                live = coef
+        return live
+
+
+# =============================================================================
+# Receive front end and FFE
+# =============================================================================
+SLICE_OF_SAMPLE = np.arange(N_SYM) % N_SLICE
+
+
+def rxfe_correct(samples, offsets, gains):
+    samples = np.asarray(samples, dtype=np.int64)
+    product = (4 * samples - offsets[SLICE_OF_SAMPLE]) * gains[SLICE_OF_SAMPLE]
+    return sat(rnd(product, 11), 8)
+
+
+def ffe_word(corrected, tail, taps):
+    """FFE outputs of one word and the new tail of 23 samples."""
+    extended = np.concatenate((tail, np.asarray(corrected, dtype=np.int64)))
+    total = np.convolve(extended, np.asarray(taps, dtype=np.int64), "valid")
+    return sat(rnd(total, 5), 10), extended[-(N_TAPS - 1):].copy()
+
+
+# =============================================================================
+# DFE (serial reference)
+# =============================================================================
+def dfe_serial(y, coef, seed):
+    """Serial one-symbol-at-a-time DFE. Returns (decisions, errors)."""
+    fb = feedback(coef)
+    level = coef.level
+    t1 = level[0] + level[1]
+    t2 = level[1] + level[2]
+    t3 = level[2] + level[3]
+    decisions = []
+    errors = []
+    previous = seed
+    for sample in np.asarray(y).tolist():
+        offset = sample - fb[previous]
+        doubled = 2 * offset
+        decision = (doubled >= t1) + (doubled >= t2) + (doubled >= t3)
+        errors.append(min(max(offset - level[decision], -2048), 2047))
+        decisions.append(decision)
+        previous = decision
+    return (np.array(decisions, dtype=np.int64),
+            np.array(errors, dtype=np.int64))
+
+
+# =============================================================================
+# Decoder
+# =============================================================================
+class Decoder:
+    def __init__(self):
+        self.carry = 0
+
+    def decode(self, decisions, invert, precode_on):
+        symbols = np.asarray(decisions, dtype=np.int64)
+        if invert:
+            symbols = 3 - symbols
+        if precode_on:
+            gray, _ = decode_precode(symbols, self.carry)
+        else:
+            gray = symbols
+        self.carry = int(symbols[-1])
+        return symbols_to_bits(gray)
+
+
+# =============================================================================
+# Transmitter
+# =============================================================================
+@dataclass
+class Ctrl:
+    loopback: int = 0
+    rx_precode: int = 0
+    rx_invert: int = 0
+    tx_precode: int = 0
+    tx_src: int = SRC_HOST
+    fir_pre: int = 0
+    fir_main: int = 21
+    fir_post1: int = 0
+    fir_post2: int = 0
+
+    def ctrl_word(self):
+        return (self.loopback | (self.rx_precode << 1) | (self.rx_invert << 2)
+                | (self.tx_precode << 3) | (self.tx_src << 4))
+
+    def fir_word(self):
+        return ((self.fir_pre & 0x3F) | ((self.fir_main & 0x3F) << 8)
+                | ((self.fir_post1 & 0x3F) << 16)
+                | ((self.fir_post2 & 0x3F) << 24))
+
+    @classmethod
+    def from_words(cls, ctrl_word, fir_word=0x00001500):
+        return cls(loopback=ctrl_word & 1,
+                   rx_precode=(ctrl_word >> 1) & 1,
+                   rx_invert=(ctrl_word >> 2) & 1,
+                   tx_precode=(ctrl_word >> 3) & 1,
+                   tx_src=(ctrl_word >> 4) & 3,
+                   fir_pre=to_signed(fir_word, 6),
+                   fir_main=to_signed(fir_word >> 8, 6),
+                   fir_post1=to_signed(fir_word >> 16, 6),
+                   fir_post2=to_signed(fir_word >> 24, 6))
+
+
+class Transmitter:
+    """Source, Gray map, precoder and FIR, one word per valid cycle.
+
+    take() returns the DAC word of the previous word, because the FIR
+    needs the first symbol of the following word.
+    """
+
+    def __init__(self):
+        self.prbs15 = Prbs(15)
+        self.prbs31 = Prbs(31)
+        self.carry = 0
+        self.history = np.array([-3, -3], dtype=np.int64)
+        self.pending = None
+        self.underruns = 0
+
+    def source_bits(self, host_bits, src):
+        pattern15 = self.prbs15.next_bits()
+        pattern31 = self.prbs31.next_bits()
+        if src == SRC_PRBS15:
+            return pattern15
+        if src == SRC_PRBS31:
+            return pattern31
+        if src == SRC_ZERO:
+            return np.zeros(N_BITS, dtype=np.uint8)
+        if host_bits is None:
+            self.underruns += 1
+            return np.zeros(N_BITS, dtype=np.uint8)
+        return np.asarray(host_bits, dtype=np.uint8)
+
+    def take(self, host_bits, ctrl):
+        bits = self.source_bits(host_bits, ctrl.tx_src)
+        gray = bits_to_symbols(bits)
+        if ctrl.tx_precode:
+            symbols, self.carry = precode(gray, self.carry)
+        else:
+            symbols = gray
+            self.carry = int(symbols[-1])
+        nominal = 2 * symbols - 3
+
+        dac = None
+        if self.pending is not None:
+            dac = self.fir(self.pending[0], nominal[0], self.pending[1])
+        self.pending = (nominal, ctrl)
+        return bits, dac
+
+    def fir(self, nominal, next_first, ctrl):
+        extended = np.concatenate((self.history, nominal, [next_first]))
+        main = extended[2:-1]
+        total = (ctrl.fir_pre * extended[3:] + ctrl.fir_main * main
+                 + ctrl.fir_post1 * extended[1:-2]
+                 + ctrl.fir_post2 * extended[:-3])
+        self.history = nominal[-2:].copy()
+        return sat(total, 7)
+
+
+# =============================================================================
+# Lane pipeline
+# =============================================================================
+@dataclass
+class DetectorWord:
+    index: int
+    mode: int
+    decisions: np.ndarray
+
+
+@dataclass
+class LaneOutput:
+    cycle: int
+    tx_ready: int
+    dac: np.ndarray
+    rx_valid: int
+    rx_bits: np.ndarray = None
+    rx_index: int = None
+    underrun: int = 0
+
+
+@dataclass
+class WordRecord:
+    index: int
+    coef: CoefSet
+    samples: np.ndarray
+    corrected: np.ndarray
+    y: np.ndarray
+    dfe: np.ndarray
+    errors: np.ndarray
+    seed: int
+    mlse: np.ndarray = None
+
+
+class Lane:
+    """Cycle-stepped lane from the ports' point of view.
+
+    Cycle 0 ends at the first rising edge with i_rst_n high. Controls and
+    the live set are given per cycle, as they stand in that cycle.
+    """
+
+    def __init__(self, keep_records=True):
+        self.keep_records = keep_records
+        self.reset()
+
+    def reset(self):
+        self.offsets = np.zeros(N_SLICE, dtype=np.int64)
+        self.gains = np.full(N_SLICE, 512, dtype=np.int64)
+        self.cycle = 0
+        self.tx = Transmitter()
+        self.dac_schedule = {}
+        self.tx_words = []
+
+        self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
+        self.seed = 0
+        self.mlse = MlseDetector()
+        self.previous_index = None
+        self.dfe_line = {}
+        self.mlse_line = {}
+        self.decoder = Decoder()
+        self.after_seam = False
+        self.pending_out = (0, None, None)
+        self.records = {}
+        self.adc_saturated = 0
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    def step(self, adc=None, tx_bits=None, ctrl=None, live=None):
+        ctrl = ctrl or Ctrl()
+        live = live or CoefSet()
+        cycle = self.cycle
+
+        # Transmit
+        tx_ready = int(cycle >= 1)
+        underrun = 0
+        if tx_ready:
+            before = self.tx.underruns
+            bits, dac = self.tx.take(tx_bits, ctrl)
+            underrun = self.tx.underruns - before
+            self.tx_words.append(bits)
+            if dac is not None:
+                self.dac_schedule[cycle + LAT_TX - 1] = dac
+        dac_out = self.dac_schedule.pop(cycle, None)
+        if dac_out is None:
+            dac_out = np.zeros(N_SYM, dtype=np.int64)
+
+        # Receive word of this cycle
+        if ctrl.loopback:
+            samples = 2 * dac_out
+        elif adc is None:
+            samples = np.zeros(N_SYM, dtype=np.int64)
+        else:
+            samples = np.asarray(adc, dtype=np.int64)
+        self.receive(cycle, samples, live)
+
+        # Decoder output registered from the previous cycle
+        rx_valid, rx_bits, rx_index = self.pending_out
+        self.pending_out = self.decode(cycle, ctrl)
+
+        self.cycle += 1
+        return LaneOutput(cycle=cycle, tx_ready=tx_ready, dac=dac_out,
+                          rx_valid=rx_valid, rx_bits=rx_bits,
+                          rx_index=rx_index, underrun=underrun)
+
+    def receive(self, index, samples, coef):
+        self.adc_saturated += int(np.count_nonzero((samples == -128)
+                                                   | (samples == 127)))
+        corrected = rxfe_correct(samples, self.offsets, self.gains)
+        y, self.tail = ffe_word(corrected, self.tail, coef.ffe)
+        seed = self.seed
+        decisions, errors = dfe_serial(y, coef, seed)
+        self.seed = int(decisions[-1])
+        self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
+                                                        decisions)
+        late = self.mlse.push(y, coef)
+        if late is not None and self.previous_index is not None:
+            previous = self.previous_index
+            self.mlse_line[previous + MLSE_DEPTH] = DetectorWord(
+                previous, self.previous_mode, late)
+            if previous in self.records:
+                self.records[previous].mlse = late
+        self.previous_index = index
+        self.previous_mode = coef.mode
+        if self.keep_records:
+            self.records[index] = WordRecord(index, coef, samples, corrected,
+                                             y, decisions, errors, seed)
+
+    def decode(self, cycle, ctrl):
+        dfe = self.dfe_line.pop(cycle, None)
+        mlse = self.mlse_line.pop(cycle, None)
+        dfe_mode = dfe.mode if dfe is not None else MODE_DFE
+        mlse_mode = mlse.mode if mlse is not None else MODE_DFE
+
+        if dfe_mode != mlse_mode:
+            self.after_seam = True
+            return (0, None, None)
+
+        chosen = dfe if dfe_mode == MODE_DFE else mlse
+        if chosen is None:
+            return (0, None, None)
+        bits = self.decoder.decode(chosen.decisions, ctrl.rx_invert,
+                                   ctrl.rx_precode)
+        if self.after_seam:
+            self.after_seam = False
+            return (0, None, None)
+        return (1, bits, chosen.index)
+
+
+# =============================================================================
+# Latency
+# =============================================================================
+def symbol_latency(mode, main_pos, sample_index):
+    """Cycles from a main-cursor sample at i_adc_data to its bits."""
+    base = DFE_DEPTH + LAT_DEC if mode == MODE_DFE else MLSE_DEPTH + LAT_DEC
+    return base + (1 if sample_index + main_pos >= N_SYM else 0)
+

@@ -1,0 +1,124 @@
+# =============================================================================
+# nt_ref_cdr.py : clock recovery votes, loop filter and lock detector
+# =============================================================================
+
+from collections import deque
+
+import numpy as np
+
+PHASE_FRAC = 24
+PHASE_MOD = 1 << 31
+STEP = 1 << PHASE_FRAC
+INTEG_MIN = -(1 << 26)
+INTEG_MAX = (1 << 26) - 1
+CDR_LATENCY = 3
+
+
+def word_vote(errors, decisions, carry=(0, 0)):
+    """Summed Mueller-Muller vote of a word. Returns (V, carry)."""
+    errors = np.asarray(errors, dtype=np.int64)
+    decisions = np.asarray(decisions, dtype=np.int64)
+    sign_e = np.where(errors >= 0, 1, -1)
+    sign_d = np.where(decisions >= 2, 1, -1)
+    carry_e = 1 if carry[0] >= 0 else -1
+    carry_d = 1 if carry[1] >= 2 else -1
+    previous_e = np.concatenate(([carry_e], sign_e[:-1]))
+    previous_d = np.concatenate(([carry_d], sign_d[:-1]))
+    votes = (sign_e * previous_d - previous_e * sign_d) // 2
+    total = int(votes.sum())
+    return min(max(total, -128), 127), (int(errors[-1]), int(decisions[-1]))
+
+
+class LoopFilter:
+    """Phase accumulator and frequency integrator, one vote word a cycle."""
+
+    def __init__(self):
+        self.phase = 0
+        self.integ = 0
+
+    @property
+    def code(self):
+        return self.phase >> PHASE_FRAC
+
+    def update(self, vote, kp, ki):
+        proportional = vote * (1 << kp)
+        delta = vote * (1 << ki)
+        increment = proportional + self.integ
+        applied = min(max(increment, -STEP), STEP)
+        self.phase = (self.phase + applied) % PHASE_MOD
+        held = ((increment > STEP and delta > 0)
+                or (increment < -STEP and delta < 0))
+        if not held:
+            self.integ = min(max(self.integ + delta, INTEG_MIN), INTEG_MAX)
+        return self.code
+
+
+class LockDetector:
+    """Balance and integrator movement over windows, with hysteresis."""
+
+    def __init__(self, win=6, bal_lock=8, bal_unlock=32, mov_lock=16,
+                 mov_unlock=128):
+        self.exponent = win + 4
+        self.bal_lock = bal_lock
+        self.bal_unlock = bal_unlock
+        self.mov_lock = mov_lock
+        self.mov_unlock = mov_unlock
+        self.locked = False
+        self.good_run = 0
+        self.count = 0
+        self.balance = 0
+        self.integ_start = None
+
+    def disable(self):
+        """Loop disabled: lock cleared without a loss of lock, window restarted."""
+        self.locked = False
+        self.good_run = 0
+        self.count = 0
+        self.balance = 0
+
+    def update(self, vote, integ_before, integ_after):
+        """One enabled cycle with a valid vote. Returns True on loss of lock."""
+        if self.count == 0:
+            self.integ_start = integ_before
+        self.balance += vote
+        self.count += 1
+        if self.count < (1 << self.exponent):
+            return False
+        balance = min(abs(self.balance) >> self.exponent, 255)
+        movement = min(abs(integ_after - self.integ_start) >> 12, 255)
+        self.count = 0
+        self.balance = 0
+        lost = False
+        if balance > self.bal_unlock or movement > self.mov_unlock:
+            lost = self.locked
+            self.locked = False
+            self.good_run = 0
+        elif balance <= self.bal_lock and movement <= self.mov_lock:
+            self.good_run += 1
+            if self.good_run >= 2:
+                self.locked = True
+        else:
+            self.good_run = 0
+        return lost
+
+
+class CdrOpenLoop:
+    """Open-loop CDR: error and decision words in, PI code per cycle out.
+
+    The vote word of the DFE error stage entering in cycle t is included
+    in the code of cycle t + 3.
+    """
+
+    def __init__(self):
+        self.carry = (0, 0)
+        self.loop = LoopFilter()
+        self.codes = deque([0] * CDR_LATENCY, maxlen=CDR_LATENCY)
+
+    def step(self, errors=None, decisions=None, enabled=True, kp=12, ki=4):
+        code_now = self.codes[0]
+        if errors is not None:
+            vote, self.carry = word_vote(errors, decisions, self.carry)
+            if enabled:
+                self.loop.update(vote, kp, ki)
+        self.codes.append(self.loop.code)
+        return code_now

@@ -1,0 +1,499 @@
+# =============================================================================
+# nt_tb.py : shared top-level testbench helpers
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass, field
+
+import numpy as np
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, N_BITS, N_SYM, Banks,
+                    Ctrl, Lane, pack, pack_bits, unpack, unpack_bits)
+from nt_regmap import RegMap, mapped_addresses, register_table
+
+# =============================================================================
+# Constants
+# =============================================================================
+CLOCK_NS = 4
+TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
+FIR_RESET = 0x00001500
+VGA_RESET = 32
+
+REGS = RegMap()
+TABLE = {register.addr: register for register in register_table(REGS)}
+MAPPED = mapped_addresses(REGS)
+CLOCK_TASK = {}
+
+
+class CaseFailure(AssertionError):
+    pass
+
+
+# =============================================================================
+# Word packing
+# =============================================================================
+def pack_samples(samples):
+    raw = (np.asarray(samples, dtype=np.int64) & 0xFF).astype(np.uint8)
+    return int.from_bytes(raw.tobytes(), "little")
+
+
+def uint(handle):
+    """Value of a port as an unsigned integer, one bit or many."""
+    value = handle.value
+    if hasattr(value, "to_unsigned"):
+        return value.to_unsigned()
+    return int(value)
+
+
+def rx_symbols(word):
+    """Gray-coded bit pairs of a host word, symbol i = bits 2i+1:2i."""
+    bits = unpack_bits(word)
+    return 2 * bits[1::2].astype(np.int64) + bits[0::2]
+
+
+def strobe_mask(strobe):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+
+
+def merge(old, data, strobe, mask=0xFFFFFFFF):
+    lanes = strobe_mask(strobe)
+    return ((old & ~lanes) | (data & lanes)) & mask
+
+
+def expect_error(addr, write):
+    """PSLVERR of an access by the register map."""
+    if addr & 3 or addr not in MAPPED:
+        return 1
+    register = TABLE.get(addr)
+    return int(bool(write and register is not None and register.access == "RO"))
+
+
+# =============================================================================
+# APB transfer
+# =============================================================================
+@dataclass
+class Transfer:
+    addr: int
+    write: bool
+    data: int = 0
+    strobe: int = 0xF
+    prot: int = 0
+    phase: str = "queued"
+    rdata: int = None
+    error: int = None
+    setup_cycle: int = None
+    access_cycle: int = None
+
+    @property
+    def done(self):
+        return self.phase == "done"
+
+
+@dataclass
+class Observation:
+    time: int
+    cycle: int
+    rx_valid: int
+    rx_data: int
+    irq: int = 0
+    model: object = field(repr=False, default=None)
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class Bench:
+    """Clock, reset, APB master and a model scoreboard for nt_top.
+
+    self.cycle counts cycles from the end of the last reset, cycle 0 being
+    the last cycle before the first rising edge with i_rst_n high.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles, deferred=False):
+        self.dut = dut
+        self.deferred = deferred
+        self.test = test
+        self.seed = seed
+        self.max_cycles = max_cycles
+        self.rng = np.random.default_rng(seed)
+        self.prot_rng = np.random.default_rng(seed + 0x5A5A)
+        self.regs = REGS
+
+        self.lane = Lane()
+        self.banks = Banks()
+        self.ctrl_word = 0
+        self.fir_word = FIR_RESET
+        self.int_enable = 0
+        self.int_enable_from = 0
+        self.resets = 0
+        self.in_reset = True
+        self.cycle = -1
+        self.time = 0
+
+        self.queue = deque()
+        self.current = None
+        self.adc_source = None
+        self.tx_source = None
+        self.check_rx = True
+        self.check_loops = True
+        self.noted = {}
+        self.log = []
+        self.commits = []
+        self.tx_taken = {}
+
+    # -------------------------------------------------------------------------
+    # Failure reports
+    # -------------------------------------------------------------------------
+    def where(self):
+        return (f"{self.test} seed {self.seed} cycle {self.cycle} "
+                f"(after reset {self.resets}, time {self.time})")
+
+    def fail(self, what, expected, seen):
+        earlier = (f" (earlier: {', '.join(self.noted)})" if self.noted
+                   else "")
+        raise CaseFailure(f"{self.where()}: {what}: expected {expected}, "
+                          f"seen {seen}{earlier}")
+
+    def expect(self, condition, what, expected, seen):
+        if not condition:
+            self.fail(what, expected, seen)
+
+    @classmethod
+    def deferring(cls, *args, **kwargs):
+        """Bench whose reset-value failures wait for finish()."""
+        return cls(*args, deferred=True, **kwargs)
+
+    def note(self, condition, what, expected, seen):
+        """Reset-value check, fatal unless the bench defers it to finish()."""
+        if not condition and not self.deferred:
+            self.fail(what, expected, seen)
+        if not condition and what not in self.noted:
+            self.noted[what] = (f"{self.where()}: {what}: expected "
+                                f"{expected}, seen {seen}")
+
+    def finish(self):
+        if self.noted:
+            first = next(iter(self.noted.values()))
+            more = len(self.noted) - 1
+            raise CaseFailure(first + (f" (and {more} more checks: "
+                                       f"{', '.join(list(self.noted)[1:])})"
+                                       if more else ""))
+
+    # -------------------------------------------------------------------------
+    # Start and reset
+    # -------------------------------------------------------------------------
+    async def start(self, reset_cycles=3):
+        dut = self.dut
+
+        # one clock per test, shared by the benches a test opens in turn
+        task = CLOCK_TASK.get("task")
+        if task is None or task.done():
+            dut.i_rst_n.value = 0
+            dut.i_adc_data.value = 0
+            dut.i_tx_data.value = 0
+            dut.i_tx_valid.value = 0
+            self.drive_apb_idle()
+            CLOCK_TASK["task"] = cocotb.start_soon(
+                Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=3):
+        """Hold i_rst_n low for a number of cycles, then release it."""
+        if self.current is not None:
+            self.fail("reset requested", "no APB transfer in flight",
+                      self.current)
+        self.in_reset = True
+        for index in range(cycles):
+            await self.tick(tx=self.random_host(), reset=True,
+                            first=(index == 0))
+        self.resets += 1
+        self.lane.reset()
+        self.banks.reset()
+        self.ctrl_word = 0
+        self.fir_word = FIR_RESET
+        self.int_enable = 0
+        self.int_enable_from = 0
+        self.in_reset = False
+        self.cycle = -1
+        self.tx_taken = {}
+
+    def drive_apb_idle(self):
+        dut = self.dut
+        dut.i_psel.value = 0
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = 0
+        dut.i_paddr.value = 0
+        dut.i_pwdata.value = 0
+        dut.i_pstrb.value = 0
+        dut.i_pprot.value = 0
+
+    # -------------------------------------------------------------------------
+    # APB
+    # -------------------------------------------------------------------------
+    def post(self, addr, data=None, strobe=0xF, prot=None):
+        """Queue a transfer and return it; it runs under traffic."""
+        if prot is None:
+            prot = int(self.prot_rng.integers(0, 8))
+        transfer = Transfer(addr=addr, write=data is not None,
+                            data=data or 0, strobe=strobe, prot=prot)
+        self.queue.append(transfer)
+        return transfer
+
+    async def wait(self, transfer):
+        while not transfer.done:
+            await self.step()
+        return transfer
+
+    async def write(self, addr, data, strobe=0xF):
+        return await self.wait(self.post(addr, data, strobe))
+
+    async def read(self, addr):
+        transfer = await self.wait(self.post(addr))
+        return transfer.rdata
+
+    async def idle_apb(self):
+        while self.current is not None or self.queue:
+            await self.step()
+
+    def drive_apb(self):
+        dut = self.dut
+        if self.current is None and self.queue and not self.in_reset:
+            self.current = self.queue.popleft()
+            self.current.phase = "setup"
+            self.current.setup_cycle = self.cycle
+        elif self.current is not None and self.current.phase == "setup":
+            self.current.phase = "access"
+        transfer = self.current
+        if transfer is None:
+            self.drive_apb_idle()
+            return
+        dut.i_psel.value = 1
+        dut.i_penable.value = int(transfer.phase == "access")
+        dut.i_pwrite.value = int(transfer.write)
+        dut.i_paddr.value = transfer.addr
+        dut.i_pwdata.value = transfer.data if transfer.write else 0
+        dut.i_pstrb.value = transfer.strobe if transfer.write else 0
+        dut.i_pprot.value = transfer.prot
+
+    def sample_apb(self):
+        transfer = self.current
+        if transfer is None or transfer.phase != "access":
+            return None
+        dut = self.dut
+        ready = uint(dut.o_pready)
+        self.expect(ready == 1, "o_pready in access phase", 1, ready)
+        transfer.rdata = uint(dut.o_prdata)
+        transfer.error = uint(dut.o_pslverr)
+        transfer.access_cycle = self.cycle
+        transfer.phase = "done"
+        self.current = None
+        wanted = expect_error(transfer.addr, transfer.write)
+        self.expect(transfer.error == wanted,
+                    f"o_pslverr of {'write' if transfer.write else 'read'} "
+                    f"0x{transfer.addr:03x}", wanted, transfer.error)
+        return transfer
+
+    def apply_write(self, transfer):
+        """Mirror of the fields that the model needs, acting from t + 1."""
+        if not transfer.write or transfer.error:
+            return
+        regs = self.regs
+        addr = transfer.addr
+        register = TABLE.get(addr)
+        if addr == regs.addr("CTRL"):
+            self.ctrl_word = merge(self.ctrl_word, transfer.data,
+                                   transfer.strobe, register.mask)
+        elif addr == regs.addr("TX_FIR"):
+            self.fir_word = merge(self.fir_word, transfer.data,
+                                  transfer.strobe, register.mask)
+        elif addr == regs.addr("INT_ENABLE"):
+            self.int_enable = merge(self.int_enable, transfer.data,
+                                    transfer.strobe, register.mask)
+            self.int_enable_from = transfer.access_cycle + 1
+        elif addr == regs.addr("CMD"):
+            if transfer.strobe & 1 and transfer.data & regs.const(
+                    "CMD_COMMIT_MASK"):
+                self.banks.commit(transfer.access_cycle)
+                self.commits.append(transfer.access_cycle)
+        elif regs.bank("SHADOW") <= addr < regs.bank("SHADOW") + 0x80:
+            index = (addr - regs.bank("SHADOW")) // 4
+            self.banks.write_shadow(index, transfer.data, transfer.strobe)
+        elif regs.addr("SLICE", 0) <= addr <= regs.addr("SLICE", 31):
+            # slice writes reach the datapath at a time the model leaves open
+            self.check_rx = False
+
+    # -------------------------------------------------------------------------
+    # Coefficient sets
+    # -------------------------------------------------------------------------
+    def post_set(self, coef):
+        """Queue the shadow writes that turn the shadow bank into coef."""
+        base = self.regs.bank("SHADOW")
+        shadow = list(self.banks.shadow)
+        posted = []
+        for index, word in enumerate(coef.bank_words()):
+            if shadow[index] != word:
+                posted.append(self.post(base + 4 * index, word))
+                shadow[index] = word
+        return posted
+
+    def post_commit(self):
+        return self.post(self.regs.addr("CMD"),
+                         self.regs.const("CMD_COMMIT_MASK"))
+
+    async def commit(self, coef):
+        """Write and commit a set; returns the first cycle that uses it."""
+        self.post_set(coef)
+        transfer = await self.wait(self.post_commit())
+        return transfer.access_cycle + COMMIT_DELAY
+
+    async def set_ctrl(self, **fields):
+        word = self.ctrl_word
+        for name, value in fields.items():
+            word = self.regs.put("CTRL", name.upper(), int(value), word)
+        return await self.write(self.regs.addr("CTRL"), word)
+
+    async def set_fir(self, pre=0, main=21, post1=0, post2=0):
+        word = Ctrl(fir_pre=pre, fir_main=main, fir_post1=post1,
+                    fir_post2=post2).fir_word()
+        return await self.write(self.regs.addr("TX_FIR"), word)
+
+    # -------------------------------------------------------------------------
+    # Stimulus
+    # -------------------------------------------------------------------------
+    def random_adc(self, low=-128, high=127):
+        return self.rng.integers(low, high + 1, N_SYM)
+
+    def random_host(self):
+        return self.rng.integers(0, 2, N_BITS).astype(np.uint8)
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def step(self, adc=None, tx=None, offer=True):
+        """One cycle of traffic. adc and tx default to the sources."""
+        self.cycle += 1
+        if adc is None:
+            adc = (self.adc_source(self.cycle) if self.adc_source
+                   else np.zeros(N_SYM, dtype=np.int64))
+        if tx is None and offer:
+            tx = (self.tx_source(self.cycle) if self.tx_source
+                  else self.random_host())
+        await self.tick(adc=adc, tx=tx)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        self.time += 1
+        if self.time > self.max_cycles:
+            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
+                      self.time)
+        dut = self.dut
+
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = int(not reset)
+        if adc is None:
+            adc = self.random_adc()
+        dut.i_adc_data.value = pack_samples(adc)
+        dut.i_tx_valid.value = int(tx is not None)
+        dut.i_tx_data.value = pack_bits(tx) if tx is not None else 0
+        if reset:
+            self.drive_apb_idle()
+        else:
+            self.drive_apb()
+        await ReadOnly()
+
+        if reset:
+            if not first:
+                self.check_reset_outputs()
+            return
+        if self.cycle == 0:
+            self.check_reset_outputs(last=True)
+
+        transfer = self.sample_apb()
+        ctrl = Ctrl.from_words(self.ctrl_word, self.fir_word)
+        live = self.banks.live_at(self.cycle)
+        out = self.lane.step(adc=adc, tx_bits=tx, ctrl=ctrl, live=live)
+        if out.tx_ready and tx is not None:
+            self.tx_taken[self.cycle] = tx
+        self.compare(out, live)
+        if transfer is not None:
+            self.apply_write(transfer)
+
+    # -------------------------------------------------------------------------
+    # Scoreboard
+    # -------------------------------------------------------------------------
+    def check_reset_outputs(self, last=False):
+        dut = self.dut
+        phase = "in the last reset cycle" if last else "in reset"
+        for name, wanted in (("o_tx_ready", 0), ("o_pready", 0),
+                             ("o_rx_valid", 0), ("o_link_up", 0),
+                             ("o_irq", 0), ("o_pslverr", 0),
+                             ("o_pi_code", 0), ("o_vga_code", VGA_RESET),
+                             ("o_ctle_code", 0), ("o_dac_data", 0)):
+            seen = uint(getattr(dut, name))
+            self.note(seen == wanted, f"{name} {phase}", wanted, seen)
+
+    def compare(self, out, live):
+        dut = self.dut
+
+        ready = uint(dut.o_tx_ready)
+        self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
+
+        dac = uint(dut.o_dac_data)
+        wanted = pack(out.dac, 7)
+        if dac != wanted:
+            seen = unpack(dac, 7, N_SYM, signed=True)
+            symbol = int(np.flatnonzero(seen != out.dac)[0])
+            self.fail(f"o_dac_data symbol {symbol}", int(out.dac[symbol]),
+                      int(seen[symbol]))
+
+        valid = uint(dut.o_rx_valid)
+        data = uint(dut.o_rx_data) if valid else None
+        irq = uint(dut.o_irq)
+        self.log.append(Observation(self.time, self.cycle, valid, data, irq,
+                                    out))
+        self.expect(valid == out.rx_valid, "o_rx_valid",
+                    f"{out.rx_valid} (word {out.rx_index})", valid)
+        if valid and self.check_rx:
+            wanted = pack_bits(out.rx_bits)
+            if data != wanted:
+                seen = rx_symbols(data)
+                expected = rx_symbols(wanted)
+                symbol = int(np.flatnonzero(seen != expected)[0])
+                self.fail(f"o_rx_data word {out.rx_index} symbol {symbol} "
+                          f"(bits b1b0)", f"{int(expected[symbol]):02b}",
+                          f"{int(seen[symbol]):02b}")
+
+        # loops are off unless a test enables them
+        if self.check_loops:
+            for name, wanted in (("o_pi_code", 0), ("o_link_up", 0),
+                                 ("o_vga_code", live.vga),
+                                 ("o_ctle_code", live.ctle)):
+                seen = uint(getattr(dut, name))
+                self.expect(seen == wanted, name, wanted, seen)
+        # o_irq is registered, so it may lag a cleared enable by one cycle
+        if self.int_enable == 0 and self.cycle > self.int_enable_from:
+            self.expect(irq == 0, "o_irq with INT_ENABLE zero", 0, irq)
+
+    # -------------------------------------------------------------------------
+    # Log queries
+    # -------------------------------------------------------------------------
+    def valid_words(self, since=0):
+        """(cycle, model word index, data) of every valid host word."""
+        return [(entry.cycle, entry.model.rx_index, entry.rx_data)
+                for entry in self.log
+                if entry.rx_valid and entry.time >= since]
+
+    def sent_word(self, index):
+        """Host bits that went into receive word index in loopback."""
+        return self.lane.tx_words[index - TX_TO_RX]
+
+
+def first_rx_cycle():
+    """Cycle of the first valid host word after reset."""
+    return DFE_DEPTH + 1

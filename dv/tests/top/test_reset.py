@@ -1,0 +1,101 @@
+# =============================================================================
+# test_reset.py : hard reset in mid-traffic and the first access after it
+# =============================================================================
+
+import cocotb
+
+from nt_ref import MODE_MLSE, SRC_PRBS31, CoefSet
+from nt_tb import Bench, first_rx_cycle
+
+SEED = 501
+RESETS = 6
+
+
+async def first_access(bench, variant):
+    """An APB access whose access phase is the first cycle after reset."""
+    regs = bench.regs
+    h1_addr = regs.bank("SHADOW", "H1")
+    if variant == 0:
+        transfer = bench.post(regs.addr("ID"))
+    elif variant == 1:
+        value = int(bench.rng.integers(0, 1024))
+        transfer = bench.post(h1_addr, value)
+    elif variant == 2:
+        transfer = bench.post(regs.addr("CTRL"))
+    else:
+        ctrl = regs.put("CTRL", "LOOPBACK", 1)
+        ctrl = regs.put("CTRL", "TX_SRC", SRC_PRBS31, ctrl)
+        transfer = bench.post(regs.addr("CTRL"), ctrl)
+    await bench.wait(transfer)
+    bench.expect(transfer.access_cycle == 1, "access phase of the first "
+                 "transfer after reset", "cycle 1", transfer.access_cycle)
+
+    if variant == 0:
+        wanted = regs.const("ID_VALUE")
+        bench.expect(transfer.rdata == wanted, "ID in the first cycle",
+                     hex(wanted), hex(transfer.rdata))
+    elif variant == 1:
+        seen = await bench.read(h1_addr)
+        bench.expect(seen == transfer.data, "SHADOW.H1 written in the first "
+                     "cycle", transfer.data, seen)
+    elif variant == 2:
+        bench.expect(transfer.rdata == 0, "CTRL in the first cycle", 0,
+                     transfer.rdata)
+    else:
+        seen = await bench.read(regs.addr("CTRL"))
+        bench.expect(seen == transfer.data, "CTRL written in the first cycle",
+                     hex(transfer.data), hex(seen))
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Resets at random cycles, bit-exact after each, access at once."""
+    bench = Bench.deferring(dut, "test_reset_mid_traffic", SEED, max_cycles=2000)
+    bench.adc_source = lambda cycle: bench.random_adc(-80, 80)
+    await bench.start()
+
+    for count in range(RESETS):
+        mark = len(bench.log)
+        await first_access(bench, count % 4)
+
+        # traffic with non-reset settings so the reset has work to do
+        await bench.set_ctrl(loopback=int(count % 2),
+                             tx_src=int(bench.rng.integers(0, 3)),
+                             tx_precode=1, rx_precode=1,
+                             rx_invert=int(bench.rng.integers(0, 2)))
+        await bench.set_fir(-2, 19, 3, -1)
+        mode = MODE_MLSE if count in (2, 5) else 0
+        await bench.commit(CoefSet.random(bench.rng, mode=mode,
+                                          tap_scale=12))
+        await bench.run(int(bench.rng.integers(20, 90)))
+
+        valid = [entry.cycle for entry in bench.log[mark:] if entry.rx_valid]
+        bench.expect(valid and valid[0] == first_rx_cycle(),
+                     "first valid host word after reset", first_rx_cycle(),
+                     valid[:1])
+
+        # reset on the cycle after a commit write, before the banks change
+        if count == 4:
+            bench.post_set(CoefSet(h1=77))
+            await bench.wait(bench.post_commit())
+        await bench.reset(int(bench.rng.integers(1, 6)))
+
+    await first_access(bench, 0)
+    await bench.run(40)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_reset_holds_ports(dut):
+    """Long reset with traffic offered: no transfer taken, outputs at reset."""
+    bench = Bench.deferring(dut, "test_reset_holds_ports", SEED + 1, max_cycles=400)
+    await bench.start(reset_cycles=12)
+    await bench.set_ctrl(loopback=1, tx_src=SRC_PRBS31)
+    await bench.run(40)
+    await bench.reset(20)
+    await bench.run(40)
+
+    # the first host word after reset is the one offered in cycle 1
+    taken = sorted(bench.tx_taken)
+    bench.expect(taken[0] == 1, "first host word taken", "cycle 1", taken[0])
+    bench.finish()
