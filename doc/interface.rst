@@ -681,9 +681,28 @@ The MSE estimator squares min(abs(e), 255) for the first 128 symbols of every
 valid error word, sums over windows of 2^(``MON_CTRL.MSE_WIN``+4) cycles
 starting with the first valid word, and reports floor(S / 2^(MSE_WIN+11)) in
 FFE output LSB squared in ``MSE``. The exact rules are in the MSE Estimator
-document, section MSE estimator rules. The SNR estimate, the error-burst
-histogram and the eye scanner are defined in the nt_mon Lane Monitors
-document.
+document, section MSE estimator rules. A symbol is in error when either of its bits differs from the PRBS checker's
+prediction. The burst stream is the symbols of valid words in order. A word
+counted under the checker's counting rule enters with its errors, and any other
+valid word enters as clean symbols. A burst is a maximal run of erroneous
+symbols, recorded by the word that holds the clean symbol ending it. Length l
+adds one to ``BURST[l-1]`` for l up to 15 and to ``BURST[15]`` otherwise. The
+bursts of a word presented in cycle t are included from cycle t + 4, and
+``CMD.CLR_CNT`` in cycle c discards the words up to c - 3.
+
+``SNR`` is 65535 if the MSE is 0 and otherwise max(0, rnd(12330 D / 2^16)) with
+D = LOG(S) - LOG(MSE) - 512, where S is the sum of the squared live levels when
+the MSE window closes and LOG(x) = 256 p + round(256 log2(1 + m / 128)) with p
+the leading-one position of x and m its next 7 bits, and LOG(0) = 0. It is
+updated 6 cycles after the MSE.
+
+With ``CTRL.EYE_EN`` set, windows of 2^(``MON_CTRL.EYE_DWELL``+4) cycles dwell
+on bins 0, 1, ..., 63, 0 and so on. Bin b covers FFE outputs -512 + 16 b to
+-497 + 16 b, and a window's count is stored 3 cycles after its last cycle.
+``CTRL.EYE_EN`` low restarts the scan at bin 0 and keeps the table.
+``CMD.CLR_CNT`` clears the table, drops windows not yet stored and restarts the
+scan at bin 0. The exact rules of the three monitors are in the nt_mon Lane
+Monitors document.
 
 The PRBS checker works on the 320 host receive bits of valid words with the
 pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
@@ -1020,8 +1039,8 @@ same layout.
 Tables
 ------
 
-``EYE[b]`` (0x600 + 4b, RO) is the count of eye bin b from the last complete
-scan. ``BURST[l]`` (0x700 + 4l, RO) counts error bursts of length l + 1, with
+``EYE[b]`` (0x600 + 4b, RO) is the count of eye bin b from the last completed
+dwell window on that bin. ``BURST[l]`` (0x700 + 4l, RO) counts error bursts of length l + 1, with
 bursts of 16 or more in ``BURST[15]``.
 
 

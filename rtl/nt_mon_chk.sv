@@ -21,7 +21,8 @@ module nt_mon_chk
     output logic               o_lock,
     output logic               o_lol,
     output logic [COUNT_W-1:0] o_err_bits,
-    output logic [COUNT_W-1:0] o_err_words
+    output logic [COUNT_W-1:0] o_err_words,
+    output logic [  N_SYM-1:0] o_sym_err
 );
 
   // ===========================================================================
@@ -57,6 +58,11 @@ module nt_mon_chk
 
   assign mismatch   = expected ^ i_bits;
   assign word_error = |mismatch;
+
+  // Symbol errors
+  for (genvar i = 0; i < N_SYM; i++) begin : g_sym_err
+    assign o_sym_err[i] = |mismatch[SYM_W*i+:SYM_W];
+  end
 
   // ===========================================================================
   // Lock state

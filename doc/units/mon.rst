@@ -19,8 +19,9 @@ its generator state from the received bits, predicts the following words with
 a parallel generator (``nt_mon_lfsr``) that produces all 320 bits of a word in
 one cycle, and counts the bits and words that differ from the prediction.
 
-The error-burst histogram, the MSE and SNR estimator and the eye scanner are not
-part of this version of the unit.
+The unit also contains the error-burst histogram (``nt_mon_burst``), the SNR
+estimate (``nt_mon_snr``) and the eye scanner (``nt_mon_eye``), described in
+their own sections.
 
 Ports
 =====
@@ -132,3 +133,216 @@ The checker carries the concurrent assertions below.
    ``a_unlocked_silent``  nt_mon_chk   only words checked while locked are counted
    ``a_status_known``     nt_mon       lock and pulse never unknown out of reset
    =====================  ===========  ===============================================
+
+Error-burst histogram
+=====================
+
+The burst histogram (``nt_mon_burst``) counts runs of symbol errors found by
+the checker, sorted by length. The checker drives a symbol error vector
+(``o_sym_err``) in which symbol i of a word is in error when bit 2i or bit
+2i+1 differs from the prediction. Runs are counted across word boundaries, and
+a word can end many runs.
+
+Burst rules
+-----------
+
+The burst stream is the sequence of symbols of the valid words, symbol 0 first.
+Cycles with ``i_valid`` low add nothing and change nothing. A valid word is
+counted under the rule of section `Error counters`_ (``i_enable`` high,
+``i_reseed`` low and ``o_lock`` high in the cycle in which it is presented). A
+counted word enters the stream with its symbol errors, and a valid word that is
+not counted enters as clean symbols.
+
+A burst is a maximal run of erroneous symbols in the stream. It is recorded by
+the word that holds the clean symbol ending it, so a run that reaches the end
+of a word stays open into the next valid word. A burst of length l adds one to
+``BURST[l-1]`` for l = 1 to 15 and to ``BURST[15]`` for l of 16 or more. A run
+that is still open is not recorded. The run state resets to no open run and is
+not changed by a clear.
+
+The 16 counters are 32 bits wide and saturate at 2^32 - 1. They reset to zero.
+
+Burst timing
+------------
+
+The bursts recorded by a word presented in cycle t are included in
+``o_burst`` from cycle t + 4. ``i_clr`` in cycle c clears every counter at the
+end of the cycle, so the bursts recorded by words presented up to cycle c - 3
+are discarded and those recorded by words from cycle c - 2 on are counted.
+
+Burst pipeline
+--------------
+
+Each word is extended with the last 16 symbol errors of the previous valid
+word. A burst ends at position p when symbol p is in error and symbol p + 1 is
+clean, and its length class follows from the 16 symbols up to p, so no serial
+scan over the word is needed. The first end position is the last symbol of the
+previous word, which records a run closed by symbol 0. The stages are listed
+below.
+
+.. table:: Burst histogram pipeline
+
+   =====  =================================================================
+   Stage  Function
+   =====  =================================================================
+   0      symbol error vector masked by the count rule, registered
+   1      one-hot length class per end position, counted in groups of 16
+   2      bursts per length class in the word
+   3      32-bit saturating counters
+   =====  =================================================================
+
+
+SNR estimate
+============
+
+The SNR estimate (``nt_mon_snr``) is formed from the MSE of each closed window
+and the signal power of the live levels, with a log table and no divider. It
+is updated at the end of every MSE window.
+
+SNR rules
+---------
+
+With L(q) the four levels on ``i_level`` in the cycle in which
+``i_mse_valid`` is high and M the MSE on ``i_mse`` in that cycle, the signal
+power is the mean of the squared levels, S / 4 with S the sum of L(q)^2. The
+estimate is 10 log10(S / (4 M)) in 1/16 dB, computed as follows.
+
+For x >= 1 with leading one at bit p, the mantissa index m is formed by the 7
+bits below the leading one, with zeros appended when p < 7, so that
+m = floor(x 2^(7-p)) - 128. The fixed-point logarithm is
+
+   LOG(x) = 256 p + T(m),   T(m) = round(256 log2(1 + m / 128))
+
+with LOG(0) = 0. T is a 128-entry table of 8-bit values, from T(0) = 0 to
+T(127) = 255. With D = LOG(S) - LOG(M) - 512 the result is:
+
+.. table:: SNR result
+
+   ==============  =============================================
+   Case            SNR (u16, 1/16 dB)
+   ==============  =============================================
+   M = 0           65535
+   D <= 0          0
+   otherwise       rnd(12330 D / 2^16)
+   ==============  =============================================
+
+The constant 12330 is round(2^16 160 log10(2) / 256). The largest result is
+867 (all levels at -512 and M = 1). The error against the exact
+160 log10(S / (4 M)) is below 1.3 LSB (0.08 dB), from the mantissa truncation,
+the table rounding and the final rounding.
+
+The table is built at elaboration by a constant function in the RTL.
+
+SNR timing
+----------
+
+A window whose ``i_mse_valid`` is high in cycle t gives its estimate on
+``o_snr`` from cycle t + 6, held until the next estimate. ``o_snr`` resets to
+zero.
+
+
+Eye scanner
+===========
+
+The eye scanner (``nt_mon_eye``) builds a 64-bin histogram of the FFE outputs.
+It dwells on one bin at a time, counts the symbols of the valid FFE words that
+fall in that bin, stores the count and steps to the next bin, so one complete
+scan takes 64 dwell windows. The 64 counts are held in registers.
+
+Eye rules
+---------
+
+Bin b covers the FFE outputs -512 + 16 b to -497 + 16 b, so the bin of y is
+floor((y + 512) / 16), which is y[9:4] with bit 9 inverted.
+
+While ``i_enable`` (``CTRL.EYE_EN``) is high and ``i_clr`` is low, time is cut
+into dwell windows of 2^(EYE_DWELL + 4) cycles. ``EYE_DWELL`` is read in the
+first cycle of each window and kept to its end. The first window dwells on bin
+0 and each following window on the next bin, wrapping from 63 to 0. A window
+counts the symbols in its bin of every word presented with ``i_valid`` high
+in its cycles. At the end of the window the count is stored in ``EYE[b]``, so
+``EYE[b]`` holds the count of the last completed window on bin b.
+
+A cycle with ``i_enable`` low or ``i_clr`` high restarts the scan. The window in
+progress is dropped, the word of that cycle is not counted, and the next
+enabled cycle starts a window on bin 0. ``i_enable`` low keeps the stored counts, and a
+window that ended before the cycle is still stored. ``i_clr`` in cycle c also
+clears every stored count at the end of cycle c, and a window that ended in
+cycle c or earlier but is not yet stored is dropped.
+
+A count is at most N_SYM 2^19 (83,886,080 at full size), so it never saturates.
+The counts are held in 27 bits at full size and read as 32-bit values with
+zero upper bits. The counts and the scan position reset to zero.
+
+Eye timing
+----------
+
+The count of a window whose last cycle is t is on ``o_eye`` from cycle t + 3.
+A complete scan takes 64 windows, 2^(EYE_DWELL + 10) cycles.
+
+
+Monitor ports
+=============
+
+The ports below connect the burst histogram, the SNR estimate and the eye
+scanner. The MSE on ``i_mse`` and ``i_mse_valid`` of the SNR estimate is taken
+from the MSE estimator inside ``nt_mon``, and ``i_clr`` clears the burst counters
+and the eye table as well as the checker counters.
+
+.. table:: nt_mon ports of the histogram, SNR and eye scanner
+
+   =================  ===  ===========  ===================================================
+   Name               Dir  Width        Function
+   =================  ===  ===========  ===================================================
+   ``i_level``        in   4 x 10       levels of the live set, level q in [10q+9:10q]
+   ``o_snr``          out  16           SNR estimate in 1/16 dB
+   ``i_y``            in   10 N_SYM     FFE output word, symbol i in [10i+9:10i]
+   ``i_y_valid``      in   1            FFE output word valid
+   ``i_eye_enable``   in   1            eye scanner enable (``CTRL.EYE_EN``)
+   ``i_eye_dwell``    in   4            ``MON_CTRL.EYE_DWELL``
+   ``o_eye``          out  64 x 32      eye counts, bin b in [32b+31:32b]
+   ``o_burst``        out  16 x 32      burst counts, ``BURST[l]`` in [32l+31:32l]
+   =================  ===  ===========  ===================================================
+
+The checker has one more output for the histogram.
+
+.. table:: nt_mon_chk output for the histogram
+
+   ===============  ===  ===========  ===================================================
+   Name             Dir  Width        Function
+   ===============  ===  ===========  ===================================================
+   ``o_sym_err``    out  N_SYM        symbol i differs from the prediction in either bit
+   ===============  ===  ===========  ===================================================
+
+``o_sym_err`` is combinational from ``i_bits`` and the checker state and is
+not qualified by the count rule.
+
+
+Monitor assertions
+==================
+
+The histogram, the SNR estimate and the eye scanner carry the concurrent
+assertions below.
+
+.. table:: Concurrent assertions of the histogram, SNR and eye scanner
+
+   =======================  ============  ===============================================
+   Assertion                Module        Property
+   =======================  ============  ===============================================
+   ``a_hit_onehot``         nt_mon_burst  a burst end has one length class
+   ``a_word_bound``         nt_mon_burst  a word ends at most N_SYM / 2 + 1 single bursts
+   ``a_stale_silent``       nt_mon_burst  a word slot with no valid word counts nothing
+   ``a_uncounted_clean``    nt_mon_burst  a word that is not counted enters clean
+   ``a_count_monotonic``    nt_mon_burst  a counter never falls without a clear
+   ``a_burst_known``        nt_mon_burst  counts never unknown out of reset
+   ``a_power_fits``         nt_mon_snr    S is at most 4 x 512^2
+   ``a_normalized``         nt_mon_snr    the MSE leading one lies within its 16 bits
+   ``a_rounded_fits``       nt_mon_snr    a positive result fits below 65535
+   ``a_snr_known``          nt_mon_snr    estimate never unknown out of reset
+   ``a_bin_step``           nt_mon_eye    the bin holds, steps by one or restarts at 0
+   ``a_bin_hold``           nt_mon_eye    the bin holds inside a running window
+   ``a_window_bound``       nt_mon_eye    the cycle count stays inside its window
+   ``a_acc_bound``          nt_mon_eye    a stored count is at most N_SYM 2^exponent
+   ``a_store_clear``        nt_mon_eye    the table is zero after a clear
+   ``a_eye_known``          nt_mon_eye    counts never unknown out of reset
+   =======================  ============  ===============================================
