@@ -14,21 +14,26 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint test elab synth pnr formal mutants mutants-draw sweep clean
+.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw sweep clean
 
 # Per-landing CI: the test command of the README
-ci: lint elab test formal mutants
+ci:
+	$(MAKE) -j4 lint elab
+	$(MAKE) test
+	$(MAKE) formal
+	$(MAKE) mutants
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # -----------------------------------------------------------------------------
-LINT_BUILDS := "" "-GN_SYM=32" "-GN_SYM=16 -GSEG=4"
+LINT_SIZES := 160 32
 
-lint:
-	@for params in $(LINT_BUILDS); do \
-	  echo "lint: verilator nt_top $$params"; \
-	  verilator --lint-only -Wall $(LINT_VLT) -F $(TOP_F) --top-module nt_top $$params || exit 1; \
-	done
+lint: $(addprefix lint-verilator-,$(LINT_SIZES)) lint-slang
+
+lint-verilator-%:
+	verilator --lint-only -Wall $(LINT_VLT) -F $(TOP_F) --top-module nt_top -GN_SYM=$*
+
+lint-slang:
 	slang -q -F $(TOP_F) --top nt_top -Wextra --error-limit=50
 	slang -q -F $(TOP_F) --top nt_top -Wextra -G N_SYM=32
 

@@ -6,6 +6,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -103,10 +104,18 @@ def build(name):
     )
     subprocess.run(command, check=True, cwd=ROOT)
     jobs = os.environ.get("NT_BUILD_JOBS", str(os.cpu_count() or 2))
+    env = dict(os.environ)
+    cache = []
+    if shutil.which("ccache"):
+        # Mutant copies share one cache, so only the changed files recompile
+        env["CCACHE_DIR"] = os.environ.get("NT_CCACHE_DIR", str(BUILD.parent / "ccache"))
+        env["CCACHE_BASEDIR"] = str(ROOT)
+        env["CCACHE_NOHASHDIR"] = "1"
+        cache = ["OBJCACHE=ccache"]
     subprocess.run(
         ["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
-         "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"],
-        check=True,
+         "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
+        check=True, env=env,
     )
 
 

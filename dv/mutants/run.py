@@ -46,7 +46,8 @@ def run_row(row):
     target.write_text("".join(lines))
 
     config, module = row["test"].split(":")
-    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2")
+    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2",
+               NT_CCACHE_DIR=str(BUILD.parent / "ccache"))
     command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1"]
     try:
         built = subprocess.run(command + ["--build-only"], cwd=work, env=env,
