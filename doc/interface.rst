@@ -436,8 +436,9 @@ block matrix of a block is the (min, +) product of its 16 branch matrices, and
 the detector decides each block from a 48-symbol window made of the previous
 block (warm-up), the block itself and the next block (tail). The previous block
 of block 0 is block 9 of the previous valid word, and the next block of block 9
-is block 0 of the next word. Until a valid word has passed, the previous block
-matrix is all zero.
+is block 0 of the word that enters ``nt_mlse`` in the next cycle, and if that
+word is not valid the next block matrix is all zero. Until a valid word has
+passed, the previous block matrix is all zero.
 
 The decisions are defined by the following algorithm, which the model and the
 hardware implement identically. Products, minima and argmins use exact integers.
@@ -1051,8 +1052,8 @@ Datapath units pass a word, its valid bit and its coefficient set. A unit that
 outputs a word in cycle t + 1 drives the set of that word on ``o_coef_next`` in
 cycle t, so that the next unit can register values derived from the set
 (thresholds, feedback values, expected values, tap multiples) in step with the
-word. Each unit registers ``i_coef_next`` and uses it with the word that arrives
-in the following cycle.
+word. Each unit registers ``i_coef_next`` in every cycle, reset included, and uses
+it with the word that arrives in the following cycle.
 
 .. table:: Datapath unit ports (beyond i_clk and i_rst_n)
 

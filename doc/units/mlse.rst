@@ -1,0 +1,182 @@
+.. ============================================================================
+.. mlse.rst : sequence detector unit nt_mlse
+.. ============================================================================
+
+==========================
+nt_mlse Sequence Detector
+==========================
+
+.. sectnum::
+
+Design
+======
+
+``nt_mlse`` is the four-state Viterbi detector for the 1+aD target. It decides
+every word in blocks of ``BLK`` symbols, each from a window made of the
+previous block, the block itself and the next block. The decision rule, the
+tree order and every tie-break are those of the Nitre-DSP Lane Interface
+Specification, section Sequence detector. This document gives the structure,
+the pipeline and the choices that the specification leaves to the unit.
+
+The unit is built from the modules below. One tree, one pair of vector steps
+and one trace-back are placed for every block of the word.
+
+.. table:: Modules
+
+   ====================  =======================================================
+   Module                Function
+   ====================  =======================================================
+   ``nt_mlse``           expected values, valid and mode pipeline, warm-up carry,
+                         window steps and decision register
+   ``nt_mlse_tree``      branch metric register and the composition levels of
+                         one block, with the argmin delay lines
+   ``nt_mlse_bm``        branch metrics of one block, combinational
+   ``nt_mlse_compose``   (min, +) product of two 4 x 4 matrices with argmins
+   ``nt_mlse_step``      vector step through a block matrix with argmins
+   ``nt_mlse_trace``     end state, block-end and block-start states, and the
+                         expansion of the block through the stored argmins
+   ``nt_mlse_pkg``       sizes and matrix types of the unit
+   ====================  =======================================================
+
+Ports
+=====
+
+The ports are listed below. Every port is synchronous to ``i_clk``.
+
+.. table:: Ports
+
+   ===============  ===  ========================  =====  ==========================================
+   Name             Dir  Type                      Reset  Description
+   ===============  ===  ========================  =====  ==========================================
+   ``i_clk``        in   logic                     --     DSP clock
+   ``i_rst_n``      in   logic                     --     synchronous reset, active low
+   ``i_y``          in   ``ffe_out_t [N_SYM-1:0]``  --     FFE output word
+   ``i_valid``      in   logic                     --     word valid
+   ``i_coef_next``  in   ``coef_t``                --     set of the word presented in the next cycle
+   ``o_dec``        out  ``sym_t [N_SYM-1:0]``     --     decisions, level indices 0 to 3
+   ``o_valid``      out  logic                     0      word valid of ``o_dec``
+   ``o_mode``       out  ``det_mode_e``            DFE    detector mode of the set of ``o_dec``
+   ===============  ===  ========================  =====  ==========================================
+
+The parameters are ``N_SYM`` (default 160) and ``BLK`` (default 16). ``N_SYM``
+must be a multiple of ``BLK`` and ``BLK`` a power of two, which is checked at
+elaboration. The specification fixes ``BLK`` at 16, and ``N_SYM`` = 16 gives
+one block per word.
+
+Pipeline
+========
+
+A word presented on ``i_y`` in cycle t leaves on ``o_dec`` in cycle t + 9 with
+``BLK`` = 16. The latency is ``log2(BLK)`` + 5 cycles in general. Every stage
+holds at most one composition level or one vector step. The stages are listed
+below, numbered by the register that ends them.
+
+.. table:: Stages (BLK = 16)
+
+   =====  ====================================================================
+   Stage  Register content
+   =====  ====================================================================
+   0      expected values E(p, q) of the word's set, mode of the set
+   1      branch metrics of every symbol
+   2      level 1 products (8 per block) and argmins
+   3      level 2 products (4 per block) and argmins
+   4      level 3 products (2 per block) and argmins
+   5      block matrices and argmins
+   6      warm-up metrics v0, block matrices, argmins
+   7      block-end metrics v1 and step argmins, tail matrices
+   8      window-end metrics v2 and step argmins
+   9      decisions
+   =====  ====================================================================
+
+The expected values are computed from ``i_coef_next`` and registered, so stage
+0 holds the values of the set of the word on ``i_y``. Every symbol is scored
+with its own word's set. The block matrix of the last block of a word was
+scored with that word's set, so a window that straddles two words uses both
+sets without further logic.
+
+The branch metric saturates as soon as the scaled distance exceeds the
+largest root whose square is below 2^W, so only a few bits are squared. The
+metric widths follow ``nt_pkg::BM_SHIFT`` and ``nt_pkg::BM_W``. The table below
+gives them for W = ``BM_W``.
+
+.. table:: Metric widths
+
+   =====================  ==========  ============================
+   Quantity               Width       Bound
+   =====================  ==========  ============================
+   branch metric          W           2^W - 1
+   level l product        W + l       2^l (2^W - 1)
+   block matrix entry     W + 4       16 (2^W - 1)
+   warm-up metric v0      W + 4       16 (2^W - 1)
+   block-end metric v1    W + 5       32 (2^W - 1)
+   window-end metric v2   W + 6       48 (2^W - 1)
+   =====================  ==========  ============================
+
+No metric is normalised, because a window is at most 48 metrics long.
+
+Every minimum is formed as a two-level tree. States 0 and 1 are compared, then
+states 2 and 3, and the two winners last. Each comparison keeps the lower
+index unless the higher index is strictly smaller, so equal values resolve to
+the lowest state index as the specification requires.
+
+Words across the boundary
+=========================
+
+Block 0 of a word is warmed up with the previous valid word's last block. The
+unit keeps only the column minima of that block matrix, which are all the
+warm-up step reads. The carry register is reset to zero and loads only from a
+valid word in stage 5, so it holds the last block of the previous valid word
+and is zero until a valid word has passed.
+
+The tail of the last block is block 0 of the word presented one cycle later.
+That block matrix reaches stage 6 while the word itself is in stage 7, which is
+where the tail step reads it. No cycle is added for the look-ahead.
+
+When the word presented one cycle later is not valid, the tail matrix of the
+last block is taken as all zero. The window-end metrics then equal the
+block-end metrics plus their minimum, so the last block is traced back from
+its own best end state. Inside the lane every word after the first valid
+word is valid, so this case arises only at a gap in ``i_valid``.
+
+Reset
+=====
+
+The valid pipeline, the mode pipeline and the warm-up carry are reset, and
+``o_mode`` reads DFE in reset. The expected values and the mode of stage 0 are
+captured from ``i_coef_next`` in every cycle, reset included, so a valid word
+in the first cycle after reset is scored with the set presented in the last
+reset cycle. The metric, matrix, argmin and decision registers have no reset
+and never reach ``o_valid`` or the carry while their word is not valid. A reset in mid-traffic
+drops every word in the pipeline, and the first valid word after the reset
+starts from a zero warm-up.
+
+Assertions
+==========
+
+The assertions below are compiled for simulation and left out of synthesis.
+
+.. table:: Assertions
+
+   ====================  ======================================================
+   Module                Property
+   ====================  ======================================================
+   ``nt_mlse``           ``o_valid`` implies a valid input 9 cycles earlier,
+                         the carry changes only with a valid word in stage 5,
+                         valid words and the control outputs carry no X
+   ``nt_mlse_tree``      every product entry of a valid word is below its
+                         level bound
+   ``nt_mlse_bm``        every metric equals the formula evaluated in integers
+   ``nt_mlse_compose``   every product is the minimum over the middle state,
+                         its argmin gives that value, no lower index ties it
+   ``nt_mlse_step``      the same three properties for the vector step
+   ``nt_mlse_trace``     the window end state is the lowest index of the
+                         minimum
+   ====================  ======================================================
+
+Simulation
+==========
+
+The tree, metric, composition, step and trace-back modules carry a Verilator
+``no_inline_module`` directive. Each is then compiled as one shared model
+instead of one copy per instance, which keeps the generated code and the build
+time of the full-size lane down.

@@ -1,0 +1,303 @@
+// =============================================================================
+// nt_mlse.sv : block-parallel four-state sequence detector
+// =============================================================================
+
+module nt_mlse
+  import nt_pkg::*;
+  import nt_mlse_pkg::*;
+#(
+    parameter int N_SYM = NT_SYMS,
+    parameter int BLK   = NT_BLK
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  ffe_out_t  [N_SYM-1:0] i_y,
+    input  logic                  i_valid,
+    // The detector reads only the mode, a and the levels of the set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  coef_t                 i_coef_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sym_t      [N_SYM-1:0] o_dec,
+    output logic                  o_valid,
+    output det_mode_e             o_mode
+);
+
+  // ===========================================================================
+  // Sizes and stages
+  // ===========================================================================
+  localparam int BLOCKS = N_SYM / BLK;
+  localparam int LEVELS = $clog2(BLK);
+  localparam int BLOCK_W = BM_W + LEVELS;  // block matrix entry
+  localparam int START_W = BLOCK_W;  // warm-up metrics
+  localparam int MID_W = BLOCK_W + 1;  // block-end metrics
+  localparam int END_W = BLOCK_W + 2;  // window-end metrics
+  localparam int ST_BLOCK = LEVELS + 1;  // block matrices
+  localparam int ST_START = LEVELS + 2;  // warm-up metrics
+  localparam int ST_END = LEVELS + 4;  // tail step
+  localparam int LATENCY = LEVELS + 5;  // decisions
+
+  typedef logic [STATES-1:0][STATES-1:0][BLOCK_W-1:0] block_mat_t;
+  typedef logic [STATES-1:0][START_W-1:0] start_vec_t;
+  typedef logic [STATES-1:0][MID_W-1:0] mid_vec_t;
+  typedef logic [STATES-1:0][END_W-1:0] end_vec_t;
+  typedef sym_t [STATES-1:0] state_vec_t;
+  typedef arg_mat_t [BLK-1:1] node_arg_t;
+  typedef logic signed [PROD_W-1:0] product_t;
+
+  // ===========================================================================
+  // Expected values
+  // ===========================================================================
+  // F(p) = rnd(a L(p) / 2^8), rounded half away from zero.
+  localparam product_t HALF = product_t'(2 ** (A_W - 1));
+
+  product_t    [STATES-1:0] product;
+  product_t    [STATES-1:0] feedback;
+  expect_mat_t              expect_nxt;
+  expect_mat_t              expect_r;
+
+  always_comb begin
+    for (int p = 0; p < STATES; p++) begin
+      product[p]  = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p];
+      feedback[p] = (product[p] + (product[p][PROD_W-1] ? HALF - 1 : HALF)) >>> A_W;
+    end
+    for (int p = 0; p < STATES; p++) begin
+      for (int q = 0; q < STATES; q++) begin
+        expect_nxt[p][q] = EXP_W'(i_coef_next.level[q]) + EXP_W'(feedback[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    expect_r <= expect_nxt;
+  end
+
+  // ===========================================================================
+  // Valid and mode
+  // ===========================================================================
+  // Stage 0 is the input word. The mode of its set is captured with the
+  // expected values in every cycle, reset included, so that a word in the
+  // first cycle after reset carries the set presented during reset.
+  logic             set_mode_r;
+  logic [LATENCY:1] valid_r;
+  logic [LATENCY:1] mode_r;
+
+  always_ff @(posedge i_clk) begin
+    set_mode_r <= i_coef_next.mode;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      mode_r  <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-1:1], i_valid};
+      mode_r  <= {mode_r[LATENCY-1:1], set_mode_r};
+    end
+  end
+
+  // ===========================================================================
+  // Block matrices
+  // ===========================================================================
+  block_mat_t [BLOCKS-1:0] block;
+  node_arg_t  [BLOCKS-1:0] node_arg;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_tree
+    nt_mlse_tree #(
+        .BLK(BLK)
+    ) u_tree (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_y     (i_y[b*BLK+:BLK]),
+        .i_valid (i_valid),
+        .i_expect(expect_r),
+        .o_block (block[b]),
+        .o_arg   (node_arg[b])
+    );
+  end
+
+  // ===========================================================================
+  // Warm-up metrics
+  // ===========================================================================
+  // The column minima of the last block are carried to block 0 of the next
+  // valid word, and stay zero until a valid word has passed.
+  function automatic logic [START_W-1:0] minimum(input logic [STATES-1:0][START_W-1:0] cand);
+    logic [START_W-1:0] low;
+    logic [START_W-1:0] high;
+    low  = (cand[1] < cand[0]) ? cand[1] : cand[0];
+    high = (cand[3] < cand[2]) ? cand[3] : cand[2];
+    return (high < low) ? high : low;
+  endfunction
+
+  start_vec_t [BLOCKS-1:0] column_min;
+  start_vec_t [BLOCKS-1:0] start_nxt;
+  start_vec_t [BLOCKS-1:0] start_r;
+  start_vec_t              carry_r;
+  block_mat_t [BLOCKS-1:0] start_block_r;
+  start_vec_t              column;
+
+  always_comb begin
+    column = '0;
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int q = 0; q < STATES; q++) begin
+        for (int p = 0; p < STATES; p++) begin
+          column[p] = block[b][p][q];
+        end
+        column_min[b][q] = minimum(column);
+      end
+    end
+    start_nxt[0] = carry_r;
+    for (int b = 1; b < BLOCKS; b++) begin
+      start_nxt[b] = column_min[b-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      carry_r <= '0;
+    end else if (valid_r[ST_BLOCK]) begin
+      carry_r <= column_min[BLOCKS-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    start_r       <= start_nxt;
+    start_block_r <= block;
+  end
+
+  // ===========================================================================
+  // Block step
+  // ===========================================================================
+  mid_vec_t   [BLOCKS-1:0] block_end;
+  state_vec_t [BLOCKS-1:0] block_arg;
+  mid_vec_t   [BLOCKS-1:0] block_end_r;
+  state_vec_t [BLOCKS-1:0] block_arg_r;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_block_step
+    nt_mlse_step #(
+        .IN_W   (START_W),
+        .BLOCK_W(BLOCK_W)
+    ) u_step (
+        .i_metric(start_r[b]),
+        .i_block (start_block_r[b]),
+        .o_metric(block_end[b]),
+        .o_arg   (block_arg[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    block_end_r <= block_end;
+    block_arg_r <= block_arg;
+  end
+
+  // ===========================================================================
+  // Tail step
+  // ===========================================================================
+  // The tail of the last block is block 0 of the next word, one stage behind.
+  // It is taken as all zero when that word is not valid, so that the window
+  // never reads an undefined word.
+  block_mat_t [BLOCKS-1:0] tail;
+
+  if (BLOCKS > 1) begin : g_tail
+    block_mat_t [BLOCKS-2:0] tail_r;
+
+    always_ff @(posedge i_clk) begin
+      tail_r <= start_block_r[BLOCKS-1:1];
+    end
+
+    assign tail[BLOCKS-2:0] = tail_r;
+  end
+
+  assign tail[BLOCKS-1] = valid_r[ST_START] ? start_block_r[0] : '0;
+
+  end_vec_t   [BLOCKS-1:0] window_end;
+  state_vec_t [BLOCKS-1:0] tail_arg;
+  end_vec_t   [BLOCKS-1:0] window_end_r;
+  state_vec_t [BLOCKS-1:0] tail_arg_r;
+  state_vec_t [BLOCKS-1:0] block_arg_hold_r;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_tail_step
+    nt_mlse_step #(
+        .IN_W   (MID_W),
+        .BLOCK_W(BLOCK_W)
+    ) u_step (
+        .i_metric(block_end_r[b]),
+        .i_block (tail[b]),
+        .o_metric(window_end[b]),
+        .o_arg   (tail_arg[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_end_r     <= window_end;
+    tail_arg_r       <= tail_arg;
+    block_arg_hold_r <= block_arg_r;
+  end
+
+  // ===========================================================================
+  // Tree argmins
+  // ===========================================================================
+  // Held from the block matrix stage to the trace-back stage.
+  localparam int ARG_HOLD = ST_END - ST_BLOCK;
+
+  node_arg_t [ARG_HOLD-1:0][BLOCKS-1:0] node_arg_r;
+
+  always_ff @(posedge i_clk) begin
+    node_arg_r[0] <= node_arg;
+    for (int k = 1; k < ARG_HOLD; k++) begin
+      node_arg_r[k] <= node_arg_r[k-1];
+    end
+  end
+
+  // ===========================================================================
+  // Trace-back and decisions
+  // ===========================================================================
+  sym_t [N_SYM-1:0] dec;
+  sym_t [N_SYM-1:0] dec_r;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_trace
+    nt_mlse_trace #(
+        .BLK  (BLK),
+        .END_W(END_W)
+    ) u_trace (
+        .i_end_metric(window_end_r[b]),
+        .i_tail_arg  (tail_arg_r[b]),
+        .i_block_arg (block_arg_hold_r[b]),
+        .i_node_arg  (node_arg_r[ARG_HOLD-1][b]),
+        .o_dec       (dec[b*BLK+:BLK])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    dec_r <= dec;
+  end
+
+  assign o_dec   = dec_r;
+  assign o_valid = valid_r[LATENCY];
+  assign o_mode  = det_mode_e'(mode_r[LATENCY]);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  if (N_SYM % BLK != 0 || BLK != 2 ** LEVELS || BLK < 2) begin : g_size_check
+    $error("N_SYM must be a multiple of BLK, and BLK a power of two");
+  end
+
+`ifndef SYNTHESIS
+  a_valid_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY))
+  else $error("o_valid without a valid input %0d cycles before", LATENCY);
+
+  a_carry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[ST_BLOCK] |=> $stable(carry_r))
+  else $error("warm-up carry changed without a valid word");
+
+  a_dec_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(o_dec))
+  else $error("unknown decision in a valid word");
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_mode}))
+  else $error("unknown valid or mode");
+`endif
+
+endmodule
