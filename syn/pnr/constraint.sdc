@@ -5,7 +5,9 @@
 # 53.125 GBd divided by 160, in picoseconds
 set clock_period 3011.8
 set io_max       600.0
-set io_min       30.0
+# Inputs come from flops on the same clock tree, so the minimum delay carries
+# the tree's insertion delay; without it every input flop fails hold.
+set io_min       350.0
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50.0 [get_clocks clk]
