@@ -109,82 +109,168 @@ module nt_ffe
   end
 
   // ===========================================================================
+  // Symbol lanes
+  // ===========================================================================
+  // Compressor rows run across the word as one vector, SUM_W bits per symbol.
+  // Every row value sits inside its lane, and each carry row is masked at the
+  // lane boundary, so no bit ever crosses from one symbol into the next.
+  localparam int LANES_W = N_SYM * SUM_W;
+  localparam int EXT_W = EXT * SUM_W;
+  localparam int GROUP_W = GROUP * SUM_W;
+  localparam int BASE_W = $clog2(EXT_W);
+
+  typedef logic [LANES_W-1:0] lanes_t;
+  typedef logic [EXT_W-1:0] ext_lanes_t;
+
+  localparam row_t FIELD = row_t'((1 << MULT_W) - 1);
+  localparam row_t FIELD_MSB = row_t'(1 << (MULT_W - 1));
+  localparam lanes_t LANE_FIELD = {N_SYM{FIELD}};
+  localparam lanes_t LANE_MSB = {N_SYM{FIELD_MSB}};
+  localparam lanes_t LANE_LSB = {N_SYM{row_t'(1)}};
+  localparam lanes_t LANE_CONST = {N_SYM{CONST_ROW}};
+
+  // ===========================================================================
   // Stage 2: partial products and first compressor levels
   // ===========================================================================
+  // Each digit decision of a sample fills the multiple field of its lane, so
+  // the partial products of tap k are the digit masks shifted by k lanes.
+  // Each group copy of the tap multiples feeds the lanes of its own phases.
   // Rows are ordered by digit so that each triple of the first level has
   // aligned bit ranges. The +1 of an inverted low digit rides in the empty
   // low bits of the top-digit row of the same tap.
-  row_t mid_nxt[N_SYM][ROWS_MID];
-  row_t mid_r  [N_SYM][ROWS_MID];
+  //
+  // The stage is computed inside the clocked block so that simulators with
+  // writable signals evaluate it once per clock edge rather than on every
+  // input change.
+  lanes_t mid_r[ROWS_MID];
 
-  always_comb begin
-    for (int j = 0; j < N_SYM; j++) begin
-      pp_rows_t                 rows;
-      tap_mult_t                mult;
-      booth_t                   digit;
-      logic signed [MULT_W-1:0] times1;
-      logic signed [MULT_W-1:0] times2;
-      logic signed [MULT_W-1:0] times4;
-      logic signed [MULT_W-1:0] minus1;
-      logic signed [MULT_W-1:0] minus2;
-      logic        [MULT_W-1:0] low_pp;
-      logic        [MULT_W-1:0] top_pp;
+  always_ff @(posedge i_clk) begin
+    ext_lanes_t low_mag_mask[LOW_DIGITS] [4];
+    ext_lanes_t low_neg_mask[LOW_DIGITS];
+    ext_lanes_t top_mask    [         4];
+    lanes_t     times1_lanes[   NT_TAPS];
+    lanes_t     times3_lanes[   NT_TAPS];
+    lanes_t     minus1_lanes[   NT_TAPS];
+    lanes_t     rows        [   PP_ROWS];
 
-      for (int k = 0; k < NT_TAPS; k++) begin
-        mult   = mult_r[j/GROUP][k];
-        digit  = ext_digit[j-k+TAIL];
-        times1 = MULT_W'(mult.c);
-        times2 = times1 <<< 1;
-        times4 = times1 <<< 2;
-        minus1 = MULT_W'(mult.cn);
-        minus2 = minus1 <<< 1;
-
-        // Low digits: select the magnitude, invert for a negative digit
-        for (int d = 0; d < LOW_DIGITS; d++) begin
-          low_pp = ({MULT_W{digit.low[d].mag[0]}} & times1) |
-                   ({MULT_W{digit.low[d].mag[1]}} & times2) |
-                   ({MULT_W{digit.low[d].mag[2]}} & mult.c3) |
-                   ({MULT_W{digit.low[d].mag[3]}} & times4);
-          low_pp = low_pp ^ {MULT_W{digit.low[d].neg}};
-          rows[d*NT_TAPS+k] = row_t'({~low_pp[MULT_W-1], low_pp[MULT_W-2:0]}) << (d * DIGIT_SHIFT);
+    // Digit masks
+    for (int i = 0; i < EXT; i++) begin
+      for (int d = 0; d < LOW_DIGITS; d++) begin
+        for (int m = 0; m < 4; m++) begin
+          low_mag_mask[d][m][i*SUM_W+:SUM_W] = ext_digit[i].low[d].mag[m] ? FIELD : '0;
         end
-
-        // Top digit: signed multiples, no inversion
-        top_pp = ({MULT_W{digit.top.plus1}} & times1) |
-                 ({MULT_W{digit.top.plus2}} & times2) |
-                 ({MULT_W{digit.top.minus1}} & minus1) |
-                 ({MULT_W{digit.top.minus2}} & minus2);
-        rows[LOW_DIGITS*NT_TAPS+k] =
-            (row_t'({~top_pp[MULT_W-1], top_pp[MULT_W-2:0]}) << (LOW_DIGITS * DIGIT_SHIFT)) |
-            (row_t'(digit.low[1].neg) << DIGIT_SHIFT) | row_t'(digit.low[0].neg);
+        low_neg_mask[d][i*SUM_W+:SUM_W] = ext_digit[i].low[d].neg ? FIELD : '0;
       end
-      rows[PP_ROWS-1] = CONST_ROW;
-
-      rows = csa_reduce(rows, 0, LEVELS_FIRST);
-      for (int r = 0; r < ROWS_MID; r++) mid_nxt[j][r] = rows[r];
+      top_mask[0][i*SUM_W+:SUM_W] = ext_digit[i].top.plus1 ? FIELD : '0;
+      top_mask[1][i*SUM_W+:SUM_W] = ext_digit[i].top.plus2 ? FIELD : '0;
+      top_mask[2][i*SUM_W+:SUM_W] = ext_digit[i].top.minus1 ? FIELD : '0;
+      top_mask[3][i*SUM_W+:SUM_W] = ext_digit[i].top.minus2 ? FIELD : '0;
     end
-  end
 
-  always_ff @(posedge i_clk) mid_r <= mid_nxt;
+    // Tap multiples in lanes
+    for (int k = 0; k < NT_TAPS; k++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        logic [MULT_W-1:0] times1;
+        logic [MULT_W-1:0] times3;
+        logic [MULT_W-1:0] minus1;
+        times1 = MULT_W'(mult_r[group][k].c);
+        times3 = mult_r[group][k].c3;
+        minus1 = MULT_W'(mult_r[group][k].cn);
+        times1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times1)}};
+        times3_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times3)}};
+        minus1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(minus1)}};
+      end
+    end
+
+    // Partial products
+    for (int k = 0; k < NT_TAPS; k++) begin
+      lanes_t              times1;
+      lanes_t              times2;
+      lanes_t              times4;
+      lanes_t              minus1;
+      lanes_t              minus2;
+      lanes_t              product;
+      logic   [BASE_W-1:0] base;
+      base   = BASE_W'((TAIL - k) * SUM_W);
+      times1 = times1_lanes[k];
+      times2 = (times1 << 1) & LANE_FIELD;
+      times4 = (times1 << 2) & LANE_FIELD;
+      minus1 = minus1_lanes[k];
+      minus2 = (minus1 << 1) & LANE_FIELD;
+
+      for (int d = 0; d < LOW_DIGITS; d++) begin
+        product = (low_mag_mask[d][0][base+:LANES_W] & times1) |
+                  (low_mag_mask[d][1][base+:LANES_W] & times2) |
+                  (low_mag_mask[d][2][base+:LANES_W] & times3_lanes[k]) |
+                  (low_mag_mask[d][3][base+:LANES_W] & times4);
+        product = product ^ low_neg_mask[d][base+:LANES_W] ^ LANE_MSB;
+        rows[d*NT_TAPS+k] = product << (d * DIGIT_SHIFT);
+      end
+
+      product = (top_mask[0][base+:LANES_W] & times1) |
+                (top_mask[1][base+:LANES_W] & times2) |
+                (top_mask[2][base+:LANES_W] & minus1) |
+                (top_mask[3][base+:LANES_W] & minus2);
+      rows[LOW_DIGITS*NT_TAPS+k] =
+          ((product ^ LANE_MSB) << (LOW_DIGITS * DIGIT_SHIFT)) |
+          ((low_neg_mask[1][base+:LANES_W] & LANE_LSB) << DIGIT_SHIFT) |
+          (low_neg_mask[0][base+:LANES_W] & LANE_LSB);
+    end
+    rows[PP_ROWS-1] = LANE_CONST;
+
+    // 3:2 levels held in place, carries masked at the lane boundary
+    for (int level = 0; level < LEVELS_FIRST; level++) begin
+      int count;
+      int triples;
+      count   = csa_rows(PP_ROWS, level);
+      triples = count / 3;
+      for (int triple = 0; triple < triples; triple++) begin
+        lanes_t a;
+        lanes_t b;
+        lanes_t c;
+        a                = rows[3*triple];
+        b                = rows[3*triple+1];
+        c                = rows[3*triple+2];
+        rows[2*triple]   = a ^ b ^ c;
+        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
+      end
+      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
+    end
+
+    for (int r = 0; r < ROWS_MID; r++) mid_r[r] <= rows[r];
+  end
 
   // ===========================================================================
   // Stage 3: remaining compressor levels
   // ===========================================================================
-  row_t pair_nxt[N_SYM][2];
-  row_t pair_r  [N_SYM][2];
+  lanes_t pair_r[2];
 
-  always_comb begin
-    for (int j = 0; j < N_SYM; j++) begin
-      pp_rows_t rows;
-      rows = '{default: '0};
-      for (int r = 0; r < ROWS_MID; r++) rows[r] = mid_r[j][r];
-      rows = csa_reduce(rows, LEVELS_FIRST, LEVELS_ALL);
-      pair_nxt[j][0] = rows[0];
-      pair_nxt[j][1] = rows[1];
+  always_ff @(posedge i_clk) begin
+    lanes_t rows[PP_ROWS];
+    rows = '{default: '0};
+    for (int r = 0; r < ROWS_MID; r++) rows[r] = mid_r[r];
+
+    for (int level = LEVELS_FIRST; level < LEVELS_ALL; level++) begin
+      int count;
+      int triples;
+      count   = csa_rows(PP_ROWS, level);
+      triples = count / 3;
+      for (int triple = 0; triple < triples; triple++) begin
+        lanes_t a;
+        lanes_t b;
+        lanes_t c;
+        a                = rows[3*triple];
+        b                = rows[3*triple+1];
+        c                = rows[3*triple+2];
+        rows[2*triple]   = a ^ b ^ c;
+        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
+      end
+      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
     end
-  end
 
-  always_ff @(posedge i_clk) pair_r <= pair_nxt;
+    pair_r[0] <= rows[0];
+    pair_r[1] <= rows[1];
+  end
 
   // ===========================================================================
   // Stage 4: carry-propagate add
@@ -193,7 +279,8 @@ module nt_ffe
   row_t sum_r[N_SYM];
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < N_SYM; j++) sum_r[j] <= pair_r[j][0] + pair_r[j][1];
+    for (int j = 0; j < N_SYM; j++)
+    sum_r[j] <= pair_r[0][j*SUM_W+:SUM_W] + pair_r[1][j*SUM_W+:SUM_W];
   end
 
   // ===========================================================================

@@ -49,7 +49,6 @@ package nt_ffe_pkg;
   } tap_mult_t;
 
   typedef logic [SUM_W-1:0] row_t;
-  typedef row_t pp_rows_t[PP_ROWS];
 
   // ===========================================================================
   // Helpers
@@ -73,32 +72,6 @@ package nt_ffe_pkg;
       levels = levels + 1;
     end
     return levels;
-  endfunction
-
-  // 3:2 levels FIRST .. LAST-1 on rows held in place. Each triple becomes a
-  // sum row and a carry row, the rows left over move down behind them, and the
-  // carry out of the top bit drops out of the modular sum.
-  function automatic pp_rows_t csa_reduce(input pp_rows_t rows_in, input int first, input int last);
-    pp_rows_t rows;
-    int       count;
-    int       triples;
-    row_t     a;
-    row_t     b;
-    row_t     c;
-    rows = rows_in;
-    for (int level = first; level < last; level++) begin
-      count   = csa_rows(PP_ROWS, level);
-      triples = count / 3;
-      for (int triple = 0; triple < triples; triple++) begin
-        a                = rows[3*triple];
-        b                = rows[3*triple+1];
-        c                = rows[3*triple+2];
-        rows[2*triple]   = a ^ b ^ c;
-        rows[2*triple+1] = ((a & b) | (a & c) | (b & c)) << 1;
-      end
-      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
-    end
-    return rows;
   endfunction
 
   // Radix-8 digit from bits 3i+2 .. 3i-1 of the sample

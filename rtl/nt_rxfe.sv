@@ -32,6 +32,8 @@ module nt_rxfe
     input  logic                    i_adapt_en,
     input  logic                    i_adapt_hold,
     input  logic      [        3:0] i_slice_win,
+    input  logic                    i_offset_freeze,
+    input  logic                    i_gain_freeze,
     // Signal detect
     input  logic      [        3:0] i_sd_win,
     input  logic      [        7:0] i_sd_on,
@@ -71,25 +73,6 @@ module nt_rxfe
     if (!i_rst_n) in_valid_r <= 1'b0;
     else in_valid_r <= 1'b1;
   end
-
-  // ===========================================================================
-  // Slice banks
-  // ===========================================================================
-  nt_rxfe_slice #(
-      .N_SLICE(N_SLICE)
-  ) u_slice (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_we     (i_slice_we),
-      .i_idx    (i_slice_idx),
-      .i_ofs    (i_slice_ofs),
-      .i_gain   (i_slice_gain),
-      .i_snap   (i_snap),
-      .o_ofs    (o_slice_ofs),
-      .o_gain   (o_slice_gain),
-      .o_ofs_lg (o_slice_ofs_lg),
-      .o_gain_lg(o_slice_gain_lg)
-  );
 
   // ===========================================================================
   // Stage 2: offset and gain product
@@ -135,6 +118,33 @@ module nt_rxfe
 
   assign o_word  = word_r;
   assign o_valid = word_valid_r;
+
+  // ===========================================================================
+  // Slice banks
+  // ===========================================================================
+  nt_rxfe_slice #(
+      .N_SYM  (N_SYM),
+      .N_SLICE(N_SLICE)
+  ) u_slice (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_word         (word_r),
+      .i_valid        (word_valid_r),
+      .i_enable       (i_adapt_en),
+      .i_hold         (i_adapt_hold),
+      .i_win          (i_slice_win),
+      .i_offset_freeze(i_offset_freeze),
+      .i_gain_freeze  (i_gain_freeze),
+      .i_we           (i_slice_we),
+      .i_idx          (i_slice_idx),
+      .i_ofs          (i_slice_ofs),
+      .i_gain         (i_slice_gain),
+      .i_snap         (i_snap),
+      .o_ofs          (o_slice_ofs),
+      .o_gain         (o_slice_gain),
+      .o_ofs_lg       (o_slice_ofs_lg),
+      .o_gain_lg      (o_slice_gain_lg)
+  );
 
   // ===========================================================================
   // Rail counter

@@ -20,7 +20,6 @@ module nt_rxfe_sigdet
 
   localparam int CHUNKS = N_SYM / N_SLICE;
   localparam int MAG_W = ADC_W;
-  localparam int CHUNK_W = $clog2(N_SLICE * (1 << (ADC_W - 1)) + 1);
   localparam int WORD_W = $clog2(N_SYM * (1 << (ADC_W - 1)) + 1);
   localparam int WIN_MIN = 4;
   localparam int WIN_MAX = WIN_MIN + 15;
@@ -28,14 +27,13 @@ module nt_rxfe_sigdet
   localparam int ACC_W = WORD_W + WIN_MAX;
   localparam int SHIFT_W = 5;
   localparam int LEVEL_W = 16;
-  localparam int LEVEL_MAX = (1 << LEVEL_W) - 1;
 
   // ===========================================================================
   // Stage 1: magnitudes summed per slice row
   // ===========================================================================
-  logic [CHUNKS-1:0][CHUNK_W-1:0] chunk_nxt;
-  logic [CHUNKS-1:0][CHUNK_W-1:0] chunk_r;
-  logic                           chunk_valid_r;
+  logic [CHUNKS-1:0][WORD_W-1:0] chunk_nxt;
+  logic [CHUNKS-1:0][WORD_W-1:0] chunk_r;
+  logic                          chunk_valid_r;
 
   always_comb begin
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin
@@ -45,7 +43,7 @@ module nt_rxfe_sigdet
         logic        [MAG_W:0] magnitude;
         wide = (MAG_W + 1)'(i_word[chunk*N_SLICE+s]);
         magnitude = wide[MAG_W] ? -wide : wide;
-        chunk_nxt[chunk] += CHUNK_W'(magnitude);
+        chunk_nxt[chunk] += WORD_W'(magnitude);
       end
     end
   end
@@ -72,7 +70,7 @@ module nt_rxfe_sigdet
 
   always_comb begin
     word_sum = '0;
-    for (int chunk = 0; chunk < CHUNKS; chunk++) word_sum += WORD_W'(chunk_r[chunk]);
+    for (int chunk = 0; chunk < CHUNKS; chunk++) word_sum += chunk_r[chunk];
   end
 
   assign win_shift  = SHIFT_W'(i_win) + SHIFT_W'(WIN_MIN);
@@ -114,7 +112,7 @@ module nt_rxfe_sigdet
   logic               sig_det_r;
 
   assign total_scaled = total_r >> total_shift_r;
-  assign mean_level   = (total_scaled > ACC_W'(LEVEL_MAX)) ? LEVEL_W'(LEVEL_MAX) : total_scaled[LEVEL_W-1:0];
+  assign mean_level = (|total_scaled[ACC_W-1:LEVEL_W]) ? '1 : total_scaled[LEVEL_W-1:0];
   assign on_level = LEVEL_W'(i_on) * LEVEL_W'(N_SYM);
   assign off_level = LEVEL_W'(i_off) * LEVEL_W'(N_SYM);
 

@@ -309,6 +309,8 @@ module nt_top
       .i_adapt_en      (seq_slice_adapt_en),
       .i_adapt_hold    (seq_hold),
       .i_slice_win     (cfg.profile.slice_win),
+      .i_offset_freeze (cfg.slice_ctrl.offset_freeze),
+      .i_gain_freeze   (cfg.slice_ctrl.gain_freeze),
       .i_sd_win        (cfg.sigdet.win),
       .i_sd_on         (cfg.sigdet.on),
       .i_sd_off        (cfg.sigdet.off),

@@ -14,10 +14,12 @@ multiples are formed once per coefficient set and shared, and the samples are
 Booth encoded once and shared by the 24 phases that use them. The unit has a
 fixed latency of 6 cycles and never stalls.
 
-The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline, with every
-stage written as one loop over the phases, and ``nt_ffe_pkg.sv`` contains the
-digit and multiple types, the Booth encoders and the carry-save reduction
-function.
+The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline and
+``nt_ffe_pkg.sv`` contains the digit and multiple types, the Booth encoders and
+the compressor level counts. Stages 2 and 3 hold every compressor row of the
+word as one vector of ``N_SYM`` lanes of 23 bits, with phase j in lane j, so a
+3:2 level is one XOR and one majority per row across all phases. Stage 4 and
+later work phase by phase.
 
 Ports
 =====
@@ -115,12 +117,20 @@ the rounding half:
 Rows are grouped by digit so that each first-level triple has aligned bit
 ranges.
 
+The partial products of a row are selected with lane masks. Every Booth digit
+decision of every sample in the tail and the word is expanded into a mask that
+fills bits 0 to 11 of the sample's lane. The row of tap k then takes the masks
+shifted by k lanes, ANDs them with the tap multiples placed in each lane
+(bits 0 to 11, from the group copy of the lane's phase), and ORs the results.
+The 2c and 4c multiples are c shifted within its lane and masked to 12 bits.
+
 Reduction
 ---------
 
-The function ``csa_reduce`` applies word-level 3:2 compressors to whole rows:
-the sum row is a ^ b ^ c and the carry row is maj(a, b, c) shifted left by
-one, with the carry out of bit 22 dropped. Each level turns every triple into
+Each 3:2 compressor works on whole lane vectors. The sum row is a ^ b ^ c and
+the carry row is maj(a, b, c) shifted left by one, with bit 0 of every lane
+cleared. The clear drops the carry out of bit 22 of each lane, which is the
+modular sum of one phase, and keeps it out of the next phase. Each level turns every triple into
 two rows and moves the remaining rows down, so 73 rows take 10 levels (73, 49,
 33, 22, 15, 10, 7, 5, 4, 3, 2).
 
@@ -148,5 +158,10 @@ Timing
 The critical cycle is cycle 1, which holds the select mux behind the digit and
 multiple fan-out and 6 compressor levels. The split between stages 2 and 3 is
 the ``LEVELS_FIRST`` constant of ``nt_ffe`` and can be moved without changing
-the latency. Each digit register drives the muxes of 24 phases across
+the latency. The lane vectors are wiring only, so the netlist holds the same
+per-phase select muxes and compressors as a phase-by-phase description.
+
+Stages 2 and 3 are computed inside their clocked blocks. A simulator that
+allows writes to every signal (as cocotb builds do) would otherwise evaluate
+these stages again on every input change, several times per clock cycle. Each digit register drives the muxes of 24 phases across
 12 bits, so the digit fan-out is left to buffering in layout.

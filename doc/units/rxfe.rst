@@ -10,7 +10,7 @@ Design
 ``nt_rxfe`` registers the ADC word or the loopback word, corrects every sample
 with the offset and gain of its ADC slice, and passes the word with its valid
 bit and coefficient set to ``nt_ffe``. It also counts rail samples, runs signal
-detect and holds the slice banks. The datapath latency is 3 cycles.
+detect and holds and adapts the slice banks. The datapath latency is 3 cycles.
 
 .. table:: Source files
 
@@ -18,7 +18,7 @@ detect and holds the slice banks. The datapath latency is 3 cycles.
    File                    Content
    ======================  ==========================================================
    ``nt_rxfe.sv``          input register, correction, rail counter
-   ``nt_rxfe_slice.sv``    live, host, candidate and last-good slice banks
+   ``nt_rxfe_slice.sv``    slice banks and slice adaptation
    ``nt_rxfe_sigdet.sv``   windowed mean-magnitude signal detect
    ======================  ==========================================================
 
@@ -52,6 +52,8 @@ The datapath ports are those of the specification. The other ports connect to
    ``i_adapt_en``         in   ``logic``                        slice adaptation enable
    ``i_adapt_hold``       in   ``logic``                        slice adaptation hold
    ``i_slice_win``        in   ``logic [3:0]``                  window exponent of the active profile
+   ``i_offset_freeze``    in   ``logic``                        ``SLICE_CTRL.OFFSET_FREEZE``
+   ``i_gain_freeze``      in   ``logic``                        ``SLICE_CTRL.GAIN_FREEZE``
    ``i_sd_win``           in   ``logic [3:0]``                  ``SIGDET.WIN``
    ``i_sd_on``            in   ``logic [7:0]``                  ``SIGDET.ON``
    ``i_sd_off``           in   ``logic [7:0]``                  ``SIGDET.OFF``
@@ -133,3 +135,126 @@ listed below in order of priority.
 
 Capture and promote act independently of the live-bank updates in the same
 cycle and read the values held before the clock edge.
+An adaptation step or re-centering of slice s is an update of the lowest
+priority. It is applied only when none of the events above changes the live
+copy of slice s in that cycle.
+
+Slice adaptation rules
+======================
+
+Slice adaptation drives the mean of the corrected samples of every slice to
+zero with its offset, and the mean magnitude of every slice to the all-slice
+mean magnitude with its gain. It works on the words on ``o_word``. Each slice
+keeps two sums over a window, and at the end of the window every offset and
+every gain moves by at most one code. In the cycle after each gain step the
+gains are re-centered so that their mean stays at 1.0. A stuck slice therefore
+ends at a clamp alone, and the common gain cannot drift.
+
+Window
+------
+
+In cycle t the adaptation is active when ``i_adapt_en`` is high,
+``i_adapt_hold`` is low and neither ``i_snap.restore`` nor
+``i_snap.fallback`` is high. A word on ``o_word`` is taken when ``o_valid``
+is high and the adaptation is active in its cycle. With P = N_SYM / N_SLICE
+and x'(i) the corrected samples, each taken word adds, for every slice s,
+
+- S(s) += sum of x'(i) over the P samples i with i mod N_SLICE = s,
+- M(s) += sum of abs(x'(i)) over the same samples (abs(-128) = 128).
+
+A window closes with the taken word that brings its count of taken words to
+2^n or more, with n = ``i_slice_win`` + 4 in the cycle of that word. A lower
+``i_slice_win`` therefore closes an open window at the next taken word. The
+next taken word starts a new window with zero sums and count.
+
+In a cycle with ``i_adapt_en`` low, ``i_snap.restore`` high or
+``i_snap.fallback`` high, the open window is discarded together with every
+word taken up to and including that cycle, and no word is taken.
+``i_adapt_hold`` alone keeps the open window and takes no word.
+
+Step decisions
+--------------
+
+With M = the sum of M(s) over all slices of the closed window and
+D = floor(M / 128), the decisions of slice s are listed below.
+
+.. table:: Step decisions at the end of a window
+
+   ==========================================  =========================
+   Condition                                   Decision
+   ==========================================  =========================
+   S(s) > P 2^(n-3)                            offset up one code
+   S(s) < -P 2^(n-3)                           offset down one code
+   N_SLICE M(s) < M - D                        gain up one code
+   N_SLICE M(s) > M + D                        gain down one code
+   ==========================================  =========================
+
+The offset dead zone is a slice mean of 1/8 ADC LSB, and the gain dead zone is
+1/128 of the all-slice mean magnitude. An offset code is 1/4 ADC LSB and a gain
+code is 1/512. Raising the offset lowers the corrected samples, so a positive
+mean raises the offset.
+
+Steps and clamps
+----------------
+
+The decisions of a window whose last word was on ``o_word`` in cycle t are
+applied at the end of cycle t + 4. The window is discarded if ``i_adapt_en``
+is low, or a restore or fallback is issued, in any cycle from t + 1 to t + 3.
+Its step is dropped if the adaptation is not active in cycle t + 4.
+``i_offset_freeze`` in cycle t + 4 drops the offset steps and
+``i_gain_freeze`` drops the gain steps. The step cycle of one window never
+meets the step or re-centering cycle of another, because every window is at
+least 16 words long.
+
+A step never moves a value further out of its clamp range, which is listed
+below. A value written outside the range by the host can only move back toward
+it.
+
+.. table:: Adaptation clamps
+
+   =========  ==========  ==========  =====================
+   Value      Minimum     Maximum     In ADC terms
+   =========  ==========  ==========  =====================
+   offset     -128        +128        +/-32 ADC LSB
+   gain       448         576         0.875 to 1.125
+   =========  ==========  ==========  =====================
+
+An offset moves up only if it is below 128 and down only if it is above -128.
+A gain moves up only if it is below 576 and down only if it is above 448.
+
+Gain re-centering
+-----------------
+
+Re-centering is applied at the end of cycle t + 5 when the gain steps of the
+window were applied in cycle t + 4 (whether or not any gain moved), the
+adaptation is active in cycle t + 5 and ``i_gain_freeze`` is low. With g(s) the
+live gains held in cycle t + 5,
+
+   E = sum over s of (g(s) - 512)
+
+   r = rnd(E / N_SLICE)
+
+where rnd() is the rounding of the interface specification (half away from
+zero) and N_SLICE is a power of two, so the division is a shift. Every gain is
+then replaced by
+
+   g'(s) = min( max( g(s) - r, min(g(s), 448) ), max(g(s), 576) )
+
+so a gain inside the clamps stays inside them, and a gain outside them never
+moves further out. Without a clamp the sum of the deviations is left within
++/-N_SLICE/2, which is a mean within half a code of 512.
+
+A slice stuck at a constant inside the offset range has its offset driven to
+the constant, its corrected samples driven to zero and its gain driven to 576.
+The other gains then sit about (576 - 512) / (N_SLICE - 1) codes below 512,
+which is 2 codes at N_SLICE = 32, and each window they step down once and are
+re-centered once.
+
+Snapshots and host writes
+-------------------------
+
+Capture, promote, restore, fallback and host writes act on the banks as
+described in section Slice banks, and the adaptation changes only the live
+copies. A host write of slice s in a step or re-centering cycle replaces the
+update of slice s. The other slices are updated as usual, and a re-centering
+in that cycle uses the gain of slice s held before the write.
