@@ -633,10 +633,15 @@ Slice adaptation
 ----------------
 
 Slice offsets step toward zero mean and slice gains toward the all-slice mean
-magnitude, sign-sign over a window of 2^(``slice_win``+4) cycles, with clamps
-and candidate and last-good copies. After every gain update the mean deviation
-of the 32 gains from 1.0 is removed from all of them, so that a stuck slice
-cannot pull the healthy slices to their clamp.
+magnitude. Each slice sums its corrected samples and their magnitudes over a
+window of 2^(``slice_win``+4) words, and at the end of the window every offset
+and gain moves by at most one code in the direction of its sum, with a dead
+zone and clamps (offset -128 .. +128 codes, gain 448 .. 576). After every gain
+update the rounded mean deviation of the 32 gains from 512 is removed from all
+of them, so that a stuck slice cannot pull the healthy slices to their clamp.
+``SLICE_CTRL.OFFSET_FREEZE`` and ``SLICE_CTRL.GAIN_FREEZE`` stop the offset and
+gain steps. The exact rules are in the Receive Front End Microarchitecture
+document, section Slice adaptation rules.
 
 Sequencer
 ---------
@@ -928,7 +933,9 @@ The fields of the control and status registers are listed below.
    =====  ==================  =======  =============================================
 
 ``ADC_SAT_CNT`` (0x020) and ``TX_UNDERRUN_CNT`` (0x024) are 32-bit saturating
-counters, cleared by ``CMD.CLR_CNT``.
+counters, cleared by ``CMD.CLR_CNT``. ``SLICE_CTRL`` (0x028, RW, reset 0) holds
+OFFSET_FREEZE in bit 0 and GAIN_FREEZE in bit 1, which stop the slice offset and
+gain adaptation.
 
 Clock recovery registers
 ------------------------
