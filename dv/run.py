@@ -10,7 +10,7 @@ import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ProcessPoolExecutor
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
 from pathlib import Path
 
 import cocotb_tools.config
@@ -194,14 +194,20 @@ def main():
     args = parser.parse_args()
 
     work = []
+    builds = []
     for name in args.configs:
         tests = sorted((ROOT / CONFIGS[name]["tests"]).glob("test_*.py"))
         modules = [path.stem for path in tests if args.filter in path.stem]
         if not modules:
             continue
-        if not args.no_build:
-            build(name)
+        builds.append(name)
         work += [(name, module) for module in modules]
+
+    # Configurations build side by side, each with its share of the jobs
+    if builds and not args.no_build:
+        with ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            for future in [pool.submit(build, name) for name in builds]:
+                future.result()
 
     if not work:
         print("run.py: no test modules found")
