@@ -57,6 +57,8 @@ VERILATOR_ARGS = [
     "-Wno-style",
     "--x-assign", "unique",
     "--x-initial", "unique",
+    # Loops over 160 symbols stay loops; unrolling them made 130 MB of C++
+    "--unroll-stmts", "100",
 ]
 
 
