@@ -37,16 +37,19 @@ The findings of the first review are listed below.
      - A look-ahead tree composes the 20 overlap maps into one word map, so
        the loop is one mux. The pre-cell chain is feed-forward from the seed
        register and has its own stage.
-     - ``make synth UNIT=nt_lbdfe`` (full size, slow corner). Unit testbench
-       against the serial DFE and the 16-way proof.
+     - ``make synth UNIT=nt_lbdfe``: full size, +946.5 ps worst slack at the
+       slow corner, seed loop +2.6 ns. ``test_lbdfe`` (unit testbench against
+       the serial DFE, with the equivalence also as concurrent SVA) and the
+       16-way proof ``nt_lbdfe_eq``.
    * - DR-2
      - With 4- or 8-step look-ahead the sequence detector needed 11 to 17
        cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
      - high
      - 16-step look-ahead: block matrices from a four-level (min, +) tree, two
        vector steps per window, trace-back and argmin expansion, 9 cycles.
-     - Top-level latency test in MLSE mode. One MLSE block synthesized and
-       timed.
+     - ``test_latency::test_latency_per_symbol`` (MLSE mode, 20 cycles worst
+       symbol). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"``: one block,
+       +31.1 ps worst slack at the slow corner.
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric
@@ -72,8 +75,9 @@ The findings of the first review are listed below.
      - high
      - The code is the accumulator's integer part. Each increment is clamped
        to one step and the integrator is held in the clamped direction.
-     - Acquisition at 90 ppm with a 32-step initial error across the wrap.
-       Step property as SVA and as a proof.
+     - Acquisition at 90 ppm with a 32-step initial error across the wrap
+       (not yet written). Step property as SVA in every simulation and as the
+       unbounded proof ``nt_cdr_step`` (abc pdr).
    * - DR-6
      - With c(m-1) adapting in tracking, every phase where the residual first
        pre-cursor is zero is a rest point of both loops, so the phase
@@ -88,7 +92,9 @@ The findings of the first review are listed below.
      - medium
      - y(j) = sum c(k) x(j - k) from the tail and the current word, regressor
        x(j - k), and one cycle added for the last m symbols of a word.
-     - Latency test at m = 0 and m = 7. Random coefficient test at m = 0 to 7.
+     - ``test_latency::test_latency_per_symbol`` at m = 0 and m = 7.
+       ``test_random_ffe::test_random_ffe_dfe`` at m = 0 to 7. Adaptation
+       convergence at several m is not yet covered by a committed test.
    * - DR-8
      - Sequence detector windows straddle words. Under a commit the model held
        one set per word while the hardware scored the tail with the next
@@ -96,7 +102,9 @@ The findings of the first review are listed below.
      - medium
      - Every computation on a symbol uses the set of the symbol's own word,
        and FFE word w uses set w on the tail samples.
-     - Commit under traffic in DFE mode and in MLSE mode, bit-exact.
+     - ``test_commit::test_commit_loopback``,
+       ``test_commit::test_commit_back_to_back`` and
+       ``test_mlse::test_mlse_commit_under_traffic``, bit-exact.
    * - DR-9
      - A snapshot taken after a fault began but before the detectors saw it
        became last-good, so every rollback restored the bad set and the lane
@@ -114,14 +122,18 @@ The findings of the first review are listed below.
      - medium
      - A valid bit travels with every word, and every loop state holds its
        reset value until its input word is valid.
-     - Reset in mid-traffic, bit-exact. Synthesized netlist started from X.
+     - ``test_reset::test_reset_mid_traffic``, bit-exact, and the unit tests'
+       reset cases. The synthesized netlist started from X belongs to
+       ``make pnr`` and has not been run.
    * - DR-11
      - A DFE to MLSE switch repeated 7 words and the reverse lost 7, with valid
        high, and a was stale after a switch from DFE mode.
      - medium
      - The mode travels with the set. Seam words are dropped with host valid
        low. h1 and a are both kept converged in both modes.
-     - Mode switch in both directions under traffic.
+     - ``test_mlse::test_mlse_mode_switch`` (6 valid-low cycles, 1 or 11
+       words dropped, none repeated). Adaptation of the inactive tap is built
+       and documented but not yet covered by a committed test.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
@@ -130,7 +142,10 @@ The findings of the first review are listed below.
      - The guard uses level order, spacing and MSE. A clamped tap counts only
        with high MSE, and frozen taps are excluded. The doubled shifted
        thresholds saturate exactly and the error is formed at 12 bits.
-     - Maximum DFE tap with precoding on and off, bit-exact, with no rollback.
+     - ``test_max_tap::test_max_tap_loopback`` and
+       ``test_max_tap::test_max_tap_random`` (precoding on and off),
+       ``test_lbdfe::test_max_tap``. The guard part with the sequencer running
+       is not yet covered by a committed test.
    * - DR-13
      - The required runs come to about 665,000 full-size cycles, 3.5 to 12
        minutes serially before the build, and mutants and coverage at full size
@@ -161,7 +176,8 @@ The cases of the second reading are listed below.
      - The decision is defined on the serial DFE without saturation. The
        hardware compares 2y with doubled thresholds saturated to -1024 ..
        +1024, which is exact because 2y lies in -1024 .. +1022.
-     - Rail case in the maximum-tap test, against the serial DFE reference.
+     - ``test_max_tap::test_max_tap_rails`` and ``test_lbdfe::test_rail_case``,
+       against the serial DFE reference.
    * - DR-15
      - A rollback restored a last-good set captured before a host commit. The
        mode bit and c(m-1), which never adapts in tracking, went back to the
@@ -170,7 +186,7 @@ The cases of the second reading are listed below.
      - A restore takes the mode, m, every frozen tap and c(m-1) from the
        committed bank. A commit also copies the committed bank to last-good and
        discards the candidate.
-     - Commit followed by a forced rollback (test plan).
+     - ``test_seq::test_seq_commit_rollback``.
    * - DR-16
      - With a 1,024-cycle MSE window, a candidate captured 100 cycles after
        divergence began was promoted before the first fully bad window closed,
@@ -187,4 +203,4 @@ The cases of the second reading are listed below.
      - medium
      - After every gain update the mean deviation of the 32 gains from 1.0 is
        removed from all of them.
-     - Stuck-slice injection with slice adaptation on (test plan).
+     - ``test_slice::test_slice_stuck``.

@@ -17,7 +17,7 @@ import cocotb_tools.config
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
-BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")) / "sim"
+BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "sim"
 
 # -----------------------------------------------------------------------------
 # Simulation configurations
