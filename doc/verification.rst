@@ -158,3 +158,76 @@ The test modules are listed below.
 
 No result against the RTL is claimed here. The results of a run are those that
 ``make test`` reports.
+
+Loop and monitor tests
+======================
+
+The loop and monitor tests drive the PRBS checker, the sequencer and the slice
+registers of ``nt_top`` through the register map. They use the shared
+testbench with a loop extension that records every APB transfer and can drive
+the ADC port with the lane model's own DAC word times two. That word is the
+near-end loopback word, so with ``CTRL.LOOPBACK`` clear the receive path sees
+the loopback stream, and chosen symbols can be moved to other levels to plant
+errors of a known number of bits.
+
+PRBS checker model
+------------------
+
+``nt_ref_mon`` implements the PRBS checker rules of the Lane Interface
+Specification (section Monitors) word by word. It is replayed after a run over
+the model's host words, with the checker controls taken from the recorded
+register writes. A write of CTRL or CHK_CTRL acts from the cycle after its
+access phase, and ``CMD.CHK_RESEED``, ``CMD.CLR_CNT`` and the write-one-to-clear
+of ``INT_STATUS.CHK_LOL`` act in their access phase. Every checker read is then
+compared with the model at the cycle of its setup phase. A read sees the lock
+and the loss-of-lock event of the words up to the cycle before its setup phase
+and the counts of the words up to three cycles before it. A word is taken to be
+presented to the checker in the cycle in which it is on ``o_rx_data``.
+
+Tests
+-----
+
+The loop and monitor test modules are listed below.
+
+.. table:: Loop and monitor tests
+
+   ==================  ========  =============================================================
+   Module              Seeds     Content
+   ==================  ========  =============================================================
+   test_prbs_checker   211, 212  PRBS-15 and PRBS-31 in loopback, lock polled in both cycle
+                                 parities after an enable and a reseed, planted errors of 1 to
+                                 4 symbols per word counted against the planted bit count,
+                                 errors in the words either side of ``CMD.CLR_CNT``, five
+                                 erroneous words across a window boundary in both alignments,
+                                 twelve erroneous words for a loss of lock and the relock,
+                                 ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
+                                 bits while unlocked, limit 15, the other pattern, disable
+   test_seq            307-309   ``CMD.SEQ_RESTART`` in STAGE0 with a read in the next cycle,
+                                 registers and the shadow, committed and last-good banks
+                                 unchanged, a host commit after a promotion followed by a loss
+                                 of signal and rollback, and a timeout in each of SIGDET, LOS,
+                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field
+   test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
+                                 random traffic, host bits bit-exact against the model and
+                                 SLICE and SLICE_LG read back, then slice adaptation with slice
+                                 5 stuck at -3 and a SLICE write read back in the next cycle at
+                                 every window phase
+   ==================  ========  =============================================================
+
+Limits chosen by the tests
+--------------------------
+
+The specification gives no tolerance for the slice gains under a stuck slice.
+The test requires every healthy gain within 26 codes (5 %) of 512 and the mean
+of the 32 gains within one code of 512, which follows from the removal of the
+mean deviation after every gain update. It also requires the stuck slice to
+have moved, so that a slice adaptation that never runs cannot pass.
+
+A slice write is taken to apply to the ADC word presented in its access phase,
+as the Receive Front End Microarchitecture document gives it (section
+Pipeline). A SEQ_STATUS read is taken to show the sequencer state of the cycle
+of its setup phase.
+
+Each sequencer dwell is checked between the two polls that bracket its start
+and its end. A timeout must fall exactly at the profile field times 256
+cycles, and a dwell that ends another way must not be longer.
