@@ -8,3 +8,7 @@
 lint_off -rule UNUSEDPARAM -file "*/nt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/nt_regs_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/nt_adapt_pkg.sv"
+
+// The top level leaves the observation outputs of the units open (candidate
+// bank, seam flag, word vote); they are there for unit testbenches.
+lint_off -rule PINCONNECTEMPTY -file "*/nt_top.sv"

@@ -52,7 +52,6 @@ module nt_top
   logic                               commit;
   bank_t                              commit_bank;
   bank_t                              live_bank;
-  bank_t                              candidate_bank;
   bank_t                              lastgood_bank;
 
   logic                               slice_wr_offset;
@@ -108,7 +107,6 @@ module nt_top
   sym_t          [       N_SYM-1:0]   mlse_dec;
   logic                               mlse_valid;
   det_mode_e                          mlse_mode;
-  logic                               seam;
 
   // Front-end status
   logic                               sig_det;
@@ -119,7 +117,6 @@ module nt_top
   logic                               cdr_lock;
   logic                               cdr_lol;
   logic signed   [     INTEG_W-1:0]   cdr_integ;
-  logic signed   [      VOTE_W-1:0]   cdr_vote;
 
   // Monitors
   logic                               chk_lock;
@@ -207,7 +204,7 @@ module nt_top
       .o_diverged    (diverged),
       .o_vga_settled (vga_settled),
       .o_live        (live_bank),
-      .o_candidate   (candidate_bank),
+      .o_candidate   (),
       .o_lastgood    (lastgood_bank)
   );
 
@@ -381,7 +378,7 @@ module nt_top
       .i_precode    (cfg.ctrl.rx_precode),
       .o_bits       (o_rx_data),
       .o_valid      (o_rx_valid),
-      .o_seam       (seam)
+      .o_seam       ()
   );
 
   // ===========================================================================
@@ -412,7 +409,7 @@ module nt_top
       .o_lock       (cdr_lock),
       .o_lol        (cdr_lol),
       .o_integ      (cdr_integ),
-      .o_vote       (cdr_vote)
+      .o_vote       ()
   );
 
   // ===========================================================================
