@@ -165,7 +165,9 @@ byte lane. ``i_pprot`` is ignored.
 - an address with no register (including ``i_paddr[1:0]`` not zero);
 - a write to a read-only register.
 
-Reads have no side effects. Write-only command bits read as zero. A command
+Reads have no side effects. Write-only command bits read as zero. A read
+returns the register value held in its setup cycle, so a status that a unit
+registers shows there one cycle after the unit's own output changes. A command
 bit is a one-cycle pulse in the access phase of its write. An access whose
 setup phase is in the last reset cycle completes in the first cycle after reset
 with the reset values. ``o_prdata`` and ``o_pslverr`` are zero outside access
@@ -596,7 +598,8 @@ snapshot commands like the coefficient banks. A capture copies I to the
 candidate and a promote copies the candidate to last-good, each from its value
 before the cycle. A restore loads I from last-good and a fallback zeroes I. A
 restore or fallback replaces the integrator update of its cycle, a fallback
-wins over a restore, and the phase update of the cycle is unaffected.
+wins over a restore, and the phase update of the cycle is unaffected. A commit
+does not change the integrator or its copies.
 
 
 Loops and sequencer
@@ -683,7 +686,10 @@ the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 Monitors
 --------
 
-The MSE estimator squares min(abs(e), 255) for the first 128 symbols of every
+The MSE estimator keeps the window size it started with until the window
+ends, so a large ``MON_CTRL.MSE_WIN`` (2^19 cycles at 15) delays the guard and
+the sequencer's stage exits by up to one such window even after the field is
+lowered. The MSE estimator squares min(abs(e), 255) for the first 128 symbols of every
 valid error word, sums over windows of 2^(``MON_CTRL.MSE_WIN``+4) cycles
 starting with the first valid word, and reports floor(S / 2^(MSE_WIN+11)) in
 FFE output LSB squared in ``MSE``. The exact rules are in the MSE Estimator
@@ -710,8 +716,9 @@ on bins 0, 1, ..., 63, 0 and so on. Bin b covers FFE outputs -512 + 16 b to
 scan at bin 0. The exact rules of the three monitors are in the nt_mon Lane
 Monitors document.
 
-The PRBS checker works on the 320 host receive bits of valid words with the
-pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
+The PRBS checker works on the 320 host receive bits of valid words, and a host
+word is presented to the checker in the cycle in which it is on ``o_rx_data``
+with ``o_rx_valid`` high. It uses the pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
 ``CMD.CHK_RESEED``, with ``CHK_CTRL.LIMIT`` as its limit.
 
 Each valid word is compared with the word predicted from the state with the
