@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import multiprocessing
 import os
 import sys
 import time
@@ -199,7 +200,7 @@ def dfe_point(symbols, seed, noise=None, peak=PEAK):
 
 
 def sweep(symbols, seed, noise=None, peak=PEAK, shifts=SHIFTS, widths=WIDTHS):
-    """SER of every S, W pair at the MLSE-mode noise level."""
+    """Errors of every S, W pair at the MLSE-mode noise level."""
     samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, noise, peak)
     float_rx = FloatRx(setting)
     equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
@@ -209,49 +210,65 @@ def sweep(symbols, seed, noise=None, peak=PEAK, shifts=SHIFTS, widths=WIDTHS):
     for shift in shifts:
         for width in widths:
             decided = mlse_fixed(equalized, expected, shift, width)
-            table[(shift, width)] = count_errors(decided, sent, symbols)
+            table[f"{shift},{width}"] = count_errors(decided, sent, symbols)
 
-    float_mlse = count_errors(float_rx.detect_mlse(samples), sent, symbols)
-    best = min(table.values())
-    passing = [key for key, errors in table.items()
-               if errors <= 1.05 * best and errors <= 1.2 * float_mlse]
-
-    # the metric width sets the cost, so W is minimised first
-    pick = min(passing, key=lambda key: (key[1], table[key], key[0])) if passing else None
     result = summary("mlse", noise, pi_code, setting, codes)
     result.update(
         symbols=symbols,
-        float_mlse=float_mlse,
+        float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
         float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols),
         saturated=float(np.mean(np.abs(equalized) >= Y_MAX)),
-        table={f"{shift},{width}": errors for (shift, width), errors in table.items()},
-        best=best,
-        pick=pick,
+        table=table,
     )
     return result
+
+
+def recommend(table, float_errors):
+    """Smallest W, then lowest SER, within 1.05 x best and 1.2 x float."""
+    best = min(table.values())
+    passing = [key for key, errors in table.items()
+               if errors <= 1.05 * best and errors <= 1.2 * float_errors]
+    if not passing:
+        return None
+    pairs = [tuple(int(part) for part in key.split(",")) for key in passing]
+    return min(pairs, key=lambda pair: (pair[1], table[f"{pair[0]},{pair[1]}"], pair[0]))
+
+
+def run_seed(job):
+    seed, symbols, noise, peak = job
+    return {"seed": seed,
+            "dfe": dfe_point(symbols, seed, None, peak),
+            "mlse": sweep(symbols, seed, noise, peak)}
+
+
+def pooled(runs, mode, keys):
+    """Error counts of one mode summed over the seeds."""
+    out = {key: sum(run[mode][key] for run in runs) for key in keys}
+    out["symbols"] = sum(run[mode]["symbols"] for run in runs)
+    return out
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def format_table(result, shifts=SHIFTS, widths=WIDTHS):
+def format_table(table, symbols, shifts=SHIFTS, widths=WIDTHS):
     """SER per S (rows) and W (columns)."""
-    symbols = result["symbols"]
     lines = ["S \\ W " + "".join(f"{width:>10}" for width in widths)]
     for shift in shifts:
-        cells = [f"{result['table'][f'{shift},{width}'] / symbols:10.3e}" for width in widths]
+        cells = [f"{table[f'{shift},{width}'] / symbols:10.3e}" for width in widths]
         lines.append(f"{shift:<6}" + "".join(cells))
     return "\n".join(lines)
 
 
 def ser_line(name, errors, symbols):
-    return f"{name:<28}{errors / symbols:.3e} ({errors} in {symbols})"
+    return f"  {name:<26}{errors / symbols:.3e} ({errors} in {symbols})"
 
 
 def main(argv=None):
     parser = argparse.ArgumentParser(description="MLSE branch-metric sweep")
-    parser.add_argument("--symbols", type=int, default=20_000_000)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--symbols", type=int, default=20_000_000, help="per seed")
+    parser.add_argument("--seeds", default="1,2")
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--noise", type=float, default=None, help="MLSE-mode noise")
     parser.add_argument("--peak", type=int, default=PEAK)
     parser.add_argument("--out", default="build/sweep")
@@ -259,36 +276,53 @@ def main(argv=None):
     started = time.time()
     print(f"channel loss at Nyquist {Channel().measured_loss_db():.3f} dB")
 
-    point = dfe_point(args.symbols, args.seed, None, args.peak)
-    print(f"DFE mode, noise {point['noise']}, PI code {point['pi_code']}, m {point['main']}")
-    print(f"  codes {point['codes']}")
-    print("  " + ser_line("float DFE SER", point["float_dfe"], args.symbols))
-    print("  " + ser_line("fixed DFE SER", point["fixed_dfe"], args.symbols))
-    print("  " + ser_line("float MLSE SER", point["float_mlse"], args.symbols))
-    print(f"  mean |x| {point['mean_magnitude']:.2f} ADC LSB, rail fraction {point['rail']:.2e}")
+    jobs = [(int(seed), args.symbols, args.noise, args.peak) for seed in args.seeds.split(",")]
+    with multiprocessing.Pool(min(args.jobs, len(jobs))) as pool:
+        runs = pool.map(run_seed, jobs)
 
-    result = sweep(args.symbols, args.seed, args.noise, args.peak)
-    symbols = args.symbols
-    print(f"MLSE mode, noise {result['noise']}, PI code {result['pi_code']}, m {result['main']}")
-    print(f"  codes {result['codes']}")
-    print("  " + ser_line("float MLSE SER", result["float_mlse"], symbols))
-    print("  " + ser_line("float DFE SER", result["float_dfe"], symbols))
-    print("  " + ser_line("best fixed MLSE SER", result["best"], symbols))
-    print(f"  FFE outputs at a rail {result['saturated']:.2e}")
-    print(format_table(result))
+    # every seed uses the same operating point and coefficient set
+    first = runs[0]
+    for mode in ("dfe", "mlse"):
+        point = first[mode]
+        print(f"{mode.upper()} mode, noise {point['noise']}, PI code {point['pi_code']}, "
+              f"m {point['main']}, SNR {point['snr_db']:.2f} dB")
+        print(f"  codes {point['codes']}")
+    print(f"  mean |x| {first['dfe']['mean_magnitude']:.2f} ADC LSB, "
+          f"rail fraction {first['dfe']['rail']:.2e}, "
+          f"FFE outputs at a rail {first['mlse']['saturated']:.2e}")
+
+    dfe = pooled(runs, "dfe", ("float_dfe", "fixed_dfe", "float_mlse"))
+    print("DFE-mode noise, seeds " + args.seeds)
+    for key, name in (("float_dfe", "float DFE SER"), ("fixed_dfe", "fixed DFE SER"),
+                      ("float_mlse", "float MLSE SER")):
+        print(ser_line(name, dfe[key], dfe["symbols"]))
+
+    keys = list(first["mlse"]["table"])
+    mlse = pooled(runs, "mlse", ("float_mlse", "float_dfe"))
+    table = {key: sum(run["mlse"]["table"][key] for run in runs) for key in keys}
+    best = min(table.values())
+    print("MLSE-mode noise, seeds " + args.seeds)
+    print(ser_line("float MLSE SER", mlse["float_mlse"], mlse["symbols"]))
+    print(ser_line("float DFE SER", mlse["float_dfe"], mlse["symbols"]))
+    print(ser_line("best fixed MLSE SER", best, mlse["symbols"]))
+    print(format_table(table, mlse["symbols"]))
+
+    pick = recommend(table, mlse["float_mlse"])
+    for run in runs:
+        own = recommend(run["mlse"]["table"], run["mlse"]["float_mlse"])
+        print(f"seed {run['seed']} alone: S, W = {own}")
 
     os.makedirs(args.out, exist_ok=True)
     with open(os.path.join(args.out, "sweep.json"), "w") as handle:
-        json.dump({"dfe": point, "mlse": result, "seed": args.seed,
+        json.dump({"runs": runs, "table": table, "pick": pick,
                    "seconds": round(time.time() - started, 1)}, handle, indent=2)
 
-    if result["pick"] is None:
+    if pick is None:
         print("no S, W pair is within 1.05 x the best and 1.2 x the float model")
         return 1
-    shift, width = result["pick"]
-    errors = result["table"][f"{shift},{width}"]
-    print(f"recommended S = {shift}, W = {width}: SER {errors / symbols:.3e}, "
-          f"{errors / result['float_mlse']:.3f} x float, {errors / result['best']:.3f} x best")
+    errors = table[f"{pick[0]},{pick[1]}"]
+    print(f"recommended S = {pick[0]}, W = {pick[1]}: SER {errors / mlse['symbols']:.3e}, "
+          f"{errors / mlse['float_mlse']:.3f} x float, {errors / best:.3f} x best")
     return 0
 
 

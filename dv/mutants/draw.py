@@ -15,7 +15,7 @@ HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n"
 # Share of the 30 faults per unit and the test that must catch them
 SHARES = {
     "nt_tx":    (3, "top:test_loopback"),
-    "nt_dec":   (2, "top:test_loopback"),
+    "nt_dec":   (2, "top:test_mlse"),
     "nt_rxfe":  (3, "top:test_random_ffe"),
     "nt_ffe":   (3, "top:test_random_ffe"),
     "nt_lbdfe": (3, "lbdfe:test_lbdfe"),

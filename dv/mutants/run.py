@@ -65,9 +65,12 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
     selected = [row for row in rows() if row["unit"] in active_units()]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids]
     if not selected:
         print("mutants: no rows for the active units")
         return 1

@@ -1,0 +1,351 @@
+.. ============================================================================
+.. channel_model.rst : testbench channel, ADC and reference receiver
+.. ============================================================================
+
+=============================
+Channel and Receiver Models
+=============================
+
+.. sectnum::
+
+Design
+======
+
+The testbench models everything in front of the ADC port. A far-end
+transmitter sends PAM4 symbols through a lossy copper channel and a CTLE.
+Gaussian noise is added at the CTLE input, a VGA scales the result, and a
+32-slice ADC samples it at the phase set by the interpolator code. A
+double-precision receiver with the lane's tap counts gives the reference SER of
+the accuracy target. A fixed-point copy of the FFE and the sequence detector
+measures the SER of every branch-metric scale S and width W.
+
+The models are NumPy classes in ``dv/model``.
+
+.. table:: Model files
+
+   ==================  ===========================================================
+   File                Content
+   ==================  ===========================================================
+   ``nt_fartx.py``     far-end transmitter: sources, Gray map, precoder, FIR
+   ``nt_channel.py``   channel, CTLE and VGA responses, noise colouring
+   ``nt_adc.py``       time-interleaved ADC, interpolator phase, clock offset
+   ``nt_floatrx.py``   MMSE solution, double-precision FFE, DFE and Viterbi,
+                       quantized coefficient set, accuracy operating point
+   ``nt_sweep.py``     fixed-point FFE, DFE and block Viterbi, metric sweep
+   ==================  ===========================================================
+
+Amplitudes in front of the VGA are in TX units, in which the nominal symbols
+are -3, -1, +1 and +3. The VGA converts TX units to ADC LSB.
+
+
+Far-end transmitter
+===================
+
+``FarTx`` sends host bits, PRBS-15 or PRBS-31. The PRBS recurrences, the
+all-ones start, the bit order within a word, the Gray map and the precoder are
+those of the Nitre-DSP Lane Interface Specification, section Transmit path. With
+the host source, bits queued by ``push_bits`` are sent first, and random bits
+from a seeded NumPy generator fill any gap.
+
+The FIR has three taps (pre, main, post) and acts on the nominal symbols:
+
+   out(n) = c_pre a(n+1) + c_main a(n) + c_post a(n-1)
+
+The taps are used as given, with the default (0, 1, 0). A peak-limited
+transmitter uses taps whose magnitudes add up to one. Every sent bit and symbol
+is recorded for the checkers.
+
+
+Channel
+=======
+
+The channel is a smooth copper line with skin-effect and dielectric loss. Its
+insertion loss in dB is
+
+   IL(f) = 25 (0.4 sqrt(f / fN) + 0.6 f / fN)
+
+with fN = 26.5625 GHz, so the loss is exactly 25 dB at Nyquist, of which 10 dB
+is skin effect and 15 dB dielectric loss. The phase is the minimum phase of this
+magnitude, computed from the real cepstrum, which keeps the impulse response
+causal. The DC gain is one.
+
+The pulse response is the response to a one-UI hold of unit height through the
+channel and the CTLE. It is computed by FFT over 1,024 UI at 64 points per UI.
+The reference instant of a symbol is the peak of its CTLE code 0 pulse, 2.83 UI
+after the start of the hold, and is the same for every CTLE code. The model
+keeps the pulse from 8 UI before to 88 UI after the reference instant, which
+holds all but -40 dB of its energy. A sample between two grid points is
+interpolated linearly.
+
+The loss of the kept impulse response at Nyquist is 24.999 dB, as printed by
+``make sweep``. The model checks in ``make test`` hold it to within 0.05 dB of
+25 dB.
+
+The sampled pulse at the accuracy operating point of section
+`Double-precision receiver`_ (CTLE code 8, PI code 38) is listed below, in TX
+units per unit symbol, with sample 0 the main-cursor sample.
+
+.. table:: Sampled pulse at CTLE code 8, PI code 38
+
+   ======  ======  ======  ======  ======  ======  ======
+   -2      -1      0       1       2       3       4
+   ======  ======  ======  ======  ======  ======  ======
+   0.0174  0.1422  0.0690  0.0249  0.0162  0.0127  0.0102
+   ======  ======  ======  ======  ======  ======  ======
+
+
+CTLE and VGA codes
+==================
+
+The CTLE has one zero and two poles:
+
+   H(s) = 10^(-k/20) (1 + s / wz) / ((1 + s / wp1) (1 + s / wp2))
+
+with wp1 = 2 pi 26.5625 GHz and wp2 = 2 pi 53.125 GHz. For code k the zero is
+placed so that the gain is one at Nyquist and 10^(-k/20) at DC. Code k therefore
+gives exactly k dB of peaking at Nyquist over DC, and the high-frequency signal
+level does not change with the code. The zero frequency and the largest gain
+over DC of each code are listed below.
+
+.. table:: CTLE codes
+
+   ====  ========  ========  ==========  ==========
+   Code  DC gain   Zero      Peak gain   Peak
+         (dB)      (GHz)     (dB)        (GHz)
+   ====  ========  ========  ==========  ==========
+   0     0         21.69     0.17        16.5
+   1     -1        18.13     1.00        25.3
+   2     -2        15.43     2.02        29.3
+   3     -3        13.30     3.08        31.7
+   4     -4        11.56     4.14        33.3
+   5     -5        10.11     5.20        34.3
+   6     -6        8.88      6.25        35.1
+   7     -7        7.82      7.29        35.7
+   8     -8        6.91      8.32        36.1
+   9     -9        6.12      9.35        36.4
+   10    -10       5.42      10.37       36.7
+   11    -11       4.81      11.39       36.9
+   12    -12       4.27      12.40       37.0
+   13    -13       3.80      13.41       37.1
+   14    -14       3.38      14.42       37.2
+   15    -15       3.01      15.43       37.3
+   ====  ========  ========  ==========  ==========
+
+The VGA gain is linear in its code v:
+
+   G(v) = 2.5 (v + 1) ADC LSB per TX unit
+
+which runs from 2.5 at code 0 to 160 at code 63. The reset code 32 gives 82.5.
+
+
+Noise
+=====
+
+The noise is white Gaussian noise, band-limited to Nyquist, added at the CTLE
+input. Its level is the RMS value in TX units over that band (``noise_rms``).
+The CTLE shapes it like the signal. The model draws one white sample per ADC
+sample and filters it with the CTLE response sampled at UI spacing (48 taps),
+which gives the autocorrelation of Nyquist-band noise at the CTLE output at
+UI-spaced instants. The filter history carries across words and across CTLE
+code changes. The noise is drawn from a NumPy generator on the ADC's seed.
+
+
+ADC
+===
+
+Every cycle the ADC model returns one word of 160 samples. Sample i of a word
+comes from slice s = i mod 32 and is
+
+   x(i) = clip( floor( g(s) G(v) (r(i) + n(i)) + o(s) + 1/2 ), -128, 127 )
+
+where r is the channel and CTLE output, n the coloured noise, G the VGA gain and
+g(s) and o(s) the gain (default 1) and offset in ADC LSB (default 0) of the
+slice.
+
+Sample k of the stream, counted from the first word, is taken at
+
+   u(k) = T(k) + P(k) / 64 + phi0
+
+in far-end UI, where T(0) = 0 and T(k+1) = T(k) + 1 + 10^-6 ppm, P(k) is the
+accumulated PI code and phi0 a fixed phase (default 0). The clock offset may be
+changed between words without a phase step. Symbol n contributes its pulse at u - n, and the main-cursor symbol
+of sample k is floor(u(k)). With no clock offset, phi0 = 0 and a PI code below
+64, the main-cursor sample of symbol n is therefore sample n.
+
+The interpolator code follows the specification: 64 steps per UI, modulo 128, a
+step of +1 delaying the sampling instant by 1/64 UI. The model adds the signed
+difference ((c - c_prev + 64) mod 128) - 64 of consecutive codes to P, so a
+wrap from 127 to 0 is one step of +1 and the phase has no seam. P starts at the
+initial code. A positive ppm means a fast far-end clock. The sampling instants
+then move later against the symbols by ppm 10^-6 UI per UI, and the lane must
+step the code down by 0.01024 steps per cycle for every ppm to follow (2.05
+steps per cycle at +200 ppm).
+
+The PI, VGA and CTLE codes driven in cycle t set the word presented in cycle
+t + 2. The parameters of the model are listed below.
+
+.. table:: ADC model parameters
+
+   =============  ========  ======================================================
+   Parameter      Default   Meaning
+   =============  ========  ======================================================
+   ``delay``      2         cycles from a driven code to the word it samples
+   ``ppm``        0         far-end clock offset
+   ``phase``      0         fixed phase phi0 in UI
+   ``pi_code``    0         code before the first driven code, and P at start
+   ``vga_code``   32        VGA code before the first driven code
+   ``ctle_code``  0         CTLE code before the first driven code
+   ``offset``     0         per-slice offset in ADC LSB (32 values)
+   ``gain``       1         per-slice gain (32 values)
+   ``seed``       1         noise generator seed
+   =============  ========  ======================================================
+
+For fault injection, ``signal_on`` removes the signal and keeps the noise, and
+``stuck`` forces the samples of chosen slices to a fixed code. Symbols before
+the first transmitted symbol are zero. A word costs one UI-spaced convolution
+per 1/64 UI grid offset in use, about 0.3 ms.
+
+
+Double-precision receiver
+=========================
+
+The reference receiver has the lane's tap counts: a 24-tap symbol-spaced FFE
+with the main cursor at position m, followed by a one-tap DFE or a four-state
+Viterbi detector for a 1+aD target. It works in double precision on the ADC
+codes, so the ADC quantization is common to the model and the lane, and the
+comparison measures the fixed-point datapath alone.
+
+The FFE taps c(k) and a post-cursor weight b are solved jointly for minimum mean
+squared error
+
+   E[ ( sum c(k) x(n + m - k) - b a(n-1) - a(n) )^2 ]
+
+from the sampled pulse, the noise autocorrelation at the ADC and the ADC
+quantization noise (1/12 LSB^2). The same solution is the MMSE-DFE and the MMSE
+1+aD target, so both modes share the FFE. Detection uses the equalized response
+of the solved taps. With g the response to the main cursor and f1 the response
+to the first post-cursor, the levels are g (-3, -1, +1, +3), the DFE feedback is
+f1 times the previous nominal symbol, and a = f1 / g. The sampling phase (64
+steps of the PI code) and m (0 to 7) with the highest unbiased SNR are used.
+
+The DFE decides serially against thresholds halfway between the levels. The
+Viterbi detector runs over the whole record with the squared Euclidean metric,
+starts from equal metrics, breaks ties toward the lower state index and traces
+back from the best final state.
+
+The noise is set per mode for a model SER near 1e-4. The operating point and
+the measured SER are listed below. Each SER is counted over 40,000,000 symbols
+of PRBS-31 with precoding off (20,000,000 symbols on each of two noise seeds),
+after two words of start-up. The fixed-point rows use the quantized set of
+section `Quantized coefficient set`_, the DFE-mode rule of the specification
+and, for MLSE, the block-parallel detector with S = 3 and W = 8.
+
+.. table:: Accuracy operating point (``make sweep``)
+
+   ==========================  ================  ================
+   Quantity                    DFE mode          MLSE mode
+   ==========================  ================  ================
+   CTLE code                   8                 8
+   VGA code                    32                32
+   noise RMS (TX units)        0.042             0.0485
+   PI code                     38                38
+   main-cursor position m      1                 1
+   unbiased SNR (dB)           19.26             18.06
+   mean ADC magnitude (LSB)    25.4              25.4
+   ADC samples at a rail       0                 0
+   float DFE SER               9.28e-5           7.98e-4
+   float MLSE SER              6.3e-6            1.02e-4
+   fixed-point DFE SER         9.85e-5           --
+   fixed-point MLSE SER        --                1.12e-4
+   ==========================  ================  ================
+
+The fixed-point lane is 1.061 times the double-precision model in DFE mode and
+1.095 times in MLSE mode.
+
+
+Quantized coefficient set
+=========================
+
+The set committed to the lane is scaled so that the largest expected value
+3 (g + f1) is 384 FFE output LSB, which leaves room below the rail of 511 for
+noise. With that scale factor K, the codes in the formats of the specification
+are:
+
+- FFE taps rnd(32 K c(k)), clamped to -512 .. 511;
+- levels rnd(g' s(q)) and h1 = rnd(f1'), where g' and f1' are the responses of
+  the quantized taps;
+- a = rnd(256 f1' / g').
+
+The sets of the two operating points are listed below. The bank also holds the
+CTLE code 8, the VGA code 32 and the main-cursor position 1.
+
+.. table:: Quantized coefficient sets
+
+   ===========  ==============================================================
+   Mode         Codes
+   ===========  ==============================================================
+   DFE          FFE 2, -25, 215, 47, -57, -2, -11, -5, -4, -3, -3, -2, -2, -1,
+                -1, -1, -1, -1, -1, -1, -1, -1, 0, -1
+                levels -230, -77, 77, 230, h1 51, a 172
+   MLSE         FFE 2, -24, 215, 47, -56, -2, -11, -5, -4, -3, -3, -2, -2, -1,
+                -1, -1, -1, -1, -1, -1, -1, -1, 0, -1
+                levels -230, -77, 77, 230, h1 52, a 172
+   ===========  ==============================================================
+
+
+Branch-metric sweep
+===================
+
+The branch metric of the sequence detector (Nitre-DSP Lane Interface
+Specification, section Sequence detector) has a scale S and a width W. The
+sweep measures the SER of every pair on the fixed-point lane at the MLSE
+operating point. Every pair decodes the same ADC records, so the points differ
+only in the metric.
+
+1. An ADC record of 20,000,000 symbols is generated at the MLSE operating
+   point for each of two noise seeds, and the quantized set is applied.
+2. The fixed-point FFE computes y(j) = sat_10(rnd(sum c(k) x(j - k) / 32)).
+3. For every S from 0 to 5 and W from 6 to 12 the block-parallel detector of
+   the specification decides every symbol: 48-symbol windows, (min, +) block
+   tree, warm-up from equal metrics, lowest index on ties.
+4. The double-precision Viterbi detector decodes the same record.
+5. The error counts of the two seeds are added. The recommended pair is the
+   one of smallest W, then lowest SER, whose SER is within 1.05 times the best
+   fixed-point point and within 1.2 times the double-precision model.
+
+The measured SER of every point is listed below (rows S, columns W).
+
+.. table:: Fixed-point MLSE SER (``make sweep``)
+
+   =====  ========  ========  ========  ========  ========  ========  ========
+   S      6         7         8         9         10        11        12
+   =====  ========  ========  ========  ========  ========  ========  ========
+   0      4.53e-01  3.36e-01  2.41e-01  1.41e-01  7.50e-02  2.19e-02  3.06e-03
+   1      2.59e-01  1.44e-01  7.87e-02  2.36e-02  3.23e-03  3.30e-04  1.08e-04
+   2      8.12e-02  2.39e-02  3.30e-03  3.35e-04  1.08e-04  1.08e-04  1.08e-04
+   3      3.54e-03  3.60e-04  1.12e-04  1.12e-04  1.12e-04  1.12e-04  1.12e-04
+   4      1.23e-04  1.23e-04  1.23e-04  1.23e-04  1.23e-04  1.23e-04  1.23e-04
+   5      2.06e-04  2.06e-04  2.06e-04  2.06e-04  2.06e-04  2.06e-04  2.06e-04
+   =====  ========  ========  ========  ========  ========  ========  ========
+
+The double-precision Viterbi detector has an SER of 1.02e-4 on the same
+records, and the best fixed-point point 1.08e-4 (S = 2, W = 11 and 12). The
+recommended pair is S = 3, W = 8, with an SER of 1.12e-4, which is 1.041 times
+the best point and 1.095 times the double-precision model. At S = 3 every
+width from 8 to 12 gives the same SER to within 4 errors, because the metric
+seldom reaches 255 on a branch that competes for the survivor. S = 4 costs
+15 percent and S = 5 a factor of two, while S = 2 needs W = 10 and S = 1 needs
+W = 12.
+
+Note that the margin of S = 3 against the 1.05 limit is small. The first seed
+alone puts S = 3 at 1.057 times its best point and would select S = 2, W = 10.
+The second seed alone gives 1.026 and selects S = 3, W = 8. On both seeds
+together S = 2, W = 10 is 1.001 times the best point and 1.053 times the
+double-precision model.
+
+The sweep is run by ``make sweep``, which prints the operating points, the
+coefficient sets and the table and writes them to ``build/sweep/sweep.json``.
+It runs the two seeds as two processes and takes about 21 minutes. The
+detector and the fixed-point FFE of the sweep are checked against the written
+algorithm of the specification and against the lane's reference model in
+``make test``.
