@@ -134,9 +134,10 @@ def run_module(name, module, seed):
     python_path = os.pathsep.join(
         [str(ROOT / config["tests"]), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests" / "top")]
     )
-    for path in (ROOT / config["tests"], ROOT / "dv" / "model", ROOT / "dv" / "tests" / "top"):
-        if str(path) not in sys.path:
-            sys.path.insert(0, str(path))
+    for path in (ROOT / "dv" / "tests" / "top", ROOT / "dv" / "model", ROOT / config["tests"]):
+        if str(path) in sys.path:
+            sys.path.remove(str(path))
+        sys.path.insert(0, str(path))
     runner = get_runner("verilator")
     runner.build_dir = build_dir
     with open(log, "w") as log_file:
@@ -154,7 +155,7 @@ def run_module(name, module, seed):
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                 log_file=str(log),
             )
-        except SystemExit:
+        except (SystemExit, RuntimeError):
             pass
         finally:
             sys.stdout, sys.stderr = stdout, stderr
@@ -219,7 +220,7 @@ def main():
 
     expected = known_failures()
     outcome = []
-    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+    with ProcessPoolExecutor(max_workers=args.jobs, max_tasks_per_child=1) as pool:
         futures = [pool.submit(run_module, name, module, args.seed) for name, module in work]
         for (name, module), future in zip(work, futures):
             for test_name, status, detail in future.result():

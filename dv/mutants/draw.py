@@ -19,7 +19,7 @@ SHARES = {
     "nt_rxfe":  (3, "top:test_random_ffe"),
     "nt_ffe":   (3, "top:test_random_ffe"),
     "nt_lbdfe": (3, "lbdfe:test_lbdfe"),
-    "nt_mlse":  (3, "mlse:test_mlse"),
+    "nt_mlse":  (3, "mlse:test_mlse_unit"),
     "nt_regs":  (3, "top:test_apb"),
     "nt_cdr":   (3, "cdr:test_cdr"),
     "nt_adapt": (3, "top:test_commit"),

@@ -1,0 +1,40 @@
+# =============================================================================
+# nt_lbdfe_eq.sby : loop-break DFE equals the serial DFE, 16 symbols
+# =============================================================================
+#
+# Bounded check, 10 cycles from any initial state, with checks from the cycle
+# after the first reset on. k-induction cannot close without naming the seed
+# register inside nt_lbdfe, and abc pdr did not converge within the run-time
+# budget.
+#
+# The script merges equal logic of the design and the harness before the
+# solver runs (abc fraiging and opt_merge). These steps keep the function of
+# every net, and without them the solver stalls on the first checked word.
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang nt_pkg.sv nt_lbdfe_err.sv nt_lbdfe_seg.sv nt_lbdfe_select.sv nt_lbdfe.sv nt_lbdfe_eq_fv.sv --top nt_lbdfe_eq_fv
+prep -top nt_lbdfe_eq_fv
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+abc -g AND
+opt -full
+abc -g AND
+opt -full
+
+[files]
+rtl/nt_pkg.sv
+rtl/nt_lbdfe_err.sv
+rtl/nt_lbdfe_seg.sv
+rtl/nt_lbdfe_select.sv
+rtl/nt_lbdfe.sv
+dv/formal/lbdfe/nt_lbdfe_eq_fv.sv

@@ -1,0 +1,245 @@
+// =============================================================================
+// nt_lbdfe_eq_fv.sv : loop-break DFE against a serial DFE
+// =============================================================================
+
+module nt_lbdfe_eq_fv
+  import nt_pkg::*;
+#(
+    parameter int N_SYM = 16,
+    parameter int SEG   = 4
+) (
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input ffe_out_t    [N_SYM-1:0] i_y,
+    input logic                    i_valid,
+    input coef_t                   i_coef_next,
+    input ffe_out_t                i_any_y,
+    input logic signed [     13:0] i_any_threshold
+);
+
+  localparam int DEC_LAT = 4;
+  localparam int ERR_LAT = 5;
+  localparam int WIDE_W = 14;
+  localparam int THR_LIMIT = 1024;
+  localparam int ERR_MAX = 2 ** (ERR_W - 1) - 1;
+  localparam int ERR_MIN = -(2 ** (ERR_W - 1));
+
+  typedef logic signed [WIDE_W-1:0] wide_t;
+
+  sym_t      [N_SYM-1:0] dec;
+  logic                  dec_valid;
+  det_mode_e             dec_mode;
+  err_t      [N_SYM-1:0] err;
+  sym_t      [N_SYM-1:0] err_dec;
+  ffe_out_t  [N_SYM-1:0] err_y;
+  logic                  err_valid;
+  coef_t                 err_coef;
+
+  nt_lbdfe #(
+      .N_SYM(N_SYM),
+      .SEG  (SEG)
+  ) u_lbdfe (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_y        (i_y),
+      .i_valid    (i_valid),
+      .i_coef_next(i_coef_next),
+      .o_dec      (dec),
+      .o_dec_valid(dec_valid),
+      .o_dec_mode (dec_mode),
+      .o_err      (err),
+      .o_err_dec  (err_dec),
+      .o_err_y    (err_y),
+      .o_err_valid(err_valid),
+      .o_err_coef (err_coef)
+  );
+
+  // ===========================================================================
+  // Set stage
+  // ===========================================================================
+  // Values derived from the set are formed from i_coef_next and registered
+  // with the word, as the interface convention allows. The doubled threshold
+  // U = L(k-1) + L(k) + 2 F(p) is formed exactly at 14 bits and saturated to
+  // -1024 .. +1024.
+  wide_t [NT_LEVELS-1:0]                feedback;
+  wide_t [NT_LEVELS-1:0][NT_LEVELS-1:1] threshold;
+  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped;
+  coef_t                                coef_r;
+  wide_t [NT_LEVELS-1:0]                feedback_now_r;
+  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped_r;
+
+  always_comb begin
+    logic signed [LVL_W+A_W:0] product;
+    for (int p = 0; p < NT_LEVELS; p++) begin
+      product = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p];
+      if (i_coef_next.mode == MODE_DFE) begin
+        feedback[p] = wide_t'(i_coef_next.h1) * wide_t'(2 * p - 3);
+      end else if (product < 0) begin
+        feedback[p] = wide_t'((product + 127) >>> A_W);
+      end else begin
+        feedback[p] = wide_t'((product + 128) >>> A_W);
+      end
+      for (int k = 1; k < NT_LEVELS; k++) begin
+        threshold[p][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
+            + (feedback[p] <<< 1);
+        if (threshold[p][k] > wide_t'(THR_LIMIT)) clipped[p][k] = fb_t'(THR_LIMIT);
+        else if (threshold[p][k] < wide_t'(-THR_LIMIT)) clipped[p][k] = fb_t'(-THR_LIMIT);
+        else clipped[p][k] = fb_t'(threshold[p][k]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_r         <= i_coef_next;
+    feedback_now_r <= feedback;
+    clipped_r      <= clipped;
+  end
+
+  // ===========================================================================
+  // Serial DFE
+  // ===========================================================================
+  // The serial decision for previous level p counts the thresholds that 2 y
+  // meets. The count is formed for all four p first and the chain then walks
+  // the previous decisions, which is the same serial DFE. Each comparison
+  // uses the saturated threshold, and a_exact_threshold shows for any FFE
+  // output and any 14-bit threshold that saturation never changes the
+  // outcome. The comparisons then take the hardware form of the
+  // specification, which lets the equivalence sweep of the proof script
+  // merge them with the design's own.
+  sym_t [N_SYM-1:0][NT_LEVELS-1:0] candidate;
+
+  always_comb begin
+    wide_t doubled;
+    logic [1:0] count;
+    for (int n = 0; n < N_SYM; n++) begin
+      doubled = wide_t'(i_y[n]) <<< 1;
+      for (int p = 0; p < NT_LEVELS; p++) begin
+        count = 2'd0;
+        for (int k = 1; k < NT_LEVELS; k++) begin
+          if (doubled >= wide_t'(clipped_r[p][k])) count = count + 2'd1;
+        end
+        candidate[n][p] = count;
+      end
+    end
+  end
+
+  // Saturation lemma
+  wide_t any_doubled;
+  wide_t any_clipped;
+
+  always_comb begin
+    any_doubled = wide_t'(i_any_y) <<< 1;
+    if (i_any_threshold > wide_t'(THR_LIMIT)) any_clipped = wide_t'(THR_LIMIT);
+    else if (i_any_threshold < wide_t'(-THR_LIMIT)) any_clipped = wide_t'(-THR_LIMIT);
+    else any_clipped = i_any_threshold;
+  end
+
+  // ===========================================================================
+  // Reference pipelines
+  // ===========================================================================
+  logic     [ERR_LAT:1]                               valid_r;
+  sym_t     [DEC_LAT:1][    N_SYM-1:0][NT_LEVELS-1:0] candidate_r;
+  ffe_out_t [ERR_LAT:1][    N_SYM-1:0]                y_r;
+  coef_t    [ERR_LAT:1]                               word_coef_r;
+  wide_t    [ERR_LAT:1][NT_LEVELS-1:0]                feedback_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[ERR_LAT-1:1], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    candidate_r <= {candidate_r[DEC_LAT-1:1], candidate};
+    y_r         <= {y_r[ERR_LAT-1:1], i_y};
+    word_coef_r <= {word_coef_r[ERR_LAT-1:1], coef_r};
+    feedback_r  <= {feedback_r[ERR_LAT-1:1], feedback_now_r};
+  end
+
+  // ===========================================================================
+  // Serial chain at the output
+  // ===========================================================================
+  // The chain runs where the decisions leave. Its seed is the last decision
+  // of the previous valid output word, and zero after reset. Valid words
+  // leave in order and exactly DEC_LAT cycles after they enter (a_dec_valid),
+  // so by induction over the words since reset every valid word equals the
+  // serial DFE of the specification. Each check then spans a single word.
+  sym_t             seed_r;
+  sym_t             word_seed_r;
+  sym_t [N_SYM-1:0] ref_dec;
+  sym_t [N_SYM-1:0] dec_r;
+
+  always_comb begin
+    sym_t previous;
+    previous = seed_r;
+    for (int n = 0; n < N_SYM; n++) begin
+      ref_dec[n] = candidate_r[DEC_LAT][n][previous];
+      previous   = ref_dec[n];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_r <= '0;
+    end else if (dec_valid) begin
+      seed_r <= dec[N_SYM-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    word_seed_r <= seed_r;
+    dec_r       <= dec;
+  end
+
+  // ===========================================================================
+  // Expected errors
+  // ===========================================================================
+  // The levels are indexed with the decisions that leave beside the errors,
+  // which a_err_dec holds equal to the checked decisions of the word.
+  err_t [N_SYM-1:0] ref_err;
+
+  always_comb begin
+    wide_t value;
+    sym_t  previous;
+    for (int n = 0; n < N_SYM; n++) begin
+      previous = (n == 0) ? word_seed_r : err_dec[n-1];
+      value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][previous]
+          - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
+      if (value > wide_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
+      else if (value < wide_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
+      else ref_err[n] = err_t'(value);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  // Checks start after the first reset cycle. The harness register starts
+  // cleared, and the design starts from any state.
+  logic checking_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checking_r <= 1'b1;
+  end
+
+  always_comb begin
+    a_exact_threshold : assert ((any_doubled >= any_clipped) == (any_doubled >= i_any_threshold));
+    if (checking_r) begin
+      a_dec_valid : assert (dec_valid == valid_r[DEC_LAT]);
+      a_err_valid : assert (err_valid == valid_r[ERR_LAT]);
+      a_dec_mode : assert (dec_mode == (dec_valid ? word_coef_r[DEC_LAT].mode : MODE_DFE));
+      if (dec_valid) begin
+        a_dec_equal : assert (dec == ref_dec);
+      end
+      if (err_valid) begin
+        a_err_equal : assert (err == ref_err);
+        a_err_dec : assert (err_dec == dec_r);
+        a_err_y : assert (err_y == y_r[ERR_LAT]);
+        a_err_coef : assert (err_coef == word_coef_r[ERR_LAT]);
+      end
+    end
+  end
+
+endmodule

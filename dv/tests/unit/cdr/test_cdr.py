@@ -1,0 +1,503 @@
+# =============================================================================
+# test_cdr.py : nt_cdr open loop against the model's votes and loop filter
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from nt_ref import N_SYM, pack
+from nt_ref_cdr import LockDetector, LoopFilter, word_vote
+
+# =============================================================================
+# Constants
+# =============================================================================
+CLOCK_NS = 4
+LOCK_DELAY = 3          # last counted cycle of a window to the lock flag
+ERR_MAX = 2047
+TIMEOUT_MS = 600
+
+CAPTURE = 1 << 3
+PROMOTE = 1 << 2
+RESTORE = 1 << 1
+FALLBACK = 1 << 0
+
+
+class CaseFailure(AssertionError):
+    pass
+
+
+def to_signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def random_word(rng):
+    errors = rng.integers(-ERR_MAX - 1, ERR_MAX + 1, N_SYM)
+    decisions = rng.integers(0, 4, N_SYM)
+    return errors, decisions
+
+
+def steady_word(rng, direction, mix=0.0):
+    """Word whose symbols all vote one way (d = + + - - ..., e(n) = +/- d(n-1)).
+
+    mix replaces that share of the symbols with random ones.
+    """
+    sign_d = np.tile([1, 1, -1, -1], N_SYM // 4)
+    decisions = np.where(sign_d > 0, rng.integers(2, 4, N_SYM),
+                         rng.integers(0, 2, N_SYM))
+    previous = np.concatenate(([sign_d[-1]], sign_d[:-1]))
+    sign_e = direction * previous
+    magnitude = rng.integers(0, ERR_MAX, N_SYM)
+    errors = np.where(sign_e > 0, magnitude, -magnitude - 1)
+    if mix:
+        chosen = rng.random(N_SYM) < mix
+        errors = np.where(chosen, rng.integers(-ERR_MAX - 1, ERR_MAX + 1, N_SYM),
+                          errors)
+        decisions = np.where(chosen, rng.integers(0, 4, N_SYM), decisions)
+    return errors, decisions
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+@dataclass
+class Controls:
+    enable: int = 1
+    track: int = 0
+    hold: int = 0
+    kp_acq: int = 12
+    ki_acq: int = 4
+    kp_trk: int = 10
+    ki_trk: int = 2
+    bal_lock: int = 8
+    bal_unlock: int = 32
+    mov_lock: int = 16
+    mov_unlock: int = 128
+    lock_win: int = 6
+
+
+@dataclass
+class Stage:
+    vote: int
+    valid: bool
+    kp: int = 0
+    ki: int = 0
+
+
+@dataclass
+class Expected:
+    code: int
+    integ: int
+    vote: int
+    lock: int
+    lol: int
+    notes: list = field(default_factory=list)
+
+
+class Bench:
+    """Cycle model of nt_cdr built from the model's parts.
+
+    A word presented in cycle t forms its vote in t, takes its gains in
+    t + 1 and updates the loop in t + 2 when it is valid, the loop is
+    enabled and not held. The code and integrator show the update from
+    t + 3. The lock flag and the loss-of-lock pulse follow the last counted
+    cycle of a window by three cycles.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        self.dut = dut
+        self.test = test
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.max_cycles = max_cycles
+        self.cycle = -1
+        self.ctrl = Controls()
+        self.model_reset()
+        self.locks = 0
+        self.losses = 0
+        self.clamped = {1: 0, -1: 0}
+        self.held = {1: 0, -1: 0}
+        self.wraps = {1: 0, -1: 0}
+        self.codes = []
+
+    def model_reset(self):
+        self.carry = (0, 0)
+        self.stage1 = Stage(0, False)
+        self.stage2 = Stage(0, False)
+        self.loop = LoopFilter()
+        self.candidate = 0
+        self.last_good = 0
+        self.lock = None
+        self.lock_params = None
+        self.lock_flag = 0
+        self.lol = 0
+        self.events = {}
+
+    def fail(self, what, expected, seen):
+        raise CaseFailure(f"{self.test} seed {self.seed} cycle {self.cycle}: "
+                          f"{what}: expected {expected}, seen {seen}")
+
+    async def start(self, reset_cycles=3):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        self.drive(np.zeros(N_SYM, dtype=np.int64),
+                   np.zeros(N_SYM, dtype=np.int64), 0, 0)
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        for _ in range(reset_cycles):
+            await self.step(reset=True)
+
+    def drive(self, errors, decisions, valid, snap):
+        dut = self.dut
+        ctrl = self.ctrl
+        dut.i_err.value = pack(errors, 12)
+        dut.i_dec.value = pack(decisions, 2)
+        dut.i_valid.value = int(valid)
+        dut.i_enable.value = ctrl.enable
+        dut.i_track.value = ctrl.track
+        dut.i_hold.value = ctrl.hold
+        dut.i_kp_acq.value = ctrl.kp_acq
+        dut.i_ki_acq.value = ctrl.ki_acq
+        dut.i_kp_trk.value = ctrl.kp_trk
+        dut.i_ki_trk.value = ctrl.ki_trk
+        dut.i_bal_lock.value = ctrl.bal_lock
+        dut.i_bal_unlock.value = ctrl.bal_unlock
+        dut.i_mov_lock.value = ctrl.mov_lock
+        dut.i_mov_unlock.value = ctrl.mov_unlock
+        dut.i_lock_win.value = ctrl.lock_win
+        dut.i_snap.value = snap
+
+    # -------------------------------------------------------------------------
+    # Model of one cycle
+    # -------------------------------------------------------------------------
+    def lock_detector(self):
+        ctrl = self.ctrl
+        params = (ctrl.lock_win, ctrl.bal_lock, ctrl.bal_unlock,
+                  ctrl.mov_lock, ctrl.mov_unlock)
+        if self.lock is None or params != self.lock_params:
+            if self.lock is not None and self.lock.count:
+                self.fail("bench: lock settings changed inside a window",
+                          "a disabled cycle first", params)
+            locked = self.lock.locked if self.lock is not None else False
+            good_run = self.lock.good_run if self.lock is not None else 0
+            self.lock = LockDetector(*params)
+            self.lock.locked = locked
+            self.lock.good_run = good_run
+            self.lock_params = params
+        return self.lock
+
+    def model_cycle(self, errors, decisions, valid, snap):
+        """Outputs of this cycle, then the state at its end."""
+        ctrl = self.ctrl
+        cycle = self.cycle
+        self.lock_flag, self.lol = self.events.pop(cycle, (self.lock_flag, 0))
+        expected = Expected(self.loop.code, self.loop.integ, self.stage2.vote,
+                            self.lock_flag, self.lol)
+
+        # update stage: the word of cycle t - 2
+        word = self.stage2
+        integ_before = self.loop.integ
+        counted = word.valid and ctrl.enable
+        if counted and not ctrl.hold:
+            increment = word.vote * (1 << word.kp) + integ_before
+            direction = 1 if increment > 0 else -1
+            if abs(increment) > (1 << 24):
+                self.clamped[direction] += 1
+                if word.vote * direction > 0:
+                    self.held[direction] += 1
+            before = self.loop.code
+            self.loop.update(word.vote, word.kp, word.ki)
+            if before == 127 and self.loop.code == 0:
+                self.wraps[1] += 1
+            if before == 0 and self.loop.code == 127:
+                self.wraps[-1] += 1
+        if snap & FALLBACK:
+            self.loop.integ = 0
+        elif snap & RESTORE:
+            self.loop.integ = self.last_good
+        if snap & PROMOTE:
+            self.last_good = self.candidate
+        if snap & CAPTURE:
+            self.candidate = integ_before
+
+        # lock detector
+        if not ctrl.enable:
+            detector = self.lock_detector()
+            detector.disable()
+            self.events = {}
+            self.events[cycle + 1] = (0, 0)
+        elif counted:
+            detector = self.lock_detector()
+            locked_before = detector.locked
+            lost = detector.update(word.vote, integ_before, self.loop.integ)
+            if detector.count == 0:
+                self.events[cycle + LOCK_DELAY] = (int(detector.locked),
+                                                   int(lost))
+                self.locks += int(detector.locked and not locked_before)
+                self.losses += int(lost)
+
+        # sum stage: gains of this cycle
+        kp, ki = ((ctrl.kp_trk, ctrl.ki_trk) if ctrl.track
+                  else (ctrl.kp_acq, ctrl.ki_acq))
+        self.stage2 = Stage(self.stage1.vote, self.stage1.valid, kp, ki)
+
+        # vote stage
+        vote, carry = word_vote(errors, decisions, self.carry)
+        if valid:
+            self.carry = carry
+        self.stage1 = Stage(vote, bool(valid))
+        return expected
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def step(self, word=None, valid=True, snap=0, reset=False):
+        self.cycle += 1
+        if self.cycle > self.max_cycles:
+            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
+                      self.cycle)
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        if word is None:
+            word = random_word(self.rng)
+        errors, decisions = word
+
+        if reset:
+            self.model_reset()
+            self.expected = None
+            self.codes = []
+        else:
+            self.expected = self.model_cycle(errors, decisions, valid, snap)
+            self.check()
+        dut.i_rst_n.value = int(not reset)
+        self.drive(errors, decisions, valid, snap)
+
+    def check(self):
+        dut = self.dut
+        expected = self.expected
+        seen = (dut.o_pi_code.value.to_unsigned(),
+                to_signed(dut.o_integ.value.to_unsigned(), 27),
+                to_signed(dut.o_vote.value.to_unsigned(), 8),
+                int(dut.o_lock.value), int(dut.o_lol.value))
+        wanted = (expected.code, expected.integ, expected.vote, expected.lock,
+                  expected.lol)
+        names = ("o_pi_code", "o_integ", "o_vote", "o_lock", "o_lol")
+        for name, want, got in zip(names, wanted, seen):
+            if want != got:
+                self.fail(f"{name} (controls {self.ctrl})", want, got)
+        self.codes.append(seen[0])
+        if len(self.codes) > 1:
+            step = (self.codes[-1] - self.codes[-2]) % 128
+            if step not in (0, 1, 127):
+                self.fail("PI code step", "-1, 0 or +1", step)
+
+    async def run(self, count, word=None, valid_prob=1.0):
+        for _ in range(count):
+            stimulus = word() if callable(word) else word
+            await self.step(stimulus, valid=self.rng.random() < valid_prob)
+
+    async def settle(self):
+        """Invalid words until the pipeline and lock events are empty."""
+        for _ in range(LOCK_DELAY + 2):
+            await self.step(valid=False)
+
+    def summary(self):
+        self.dut._log.info(
+            f"{self.test}: {self.cycle} cycles, clamped +{self.clamped[1]} "
+            f"-{self.clamped[-1]}, held +{self.held[1]} -{self.held[-1]}, "
+            f"wraps +{self.wraps[1]} -{self.wraps[-1]}, locks {self.locks}, "
+            f"losses {self.losses}")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_words(dut):
+    """Random words and gaps with random gains, holds and profile changes."""
+    bench = Bench(dut, "test_random_words", 3101, max_cycles=1400)
+    await bench.start()
+    for _ in range(1200):
+        ctrl = bench.ctrl
+        if bench.rng.random() < 0.05:
+            ctrl.kp_acq, ctrl.kp_trk = (int(v) for v in bench.rng.integers(0, 20, 2))
+            ctrl.ki_acq, ctrl.ki_trk = (int(v) for v in bench.rng.integers(0, 16, 2))
+        ctrl.track = int(bench.rng.random() < 0.5)
+        ctrl.hold = int(bench.rng.random() < 0.1)
+        mix = float(bench.rng.random())
+        direction = 1 if bench.rng.random() < 0.5 else -1
+        await bench.step(steady_word(bench.rng, direction, mix),
+                         valid=bench.rng.random() < 0.9)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_clamp_and_integrator_hold(dut):
+    """Large gains clamp the increment both ways and hold the integrator."""
+    bench = Bench(dut, "test_clamp_and_integrator_hold", 3102, max_cycles=1400)
+    await bench.start()
+    ctrl = bench.ctrl
+    for kp, ki in ((24, 20), (31, 31), (0, 31), (20, 0), (26, 26), (5, 22)):
+        ctrl.kp_acq, ctrl.ki_acq = kp, ki
+        for direction in (1, -1, 1):
+            await bench.run(40, word=lambda d=direction: steady_word(
+                bench.rng, d, 0.2))
+        await bench.run(20)
+    if min(bench.held.values()) < 20 or min(bench.clamped.values()) < 20:
+        bench.fail("clamped and held cycles each way", ">= 20",
+                   (bench.clamped, bench.held))
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_code_wrap(dut):
+    """The code wraps 127 to 0 and 0 to 127, at one step a cycle."""
+    bench = Bench(dut, "test_code_wrap", 3103, max_cycles=900)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.kp_acq, ctrl.ki_acq = 25, 0
+    await bench.run(140, word=lambda: steady_word(bench.rng, 1))
+    await bench.run(280, word=lambda: steady_word(bench.rng, -1))
+    await bench.run(150, word=lambda: steady_word(bench.rng, 1))
+    if min(bench.wraps.values()) < 1:
+        bench.fail("wraps each way", ">= 1", bench.wraps)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_hold_and_disable(dut):
+    """Hold and disable freeze the code and the integrator."""
+    bench = Bench(dut, "test_hold_and_disable", 3104, max_cycles=1200)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.kp_acq, ctrl.ki_acq = 14, 12
+    for _ in range(50):
+        ctrl.hold = int(bench.rng.random() < 0.5)
+        await bench.run(int(bench.rng.integers(1, 8)),
+                        word=lambda: steady_word(bench.rng, 1, 0.3))
+    ctrl.hold = 0
+    for _ in range(40):
+        ctrl.enable = int(bench.rng.random() < 0.5)
+        await bench.run(int(bench.rng.integers(1, 8)),
+                        word=lambda: steady_word(bench.rng, -1, 0.3))
+    ctrl.enable = 1
+    await bench.run(30)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_lock_and_loss(dut):
+    """Two good windows lock, a bad window loses lock with a pulse."""
+    bench = Bench(dut, "test_lock_and_loss", 3105, max_cycles=2400)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    ctrl.lock_win = 0
+    ctrl.kp_acq, ctrl.ki_acq = 4, 0
+    await bench.step()
+    ctrl.enable = 1
+
+    # balanced random votes lock, steady votes break the balance
+    for _ in range(3):
+        await bench.run(16 * 3, valid_prob=0.9)
+        await bench.run(20, word=lambda: steady_word(bench.rng, 1))
+    # integrator movement breaks lock with balanced votes
+    ctrl.kp_acq, ctrl.ki_acq = 4, 4
+    await bench.run(16 * 3)
+    ctrl.ki_acq = 19
+    await bench.run(16 * 2, word=lambda: steady_word(bench.rng, -1, 0.8))
+    ctrl.ki_acq = 0
+    await bench.run(16 * 3)
+
+    # windows that are neither good nor bad keep lock but reset the count
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.bal_lock, ctrl.bal_unlock = 2, 60
+    ctrl.enable = 1
+    for mix in (1.0, 0.6, 0.3, 1.0, 1.0, 0.2, 1.0):
+        await bench.run(16, word=lambda m=mix: steady_word(bench.rng, 1, m))
+
+    # disabling clears lock without a pulse
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.bal_lock, ctrl.bal_unlock = 8, 32
+    ctrl.enable = 1
+    await bench.run(16 * 3)
+    ctrl.enable = 0
+    await bench.run(3)
+    ctrl.enable = 1
+
+    # a longer window
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.lock_win = 2
+    ctrl.enable = 1
+    await bench.run(64 * 3)
+    await bench.run(64, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.settle()
+    if bench.locks < 3 or bench.losses < 2:
+        bench.fail("locks and losses of lock", ">= 3 and >= 2",
+                   (bench.locks, bench.losses))
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_snapshot_restore_fallback(dut):
+    """Capture, promote, restore and fallback of the integrator."""
+    bench = Bench(dut, "test_snapshot_restore_fallback", 3106, max_cycles=900)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.kp_acq, ctrl.ki_acq = 8, 14
+    await bench.run(30, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.step(snap=CAPTURE)
+    await bench.run(20, word=lambda: steady_word(bench.rng, -1, 0.5))
+    await bench.step(snap=PROMOTE)
+    await bench.run(20, word=lambda: steady_word(bench.rng, -1, 0.5))
+    await bench.step(snap=RESTORE)
+    await bench.run(10)
+    await bench.step(snap=FALLBACK)
+    await bench.run(10, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.step(snap=RESTORE | FALLBACK)
+    await bench.run(10, word=lambda: steady_word(bench.rng, 1, 0.5))
+
+    # commands in hold, invalid and disabled cycles
+    for hold, valid, enable in ((1, 1, 1), (0, 0, 1), (0, 1, 0)):
+        ctrl.hold, ctrl.enable = hold, enable
+        await bench.step(snap=CAPTURE, valid=valid)
+        await bench.step(snap=PROMOTE, valid=valid)
+        ctrl.hold, ctrl.enable = 0, 1
+        await bench.run(15, word=lambda: steady_word(bench.rng, 1, 0.5))
+        await bench.step(snap=RESTORE)
+        await bench.run(5)
+
+    # random commands one at a time
+    for _ in range(200):
+        snap = int(bench.rng.choice([0, 0, 0, CAPTURE, PROMOTE, RESTORE,
+                                     FALLBACK]))
+        await bench.step(steady_word(bench.rng, int(bench.rng.choice([-1, 1])),
+                                     0.5), snap=snap)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Resets of one to three cycles clear the votes, loop and lock."""
+    bench = Bench(dut, "test_reset_mid_traffic", 3107, max_cycles=1400)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.lock_win = 0
+    ctrl.kp_acq, ctrl.ki_acq = 12, 10
+    for length in (1, 2, 3):
+        for distance in range(1, 8):
+            await bench.run(40, valid_prob=0.9)
+            await bench.run(distance, word=lambda: steady_word(bench.rng, 1))
+            for _ in range(length):
+                await bench.step(reset=True)
+            await bench.run(10, word=lambda: steady_word(bench.rng, -1, 0.5))
+    bench.summary()

@@ -1,0 +1,512 @@
+# =============================================================================
+# test_lbdfe.py : nt_lbdfe against the serial DFE of the model
+# =============================================================================
+
+from dataclasses import dataclass, replace
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, CoefSet,
+                    dfe_serial, feedback, pack, unpack)
+
+# =============================================================================
+# Constants
+# =============================================================================
+CLOCK_NS = 4
+DEC_LATENCY = 4
+ERR_LATENCY = 5
+Y_MIN = -512
+Y_MAX = 511
+TIMEOUT_MS = 600
+
+# coef_t bit positions, element 0 of every array in the low bits
+LEVEL_LSB = 0
+A_LSB = 40
+H1_LSB = 48
+FFE_LSB = 58
+MAIN_LSB = 298
+MODE_LSB = 301
+
+
+class CaseFailure(AssertionError):
+    pass
+
+
+# =============================================================================
+# Set packing
+# =============================================================================
+def pack_coef(coef):
+    word = pack(coef.level, 10) << LEVEL_LSB
+    word |= (coef.a & 0xFF) << A_LSB
+    word |= (coef.h1 & 0x3FF) << H1_LSB
+    word |= pack(coef.ffe, 10) << FFE_LSB
+    word |= (coef.main_pos & 0x7) << MAIN_LSB
+    word |= (coef.mode & 1) << MODE_LSB
+    return word
+
+
+def describe_set(coef):
+    mode = "MLSE" if coef.mode == MODE_MLSE else "DFE"
+    return (f"{mode} h1 {coef.h1} a {coef.a} levels {list(coef.level)} "
+            f"F {list(feedback(coef))}")
+
+
+def thresholds(coef):
+    """Doubled thresholds L(k-1) + L(k), k = 1..3."""
+    level = coef.level
+    return [level[k - 1] + level[k] for k in range(1, 4)]
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def random_set(rng, mode=None, ordered=True):
+    if mode is None:
+        mode = int(rng.integers(0, 2))
+    if ordered:
+        coef = CoefSet.random(rng, mode=mode)
+    else:
+        coef = CoefSet.random(rng, mode=mode, level_spread="wide")
+    # CoefSet.random can place an outer level up to 8 past the s10 range
+    level = tuple(int(np.clip(value, Y_MIN, Y_MAX)) for value in coef.level)
+    return replace(coef, level=level)
+
+
+def reachable_set(rng, mode):
+    """Ordered set with small feedback, so every level can be decided."""
+    coef = random_set(rng, mode=mode)
+    return replace(coef, h1=int(rng.integers(-100, 101)),
+                   a=int(rng.integers(0, 65)))
+
+
+def uniform_y(rng):
+    return rng.integers(Y_MIN, Y_MAX + 1, N_SYM)
+
+
+def channel_y(rng, coef, seed, noise=40):
+    """PAM4 symbols through the set's own feedback, with noise."""
+    fb = feedback(coef)
+    symbols = rng.integers(0, 4, N_SYM)
+    previous = np.concatenate(([seed], symbols[:-1]))
+    clean = (np.array(coef.level)[symbols]
+             + np.array(fb, dtype=np.int64)[previous])
+    noisy = clean + rng.integers(-noise, noise + 1, N_SYM)
+    return np.clip(noisy, Y_MIN, Y_MAX)
+
+
+def edge_y(rng, coef, seed):
+    """Every symbol within one LSB of a threshold of its serial previous."""
+    fb = feedback(coef)
+    doubled = thresholds(coef)
+    out = np.zeros(N_SYM, dtype=np.int64)
+    previous = seed
+    for index in range(N_SYM):
+        k = int(rng.integers(0, 3))
+        # 2 (y - F) >= U meets the threshold at y = F + ceil(U / 2)
+        edge = fb[previous] + (doubled[k] + 1) // 2
+        value = int(np.clip(edge + int(rng.integers(-1, 2)), Y_MIN, Y_MAX))
+        out[index] = value
+        decisions, _ = dfe_serial(np.array([value]), coef, previous)
+        previous = int(decisions[0])
+    return out
+
+
+def seed_sensitive_y(rng, coef, seed):
+    """Word whose first symbol sits on a threshold of the carried seed."""
+    y = uniform_y(rng)
+    doubled = thresholds(coef)
+    k = int(rng.integers(0, 3))
+    edge = feedback(coef)[seed] + (doubled[k] + 1) // 2
+    y[0] = int(np.clip(edge + int(rng.integers(-1, 1)), Y_MIN, Y_MAX))
+    return y
+
+
+def ending_in(rng, coef, seed, last):
+    """Channel-like word whose last symbol decides level index last."""
+    for _ in range(200):
+        y = channel_y(rng, coef, seed, noise=20)
+        decisions, _ = dfe_serial(y[:-1], coef, seed)
+        previous = int(decisions[-1])
+        for value in range(Y_MIN, Y_MAX + 1, 3):
+            out, _ = dfe_serial(np.array([value]), coef, previous)
+            if int(out[0]) == last:
+                y[-1] = value
+                return y
+    return None
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+@dataclass
+class Entry:
+    cycle: int
+    reset: bool
+    valid: bool
+    y: np.ndarray
+    coef: CoefSet
+    seed: int = 0
+    dec: np.ndarray = None
+    err: np.ndarray = None
+
+
+class Bench:
+    """Drives nt_lbdfe_tb one cycle at a time and scores every output.
+
+    The set of a word is chosen one step ahead, because the design takes it
+    on i_coef_next in the cycle before the word.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        self.dut = dut
+        self.test = test
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.max_cycles = max_cycles
+        self.cycle = -1
+        self.history = {}
+        self.model_seed = 0
+        self.coef = CoefSet()
+        self.words = 0
+
+    # -------------------------------------------------------------------------
+    # Failure reports
+    # -------------------------------------------------------------------------
+    def fail(self, what, expected, seen, entry=None):
+        text = f"{self.test} seed {self.seed} cycle {self.cycle}: {what}"
+        if entry is not None:
+            text += (f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)},"
+                     f" seed {entry.seed})")
+        raise CaseFailure(f"{text}: expected {expected}, seen {seen}; "
+                          f"cycles {self.cycle - 12}..{self.cycle - 1} "
+                          f"{self.pattern()} (R reset, V valid, - invalid)")
+
+    def pattern(self):
+        marks = []
+        for cycle in range(self.cycle - 12, self.cycle):
+            entry = self.history.get(cycle)
+            marks.append("?" if entry is None else
+                         "R" if entry.reset else "V" if entry.valid else "-")
+        return "".join(marks)
+
+    # -------------------------------------------------------------------------
+    # Start
+    # -------------------------------------------------------------------------
+    async def start(self, reset_cycles=3):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_valid.value = 0
+        dut.i_y.value = 0
+        dut.i_coef_next.value = pack_coef(CoefSet())
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        for _ in range(reset_cycles):
+            await self.step(reset=True)
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def step(self, y=None, valid=True, reset=False, next_coef=None):
+        """Drive one word. y may be a function of (seed, set)."""
+        self.cycle += 1
+        if self.cycle > self.max_cycles:
+            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
+                      self.cycle)
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        if self.cycle > 0:
+            self.check_outputs()
+
+        coef = self.coef
+        if callable(y):
+            y = y(self.model_seed, coef)
+        if y is None:
+            y = uniform_y(self.rng)
+        y = np.asarray(y, dtype=np.int64)
+        entry = Entry(self.cycle, reset, bool(valid) and not reset, y, coef)
+        if reset:
+            self.model_seed = 0
+        elif valid:
+            entry.seed = self.model_seed
+            entry.dec, entry.err = dfe_serial(y, coef, self.model_seed)
+            self.model_seed = int(entry.dec[-1])
+            self.words += 1
+        self.history[self.cycle] = entry
+        self.history.pop(self.cycle - 16, None)
+
+        if next_coef is not None:
+            self.coef = next_coef
+        dut.i_rst_n.value = int(not reset)
+        dut.i_valid.value = int(bool(valid))
+        dut.i_y.value = pack(y, 10)
+        dut.i_coef_next.value = pack_coef(self.coef)
+
+    async def run(self, count, y=None, valid_prob=1.0, sets=None):
+        """count words; sets is a function giving the next set, or None."""
+        for _ in range(count):
+            valid = self.rng.random() < valid_prob
+            next_coef = sets(self.rng) if sets is not None else None
+            await self.step(y=y, valid=valid, next_coef=next_coef)
+
+    async def flush(self):
+        for _ in range(ERR_LATENCY + 1):
+            await self.step(valid=False)
+
+    # -------------------------------------------------------------------------
+    # Scoreboard
+    # -------------------------------------------------------------------------
+    def word_out(self, latency):
+        """The word expected at the output, or None when none is valid."""
+        cycles = range(self.cycle - latency, self.cycle)
+        entries = [self.history.get(cycle) for cycle in cycles]
+        if any(entry is None or entry.reset for entry in entries):
+            return None
+        return entries[0] if entries[0].valid else None
+
+    def compare_word(self, name, seen_word, expected, width, entry,
+                     signed=False):
+        wanted = pack(expected, width)
+        if seen_word == wanted:
+            return
+        seen = unpack(seen_word, width, N_SYM, signed=signed)
+        symbol = int(np.flatnonzero(seen != np.asarray(expected))[0])
+        low = max(symbol - 3, 0)
+        self.fail(f"{name} symbol {symbol} (y[{low}..{symbol}] = "
+                  f"{entry.y[low:symbol + 1].tolist()})",
+                  int(expected[symbol]), int(seen[symbol]), entry)
+
+    def check_outputs(self):
+        dut = self.dut
+        dec_word = self.word_out(DEC_LATENCY)
+        err_word = self.word_out(ERR_LATENCY)
+
+        dec_valid = int(dut.o_dec_valid.value)
+        if dec_valid != int(dec_word is not None):
+            self.fail("o_dec_valid", int(dec_word is not None), dec_valid)
+        mode = int(dut.o_dec_mode.value)
+        wanted_mode = dec_word.coef.mode if dec_word is not None else MODE_DFE
+        if mode != wanted_mode:
+            self.fail("o_dec_mode", wanted_mode, mode, dec_word)
+        if dec_word is not None:
+            self.compare_word("o_dec", dut.o_dec.value.to_unsigned(),
+                              dec_word.dec, 2, dec_word)
+
+        err_valid = int(dut.o_err_valid.value)
+        if err_valid != int(err_word is not None):
+            self.fail("o_err_valid", int(err_word is not None), err_valid)
+        if err_word is not None:
+            self.compare_word("o_err", dut.o_err.value.to_unsigned(),
+                              err_word.err, 12, err_word, signed=True)
+            self.compare_word("o_err_dec", dut.o_err_dec.value.to_unsigned(),
+                              err_word.dec, 2, err_word)
+            self.compare_word("o_err_y", dut.o_err_y.value.to_unsigned(),
+                              err_word.y, 10, err_word, signed=True)
+            seen_coef = dut.o_err_coef.value.to_unsigned()
+            if seen_coef != pack_coef(err_word.coef):
+                self.fail("o_err_coef", hex(pack_coef(err_word.coef)),
+                          hex(seen_coef), err_word)
+
+        failures = dut.o_sva_failures.value.to_unsigned()
+        if failures:
+            self.fail("concurrent assertions in nt_lbdfe_tb", 0, failures)
+
+    def finish(self, minimum_words):
+        if self.words < minimum_words:
+            self.fail("valid words driven", f">= {minimum_words}", self.words)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_sets_every_word(dut):
+    """Uniform and channel words with a new random set on every word."""
+    bench = Bench(dut, "test_random_sets_every_word", 1101, max_cycles=1000)
+    await bench.start()
+
+    def any_set(rng):
+        return random_set(rng, ordered=bool(rng.random() < 0.7))
+
+    await bench.run(300, sets=any_set)
+    await bench.run(300, sets=any_set,
+                    y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+    await bench.flush()
+    bench.finish(590)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_held_sets(dut):
+    """Random sets held for 40 words, both modes, channel and edge words."""
+    bench = Bench(dut, "test_held_sets", 1102, max_cycles=1200)
+    await bench.start()
+    for index in range(8):
+        coef = random_set(bench.rng, mode=index % 2)
+        await bench.step(next_coef=coef)
+        await bench.run(25, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+        await bench.run(15, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+    await bench.flush()
+    bench.finish(320)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_seed_every_value(dut):
+    """Every seed value carried into the next word, across gaps, both modes."""
+    bench = Bench(dut, "test_seed_every_value", 1103, max_cycles=2000)
+    await bench.start()
+    cases = 0
+    for mode in (MODE_DFE, MODE_MLSE):
+        for last in range(4):
+            for gap in (0, 1, 3):
+                for _ in range(3):
+                    first = reachable_set(bench.rng, mode)
+                    second = random_set(bench.rng, mode=mode)
+                    await bench.step(valid=False, next_coef=first)
+
+                    def ending(seed, coef, last=last):
+                        y = ending_in(bench.rng, coef, seed, last)
+                        if y is None:
+                            bench.fail(f"word ending in level {last}",
+                                       "a reachable level", describe_set(coef))
+                        return y
+
+                    await bench.step(y=ending,
+                                     next_coef=first if gap else second)
+                    for index in range(gap):
+                        await bench.step(valid=False, next_coef=(
+                            second if index == gap - 1 else first))
+                    await bench.step(y=lambda seed, coef: seed_sensitive_y(
+                        bench.rng, coef, seed))
+                    cases += 1
+    await bench.flush()
+    if cases != 72:
+        bench.fail("seed cases", 72, cases)
+
+    # random words whose first symbol always depends on the seed
+    def both_modes(rng):
+        return random_set(rng, ordered=bool(rng.random() < 0.8))
+
+    await bench.run(200, sets=both_modes, valid_prob=0.8,
+                    y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed))
+    await bench.flush()
+    bench.finish(300)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_max_tap(dut):
+    """h1 = 511 and -512 in DFE mode, large a in MLSE mode."""
+    bench = Bench(dut, "test_max_tap", 1104, max_cycles=1600)
+    await bench.start()
+    for h1 in (511, -512):
+        for ordered in (True, False):
+            coef = replace(random_set(bench.rng, mode=MODE_DFE, ordered=ordered),
+                           h1=h1)
+            await bench.step(next_coef=coef)
+            await bench.run(20)
+            await bench.run(20, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+            await bench.run(20, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+    for a in (255, 254, 192):
+        for outer in (511, -512, 480):
+            level = (-abs(outer), -170, 170, min(abs(outer), 511))
+            if outer < 0:
+                level = (-512, -511, 511, 510)
+            coef = CoefSet(mode=MODE_MLSE, a=a, h1=int(bench.rng.integers(-512, 512)),
+                           level=level)
+            await bench.step(next_coef=coef)
+            await bench.run(12)
+            await bench.run(12, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+            await bench.run(12, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+    await bench.flush()
+    bench.finish(400)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_levels_out_of_order(dut):
+    """Levels reversed, equal, crossed and random, both modes."""
+    bench = Bench(dut, "test_levels_out_of_order", 1105, max_cycles=1200)
+    await bench.start()
+    directed = [(504, 168, -168, -504), (0, 0, 0, 0), (100, 100, -100, -100),
+                (-168, -504, 504, 168), (511, -512, 511, -512),
+                (-512, -512, 511, 511)]
+    for level in directed:
+        for mode in (MODE_DFE, MODE_MLSE):
+            coef = CoefSet(mode=mode, h1=int(bench.rng.integers(-512, 512)),
+                           a=int(bench.rng.integers(0, 256)), level=level)
+            await bench.step(next_coef=coef)
+            await bench.run(8)
+            await bench.run(8, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+    await bench.run(300, sets=lambda rng: random_set(rng, ordered=False))
+    await bench.flush()
+    bench.finish(480)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_rail_case(dut):
+    """Levels +/-100, +/-300 and h1 = 150 with y at both rails."""
+    bench = Bench(dut, "test_rail_case", 1106, max_cycles=400)
+    await bench.start()
+    rail = CoefSet(h1=150, level=(-300, -100, 100, 300))
+    await bench.step(next_coef=rail)
+
+    # +511 after a +3 decision slices as +1, -512 after a 0 slices as -1
+    high = np.full(N_SYM, Y_MAX)
+    low = np.full(N_SYM, Y_MIN)
+    await bench.step(y=high)
+    await bench.step(y=low)
+    pattern = np.tile([Y_MAX, Y_MAX, Y_MIN, Y_MIN], N_SYM // 4)
+    await bench.step(y=pattern)
+    seen = set()
+    for _ in range(60):
+        choice = bench.rng.choice([Y_MIN, Y_MAX, -450, 450, 0], N_SYM)
+        await bench.step(y=choice)
+        entry = bench.history[bench.cycle]
+        seen |= {(int(entry.dec[index - 1]), int(entry.y[index]),
+                  int(entry.dec[index])) for index in range(1, N_SYM)}
+    await bench.flush()
+
+    for case in ((3, Y_MAX, 2), (0, Y_MIN, 1)):
+        if case not in seen:
+            bench.fail("rail case in the last words", case, "not driven")
+    bench.finish(60)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_valid_gaps(dut):
+    """Invalid words after reset and between words leave the seed alone."""
+    bench = Bench(dut, "test_valid_gaps", 1107, max_cycles=1400)
+    await bench.start()
+    for idle in range(6):
+        await bench.run(idle, valid_prob=0.0)
+        await bench.step(y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed),
+                         next_coef=random_set(bench.rng))
+        await bench.run(20, valid_prob=0.5, sets=random_set,
+                        y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed))
+        await bench.step(reset=True)
+    await bench.run(400, valid_prob=0.7, sets=random_set,
+                    y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+    for gap in (7, 13, 31):
+        await bench.run(gap, valid_prob=0.0)
+        await bench.run(10, y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed))
+    await bench.flush()
+    bench.finish(330)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Resets of one to three cycles with words at every pipeline stage."""
+    bench = Bench(dut, "test_reset_mid_traffic", 1108, max_cycles=1600)
+    await bench.start()
+    for length in (1, 2, 3):
+        for distance in range(1, ERR_LATENCY + 2):
+            await bench.run(8, sets=random_set,
+                            y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+            await bench.run(distance, sets=random_set)
+            for _ in range(length):
+                await bench.step(reset=True, next_coef=random_set(bench.rng))
+            # first word after reset must use seed 0
+            await bench.step(y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed),
+                             next_coef=random_set(bench.rng))
+            await bench.run(4, sets=random_set)
+    await bench.flush()
+    bench.finish(280)

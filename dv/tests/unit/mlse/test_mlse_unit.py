@@ -1,0 +1,437 @@
+# =============================================================================
+# test_mlse_unit.py : nt_mlse against the model and a serial Viterbi
+# =============================================================================
+
+from dataclasses import dataclass, replace
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack, unpack
+from nt_ref_mlse import MlseDetector
+
+# =============================================================================
+# Constants
+# =============================================================================
+CLOCK_NS = 4
+LATENCY = 9
+BLOCK = 16
+BLOCKS = N_SYM // BLOCK
+Y_MIN = -512
+Y_MAX = 511
+TIMEOUT_MS = 900
+
+# Branch metric of the specification
+METRIC_SHIFT = 3
+METRIC_MAX = 2 ** 10 - 1
+METRIC_ROUND = 2 ** (METRIC_SHIFT - 1)
+
+# coef_t bit positions, element 0 of every array in the low bits
+LEVEL_LSB = 0
+A_LSB = 40
+H1_LSB = 48
+FFE_LSB = 58
+MAIN_LSB = 298
+MODE_LSB = 301
+
+
+class CaseFailure(AssertionError):
+    pass
+
+
+def pack_coef(coef):
+    word = pack(coef.level, 10) << LEVEL_LSB
+    word |= (coef.a & 0xFF) << A_LSB
+    word |= (coef.h1 & 0x3FF) << H1_LSB
+    word |= pack(coef.ffe, 10) << FFE_LSB
+    word |= (coef.main_pos & 0x7) << MAIN_LSB
+    word |= (coef.mode & 1) << MODE_LSB
+    return word
+
+
+def describe_set(coef):
+    mode = "MLSE" if coef.mode == MODE_MLSE else "DFE"
+    return f"{mode} a {coef.a} levels {list(coef.level)}"
+
+
+# =============================================================================
+# Serial Viterbi over one window
+# =============================================================================
+def half_away(value, shift):
+    half = 1 << (shift - 1)
+    return (value + half - 1) >> shift if value < 0 else (value + half) >> shift
+
+
+def symbol_metrics(value, coef):
+    """BM(p, q) of one symbol as nested lists."""
+    target = [half_away(coef.a * level, 8) for level in coef.level]
+    rows = []
+    for p in range(4):
+        row = []
+        for q in range(4):
+            distance = abs(value - (coef.level[q] + target[p]))
+            row.append(min(((distance + METRIC_ROUND) >> METRIC_SHIFT) ** 2,
+                           METRIC_MAX))
+        rows.append(row)
+    return rows
+
+
+def serial_window(metrics, first, count):
+    """Decisions of symbols first..first+count-1 of a window, or None on a tie.
+
+    Forward and backward metrics from equal start and end values give, for
+    every symbol, the cost of the best path through each state. The window
+    is decided only where that best state is unique.
+    """
+    length = len(metrics)
+    forward = [[0] * 4]
+    for matrix in metrics:
+        last = forward[-1]
+        forward.append([min(last[p] + matrix[p][q] for p in range(4))
+                        for q in range(4)])
+    backward = [[0] * 4 for _ in range(length + 1)]
+    for index in range(length - 1, -1, -1):
+        matrix = metrics[index]
+        after = backward[index + 1]
+        backward[index] = [min(matrix[p][q] + after[q] for q in range(4))
+                           for p in range(4)]
+    decisions = []
+    for index in range(first, first + count):
+        total = [forward[index + 1][q] + backward[index + 1][q]
+                 for q in range(4)]
+        best = min(total)
+        if total.count(best) > 1:
+            return None
+        decisions.append(total.index(best))
+    return decisions
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+def clip_levels(coef):
+    level = tuple(int(np.clip(value, Y_MIN, Y_MAX)) for value in coef.level)
+    return replace(coef, level=level)
+
+
+def random_set(rng, mode=None, ordered=True):
+    if mode is None:
+        mode = int(rng.integers(0, 2))
+    spread = None if ordered else "wide"
+    return clip_levels(CoefSet.random(rng, mode=mode, level_spread=spread))
+
+
+def channel_y(rng, coef, noise):
+    """Symbols through the 1+aD target of the set, with uniform noise."""
+    symbols = rng.integers(0, 4, N_SYM + 1)
+    target = np.array([half_away(coef.a * level, 8) for level in coef.level])
+    clean = np.array(coef.level)[symbols[1:]] + target[symbols[:-1]]
+    noisy = clean + rng.integers(-noise, noise + 1, N_SYM)
+    return np.clip(noisy, Y_MIN, Y_MAX)
+
+
+def uniform_y(rng):
+    return rng.integers(Y_MIN, Y_MAX + 1, N_SYM)
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+@dataclass
+class Entry:
+    cycle: int
+    reset: bool
+    valid: bool
+    y: np.ndarray
+    coef: CoefSet
+    dec: np.ndarray = None
+
+
+class Bench:
+    """Drives nt_mlse one word a cycle and scores every output word.
+
+    The set of a word is chosen one step ahead, because the design takes it
+    on i_coef_next in the cycle before the word.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        self.dut = dut
+        self.test = test
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.max_cycles = max_cycles
+        self.cycle = -1
+        self.history = {}
+        self.coef = CoefSet()
+        self.detector = MlseDetector(BLOCK)
+        self.stream = []
+        self.pending = None
+        self.words = 0
+        self.compared = 0
+        self.windows = 0
+        self.tied = 0
+
+    def fail(self, what, expected, seen, entry=None):
+        text = f"{self.test} seed {self.seed} cycle {self.cycle}: {what}"
+        if entry is not None:
+            text += f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)})"
+        raise CaseFailure(f"{text}: expected {expected}, seen {seen}; "
+                          f"cycles {self.cycle - 12}..{self.cycle - 1} "
+                          f"{self.pattern()} (R reset, V valid, - invalid)")
+
+    def pattern(self):
+        marks = []
+        for cycle in range(self.cycle - 12, self.cycle):
+            entry = self.history.get(cycle)
+            marks.append("?" if entry is None else
+                         "R" if entry.reset else "V" if entry.valid else "-")
+        return "".join(marks)
+
+    async def start(self, reset_cycles=3):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_valid.value = 0
+        dut.i_y.value = 0
+        dut.i_coef_next.value = pack_coef(CoefSet())
+        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+        for _ in range(reset_cycles):
+            await self.step(reset=True)
+
+    # -------------------------------------------------------------------------
+    # Model side
+    # -------------------------------------------------------------------------
+    def model_reset(self):
+        self.detector = MlseDetector(BLOCK)
+        self.stream = []
+        self.pending = None
+
+    def model_word(self, entry):
+        late = self.detector.push(entry.y, entry.coef)
+        if self.pending is not None:
+            self.pending.dec = late
+            self.viterbi_check(self.pending, entry)
+        self.stream.append(entry)
+        self.stream = self.stream[-2:]
+        self.pending = entry
+
+    def viterbi_check(self, entry, following):
+        """Every untied window of a word against the serial Viterbi."""
+        previous = self.stream[-2] if len(self.stream) == 2 else None
+        symbols = []
+        if previous is not None:
+            symbols += [(int(value), previous.coef)
+                        for value in previous.y[-BLOCK:]]
+        symbols += [(int(value), entry.coef) for value in entry.y]
+        symbols += [(int(value), following.coef)
+                    for value in following.y[:BLOCK]]
+        metrics = [symbol_metrics(value, coef) for value, coef in symbols]
+        offset = BLOCK if previous is not None else 0
+        for block in range(BLOCKS):
+            start = offset + block * BLOCK
+            warm = start - BLOCK if block > 0 or previous is not None else start
+            window = metrics[warm:start + 2 * BLOCK]
+            decided = serial_window(window, start - warm, BLOCK)
+            self.windows += 1
+            if decided is None:
+                self.tied += 1
+                continue
+            wanted = entry.dec[block * BLOCK:(block + 1) * BLOCK]
+            if list(wanted) != decided:
+                self.fail(f"model block {block} against the serial Viterbi",
+                          decided, list(wanted), entry)
+            self.compared += 1
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def step(self, y=None, valid=True, reset=False, next_coef=None):
+        self.cycle += 1
+        if self.cycle > self.max_cycles:
+            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
+                      self.cycle)
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+
+        coef = self.coef
+        if callable(y):
+            y = y(coef)
+        if y is None:
+            y = uniform_y(self.rng)
+        y = np.asarray(y, dtype=np.int64)
+        entry = Entry(self.cycle, reset, bool(valid) and not reset, y, coef)
+        if reset:
+            self.model_reset()
+        elif entry.valid:
+            self.model_word(entry)
+            self.words += 1
+        self.history[self.cycle] = entry
+        self.history.pop(self.cycle - 16, None)
+
+        if self.cycle > 0:
+            self.check_outputs()
+
+        if next_coef is not None:
+            self.coef = next_coef
+        dut.i_rst_n.value = int(not reset)
+        dut.i_valid.value = int(bool(valid))
+        dut.i_y.value = pack(y, 10)
+        dut.i_coef_next.value = pack_coef(self.coef)
+
+    async def run(self, count, y=None, sets=None):
+        for _ in range(count):
+            next_coef = sets(self.rng) if sets is not None else None
+            await self.step(y=y, next_coef=next_coef)
+
+    async def flush(self):
+        """Valid words until every checked word has left.
+
+        A valid word followed by an invalid one is never driven, because the
+        tail block of such a word is not defined.
+        """
+        for _ in range(LATENCY + 1):
+            await self.step(y=lambda coef: channel_y(self.rng, coef, 30))
+
+    # -------------------------------------------------------------------------
+    # Scoreboard
+    # -------------------------------------------------------------------------
+    def word_out(self):
+        cycles = range(self.cycle - LATENCY, self.cycle)
+        entries = [self.history.get(cycle) for cycle in cycles]
+        if any(entry is None or entry.reset for entry in entries):
+            return None
+        return entries[0] if entries[0].valid else None
+
+    def check_outputs(self):
+        dut = self.dut
+        word = self.word_out()
+        valid = int(dut.o_valid.value)
+        if valid != int(word is not None):
+            self.fail(f"o_valid {LATENCY} cycles after the word",
+                      int(word is not None), valid)
+        if word is None:
+            return
+        if word.dec is None:
+            self.fail("model decisions of the word", "decided", "none", word)
+        mode = int(dut.o_mode.value)
+        seen_word = dut.o_dec.value.to_unsigned()
+        if seen_word != pack(word.dec, 2):
+            seen = unpack(seen_word, 2, N_SYM)
+            symbol = int(np.flatnonzero(seen != word.dec)[0])
+            low = max(symbol - 3, 0)
+            self.fail(f"o_dec symbol {symbol} (block {symbol // BLOCK}, "
+                      f"y[{low}..{symbol}] = {word.y[low:symbol + 1].tolist()},"
+                      f" o_mode {mode})",
+                      int(word.dec[symbol]), int(seen[symbol]), word)
+        if mode != word.coef.mode:
+            self.fail("o_mode (o_dec matches)", word.coef.mode, mode, word)
+
+    def finish(self, minimum_words, minimum_windows=0):
+        dut = self.dut
+        dut._log.info(f"{self.test}: {self.words} words, {self.windows} "
+                      f"windows, {self.compared} against the serial Viterbi, "
+                      f"{self.tied} skipped for metric ties")
+        if self.words < minimum_words:
+            self.fail("valid words driven", f">= {minimum_words}", self.words)
+        if self.compared < minimum_windows:
+            self.fail("windows checked by the serial Viterbi",
+                      f">= {minimum_windows}", self.compared)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_sets_every_word(dut):
+    """Channel words with a new random set on every word."""
+    bench = Bench(dut, "test_random_sets_every_word", 2101, max_cycles=600)
+    await bench.start()
+    await bench.run(300, sets=random_set,
+                    y=lambda coef: channel_y(bench.rng, coef,
+                                             int(bench.rng.integers(0, 40))))
+    await bench.flush()
+    bench.finish(290, minimum_windows=1500)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_held_sets(dut):
+    """Sets held for 50 words, a from 0 to 255, noise from none to heavy."""
+    bench = Bench(dut, "test_held_sets", 2102, max_cycles=700)
+    await bench.start()
+    for a, noise in ((0, 20), (64, 40), (160, 60), (255, 30), (200, 0),
+                     (128, 90)):
+        coef = replace(random_set(bench.rng, mode=MODE_MLSE), a=a)
+        await bench.step(y=lambda coef: channel_y(bench.rng, coef, noise),
+                         next_coef=coef)
+        await bench.run(50, y=lambda coef: channel_y(bench.rng, coef, noise))
+    await bench.flush()
+    bench.finish(300, minimum_windows=1500)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_uniform_words(dut):
+    """Uniform words over the FFE range, random and disordered sets."""
+    bench = Bench(dut, "test_uniform_words", 2103, max_cycles=500)
+    await bench.start()
+    await bench.run(200, sets=lambda rng: random_set(rng, ordered=bool(
+        rng.random() < 0.5)))
+    await bench.flush()
+    bench.finish(190)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_set_change_under_traffic(dut):
+    """Sets changing every word, every second word and after long runs."""
+    bench = Bench(dut, "test_set_change_under_traffic", 2104, max_cycles=800)
+    await bench.start()
+    first = replace(random_set(bench.rng, mode=MODE_MLSE), a=40)
+    second = replace(random_set(bench.rng, mode=MODE_DFE), a=220)
+    noise = 25
+    for period in (1, 2, 3, 20):
+        for index in range(60):
+            coef = first if (index // period) % 2 == 0 else second
+            await bench.step(y=lambda coef: channel_y(bench.rng, coef, noise),
+                             next_coef=coef)
+    await bench.flush()
+    bench.finish(230, minimum_windows=1200)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_mid_traffic(dut):
+    """Resets of one to three cycles with words at every pipeline stage."""
+    bench = Bench(dut, "test_reset_mid_traffic", 2105, max_cycles=1200)
+    await bench.start()
+    noise = 30
+    for length in (1, 2, 3):
+        for distance in range(1, LATENCY + 3):
+            await bench.run(6, sets=random_set,
+                            y=lambda coef: channel_y(bench.rng, coef, noise))
+            await bench.run(distance, sets=random_set)
+            for _ in range(length):
+                await bench.step(reset=True, next_coef=random_set(bench.rng))
+            # the first valid word takes its set after reset has ended
+            idle = 1 + distance % 3
+            for _ in range(idle):
+                await bench.step(valid=False)
+            await bench.run(4, sets=random_set,
+                            y=lambda coef: channel_y(bench.rng, coef, noise))
+    await bench.flush()
+    bench.finish(300, minimum_windows=1000)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_set_in_reset_cycle(dut):
+    """A word in the first cycle after reset uses the set offered in reset."""
+    bench = Bench(dut, "test_set_in_reset_cycle", 2106, max_cycles=400)
+    await bench.start()
+    noise = 30
+    for mode in (MODE_MLSE, MODE_DFE, MODE_MLSE, MODE_DFE):
+        await bench.run(12, sets=random_set,
+                        y=lambda coef: channel_y(bench.rng, coef, noise))
+        await bench.step(reset=True,
+                         next_coef=random_set(bench.rng, mode=mode))
+        await bench.run(12, sets=random_set,
+                        y=lambda coef: channel_y(bench.rng, coef, noise))
+    await bench.flush()
+    bench.finish(90)
