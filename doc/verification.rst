@@ -231,3 +231,72 @@ of its setup phase.
 Each sequencer dwell is checked between the two polls that bracket its start
 and its end. A timeout must fall exactly at the profile field times 256
 cycles, and a dwell that ends another way must not be longer.
+
+Adaptation and fault tests
+==========================
+
+These tests drive the lane through an external loopback. The ADC word is the
+model's DAC word times two, with Gaussian noise from a seeded generator where
+stated, rounded and clipped to the ADC range. Because the testbench does not
+move the sampling phase with ``o_pi_code``, the sequencer tests use a channel
+without ISI, so that the Mueller-Muller votes balance and the CDR can lock.
+The adaptation tests run with the sequencer disabled and ``CTRL.ADAPT_EN``
+set, so the stage is 2 and the CDR loop is open.
+
+.. table:: Adaptation and fault tests
+
+   ============================  =====  ==============================================================
+   Test                          Seed   Stimulus and checks
+   ============================  =====  ==============================================================
+   test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
+                                        set with c(m) = 160, other taps, h1 and a zero and levels
+                                        (-380, -120, 120, 380), 2,500 cycles of adaptation, then three
+                                        256-cycle MSE windows against the limit below and a 300-cycle
+                                        PRBS-31 checker window with no bit error
+   test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
+                                        post-cursor of the MMSE solution
+   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, a active and h1 inactive
+   test_adapt_max_tap_guard      814    committed h1 = 511 with ``ADAPT_FREEZE.H1`` set, no adaptation
+                                        window closing, ``GUARD.MSE_LIMIT`` placed between the measured
+                                        MSE and twice it, so that only the clamp test is armed. For
+                                        eight MSE windows ``STATUS.DIVERGED`` stays low and no
+                                        divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
+                                        then cleared the flag must rise within three windows
+   test_fault_before_capture     907    sequencer in TRACK with a 1,024-cycle capture interval and a
+                                        256-cycle clean period, a gain drift of 0.95 after the first
+                                        promotion, then the signal cut to a quarter from 8 cycles before
+                                        the second capture for 400 cycles. A rollback must follow,
+                                        LASTGOOD must keep the set promoted before the fault, and TRACK
+                                        and an error-free checker window must return
+   test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
+                                        signal, one slice stuck at a random code, and the signal cut
+                                        to a quarter. Each must be followed by TRACK and a 256-cycle
+                                        error-free checker window within 30,000 cycles of its start
+   ============================  =====  ==============================================================
+
+Limits chosen by the tests
+--------------------------
+
+The MSE limit is derived from the double-precision MMSE solution of the
+FFE and one-tap DFE for the same channel and noise (the noise autocorrelation
+includes 1/12 LSB squared of ADC rounding). Its unbiased error, in level units,
+is scaled by the lane's own level unit (L(3) - L(0)) / 6 from the LIVE bank.
+The limit is that value raised by 1.5 dB, for sign-sign misadjustment and the
+dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
+taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
+windows must be at or below it.
+
+h1 and a must lie within 0.02 level units of the first post-cursor of the
+MMSE solution (h1 in FFE output LSB, a times 256). A residual post-cursor of
+0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
+inside the 1.5 dB margin at this noise.
+
+The injection campaign has three injections, not the twenty of the
+requirements, to keep the module within its simulation time. The recovery
+bound is the 30,000 cycles of the requirements, counted from the start of the
+injection.
+
+The capture in the snapshot test is predicted from the TRACK poll and the
+capture interval, with an uncertainty of a few cycles. The fault begins 8 to
+12 cycles before it, which is less than the 20 cycles from the ADC port to the
+first health flag, so no detector can have seen the fault at the capture.

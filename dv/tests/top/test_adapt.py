@@ -1,0 +1,172 @@
+# =============================================================================
+# test_adapt.py : adaptation convergence and the maximum DFE tap guard
+# =============================================================================
+
+import cocotb
+
+from nt_ref import MODE_DFE, MODE_MLSE, SRC_PRBS31, CoefSet
+from nt_tb_adapt import (NORMAL, TAP_TOLERANCE, AdaptBench, adapt_word,
+                         fir_response, freeze_word, guard_word, level_unit,
+                         mmse_reference, mse_limit, start_set)
+
+SEED = 811
+
+# channel: looped-back TX FIR with one pre- and two post-cursor taps
+FIR = {"pre": -1, "main": 14, "post1": 3, "post2": 1}
+SIGMA = 2.0                 # ADC LSB
+MAIN_GAIN = 160             # c(m), 1.25, held as the gain reference
+WRONG_LEVELS = (-380, -120, 120, 380)
+ADAPT_WIN = 0
+DEAD_ZONE = 8
+MSE_WIN = 4                 # 256-cycle MSE windows
+MSE_WINDOW = 256
+CONVERGE_CYCLES = 2500
+MSE_READS = 3
+
+
+# =============================================================================
+# Convergence from a wrong committed set
+# =============================================================================
+async def converge(dut, name, seed, mode, main_pos, check_taps):
+    bench = AdaptBench(dut, name, seed, max_cycles=6500, sigma=SIGMA)
+    await bench.start()
+    regs = bench.regs
+
+    # manual adaptation, every coefficient but the VGA code adapting
+    await bench.set_fir(**FIR)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    committed = start_set(mode, main_pos, MAIN_GAIN, WRONG_LEVELS)
+    await bench.commit(committed)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1, adapt_en=1)
+    await bench.run(CONVERGE_CYCLES)
+
+    # reference at the lane's own level unit
+    live = await bench.live()
+    response = fir_response(**FIR)
+    reference = mmse_reference(response, SIGMA, main_pos)
+    unit = level_unit(live)
+    limit = mse_limit(reference, unit, response, SIGMA)
+    readings = await bench.mse_windows(MSE_READS, MSE_WINDOW)
+    stimulus = (f"TX FIR {FIR}, noise {SIGMA} LSB, m = {main_pos}, "
+                f"mode {'MLSE' if mode == MODE_MLSE else 'DFE'}, start "
+                f"{committed.level} c(m) {MAIN_GAIN}, after "
+                f"{CONVERGE_CYCLES} cycles")
+    dut._log.info(f"{stimulus}: MSE {readings}, limit {limit:.1f}, MMSE "
+                  f"{(reference['error'] * unit) ** 2:.1f}, live h1 {live.h1} "
+                  f"a {live.a} levels {live.level} taps {live.ffe}")
+    worst = max(readings)
+    bench.expect(worst <= limit,
+                 f"{stimulus}: worst of {MSE_READS} MSE windows {readings} "
+                 f"(MMSE {(reference['error'] * unit) ** 2:.1f} at level unit "
+                 f"{unit:.1f})", f"<= {limit:.1f}", worst)
+
+    # first post-cursor in both taps, active and inactive
+    if check_taps:
+        post = reference["post"]
+        h1_wanted = post * unit
+        a_wanted = 256 * post
+        h1_tolerance = TAP_TOLERANCE * unit
+        a_tolerance = TAP_TOLERANCE * 256
+        bench.expect(abs(live.h1 - h1_wanted) <= h1_tolerance,
+                     f"{stimulus}: live h1", f"{h1_wanted:.1f} +/- "
+                     f"{h1_tolerance:.1f}", live.h1)
+        bench.expect(abs(live.a - a_wanted) <= a_tolerance,
+                     f"{stimulus}: live a", f"{a_wanted:.1f} +/- "
+                     f"{a_tolerance:.1f}", live.a)
+
+    # host bits error-free
+    lock, errors = await bench.clean_window(300)
+    bench.expect(lock == 1 and errors == 0,
+                 f"{stimulus}: PRBS-31 checker over 300 cycles",
+                 "locked, 0 bit errors", f"lock {lock}, {errors} bit errors")
+
+
+@cocotb.test()
+async def test_adapt_converge_m0(dut):
+    """DFE mode at m = 0 reaches the MMSE margin and error-free bits."""
+    await converge(dut, "test_adapt_converge_m0", SEED, MODE_DFE, 0,
+                   check_taps=False)
+
+
+@cocotb.test()
+async def test_adapt_converge_m3(dut):
+    """DFE mode at m = 3, with h1 active and a on the decimated subset."""
+    await converge(dut, "test_adapt_converge_m3", SEED + 1, MODE_DFE, 3,
+                   check_taps=True)
+
+
+@cocotb.test()
+async def test_adapt_converge_mlse(dut):
+    """MLSE mode at m = 3, with a active and h1 on the decimated subset."""
+    await converge(dut, "test_adapt_converge_mlse", SEED + 2, MODE_MLSE, 3,
+                   check_taps=True)
+
+
+# =============================================================================
+# Committed maximum DFE tap with the guard enabled
+# =============================================================================
+@cocotb.test()
+async def test_adapt_max_tap_guard(dut):
+    """h1 = 511 frozen: the clamp test is armed by the MSE but never fires."""
+    bench = AdaptBench(dut, "test_adapt_max_tap_guard", SEED + 3,
+                       max_cycles=5000)
+    await bench.start()
+    regs = bench.regs
+    window = 128
+
+    # no window closes, so no coefficient steps during the test
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, 15, DEAD_ZONE))
+    await bench.write(regs.addr("MON_CTRL"), 3 | 4 << 8)
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, h1=True, vga=True))
+    await bench.commit(CoefSet(mode=MODE_DFE, h1=511))
+    await bench.set_ctrl(tx_src=SRC_PRBS31)
+    await bench.run(2 * window)
+    readings = await bench.mse_windows(4, window)
+
+    # limit between the readings and twice the smallest, so only the clamp
+    # test can see this MSE
+    low, high = min(readings), max(readings)
+    bench.expect(2 * low > high + 2,
+                 f"MSE windows {readings} with h1 = 511 before the guard runs",
+                 "spread below a factor of 2", f"{low} to {high}")
+    limit = min(65535, high + (2 * low - high) // 2)
+    await bench.write(regs.addr("GUARD"), guard_word(regs, limit))
+    await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+    await bench.set_ctrl(adapt_en=1)
+
+    # guard armed for eight windows
+    stimulus = (f"committed h1 = 511, ADAPT_FREEZE.H1 set, GUARD.MSE_LIMIT "
+                f"{limit} (MSE {readings})")
+    seen = []
+    start = bench.cycle
+    while bench.cycle - start < 8 * window:
+        status = await bench.read(regs.addr("STATUS"))
+        seen.append(await bench.read(regs.addr("MSE")))
+        bench.expect(regs.get("STATUS", "DIVERGED", status) == 0,
+                     f"{stimulus}: STATUS.DIVERGED at cycle {bench.cycle}",
+                     0, 1)
+    events = await bench.events()
+    status = await bench.seq_status()
+    bench.expect(events["DIVERGE"] == 0 and events["ROLLBACK"] == 0
+                 and status["ROLLBACKS"] == 0,
+                 f"{stimulus}: INT_STATUS.DIVERGE, INT_STATUS.ROLLBACK, "
+                 f"SEQ_STATUS.ROLLBACKS", "0, 0, 0",
+                 f"{events['DIVERGE']}, {events['ROLLBACK']}, "
+                 f"{status['ROLLBACKS']}")
+    bench.expect(all(limit // 2 < value <= limit for value in seen),
+                 f"{stimulus}: MSE while the guard ran, so the clamp test "
+                 f"was armed and the MSE test was not",
+                 f"in ({limit // 2}, {limit}]", sorted(set(seen)))
+
+    # the same state with h1 unfrozen is a clamped tap
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.run(3 * window)
+    status = await bench.read(regs.addr("STATUS"))
+    bench.expect(regs.get("STATUS", "DIVERGED", status) == 1,
+                 f"{stimulus}, then ADAPT_FREEZE.H1 cleared for "
+                 f"{3 * window} cycles: STATUS.DIVERGED", 1, 0)
