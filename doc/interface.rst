@@ -582,7 +582,8 @@ B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``. Lock is set after two consecutive good
 windows and cleared after one bad window or when the loop is disabled. A window
 ends at the first counted cycle in which the low n bits of the count of counted
 cycles are all ones, so a change of the window size applies to the running
-window. A window that is both good and bad is bad. Windows stay consecutive
+window. The four thresholds are read in the last counted cycle of a window. A
+window that is both good and bad is bad. Windows stay consecutive
 across cycles that do not count. The lock flag changes three cycles after the
 last counted cycle of the window. While the loop is disabled the detector
 clears and gives no loss of lock, and the first window after the loop is
@@ -598,7 +599,10 @@ snapshot commands like the coefficient banks. A capture copies I to the
 candidate and a promote copies the candidate to last-good, each from its value
 before the cycle. A restore loads I from last-good and a fallback zeroes I. A
 restore or fallback replaces the integrator update of its cycle, a fallback
-wins over a restore, and the phase update of the cycle is unaffected. A commit
+wins over a restore, and the phase update of the cycle is unaffected. In one
+cycle, a capture reads I before that cycle's update, a promote reads the
+candidate before the capture, and a restore reads last-good before the
+promote. A commit
 does not change the integrator or its copies.
 
 
@@ -1067,7 +1071,10 @@ outputs a word in cycle t + 1 drives the set of that word on ``o_coef_next`` in
 cycle t, so that the next unit can register values derived from the set
 (thresholds, feedback values, expected values, tap multiples) in step with the
 word. Each unit registers ``i_coef_next`` in every cycle, reset included, and uses
-it with the word that arrives in the following cycle.
+it with the word that arrives in the following cycle, so the set offered in the
+last reset cycle is the set of a word presented in the first cycle after reset.
+``o_dec_mode`` of ``nt_lbdfe`` and ``o_mode`` of ``nt_mlse`` read as DFE mode in
+every cycle in which their valid bit is low.
 
 .. table:: Datapath unit ports (beyond i_clk and i_rst_n)
 
