@@ -38,22 +38,41 @@ software is `sw/nt_regs.h`.
 - APB4 registers with shadow, committed, live and last-good coefficient banks
   and atomic commit at a word boundary.
 
+## Repository
+
+| Path | Content |
+|---|---|
+| `rtl/` | SystemVerilog, one module per file, a `.f` list per unit and `nt_top.f` for the whole block, `nt_lint.vlt` with the lint waivers |
+| `sw/nt_regs.h` | C register header |
+| `doc/interface.rst` | interface specification: ports, formats, rules, register map |
+| `doc/units/` | one microarchitecture document per unit, with the cycle-exact rules the specification cites |
+| `doc/design_review.rst` | review findings with their covering tests |
+| `doc/verification.rst`, `doc/channel_model.rst` | test plan, reference model and testbench channel models |
+| `dv/model/` | bit-accurate NumPy model of the lane, channel, ADC and double-precision receiver models |
+| `dv/tests/top/`, `dv/tests/unit/` | cocotb tests of `nt_top` and unit testbenches of `nt_lbdfe`, `nt_mlse` and `nt_cdr` |
+| `dv/formal/` | SymbiYosys proofs |
+| `dv/mutants/` | mutant table, draw and run scripts |
+| `syn/` | Yosys and OpenSTA scripts, constraints, layout configuration |
+
 ## Using it
 
 Test command: `make ci`
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and reduced builds |
-| `make test` | every cocotb test, each configuration built once, modules in parallel |
-| `make elab` | Yosys structural checks: latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the full-size and 32-symbol builds |
+| `make test` | model self-checks, then every cocotb test, each configuration built once and the modules run in parallel |
+| `make elab` | Yosys structural checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | one-line RTL faults against their catching tests |
+| `make mutants` | one-line RTL faults of the units listed in `dv/mutants/units.txt` against their catching tests |
 | `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner |
-| `make sweep` | sequence-detector metric sweep (outside CI) |
+| `make pnr UNIT=<unit> PNR_PARAMS=...` | OpenROAD flow on one unit from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
+| `make sweep` | sequence-detector metric sweep (outside CI, about 20 minutes) |
 
-`.ci/run` installs the Python packages into `build/venv` and runs the test
-command above.
+`.ci/run` installs what it uses (ccache from Debian, cocotb, NumPy, SciPy and
+pytest into `build/venv`) and runs the test command above. Every simulation
+build goes through ccache, so the mutant builds recompile only what a fault
+changes.
 
 ## Measured results
 
