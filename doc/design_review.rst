@@ -57,8 +57,9 @@ The findings of the first review are listed below.
      - high
      - Metric min(((abs(y - E) + round) >> S) squared, 2^W - 1) with S and W
        fixed by a model sweep.
-     - ``make sweep``, recorded in the channel model document. SER test in
-       MLSE mode.
+     - ``make sweep`` (40,000,000 symbols per point), recorded in the Channel
+       and Receiver Models document: S = 3, W = 8. SER test in MLSE mode
+       ``test_ser``.
    * - DR-4
      - A one-step-per-cycle PI limit tracks at most 97.7 ppm, while 200 ppm
        needs 2.05 steps per cycle. The two requirements cannot both hold.
@@ -84,7 +85,7 @@ The findings of the first review are listed below.
        random-walks until c(m-1) reaches its clamp.
      - high
      - c(m-1) is never adapted while the CDR loop is closed.
-     - Long tracking run with every other tap adapting.
+     - Long tracking run with every other tap adapting (not yet written).
    * - DR-7
      - The plan's FFE formula needed the next word, and the main-cursor cycle
        was missing from the latency budget. An adapter following the formula
@@ -113,8 +114,9 @@ The findings of the first review are listed below.
      - Candidate promoted only after a clean period. Restore when signal
        detect returns, with loops held while waiting. Fallback to the committed
        set after repeated rollbacks.
-     - Forced divergence just before a snapshot interval. Fault campaign with
-       no hang.
+     - ``test_faults::test_fault_before_capture`` (fails before its fault is
+       injected, see the known issues). ``test_faults::test_fault_campaign``
+       (three injections, recovery in under 2,400 cycles, no hang).
    * - DR-10
      - Words left in the pipeline at reset release updated the DFE seed and
        the CDR accumulator, so the first words differed from the model. From X,
@@ -195,7 +197,8 @@ The cases of the second reading are listed below.
      - The clean period exceeds the worst-case detection time: two full
        windows of the slowest detector, the windows its hysteresis needs and
        the pipeline depth.
-     - Forced divergence just before a snapshot interval (test plan).
+     - ``test_faults::test_fault_before_capture`` (in the suite, failing
+       before its fault is injected, see the known issues).
    * - DR-17
      - A stuck ADC slice lowered the all-slice mean magnitude, so every healthy
        slice kept stepping its gain down to its clamp, and the common gain
