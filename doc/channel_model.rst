@@ -349,3 +349,53 @@ It runs the two seeds as two processes and takes about 21 minutes. The
 detector and the fixed-point FFE of the sweep are checked against the written
 algorithm of the specification and against the lane's reference model in
 ``make test``.
+
+
+Measured lane figures
+=====================
+
+The full-size ``nt_top`` was run against these models by the closed-loop and
+accuracy tests of the Nitre-DSP Verification Plan. The SER figures below were
+measured by ``NT_BUILD=<build> python dv/run.py top -k test_ser --no-build -j 1``
+over 2,000,000 symbols per mode, with the ADC phase fixed at PI code 38 and
+the CDR off.
+
+.. table:: Lane SER against the double-precision receiver (``test_ser``)
+
+   ==========================  ================  ================
+   Quantity                    DFE mode          MLSE mode
+   ==========================  ================  ================
+   noise RMS (TX units)        0.042             0.0485
+   noise seed                  908               909
+   lane symbol errors          217               274
+   double-precision errors     198               230
+   lane SER                    1.085e-4          1.37e-4
+   double-precision SER        9.9e-5            1.15e-4
+   ratio (limit 1.2)           1.096             1.191
+   simulated cycles per s      427               441
+   ==========================  ================  ================
+
+The clock recovery figures below were measured by
+``NT_BUILD=<build> python dv/run.py top -k test_cdr_sweep --no-build -j 1`` with
+the fast-acquire gains, the reset lock window of 1,024 cycles and 0.02 TX
+units of noise. The lock cycle is counted from ``CTRL.CDR_EN``.
+
+.. table:: Clock offset sweep (``test_cdr_sweep``)
+
+   ========  ==========  ======  ====================
+   Offset    Lock cycle  Held    Integrator at lock
+   ========  ==========  ======  ====================
+   +20 ppm   5,122       yes     -3,432,752
+   +40 ppm   10,242      yes     -6,869,296
+   +60 ppm   17,410      yes     -10,306,864
+   +80 ppm   none        no      -9,391,248 at the budget
+   +90 ppm   none        no      -8,698,512 at the budget
+   +95 ppm   none        no      -8,656,848 at the budget
+   +97 ppm   none        no      -8,620,656 at the budget
+   +100 ppm  none        no      -8,705,584 at the budget
+   ========  ==========  ======  ====================
+
+The largest offset held within the lock budget of 17,952 cycles is +60 ppm.
+The pull-in time, not the one-step limit of 97.7 ppm, sets this figure,
+because the lock time grows by about 5,100 cycles per 20 ppm at these gains.
+The +120 ppm point had not finished when this table was written.

@@ -300,3 +300,123 @@ The capture in the snapshot test is predicted from the TRACK poll and the
 capture interval, with an uncertainty of a few cycles. The fault begins 8 to
 12 cycles before it, which is less than the 20 cycles from the ADC port to the
 first health flag, so no detector can have seen the fault at the capture.
+
+Closed-loop and accuracy tests
+==============================
+
+These tests close the lane on the testbench models of the Channel and Receiver
+Models document. In every cycle the testbench reads ``o_pi_code``,
+``o_vga_code`` and ``o_ctle_code``, steps the ADC model with them and presents
+the returned word on ``i_adc_data``. The far-end transmitter sends PRBS-31
+without precoding through the 25 dB channel. The lane model scoreboard of the
+shared testbench is not run, because the loops are closed, so the lane is
+judged by its host bits alone.
+
+Host words are compared symbol by symbol with the far-end stream. The first
+checked word is aligned by a search within 2,048 symbols of its expected
+position and must match with at most 40 symbol errors. A later word with more
+than 40 errors is searched again within 128 symbols, and a new offset found
+there is counted as a cycle slip. The helpers are in ``nt_tb_channel.py``.
+
+Clock recovery tests
+--------------------
+
+Each clock recovery test commits the quantized DFE set of the accuracy
+operating point (CTLE code 8, VGA code 32, m = 1), sets ``CDR_LOCK1.WIN`` to 2
+(64-cycle windows), selects the fast-acquire profile at its reset gains and
+sets ``CTRL.CDR_EN`` with the sequencer off. The noise is 0.02 TX units RMS,
+well below the accuracy operating point, so a locked lane must be error-free.
+The ADC phase is chosen so that code 0 starts 16 PI steps from the optimum
+phase of the double-precision receiver, and 32 steps in the wrap test.
+
+The lock budget is 17,952 cycles from the cycle in which ``CTRL.CDR_EN`` takes
+effect. The cold-start use case allows 20,000 cycles for lock and MSE settling,
+and settling needs two closed MSE windows of 1,024 cycles at the reset
+``MON_CTRL.MSE_WIN`` after lock. Lock is read from ``CDR_STATUS``, polled in
+every other cycle. After the first read with lock set, 1,000 further cycles
+of host words are checked, and the following must hold:
+
+- the sampling phase relative to the far-end symbols stays within 32 PI steps
+  of its value at lock;
+- the first host word aligns and every later word keeps that alignment;
+- no PRBS symbol error;
+- the lock flag stays set in every poll;
+- with a clock offset, no PI step against the drift and at least one wrap of
+  the code between 127 and 0.
+
+The clock recovery test cases are listed below.
+
+.. table:: Clock recovery tests (``test_cdr_loop``, seeds 811 to 818)
+
+   ==========================  =========  ===========  =================================
+   Test                        Offset     Start error  Expected outcome
+   ==========================  =========  ===========  =================================
+   test_lock_0ppm              0          16           pass
+   test_lock_plus_50ppm        +50 ppm    16           pass
+   test_lock_minus_50ppm       -50 ppm    16           pass
+   test_lock_plus_90ppm        +90 ppm    16           pass
+   test_lock_minus_90ppm       -90 ppm    16           pass
+   test_wrap_start_90ppm       +90 ppm    32           pass, across the 127 to 0 wrap
+   test_lock_plus_200ppm       +200 ppm   16           fail (one-step limit, 97.7 ppm)
+   test_lock_minus_200ppm      -200 ppm   16           fail (one-step limit, 97.7 ppm)
+   ==========================  =========  ===========  =================================
+
+The offset sweep is the separate module ``test_cdr_sweep`` (seed 851 plus the
+offset), because its nine points take about eight minutes. It runs +20, +40, +60,
++80, +90, +95, +97, +100 and +120 ppm with the reset lock window of 1,024
+cycles and 300 checked words. An offset is held when lock is reported within
+the budget and the checks above pass. The figure test records the largest
+offset held and fails if an offset below it, or any offset up to 90 ppm, is
+not held.
+
+Accuracy test
+-------------
+
+``test_ser`` runs the use-case accuracy target in DFE mode (seed 907) and MLSE
+mode (seed 908). The quantized set of each mode is committed, the CDR is off
+and the ADC phase is fixed at the optimum of the double-precision receiver
+(PI code 38), so ``o_pi_code`` must stay at 0. The noise is that of the mode's
+operating point. After 48 settling cycles, 2,000,000 host symbols are compared
+with the far-end stream. The double-precision receiver with the same tap counts
+decodes the same ADC samples, and its errors are counted over the same
+far-end symbols. The hardware SER must be at most 1.2 times the model SER, and
+a model count of zero fails the test.
+
+Results
+-------
+
+The results below were measured on the full-size ``nt_top`` with the commands
+``NT_BUILD=<build> python dv/run.py top -k test_cdr_loop --no-build -j 1`` and
+likewise ``-k test_ser`` and ``-k test_cdr_sweep``. The lock cycle is counted
+from ``CTRL.CDR_EN``.
+
+.. table:: Clock recovery results (``test_cdr_loop``)
+
+   ==========================  ======  ==========  ====================================
+   Test                        Result  Lock cycle  Failure case
+   ==========================  ======  ==========  ====================================
+   test_lock_0ppm              pass    834         --
+   test_lock_plus_50ppm        fail    2,242       phase moved 426 steps after lock
+   test_lock_minus_50ppm       fail    1,538       phase moved 607 steps after lock
+   test_lock_plus_90ppm        fail    514         phase moved 911 steps after lock
+   test_lock_minus_90ppm       fail    130         phase moved 976 steps after lock
+   test_wrap_start_90ppm       fail    130         phase moved 921 steps after lock
+   test_lock_plus_200ppm       fail    514         phase moved 2,065 steps after lock
+   test_lock_minus_200ppm      fail    130         phase moved 2,128 steps after lock
+   ==========================  ======  ==========  ====================================
+
+Every failure is a false lock. With 64-cycle windows the movement M of a window
+is compared with ``MOV_LOCK`` without scaling by the window length, so a loop
+whose phase still slips against the data (votes near balance, integrator far
+from the offset) passes two windows. At +90 ppm the integrator held -248,272
+at lock against about -15,400,000 needed. At 0 ppm the lane locked and ran
+1,001 words without error, and the code wrapped once while the loop ran.
+
+In ``test_cdr_sweep`` the largest offset held was +60 ppm, locked 17,410
+cycles after ``CTRL.CDR_EN``. From +80 ppm on, no lock was reported within the
+budget. ``test_sweep_figure`` fails because +80 and +90 ppm are not held.
+
+In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
+mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
+and both tests pass. The full-size top simulated 270 to 490 cycles per second
+with the channel models in the loop.

@@ -1,0 +1,111 @@
+# =============================================================================
+# test_ser.py : lossy-channel SER against the double-precision receiver
+# =============================================================================
+
+import time
+
+import cocotb
+import numpy as np
+
+from nt_floatrx import FloatRx
+from nt_ref import N_SYM
+from nt_tb_channel import (WORD_ERROR_LIMIT, ChannelBench, record)
+
+RESULTS = "ser.json"
+SEED = 907
+SYMBOLS = 2_000_000
+WORDS = SYMBOLS // N_SYM
+RESET_CYCLES = 3
+SETTLE_CYCLES = 48          # commit plus FFE history before counting
+SER_RATIO_LIMIT = 1.2
+FLOAT_SEARCH = 2048
+
+
+async def ser_run(dut, name, mode, seed):
+    bench = ChannelBench(dut, name, seed, max_cycles=WORDS + 400, mode=mode)
+    bench.keep_adc = True
+    await bench.start(RESET_CYCLES)
+    regs = bench.regs
+
+    # committed set, CDR off, ADC phase fixed at the model's optimum
+    await bench.commit_set(bench.committed_set())
+    await bench.write(regs.addr("CTRL"), regs.put("CTRL", "TX_SRC", 3, 0))
+    start = bench.cycle + SETTLE_CYCLES
+    while bench.cycle < start - 1:
+        await bench.step()
+    counted_from = len(bench.rx_words)
+    while len(bench.rx_words) - counted_from < WORDS:
+        await bench.step()
+    rate = bench.rate()
+
+    codes = np.asarray(bench.pi_codes[start:])
+    bench.expect(not codes.any(), "o_pi_code with CTRL.CDR_EN clear", 0,
+                 int(codes[np.flatnonzero(codes)[0]]) if codes.any() else 0)
+    ctle = int(dut.o_ctle_code.value)
+    bench.expect(ctle == 8, "o_ctle_code of the committed set", 8, ctle)
+
+    # hardware errors against the far-end PRBS-31
+    words = bench.rx_words[counted_from:counted_from + WORDS]
+    reference = bench.reference
+    cycle, index, symbols = words[0]
+    offset, count = reference.align(symbols, index, RESET_CYCLES * N_SYM)
+    if reference.offset is None:
+        bench.fail(f"alignment of host word at cycle {cycle} to the far-end PRBS-31",
+                   f"at most {WORD_ERROR_LIMIT} symbol errors", count)
+    host = np.concatenate([entry[2] for entry in words])
+    first = index + reference.offset
+    sent = reference.sent(first + len(host))[first:first + len(host)]
+    hw_errors = int(np.count_nonzero(host != sent))
+    bad_words = int(np.count_nonzero(
+        (host != sent).reshape(-1, N_SYM).sum(axis=1) > WORD_ERROR_LIMIT))
+
+    # double-precision receiver on the same ADC samples
+    started = time.monotonic()
+    samples = np.concatenate(bench.adc_words).astype(float)
+    receiver = FloatRx(bench.setting)
+    if mode == "dfe":
+        decisions = receiver.detect_dfe(samples)
+    else:
+        decisions = receiver.detect_mlse(samples)
+    line = bench.tx.symbol_log().astype(np.int64)
+    float_offset = RESET_CYCLES * N_SYM
+    probe = decisions[first - float_offset:first - float_offset + N_SYM]
+    probe_errors = int(np.count_nonzero(probe != line[first:first + N_SYM]))
+    bench.expect(probe_errors <= WORD_ERROR_LIMIT,
+                 "double-precision decisions aligned to the far-end symbols",
+                 f"at most {WORD_ERROR_LIMIT} errors", probe_errors)
+    window = decisions[first - float_offset:first - float_offset + len(host)]
+    bench.expect(len(window) == len(host), "double-precision decisions available",
+                 len(host), len(window))
+    float_errors = int(np.count_nonzero(window != line[first:first + len(host)]))
+    model_seconds = time.monotonic() - started
+
+    hw_ser = hw_errors / len(host)
+    float_ser = float_errors / len(host)
+    ratio = hw_ser / float_ser if float_errors else float("inf")
+    summary = {"mode": mode, "symbols": len(host), "noise_rms": bench.channel.noise_rms,
+               "pi_code": bench.pi_optimum, "hw_errors": hw_errors,
+               "float_errors": float_errors, "hw_ser": hw_ser, "float_ser": float_ser,
+               "ratio": ratio, "misaligned_words": bad_words,
+               "cycles_per_second": round(rate, 1),
+               "model_seconds": round(model_seconds, 1)}
+    record(RESULTS, name, summary)
+    dut._log.info(f"{name}: {summary}")
+
+    bench.expect(float_errors > 0, f"double-precision {mode.upper()} errors on "
+                 f"{len(host)} symbols", "some, for a ratio", 0)
+    bench.expect(ratio <= SER_RATIO_LIMIT,
+                 f"{mode.upper()} hardware SER over the double-precision model",
+                 f"at most {SER_RATIO_LIMIT} (model {float_errors} errors, "
+                 f"SER {float_ser:.3g})",
+                 f"{ratio:.3f} ({hw_errors} errors, SER {hw_ser:.3g})")
+
+
+@cocotb.test()
+async def test_ser_dfe(dut):
+    await ser_run(dut, "test_ser_dfe", "dfe", SEED)
+
+
+@cocotb.test()
+async def test_ser_mlse(dut):
+    await ser_run(dut, "test_ser_mlse", "mlse", SEED + 1)
