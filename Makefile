@@ -14,7 +14,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw sweep clean
+.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep sweep clean
 
 # Per-landing CI: the test command of the README
 ci:
@@ -114,7 +114,11 @@ mutants:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py -j $(JOBS)
 
 mutants-draw:
-	bash dv/mutants/draw.sh $(UNITS)
+	$(PYTHON) dv/mutants/draw.py $(UNITS)
+
+# Offset sweep of the closed timing loop (outside CI)
+cdr-sweep:
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py cdrsweep -j $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Metric sweep of the sequence detector (outside CI)

@@ -47,7 +47,16 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/cdr",
     },
+    # Offset sweep of the closed timing loop, about 8 minutes, outside CI
+    "cdrsweep": {
+        "top": "nt_top",
+        "filelist": "rtl/nt_top.f",
+        "params": {},
+        "tests": "dv/tests/sweep",
+        "build": "top",
+    },
 }
+OUTSIDE_CI = {"cdrsweep"}
 
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
@@ -83,9 +92,13 @@ def known_failures():
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
+def build_dir_of(name):
+    return BUILD / CONFIGS[name].get("build", name)
+
+
 def build(name):
     config = CONFIGS[name]
-    build_dir = BUILD / name
+    build_dir = build_dir_of(name)
     build_dir.mkdir(parents=True, exist_ok=True)
     control = build_dir / "public.vlt"
     control.write_text(
@@ -126,7 +139,7 @@ def build(name):
 # -----------------------------------------------------------------------------
 def run_module(name, module, seed):
     config = CONFIGS[name]
-    build_dir = BUILD / name
+    build_dir = build_dir_of(name)
     test_dir = build_dir / "run" / module
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
@@ -188,7 +201,7 @@ def parse_results(module, results):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("configs", nargs="*", default=list(CONFIGS))
+    parser.add_argument("configs", nargs="*", default=[name for name in CONFIGS if name not in OUTSIDE_CI])
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("-k", "--filter", default="", help="module name pattern")
     parser.add_argument("--seed", type=int, default=1)
@@ -203,7 +216,8 @@ def main():
         modules = [path.stem for path in tests if args.filter in path.stem]
         if not modules:
             continue
-        builds.append(name)
+        if all(build_dir_of(other) != build_dir_of(name) for other in builds):
+            builds.append(name)
         work += [(name, module) for module in modules]
 
     # Configurations build side by side, each with its share of the jobs
