@@ -90,8 +90,73 @@ reduced configurations allow.
 The DFE seed loop, the one-mux loop of the look-ahead design, closes with more
 than 2.6 ns of slack in the full-size `nt_lbdfe` run.
 
+The lane figures below come from the cocotb tests on the full-size `nt_top`
+(`make test`, module and test named) and from the model runs named.
+
+| Figure | Target | Measured | Where |
+|---|---|---|---|
+| Latency, DFE mode, worst symbol, m = 0 and 7 | at most 16 cycles | 15 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
+| Latency, MLSE mode, worst symbol | at most 22 cycles | 20 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
+| SER, DFE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.085e-4 against 9.9e-5 (1.096x) | `test_ser::test_ser_dfe` |
+| SER, MLSE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.37e-4 against 1.15e-4 (1.191x) | `test_ser::test_ser_mlse` |
+| Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
+| Largest frequency offset that locks | 200 ppm | +60 ppm | `make cdr-sweep` |
+| Mutants run, killed | 30 in all, each caught | 14 drawn so far, 14 killed | `make mutants` |
+| Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
+
 ## Known issues
 
 The list below holds every failing test, missed target and feature not yet
 built, one line each with its reason. Tests named here in the form
 `module::test` run in CI and do not fail it.
+
+Failing tests:
+
+- `test_cdr_loop::test_lock_plus_50ppm`, `test_cdr_loop::test_lock_minus_50ppm`,
+  `test_cdr_loop::test_lock_plus_90ppm`, `test_cdr_loop::test_lock_minus_90ppm`
+  and `test_cdr_loop::test_wrap_start_90ppm`: with the fast-acquire gains the
+  loop does not pull in at 50 ppm and above within the acquisition budget, and
+  with 64-cycle lock windows the lock detector reports lock while the phase is
+  still slipping. The largest offset that locks in `make cdr-sweep` is +60 ppm.
+- `test_cdr_loop::test_lock_plus_200ppm` and `test_cdr_loop::test_lock_minus_200ppm`:
+  the one-step-per-cycle limit of the PI code caps tracking at 97.7 ppm, below
+  the 200 ppm of the cold-start requirement. The two requirements conflict and
+  the one-step limit is kept until the customer rules.
+- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`:
+  at main-cursor position 3 the sign-sign loops split the first post-cursor
+  between c(m+1) and h1, and the MSE settles 1.6 times above the margin over
+  the double-precision MMSE solution.
+- `test_faults::test_fault_before_capture`: under the sequencer the levels
+  barely adapt in 1,500 cycles and no candidate is promoted before the planned
+  fault, so the case of a fault just before a capture is never reached.
+
+Missed targets and open items:
+
+- The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words
+  of decisions from reset). Unbounded engines (abc pdr, k-induction) did not
+  close.
+- `make pnr` on `nt_lbdfe` at 32 symbols stops in clock-tree synthesis: hold
+  repair of 3,282 flop-to-flop endpoints at -43 ps reaches the buffer limit,
+  after a first run that failed on input hold. No layout figure exists for any
+  unit, and the synthesized netlist has not been simulated from X.
+- The full-size top simulates at 150 to 490 cycles per second, well below the
+  thousands the review plan assumed, so long closed-loop runs take minutes.
+- The full-size FFE and sequence detector are about 1,000,000 cells each by
+  extrapolation from their 16-symbol runs and have not been synthesized at
+  full size. `nt_tx` is about 48,000 cells at full size, above the layout
+  limit, so its layout must run at a reduced size.
+- A SLICE write that strobes only the gain lanes also drops that cycle's offset
+  adaptation step, because `nt_rxfe` has one write enable for both fields. The
+  specification keeps the hardware update of an unwritten field.
+- The divergence guard can fire during acquisition while the window MSE is
+  still above `GUARD.MSE_LIMIT`, and the flag is sticky until a restore or
+  commit.
+- The sequencer clears its rollback streak when it reaches tracking, so a fault
+  that recurs just after tracking never leads to the fallback.
+- The reset `ADAPT_CTRL.VGA_TARGET` of 64 is above what the reference channel
+  reaches at the largest VGA code, so the tests on that channel write 25.
+- The fault campaign runs three injections, not the twenty of the requirements.
+- Coverage is not yet measured; the cold start on the channel at 0 ppm, the
+  long tracking run with every other tap adapting and convergence against the
+  double-precision model in MLSE mode from random coefficients are not yet
+  written as tests.
