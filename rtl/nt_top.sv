@@ -507,8 +507,8 @@ module nt_top
   // The PI code moves at most one step per cycle
   a_pi_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_pi_code == $past(o_pi_code)) || (o_pi_code == PI_W'($past(o_pi_code) + 1'b1))
-      || (o_pi_code == PI_W'($past(o_pi_code) - 1'b1)));
+      (o_pi_code == $past(o_pi_code)) || (o_pi_code == $past(o_pi_code) + 1'b1)
+      || (o_pi_code == $past(o_pi_code) - 1'b1));
 `endif
 
 endmodule
