@@ -36,12 +36,14 @@ module nt_mlse
   localparam int ST_END = LEVELS + 4;  // tail step
   localparam int LATENCY = LEVELS + 5;  // decisions
 
-  typedef logic [STATES-1:0][STATES-1:0][BLOCK_W-1:0] block_mat_t;
-  typedef logic [STATES-1:0][START_W-1:0] start_vec_t;
-  typedef logic [STATES-1:0][MID_W-1:0] mid_vec_t;
-  typedef logic [STATES-1:0][END_W-1:0] end_vec_t;
+  // Internal arrays are unpacked and the loops of the unit are kept rolled
+  // (unroll_disable), so that Verilator indexes plain arrays of narrow words
+  // instead of generating code for every element of the word.
+  typedef logic [BLOCK_W-1:0] block_mat_t[STATES][STATES];
+  typedef logic [START_W-1:0] start_vec_t[STATES];
+  typedef logic [MID_W-1:0] mid_vec_t[STATES];
+  typedef logic [END_W-1:0] end_vec_t[STATES];
   typedef sym_t [STATES-1:0] state_vec_t;
-  typedef arg_mat_t [BLK-1:1] node_arg_t;
   typedef logic signed [PROD_W-1:0] product_t;
 
   // ===========================================================================
@@ -50,10 +52,10 @@ module nt_mlse
   // F(p) = rnd(a L(p) / 2^8), rounded half away from zero.
   localparam product_t HALF = product_t'(2 ** (A_W - 1));
 
-  product_t    [STATES-1:0] product;
-  product_t    [STATES-1:0] feedback;
-  expect_mat_t              expect_nxt;
-  expect_mat_t              expect_r;
+  product_t [STATES-1:0] product;
+  product_t [STATES-1:0] feedback;
+  expect_t               expect_nxt[STATES][STATES];
+  expect_t               expect_r  [STATES][STATES];
 
   always_comb begin
     for (int p = 0; p < STATES; p++) begin
@@ -98,22 +100,25 @@ module nt_mlse
   // ===========================================================================
   // Block matrices
   // ===========================================================================
-  block_mat_t [BLOCKS-1:0] block;
-  node_arg_t  [BLOCKS-1:0] node_arg;
+  // The tree argmins are held inside the tree until the trace-back stage.
+  localparam int ARG_HOLD = ST_END - ST_BLOCK;
 
-  for (genvar b = 0; b < BLOCKS; b++) begin : g_tree
-    nt_mlse_tree #(
-        .BLK(BLK)
-    ) u_tree (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_y     (i_y[b*BLK+:BLK]),
-        .i_valid (i_valid),
-        .i_expect(expect_r),
-        .o_block (block[b]),
-        .o_arg   (node_arg[b])
-    );
-  end
+  block_mat_t block   [BLOCKS];
+  arg_mat_t   node_arg[LEVELS][N_SYM/2];
+
+  nt_mlse_tree #(
+      .N_SYM(N_SYM),
+      .BLK  (BLK),
+      .DELAY(ARG_HOLD)
+  ) u_tree (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_y     (i_y),
+      .i_valid (i_valid),
+      .i_expect(expect_r),
+      .o_block (block),
+      .o_arg   (node_arg)
+  );
 
   // ===========================================================================
   // Warm-up metrics
@@ -128,15 +133,16 @@ module nt_mlse
     return (high < low) ? high : low;
   endfunction
 
-  start_vec_t [BLOCKS-1:0] column_min;
-  start_vec_t [BLOCKS-1:0] start_nxt;
-  start_vec_t [BLOCKS-1:0] start_r;
-  start_vec_t              carry_r;
-  block_mat_t [BLOCKS-1:0] start_block_r;
-  start_vec_t              column;
+  logic       [STATES-1:0][START_W-1:0] column;
+  start_vec_t                           column_min   [BLOCKS];
+  start_vec_t                           start_nxt    [BLOCKS];
+  start_vec_t                           start_r      [BLOCKS];
+  start_vec_t                           carry_r;
+  block_mat_t                           start_block_r[BLOCKS];
 
   always_comb begin
     column = '0;
+    /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
       for (int q = 0; q < STATES; q++) begin
         for (int p = 0; p < STATES; p++) begin
@@ -146,6 +152,7 @@ module nt_mlse
       end
     end
     start_nxt[0] = carry_r;
+    /* verilator unroll_disable */
     for (int b = 1; b < BLOCKS; b++) begin
       start_nxt[b] = column_min[b-1];
     end
@@ -153,7 +160,7 @@ module nt_mlse
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carry_r <= '0;
+      carry_r <= '{default: '0};
     end else if (valid_r[ST_BLOCK]) begin
       carry_r <= column_min[BLOCKS-1];
     end
@@ -167,22 +174,21 @@ module nt_mlse
   // ===========================================================================
   // Block step
   // ===========================================================================
-  mid_vec_t   [BLOCKS-1:0] block_end;
-  state_vec_t [BLOCKS-1:0] block_arg;
-  mid_vec_t   [BLOCKS-1:0] block_end_r;
-  state_vec_t [BLOCKS-1:0] block_arg_r;
+  mid_vec_t   block_end  [BLOCKS];
+  state_vec_t block_arg  [BLOCKS];
+  mid_vec_t   block_end_r[BLOCKS];
+  state_vec_t block_arg_r[BLOCKS];
 
-  for (genvar b = 0; b < BLOCKS; b++) begin : g_block_step
-    nt_mlse_step #(
-        .IN_W   (START_W),
-        .BLOCK_W(BLOCK_W)
-    ) u_step (
-        .i_metric(start_r[b]),
-        .i_block (start_block_r[b]),
-        .o_metric(block_end[b]),
-        .o_arg   (block_arg[b])
-    );
-  end
+  nt_mlse_step #(
+      .BLOCKS (BLOCKS),
+      .IN_W   (START_W),
+      .BLOCK_W(BLOCK_W)
+  ) u_block_step (
+      .i_metric(start_r),
+      .i_block (start_block_r),
+      .o_metric(block_end),
+      .o_arg   (block_arg)
+  );
 
   always_ff @(posedge i_clk) begin
     block_end_r <= block_end;
@@ -195,57 +201,81 @@ module nt_mlse
   // The tail of the last block is block 0 of the next word, one stage behind.
   // It is taken as all zero when that word is not valid, so that the window
   // never reads an undefined word.
-  block_mat_t [BLOCKS-1:0] tail;
+  block_mat_t tail[BLOCKS];
 
   if (BLOCKS > 1) begin : g_tail
-    block_mat_t [BLOCKS-2:0] tail_r;
+    block_mat_t tail_r[BLOCKS-1];
 
     always_ff @(posedge i_clk) begin
-      tail_r <= start_block_r[BLOCKS-1:1];
+      /* verilator unroll_disable */
+      for (int b = 0; b < BLOCKS - 1; b++) begin
+        tail_r[b] <= start_block_r[b+1];
+      end
     end
 
-    assign tail[BLOCKS-2:0] = tail_r;
+    for (genvar b = 0; b < BLOCKS - 1; b++) begin : g_copy
+      assign tail[b] = tail_r[b];
+    end
   end
 
-  assign tail[BLOCKS-1] = valid_r[ST_START] ? start_block_r[0] : '0;
+  always_comb begin
+    if (valid_r[ST_START]) begin
+      tail[BLOCKS-1] = start_block_r[0];
+    end else begin
+      tail[BLOCKS-1] = '{default: '0};
+    end
+  end
 
-  end_vec_t   [BLOCKS-1:0] window_end;
-  state_vec_t [BLOCKS-1:0] tail_arg;
-  end_vec_t   [BLOCKS-1:0] window_end_r;
-  state_vec_t [BLOCKS-1:0] tail_arg_r;
-  state_vec_t [BLOCKS-1:0] block_arg_hold_r;
+  end_vec_t   window_end      [BLOCKS];
+  state_vec_t tail_arg        [BLOCKS];
+  sym_t       end_state       [BLOCKS];
+  sym_t       end_state_r     [BLOCKS];
+  state_vec_t tail_arg_r      [BLOCKS];
+  state_vec_t block_arg_hold_r[BLOCKS];
 
-  for (genvar b = 0; b < BLOCKS; b++) begin : g_tail_step
-    nt_mlse_step #(
-        .IN_W   (MID_W),
-        .BLOCK_W(BLOCK_W)
-    ) u_step (
-        .i_metric(block_end_r[b]),
-        .i_block (tail[b]),
-        .o_metric(window_end[b]),
-        .o_arg   (tail_arg[b])
-    );
+  nt_mlse_step #(
+      .BLOCKS (BLOCKS),
+      .IN_W   (MID_W),
+      .BLOCK_W(BLOCK_W)
+  ) u_tail_step (
+      .i_metric(block_end_r),
+      .i_block (tail),
+      .o_metric(window_end),
+      .o_arg   (tail_arg)
+  );
+
+  // The window end state is chosen in this stage rather than in the
+  // trace-back, which keeps the trace-back stage within the clock at the slow
+  // corner.
+  function automatic sym_t best_state(input logic [STATES-1:0][END_W-1:0] cand);
+    logic             low_pick;
+    logic             high_pick;
+    logic [END_W-1:0] low;
+    logic [END_W-1:0] high;
+    low_pick  = cand[1] < cand[0];
+    low       = low_pick ? cand[1] : cand[0];
+    high_pick = cand[3] < cand[2];
+    high      = high_pick ? cand[3] : cand[2];
+    return (high < low) ? {1'b1, high_pick} : {1'b0, low_pick};
+  endfunction
+
+  logic [STATES-1:0][END_W-1:0] window;
+
+  always_comb begin
+    window = '0;
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int q = 0; q < STATES; q++) begin
+        window[q] = window_end[b][q];
+      end
+      end_state[b] = best_state(window);
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    window_end_r     <= window_end;
+    end_state_r      <= end_state;
     tail_arg_r       <= tail_arg;
     block_arg_hold_r <= block_arg_r;
-  end
-
-  // ===========================================================================
-  // Tree argmins
-  // ===========================================================================
-  // Held from the block matrix stage to the trace-back stage.
-  localparam int ARG_HOLD = ST_END - ST_BLOCK;
-
-  node_arg_t [ARG_HOLD-1:0][BLOCKS-1:0] node_arg_r;
-
-  always_ff @(posedge i_clk) begin
-    node_arg_r[0] <= node_arg;
-    for (int k = 1; k < ARG_HOLD; k++) begin
-      node_arg_r[k] <= node_arg_r[k-1];
-    end
   end
 
   // ===========================================================================
@@ -254,18 +284,16 @@ module nt_mlse
   sym_t [N_SYM-1:0] dec;
   sym_t [N_SYM-1:0] dec_r;
 
-  for (genvar b = 0; b < BLOCKS; b++) begin : g_trace
-    nt_mlse_trace #(
-        .BLK  (BLK),
-        .END_W(END_W)
-    ) u_trace (
-        .i_end_metric(window_end_r[b]),
-        .i_tail_arg  (tail_arg_r[b]),
-        .i_block_arg (block_arg_hold_r[b]),
-        .i_node_arg  (node_arg_r[ARG_HOLD-1][b]),
-        .o_dec       (dec[b*BLK+:BLK])
-    );
-  end
+  nt_mlse_trace #(
+      .N_SYM(N_SYM),
+      .BLK  (BLK)
+  ) u_trace (
+      .i_end_state(end_state_r),
+      .i_tail_arg (tail_arg_r),
+      .i_block_arg(block_arg_hold_r),
+      .i_node_arg (node_arg),
+      .o_dec      (dec)
+  );
 
   always_ff @(posedge i_clk) begin
     dec_r <= dec;
@@ -283,12 +311,45 @@ module nt_mlse
   end
 
 `ifndef SYNTHESIS
+  // Packed copy of the carry for the sampled-value functions
+  logic [STATES-1:0][START_W-1:0] carry_word;
+
+  always_comb begin
+    for (int q = 0; q < STATES; q++) begin
+      carry_word[q] = carry_r[q];
+    end
+  end
+
+  // Window end state is the lowest index of the minimum
+  logic end_ok;
+
+  always_comb begin
+    end_ok = 1'b1;
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int q = 0; q < STATES; q++) begin
+        if (window_end[b][end_state[b]] > window_end[b][q]) end_ok = 1'b0;
+        if (sym_t'(q) < end_state[b] && window_end[b][end_state[b]] >= window_end[b][q]) begin
+          end_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    a_end_state :
+    assert (end_ok)
+    else $error("end state is not the lowest-index minimum");
+  end
+
   a_valid_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, LATENCY))
   else $error("o_valid without a valid input %0d cycles before", LATENCY);
 
   a_carry_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[ST_BLOCK] |=> $stable(carry_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[ST_BLOCK] |=> $stable(
+      carry_word
+  ))
   else $error("warm-up carry changed without a valid word");
 
   a_dec_known :

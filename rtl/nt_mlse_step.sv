@@ -1,24 +1,21 @@
 // =============================================================================
-// nt_mlse_step.sv : vector step through a block matrix
+// nt_mlse_step.sv : vector steps through the block matrices
 // =============================================================================
 
 module nt_mlse_step
   import nt_pkg::*;
   import nt_mlse_pkg::*;
 #(
+    parameter  int BLOCKS  = NT_SYMS / NT_BLK,
     parameter  int IN_W    = BM_W + 4,
     parameter  int BLOCK_W = BM_W + 4,
     localparam int OUT_W   = ((IN_W > BLOCK_W) ? IN_W : BLOCK_W) + 1
 ) (
-    input  logic [STATES-1:0][  IN_W-1:0]              i_metric,
-    input  logic [STATES-1:0][STATES-1:0][BLOCK_W-1:0] i_block,
-    output logic [STATES-1:0][ OUT_W-1:0]              o_metric,
-    output sym_t [STATES-1:0]                          o_arg
+    input  logic [   IN_W-1:0] i_metric[BLOCKS][STATES],
+    input  logic [BLOCK_W-1:0] i_block [BLOCKS][STATES][STATES],
+    output logic [  OUT_W-1:0] o_metric[BLOCKS][STATES],
+    output sym_t [STATES-1:0]  o_arg   [BLOCKS]
 );
-
-  // Kept as one shared model in Verilator, because inlining every instance
-  // multiplies the generated code and the build time.
-  /* verilator no_inline_module */
 
   // ===========================================================================
   // Lowest candidate
@@ -46,11 +43,15 @@ module nt_mlse_step
 
   always_comb begin
     path = '0;
-    for (int q = 0; q < STATES; q++) begin
-      for (int p = 0; p < STATES; p++) begin
-        path[p] = OUT_W'(i_metric[p]) + OUT_W'(i_block[p][q]);
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS; b++) begin
+      /* verilator unroll_disable */
+      for (int q = 0; q < STATES; q++) begin
+        for (int p = 0; p < STATES; p++) begin
+          path[p] = OUT_W'(i_metric[b][p]) + OUT_W'(i_block[b][p][q]);
+        end
+        {o_arg[b][q], o_metric[b][q]} = lowest(path);
       end
-      {o_arg[q], o_metric[q]} = lowest(path);
     end
   end
 
@@ -58,19 +59,23 @@ module nt_mlse_step
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Same rule as the composition cell, one flag per step
+  // Same rule as the composition, one flag for every block
   logic [OUT_W-1:0] total;
   logic             step_ok;
 
   always_comb begin
     total   = '0;
     step_ok = 1'b1;
-    for (int q = 0; q < STATES; q++) begin
-      for (int p = 0; p < STATES; p++) begin
-        total = OUT_W'(i_metric[p]) + OUT_W'(i_block[p][q]);
-        if (o_metric[q] > total) step_ok = 1'b0;
-        if (sym_t'(p) < o_arg[q] && o_metric[q] >= total) step_ok = 1'b0;
-        if (sym_t'(p) == o_arg[q] && o_metric[q] != total) step_ok = 1'b0;
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS; b++) begin
+      /* verilator unroll_disable */
+      for (int q = 0; q < STATES; q++) begin
+        for (int p = 0; p < STATES; p++) begin
+          total = OUT_W'(i_metric[b][p]) + OUT_W'(i_block[b][p][q]);
+          if (o_metric[b][q] > total) step_ok = 1'b0;
+          if (sym_t'(p) < o_arg[b][q] && o_metric[b][q] >= total) step_ok = 1'b0;
+          if (sym_t'(p) == o_arg[b][q] && o_metric[b][q] != total) step_ok = 1'b0;
+        end
       end
     end
   end

@@ -1,36 +1,35 @@
 // =============================================================================
-// nt_mlse_tree.sv : block matrix of one block and its argmins
+// nt_mlse_tree.sv : block matrices of one word and their argmins
 // =============================================================================
 
 module nt_mlse_tree
   import nt_pkg::*;
   import nt_mlse_pkg::*;
 #(
+    parameter  int N_SYM   = NT_SYMS,
     parameter  int BLK     = NT_BLK,
+    parameter  int DELAY   = 0,
+    localparam int BLOCKS  = N_SYM / BLK,
     localparam int LEVELS  = $clog2(BLK),
     localparam int BLOCK_W = BM_W + LEVELS
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  ffe_out_t    [   BLK-1:0]                          i_y,
-    input  logic                                              i_valid,
-    input  expect_mat_t                                       i_expect,
-    output logic        [STATES-1:0][STATES-1:0][BLOCK_W-1:0] o_block,
-    output arg_mat_t    [   BLK-1:1]                          o_arg
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  ffe_out_t [  N_SYM-1:0] i_y,
+    input  logic                   i_valid,
+    input  expect_t                i_expect[STATES][ STATES],
+    output logic     [BLOCK_W-1:0] o_block [BLOCKS][ STATES][STATES],
+    output arg_mat_t               o_arg   [LEVELS][N_SYM/2]
 );
-
-  // Kept as one shared model in Verilator, because inlining every instance
-  // multiplies the generated code and the build time.
-  /* verilator no_inline_module */
 
   // ===========================================================================
   // Branch metrics
   // ===========================================================================
-  metric_mat_t [BLK-1:0] metric;
-  metric_mat_t [BLK-1:0] metric_r;
+  metric_t metric  [N_SYM][STATES][STATES];
+  metric_t metric_r[N_SYM][STATES][STATES];
 
   nt_mlse_bm #(
-      .BLK(BLK)
+      .N_SYM(N_SYM)
   ) u_bm (
       .i_y     (i_y),
       .i_expect(i_expect),
@@ -44,20 +43,22 @@ module nt_mlse_tree
   // ===========================================================================
   // Composition levels
   // ===========================================================================
-  // Level l forms the products of pairs of level l-1 in symbol order. Its
-  // argmins are delayed so that every level leaves with the block matrix, and
-  // node j of level l is output as heap node (BLK >> l) + j.
+  // Level l forms the products of pairs of level l-1 in symbol order, over the
+  // whole word, so node j of level l belongs to block j / (BLK >> l). Its
+  // argmins are delayed so that every level leaves DELAY cycles after the block
+  // matrix. Row d of o_arg holds the level of depth d below the block root.
+  // Every row is as wide as level 1, and the shorter rows are padded with
+  // zeros that the trace-back never reads.
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
-    localparam int NODES = BLK >> level;
+    localparam int NODES = N_SYM >> level;
     localparam int IN_W = BM_W + level - 1;
     localparam int OUT_W = IN_W + 1;
-    localparam int HOLD = LEVELS - level + 1;
+    localparam int HOLD = LEVELS - level + 1 + DELAY;
 
-    logic     [NODES-1:0][       1:0][STATES-1:0][STATES-1:0][IN_W-1:0] operand;
-    logic     [NODES-1:0][STATES-1:0][STATES-1:0][ OUT_W-1:0]           value;
-    logic     [NODES-1:0][STATES-1:0][STATES-1:0][ OUT_W-1:0]           value_r;
-    arg_mat_t [NODES-1:0]                                               arg;
-    arg_mat_t [ HOLD-1:0][ NODES-1:0]                                   arg_r;
+    logic     [ IN_W-1:0] operand[2*NODES] [STATES][STATES];
+    logic     [OUT_W-1:0] value  [  NODES] [STATES][STATES];
+    logic     [OUT_W-1:0] value_r[  NODES] [STATES][STATES];
+    arg_mat_t             arg    [  NODES];
 
     if (level == 1) begin : g_leaf
       assign operand = metric_r;
@@ -65,25 +66,39 @@ module nt_mlse_tree
       assign operand = g_level[level-1].value_r;
     end
 
-    for (genvar j = 0; j < NODES; j++) begin : g_node
-      nt_mlse_compose #(
-          .IN_W(IN_W)
-      ) u_compose (
-          .i_first (operand[j][0]),
-          .i_second(operand[j][1]),
-          .o_value (value[j]),
-          .o_arg   (arg[j])
-      );
-
-      assign o_arg[NODES+j] = arg_r[HOLD-1][j];
-    end
+    nt_mlse_compose #(
+        .NODES(NODES),
+        .IN_W (IN_W)
+    ) u_compose (
+        .i_operand(operand),
+        .o_value  (value),
+        .o_arg    (arg)
+    );
 
     always_ff @(posedge i_clk) begin
-      value_r  <= value;
-      arg_r[0] <= arg;
-      for (int k = 1; k < HOLD; k++) begin
-        arg_r[k] <= arg_r[k-1];
+      value_r <= value;
+    end
+
+    // Every stage of the argmin delay is its own array, so that Verilator
+    // copies it whole instead of one element at a time.
+    for (genvar k = 0; k < HOLD; k++) begin : g_hold
+      arg_mat_t arg_r[NODES];
+
+      if (k == 0) begin : g_first
+        always_ff @(posedge i_clk) begin
+          arg_r <= arg;
+        end
+      end else begin : g_next
+        always_ff @(posedge i_clk) begin
+          arg_r <= g_hold[k-1].arg_r;
+        end
       end
+    end
+
+    assign o_arg[LEVELS-level][0:NODES-1] = g_hold[HOLD-1].arg_r;
+
+    if (NODES < N_SYM / 2) begin : g_pad
+      assign o_arg[LEVELS-level][NODES:N_SYM/2-1] = '{default: '0};
     end
   end
 
@@ -96,6 +111,7 @@ module nt_mlse_tree
   // valid_r[l] marks level l in its register stage. An entry of level l is a
   // sum of 2^l metrics, which bounds it below its width.
   logic [LEVELS:0] valid_r;
+  logic [LEVELS:1] bounded;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,25 +122,30 @@ module nt_mlse_tree
   end
 
   for (genvar level = 1; level <= LEVELS; level++) begin : g_bound
-    logic bounded;
+    logic level_ok;
 
     always_comb begin
-      bounded = 1'b1;
-      for (int j = 0; j < (BLK >> level); j++) begin
+      level_ok = 1'b1;
+      /* verilator unroll_disable */
+      for (int j = 0; j < (N_SYM >> level); j++) begin
+        /* verilator unroll_disable */
         for (int p = 0; p < STATES; p++) begin
+          /* verilator unroll_disable */
           for (int q = 0; q < STATES; q++) begin
             if (g_level[level].value_r[j][p][q] > (BM_W + level)'(BM_MAX << level)) begin
-              bounded = 1'b0;
+              level_ok = 1'b0;
             end
           end
         end
       end
     end
 
-    a_bounded :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[level] |-> bounded)
-    else $error("level %0d metric out of range", level);
+    assign bounded[level] = level_ok;
   end
+
+  a_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &(bounded | ~valid_r[LEVELS:1]))
+  else $error("tree metric out of range");
 `endif
 
 endmodule

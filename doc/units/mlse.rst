@@ -18,8 +18,10 @@ tree order and every tie-break are those of the Nitre-DSP Lane Interface
 Specification, section Sequence detector. This document gives the structure,
 the pipeline and the choices that the specification leaves to the unit.
 
-The unit is built from the modules below. One tree, one pair of vector steps
-and one trace-back are placed for every block of the word.
+The unit is built from the modules below. Each module is placed once and
+covers the whole word, so its logic is a set of loops over the blocks or the
+tree nodes of the word. The synthesized logic is the same as one copy per
+block.
 
 .. table:: Modules
 
@@ -27,14 +29,14 @@ and one trace-back are placed for every block of the word.
    Module                Function
    ====================  =======================================================
    ``nt_mlse``           expected values, valid and mode pipeline, warm-up carry,
-                         window steps and decision register
+                         window steps, window end states and decision register
    ``nt_mlse_tree``      branch metric register and the composition levels of
-                         one block, with the argmin delay lines
-   ``nt_mlse_bm``        branch metrics of one block, combinational
-   ``nt_mlse_compose``   (min, +) product of two 4 x 4 matrices with argmins
-   ``nt_mlse_step``      vector step through a block matrix with argmins
-   ``nt_mlse_trace``     end state, block-end and block-start states, and the
-                         expansion of the block through the stored argmins
+                         the word, with the argmin delay lines up to stage 8
+   ``nt_mlse_bm``        branch metrics of the word, combinational
+   ``nt_mlse_compose``   (min, +) products of one tree level, with argmins
+   ``nt_mlse_step``      vector steps of every block through its matrix
+   ``nt_mlse_trace``     block-end and block-start states, and the expansion of
+                         every block through the stored argmins
    ``nt_mlse_pkg``       sizes and matrix types of the unit
    ====================  =======================================================
 
@@ -45,18 +47,18 @@ The ports are listed below. Every port is synchronous to ``i_clk``.
 
 .. table:: Ports
 
-   ===============  ===  ========================  =====  ==========================================
-   Name             Dir  Type                      Reset  Description
-   ===============  ===  ========================  =====  ==========================================
-   ``i_clk``        in   logic                     --     DSP clock
-   ``i_rst_n``      in   logic                     --     synchronous reset, active low
-   ``i_y``          in   ``ffe_out_t [N_SYM-1:0]``  --     FFE output word
-   ``i_valid``      in   logic                     --     word valid
-   ``i_coef_next``  in   ``coef_t``                --     set of the word presented in the next cycle
-   ``o_dec``        out  ``sym_t [N_SYM-1:0]``     --     decisions, level indices 0 to 3
-   ``o_valid``      out  logic                     0      word valid of ``o_dec``
-   ``o_mode``       out  ``det_mode_e``            DFE    detector mode of the set of ``o_dec``
-   ===============  ===  ========================  =====  ==========================================
+   ===============  ===  ==========================  =====  ==========================================
+   Name             Dir  Type                        Reset  Description
+   ===============  ===  ==========================  =====  ==========================================
+   ``i_clk``        in   logic                       --     DSP clock
+   ``i_rst_n``      in   logic                       --     synchronous reset, active low
+   ``i_y``          in   ``ffe_out_t [N_SYM-1:0]``   --     FFE output word
+   ``i_valid``      in   logic                       --     word valid
+   ``i_coef_next``  in   ``coef_t``                  --     set of the word presented in the next cycle
+   ``o_dec``        out  ``sym_t [N_SYM-1:0]``       --     decisions, level indices 0 to 3
+   ``o_valid``      out  logic                       0      word valid of ``o_dec``
+   ``o_mode``       out  ``det_mode_e``              DFE    detector mode of the set of ``o_dec``
+   ===============  ===  ==========================  =====  ==========================================
 
 The parameters are ``N_SYM`` (default 160) and ``BLK`` (default 16). ``N_SYM``
 must be a multiple of ``BLK`` and ``BLK`` a power of two, which is checked at
@@ -68,7 +70,9 @@ Pipeline
 
 A word presented on ``i_y`` in cycle t leaves on ``o_dec`` in cycle t + 9 with
 ``BLK`` = 16. The latency is ``log2(BLK)`` + 5 cycles in general. Every stage
-holds at most one composition level or one vector step. The stages are listed
+holds at most one composition level or one vector step. Stage 8 also
+chooses the window end state, so that the trace-back stage fits the clock at
+the slow corner. The stages are listed
 below, numbered by the register that ends them.
 
 .. table:: Stages (BLK = 16)
@@ -84,7 +88,7 @@ below, numbered by the register that ends them.
    5      block matrices and argmins
    6      warm-up metrics v0, block matrices, argmins
    7      block-end metrics v1 and step argmins, tail matrices
-   8      window-end metrics v2 and step argmins
+   8      window end state e2 and step argmins
    9      decisions
    =====  ====================================================================
 
@@ -162,21 +166,37 @@ The assertions below are compiled for simulation and left out of synthesis.
    ====================  ======================================================
    ``nt_mlse``           ``o_valid`` implies a valid input 9 cycles earlier,
                          the carry changes only with a valid word in stage 5,
-                         valid words and the control outputs carry no X
+                         valid words and the control outputs carry no X, the
+                         window end state is the lowest index of the minimum
    ``nt_mlse_tree``      every product entry of a valid word is below its
                          level bound
    ``nt_mlse_bm``        every metric equals the formula evaluated in integers
    ``nt_mlse_compose``   every product is the minimum over the middle state,
                          its argmin gives that value, no lower index ties it
    ``nt_mlse_step``      the same three properties for the vector step
-   ``nt_mlse_trace``     the window end state is the lowest index of the
-                         minimum
+   ``nt_mlse_trace``     the last decision of every block is its block-end
+                         state
    ====================  ======================================================
 
 Simulation
 ==========
 
-The tree, metric, composition, step and trace-back modules carry a Verilator
-``no_inline_module`` directive. Each is then compiled as one shared model
-instead of one copy per instance, which keeps the generated code and the build
-time of the full-size lane down.
+The RTL is written so that Verilator keeps its loops as loops. Matrices and
+vectors inside the unit are unpacked arrays of narrow words, and each argmin
+matrix is one packed 32-bit word per tree node. The loops over symbols, blocks,
+nodes and states carry the Verilator ``unroll_disable`` directive, and only the
+four-way loops that gather the candidates of one minimum are unrolled. Each
+stage of an argmin delay line is its own array, so that Verilator copies it
+whole. Without these rules the full-size unit generates tens of megabytes of
+C++ and dominates the build time of the lane.
+
+The Yosys slang front end unrolls at most 4,000 loop iterations per process,
+counting the iterations of every nesting level. The largest process is the
+branch metric loop, with 21 iterations per symbol (3,360 at full size). A word
+of 176 symbols still elaborates and one of 192 does not, so a wider word needs
+a higher limit or a split loop.
+
+The argmins of the tree levels are delivered to the trace-back as one array
+with a row per depth below the block root. A row is as wide as the level 1
+row, and the entries past the end of a higher level are tied to zero and never
+read.
