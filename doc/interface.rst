@@ -204,7 +204,7 @@ level indices 0 to 3 for the nominal symbols -3, -1, +1 and +3.
    feedback F(p)           s12        FFE output LSB
    doubled threshold U     s12        twice the FFE output LSB
    error sample e          s12        FFE output LSB
-   MLSE branch metric      u10        section `Sequence detector`_
+   MLSE branch metric      u8         section `Sequence detector`_
    TX FIR tap              s6         DAC LSB per unit of nominal symbol
    DAC code                s7         DAC LSB
    PI code                 u7         1/64 UI, modulo 128
@@ -430,7 +430,7 @@ symbol n for that transition is
 
    BM(n, p, q) = min( ((|y(n) - E(p, q)| + R) >> S)^2, 2^W - 1 )
 
-with S = 3, W = 10 and R = 2^(S-1). S and W were fixed by the metric sweep
+with S = 3, W = 8 and R = 2^(S-1). S and W were fixed by the metric sweep
 described in the channel model document.
 
 Symbol n of the stream belongs to block b(n) = floor(n / 16) of the word. The
@@ -573,12 +573,16 @@ known issue of the block.
 Lock detector
 -------------
 
-The lock detector works on windows of 2^(``CDR_LOCK1.WIN``+4) cycles with a
-valid vote while the loop is enabled. At the end of a window, with n the window
-exponent, B = min(|sum of V| >> n, 255) and M = min(|I_end - I_start| >> 12,
-255), where I_start is I before the window's first update and I_end is I after
-its last. A window is good if B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if
-B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``. Lock is set after two consecutive good
+The lock detector works on windows of 2^n cycles with a valid vote while the
+loop is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into blocks of 16
+such cycles, and the balance of a block is min(|sum of V| >> 4, 255) over its
+cycles. At the end of a window, B is the largest block balance of the window
+and M = min(|I_end - I_start| >> 12, 255), where I_start is I before the
+window's first update and I_end is I after its last. The balance is taken per
+block because a loop that slips through a whole UI within one window averages
+its votes to nearly zero over the window. A window is good if B <=
+``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if B > ``BAL_UNLOCK`` or M >
+``MOV_UNLOCK``. Lock is set after two consecutive good
 windows and cleared after one bad window or when the loop is disabled. A window
 ends at the first counted cycle in which the low n bits of the count of counted
 cycles are all ones, so a change of the window size applies to the running

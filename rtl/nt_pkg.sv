@@ -49,7 +49,7 @@ package nt_pkg;
 
   // MLSE branch metric scale and width (fixed by the metric sweep)
   localparam int BM_SHIFT  = 3;
-  localparam int BM_W      = 10;
+  localparam int BM_W      = 8;
 
   // ===========================================================================
   // Scalar types

@@ -7,7 +7,7 @@ from dataclasses import dataclass
 import numpy as np
 
 BM_SHIFT = 3
-BM_WIDTH = 10
+BM_WIDTH = 8
 BM_ROUND = 1 << (BM_SHIFT - 1)
 BM_MAX = (1 << BM_WIDTH) - 1
 

@@ -23,7 +23,7 @@ def metrics(y, coef):
         feedback = round_away(Fraction(coef.a * level[p], 256))
         for q in range(4):
             distance = abs(int(y) - (level[q] + feedback))
-            out[p, q] = min(((distance + 4) >> 3) ** 2, 1023)
+            out[p, q] = min(((distance + 4) >> 3) ** 2, 255)
     return out
 
 
