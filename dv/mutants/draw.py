@@ -22,7 +22,7 @@ SHARES = {
     "nt_mlse":  (3, "mlse:test_mlse_unit"),
     "nt_regs":  (3, "top:test_apb"),
     "nt_cdr":   (3, "cdr:test_cdr"),
-    "nt_adapt": (3, "top:test_commit"),
+    "nt_adapt": (3, "top:test_adapt"),
     "nt_seq":   (2, "top:test_seq"),
     "nt_mon":   (2, "top:test_prbs_checker"),
 }

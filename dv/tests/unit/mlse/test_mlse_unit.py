@@ -25,7 +25,7 @@ TIMEOUT_MS = 900
 
 # Branch metric of the specification
 METRIC_SHIFT = 3
-METRIC_MAX = 2 ** 10 - 1
+METRIC_MAX = 2 ** 8 - 1
 METRIC_ROUND = 2 ** (METRIC_SHIFT - 1)
 
 # coef_t bit positions, element 0 of every array in the low bits
