@@ -49,7 +49,7 @@ The findings of the first review are listed below.
        vector steps per window, trace-back and argmin expansion, 9 cycles.
      - ``test_latency::test_latency_per_symbol`` (MLSE mode, 20 cycles worst
        symbol). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"``: one block,
-       +31.1 ps worst slack at the slow corner.
+       +48.2 ps worst slack at the slow corner.
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric

@@ -84,7 +84,7 @@ reduced configurations allow.
 | Block | Configuration | Cells | Area (um2) | Worst setup slack | Make target |
 |---|---|---|---|---|---|
 | `nt_lbdfe` | full size (160 symbols, 8-symbol segments) | 92,301 | 14,349 | +946.5 ps | `make synth UNIT=nt_lbdfe` |
-| `nt_mlse` | one 16-symbol block | 105,952 | 14,941 | +31.1 ps | `make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"` |
+| `nt_mlse` | one 16-symbol block | 105,655 | 14,875 | +48.2 ps | `make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"` |
 | `nt_cdr` | full size | 4,601 | 611 | +1,365.2 ps | `make synth UNIT=nt_cdr` |
 
 The DFE seed loop, the one-mux loop of the look-ahead design, closes with more
