@@ -85,6 +85,7 @@ reduced configurations allow.
 |---|---|---|---|---|---|
 | `nt_lbdfe` | full size (160 symbols, 8-symbol segments) | 92,301 | 14,349 | +946.5 ps | `make synth UNIT=nt_lbdfe` |
 | `nt_mlse` | one 16-symbol block | 105,655 | 14,875 | +48.2 ps | `make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"` |
+| `nt_ffe` | 16 symbols | 106,793 | 14,900 | +928.1 ps | `make synth UNIT=nt_ffe PARAMS="-G N_SYM=16"` |
 | `nt_cdr` | full size | 4,601 | 611 | +1,365.2 ps | `make synth UNIT=nt_cdr` |
 
 The DFE seed loop, the one-mux loop of the look-ahead design, closes with more
@@ -101,7 +102,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, MLSE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.37e-4 against 1.15e-4 (1.191x) | `test_ser::test_ser_mlse` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Largest frequency offset that locks | 200 ppm | +60 ppm | `make cdr-sweep` |
-| Mutants run, killed | 30 in all, each caught | 14 drawn so far, 14 killed | `make mutants` |
+| Mutants | 30 in all, each caught | 30 drawn; 26 in CI, 25 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
 | Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
 
 ## Known issues
