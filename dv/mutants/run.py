@@ -40,7 +40,11 @@ def run_row(row):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone"
+        # A line that only moved is followed; a line whose text is gone leaves
+        matches = [index for index, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
@@ -85,7 +89,9 @@ def main():
             bad += 1
         note = f" waived: {row['waiver']}" if waived and outcome == "survived" else ""
         print(f"{row['id']}  {row['unit']:9s} {outcome:22s} {row['test']:24s} {row['file']}:{row['line']}{note}")
-    print(f"mutants: {len(results)} run, {sum(o == 'killed' for _, o in results)} killed, {bad} not accepted")
+    gone = sum(outcome == "line gone" for _, outcome in results)
+    print(f"mutants: {len(results)} run, {sum(o == 'killed' for _, o in results)} killed, "
+          f"{gone} with their line gone, {bad} not accepted")
     return 1 if bad else 0
 
 
