@@ -574,26 +574,25 @@ Lock detector
 -------------
 
 The lock detector works on windows of 2^n cycles with a valid vote while the
-loop is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into blocks of 16
-such cycles, and the balance of a block is min(|sum of V| >> 4, 255) over its
-cycles. At the end of a window, B is the largest block balance of the window
-and M = min(|I_end - I_start| >> 12, 255), where I_start is I before the
-window's first update and I_end is I after its last. The balance is taken per
-block because a loop that slips through a whole UI within one window averages
-its votes to nearly zero over the window. A window is good if B <=
+loop is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into
+blocks of 16 such cycles, and the balance of a block is min(|sum of V| >> 4,
+255) over its cycles. At the end of a window, B is the largest block balance of
+the window and M = min(|I_end - I_start| >> 12, 255), where I_start is I before
+the window's first update and I_end is I after its last. The balance is taken
+per block because a loop that slips through a whole UI within one window
+averages its votes to nearly zero over the window. A window is good if B <=
 ``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if B > ``BAL_UNLOCK`` or M >
-``MOV_UNLOCK``. Lock is set after two consecutive good
-windows and cleared after one bad window or when the loop is disabled. A window
-ends at the first counted cycle in which the low n bits of the count of counted
-cycles are all ones, so a change of the window size applies to the running
-window. The four thresholds are read in the last counted cycle of a window. A
-window that is both good and bad is bad. Windows stay consecutive
-across cycles that do not count. The lock flag changes three cycles after the
-last counted cycle of the window. While the loop is disabled the detector
-clears and gives no loss of lock, and the first window after the loop is
-enabled again starts with the first counted cycle. Clearing
-lock while the loop is enabled is a loss of lock, which sets
-``INT_STATUS.LOL``.
+``MOV_UNLOCK``. Lock is set after two consecutive good windows and cleared
+after one bad window or when the loop is disabled. A window ends at the first
+counted cycle in which the low n bits of the count of counted cycles are all
+ones, so a change of the window size applies to the running window. The four
+thresholds are read in the last counted cycle of a window. A window that is
+both good and bad is bad. Windows stay consecutive across cycles that do not
+count. The lock flag changes three cycles after the last counted cycle of the
+window. While the loop is disabled the detector clears and gives no loss of
+lock, and the first window after the loop is enabled again starts with the
+first counted cycle. Clearing lock while the loop is enabled is a loss of lock,
+which sets ``INT_STATUS.LOL``.
 
 Snapshot
 --------
@@ -963,8 +962,8 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    ===============  =====  ==============  =====================  ================================
    Register         Bits   Field           Reset (normal, fast)   Function
    ===============  =====  ==============  =====================  ================================
-   PROFn_CDR        4:0    KP_ACQ          12, 14                 acquire proportional gain
-   PROFn_CDR        12:8   KI_ACQ          4, 6                   acquire integral gain
+   PROFn_CDR        4:0    KP_ACQ          12, 15                 acquire proportional gain
+   PROFn_CDR        12:8   KI_ACQ          4, 8                   acquire integral gain
    PROFn_CDR        20:16  KP_TRK          10, 12                 track proportional gain
    PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain
    PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words

@@ -27,24 +27,30 @@ module nt_cdr_lock
   localparam int WIN_FIELD_MAX = 15;
   localparam int EXP_W = 5;
   localparam int COUNT_W = WIN_FIELD_MAX + WIN_BASE;
-  localparam int SUM_W = VOTE_W + COUNT_W + 1;
+  localparam int BLOCK_W = VOTE_W + WIN_BASE + 1;
   localparam int DELTA_W = INTEG_W + 1;
   localparam int MOV_SHIFT = 12;
   localparam int MEASURE_W = 8;
   localparam logic [MEASURE_W-1:0] MEASURE_MAX = '1;
+  localparam logic [WIN_BASE-1:0] BLOCK_END = '1;
 
   // ===========================================================================
-  // Window accumulation
+  // Window and block accumulation
   // ===========================================================================
+  // The balance is taken over blocks of 2^WIN_BASE counted cycles, so that a
+  // loop slipping through a whole UI within one window cannot average its
+  // votes to zero.
   logic                      counted;
   logic        [  EXP_W-1:0] window_exp;
   logic        [COUNT_W-1:0] window_mask;
   logic                      first;
   logic                      last;
-  logic signed [  SUM_W-1:0] window_sum;
+  logic                      block_first;
+  logic                      block_last;
+  logic signed [BLOCK_W-1:0] block_sum;
 
   logic        [COUNT_W-1:0] count_r;
-  logic signed [  SUM_W-1:0] sum_r;
+  logic signed [BLOCK_W-1:0] sum_r;
   logic signed [INTEG_W-1:0] start_r;
 
   assign counted     = i_valid && i_enable;
@@ -52,7 +58,9 @@ module nt_cdr_lock
   assign window_mask = COUNT_W'(((COUNT_W + 1)'(1) << window_exp) - 1'b1);
   assign first       = count_r == '0;
   assign last        = (count_r & window_mask) == window_mask;
-  assign window_sum  = (first ? SUM_W'(0) : sum_r) + SUM_W'(i_vote);
+  assign block_first = count_r[WIN_BASE-1:0] == '0;
+  assign block_last  = count_r[WIN_BASE-1:0] == BLOCK_END;
+  assign block_sum   = (block_first ? BLOCK_W'(0) : sum_r) + BLOCK_W'(i_vote);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -61,7 +69,7 @@ module nt_cdr_lock
       start_r <= '0;
     end else if (counted) begin
       count_r <= last ? '0 : count_r + 1'b1;
-      sum_r   <= window_sum;
+      sum_r   <= block_sum;
       if (first) begin
         start_r <= i_integ;
       end
@@ -73,47 +81,55 @@ module nt_cdr_lock
   // ===========================================================================
   // The integrator at the end of a window is read one cycle after the window's
   // last update, when it is registered.
+  logic                        block_done_r;
   logic                        done_r;
-  logic signed [    SUM_W-1:0] final_sum_r;
-  logic        [    EXP_W-1:0] final_exp_r;
-  logic        [    SUM_W-1:0] balance_abs;
-  logic        [    SUM_W-1:0] balance_shifted;
-  logic        [MEASURE_W-1:0] balance_nxt;
+  logic signed [  BLOCK_W-1:0] block_sum_r;
+  logic        [  BLOCK_W-1:0] block_abs;
+  logic        [  BLOCK_W-1:0] block_shifted;
+  logic        [MEASURE_W-1:0] block_balance;
+  logic        [MEASURE_W-1:0] peak_nxt;
   logic signed [  DELTA_W-1:0] delta_nxt;
 
+  logic        [MEASURE_W-1:0] peak_r;
   logic                        measured_r;
   logic        [MEASURE_W-1:0] balance_r;
   logic signed [  DELTA_W-1:0] delta_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      done_r      <= 1'b0;
-      final_sum_r <= '0;
-      final_exp_r <= '0;
+      block_done_r <= 1'b0;
+      done_r       <= 1'b0;
+      block_sum_r  <= '0;
     end else begin
-      done_r <= counted && last;
-      if (counted && last) begin
-        final_sum_r <= window_sum;
-        final_exp_r <= window_exp;
+      block_done_r <= counted && block_last;
+      done_r       <= counted && last;
+      if (counted && block_last) begin
+        block_sum_r <= block_sum;
       end
     end
   end
 
-  assign balance_abs = final_sum_r < 0 ? SUM_W'(-final_sum_r) : SUM_W'(final_sum_r);
-  assign balance_shifted = balance_abs >> final_exp_r;
-  assign balance_nxt = (balance_shifted > SUM_W'(MEASURE_MAX)) ? MEASURE_MAX :
-      MEASURE_W'(balance_shifted);
+  // Largest block balance
+  assign block_abs = block_sum_r < 0 ? BLOCK_W'(-block_sum_r) : BLOCK_W'(block_sum_r);
+  assign block_shifted = block_abs >> WIN_BASE;
+  assign block_balance = (block_shifted > BLOCK_W'(MEASURE_MAX)) ? MEASURE_MAX :
+      MEASURE_W'(block_shifted);
+  assign peak_nxt = (block_balance > peak_r) ? block_balance : peak_r;
   assign delta_nxt = DELTA_W'(i_integ) - DELTA_W'(start_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
+      peak_r     <= '0;
       measured_r <= 1'b0;
       balance_r  <= '0;
       delta_r    <= '0;
     end else begin
       measured_r <= done_r;
+      if (block_done_r) begin
+        peak_r <= done_r ? '0 : peak_nxt;
+      end
       if (done_r) begin
-        balance_r <= balance_nxt;
+        balance_r <= peak_nxt;
         delta_r   <= delta_nxt;
       end
     end

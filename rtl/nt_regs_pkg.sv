@@ -168,7 +168,7 @@ package nt_regs_pkg;
       32'h0008_0806,  // PROF0_ADAPT   WIN 6, DEAD_ZONE 8, SLICE_WIN 8
       32'h8040_2040,  // PROF0_TIMEOUT 64, 32, 64, 128
       32'h0000_2010,  // PROF0_SNAP    16, 32
-      32'h040C_060E,  // PROF1_CDR     14, 6, 12, 4
+      32'h040C_080F,  // PROF1_CDR     15, 8, 12, 4
       32'h0006_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16

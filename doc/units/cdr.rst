@@ -31,7 +31,8 @@ The unit is a three-stage pipeline followed by a lock detector:
    the only loop state, and both close in this one cycle.
 
 The lock detector (``nt_cdr_lock``) accumulates the word votes of the update
-stage over a window and evaluates the window in two further stages.
+stage over blocks of 16 cycles, keeps the largest block balance of a window
+and evaluates the window in two further stages.
 
 Ports
 =====
@@ -136,8 +137,12 @@ cycle number are all ones, and the count then restarts from zero. A change of
 
 I_start is ``o_integ`` in the first counted cycle of the window, and I_end is
 ``o_integ`` in the cycle after the last counted cycle, so it includes the last
-update. The balance B and movement M are formed as in the specification. The
-window outcome is then decided as follows:
+update. The movement M is formed as in the specification. The vote sum of each
+block of 16 counted cycles is registered at the block's last counted cycle,
+and its balance is compared with the largest balance of the window so far in
+the next cycle. A window always ends with a block, because its length is a
+multiple of 16, so B is ready in the same cycle as M. The window outcome is
+then decided as follows:
 
 .. table:: Window outcome
 

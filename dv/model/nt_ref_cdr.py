@@ -9,6 +9,8 @@ import numpy as np
 PHASE_FRAC = 24
 PHASE_MOD = 1 << 31
 STEP = 1 << PHASE_FRAC
+LOCK_SHIFT = 4
+LOCK_BLOCK = 1 << LOCK_SHIFT
 INTEG_MIN = -(1 << 26)
 INTEG_MAX = (1 << 26) - 1
 CDR_LATENCY = 3
@@ -54,7 +56,7 @@ class LoopFilter:
 
 
 class LockDetector:
-    """Balance and integrator movement over windows, with hysteresis."""
+    """Block balance and integrator movement over windows, with hysteresis."""
 
     def __init__(self, win=6, bal_lock=8, bal_unlock=32, mov_lock=16,
                  mov_unlock=128):
@@ -67,6 +69,7 @@ class LockDetector:
         self.good_run = 0
         self.count = 0
         self.balance = 0
+        self.peak = 0
         self.integ_start = None
 
     def disable(self):
@@ -75,6 +78,7 @@ class LockDetector:
         self.good_run = 0
         self.count = 0
         self.balance = 0
+        self.peak = 0
 
     def update(self, vote, integ_before, integ_after):
         """One enabled cycle with a valid vote. Returns True on loss of lock."""
@@ -82,12 +86,16 @@ class LockDetector:
             self.integ_start = integ_before
         self.balance += vote
         self.count += 1
+        if self.count % LOCK_BLOCK == 0:
+            block = min(abs(self.balance) >> LOCK_SHIFT, 255)
+            self.peak = max(self.peak, block)
+            self.balance = 0
         if self.count < (1 << self.exponent):
             return False
-        balance = min(abs(self.balance) >> self.exponent, 255)
+        balance = self.peak
         movement = min(abs(integ_after - self.integ_start) >> 12, 255)
         self.count = 0
-        self.balance = 0
+        self.peak = 0
         lost = False
         if balance > self.bal_unlock or movement > self.mov_unlock:
             lost = self.locked
