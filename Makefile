@@ -34,8 +34,8 @@ lint-verilator-%:
 	verilator --lint-only -Wall $(LINT_VLT) -F $(TOP_F) --top-module nt_top -GN_SYM=$*
 
 lint-slang:
-	slang -q -F $(TOP_F) --top nt_top -Wextra --error-limit=50
-	slang -q -F $(TOP_F) --top nt_top -Wextra -G N_SYM=32
+	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror --error-limit=50
+	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror -G N_SYM=32
 
 # -----------------------------------------------------------------------------
 # Test: build each simulation once, run modules in parallel

@@ -110,7 +110,7 @@ module nt_cdr_lock
   end
 
   // Largest block balance
-  assign block_abs = block_sum_r < 0 ? BLOCK_W'(-block_sum_r) : BLOCK_W'(block_sum_r);
+  assign block_abs = block_sum_r < 0 ? -block_sum_r : block_sum_r;
   assign block_shifted = block_abs >> WIN_BASE;
   assign block_balance = (block_shifted > BLOCK_W'(MEASURE_MAX)) ? MEASURE_MAX :
       MEASURE_W'(block_shifted);
@@ -148,7 +148,7 @@ module nt_cdr_lock
   logic                 lock_r;
   logic                 lol_r;
 
-  assign movement_abs = delta_r < 0 ? DELTA_W'(-delta_r) : DELTA_W'(delta_r);
+  assign movement_abs = delta_r < 0 ? -delta_r : delta_r;
   assign movement_shifted = movement_abs >> MOV_SHIFT;
   assign movement = (movement_shifted > DELTA_W'(MEASURE_MAX)) ? MEASURE_MAX :
       MEASURE_W'(movement_shifted);

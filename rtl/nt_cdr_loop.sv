@@ -229,9 +229,13 @@ module nt_cdr_loop
   a_pi_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) |-> pi_code_t'(o_pi_code - $past(
+  ) |-> (o_pi_code == $past(
       o_pi_code
-  )) inside {7'd0, 7'd1, 7'd127});
+  )) || (o_pi_code == $past(
+      o_pi_code
+  ) + 1'b1) || (o_pi_code == $past(
+      o_pi_code
+  ) - 1'b1));
 
   a_hold_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_enable || i_hold) |=> $stable(

@@ -101,8 +101,8 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, DFE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.085e-4 against 9.9e-5 (1.096x) | `test_ser::test_ser_dfe` |
 | SER, MLSE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.37e-4 against 1.15e-4 (1.191x) | `test_ser::test_ser_mlse` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Largest frequency offset that locks | 200 ppm | +60 ppm | `make cdr-sweep` |
-| Mutants | 30 in all, each caught | 30 drawn; 26 in CI, 25 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
+| Largest frequency offset that locks | 200 ppm | +90 ppm (negative offsets do not lock) | `make cdr-sweep` |
+| Mutants | 30 in all, each caught | 30 drawn; 27 in CI, 26 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
 | Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
 
 ## Known issues
@@ -113,16 +113,17 @@ built, one line each with its reason. Tests named here in the form
 
 Failing tests:
 
-- `test_cdr_loop::test_lock_plus_50ppm`, `test_cdr_loop::test_lock_minus_50ppm`,
-  `test_cdr_loop::test_lock_plus_90ppm`, `test_cdr_loop::test_lock_minus_90ppm`
-  and `test_cdr_loop::test_wrap_start_90ppm`: with the fast-acquire gains the
-  loop does not pull in at 50 ppm and above within the acquisition budget, and
-  with 64-cycle lock windows the lock detector reports lock while the phase is
-  still slipping. The largest offset that locks in `make cdr-sweep` is +60 ppm.
+- `test_cdr_loop::test_lock_minus_50ppm` and `test_cdr_loop::test_lock_minus_90ppm`:
+  negative frequency offsets are not pulled in. While the loop slips, the word
+  vote carries a negative bias whatever the sign of the offset, and the
+  sign-sign Mueller-Muller loop has no frequency detector, so the integrator
+  runs to about -14.6M instead of the positive value needed. Positive offsets
+  lock up to +90 ppm in `make cdr-sweep`.
 - `test_cdr_loop::test_lock_plus_200ppm` and `test_cdr_loop::test_lock_minus_200ppm`:
   the one-step-per-cycle limit of the PI code caps tracking at 97.7 ppm, below
   the 200 ppm of the cold-start requirement. The two requirements conflict and
-  the one-step limit is kept until the customer rules.
+  the one-step limit is kept until the customer rules. From 95 ppm the
+  integrator hold near the clamp also stops the phase from catching up.
 - `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`:
   at main-cursor position 3 the sign-sign loops split the first post-cursor
   between c(m+1) and h1, and the MSE settles 1.6 times above the margin over
