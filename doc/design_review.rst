@@ -67,7 +67,9 @@ The findings of the first review are listed below.
      - The one-step limit is kept and the integrator covers 200 ppm. The
        200 ppm acquisition stays in the suite as a known issue with its
        measured limit.
-     - Acquisition at +200 and -200 ppm, and a sweep of the largest offset
+     - ``test_cdr_loop::test_lock_plus_200ppm`` and
+       ``test_cdr_loop::test_lock_minus_200ppm`` (in the suite, failing, listed
+       as known issues), and ``make cdr-sweep``: +90 ppm is the largest offset
        that locks.
    * - DR-5
      - With the slew limit outside the loop, at 90 ppm and a large initial
@@ -76,9 +78,10 @@ The findings of the first review are listed below.
      - high
      - The code is the accumulator's integer part. Each increment is clamped
        to one step and the integrator is held in the clamped direction.
-     - Acquisition at 90 ppm with a 32-step initial error across the wrap
-       (not yet written). Step property as SVA in every simulation and as the
-       unbounded proof ``nt_cdr_step`` (abc pdr).
+     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 6,786 cycles, no
+       reversal, no slip, seven wraps after lock). Step property as SVA in
+       every simulation and as the unbounded proof ``nt_cdr_step``
+       (abc pdr).
    * - DR-6
      - With c(m-1) adapting in tracking, every phase where the residual first
        pre-cursor is zero is a rest point of both loops, so the phase
@@ -155,7 +158,9 @@ The findings of the first review are listed below.
      - medium
      - Build once per configuration, run tests as parallel processes, and run
        mutants and coverage on unit or reduced-size builds.
-     - Simulation speed and CI wall time recorded in the README.
+     - Simulation speed and CI wall time recorded in the README. The
+       full-size top runs at 150 to 490 cycles per second, well below the
+       assumed figure, which is a known issue.
 
 The cases of the second reading are listed below.
 
