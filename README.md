@@ -114,11 +114,14 @@ built, one line each with its reason. Tests named here in the form
 Failing tests:
 
 - `test_cdr_loop::test_lock_minus_50ppm` and `test_cdr_loop::test_lock_minus_90ppm`:
-  negative frequency offsets are not pulled in. While the loop slips, the word
-  vote carries a negative bias whatever the sign of the offset, and the
-  sign-sign Mueller-Muller loop has no frequency detector, so the integrator
-  runs to about -14.6M instead of the positive value needed. Positive offsets
-  lock up to +90 ppm in `make cdr-sweep`.
+  negative frequency offsets are not pulled in. On the reference channel the
+  S-curve of the sign-sign Mueller-Muller vote averages about -7.9 per word
+  over a UI (its pre-cursor lobe is larger), so a slipping loop drifts its
+  integrator down whatever the sign of the offset, to about -14.6M instead of
+  the positive value needed. Positive offsets lock up to +90 ppm in
+  `make cdr-sweep`. A bidirectional frequency sweep during acquisition (an
+  offset of +/-16 on the vote, reversed every 8,192 cycles) locks -50 and
+  -90 ppm in a Python model of the loop but is not built.
 - `test_cdr_loop::test_lock_plus_200ppm` and `test_cdr_loop::test_lock_minus_200ppm`:
   the one-step-per-cycle limit of the PI code caps tracking at 97.7 ppm, below
   the 200 ppm of the cold-start requirement. The two requirements conflict and
