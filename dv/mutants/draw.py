@@ -92,19 +92,26 @@ def main():
     units = sys.argv[1:]
     if not TABLE.exists():
         TABLE.write_text(HEADER)
-    rows = TABLE.read_text().splitlines()[1:]
-    drawn = {row.split("\t")[1] for row in rows}
-    next_id = len(rows) + 1
+    rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
+    next_id = max([int(row[0][1:]) for row in rows], default=0) + 1
     with TABLE.open("a") as table:
         for unit in units:
-            if unit in drawn:
+            held = [row for row in rows if row[1] == unit]
+            count, test = SHARES[unit]
+            if len(held) >= count:
                 print(f"draw: {unit} already drawn")
                 continue
-            count, test = SHARES[unit]
-            lines = candidate_lines(unit)
+            # A unit whose rows left the table draws only the missing ones,
+            # of the missing class, from lines it has not drawn before
+            taken = {(row[2], row[5]) for row in held}
+            lines = [line for line in candidate_lines(unit)
+                     if (line.split(":")[0], line.split(":", 3)[3]) not in taken]
             control = [line for line in lines if ":control:" in line]
             data = [line for line in lines if ":data:" in line]
-            picked = shuf(control, (count + 1) // 2, unit) + shuf(data, count // 2, unit)
+            want_control = (count + 1) // 2 - sum(row[4] == "control" for row in held)
+            want_data = count // 2 - sum(row[4] == "data" for row in held)
+            seed = unit + ("" if not held else f"-{len(rows)}")
+            picked = shuf(control, max(want_control, 0), seed) + shuf(data, max(want_data, 0), seed)
             for entry in picked:
                 file_name, number, kind, _ = entry.split(":", 3)
                 text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
@@ -113,7 +120,7 @@ def main():
                 table.write(f"M{next_id:02d}\t{unit}\t{file_name}\t{number}\t{kind}\t"
                             f"{text.strip()}\t{new.strip()}\t{test}\t\n")
                 next_id += 1
-    print(f"draw: table has {next_id - 1} rows")
+    print(f"draw: table has {len(TABLE.read_text().splitlines()) - 1} rows")
 
 
 if __name__ == "__main__":
