@@ -102,8 +102,9 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, MLSE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.37e-4 against 1.15e-4 (1.191x) | `test_ser::test_ser_mlse` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Largest frequency offset that locks | 200 ppm | +90 ppm (negative offsets do not lock) | `make cdr-sweep` |
-| Mutants | 30 in all, each caught | 30 drawn; 27 in CI, 26 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
+| Mutants | 30 in all, each caught | 30 in the table; 27 in CI, 26 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
 | Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
+| CI wall time, `bash .ci/run` on a clean clone | ten minutes while units are built | 19 minutes (lint and elab 6, test 5, formal 4, mutants 9) | `.ci/run` |
 
 ## Known issues
 
