@@ -104,7 +104,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Largest frequency offset that locks | 200 ppm | +90 ppm (negative offsets do not lock) | `make cdr-sweep` |
 | Mutants | 30 in all, each caught | 30 in the table; 27 in CI, 26 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
 | Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
-| CI wall time, `bash .ci/run` on a clean clone | ten minutes while units are built | 19 minutes (lint and elab 6, test 5, formal 4, mutants 9) | `.ci/run` |
+| CI wall time, `bash .ci/run` on a clean clone | ten minutes while units are built | 20 minutes (setup, lint, elab and test 11, formal 3, mutants 6) | `.ci/run` |
 
 ## Known issues
 
