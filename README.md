@@ -146,7 +146,8 @@ Missed targets and open items:
   after a first run that failed on input hold. No layout figure exists for any
   unit, and the synthesized netlist has not been simulated from X.
 - The full-size top simulates at 150 to 490 cycles per second, well below the
-  thousands the review plan assumed, so long closed-loop runs take minutes.
+  thousands the review plan assumed, so long closed-loop runs take minutes,
+  and a CI run takes 20 minutes against the ten-minute aim.
 - The full-size FFE and sequence detector are about 1,000,000 cells each by
   extrapolation from their 16-symbol runs and have not been synthesized at
   full size. `nt_tx` is about 48,000 cells at full size, above the layout
