@@ -10,7 +10,11 @@ set io_max       600.0
 set io_min       350.0
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50.0 [get_clocks clk]
+# Setup keeps 50 ps for jitter and tree variation. Hold is checked on one
+# edge, so jitter cancels and the propagated tree gives the skew; a 50 ps hold
+# margin would make the repair delay every short flop-to-flop path.
+set_clock_uncertainty -setup 50.0 [get_clocks clk]
+set_clock_uncertainty -hold  10.0 [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
