@@ -1,5 +1,5 @@
 # =============================================================================
-# nt_ref_mon.py : receive PRBS checker reference model
+# nt_ref_mon.py : lane monitor and bank reference models
 # =============================================================================
 
 from dataclasses import dataclass, field
@@ -35,6 +35,7 @@ class CheckerStep:
     lol: int
     counted: bool
     bits: int
+    symbol_errors: np.ndarray = None
 
 
 @dataclass
@@ -73,7 +74,9 @@ class Checker:
 
         bits = np.asarray(bits, dtype=np.uint8)
         expected = predict(self.state, pattern, bits.size)
-        mismatches = int(np.count_nonzero(expected != bits))
+        differs = expected != bits
+        mismatches = int(np.count_nonzero(differs))
+        symbol_errors = differs[0::2] | differs[1::2]
 
         # rule 3: unlocked
         if not self.locked:
@@ -98,14 +101,14 @@ class Checker:
             self.position = 0
             self.bad = 0
             self.load(bits, pattern)
-            return CheckerStep(0, 1, True, mismatches)
+            return CheckerStep(0, 1, True, mismatches, symbol_errors)
         self.state = expected[-STATE_BITS:].copy()
         self.bad = bad
         self.position += 1
         if self.position == WINDOW:
             self.position = 0
             self.bad = 0
-        return CheckerStep(1, 0, True, mismatches)
+        return CheckerStep(1, 0, True, mismatches, symbol_errors)
 
 
 # =============================================================================
@@ -124,6 +127,7 @@ class CheckerTrace:
     counted: list = field(default_factory=list)
     clears: list = field(default_factory=list)
     lol_clears: list = field(default_factory=list)
+    symbol_errors: dict = field(default_factory=dict)
     first_cycle: int = 0
 
     def lock_at(self, setup):
@@ -162,8 +166,330 @@ def replay(words, controls):
             trace.lol.append(cycle)
         if result.counted:
             trace.counted.append((cycle, result.bits))
+            trace.symbol_errors[cycle] = result.symbol_errors
         if clear:
             trace.clears.append(cycle)
         if lol_clear:
             trace.lol_clears.append(cycle)
     return trace
+
+
+# =============================================================================
+# Error-burst histogram
+# =============================================================================
+BURST_BINS = 16
+BURST_DELAY = 4         # bursts of a word presented in t count from t + 4
+BURST_CLEAR_KEEP = 2    # a clear in c keeps the words from c - 2 on
+
+
+def burst_class(length):
+    return min(length, BURST_BINS) - 1
+
+
+@dataclass
+class BurstHistogram:
+    """Runs of symbol errors over the valid words, one word at a time."""
+
+    run: int = 0
+
+    def word(self, symbol_errors):
+        """Lengths of the bursts that this word ends. None is a clean word."""
+        if symbol_errors is None:
+            ended = [self.run] if self.run else []
+            self.run = 0
+            return ended
+        ended = []
+        run = self.run
+        for error in np.asarray(symbol_errors, dtype=bool).tolist():
+            if error:
+                run += 1
+            elif run:
+                ended.append(run)
+                run = 0
+        self.run = run
+        return ended
+
+
+@dataclass
+class BurstTrace:
+    """Recorded bursts by the cycle of their word, as a read sees them."""
+
+    recorded: list = field(default_factory=list)
+    clears: list = field(default_factory=list)
+
+    def counts_at(self, setup):
+        cleared = [c for c in self.clears if c <= setup - 1]
+        start = max(cleared) - BURST_CLEAR_KEEP if cleared else None
+        counts = [0] * BURST_BINS
+        for cycle, lengths in self.recorded:
+            if cycle > setup - BURST_DELAY:
+                continue
+            if start is not None and cycle < start:
+                continue
+            for length in lengths:
+                counts[burst_class(length)] += 1
+        return [min(count, COUNT_MAX) for count in counts]
+
+
+def burst_replay(words, checker_trace, clears):
+    """Bursts of every valid host word, counted words with their errors.
+
+    words maps cycle to host bits or None, checker_trace is the replay of
+    the same words, and clears holds the cycles of CMD.CLR_CNT.
+    """
+    histogram = BurstHistogram()
+    trace = BurstTrace(clears=sorted(clears))
+    for cycle in sorted(words):
+        if words[cycle] is None:
+            continue
+        errors = checker_trace.symbol_errors.get(cycle)
+        lengths = histogram.word(errors)
+        if lengths:
+            trace.recorded.append((cycle, lengths))
+    return trace
+
+
+# =============================================================================
+# Eye scanner
+# =============================================================================
+EYE_BINS = 64
+EYE_STORE_DELAY = 3     # a window ending in t is stored from t + 3
+
+
+def eye_bins(y):
+    """Bin of every FFE output, floor((y + 512) / 16)."""
+    return (np.asarray(y, dtype=np.int64) + 512) >> 4
+
+
+@dataclass
+class EyeScanner:
+    """Dwell windows over cycles at the scanner input.
+
+    stores holds (visible cycle, bin, count, last cycle) and clears the
+    first cycles that see a cleared table.
+    """
+
+    next_bin: int = 0
+    running: bool = False
+    bin: int = 0
+    length: int = 0
+    position: int = 0
+    count: int = 0
+    stores: list = field(default_factory=list)
+    clears: list = field(default_factory=list)
+
+    def step(self, cycle, enable, clear, dwell, y):
+        if not enable or clear:
+            self.running = False
+            self.next_bin = 0
+            if clear:
+                self.stores = [store for store in self.stores
+                               if store[0] <= cycle]
+                self.clears.append(cycle + 1)
+            return
+
+        if not self.running:
+            self.running = True
+            self.bin = self.next_bin
+            self.length = 1 << (dwell + 4)
+            self.position = 0
+            self.count = 0
+        if y is not None:
+            self.count += int(np.count_nonzero(eye_bins(y) == self.bin))
+        self.position += 1
+        if self.position == self.length:
+            self.stores.append((cycle + EYE_STORE_DELAY, self.bin,
+                                self.count, cycle))
+            self.running = False
+            self.next_bin = (self.bin + 1) % EYE_BINS
+
+    def table_at(self, setup):
+        events = [(visible, 1, store) for store in self.stores
+                  for visible in (store[0],) if visible <= setup]
+        events += [(visible, 0, None) for visible in self.clears
+                   if visible <= setup]
+        table = [0] * EYE_BINS
+        for _, kind, store in sorted(events, key=lambda e: (e[0], e[1])):
+            if kind == 0:
+                table = [0] * EYE_BINS
+            else:
+                table[store[1]] = store[2]
+        return table
+
+
+# =============================================================================
+# MSE estimator and SNR estimate
+# =============================================================================
+MSE_SYMBOLS = 128
+MSE_CLAMP = 255
+MSE_DELAY = 5           # window ending at i_err in c shows from c + 5
+SNR_DELAY = 6           # estimate from the cycle of the MSE pulse + 6
+SNR_AT_ZERO = 65535
+SNR_SCALE = 12330
+
+LOG_TABLE = tuple(int(np.floor(256 * np.log2(1 + m / 128) + 0.5))
+                  for m in range(128))
+
+
+def fixed_log(value):
+    """LOG(x) = 256 p + T(m), with LOG(0) = 0."""
+    if value <= 0:
+        return 0
+    position = value.bit_length() - 1
+    if position >= 7:
+        mantissa = (value >> (position - 7)) - 128
+    else:
+        mantissa = (value << (7 - position)) - 128
+    return 256 * position + LOG_TABLE[mantissa]
+
+
+def snr_estimate(levels, mse):
+    if mse == 0:
+        return SNR_AT_ZERO
+    power = sum(int(level) ** 2 for level in levels)
+    difference = fixed_log(power) - fixed_log(mse) - 512
+    if difference <= 0:
+        return 0
+    return (SNR_SCALE * difference + (1 << 15)) >> 16
+
+
+def word_square_sum(errors):
+    clamped = np.minimum(np.abs(np.asarray(errors[:MSE_SYMBOLS],
+                                           dtype=np.int64)), MSE_CLAMP)
+    return int(np.sum(clamped * clamped))
+
+
+@dataclass
+class MseEstimator:
+    """Windows of cycles at the error stage output.
+
+    results holds (cycle of o_mse_valid, MSE, window exponent, last cycle).
+    """
+
+    started: bool = False
+    position: int = 0
+    exponent: int = 0
+    total: int = 0
+    results: list = field(default_factory=list)
+
+    def step(self, cycle, valid, errors, win):
+        if not self.started:
+            if not valid:
+                return
+            self.started = True
+        if self.position == 0:
+            self.exponent = win + 4
+            self.total = 0
+        if valid:
+            self.total += word_square_sum(errors)
+        self.position += 1
+        if self.position == 1 << self.exponent:
+            shift = self.exponent + 7
+            self.results.append((cycle + MSE_DELAY, self.total >> shift,
+                                 self.exponent, cycle))
+            self.position = 0
+
+    def mse_at(self, setup):
+        shown = [result[1] for result in self.results if result[0] <= setup]
+        return shown[-1] if shown else 0
+
+
+def snr_trace(results, levels_at):
+    """(first cycle, SNR) of every window; levels_at(cycle) gives levels."""
+    return [(pulse + SNR_DELAY, snr_estimate(levels_at(pulse), mse))
+            for pulse, mse, _, _ in results]
+
+
+def value_at(changes, setup, default=0):
+    shown = [value for cycle, value in changes if cycle <= setup]
+    return shown[-1] if shown else default
+
+
+# =============================================================================
+# Coefficient banks
+# =============================================================================
+RESTORE_FIELDS = ("h1", "a", "level", "vga")
+
+
+@dataclass
+class BankState:
+    """Committed, live, candidate and last-good banks as CoefSet values."""
+
+    committed: object
+    live: object
+    candidate: object
+    lastgood: object
+    candidate_valid: bool = False
+    held_commit: object = None
+
+
+def restore_merge(committed, lastgood, freeze_taps, freeze):
+    """Live set after a restore: fixed fields committed, others last-good.
+
+    freeze_taps is the 24-bit tap freeze mask and freeze a dict of the
+    H1, A, LEVELS and VGA freeze bits.
+    """
+    from dataclasses import replace
+    main = committed.main_pos
+    taps = []
+    for k in range(len(committed.ffe)):
+        fixed = freeze_taps >> k & 1 or (main > 0 and k == main - 1)
+        taps.append(committed.ffe[k] if fixed else lastgood.ffe[k])
+    return replace(
+        lastgood, mode=committed.mode, main_pos=main, ffe=tuple(taps),
+        h1=committed.h1 if freeze.get("H1") else lastgood.h1,
+        a=committed.a if freeze.get("A") else lastgood.a,
+        level=committed.level if freeze.get("LEVELS") else lastgood.level,
+        vga=committed.vga if freeze.get("VGA") else lastgood.vga,
+        ctle=committed.ctle)
+
+
+def bank_cycle(state, commit=None, restore=False, fallback=False,
+               capture=False, promote=False, step=None, freeze_taps=0,
+               freeze=None):
+    """One cycle of bank requests by the live-bank arbitration.
+
+    commit is the shadow set of a CMD.COMMIT in this cycle or None, and
+    step the live set that an adaptation step would give. Returns the
+    new state and a dict of what was applied.
+    """
+    freeze = freeze or {}
+    applied = {"commit": False, "step": False, "held": False}
+    pending = state.held_commit
+    if commit is not None and pending is None:
+        pending = commit
+    committed = state.committed
+    live = state.live
+    candidate = state.candidate
+    lastgood = state.lastgood
+    valid = state.candidate_valid
+    held = None
+
+    if fallback:
+        live = committed
+        lastgood = committed
+        valid = False
+        held = pending
+    elif restore:
+        live = restore_merge(committed, lastgood, freeze_taps, freeze)
+        held = pending
+    elif pending is not None:
+        committed = pending
+        live = pending
+        lastgood = pending
+        valid = False
+        applied["commit"] = True
+    elif step is not None:
+        live = step
+        applied["step"] = True
+
+    if pending is None or fallback or restore:
+        # a commit in this cycle wins over a capture or promote
+        if promote and valid:
+            lastgood = state.candidate if not fallback else lastgood
+        if capture and not fallback:
+            candidate = state.live
+            valid = True
+    applied["held"] = held is not None
+    return BankState(committed, live, candidate, lastgood, valid,
+                     held), applied

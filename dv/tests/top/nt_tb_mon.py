@@ -1,0 +1,233 @@
+# =============================================================================
+# nt_tb_mon.py : monitor and register testbench helpers
+# =============================================================================
+
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_SYM)
+from nt_ref_mon import (BURST_BINS, EYE_BINS, EyeScanner, MseEstimator,
+                        burst_replay, replay, snr_trace, value_at)
+from nt_tb import TABLE, merge, uint
+from nt_tb_loops import LoopBench
+
+# =============================================================================
+# Constants
+# =============================================================================
+FFE_AT_MON = LAT_RXFE + LAT_FFE                 # ADC word to the eye scanner
+ERR_AT_MON = LAT_RXFE + LAT_FFE + LAT_DFE_ERR   # ADC word to the MSE estimator
+HOST_DELAY = DFE_DEPTH + LAT_DEC                # ADC word to the host, m = 0
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class MonBench(LoopBench):
+    """Loop bench that replays the monitors of the model after a run.
+
+    Register values by cycle come from the completed writes, each acting
+    from the cycle after its access phase. Commands act in their access
+    phase.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        super().__init__(dut, test, seed, max_cycles)
+        self.noise = 0.0
+        self.noise_rng = np.random.default_rng(seed + 0x3C3C)
+        self.irq_log = {}
+        self.vga_log = {}
+
+    # -------------------------------------------------------------------------
+    # Stimulus
+    # -------------------------------------------------------------------------
+    def noisy_loop_word(self, cycle):
+        """Loopback word with Gaussian noise, rounded and clipped."""
+        samples = self.loop_word(cycle)
+        if self.noise:
+            noise = self.noise_rng.normal(0.0, self.noise, N_SYM)
+            samples = np.clip(np.round(samples + noise), -128, 127)
+        return samples.astype(np.int64)
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if not reset:
+            self.irq_log[self.cycle] = uint(self.dut.o_irq)
+            self.vga_log[self.cycle] = uint(self.dut.o_vga_code)
+
+    # -------------------------------------------------------------------------
+    # Register values by cycle
+    # -------------------------------------------------------------------------
+    def writes(self, addr):
+        return [t for t in self.transfers
+                if t.done and t.write and not t.error and t.addr == addr]
+
+    def register_changes(self, name):
+        """(first cycle, value) of a RW register after every write."""
+        addr = self.regs.addr(name)
+        value = TABLE[addr].reset
+        changes = [(0, value)]
+        for transfer in self.writes(addr):
+            value = merge(value, transfer.data, transfer.strobe,
+                          TABLE[addr].mask)
+            changes.append((transfer.access_cycle + 1, value))
+        return changes
+
+    def field_at(self, name, field):
+        changes = self.register_changes(name)
+        regs = self.regs
+
+        def lookup(cycle):
+            return regs.get(name, field, value_at(changes, cycle))
+        return lookup
+
+    def command_cycles(self, name):
+        mask = self.regs.const(f"CMD_{name}_MASK")
+        return {t.access_cycle for t in self.writes(self.regs.addr("CMD"))
+                if t.strobe & 1 and t.data & mask}
+
+    def reads(self, addr_low, addr_high=None):
+        addr_high = addr_low if addr_high is None else addr_high
+        return [t for t in self.transfers
+                if t.done and not t.write and addr_low <= t.addr <= addr_high]
+
+    # -------------------------------------------------------------------------
+    # Model replays
+    # -------------------------------------------------------------------------
+    def last_cycle(self):
+        return self.cycle
+
+    def eye_model(self):
+        enable = self.field_at("CTRL", "EYE_EN")
+        dwell = self.field_at("MON_CTRL", "EYE_DWELL")
+        clears = self.command_cycles("CLR_CNT")
+        records = self.lane.records
+        scanner = EyeScanner()
+        for cycle in range(self.last_cycle() + 1):
+            record = records.get(cycle - FFE_AT_MON)
+            y = record.y if record is not None else None
+            scanner.step(cycle, enable(cycle), cycle in clears, dwell(cycle), y)
+        return scanner
+
+    def mse_model(self):
+        win = self.field_at("MON_CTRL", "MSE_WIN")
+        records = self.lane.records
+        estimator = MseEstimator()
+        for cycle in range(self.last_cycle() + 1):
+            record = records.get(cycle - ERR_AT_MON)
+            errors = record.errors if record is not None else None
+            estimator.step(cycle, record is not None, errors, win(cycle))
+        return estimator
+
+    def snr_model(self, estimator):
+        def levels_at(cycle):
+            return self.banks.live_at(cycle).level
+        return snr_trace(estimator.results, levels_at)
+
+    def host_words(self):
+        words = {}
+        for entry in self.log:
+            out = entry.model
+            words[entry.cycle] = out.rx_bits if out.rx_valid else None
+        return words
+
+    def checker_controls(self):
+        enable = self.field_at("CTRL", "CHK_EN")
+        pattern = self.field_at("CTRL", "CHK_PAT")
+        limit = self.field_at("CHK_CTRL", "LIMIT")
+        reseeds = self.command_cycles("CHK_RESEED")
+        clears = self.command_cycles("CLR_CNT")
+
+        def controls(cycle):
+            return (enable(cycle), cycle in reseeds, pattern(cycle),
+                    limit(cycle), cycle in clears, False)
+        return controls
+
+    def burst_model(self):
+        words = self.host_words()
+        checker = replay(words, self.checker_controls())
+        return checker, burst_replay(words, checker,
+                                     self.command_cycles("CLR_CNT"))
+
+    # -------------------------------------------------------------------------
+    # Read checks
+    # -------------------------------------------------------------------------
+    def check_table_reads(self, what, base, count, table_at, minimum=1):
+        """Every read of a table register against the model at its setup."""
+        checked = 0
+        for transfer in self.reads(base, base + 4 * (count - 1)):
+            index = (transfer.addr - base) // 4
+            wanted = table_at(transfer.setup_cycle)[index]
+            if transfer.rdata != wanted:
+                self.fail(f"{what}[{index}] read with setup in cycle "
+                          f"{transfer.setup_cycle}", wanted, transfer.rdata)
+            checked += 1
+        self.expect(checked >= minimum, f"{what} reads compared",
+                    f"at least {minimum}", checked)
+        return checked
+
+    def post_table(self, base, count):
+        return [self.post(base + 4 * index) for index in range(count)]
+
+    async def read_table(self, base, count):
+        transfers = self.post_table(base, count)
+        for transfer in transfers:
+            await self.wait(transfer)
+        return [transfer.rdata for transfer in transfers]
+
+    def eye_base(self):
+        return self.regs.addr("EYE", 0)
+
+    def burst_base(self):
+        return self.regs.addr("BURST", 0)
+
+
+def eye_count(bench):
+    return EYE_BINS
+
+
+def burst_count(bench):
+    return BURST_BINS
+
+
+async def wait_cycle(bench, cycle):
+    """Run until bench.cycle is cycle - 1, so the next step is cycle."""
+    while bench.cycle < cycle - 1:
+        await bench.step()
+
+
+async def settle_falling(dut):
+    await FallingEdge(dut.i_clk)
+    await ReadOnly()
+
+
+# =============================================================================
+# Timed transfers and polling
+# =============================================================================
+async def write_at(bench, access, addr, data, strobe=0xF):
+    """Write with its access phase in cycle access."""
+    await bench.idle_apb()
+    bench.expect(bench.cycle <= access - 2, f"time left for a write in {access}",
+                 f"cycle at most {access - 2}", bench.cycle)
+    while bench.cycle < access - 2:
+        await bench.step()
+    transfer = await bench.write(addr, data, strobe)
+    bench.expect(transfer.access_cycle == access, "access cycle of a timed write",
+                 access, transfer.access_cycle)
+    return transfer
+
+
+async def command_at(bench, access, name):
+    return await write_at(bench, access, bench.regs.addr("CMD"),
+                          bench.regs.const(f"CMD_{name}_MASK"))
+
+
+async def run_polling(bench, cycles, addresses):
+    """Run for a number of cycles with reads of addresses back to back."""
+    end = bench.cycle + cycles
+    index = 0
+    while bench.cycle < end:
+        if bench.current is None and not bench.queue:
+            bench.post(addresses[index % len(addresses)])
+            index += 1
+        await bench.step()
+    await bench.idle_apb()
