@@ -36,6 +36,7 @@ class MonBench(LoopBench):
         self.noise_rng = np.random.default_rng(seed + 0x3C3C)
         self.irq_log = {}
         self.vga_log = {}
+        self.gap_taken = False
 
     # -------------------------------------------------------------------------
     # Stimulus
@@ -221,13 +222,34 @@ async def command_at(bench, access, name):
                           bench.regs.const(f"CMD_{name}_MASK"))
 
 
-async def run_polling(bench, cycles, addresses):
-    """Run for a number of cycles with reads of addresses back to back."""
+async def run_polling(bench, cycles, addresses, gap_every=7):
+    """Run for a number of cycles with reads of addresses back to back.
+
+    One idle cycle after every gap_every reads moves the reads to the
+    other cycle parity.
+    """
     end = bench.cycle + cycles
     index = 0
     while bench.cycle < end:
         if bench.current is None and not bench.queue:
-            bench.post(addresses[index % len(addresses)])
-            index += 1
+            if index and index % gap_every == 0 and not bench.gap_taken:
+                bench.gap_taken = True
+            else:
+                bench.gap_taken = False
+                bench.post(addresses[index % len(addresses)])
+                index += 1
         await bench.step()
     await bench.idle_apb()
+
+
+async def read_at(bench, setup, addr):
+    """Read with its setup phase in cycle setup."""
+    await bench.idle_apb()
+    bench.expect(bench.cycle <= setup - 1, f"time left for a read in {setup}",
+                 f"cycle at most {setup - 1}", bench.cycle)
+    while bench.cycle < setup - 1:
+        await bench.step()
+    transfer = await bench.wait(bench.post(addr))
+    bench.expect(transfer.setup_cycle == setup, "setup cycle of a timed read",
+                 setup, transfer.setup_cycle)
+    return transfer

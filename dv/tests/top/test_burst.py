@@ -6,7 +6,7 @@ import cocotb
 
 from nt_ref import N_SYM, SRC_PRBS31
 from nt_ref_mon import BURST_BINS, burst_class
-from nt_tb_mon import HOST_DELAY, MonBench, command_at, run_polling
+from nt_tb_mon import HOST_DELAY, MonBench, command_at, read_at, run_polling
 
 SEED = 1221
 LOCK_WORDS = 30
@@ -103,7 +103,7 @@ async def test_burst_lengths(dut):
     await run_polling(bench, last - bench.cycle + HOST_DELAY + 20,
                       burst_addresses(bench))
     await bench.read_table(bench.regs.addr("BURST", 0), BURST_BINS)
-    _, bursts = check_bursts(bench, 80)
+    _, bursts = check_bursts(bench, 50)
     seen = recorded_lengths(bursts, base + HOST_DELAY, last + HOST_DELAY)
     bench.expect(seen == sorted(expected), "model bursts against the plan",
                  sorted(expected), seen)
@@ -121,6 +121,16 @@ async def test_burst_clear(dut):
     """Bursts in the words either side of CMD.CLR_CNT, two clears."""
     bench = await open_bench(dut, "test_burst_clear", SEED + 1, 1500)
     planter = Planter(bench, bench.rng)
+
+    # a word presented in h counts its bursts from h + 4
+    first = bench.cycle + HOST_DELAY + 10
+    planter.burst(first - HOST_DELAY, 60, 11)
+    planter.burst(first + 10 - HOST_DELAY, 60, 12)
+    await read_at(bench, first + 3, bench.regs.addr("BURST", 10))
+    await read_at(bench, first + 5, bench.regs.addr("BURST", 10))
+    await read_at(bench, first + 10 + 4, bench.regs.addr("BURST", 11))
+    await run_polling(bench, 8, burst_addresses(bench))
+
     for round_index in range(2):
         clear = bench.cycle + HOST_DELAY + 20
         # host word presented in cycle h holds ADC word h - HOST_DELAY

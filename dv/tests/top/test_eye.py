@@ -11,7 +11,7 @@ from nt_floatrx import operating_point, quantize
 from nt_ref import CoefSet
 from nt_ref_mon import EYE_BINS, eye_bins
 from nt_tb_channel import coef_set
-from nt_tb_mon import MonBench, command_at, run_polling, write_at
+from nt_tb_mon import MonBench, command_at, read_at, run_polling, write_at
 
 SEED = 1201
 CTLE_CODE = 8
@@ -62,7 +62,14 @@ async def test_eye_full_scans(dut):
     await set_dwell(bench, 0)
     start = bench.cycle + 4
     await set_eye(bench, True, start)
-    await run_polling(bench, 64 * 16 + 40, eye_addresses(bench))
+
+    # reads one cycle before and in the first cycle of each store
+    first = start + 1
+    for window in range(8):
+        end = first + 16 * (window + 1) - 1
+        await read_at(bench, end + 2 + window % 2,
+                      bench.regs.addr("EYE", window))
+    await run_polling(bench, 60 * 16 + 40, eye_addresses(bench))
 
     # the larger dwell is read in the first cycle of the next window
     await set_dwell(bench, 2)

@@ -6,7 +6,7 @@ import cocotb
 
 from nt_ref import CoefSet, SRC_PRBS31
 from nt_ref_mon import MSE_DELAY, SNR_AT_ZERO, value_at
-from nt_tb_mon import ERR_AT_MON, MonBench, run_polling, write_at
+from nt_tb_mon import ERR_AT_MON, MonBench, read_at, run_polling, write_at
 
 SEED = 1241
 
@@ -58,6 +58,14 @@ async def window_run(dut, name, seed, noise):
     await run_polling(bench, 40 * 16, poll_addresses(bench))
     await bench.write(bench.regs.addr("MON_CTRL"), mon_word(bench, 2))
     await run_polling(bench, 12 * 64, poll_addresses(bench))
+
+    # reads either side of the MSE and SNR updates of four windows
+    end = bench.mse_model().results[-1][3]
+    for window in range(1, 5):
+        pulse = end + 64 * window + MSE_DELAY
+        edge = window % 2
+        await read_at(bench, pulse - 1 + edge, bench.regs.addr("MSE"))
+        await read_at(bench, pulse + 5 + edge, bench.regs.addr("SNR"))
     estimator, snr = check_mse_snr(bench, 400)
     sizes = {exponent for _, _, exponent, _ in estimator.results}
     bench.expect(sizes >= {4, 6}, "window sizes closed", "16 and 64 cycles",
@@ -114,26 +122,27 @@ async def test_mse_window_change(dut):
     await bench.write(addr, mon_word(bench, 2))
     await run_polling(bench, 300, poll_addresses(bench))
 
-    # window ends seen at the MSE estimator, from the model so far
-    def ends():
-        return [end for _, _, _, end in bench.mse_model().results]
+    def window_start(offset):
+        """First cycle of a coming window whose cycle start + offset is free."""
+        estimator = bench.mse_model()
+        start = estimator.results[-1][3] + 1
+        win = bench.field_at("MON_CTRL", "MSE_WIN")
+        while start + offset < bench.cycle + 4:
+            start += 1 << (win(start) + 4)
+        return start
 
     # lowered to 0 in the middle of a 64-cycle window
-    last = ends()[-1]
-    await write_at(bench, last + 30, addr, mon_word(bench, 0))
+    await write_at(bench, window_start(30) + 30, addr, mon_word(bench, 0))
     await run_polling(bench, 120, poll_addresses(bench))
 
     # raised to 3 in the middle of a 16-cycle window
-    last = ends()[-1]
-    await write_at(bench, last + 8, addr, mon_word(bench, 3))
+    await write_at(bench, window_start(8) + 8, addr, mon_word(bench, 3))
     await run_polling(bench, 400, poll_addresses(bench))
 
-    # changed so that it acts in the first cycle of a window, and one later
-    last = ends()[-1]
-    await write_at(bench, last + 128 - 1, addr, mon_word(bench, 1))
+    # acting in the first cycle of a window, then in its second cycle
+    await write_at(bench, window_start(-1) - 1, addr, mon_word(bench, 1))
     await run_polling(bench, 60, poll_addresses(bench))
-    last = ends()[-1]
-    await write_at(bench, last + 32, addr, mon_word(bench, 0))
+    await write_at(bench, window_start(0), addr, mon_word(bench, 0))
     await run_polling(bench, 200, poll_addresses(bench))
 
     estimator, _ = check_mse_snr(bench, 300)
