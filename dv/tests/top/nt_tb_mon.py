@@ -3,9 +3,9 @@
 # =============================================================================
 
 import numpy as np
-from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_SYM)
+from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_SYM,
+                    N_TAPS, SRC_PRBS31)
 from nt_ref_mon import (BURST_BINS, EYE_BINS, EyeScanner, MseEstimator,
                         burst_replay, replay, snr_trace, value_at)
 from nt_tb import TABLE, merge, uint
@@ -17,6 +17,10 @@ from nt_tb_loops import LoopBench
 FFE_AT_MON = LAT_RXFE + LAT_FFE                 # ADC word to the eye scanner
 ERR_AT_MON = LAT_RXFE + LAT_FFE + LAT_DFE_ERR   # ADC word to the MSE estimator
 HOST_DELAY = DFE_DEPTH + LAT_DEC                # ADC word to the host, m = 0
+ALL_FROZEN = (1 << N_TAPS) - 1 | 0xF << N_TAPS
+LOCK_ALWAYS = 0xFFFFFFFF        # every lock window good, none bad
+LOCK_NEVER = 0x00000000         # any vote or movement makes a bad window
+IRQ_DELAY = 2                   # a bit set at the end of s drives o_irq from s + 2
 
 
 # =============================================================================
@@ -37,6 +41,38 @@ class MonBench(LoopBench):
         self.irq_log = {}
         self.vga_log = {}
         self.gap_taken = False
+        self.timed = {}
+        self.timed_done = []
+
+    # -------------------------------------------------------------------------
+    # Repeatable runs and timed transfers
+    # -------------------------------------------------------------------------
+    async def rerun(self, seed):
+        """Reset with every generator back at its seed, so a run repeats."""
+        await self.idle_apb()
+        self.rng = np.random.default_rng(seed)
+        self.prot_rng = np.random.default_rng(seed + 0x5A5A)
+        self.noise_rng = np.random.default_rng(seed + 0x3C3C)
+        self.plants = {}
+        self.planted_bits = {}
+        self.timed = {}
+        self.irq_log = {}
+        self.vga_log = {}
+        await self.reset()
+
+    def post_timed(self, setup, addr, data=None, strobe=0xF):
+        """Transfer whose setup phase is in cycle setup, whatever runs."""
+        self.timed[setup] = (addr, data, strobe)
+
+    async def step(self, adc=None, tx=None, offer=True):
+        planned = self.timed.pop(self.cycle + 1, None)
+        if planned is not None:
+            if self.current is not None or self.queue:
+                self.fail(f"timed transfer for cycle {self.cycle + 1}",
+                          "APB idle", self.current or self.queue[0])
+            transfer = self.post(*planned)
+            self.timed_done.append(transfer)
+        await super().step(adc=adc, tx=tx, offer=offer)
 
     # -------------------------------------------------------------------------
     # Stimulus
@@ -182,25 +218,6 @@ class MonBench(LoopBench):
         return self.regs.addr("BURST", 0)
 
 
-def eye_count(bench):
-    return EYE_BINS
-
-
-def burst_count(bench):
-    return BURST_BINS
-
-
-async def wait_cycle(bench, cycle):
-    """Run until bench.cycle is cycle - 1, so the next step is cycle."""
-    while bench.cycle < cycle - 1:
-        await bench.step()
-
-
-async def settle_falling(dut):
-    await FallingEdge(dut.i_clk)
-    await ReadOnly()
-
-
 # =============================================================================
 # Timed transfers and polling
 # =============================================================================
@@ -253,3 +270,217 @@ async def read_at(bench, setup, addr):
     bench.expect(transfer.setup_cycle == setup, "setup cycle of a timed read",
                  setup, transfer.setup_cycle)
     return transfer
+
+
+# =============================================================================
+# Interrupt scenarios: each returns the cycle that the specification gives for the
+# set, or None where it gives none
+# =============================================================================
+def small_words(bench):
+    bench.adc_source = lambda cycle: bench.random_adc(-100, 100)
+
+
+async def sc_commit_done(bench):
+    small_words(bench)
+    await bench.run(10)
+    transfer = await bench.write(bench.regs.addr("CMD"),
+                                 bench.regs.const("CMD_COMMIT_MASK"))
+    return transfer.access_cycle + 1
+
+
+async def sc_tx_underrun(bench):
+    small_words(bench)
+    await bench.run(10)
+    gap = bench.cycle + 1
+    await bench.step(offer=False)
+    await bench.run(2)
+    return gap + 1
+
+
+async def sc_adc_sat(bench):
+    rail = bench.cycle + 12
+
+    def words(cycle):
+        samples = bench.random_adc(-100, 100)
+        if cycle == rail:
+            samples[37] = 127
+        return samples
+    bench.adc_source = words
+    await bench.run(16)
+    return rail + 3
+
+
+async def sc_chk_lol(bench):
+    bench.adc_source = bench.loop_word
+    await bench.write(bench.regs.addr("CHK_CTRL"), 0)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
+    await bench.run(30)
+    planted = bench.cycle + 4
+    bench.plants[planted] = [(10, 1)]
+    # reads in the cycle after the word and one later, for the record
+    word = planted + HOST_DELAY
+    if not bench.timed:
+        for setup in (word + 1, word + 3):
+            bench.timed[setup] = (bench.regs.addr("INT_STATUS"), None, 0xF)
+    await bench.run(HOST_DELAY + 6)
+    return word
+
+
+async def sc_los(bench):
+    regs = bench.regs
+    await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
+    small_words(bench)
+    await bench.run(80)
+    bench.adc_source = None
+    await bench.run(60)
+    return None
+
+
+async def sc_lol(bench):
+    regs = bench.regs
+    bench.check_loops = False
+    small_words(bench)
+    await bench.write(regs.addr("CDR_LOCK1"), 0)
+    await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
+    await bench.set_ctrl(cdr_en=1)
+    await bench.run(100)
+    await bench.write(regs.addr("CDR_LOCK0"), LOCK_NEVER)
+    await bench.run(80)
+    return None
+
+
+async def sc_diverge(bench):
+    regs = bench.regs
+    small_words(bench)
+    await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN)
+    await bench.write(regs.addr("GUARD"), 0 | 32 << 16)
+    await bench.write(regs.addr("MON_CTRL"), 0 | 4 << 8)
+    await bench.set_ctrl(adapt_en=1)
+    await bench.run(80)
+    return None
+
+
+async def sequencer_setup(bench, timeouts, max_rollback=4, source=None):
+    regs = bench.regs
+    # slice adaptation and restores move the corrected samples
+    bench.check_loops = False
+    bench.check_rx = False
+    if source is None:
+        small_words(bench)
+    await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
+    await bench.write(regs.addr("PROF_TIMEOUT", 0), timeouts)
+    await bench.write(regs.addr("SEQ_CTRL"), max_rollback)
+    await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN)
+
+
+async def sc_timeout(bench):
+    await sequencer_setup(bench, 0x08080801)
+    bench.adc_source = None
+    await bench.set_ctrl(seq_en=1)
+    await bench.run(300)
+    return None
+
+
+async def sc_rollback(bench):
+    await sequencer_setup(bench, 0x08000008)
+    await bench.set_ctrl(seq_en=1)
+    await bench.run(150)
+    return None
+
+
+async def sc_fallback(bench):
+    await sequencer_setup(bench, 0x08000008, max_rollback=0)
+    await bench.set_ctrl(seq_en=1)
+    await bench.run(150)
+    return None
+
+
+async def track_setup(bench):
+    """Sequencer with every coefficient frozen and a lock that always holds."""
+    regs = bench.regs
+    bench.adc_source = bench.loop_word
+    await sequencer_setup(bench, 0x10080808, source=bench.loop_word)
+    await bench.write(regs.addr("CDR_LOCK1"), 0)
+    await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
+    await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
+    await bench.write(regs.addr("MON_CTRL"), 0 | 4 << 8)
+    await bench.write(regs.addr("PROF_ADAPT", 0), 0 | 8 << 8)
+    await bench.write(regs.addr("SLICE_CTRL"), 3)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, seq_en=1)
+
+
+async def sc_link_up(bench):
+    await track_setup(bench)
+    start = bench.cycle
+    while bench.cycle - start < 3000:
+        await bench.step()
+        if bench.link_log.get(bench.cycle):
+            break
+    first = bench.cycle
+    await bench.run(4)
+    return first
+
+
+async def quiesce(bench):
+    await bench.set_ctrl(seq_en=0, cdr_en=0, adapt_en=0, chk_en=0,
+                         slice_adapt_en=0)
+    bench.adc_source = lambda cycle: bench.random_adc(-100, 100)
+    bench.tx_source = None
+    await bench.run(4)
+
+
+SOURCES = {
+    "COMMIT_DONE": sc_commit_done,
+    "LOS": sc_los,
+    "LOL": sc_lol,
+    "DIVERGE": sc_diverge,
+    "ROLLBACK": sc_rollback,
+    "FALLBACK": sc_fallback,
+    "TIMEOUT": sc_timeout,
+    "TX_UNDERRUN": sc_tx_underrun,
+    "CHK_LOL": sc_chk_lol,
+    "LINK_UP": sc_link_up,
+    "ADC_SAT": sc_adc_sat,
+}
+
+
+# =============================================================================
+# Repeatable runs
+# =============================================================================
+class IrqBench(MonBench):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.deferred = True
+        self.link_log = {}
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if not reset:
+            self.link_log[self.cycle] = uint(self.dut.o_link_up)
+
+
+async def scenario_run(bench, seed, name, enable, timed=None):
+    """One run from reset: INT_ENABLE first, then the scenario."""
+    await bench.rerun(seed)
+    bench.timed = dict(timed or {})
+    bench.timed_done = []
+    bench.check_loops = True
+    bench.check_rx = True
+    bench.tx_source = None
+    await bench.write(bench.regs.addr("INT_ENABLE"), enable)
+    spec = await SOURCES[name](bench)
+    await bench.run(8)
+    return spec
+
+
+def first_irq(bench, since=0):
+    for cycle in sorted(bench.irq_log):
+        if cycle >= since and bench.irq_log[cycle]:
+            return cycle
+    return None
+
+
+async def int_status(bench):
+    return await bench.read(bench.regs.addr("INT_STATUS"))
+
+
