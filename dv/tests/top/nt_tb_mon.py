@@ -40,6 +40,7 @@ class MonBench(LoopBench):
         self.noise_rng = np.random.default_rng(seed + 0x3C3C)
         self.irq_log = {}
         self.vga_log = {}
+        self.ctle_log = {}
         self.gap_taken = False
         self.timed = {}
         self.timed_done = []
@@ -50,6 +51,8 @@ class MonBench(LoopBench):
     async def rerun(self, seed):
         """Reset with every generator back at its seed, so a run repeats."""
         await self.idle_apb()
+        self.adc_source = None
+        self.tx_source = None
         self.rng = np.random.default_rng(seed)
         self.prot_rng = np.random.default_rng(seed + 0x5A5A)
         self.noise_rng = np.random.default_rng(seed + 0x3C3C)
@@ -58,6 +61,7 @@ class MonBench(LoopBench):
         self.timed = {}
         self.irq_log = {}
         self.vga_log = {}
+        self.ctle_log = {}
         await self.reset()
 
     def post_timed(self, setup, addr, data=None, strobe=0xF):
@@ -90,6 +94,7 @@ class MonBench(LoopBench):
         if not reset:
             self.irq_log[self.cycle] = uint(self.dut.o_irq)
             self.vga_log[self.cycle] = uint(self.dut.o_vga_code)
+            self.ctle_log[self.cycle] = uint(self.dut.o_ctle_code)
 
     # -------------------------------------------------------------------------
     # Register values by cycle
@@ -468,7 +473,8 @@ async def scenario_run(bench, seed, name, enable, timed=None):
     bench.check_rx = True
     bench.tx_source = None
     await bench.write(bench.regs.addr("INT_ENABLE"), enable)
-    spec = await SOURCES[name](bench)
+    scenario = SOURCES[name] if isinstance(name, str) else name
+    spec = await scenario(bench)
     await bench.run(8)
     return spec
 
@@ -484,3 +490,46 @@ async def int_status(bench):
     return await bench.read(bench.regs.addr("INT_STATUS"))
 
 
+
+
+# =============================================================================
+# Forced requests
+# =============================================================================
+# nt_top nets that a test may force or deposit, by the names that the Lane
+# Interface Specification gives them (section Internal interfaces). A None
+# entry is a name that the specification does not give yet.
+FORCE_NETS = {
+    "snap": None,               # snap_cmd_t {capture, promote, restore, fallback}
+    "adc_sat_cnt": None,
+    "tx_underrun_cnt": None,
+    "chk_err_bits": None,
+    "chk_err_words": None,
+    "burst": None,
+}
+SNAP_BITS = {"capture": 8, "promote": 4, "restore": 2, "fallback": 1}
+
+
+def force_handle(bench, role):
+    name = FORCE_NETS.get(role)
+    if name is None:
+        bench.fail(f"nt_top net for the {role} request",
+                   "a name in the specification, section Internal interfaces",
+                   "not named in the specification")
+    handle = getattr(bench.dut, name, None)
+    bench.expect(handle is not None, f"nt_top net {name}", "present", "absent")
+    return handle
+
+
+async def force_for_cycle(bench, handle, value, cycle):
+    """Force a net in one cycle, driven with the inputs at its falling edge."""
+    from cocotb.handle import Force, Release
+    from cocotb.triggers import FallingEdge
+    while True:
+        await FallingEdge(bench.dut.i_clk)
+        if bench.cycle == cycle:
+            handle.value = Force(value)
+            await FallingEdge(bench.dut.i_clk)
+            handle.value = Release()
+            return
+        if bench.cycle > cycle:
+            bench.fail("forced request", f"cycle {cycle}", bench.cycle)
