@@ -512,7 +512,7 @@ SNAP_BITS = {"capture": 8, "promote": 4, "restore": 2, "fallback": 1}
 def force_handle(bench, role):
     name = FORCE_NETS.get(role)
     if name is None:
-        bench.fail(f"nt_top net for the {role} request",
+        bench.fail(f"nt_top net of {role}",
                    "a name in the specification, section Internal interfaces",
                    "not named in the specification")
     handle = getattr(bench.dut, name, None)

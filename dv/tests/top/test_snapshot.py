@@ -1,0 +1,188 @@
+# =============================================================================
+# test_snapshot.py : bank and slice readback after sequencer snapshots
+# =============================================================================
+
+import cocotb
+import numpy as np
+
+from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref_mon import restore_merge
+from nt_tb_loops import STATE_CODE, slice_fields, slice_word
+from nt_tb_mon import ALL_FROZEN, LOCK_ALWAYS, MonBench
+
+SEED = 1301
+LEVELS_BIT = 1 << 26
+COMMITTED = CoefSet(level=(-470, -150, 150, 470), a=33)
+HOST_SLICE = (8, 520)           # slice 5 written over APB at the start
+SHIFTED_SLICE = 5
+INTERVAL_OFF = 0xFF             # 65,280 cycles: no capture in the test
+FREEZE_FIELDS = {"H1": 1, "A": 1, "VGA": 1}
+
+
+class SnapBench(MonBench):
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.scale = 1.0
+        self.silent = False
+
+    def snapshot_word(self, cycle):
+        if self.silent:
+            self.loop_word(cycle)
+            return np.zeros(160, dtype=np.int64)
+        samples = np.round(self.loop_word(cycle) * self.scale)
+        samples[SHIFTED_SLICE::N_SLICE] += 3
+        return np.clip(samples, -128, 127).astype(np.int64)
+
+
+async def configure(bench):
+    regs = bench.regs
+    bench.check_rx = False
+    bench.check_loops = False
+    bench.adc_source = bench.snapshot_word
+    await bench.write(regs.addr("SLICE", SHIFTED_SLICE), slice_word(*HOST_SLICE))
+    await bench.commit(COMMITTED)
+    await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN & ~LEVELS_BIT)
+    await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
+    await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
+    await bench.write(regs.addr("CDR_LOCK1"), 2)
+    await bench.write(regs.addr("MON_CTRL"), 0 | 4 << 8)
+    await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
+    await bench.write(regs.addr("PROF_ADAPT", 0), 0 | 8 << 8 | 0 << 16)
+    await bench.write(regs.addr("PROF_TIMEOUT", 0), 0x10080808)
+    await bench.write(regs.addr("PROF_SNAP", 0), 1 | 1 << 8)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, seq_en=1)
+
+
+async def freeze(bench, levels, slices):
+    regs = bench.regs
+    word = ALL_FROZEN if levels else ALL_FROZEN & ~LEVELS_BIT
+    await bench.write(regs.addr("ADAPT_FREEZE"), word)
+    await bench.write(regs.addr("SLICE_CTRL"), 3 if slices else 0)
+
+
+async def read_slices(bench, name):
+    transfers = [bench.post(bench.regs.addr(name, s)) for s in range(N_SLICE)]
+    for transfer in transfers:
+        await bench.wait(transfer)
+    return [slice_fields(t.rdata) for t in transfers]
+
+
+async def read_levels(bench, bank):
+    regs = bench.regs
+    transfers = [bench.post(regs.bank(bank, "LEVEL", q)) for q in range(4)]
+    for transfer in transfers:
+        await bench.wait(transfer)
+    return tuple(CoefSet.from_bank_words(
+        [0] * 26 + [t.rdata for t in transfers] + [0, 0]).level)
+
+
+async def bank(bench, name):
+    return CoefSet.from_bank_words(await bench.read_bank(name))
+
+
+async def signal_cut(bench, cycles=120):
+    """No signal until the sequencer is in LOS, then the signal returns."""
+    bench.silent = True
+    await bench.wait_state({STATE_CODE["LOS"]}, 400, "loss of signal")
+    await bench.run(cycles)
+
+
+async def after_rollback(bench):
+    """Let the signal return and poll until the lane is back in VGA."""
+    bench.silent = False
+    return await bench.wait_state({STATE_CODE["VGA"], STATE_CODE["CDR"]}, 400,
+                                  "rollback after the signal returns")
+
+
+@cocotb.test()
+async def test_snapshot_readback(dut):
+    """LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after each snapshot."""
+    bench = SnapBench(dut, "test_snapshot_readback", SEED, 30000)
+    await bench.start()
+    regs = bench.regs
+    await configure(bench)
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "start-up")
+
+    # capture and promotion of a set that no longer moves
+    await bench.run(800)
+    await freeze(bench, levels=True, slices=True)
+    await bench.run(1400)
+    live = await bank(bench, "LIVE")
+    slices = await read_slices(bench, "SLICE")
+    lastgood = await bank(bench, "LASTGOOD")
+    bench.expect(live.level != COMMITTED.level, "levels adapted in TRACK",
+                 f"other than {COMMITTED.level}", live.level)
+    bench.expect(lastgood == live, "LASTGOOD after the promotion", live,
+                 lastgood)
+    bench.expect(await bank(bench, "COMMITTED") == COMMITTED,
+                 "COMMITTED after the promotion", COMMITTED, "other")
+    slices_lg = await read_slices(bench, "SLICE_LG")
+    bench.expect(slices_lg == slices, "SLICE_LG after the promotion", slices,
+                 slices_lg)
+    bench.expect(slices[SHIFTED_SLICE] != HOST_SLICE, "slice 5 adapted",
+                 f"other than {HOST_SLICE}", slices[SHIFTED_SLICE])
+
+    # no more captures, the live set drifts under a smaller signal
+    await bench.write(regs.addr("PROF_SNAP", 0), INTERVAL_OFF | 1 << 8)
+    await freeze(bench, levels=False, slices=False)
+    bench.scale = 0.9
+    await bench.run(1200)
+    drifted = await read_levels(bench, "LIVE")
+    bench.expect(drifted != lastgood.level, "levels drifted", "moved",
+                 drifted)
+
+    # restore with the levels free: levels from last-good
+    await signal_cut(bench)
+    await freeze(bench, levels=False, slices=True)
+    await after_rollback(bench)
+    restored = await read_levels(bench, "LIVE")
+    wanted = restore_merge(COMMITTED, lastgood, (1 << N_TAPS) - 1,
+                           FREEZE_FIELDS)
+    bench.expect(restored == wanted.level, "LIVE levels after a restore with "
+                 "the levels free", wanted.level, restored)
+    restored_slices = await read_slices(bench, "SLICE")
+    bench.expect(restored_slices == slices_lg, "SLICE after the restore",
+                 slices_lg, restored_slices)
+    full = await bank(bench, "LIVE")
+    bench.expect(full == wanted, "LIVE after the restore", wanted, full)
+
+    # restore with the levels frozen: levels from the committed bank
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "back to TRACK")
+    await bench.run(300)
+    await freeze(bench, levels=True, slices=True)
+    await signal_cut(bench)
+    await after_rollback(bench)
+    restored = await read_levels(bench, "LIVE")
+    wanted = restore_merge(COMMITTED, lastgood, (1 << N_TAPS) - 1,
+                           dict(FREEZE_FIELDS, LEVELS=1))
+    bench.expect(restored == wanted.level, "LIVE levels after a restore with "
+                 "the levels frozen", wanted.level, restored)
+
+    # fallback: live and last-good from the committed bank, slices from host
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "back to TRACK")
+    await bench.run(300)
+    await bench.write(regs.addr("SEQ_CTRL"), 0)
+    await signal_cut(bench)
+    await after_rollback(bench)
+    # every fallback check runs, the first miss is reported at the end
+    bench.deferred = True
+    live = await bank(bench, "LIVE")
+    bench.note(live == COMMITTED, "LIVE after the fallback", COMMITTED, live)
+    lastgood = await bank(bench, "LASTGOOD")
+    bench.note(lastgood == COMMITTED, "LASTGOOD after the fallback",
+               COMMITTED, lastgood)
+    fallen = await read_slices(bench, "SLICE")
+    bench.note(fallen[SHIFTED_SLICE] == HOST_SLICE
+               and all(value == (0, 512) for index, value in enumerate(fallen)
+                       if index != SHIFTED_SLICE),
+               "SLICE after the fallback (host copies)",
+               f"{HOST_SLICE} for slice 5, (0, 512) elsewhere", fallen)
+    after_lg = await read_slices(bench, "SLICE_LG")
+    bench.note(after_lg == slices_lg, "SLICE_LG after the fallback",
+               slices_lg, after_lg)
+    status = await bench.read(regs.addr("SEQ_STATUS"))
+    bench.note(regs.get("SEQ_STATUS", "FALLBACKS", status) >= 1
+               and regs.get("SEQ_STATUS", "ROLLBACKS", status) >= 2,
+               "rollback and fallback counts", "at least 2 and 1",
+               f"0x{status:08x}")
+    bench.finish()
