@@ -420,3 +420,122 @@ In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
 and both tests pass. The full-size top simulated 270 to 490 cycles per second
 with the channel models in the loop.
+
+
+Monitor and register tests
+==========================
+
+These tests drive the eye scanner, the burst histogram, the MSE and SNR
+estimates, the interrupt sources, the snapshot banks and the requests that
+meet on one resource, all on the full-size ``nt_top``. They use the loop
+testbench with a monitor extension in ``nt_tb_mon.py``.
+
+Monitor models
+--------------
+
+Besides the PRBS checker, ``nt_ref_mon`` holds the monitor parts below, each
+written from the Lane Interface Specification (section Monitors) and the nt_mon
+Lane Monitors and MSE Estimator documents.
+
+.. table:: Monitor model parts
+
+   ====================  ==================================================================
+   Part                  Content
+   ====================  ==================================================================
+   ``BurstHistogram``    runs of symbol errors across valid words, recorded by the word
+                         that holds the clean symbol ending them
+   ``EyeScanner``        dwell windows over cycles, restarts, stores 3 cycles after the
+                         window and the clear rules
+   ``MseEstimator``      windows of 2^(MSE_WIN+4) cycles from the first valid error word,
+                         the window size read in its first cycle
+   ``snr_estimate``      the LOG table, the 65535 and zero cases and the final rounding
+   ``bank_cycle``        live-bank arbitration, held commit, capture, promote, restore merge
+                         and fallback
+   ====================  ==================================================================
+
+The model is replayed after a run over the word records of the lane model.
+The FFE word of the ADC word presented in cycle t is at the eye scanner in
+cycle t + 9 and its error word at the MSE estimator in cycle t + 14, and a
+host word is at the checker and the burst histogram in the cycle in which it
+is on ``o_rx_data``. A register field acts from the cycle after the access
+phase of its write and a command in its access phase. Every read is compared
+with the model at its setup cycle. The reads run back to back with one idle
+cycle after every seven, so that they fall in both cycle parities, and timed
+reads are placed in the cycle before and the first cycle of a stored eye count,
+a counted burst, an MSE update and an SNR update.
+
+The self-check ``test_ref_mon`` (seeds 81 to 84) compares the burst model with
+a run-length count of the concatenated stream, the SNR estimate with
+160 log10(S / 4M) within 1.3 LSB, the eye bin edges with floor((y + 512) / 16)
+and the bank model with the outcomes of the table of requests that meet.
+
+Repeated runs
+-------------
+
+Restores, fallbacks, sequencer decisions and adaptation steps have no port of
+their own. A test that must meet one of them runs its scenario from reset,
+finds the cycle from a port and runs the same scenario again from reset with
+the second request placed in that cycle. The generators are reseeded and the
+stimulus sources are reset before every reset, so the repeated run is the same
+up to the added request. The cycle is found as follows:
+
+- an ``INT_STATUS`` bit set at the end of cycle s drives ``o_irq`` from s + 2,
+  with only that bit enabled;
+- the live VGA and CTLE codes show on ``o_vga_code`` and ``o_ctle_code`` in the
+  cycle after the live bank changes;
+- a sequencer decision in cycle d gives its event pulse in d + 1.
+
+The snapshot commands of ``nt_seq`` never come two in one cycle, and a restore
+cannot be placed on an adaptation step from the ports. The tests of those
+meetings force the snapshot command net of ``nt_top`` in one cycle, and the
+counter saturation tests deposit a start value near 2^32 - 1. The
+specification does not name these nets yet, so the tests fail with that
+reason until it does.
+
+Tests
+-----
+
+The monitor and register test modules are listed below.
+
+.. table:: Monitor and register tests
+
+   ================  =========  ================================================================
+   Module            Seeds      Content
+   ================  =========  ================================================================
+   test_eye          1201-1204  full scans of the 64 bins at EYE_DWELL 0 and 2 on random words
+                                under a random set at m = 3, CTRL.EYE_EN low inside a window, in
+                                its last cycle and in the cycle after it, CMD.CLR_CNT inside a
+                                window and 0 to 3 cycles after its last cycle, a scan of the
+                                25 dB channel at the accuracy operating point
+   test_burst        1221-1222  bursts of 1 to 17, 31, 40, 100 and 240 symbols, a burst across a
+                                word boundary, a word that ends one burst and starts another, a
+                                burst ending on the last symbol, eleven bursts ended by one word,
+                                bursts in the words c - 6 to c + 1 around two CMD.CLR_CNT
+   test_mse_snr      1241-1245  noise of 3 and 9 ADC LSB at MSE_WIN 0 and 2, a clean loopback
+                                for MSE 0 and SNR 65535, MSE_WIN lowered and raised inside a
+                                window and acting in its first cycle, new levels committed
+                                between a window's close and its MSE update
+   test_irq          1261-1272  each of the 11 sources set, read, masked and cleared, a W1C in
+                                the cycle of the set, INT_ENABLE raised with the bit set, and
+                                two sources with o_irq falling after the last clear
+   test_meetings     1281-1297  restore or fallback with a commit, commit with a VGA step, a
+                                SLICE write with each strobe pattern in a slice step cycle,
+                                CMD.CLR_CNT with the rail, underrun, checker and sequencer
+                                counts, and the forced snapshot meetings
+   test_snapshot     1301       LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
+                                and promotion in TRACK, a restore with the levels free, a
+                                restore with the levels frozen and a fallback
+   test_counters     1321-1324  CHK_ERR_BITS, CHK_ERR_WORDS, ADC_SAT_CNT, TX_UNDERRUN_CNT and
+                                BURST from a start value near 2^32 - 1
+   ================  =========  ================================================================
+
+Limits chosen by the tests
+--------------------------
+
+The reference channel scan must equal the model in every bin, and the model's
+eye must have a peak within two bins of the bin of each of the four levels of
+the committed set. The specification gives no shape for the eye.
+
+A W1C cannot meet ``INT_STATUS.COMMIT_DONE`` after a plain commit, because the
+commit write holds the APB port in the cycle that the W1C setup phase would
+need. That meeting is tested with a commit held behind a restore instead.

@@ -90,6 +90,17 @@ async def restore_commit(dut, name, seed, scenario, int_name):
     bench.expect(rise == request + 1 + IRQ_DELAY, "o_irq of COMMIT_DONE",
                  f"from cycle {request + 1 + IRQ_DELAY}", rise)
 
+    # a W1C of COMMIT_DONE in the cycle that applies the held commit
+    done = regs.const("INT_COMMIT_DONE_MASK")
+    timed = {request - 2: commit_transfer(bench),
+             request: (regs.addr("INT_STATUS"), done, 0xF),
+             request + 2: read_transfer(bench, "INT_STATUS")}
+    await scenario_run(bench, seed, shadowed, 0, timed)
+    clear, status = bench.timed_done[-2:]
+    bench.expect(status.rdata & done, f"COMMIT_DONE after a W1C in cycle "
+                 f"{clear.access_cycle}, the cycle of the held commit", "set",
+                 f"0x{status.rdata:03x}")
+
     # the sequencer goes on restoring from the new committed bank
     await bench.set_ctrl(seq_en=0)
     for bank in ("COMMITTED", "LASTGOOD", "LIVE"):
@@ -395,14 +406,14 @@ def vga_steps(bench, first, count):
 
 
 async def forced_meeting(dut, name, seed, plan):
-    """plan(steps) gives (forces, commit request cycle or None, checks)."""
+    """plan(steps) gives (forces, commit access cycle or None, checks)."""
     bench = open_bench(dut, name, seed)
     await bench.start()
     force_handle(bench, "snap")
     await scenario_run(bench, seed, sc_vga_steps, 0)
     steps = vga_steps(bench, 0, 6)
-    forces, commit, check = plan(steps)
-    timed = {commit - 1: commit_transfer(bench)} if commit else None
+    forces, access, check = plan(steps)
+    timed = {access - 1: commit_transfer(bench)} if access else None
     await forced_run(bench, seed, forces, timed)
     await bench.set_ctrl(adapt_en=0)
     banks = {bank: await bank_words(bench, bank)
@@ -480,7 +491,8 @@ def snapshot_plan(events):
             bench.expect(banks["COMMITTED"] == state.committed,
                          "COMMITTED against the bank model", state.committed,
                          banks["COMMITTED"])
-        return forces, (commits[0] if commits else None), check
+        # the commit of an access in cycle t is requested in t + 1
+        return forces, (commits[0] - 1 if commits else None), check
     return plan
 
 
