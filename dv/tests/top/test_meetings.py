@@ -279,7 +279,7 @@ async def test_clear_and_underrun_count(dut):
     bench = open_bench(dut, "test_clear_and_underrun_count", SEED + 5)
     await bench.start()
     clear = 40
-    gaps = {clear - 2, clear - 1, clear}
+    gaps = {clear - 1, clear, clear + 1}
 
     async def scenario(bench):
         while bench.cycle < clear + 10:
@@ -289,7 +289,8 @@ async def test_clear_and_underrun_count(dut):
     await scenario_run(bench, SEED + 5, scenario, 0,
                        await clear_reads(bench, clear, names, setups))
     seen = [t.rdata for t in bench.timed_done[1:]]
-    # a gap in u counts at the end of u + 1
+    # a gap in u counts at the end of u (Transmitter Unit, o_underrun), so
+    # the gap of c - 1 is cleared, that of c lost and that of c + 1 counted
     wanted = [0, 1, 1, 1]
     if seen != wanted:
         # the same gaps without the clear, read around the last gap
