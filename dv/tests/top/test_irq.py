@@ -26,6 +26,32 @@ async def check_clear(bench, mask, what):
                  f"0x{status:08x}")
 
 
+async def masked_meeting(bench, seed, name, mask, set_cycle):
+    """Masked run with a W1C in the cycle of the set: the bit stays."""
+    regs = bench.regs
+    timed = {set_cycle - 1: (regs.addr("INT_STATUS"), mask, 0xF),
+             set_cycle + 1: (regs.addr("INT_STATUS"), None, 0xF)}
+    await scenario_run(bench, seed, name, 0, timed)
+    clear, read = bench.timed_done[-2:]
+    bench.expect(clear.access_cycle == set_cycle and read.setup_cycle
+                 == set_cycle + 1, f"{name}: W1C and read cycles",
+                 (set_cycle, set_cycle + 1),
+                 (clear.access_cycle, read.setup_cycle))
+    if not read.rdata & mask:
+        # the same run without the W1C tells a lost set from a moved event
+        alone = []
+        for setups in ((set_cycle, set_cycle + 2), (set_cycle + 1,)):
+            timed = {setup: (regs.addr("INT_STATUS"), None, 0xF)
+                     for setup in setups}
+            await scenario_run(bench, seed, name, 0, timed)
+            alone += [(t.setup_cycle, f"0x{t.rdata:03x}")
+                      for t in bench.timed_done]
+        bench.fail(f"{name}: bit after a W1C in the cycle of its set (cycle "
+                   f"{set_cycle}); the same run without the W1C reads "
+                   f"{sorted(alone)} by setup cycle", "set",
+                   f"0x{read.rdata:08x}")
+
+
 async def irq_source(dut, name, seed):
     bench = IrqBench(dut, f"test_irq_{name.lower()}", seed, 9000)
     await bench.start()
@@ -52,33 +78,15 @@ async def irq_source(dut, name, seed):
     dut._log.info(f"{name}: set at the end of cycle {set_cycle}"
                   f" (specification: {spec})")
     if name == "COMMIT_DONE":
-        # the W1C cannot meet the set: the commit write itself holds the
-        # APB bus in the one cycle that would need the W1C setup phase
-        bench.finish()
-        return
-
-    # masked, and a W1C in the cycle of the set leaves the bit set
-    timed = {set_cycle - 1: (regs.addr("INT_STATUS"), mask, 0xF),
-             set_cycle + 1: (regs.addr("INT_STATUS"), None, 0xF)}
-    await scenario_run(bench, seed, name, 0, timed)
-    clear, read = bench.timed_done[-2:]
-    bench.expect(clear.access_cycle == set_cycle and read.setup_cycle
-                 == set_cycle + 1, f"{name}: W1C and read cycles",
-                 (set_cycle, set_cycle + 1),
-                 (clear.access_cycle, read.setup_cycle))
-    if not read.rdata & mask:
-        # the same run without the W1C tells a lost set from a moved event
-        alone = []
-        for setups in ((set_cycle, set_cycle + 2), (set_cycle + 1,)):
-            timed = {setup: (regs.addr("INT_STATUS"), None, 0xF)
-                     for setup in setups}
-            await scenario_run(bench, seed, name, 0, timed)
-            alone += [(t.setup_cycle, f"0x{t.rdata:03x}")
-                      for t in bench.timed_done]
-        bench.fail(f"{name}: bit after a W1C in the cycle of its set (cycle "
-                   f"{set_cycle}); the same run without the W1C reads "
-                   f"{sorted(alone)} by setup cycle", "set",
-                   f"0x{read.rdata:08x}")
+        # A W1C cannot meet this set: the commit write holds the APB port in
+        # the cycle that the W1C setup phase would need. The meeting is in
+        # test_meetings, with a commit held behind a restore.
+        await scenario_run(bench, seed, name, 0)
+        status = await int_status(bench)
+        bench.expect(status & mask, f"{name}: INT_STATUS while masked", "set",
+                     f"0x{status:08x}")
+    else:
+        await masked_meeting(bench, seed, name, mask, set_cycle)
     bench.expect(first_irq(bench) is None, f"{name}: o_irq while masked",
                  "low", f"high in cycle {first_irq(bench)}")
     await quiesce(bench)
