@@ -522,9 +522,10 @@ The monitor and register test modules are listed below.
                                 SLICE write with each strobe pattern in a slice step cycle,
                                 CMD.CLR_CNT with the rail, underrun, checker and sequencer
                                 counts, and the forced snapshot meetings
-   test_snapshot     1301       LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
+   test_snapshot     1301-1302  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
                                 and promotion in TRACK, a restore with the levels free, a
-                                restore with the levels frozen and a fallback
+                                restore with the levels frozen and a fallback, and a commit
+                                between a capture and its promotion
    test_counters     1321-1324  CHK_ERR_BITS, CHK_ERR_WORDS, ADC_SAT_CNT, TX_UNDERRUN_CNT and
                                 BURST from a start value near 2^32 - 1
    ================  =========  ================================================================

@@ -6,8 +6,8 @@ import numpy as np
 
 from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_SYM,
                     N_TAPS, SRC_PRBS31)
-from nt_ref_mon import (BURST_BINS, EYE_BINS, EyeScanner, MseEstimator,
-                        burst_replay, replay, snr_trace, value_at)
+from nt_ref_mon import (EyeScanner, MseEstimator, burst_replay, replay,
+                        snr_trace, value_at)
 from nt_tb import TABLE, merge, uint
 from nt_tb_loops import LoopBench
 
@@ -58,15 +58,12 @@ class MonBench(LoopBench):
         self.noise_rng = np.random.default_rng(seed + 0x3C3C)
         self.plants = {}
         self.planted_bits = {}
+        self.transfers = []
         self.timed = {}
         self.irq_log = {}
         self.vga_log = {}
         self.ctle_log = {}
         await self.reset()
-
-    def post_timed(self, setup, addr, data=None, strobe=0xF):
-        """Transfer whose setup phase is in cycle setup, whatever runs."""
-        self.timed[setup] = (addr, data, strobe)
 
     async def step(self, adc=None, tx=None, offer=True):
         planned = self.timed.pop(self.cycle + 1, None)

@@ -3,7 +3,6 @@
 # =============================================================================
 
 import cocotb
-import numpy as np
 
 from nt_adc import capture
 from nt_fartx import FarTx

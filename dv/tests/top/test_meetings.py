@@ -9,7 +9,7 @@ from nt_ref import CoefSet, SRC_PRBS31
 from nt_ref_mon import BankState, bank_cycle
 from nt_tb_loops import slice_fields, slice_word
 from nt_tb_mon import (ALL_FROZEN, HOST_DELAY, IRQ_DELAY, SNAP_BITS, IrqBench,
-                       first_irq, force_for_cycle, force_handle, read_at,
+                       first_irq, force_for_cycle, force_handle,
                        sc_fallback, sc_rollback, sc_timeout, scenario_run)
 
 SEED = 1281

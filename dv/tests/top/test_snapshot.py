@@ -186,3 +186,54 @@ async def test_snapshot_readback(dut):
                "rollback and fallback counts", "at least 2 and 1",
                f"0x{status:08x}")
     bench.finish()
+
+
+# =============================================================================
+# Promote of a candidate that a commit discarded
+# =============================================================================
+async def promotion_cycle(bench, limit):
+    """Poll LASTGOOD level 3 until it changes; returns the setup cycle."""
+    addr = bench.regs.bank("LASTGOOD", "LEVEL", 3)
+    first = await bench.read(addr)
+    start = bench.cycle
+    while bench.cycle - start < limit:
+        transfer = await bench.wait(bench.post(addr))
+        if transfer.rdata != first:
+            return transfer.setup_cycle
+    bench.fail("promotion seen in LASTGOOD", f"within {limit} cycles",
+               "none")
+
+
+@cocotb.test()
+async def test_promote_after_commit(dut):
+    """A commit between a capture and its promote: the promote is ignored."""
+    bench = SnapBench(dut, "test_promote_after_commit", SEED + 1, 12000)
+    await bench.start()
+    await configure(bench)
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "start-up")
+
+    # captures every 256 cycles after the previous one, promoted 256 later
+    first = await promotion_cycle(bench, 1500)
+    second = await promotion_cycle(bench, 600)
+    period = second - first
+    bench.expect(256 <= period <= 262, "cycles between promotions",
+                 "256 plus a few", period)
+
+    # commit halfway between the next capture and its promotion
+    new_set = CoefSet(level=(-480, -160, 160, 480), a=99)
+    bench.post_set(new_set)
+    await bench.idle_apb()
+    while bench.cycle < second + period // 2:
+        await bench.step()
+    await bench.wait(bench.post_commit())
+    while bench.cycle < second + period + 40:
+        await bench.step()
+    lastgood = await bank(bench, "LASTGOOD")
+    bench.expect(lastgood == new_set, "LASTGOOD after the promote of the "
+                 f"discarded candidate (promotions seen at {first} and "
+                 f"{second})", new_set, lastgood)
+    third = await promotion_cycle(bench, 600)
+    adapted = await bank(bench, "LASTGOOD")
+    bench.expect(adapted.a == new_set.a and adapted.level != new_set.level,
+                 f"LASTGOOD after the next promotion (seen at {third})",
+                 "the adapted new set", adapted)
