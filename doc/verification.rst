@@ -502,11 +502,12 @@ The monitor and register test modules are listed below.
    ================  =========  ================================================================
    Module            Seeds      Content
    ================  =========  ================================================================
-   test_eye          1201-1204  full scans of the 64 bins at EYE_DWELL 0 and 2 on random words
+   test_eye          1201-1206  full scans of the 64 bins at EYE_DWELL 0 and 2 on random words
                                 under a random set at m = 3, CTRL.EYE_EN low inside a window, in
                                 its last cycle and in the cycle after it, CMD.CLR_CNT inside a
                                 window and 0 to 3 cycles after its last cycle, a scan of the
-                                25 dB channel at the accuracy operating point
+                                25 dB channel at the accuracy operating point, and a reset in
+                                mid-window with the monitor registers read from cycle 0
    test_burst        1221-1222  bursts of 1 to 17, 31, 40, 100 and 240 symbols, a burst across a
                                 word boundary, a word that ends one burst and starts another, a
                                 burst ending on the last symbol, eleven bursts ended by one word,

@@ -186,3 +186,42 @@ async def test_eye_reference_channel(dut):
     bench.expect(max(near) <= 2, "model eye peaks near the levels",
                  f"bins near {level_bins}", peaks)
     dut._log.info(f"reference channel eye {table}, level bins {level_bins}")
+
+
+# =============================================================================
+# Reset in mid-scan
+# =============================================================================
+@cocotb.test()
+async def test_monitor_reset(dut):
+    """A reset in mid-window clears the eye, burst, MSE and SNR registers."""
+    bench = await open_bench(dut, "test_monitor_reset", SEED + 5, 3000)
+    regs = bench.regs
+    await bench.write(regs.addr("MON_CTRL"), 0 | 0 << 8)
+    await set_eye(bench, True, bench.cycle + 4)
+    await bench.run(16 * 10 + 7)
+    before = await bench.read_table(regs.addr("EYE", 0), 8)
+    mse = await bench.read(regs.addr("MSE"))
+    bench.expect(min(before) > 0 and mse > 0, "eye counts and MSE before the "
+                 "reset", "above 0", (before, mse))
+
+    # reads from the cycle in which i_rst_n is high again
+    await bench.reset(2)
+    bench.transfers = []
+    # INT_STATUS first: rail samples after the reset set ADC_SAT again
+    addresses = ([regs.addr(name) for name in ("INT_STATUS", "MSE", "SNR",
+                                               "CHK_ERR_BITS")]
+                 + [regs.addr("EYE", b) for b in range(EYE_BINS)]
+                 + [regs.addr("BURST", length) for length in range(16)])
+    transfers = [bench.post(addr) for addr in addresses]
+    for transfer in transfers:
+        await bench.wait(transfer)
+    bench.expect(transfers[0].setup_cycle == 0, "setup cycle of the first "
+                 "read after the reset", 0, transfers[0].setup_cycle)
+    nonzero = [(f"0x{t.addr:03x}", t.rdata) for t in transfers if t.rdata]
+    bench.expect(not nonzero, "monitor registers after the reset", "all zero",
+                 nonzero)
+
+    # the scanner is off after the reset and starts at bin 0 when enabled
+    await set_eye(bench, True, bench.cycle + 4)
+    await run_polling(bench, 16 * 6, eye_addresses(bench)[:6])
+    check_eye(bench, 20)
