@@ -541,3 +541,32 @@ the committed set. The specification gives no shape for the eye.
 A W1C cannot meet ``INT_STATUS.COMMIT_DONE`` after a plain commit, because the
 commit write holds the APB port in the cycle that the W1C setup phase would
 need. That meeting is tested with a commit held behind a restore instead.
+
+Results
+-------
+
+The results below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k <module> --no-build -j 1``. Every failure is an open
+disagreement between the RTL and the specification, or a net that the
+specification does not name yet.
+
+.. table:: Monitor and register results
+
+   ============================================  ======  ===============================================
+   Test                                          Result  Failure case
+   ============================================  ======  ===============================================
+   test_eye (all five)                           pass    --
+   test_burst (both)                             pass    --
+   test_mse_snr (all five)                       pass    --
+   test_irq (11 of 12)                           pass    --
+   test_irq::test_irq_chk_lol                    fail    CHK_LOL set at the end of t + 1, read from
+                                                         t + 2, for an erroneous word in cycle t
+   test_meetings (9 of 17)                       pass    --
+   test_meetings::test_slice_write_and_step      fail    a write of one SLICE field drops the step of
+                                                         the other field in that cycle
+   test_meetings, the seven forced meetings      fail    snapshot command net not named
+   test_snapshot::test_promote_after_commit      pass    --
+   test_snapshot::test_snapshot_readback         fail    LASTGOOD keeps the promoted set after a
+                                                         fallback
+   test_counters (all four)                      fail    counter nets not named
+   ============================================  ======  ===============================================
