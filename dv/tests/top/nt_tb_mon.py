@@ -492,28 +492,28 @@ async def int_status(bench):
 # =============================================================================
 # Forced requests
 # =============================================================================
-# nt_top nets that a test may force or deposit, by the names that the Lane
-# Interface Specification gives them (section Internal interfaces). A None
-# entry is a name that the specification does not give yet.
+# Paths below nt_top of the nets and counters that a test may force or
+# deposit, as the Lane Interface Specification gives them (section Test
+# access).
 FORCE_NETS = {
-    "snap": None,               # snap_cmd_t {capture, promote, restore, fallback}
-    "adc_sat_cnt": None,
-    "tx_underrun_cnt": None,
-    "chk_err_bits": None,
-    "chk_err_words": None,
-    "burst": None,
+    "snap": "snap",                         # snap_cmd_t
+    "chk_err_bits": "u_mon.u_chk.err_bits_r",
+    "chk_err_words": "u_mon.u_chk.err_words_r",
+    "burst": "u_mon.u_burst.count_r",       # 16 x 32 bits, BURST[l] at 32 l
+    "adc_sat_cnt": "u_rxfe.sat_cnt_r",
+    "tx_underrun_cnt": "u_tx.underrun_cnt_r",
 }
 SNAP_BITS = {"capture": 8, "promote": 4, "restore": 2, "fallback": 1}
 
 
 def force_handle(bench, role):
-    name = FORCE_NETS.get(role)
-    if name is None:
-        bench.fail(f"nt_top net of {role}",
-                   "a name in the specification, section Internal interfaces",
-                   "not named in the specification")
-    handle = getattr(bench.dut, name, None)
-    bench.expect(handle is not None, f"nt_top net {name}", "present", "absent")
+    path = FORCE_NETS[role]
+    handle = bench.dut
+    for name in path.split("."):
+        handle = getattr(handle, name, None)
+        if handle is None:
+            bench.fail(f"nt_top test access net of {role}", path,
+                       "absent from the build")
     return handle
 
 

@@ -134,6 +134,8 @@ async def sc_vga_steps(bench):
     await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN & ~VGA_BIT)
     await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
     await bench.write(regs.addr("PROF_ADAPT", 0), 0 | 8 << 8 | 8 << 16)
+    # mean magnitude of about 50 against a target of 64: the code rises
+    await bench.write(regs.addr("ADAPT_CTRL"), 64 << 8)
     bench.post_set(NEW_SET)
     await bench.idle_apb()
     await bench.set_ctrl(adapt_en=1)
