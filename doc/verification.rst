@@ -488,9 +488,9 @@ up to the added request. The cycle is found as follows:
 The snapshot commands of ``nt_seq`` never come two in one cycle, and a restore
 cannot be placed on an adaptation step from the ports. The tests of those
 meetings force the snapshot command net of ``nt_top`` in one cycle, and the
-counter saturation tests deposit a start value near 2^32 - 1. The
-specification does not name these nets yet, so the tests fail with that
-reason until it does.
+counter saturation tests deposit a start value near 2^32 - 1 and count on to
+the top. The nets and counters are those of the Lane Interface Specification,
+section Test access, and a build without them fails these tests.
 
 Tests
 -----
@@ -564,9 +564,9 @@ specification does not name yet.
    test_meetings (9 of 17)                       pass    --
    test_meetings::test_slice_write_and_step      fail    a write of one SLICE field drops the step of
                                                          the other field in that cycle
-   test_meetings, the seven forced meetings      fail    snapshot command net not named
+   test_meetings, the seven forced meetings      fail    test access nets absent from the build
    test_snapshot::test_promote_after_commit      pass    --
    test_snapshot::test_snapshot_readback         fail    LASTGOOD keeps the promoted set after a
                                                          fallback
-   test_counters (all four)                      fail    counter nets not named
+   test_counters (all four)                      fail    test access counters absent from the build
    ============================================  ======  ===============================================
