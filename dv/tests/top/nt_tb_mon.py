@@ -44,6 +44,7 @@ class MonBench(LoopBench):
         self.gap_taken = False
         self.timed = {}
         self.timed_done = []
+        self.force_misses = []
 
     # -------------------------------------------------------------------------
     # Repeatable runs and timed transfers
@@ -59,6 +60,7 @@ class MonBench(LoopBench):
         self.plants = {}
         self.planted_bits = {}
         self.transfers = []
+        self.force_misses = []
         self.timed = {}
         self.irq_log = {}
         self.vga_log = {}
@@ -355,10 +357,13 @@ async def sc_diverge(bench):
     regs = bench.regs
     small_words(bench)
     await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN)
-    await bench.write(regs.addr("GUARD"), 0 | 32 << 16)
     await bench.write(regs.addr("MON_CTRL"), 0 | 4 << 8)
+    # windows under the limit first, so that a guard armed by them can fire
+    await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
     await bench.set_ctrl(adapt_en=1)
     await bench.run(80)
+    await bench.write(regs.addr("GUARD"), 0 | 32 << 16)
+    await bench.run(40)
     return None
 
 
@@ -518,13 +523,22 @@ def force_handle(bench, role):
 
 
 async def force_for_cycle(bench, handle, value, cycle):
-    """Force a net in one cycle, driven with the inputs at its falling edge."""
+    """Force a net in one cycle, driven with the inputs at its falling edge.
+
+    A force that the net does not show in that cycle is kept in
+    bench.force_misses, because a build without the net marked forceable
+    takes the force silently.
+    """
     from cocotb.handle import Force, Release
-    from cocotb.triggers import FallingEdge
+    from cocotb.triggers import FallingEdge, ReadOnly
     while True:
         await FallingEdge(bench.dut.i_clk)
         if bench.cycle == cycle:
             handle.value = Force(value)
+            await ReadOnly()
+            seen = uint(handle)
+            if seen != value:
+                bench.force_misses.append((cycle, value, seen))
             await FallingEdge(bench.dut.i_clk)
             handle.value = Release()
             return

@@ -139,7 +139,7 @@ async def sc_vga_steps(bench):
     bench.post_set(NEW_SET)
     await bench.idle_apb()
     await bench.set_ctrl(adapt_en=1)
-    await bench.run(150)
+    await bench.run(400)
     return None
 
 
@@ -418,6 +418,9 @@ async def forced_meeting(dut, name, seed, plan):
     forces, access, check = plan(steps)
     timed = {access - 1: commit_transfer(bench)} if access else None
     await forced_run(bench, seed, forces, timed)
+    bench.expect(len(forces) > 0 and not bench.force_misses,
+                 "forced snapshot commands seen on the net (cycle, forced, "
+                 "seen)", "every one", bench.force_misses)
     await bench.set_ctrl(adapt_en=0)
     banks = {bank: await bank_words(bench, bank)
              for bank in ("LIVE", "COMMITTED", "LASTGOOD")}
