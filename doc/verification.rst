@@ -490,7 +490,9 @@ cannot be placed on an adaptation step from the ports. The tests of those
 meetings force the snapshot command net of ``nt_top`` in one cycle, and the
 counter saturation tests deposit a start value near 2^32 - 1 and count on to
 the top. The nets and counters are those of the Lane Interface Specification,
-section Test access, and a build without them fails these tests.
+section Test access, and a build without them fails these tests. Every forced
+command is read back from the net in its cycle, because a net that is not
+marked forceable takes a force without an error and keeps its own value.
 
 Tests
 -----
@@ -564,7 +566,8 @@ specification does not name yet.
    test_meetings (9 of 17)                       pass    --
    test_meetings::test_slice_write_and_step      fail    a write of one SLICE field drops the step of
                                                          the other field in that cycle
-   test_meetings, the seven forced meetings      fail    test access nets absent from the build
+   test_meetings, the seven forced meetings      fail    the forced command does not show on the net
+                                                         (not forceable in this build)
    test_snapshot::test_promote_after_commit      pass    --
    test_snapshot::test_snapshot_readback         fail    LASTGOOD keeps the promoted set after a
                                                          fallback
