@@ -532,3 +532,111 @@ async def test_fallback_and_snapshots(dut):
                           (1, ("fallback", "capture"), False),
                           (3, ("fallback", "promote"), False)])
     await forced_meeting(dut, "test_fallback_and_snapshots", SEED + 16, plan)
+
+
+# =============================================================================
+# Register writes against a held commit and a restore or fallback
+# =============================================================================
+@cocotb.test()
+async def test_shadow_write_and_held_commit(dut):
+    """A SHADOW write in the cycle that applies a held commit stays in SHADOW."""
+    bench = open_bench(dut, "test_shadow_write_and_held_commit", SEED + 17)
+    await bench.start()
+    regs = bench.regs
+    seed = SEED + 17
+    shadowed = with_shadow(sc_rollback)
+    request = await event_cycle(bench, seed, shadowed,
+                                regs.const("INT_ROLLBACK_MASK"))
+
+    h1_addr = regs.bank("SHADOW", "H1")
+    timed = {request - 2: commit_transfer(bench),
+             request: (h1_addr, 55, 0xF)}
+    await scenario_run(bench, seed, shadowed, 0, timed)
+    commit, write = bench.timed_done[-2:]
+    bench.expect((commit.access_cycle, write.access_cycle)
+                 == (request - 1, request + 1), "commit and SHADOW write "
+                 "access cycles", (request - 1, request + 1),
+                 (commit.access_cycle, write.access_cycle))
+    ctle = [bench.ctle_log[request + k] for k in (1, 2)]
+    bench.expect(ctle == [0, NEW_SET.ctle], "o_ctle_code around the held "
+                 "commit", [0, NEW_SET.ctle], ctle)
+    await bench.set_ctrl(seq_en=0)
+    committed = await bank_words(bench, "COMMITTED")
+    shadow = await bench.read(h1_addr)
+    bench.expect(committed == NEW_SET and shadow == 55, "COMMITTED and "
+                 "SHADOW.H1 after the write", (NEW_SET, 55), (committed, shadow))
+
+
+async def slice_write_meeting(dut, name, seed, scenario, int_name):
+    bench = open_bench(dut, name, seed)
+    await bench.start()
+    regs = bench.regs
+    request = await event_cycle(bench, seed, scenario,
+                                regs.const(f"INT_{int_name}_MASK"))
+    data = slice_word(20, 530)
+    timed = {request - 1: (regs.addr("SLICE", 3), data, 0xF)}
+    await scenario_run(bench, seed, scenario, 0, timed)
+    write = bench.timed_done[-1]
+    bench.expect(write.access_cycle == request, "SLICE write access cycle",
+                 request, write.access_cycle)
+    await bench.set_ctrl(seq_en=0)
+    live = slice_fields(await bench.read(regs.addr("SLICE", 3)))
+    last_good = slice_fields(await bench.read(regs.addr("SLICE_LG", 3)))
+    other = slice_fields(await bench.read(regs.addr("SLICE", 4)))
+    bench.expect((live, last_good, other) == ((20, 530), (20, 530), (0, 512)),
+                 f"SLICE[3], SLICE_LG[3] and SLICE[4] after a write in the "
+                 f"{int_name.lower()} cycle {request}",
+                 ((20, 530), (20, 530), (0, 512)), (live, last_good, other))
+
+
+@cocotb.test()
+async def test_slice_write_and_restore(dut):
+    """A SLICE write in the cycle of a restore loads every copy of its slice."""
+    await slice_write_meeting(dut, "test_slice_write_and_restore", SEED + 18,
+                              sc_rollback, "ROLLBACK")
+
+
+@cocotb.test()
+async def test_slice_write_and_fallback(dut):
+    """A SLICE write in the cycle of a fallback wins over the host copy."""
+    await slice_write_meeting(dut, "test_slice_write_and_fallback", SEED + 19,
+                              sc_fallback, "FALLBACK")
+
+
+# =============================================================================
+# Several command bits in one write
+# =============================================================================
+@cocotb.test()
+async def test_command_bits_together(dut):
+    """COMMIT, CLR_CNT and CHK_RESEED in one CMD write each act alone."""
+    bench = open_bench(dut, "test_command_bits_together", SEED + 20, 2000)
+    await bench.start()
+    regs = bench.regs
+    bench.adc_source = bench.loop_word
+    await bench.write(regs.addr("CHK_CTRL"), 15)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
+    await bench.run(30)
+    bench.plants[bench.cycle + 2] = [(10, 1), (20, 1)]
+    await bench.run(HOST_DELAY + 6)
+    bench.post_set(NEW_SET)
+    await bench.idle_apb()
+    before = await bench.read(regs.addr("CHK_ERR_BITS"))
+    bench.expect(before == 2, "CHK_ERR_BITS before the command", 2, before)
+
+    mask = (regs.const("CMD_COMMIT_MASK") | regs.const("CMD_CLR_CNT_MASK")
+            | regs.const("CMD_CHK_RESEED_MASK"))
+    command = await bench.write(regs.addr("CMD"), mask)
+    status = bench.post(regs.addr("STATUS"))
+    await bench.wait(status)
+    counts = await bench.read(regs.addr("CHK_ERR_BITS"))
+    await bench.run(4)
+    access = command.access_cycle
+    ctle = [bench.ctle_log[access + k] for k in (1, 2)]
+    lock = regs.get("STATUS", "CHK_LOCK", status.rdata)
+    bench.expect((ctle, counts, lock) == ([0, NEW_SET.ctle], 0, 0),
+                 "o_ctle_code in a + 1 and a + 2, CHK_ERR_BITS and "
+                 "STATUS.CHK_LOCK after the write",
+                 ([0, NEW_SET.ctle], 0, 0), (ctle, counts, lock))
+    await bench.run(HOST_DELAY + 10)
+    lock = regs.get("STATUS", "CHK_LOCK", await bench.read(regs.addr("STATUS")))
+    bench.expect(lock == 1, "checker lock again after the reseed", 1, lock)
