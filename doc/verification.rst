@@ -521,12 +521,13 @@ The monitor and register test modules are listed below.
    test_irq          1261-1272  each of the 11 sources set, read, masked and cleared, a W1C in
                                 the cycle of the set, INT_ENABLE raised with the bit set, and
                                 two sources with o_irq falling after the last clear
-   test_meetings     1281-1300  restore or fallback with a commit, commit with a VGA step, a
+   test_meetings     1281-1302  restore or fallback with a commit, commit with a VGA step, a
                                 SLICE write with each strobe pattern in a slice step cycle,
                                 CMD.CLR_CNT with the rail, underrun, checker and sequencer
                                 counts, a SHADOW write in the cycle of a held commit, a SLICE
                                 write in the cycle of a restore and of a fallback, three
-                                command bits in one write, and the forced snapshot meetings
+                                command bits in one write, CMD.SEQ_RESTART in the cycle of a
+                                restore, and the forced snapshot meetings
    test_snapshot     1301-1302  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
                                 and promotion in TRACK, a restore with the levels free, a
                                 restore with the levels frozen and a fallback, and a commit
@@ -565,7 +566,7 @@ specification does not name yet.
    test_irq (11 of 12)                           pass    --
    test_irq::test_irq_chk_lol                    fail    CHK_LOL set at the end of t + 1, read from
                                                          t + 2, for an erroneous word in cycle t
-   test_meetings (13 of 21)                      pass    --
+   test_meetings (14 of 22)                      pass    --
    test_meetings::test_slice_write_and_step      fail    a write of one SLICE field drops the step of
                                                          the other field in that cycle
    test_meetings, the seven forced meetings      fail    the forced command does not show on the net

@@ -640,3 +640,31 @@ async def test_command_bits_together(dut):
     await bench.run(HOST_DELAY + 10)
     lock = regs.get("STATUS", "CHK_LOCK", await bench.read(regs.addr("STATUS")))
     bench.expect(lock == 1, "checker lock again after the reseed", 1, lock)
+
+
+# =============================================================================
+# Sequencer restart against a snapshot command
+# =============================================================================
+@cocotb.test()
+async def test_restart_and_restore(dut):
+    """CMD.SEQ_RESTART in the cycle of a restore: the restore is applied."""
+    bench = open_bench(dut, "test_restart_and_restore", SEED + 21)
+    await bench.start()
+    regs = bench.regs
+    seed = SEED + 21
+    mask = regs.const("INT_ROLLBACK_MASK")
+    request = await event_cycle(bench, seed, sc_rollback, mask)
+
+    timed = {request - 1: (regs.addr("CMD"),
+                           regs.const("CMD_SEQ_RESTART_MASK"), 0xF),
+             request + 1: read_transfer(bench, "SEQ_STATUS")}
+    await scenario_run(bench, seed, sc_rollback, mask, timed)
+    restart, status = bench.timed_done[-2:]
+    bench.expect(restart.access_cycle == request, "restart access cycle",
+                 request, restart.access_cycle)
+    rise = first_irq(bench)
+    state = regs.get("SEQ_STATUS", "STATE", status.rdata)
+    bench.expect((rise, state) == (request + IRQ_DELAY, 1),
+                 f"o_irq rise of ROLLBACK and SEQ_STATUS.STATE in cycle "
+                 f"{request + 1} after a restart in the restore cycle "
+                 f"{request}", (request + IRQ_DELAY, 1), (rise, state))
