@@ -1006,7 +1006,7 @@ Adaptation, sequencer and monitor registers
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
-   ADAPT_CTRL      15:8   VGA_TARGET      64       VGA target mean magnitude, ADC LSB
+   ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target mean magnitude, ADC LSB
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit
    GUARD           25:16  MIN_SPACING     32       smallest adjacent level spacing
    SEQ_CTRL        3:0    MAX_ROLLBACK    4        rollbacks before fallback

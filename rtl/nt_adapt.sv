@@ -77,12 +77,19 @@ module nt_adapt
   // Correlators
   // ===========================================================================
   logic               bank_clear;
+  logic               corr_clear;
+  logic               step_moved;
   logic               corr_run;
   acc_t  [N_COEF-1:0] sums;
   logic               sums_valid;
 
   assign bank_clear = i_snap.restore || i_snap.fallback || i_commit;
   assign corr_run   = (i_adapt_en || i_vga_en) && !i_hold;
+
+  // A step restarts the window like a bank request, so that every term of a
+  // window comes from words of the set in force. The update loop is longer
+  // than the shortest window, and without this the taps wander on late terms.
+  assign corr_clear = bank_clear || step_moved;
 
   nt_adapt_corr #(
       .N_SYM(N_SYM)
@@ -97,7 +104,7 @@ module nt_adapt
       .i_err_valid (i_err_valid),
       .i_err_coef  (i_err_coef),
       .i_run       (corr_run),
-      .i_clear     (bank_clear),
+      .i_clear     (corr_clear),
       .i_win       (i_adapt_win),
       .i_vga_target(i_adapt_ctrl.vga_target),
       .o_sums      (sums),
@@ -265,6 +272,7 @@ module nt_adapt
 
   assign bank_request = bank_clear;
   assign step_taken   = step_valid && !bank_request;
+  assign step_moved   = step_taken && stepped != live_r;
 
   always_comb begin
     if (i_snap.fallback) begin

@@ -82,6 +82,30 @@ module nt_adapt_guard
   end
 
   // ===========================================================================
+  // Arming
+  // ===========================================================================
+  // A lane that is still acquiring runs above the MSE limit, so the guard
+  // waits for a window at or below the limit. The window that was open when
+  // the guard was disarmed holds older errors and never arms it.
+  logic disarm;
+  logic window_seen_r;
+  logic armed_r;
+
+  assign disarm = i_clear || !i_adapt_en;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || disarm) begin
+      window_seen_r <= 1'b0;
+      armed_r       <= 1'b0;
+    end else if (i_mse_valid) begin
+      window_seen_r <= 1'b1;
+      if (window_seen_r && !i_hold && i_mse <= i_guard.mse_limit) begin
+        armed_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Flag
   // ===========================================================================
   logic mse_high;
@@ -91,7 +115,8 @@ module nt_adapt_guard
 
   assign mse_high = i_mse_valid && i_mse > i_guard.mse_limit;
   assign mse_raised = i_mse_valid && i_mse > (i_guard.mse_limit >> 1);
-  assign fire = i_adapt_en && !i_hold && (level_bad_r || mse_high || (clamped_r && mse_raised));
+  assign fire = armed_r && i_adapt_en && !i_hold
+      && (level_bad_r || mse_high || (clamped_r && mse_raised));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -115,6 +140,10 @@ module nt_adapt_guard
 
   a_diverged_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_diverged) |-> $past(fire));
+
+  // Never flagged before a window at or below the limit
+  a_diverged_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_diverged) |-> $past(armed_r));
 `endif
 
 endmodule

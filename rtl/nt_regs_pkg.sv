@@ -175,7 +175,7 @@ package nt_regs_pkg;
       32'h8010_2008,  // CDR_LOCK0     8, 32, 16, 128
       32'h0000_0006,  // CDR_LOCK1     WIN 6
       32'h0000_0000,  // ADAPT_FREEZE
-      32'h0000_4000,  // ADAPT_CTRL    VGA_TARGET 64
+      32'h0000_1A00,  // ADAPT_CTRL    VGA_TARGET 26
       32'h0020_1000,  // GUARD         MSE_LIMIT 4096, MIN_SPACING 32
       32'h0000_0004,  // SEQ_CTRL      MAX_ROLLBACK 4
       32'h0000_0406,  // MON_CTRL      MSE_WIN 6, EYE_DWELL 4

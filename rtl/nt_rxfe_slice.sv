@@ -17,7 +17,8 @@ module nt_rxfe_slice
     input  logic      [        3:0] i_win,
     input  logic                    i_offset_freeze,
     input  logic                    i_gain_freeze,
-    input  logic                    i_we,
+    input  logic                    i_we_ofs,
+    input  logic                    i_we_gain,
     input  logic      [        4:0] i_idx,
     input  ofs_t                    i_ofs,
     input  gain_t                   i_gain,
@@ -311,33 +312,53 @@ module nt_rxfe_slice
   // ===========================================================================
   // Banks
   // ===========================================================================
-  // An APB write loads the live, host, candidate and last-good copies of its
-  // slice and wins over every other update of that slice in the same cycle.
+  // An APB write of a field loads the live, host, candidate and last-good
+  // copies of that field of its slice and wins over every other update of the
+  // field in the same cycle. The field it does not write keeps its own update.
   // The host copy is what a fallback restores.
-  slice_t write_value;
+  slice_t [N_SLICE-1:0] live_nxt;
+  slice_t [N_SLICE-1:0] host_nxt;
+  slice_t [N_SLICE-1:0] cand_nxt;
+  slice_t [N_SLICE-1:0] lastgood_nxt;
 
-  assign write_value = '{ofs: i_ofs, gain: i_gain};
+  always_comb begin
+    for (int s = 0; s < N_SLICE; s++) begin
+      logic hit;
+      hit = 32'(i_idx) == s;
+
+      host_nxt[s] = host_r[s];
+      cand_nxt[s] = i_snap.capture ? live_r[s] : cand_r[s];
+      lastgood_nxt[s] = i_snap.promote ? cand_r[s] : lastgood_r[s];
+      if (i_snap.fallback) live_nxt[s] = host_r[s];
+      else if (i_snap.restore) live_nxt[s] = lastgood_r[s];
+      else live_nxt[s] = adapted[s];
+
+      if (i_we_ofs && hit) begin
+        live_nxt[s].ofs     = i_ofs;
+        host_nxt[s].ofs     = i_ofs;
+        cand_nxt[s].ofs     = i_ofs;
+        lastgood_nxt[s].ofs = i_ofs;
+      end
+      if (i_we_gain && hit) begin
+        live_nxt[s].gain     = i_gain;
+        host_nxt[s].gain     = i_gain;
+        cand_nxt[s].gain     = i_gain;
+        lastgood_nxt[s].gain = i_gain;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < N_SLICE; s++) begin
-      if (!i_rst_n) begin
-        live_r[s]     <= RST_SLICE;
-        host_r[s]     <= RST_SLICE;
-        cand_r[s]     <= RST_SLICE;
-        lastgood_r[s] <= RST_SLICE;
-      end else if (i_we && (32'(i_idx) == s)) begin
-        live_r[s]     <= write_value;
-        host_r[s]     <= write_value;
-        cand_r[s]     <= write_value;
-        lastgood_r[s] <= write_value;
-      end else begin
-        if (i_snap.fallback) live_r[s] <= host_r[s];
-        else if (i_snap.restore) live_r[s] <= lastgood_r[s];
-        else live_r[s] <= adapted[s];
-
-        if (i_snap.capture) cand_r[s] <= live_r[s];
-        if (i_snap.promote) lastgood_r[s] <= cand_r[s];
-      end
+    if (!i_rst_n) begin
+      live_r     <= {N_SLICE{RST_SLICE}};
+      host_r     <= {N_SLICE{RST_SLICE}};
+      cand_r     <= {N_SLICE{RST_SLICE}};
+      lastgood_r <= {N_SLICE{RST_SLICE}};
+    end else begin
+      live_r     <= live_nxt;
+      host_r     <= host_nxt;
+      cand_r     <= cand_nxt;
+      lastgood_r <= lastgood_nxt;
     end
   end
 
@@ -376,7 +397,7 @@ module nt_rxfe_slice
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r |-> !step_r && !recenter_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_we, i_snap, i_enable, i_hold}
+      {i_we_ofs, i_we_gain, i_snap, i_enable, i_hold}
   ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recenter |-> ((gain_up | gain_down) == '0));
@@ -384,7 +405,7 @@ module nt_rxfe_slice
   // A slice left alone by the host and the sequencer keeps inside its clamps
   for (genvar s = 0; s < N_SLICE; s++) begin : g_clamp_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_we && !i_snap.fallback && !i_snap.restore && live_r[s].gain >= GAIN_MIN
+        !i_we_gain && !i_snap.fallback && !i_snap.restore && live_r[s].gain >= GAIN_MIN
         && live_r[s].gain <= GAIN_MAX |=> live_r[s].gain >= GAIN_MIN && live_r[s].gain <= GAIN_MAX);
   end
 `endif
