@@ -628,7 +628,9 @@ frozen ones. A coefficient steps when its window sum A satisfies
 abs(A) > DEAD_ZONE 2^(WIN+4). FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
-in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). The
+in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
+window restarts after every step that changes the live bank, so each window
+holds only words of the set in force. The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
 cleared and ``ADAPT_CTRL.MAIN_EN`` is set. c(m-1) is never adapted while the CDR
 loop is closed. h1 and a are both kept converged in both modes, the tap of the
@@ -637,7 +639,9 @@ inactive mode on a decimated subset of symbols with its own error.
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
 clamp counts only when the window MSE exceeds half of ``GUARD.MSE_LIMIT``, and
-frozen taps are excluded, so a committed maximum DFE tap is legal.
+frozen taps are excluded, so a committed maximum DFE tap is legal. The guard
+flags nothing until it is armed by an MSE window at or below
+``GUARD.MSE_LIMIT``, so a lane that is still acquiring is never flagged.
 
 Slice adaptation
 ----------------

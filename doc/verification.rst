@@ -212,6 +212,11 @@ The loop and monitor test modules are listed below.
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
                                  5 stuck at -3 and a SLICE write read back in the next cycle at
                                  every window phase
+   test_slice_fields   441       slice 2 offset walking up one code per 16-cycle window under a
+                                 DC of +3 LSB, gain-only SLICE writes (PSTRB 0b1100) in every
+                                 other cycle for three windows, twice with the two cycle
+                                 parities. Each pass must read back the written gain and show
+                                 three offset steps (one either way for the window phase)
    ==================  ========  =============================================================
 
 Limits chosen by the tests
@@ -249,13 +254,24 @@ set, so the stage is 2 and the CDR loop is open.
    Test                          Seed   Stimulus and checks
    ============================  =====  ==============================================================
    test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
-                                        set with c(m) = 160, other taps, h1 and a zero and levels
-                                        (-380, -120, 120, 380), 2,500 cycles of adaptation, then three
+                                        set drawn from the seed with c(m) = 160, every other tap in
+                                        -8 .. 8, h1 in 0 .. 32, a in 0 .. 64 and levels (-L, -L/3, L/3,
+                                        L) with L in 360 .. 460, 3,000 cycles of adaptation, then three
                                         256-cycle MSE windows against the limit below and a 300-cycle
                                         PRBS-31 checker window with no bit error
    test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
                                         post-cursor of the MMSE solution
-   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, a active and h1 inactive
+   test_adapt_converge_m7        816    as above at m = 7, also h1 and a
+   test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
+   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
+                                        (inactive)
+   test_adapt_guard_acquire      815    DFE mode, m = 3, committed set drawn as above but with levels
+                                        (-330, -110, 110, 330), ``GUARD.MSE_LIMIT`` at twice the limit
+                                        below for the nominal level unit. Over 3,000 cycles of
+                                        acquisition ``STATUS.DIVERGED`` is polled and must stay low, an
+                                        MSE reading must lie above ``GUARD.MSE_LIMIT`` and the last one
+                                        at or below it. The signal is then cut to a quarter, and
+                                        ``STATUS.DIVERGED`` must rise within four MSE windows
    test_adapt_max_tap_guard      814    committed h1 = 511 with ``ADAPT_FREEZE.H1`` set, no adaptation
                                         window closing, ``GUARD.MSE_LIMIT`` placed between the measured
                                         MSE and twice it, so that only the clamp test is armed. For

@@ -237,6 +237,19 @@ and of corrected words at ``i_word`` up to cycle c + 15 are discarded, because
 they come from sets older than the new one. The first word kept is the first
 word of the new set.
 
+A step that changes the live bank restarts the window in the same way. The
+sums and the word count are cleared at the end of the cycle in which the bank
+core applies the step, and the terms are discarded as after a commit in that
+cycle, so the next window holds only words of the stepped set. A step request
+that moves no coefficient, because every coefficient it names is frozen or at
+the end of its range, leaves the window running. The restart is needed because
+the update loop is longer than the shortest window. The last step of a visit
+lands up to ten cycles after the window closes, and the first word of the
+stepped set reaches the sums 17 cycles later. Without the restart the next window would be
+made almost entirely of words of the old set, each coefficient would be
+stepped twice for one error, and the taps with a weak correlation would wander
+by several LSB.
+
 Update engine
 -------------
 
@@ -286,9 +299,21 @@ and in the cycle after a commit, restore or fallback.
 Divergence guard
 ----------------
 
-``o_diverged`` is set at the end of a cycle in which ``i_adapt_en`` is high,
-``i_hold`` is low and one of the conditions below holds. It stays set until
-the end of a cycle with a commit, restore or fallback, which clears it.
+A lane that is still acquiring runs above ``GUARD.MSE_LIMIT``, so the guard
+flags nothing until it is armed by a window at or below the limit. It is
+disarmed at reset, in every cycle in which ``i_adapt_en`` is low and at the end
+of a cycle with a commit, restore or fallback. It is armed at the end of a
+cycle in which ``i_adapt_en`` is high, ``i_hold`` is low, ``i_mse_valid`` is
+high with ``i_mse`` <= ``GUARD.MSE_LIMIT``, and ``i_mse_valid`` was also high in
+an earlier cycle after the last cycle in which the guard was disarmed. The MSE
+window that is open when the guard is disarmed therefore never arms it. A lane
+that never comes below the limit is left to the stage timeouts of the
+sequencer.
+
+``o_diverged`` is set at the end of a cycle in which the guard was armed at the
+start of the cycle, ``i_adapt_en`` is high, ``i_hold`` is low and one of the
+conditions below holds. It stays set until the end of a cycle with a commit,
+restore or fallback, which clears it.
 
 .. table:: Divergence conditions
 
@@ -342,6 +367,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
    ``a_diverged_cause``        the flag rises only after a condition held
+   ``a_diverged_armed``        the flag rises only while the guard is armed
    ==========================  ============================================================
 
 The unit has no testbench of its own. Its banks and loops are tested at the

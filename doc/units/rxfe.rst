@@ -40,7 +40,8 @@ The datapath ports are those of the specification. The other ports connect to
    ``o_word``             out  ``sample_t [N_SYM-1:0]``         corrected samples
    ``o_valid``            out  ``logic``                        word valid
    ``o_coef_next``        out  ``coef_t``                       set of the word on ``o_word`` next cycle
-   ``i_slice_we``         in   ``logic``                        APB write of ``SLICE[i_slice_idx]``
+   ``i_slice_we_ofs``     in   ``logic``                        APB write of the offset of ``SLICE[i_slice_idx]``
+   ``i_slice_we_gain``    in   ``logic``                        APB write of the gain of ``SLICE[i_slice_idx]``
    ``i_slice_idx``        in   ``logic [4:0]``                  slice written
    ``i_slice_ofs``        in   ``ofs_t``                        offset written
    ``i_slice_gain``       in   ``gain_t``                       gain written
@@ -126,7 +127,7 @@ listed below in order of priority.
    ====================  ==========================================================
    Event                 Effect on slice s
    ====================  ==========================================================
-   APB write of slice s  live, host, candidate and last-good take the written value
+   APB write of slice s  live, host, candidate and last-good take the written field
    ``i_snap.fallback``   live takes the host copy
    ``i_snap.restore``    live takes the last-good copy
    ``i_snap.capture``    candidate takes the live copy
@@ -138,6 +139,11 @@ cycle and read the values held before the clock edge.
 An adaptation step or re-centering of slice s is an update of the lowest
 priority. It is applied only when none of the events above changes the live
 copy of slice s in that cycle.
+
+The offset and the gain are written separately. ``i_slice_we_ofs`` writes the
+offset and ``i_slice_we_gain`` the gain, and a write of one field leaves the
+other field of every copy to its own update of that cycle (its adaptation step,
+re-centering, restore, fallback, capture or promote).
 
 Slice adaptation rules
 ======================
@@ -255,6 +261,6 @@ Snapshots and host writes
 
 Capture, promote, restore, fallback and host writes act on the banks as
 described in section Slice banks, and the adaptation changes only the live
-copies. A host write of slice s in a step or re-centering cycle replaces the
-update of slice s. The other slices are updated as usual, and a re-centering
+copies. A host write of a field of slice s in a step or re-centering cycle
+replaces the update of that field of slice s. The other slices are updated as usual, and a re-centering
 in that cycle uses the gain of slice s held before the write.

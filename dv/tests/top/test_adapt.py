@@ -1,13 +1,14 @@
 # =============================================================================
-# test_adapt.py : adaptation convergence and the maximum DFE tap guard
+# test_adapt.py : adaptation convergence and the divergence guard
 # =============================================================================
 
 import cocotb
+import numpy as np
 
-from nt_ref import MODE_DFE, MODE_MLSE, SRC_PRBS31, CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb_adapt import (NORMAL, TAP_TOLERANCE, AdaptBench, adapt_word,
                          fir_response, freeze_word, guard_word, level_unit,
-                         mmse_reference, mse_limit, start_set)
+                         mmse_reference, mse_limit)
 
 SEED = 811
 
@@ -15,20 +16,52 @@ SEED = 811
 FIR = {"pre": -1, "main": 14, "post1": 3, "post2": 1}
 SIGMA = 2.0                 # ADC LSB
 MAIN_GAIN = 160             # c(m), 1.25, held as the gain reference
-WRONG_LEVELS = (-380, -120, 120, 380)
 ADAPT_WIN = 0
 DEAD_ZONE = 8
 MSE_WIN = 4                 # 256-cycle MSE windows
 MSE_WINDOW = 256
-CONVERGE_CYCLES = 2500
+CONVERGE_CYCLES = 3000
 MSE_READS = 3
 
+# random start: other taps, h1 and a, and the outer level (inner at a third)
+START_TAP = 8
+START_H1 = 32
+START_A = 64
+START_OUTER = (360, 460)
+
 
 # =============================================================================
-# Convergence from a wrong committed set
+# Convergence from a random committed set
 # =============================================================================
+def random_set(rng, mode, main_pos):
+    """Committed set with c(m) at the gain reference and the rest drawn."""
+    taps = rng.integers(-START_TAP, START_TAP + 1, N_TAPS)
+    taps[main_pos] = MAIN_GAIN
+    outer = int(rng.integers(START_OUTER[0], START_OUTER[1] + 1))
+    inner = int(round(outer / 3))
+    return CoefSet(mode=mode, main_pos=main_pos,
+                   ffe=tuple(int(tap) for tap in taps),
+                   h1=int(rng.integers(0, START_H1 + 1)),
+                   a=int(rng.integers(0, START_A + 1)),
+                   level=(-outer, -inner, inner, outer))
+
+
+def live_post_cursor(live, response, main_pos):
+    """First post-cursor of the FFE output in FFE output LSB per level unit.
+
+    response[j + 1] is the ADC response j UI after a symbol's main-cursor
+    sample, and output n of symbol n sees c(k) x(n + m - k) / 32.
+    """
+    total = 0.0
+    for k, tap in enumerate(live.ffe):
+        lag = main_pos - k + 1
+        if 0 <= lag + 1 < len(response):
+            total += tap * response[lag + 1]
+    return total / 32.0
+
+
 async def converge(dut, name, seed, mode, main_pos, check_taps):
-    bench = AdaptBench(dut, name, seed, max_cycles=6500, sigma=SIGMA)
+    bench = AdaptBench(dut, name, seed, max_cycles=7000, sigma=SIGMA)
     await bench.start()
     regs = bench.regs
 
@@ -38,7 +71,7 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
     await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
-    committed = start_set(mode, main_pos, MAIN_GAIN, WRONG_LEVELS)
+    committed = random_set(np.random.default_rng(seed), mode, main_pos)
     await bench.commit(committed)
     await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1, adapt_en=1)
     await bench.run(CONVERGE_CYCLES)
@@ -52,8 +85,8 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
     readings = await bench.mse_windows(MSE_READS, MSE_WINDOW)
     stimulus = (f"TX FIR {FIR}, noise {SIGMA} LSB, m = {main_pos}, "
                 f"mode {'MLSE' if mode == MODE_MLSE else 'DFE'}, start "
-                f"{committed.level} c(m) {MAIN_GAIN}, after "
-                f"{CONVERGE_CYCLES} cycles")
+                f"taps {committed.ffe} h1 {committed.h1} a {committed.a} "
+                f"levels {committed.level}, after {CONVERGE_CYCLES} cycles")
     dut._log.info(f"{stimulus}: MSE {readings}, limit {limit:.1f}, MMSE "
                   f"{(reference['error'] * unit) ** 2:.1f}, live h1 {live.h1} "
                   f"a {live.a} levels {live.level} taps {live.ffe}")
@@ -63,6 +96,16 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
                  f"(MMSE {(reference['error'] * unit) ** 2:.1f} at level unit "
                  f"{unit:.1f})", f"<= {limit:.1f}", worst)
 
+    # both taps against the first post-cursor of the live FFE taps
+    post_live = live_post_cursor(live, response, main_pos) / unit
+    for name, value, wanted in (("h1", live.h1, post_live * unit),
+                                ("a", live.a, post_live * 256)):
+        scale = unit if name == "h1" else 256
+        bench.expect(abs(value - wanted) <= TAP_TOLERANCE * scale,
+                     f"{stimulus}: live {name} against the first post-cursor "
+                     f"of the live taps on this channel",
+                     f"{wanted:.1f} +/- {TAP_TOLERANCE * scale:.1f}", value)
+
     # first post-cursor in both taps, active and inactive
     if check_taps:
         post = reference["post"]
@@ -71,11 +114,11 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
         h1_tolerance = TAP_TOLERANCE * unit
         a_tolerance = TAP_TOLERANCE * 256
         bench.expect(abs(live.h1 - h1_wanted) <= h1_tolerance,
-                     f"{stimulus}: live h1", f"{h1_wanted:.1f} +/- "
-                     f"{h1_tolerance:.1f}", live.h1)
+                     f"{stimulus}: live h1 (c(m+1) {live.ffe[main_pos + 1]})",
+                     f"{h1_wanted:.1f} +/- {h1_tolerance:.1f}", live.h1)
         bench.expect(abs(live.a - a_wanted) <= a_tolerance,
-                     f"{stimulus}: live a", f"{a_wanted:.1f} +/- "
-                     f"{a_tolerance:.1f}", live.a)
+                     f"{stimulus}: live a (c(m+1) {live.ffe[main_pos + 1]})",
+                     f"{a_wanted:.1f} +/- {a_tolerance:.1f}", live.a)
 
     # host bits error-free
     lock, errors = await bench.clean_window(300)
@@ -99,10 +142,110 @@ async def test_adapt_converge_m3(dut):
 
 
 @cocotb.test()
+async def test_adapt_converge_m7(dut):
+    """DFE mode at m = 7, the last main-cursor position."""
+    await converge(dut, "test_adapt_converge_m7", SEED + 5, MODE_DFE, 7,
+                   check_taps=True)
+
+
+@cocotb.test()
+async def test_adapt_converge_mlse_m0(dut):
+    """MLSE mode at m = 0, with a active and h1 on the decimated subset."""
+    await converge(dut, "test_adapt_converge_mlse_m0", SEED + 6, MODE_MLSE, 0,
+                   check_taps=False)
+
+
+@cocotb.test()
 async def test_adapt_converge_mlse(dut):
     """MLSE mode at m = 3, with a active and h1 on the decimated subset."""
     await converge(dut, "test_adapt_converge_mlse", SEED + 2, MODE_MLSE, 3,
                    check_taps=True)
+
+
+# =============================================================================
+# Guard through acquisition, then a forced divergence
+# =============================================================================
+GUARD_OUTER = 360           # outer start level, far from the converged 430
+GUARD_CYCLES = 3500
+GUARD_FACTOR = 2            # GUARD.MSE_LIMIT over the convergence limit
+DIVERGE_WINDOWS = 3
+
+
+@cocotb.test()
+async def test_adapt_guard_acquire(dut):
+    """Quiet while the MSE comes down through the limit, then fires."""
+    bench = AdaptBench(dut, "test_adapt_guard_acquire", SEED + 4,
+                       max_cycles=6500, sigma=SIGMA)
+    await bench.start()
+    regs = bench.regs
+    main_pos = 3
+
+    # converged limit at the nominal level unit of the channel
+    response = fir_response(**FIR)
+    reference = mmse_reference(response, SIGMA, main_pos)
+    unit = MAIN_GAIN / 128 * 4 * response[1]
+    guard_limit = int(GUARD_FACTOR * mse_limit(reference, unit, response,
+                                               SIGMA))
+
+    await bench.set_fir(**FIR)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    await bench.write(regs.addr("GUARD"), guard_word(regs, guard_limit))
+    rng = np.random.default_rng(SEED + 4)
+    drawn = random_set(rng, MODE_DFE, main_pos)
+    inner = GUARD_OUTER // 3
+    committed = CoefSet(mode=MODE_DFE, main_pos=main_pos, ffe=drawn.ffe,
+                        h1=drawn.h1, a=drawn.a,
+                        level=(-GUARD_OUTER, -inner, inner, GUARD_OUTER))
+    await bench.commit(committed)
+    await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1, adapt_en=1)
+    stimulus = (f"TX FIR {FIR}, noise {SIGMA} LSB, m = 3, DFE mode, start "
+                f"taps {committed.ffe} h1 {committed.h1} levels "
+                f"{committed.level}, GUARD.MSE_LIMIT {guard_limit}")
+
+    # acquisition with STATUS and MSE polled
+    readings = []
+    start = bench.cycle
+    while bench.cycle - start < GUARD_CYCLES:
+        status = await bench.read(regs.addr("STATUS"))
+        bench.expect(regs.get("STATUS", "DIVERGED", status) == 0,
+                     f"{stimulus}: STATUS.DIVERGED at cycle {bench.cycle} "
+                     f"(MSE readings so far {sorted(set(readings))})", 0, 1)
+        readings.append(await bench.read(regs.addr("MSE")))
+    events = await bench.events()
+    bench.expect(events["DIVERGE"] == 0,
+                 f"{stimulus}: INT_STATUS.DIVERGE after acquisition", 0, 1)
+    high = [value for value in readings if value > guard_limit]
+    bench.expect(len(high) > 0,
+                 f"{stimulus}: MSE above GUARD.MSE_LIMIT during acquisition",
+                 f"some reading above {guard_limit}", max(readings))
+    bench.expect(readings[-1] <= guard_limit,
+                 f"{stimulus}: MSE at the end of acquisition",
+                 f"<= {guard_limit}", readings[-1])
+    dut._log.info(f"{stimulus}: MSE during acquisition from "
+                  f"{max(readings)} down to {readings[-1]}, guard quiet")
+
+    # signal cut to a quarter
+    bench.scale = 0.25
+    cut = bench.cycle
+    fired = None
+    while bench.cycle - cut < (DIVERGE_WINDOWS + 1) * MSE_WINDOW:
+        status = await bench.read(regs.addr("STATUS"))
+        if regs.get("STATUS", "DIVERGED", status):
+            fired = bench.cycle
+            break
+    bench.expect(fired is not None,
+                 f"{stimulus}: STATUS.DIVERGED within "
+                 f"{DIVERGE_WINDOWS + 1} MSE windows of the signal cut to a "
+                 f"quarter at cycle {cut}", 1, 0)
+    events = await bench.events()
+    bench.expect(events["DIVERGE"] == 1,
+                 f"{stimulus}: INT_STATUS.DIVERGE after the cut", 1, 0)
+    dut._log.info(f"{stimulus}: guard fired {fired - cut} cycles after "
+                  f"the cut")
 
 
 # =============================================================================
