@@ -313,3 +313,56 @@ async def test_adapt_max_tap_guard(dut):
     bench.expect(regs.get("STATUS", "DIVERGED", status) == 1,
                  f"{stimulus}, then ADAPT_FREEZE.H1 cleared for "
                  f"{3 * window} cycles: STATUS.DIVERGED", 1, 0)
+
+
+# =============================================================================
+# Commit meeting the visit of a closed window
+# =============================================================================
+COMMIT_VGA = 32
+VISIT_OFFSETS = range(30, 52)       # cycles from one commit to the next
+HOLD_CHECK = 32                     # cycles after a commit with no step
+
+
+@cocotb.test()
+async def test_adapt_commit_visit(dut):
+    """A commit in any cycle of a visit cancels the steps of that window."""
+    bench = AdaptBench(dut, "test_adapt_commit_visit", SEED + 7,
+                       max_cycles=6000, sigma=SIGMA)
+    await bench.start()
+    regs = bench.regs
+
+    # the VGA code steps up at every window, so each visit carries a step
+    await bench.set_fir(**FIR)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
+    await bench.write(regs.addr("ADAPT_FREEZE"), 0)
+    await bench.write(regs.addr("ADAPT_CTRL"),
+                      regs.put("ADAPT_CTRL", "VGA_TARGET", 255))
+    committed = random_set(np.random.default_rng(SEED + 7), MODE_DFE, 3)
+    committed = CoefSet(mode=committed.mode, main_pos=committed.main_pos,
+                        ffe=committed.ffe, h1=committed.h1, a=committed.a,
+                        level=(-430, -143, 143, 430), vga=COMMIT_VGA)
+    await bench.commit(committed)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, adapt_en=1)
+    await bench.run(200)
+    climbed = int(dut.o_vga_code.value)
+    bench.expect(climbed > COMMIT_VGA,
+                 f"VGA_TARGET 255, VGA code after 200 cycles of adaptation "
+                 f"from {COMMIT_VGA}", f"above {COMMIT_VGA}", climbed)
+
+    for offset in VISIT_OFFSETS:
+        first = await bench.wait(bench.post_commit())
+        await bench.run(offset - (bench.cycle - first.access_cycle))
+        second = await bench.wait(bench.post_commit())
+        seen = []
+        while bench.cycle - second.access_cycle < HOLD_CHECK:
+            await bench.step()
+            if bench.cycle - second.access_cycle >= 3:
+                seen.append(int(dut.o_vga_code.value))
+        bench.expect(all(code == COMMIT_VGA for code in seen),
+                     f"commit in cycle {second.access_cycle}, {offset} cycles "
+                     f"after a commit in cycle {first.access_cycle}, with the "
+                     f"VGA code stepping at every window: o_vga_code from 3 to "
+                     f"{HOLD_CHECK} cycles after the second commit",
+                     f"{COMMIT_VGA} throughout", seen)
+        await bench.run(60)
