@@ -149,8 +149,13 @@ The findings of the first review are listed below.
        thresholds saturate exactly and the error is formed at 12 bits.
      - ``test_max_tap::test_max_tap_loopback`` and
        ``test_max_tap::test_max_tap_random`` (precoding on and off),
-       ``test_lbdfe::test_max_tap``. The guard part with the sequencer running
-       is not yet covered by a committed test.
+       ``test_lbdfe::test_max_tap``, ``test_adapt::test_adapt_max_tap_guard``
+       (h1 = 511 frozen, clamp test armed by the MSE, no flag).
+       ``test_adapt::test_adapt_guard_acquire`` shows that the guard, which is
+       armed only by an MSE window at or below ``GUARD.MSE_LIMIT``, stays quiet
+       while an acquiring lane is above the limit and fires on a signal cut to a
+       quarter. The guard part with the sequencer running is not yet covered by
+       a committed test.
    * - DR-13
      - The required runs come to about 665,000 full-size cycles, 3.5 to 12
        minutes serially before the build, and mutants and coverage at full size

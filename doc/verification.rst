@@ -272,6 +272,12 @@ set, so the stage is 2 and the CDR loop is open.
                                         MSE reading must lie above ``GUARD.MSE_LIMIT`` and the last one
                                         at or below it. The signal is then cut to a quarter, and
                                         ``STATUS.DIVERGED`` must rise within four MSE windows
+   test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
+                                        adapting, so that every window visit carries a VGA step. Pairs
+                                        of commits 30 to 51 cycles apart put the second commit in every
+                                        cycle of the visit of the window that follows the first.
+                                        ``o_vga_code`` must show the committed code 32 from 3 to 32
+                                        cycles after the second commit
    test_adapt_max_tap_guard      814    committed h1 = 511 with ``ADAPT_FREEZE.H1`` set, no adaptation
                                         window closing, ``GUARD.MSE_LIMIT`` placed between the measured
                                         MSE and twice it, so that only the clamp test is armed. For
@@ -302,8 +308,12 @@ dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
 taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
 windows must be at or below it.
 
-h1 and a must lie within 0.02 level units of the first post-cursor of the
-MMSE solution (h1 in FFE output LSB, a times 256). A residual post-cursor of
+In every convergence test h1 and a must lie within 0.02 level units of the
+first post-cursor of the FFE output formed by the live taps on the test
+channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
+in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
+unit). At m = 3 and 7 they must also lie within 0.02 level units of the first
+post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 

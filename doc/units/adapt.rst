@@ -213,6 +213,14 @@ F2(p) = h1 s(p) in MLSE mode, with the word's own a, h1 and levels. The
 weights 8 and 4 bring the term of the other tap and of a level to the scale of
 a full-word term, so one dead zone serves every coefficient.
 
+The tap in force and c(m + 1) both act on the first post-cursor, and their
+terms count the same symbols almost alike, so the loops settle where the tap in
+force equals the first post-cursor that the FFE leaves. The split between the
+two is set by the rest of the error and is unique only as far as the channel
+makes it so. On a channel with little ISI besides the first post-cursor the
+mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
+of c(m), and the split then depends on the set that adaptation starts from.
+
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
 magnitude of -128 is 128) and T = ``ADAPT_CTRL.VGA_TARGET``, the term is +16
