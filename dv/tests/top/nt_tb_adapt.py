@@ -4,7 +4,8 @@
 
 import numpy as np
 
-from nt_floatrx import solve_mmse
+from nt_adapt_loops import (MSE_MARGIN_DB, TAP_TOLERANCE, fir_response,  # noqa: F401
+                            level_unit, mmse_reference, mse_limit)
 from nt_ref import N_SLICE, N_SYM, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb_loops import STATE_CODE, LoopBench
 
@@ -13,11 +14,6 @@ from nt_tb_loops import STATE_CODE, LoopBench
 # =============================================================================
 NORMAL = 0
 FAST = 1
-FFE_GAIN = 4                # FFE output LSB per ADC LSB at unity gain
-TAP_ONE = 128
-QUANT_NOISE = 1.0 / 12.0
-MSE_MARGIN_DB = 1.5
-TAP_TOLERANCE = 0.02        # level units of residual first post-cursor
 CLEAN_WINDOW = 256
 RECOVERY_BOUND = 30000
 STATE_NAME = {code: name for name, code in STATE_CODE.items()}
@@ -50,49 +46,6 @@ def start_set(mode, main_pos, gain, level, h1=0, a=0):
     taps[main_pos] = gain
     return CoefSet(mode=mode, main_pos=main_pos, ffe=tuple(taps), h1=h1, a=a,
                    level=tuple(level))
-
-
-# =============================================================================
-# Double-precision reference
-# =============================================================================
-def fir_response(pre, main, post1, post2):
-    """ADC LSB per level unit of the looped-back DAC word, from 1 UI early."""
-    return 2.0 * np.array([pre, main, post1, post2], dtype=float)
-
-
-def mmse_reference(response, sigma, main_pos, pre=1):
-    """Unbiased error and first post-cursor of the MMSE FFE and DFE.
-
-    Both are in level units, so they scale by the level unit of the lane.
-    """
-    noise = np.zeros(N_TAPS)
-    noise[0] = sigma ** 2 + QUANT_NOISE
-    result = solve_mmse(response, noise, main_pos, pre)
-    return {"error": result["sigma"] / result["main_gain"],
-            "post": result["post"] / result["main_gain"],
-            "snr_db": result["snr_db"]}
-
-
-def level_unit(coef):
-    """Half the mean spacing of the live levels, in FFE output LSB."""
-    return (coef.level[3] - coef.level[0]) / 6.0
-
-
-def sample_power(response, sigma):
-    return 5.0 * float(np.sum(response ** 2)) + sigma ** 2 + QUANT_NOISE
-
-
-def mse_limit(reference, unit, response, sigma):
-    """Largest MSE register value that passes.
-
-    The MMSE error at the lane's level unit is raised by MSE_MARGIN_DB for
-    sign-sign misadjustment and the dead zone, then the output rounding and
-    the rounding of all 24 taps to their codes are added.
-    """
-    modelled = (reference["error"] * unit) ** 2
-    tap_rounding = N_TAPS * sample_power(response, sigma) \
-        * (FFE_GAIN / TAP_ONE) ** 2 * QUANT_NOISE
-    return modelled * 10 ** (MSE_MARGIN_DB / 10) + QUANT_NOISE + tap_rounding
 
 
 # =============================================================================

@@ -5,6 +5,7 @@
 import cocotb
 import numpy as np
 
+from nt_adapt_loops import post_cursor
 from nt_ref import MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb_adapt import (NORMAL, TAP_TOLERANCE, AdaptBench, adapt_word,
                          fir_response, freeze_word, guard_word, level_unit,
@@ -46,20 +47,6 @@ def random_set(rng, mode, main_pos):
                    level=(-outer, -inner, inner, outer))
 
 
-def live_post_cursor(live, response, main_pos):
-    """First post-cursor of the FFE output in FFE output LSB per level unit.
-
-    response[j + 1] is the ADC response j UI after a symbol's main-cursor
-    sample, and output n of symbol n sees c(k) x(n + m - k) / 32.
-    """
-    total = 0.0
-    for k, tap in enumerate(live.ffe):
-        lag = main_pos - k + 1
-        if 0 <= lag + 1 < len(response):
-            total += tap * response[lag + 1]
-    return total / 32.0
-
-
 async def converge(dut, name, seed, mode, main_pos, check_taps):
     bench = AdaptBench(dut, name, seed, max_cycles=7000, sigma=SIGMA)
     await bench.start()
@@ -97,7 +84,7 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
                  f"{unit:.1f})", f"<= {limit:.1f}", worst)
 
     # both taps against the first post-cursor of the live FFE taps
-    post_live = live_post_cursor(live, response, main_pos) / unit
+    post_live = post_cursor(live.ffe, response, main_pos) / unit
     for name, value, wanted in (("h1", live.h1, post_live * unit),
                                 ("a", live.a, post_live * 256)):
         scale = unit if name == "h1" else 256

@@ -1,0 +1,239 @@
+# =============================================================================
+# nt_adapt_loops.py : cycle-level model of the sign-sign adaptation loops
+# =============================================================================
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from nt_floatrx import solve_mmse
+
+N_SYM = 160
+N_TAPS = 24
+LEVEL_VALUES = np.array([-3, -1, 1, 3], dtype=np.int64)
+
+# word entering nt_rxfe to its terms in the window sums
+TERM_DELAY = 17
+# window close to the bank step of group g
+VISIT_DELAY = 3
+GROUPS = 8
+DECIMATION = 8
+TAP_RANGE = (-512, 511)
+A_RANGE = (0, 255)
+
+FFE_GAIN = 4                # FFE output LSB per ADC LSB at unity gain
+TAP_ONE = 128
+QUANT_NOISE = 1.0 / 12.0
+MSE_MARGIN_DB = 1.5
+TAP_TOLERANCE = 0.02        # level units of residual first post-cursor
+
+
+@dataclass
+class LoopSet:
+    """Adapted part of a coefficient set."""
+    taps: np.ndarray
+    h1: int = 0
+    a: int = 0
+    level: np.ndarray = field(
+        default_factory=lambda: np.array([-504, -168, 168, 504], dtype=np.int64))
+
+    def copy(self):
+        return LoopSet(self.taps.copy(), self.h1, self.a, self.level.copy())
+
+
+# =============================================================================
+# Double-precision reference
+# =============================================================================
+def fir_response(pre, main, post1, post2):
+    """ADC LSB per level unit of the looped-back DAC word, from 1 UI early."""
+    return 2.0 * np.array([pre, main, post1, post2], dtype=float)
+
+
+def mmse_reference(response, sigma, main_pos, pre=1):
+    """Unbiased error and first post-cursor of the MMSE FFE and DFE.
+
+    Both are in level units, so they scale by the level unit of the lane.
+    """
+    noise = np.zeros(N_TAPS)
+    noise[0] = sigma ** 2 + QUANT_NOISE
+    result = solve_mmse(response, noise, main_pos, pre)
+    return {"error": result["sigma"] / result["main_gain"],
+            "post": result["post"] / result["main_gain"],
+            "snr_db": result["snr_db"]}
+
+
+def level_unit(coef):
+    """Half the mean spacing of the live levels, in FFE output LSB."""
+    return (coef.level[3] - coef.level[0]) / 6.0
+
+
+def sample_power(response, sigma):
+    return 5.0 * float(np.sum(response ** 2)) + sigma ** 2 + QUANT_NOISE
+
+
+def mse_limit(reference, unit, response, sigma):
+    """Largest MSE register value that passes.
+
+    The MMSE error at the lane's level unit is raised by MSE_MARGIN_DB for
+    sign-sign misadjustment and the dead zone, then the output rounding and
+    the rounding of all 24 taps to their codes are added.
+    """
+    modelled = (reference["error"] * unit) ** 2
+    tap_rounding = N_TAPS * sample_power(response, sigma) \
+        * (FFE_GAIN / TAP_ONE) ** 2 * QUANT_NOISE
+    return modelled * 10 ** (MSE_MARGIN_DB / 10) + QUANT_NOISE + tap_rounding
+
+
+def post_cursor(taps, response, main_pos):
+    """First post-cursor of the FFE output in FFE output LSB per level unit.
+
+    response[j + 1] is the ADC response j UI after a symbol's main-cursor
+    sample, and output n of symbol n sees c(k) x(n + m - k) / 32.
+    """
+    total = 0.0
+    for k, tap in enumerate(taps):
+        lag = main_pos - k + 1
+        if 0 <= lag + 1 < len(response):
+            total += tap * response[lag + 1]
+    return total / 32.0
+
+
+# =============================================================================
+# Datapath
+# =============================================================================
+def rnd(value, shift):
+    half = 1 << (shift - 1)
+    return np.where(value < 0, value + half - 1, value + half) >> shift
+
+
+def sign(value):
+    return np.where(value >= 0, 1, -1)
+
+
+def detect(y, level, feedback, seed):
+    """Serial DFE; returns the decisions and the last one."""
+    thresholds = np.array([level[0] + level[1], level[1] + level[2],
+                           level[2] + level[3]])
+    candidates = np.stack(
+        [(2 * (y - feedback[p])[:, None] >= thresholds[None, :]).sum(1)
+         for p in range(4)], axis=1)
+    out = np.empty(len(y), dtype=np.int64)
+    last = seed
+    for index, row in enumerate(candidates.tolist()):
+        last = row[last]
+        out[index] = last
+    return out
+
+
+def fir_channel(symbols, fir, sigma, rng):
+    """Looped-back DAC word times two with noise, as the adaptation bench."""
+    values = LEVEL_VALUES[symbols]
+    pre, main, post1, post2 = fir
+    dac = main * values
+    dac[:-1] += pre * values[1:]
+    dac[1:] += post1 * values[:-1]
+    dac[2:] += post2 * values[:-2]
+    dac = np.clip(dac, -64, 63)
+    analog = 2 * dac + rng.normal(0.0, sigma, len(dac))
+    return np.clip(np.rint(analog), -128, 127).astype(np.int64)
+
+
+# =============================================================================
+# Loops
+# =============================================================================
+def run(samples, start, mode_mlse, main_pos, window, dead_zone,
+        restart=True):
+    """Adapt from start over the ADC words in samples (one row per cycle).
+
+    Every coefficient but c(m) adapts, with the window, dead zone, term
+    weights and group visits of the Adaptation rules. restart applies the
+    window restart after a step. Returns the final set and the MSE of every
+    word (first 128 errors, clipped at 255).
+    """
+    live = start.copy()
+    threshold = dead_zone * window
+    tail = np.zeros(N_TAPS - 1, dtype=np.int64)
+    seed = 0
+    pending = []
+    in_flight = []
+    sums = np.zeros(N_TAPS + 6)
+    count = 0
+    discard_until = -1
+    mse = []
+
+    for cycle, word in enumerate(samples):
+        for landing in [item for item in pending if item[0] <= cycle]:
+            _, group, steps = landing
+            apply_group(live, group, steps, main_pos)
+        pending = [item for item in pending if item[0] > cycle]
+
+        now = live.copy()
+        extended = np.concatenate((tail, word))
+        tail = extended[-(N_TAPS - 1):]
+        y = np.clip(rnd(np.convolve(extended, now.taps, "valid"), 5), -512, 511)
+        tap_fb = now.h1 * LEVEL_VALUES
+        target_fb = rnd(now.a * now.level, 8)
+        active = target_fb if mode_mlse else tap_fb
+        other = tap_fb if mode_mlse else target_fb
+        decisions = detect(y, now.level, active, seed)
+        previous = np.concatenate(([seed], decisions[:-1]))
+        seed = decisions[-1]
+        error = y - active[previous] - now.level[decisions]
+        mse.append(float(np.mean(np.minimum(np.abs(error[:128]), 255) ** 2)))
+
+        # word terms
+        error_sign = sign(error)
+        prev_sign = np.where(previous >= 2, 1, -1)
+        term = np.zeros(N_TAPS + 6)
+        for k in range(N_TAPS):
+            regressor = extended[N_TAPS - 1 - k:N_TAPS - 1 - k + N_SYM]
+            term[k] = -np.sum(error_sign * sign(regressor))
+        picked = np.arange(DECIMATION - 1, N_SYM, DECIMATION)
+        other_error = (y[picked] - other[previous[picked]]
+                       - now.level[decisions[picked]])
+        inactive = DECIMATION * np.sum(sign(other_error) * prev_sign[picked])
+        active_term = np.sum(error_sign * prev_sign)
+        term[N_TAPS] = inactive if mode_mlse else active_term
+        term[N_TAPS + 1] = active_term if mode_mlse else inactive
+        for q in range(4):
+            term[N_TAPS + 2 + q] = 4 * np.sum(error_sign[decisions == q])
+        in_flight.append((cycle + TERM_DELAY, term))
+
+        # window sums, close and visits
+        while in_flight and in_flight[0][0] <= cycle:
+            arrival, term = in_flight.pop(0)
+            if arrival < discard_until:
+                continue
+            sums += term
+            count += 1
+            if count < window:
+                continue
+            steps = np.where(sums > threshold, 1,
+                             np.where(sums < -threshold, -1, 0))
+            steps[main_pos] = 0
+            for group in range(GROUPS):
+                pending.append((arrival + VISIT_DELAY + group, group, steps))
+            if restart and steps.any():
+                discard_until = (arrival + VISIT_DELAY + GROUPS - 1
+                                 + TERM_DELAY)
+            sums = np.zeros(N_TAPS + 6)
+            count = 0
+    return live, np.array(mse)
+
+
+def apply_group(live, group, steps, main_pos):
+    """Steps of one visit group: four taps, or h1, a and levels."""
+    if group < N_TAPS // 4:
+        for k in range(4 * group, 4 * group + 4):
+            if k != main_pos:
+                live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
+    elif group == N_TAPS // 4:
+        live.h1 = int(np.clip(live.h1 + steps[N_TAPS], *TAP_RANGE))
+        live.a = int(np.clip(live.a + steps[N_TAPS + 1], *A_RANGE))
+        for q in (0, 1):
+            live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
+                                    *TAP_RANGE)
+    else:
+        for q in (2, 3):
+            live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
+                                    *TAP_RANGE)
