@@ -26,6 +26,9 @@ The model is organised as follows.
    ``nt_ref_mlse``     branch metrics, (min, +) block tree, windows and trace-back
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_regmap``       register addresses and fields read from the C register header
+   ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
+                       delay and window restart of the Adaptation Unit document, and
+                       the double-precision MMSE reference of the adaptation tests
    ==================  ===============================================================
 
 The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
@@ -85,6 +88,12 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+                                    mode and m = 0, 3 in MLSE mode: the MSE of the last
+                                    768 words within the limit of the adaptation tests,
+                                    h1 and a within 0.02 level units of the first
+                                    post-cursor of the adapted FFE
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
