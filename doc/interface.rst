@@ -629,8 +629,8 @@ abs(A) > DEAD_ZONE 2^(WIN+4). FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
 in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
-window restarts after every step that changes the live bank, so each window
-holds only words of the set in force. The
+window restarts after every step that changes a tap, h1, a or a level, so each
+window holds only words of the set in force. The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
 cleared and ``ADAPT_CTRL.MAIN_EN`` is set. c(m-1) is never adapted while the CDR
 loop is closed. h1 and a are both kept converged in both modes, the tap of the

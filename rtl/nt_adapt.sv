@@ -86,9 +86,10 @@ module nt_adapt
   assign bank_clear = i_snap.restore || i_snap.fallback || i_commit;
   assign corr_run   = (i_adapt_en || i_vga_en) && !i_hold;
 
-  // A step restarts the window like a bank request, so that every term of a
-  // window comes from words of the set in force. The update loop is longer
-  // than the shortest window, and without this the taps wander on late terms.
+  // A step of the set restarts the window like a bank request, so that every
+  // term of a window comes from words of the set in force. The update loop is
+  // longer than the shortest window, and without this the taps wander on late
+  // terms. A VGA step alone does not restart it, to keep the VGA stage fast.
   assign corr_clear = bank_clear || step_moved;
 
   nt_adapt_corr #(
@@ -272,7 +273,7 @@ module nt_adapt
 
   assign bank_request = bank_clear;
   assign step_taken   = step_valid && !bank_request;
-  assign step_moved   = step_taken && stepped != live_r;
+  assign step_moved   = step_taken && stepped.coef != live_r.coef;
 
   always_comb begin
     if (i_snap.fallback) begin

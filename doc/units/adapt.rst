@@ -245,12 +245,14 @@ and of corrected words at ``i_word`` up to cycle c + 15 are discarded, because
 they come from sets older than the new one. The first word kept is the first
 word of the new set.
 
-A step that changes the live bank restarts the window in the same way. The
-sums and the word count are cleared at the end of the cycle in which the bank
-core applies the step, and the terms are discarded as after a commit in that
-cycle, so the next window holds only words of the stepped set. A step request
-that moves no coefficient, because every coefficient it names is frozen or at
-the end of its range, leaves the window running. The restart is needed because
+A step that changes a coefficient of the set (a tap, h1, a or a level)
+restarts the window in the same way. The sums and the word count are cleared
+at the end of the cycle in which the bank core applies the step, and the terms
+are discarded as after a commit in that cycle, so the next window holds only
+words of the stepped set. A step request that moves none of these, because
+each coefficient it names is frozen, at the end of its range or the VGA code,
+leaves the window running. The VGA code is left out so that the VGA stage of
+the sequencer keeps one step per window. The restart is needed because
 the update loop is longer than the shortest window. The last step of a visit
 lands up to ten cycles after the window closes, and the first word of the
 stepped set reaches the sums 17 cycles later. Without the restart the next window would be
