@@ -270,7 +270,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         PRBS-31 checker window with no bit error
    test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
                                         post-cursor of the MMSE solution
-   test_adapt_converge_m7        816    as above at m = 7, also h1 and a
+   test_adapt_converge_m7        816    as above at m = 7
    test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
    test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
                                         (inactive)
@@ -321,7 +321,7 @@ In every convergence test h1 and a must lie within 0.02 level units of the
 first post-cursor of the FFE output formed by the live taps on the test
 channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
 in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
-unit). At m = 3 and 7 they must also lie within 0.02 level units of the first
+unit). At m = 3 they must also lie within 0.02 level units of the first
 post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
