@@ -555,8 +555,11 @@ values in units of 2^-24 PI step:
   applied increment is inc clamped to -2^24 .. +2^24, one
   step either way;
 - phase = (phase + clamped inc) mod 2^31, and the PI code is phase[30:24];
-- I = sat_27(I + dI), except that I is kept when inc > 2^24 and dI > 0, or when
-  inc < -2^24 and dI < 0.
+- I = sat_27(I + dI' + F'), where F is the frequency step of the slip detector
+  (zero unless the loop acquires, see Frequency acquisition), and dI' and F'
+  equal dI and F except that each is replaced by zero when it pushes the same
+  way as a clamped increment (inc > 2^24 and the term > 0, or inc < -2^24 and
+  the term < 0).
 
 A positive code step delays the sampling instant by 1/64 UI. The code therefore
 moves by -1, 0 or +1 modulo 128 in every cycle. The integrator range of +/-4
@@ -569,6 +572,59 @@ The one-step limit caps tracking at 1/64 UI per 160 UI, 97.7 ppm, below the
 200 ppm that the requirements ask the lane to acquire. The one-step limit is a
 correctness property of the requirements and is kept, so the 200 ppm case is a
 known issue of the block.
+
+An offset of x ppm, positive when the far-end symbol rate is above the local
+sampling rate so that the sampling instant drifts late, is tracked with
+I = -x 10^-6 160 64 2^24. +200 ppm is therefore I = -34,359,738 and -200 ppm is
+I = +34,359,738, both inside the 27-bit range. Because the clamp stops I from
+growing further in the clamped direction, a loop driven beyond 97.7 ppm holds I
+near one step and slips. The full range is reached by integral steps that start
+inside the clamp. With kp = 0, P is V, so the clamp stays open while |I + V| <= 2^24, and
+the update that crosses it is taken whole. From I = 0, four words with V = 98
+at ki = 13, V = 77 at ki = 5, V = 26 at ki = 0 and V = 64 at ki = 19 give
+I = 802,816 + 2,464 + 26 + 33,554,432 = 34,359,738, and the same words with
+negated votes give -34,359,738. ``CDR_INTEG`` reads I.
+
+Frequency acquisition
+---------------------
+
+A loop that slips through whole UIs cannot rely on its integrator to pull in,
+because the vote averaged over a slipped UI is not zero on a real channel (about
+-7.5 per word on the reference channel of the Channel Model document, so that
+the integrator walks the same way at either sign of offset). While the loop
+acquires, a slip detector finds the direction of each slip and steps the
+integrator against it.
+
+The word vote traces two strong lobes as the sampling phase moves, a positive
+one early of the lock point and a negative one late of it, separated on the far
+side by a region around half a UI where the eye is closed and the vote is weak.
+A phase that slips late crosses from the negative lobe through the weak region
+into the positive lobe, and a phase that slips early crosses from the positive
+lobe through the weak region into the negative lobe. The detector compares the
+quiet spells of two successive changes of lobe. The longer one crossed the weak
+region, and the lobe that follows it gives the direction of the slip.
+
+The loop acquires in an update cycle when the word uses the acquire gains and
+the lock flag is low. A vote is strong when V >= T or V <= -T, with
+T = 8 ``FD_THR`` of the active profile, and its sign s is then +1 or -1. The
+detector holds the sign S of the last strong vote (0 for none), the lobe length
+L, the quiet count Q and the quiet count Q' of the last change of lobe. L, Q
+and Q' are 12-bit counts that saturate at 4095. In every acquiring update cycle:
+
+1. A vote that is not strong sets Q = min(Q + 1, 4095) and changes nothing else.
+2. A strong vote with s = -S is a change of lobe. It gives the step
+   F = -s 2^(17 + ``FD_STEP``) if ``FD_STEP`` is not zero and Q' < Q <= 8 L,
+   and then sets Q' = Q.
+3. A strong vote then sets L = min(L + Q + 1, 4095) if s = S and Q <= L >> 1,
+   and L = 1 otherwise, and finally S = s and Q = 0.
+
+F is zero in every other cycle. In every cycle in which the loop is disabled,
+the track gains are selected or the lock flag is high, S, L and Q are cleared
+and Q' is set to 4095, so the first change of lobe of an acquisition only
+records its quiet spell. Cycles without an update change nothing else. The
+detector acts on the integrator only, never on the phase, and it stops when
+lock is declared, so the Mueller-Muller loop continues from the phase and
+integrator that it holds at that point.
 
 Lock detector
 -------------
@@ -963,7 +1019,9 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    Register         Bits   Field           Reset (normal, fast)   Function
    ===============  =====  ==============  =====================  ================================
    PROFn_CDR        4:0    KP_ACQ          12, 15                 acquire proportional gain
+   PROFn_CDR        7:5    FD_STEP         2, 4                   slip step 2^(17+n), 0 off
    PROFn_CDR        12:8   KI_ACQ          4, 8                   acquire integral gain
+   PROFn_CDR        15:13  FD_THR          4, 4                   slip threshold 8 n
    PROFn_CDR        20:16  KP_TRK          10, 12                 track proportional gain
    PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain
    PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words

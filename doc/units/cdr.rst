@@ -28,7 +28,12 @@ The unit is a three-stage pipeline followed by a lock detector:
    and the integrator step dI.
 3. The update stage (``nt_cdr_loop``) clamps the increment, advances the phase
    accumulator and updates the integrator. The phase and the integrator are
-   the only loop state, and both close in this one cycle.
+   the loop state, and both close in this one cycle.
+
+The slip detector (``nt_cdr_slip``) works in the update stage beside the loop
+filter. It classifies the word vote of the update stage, keeps its lobe and
+quiet counts and hands the loop filter the frequency step F of the cycle, which
+the integrator adds with dI.
 
 The lock detector (``nt_cdr_lock``) accumulates the word votes of the update
 stage over blocks of 16 cycles, keeps the largest block balance of a window
@@ -56,6 +61,8 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ``i_ki_acq``      in   5 bits                   acquire integral gain exponent
    ``i_kp_trk``      in   5 bits                   track proportional gain exponent
    ``i_ki_trk``      in   5 bits                   track integral gain exponent
+   ``i_fd_step``     in   3 bits                   ``FD_STEP`` of the active profile
+   ``i_fd_thr``      in   3 bits                   ``FD_THR`` of the active profile
    ``i_bal_lock``    in   8 bits                   ``CDR_LOCK0.BAL_LOCK``
    ``i_bal_unlock``  in   8 bits                   ``CDR_LOCK0.BAL_UNLOCK``
    ``i_mov_lock``    in   8 bits                   ``CDR_LOCK0.MOV_LOCK``
@@ -70,7 +77,8 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ================  ===  =======================  ==================================================
 
 Every register of the unit resets to zero, including the vote carry, the phase,
-the integrator and its candidate and last-good copies.
+the integrator and its candidate and last-good copies, except the slip
+detector's previous quiet count Q', which resets to 4095.
 
 Timing
 ======
@@ -84,8 +92,9 @@ inputs act in the cycles given below.
    Input                                                Cycle     Effect
    ===================================================  ========  =============================================
    ``i_err``, ``i_dec``, ``i_valid``                    t         votes, carry update on a valid word
-   ``i_track``, gain exponents                          t + 1     P and dI of the word
+   ``i_track``, gain exponents                          t + 1     P and dI of the word, acquire or track
    ``i_enable``, ``i_hold``                             t + 2     whether the word updates the loop
+   ``i_fd_step``, ``i_fd_thr``                          t + 2     slip detector class and step F
    ``i_snap``                                           any       acts on the integrator in its own cycle
    ===================================================  ========  =============================================
 
@@ -108,6 +117,11 @@ The increment P + I is compared with +/-2^24 beside a three-input sum of the
 phase, P and I, and the clamp selects between that sum and the phase plus or
 minus one step. The 31-bit accumulator wraps modulo 2^31.
 
+The increment clamp also gates the two integrator terms, each on its own sign:
+dI is dropped when ``clamp_up`` and dI > 0 or ``clamp_down`` and dI < 0, and F
+likewise. The kept terms enter one three-input sum with I before the
+saturation to the signed 27-bit range, so the slip detector adds no stage.
+
 Snapshot commands act on the integrator in the cycle in which they are given,
 in place of that cycle's integrator update:
 
@@ -125,6 +139,25 @@ in place of that cycle's integrator update:
 The phase is never loaded by a command. A restore or fallback in an update
 cycle still advances the phase by the clamped increment formed with the
 integrator value before the command.
+
+Slip detector
+=============
+
+The detector follows the rules of the specification, section Frequency
+acquisition. A cycle acquires when the update stage holds a valid word,
+``i_enable`` is high, ``i_hold`` is low, the word was given the acquire gains
+(``i_track`` low in cycle t + 1) and ``o_lock`` is low. The detector is cleared
+(S, L and Q to zero, Q' to 4095) in every cycle in which ``i_enable`` is low,
+``o_lock`` is high or the update stage holds the track selection, whether or
+not a word is valid. In any other cycle that does not acquire the detector
+keeps its state. F is formed from the registered counts and the vote of the
+update stage in the cycle in which it is added, and the counts change at the
+end of that cycle.
+
+The counts need 12 bits because a lobe lasts 1,000 cycles or more only when the
+phase slips by less than 1/64 UI per 16 cycles, where the loop pulls in without
+help. The bound Q <= 8 L rejects a pair of opposite strong votes after a long
+quiet spell, which is what noise looks like at the lock point.
 
 Lock detector
 =============
@@ -178,6 +211,9 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_integ_range``        nt_cdr_loop  saturated integrator sum within the signed 27-bit range
    ``a_windup_up``          nt_cdr_loop  integrator does not rise while clamped upward
    ``a_windup_down``        nt_cdr_loop  integrator does not fall while clamped downward
+   ``a_slip_quiet``         nt_cdr_slip  no step while the loop does not acquire
+   ``a_slip_sign``          nt_cdr_slip  a step opposes the sign of the strong vote
+   ``a_slip_clear``         nt_cdr_slip  counts cleared after a locked or disabled cycle
    ``a_vote_exclusive``     nt_cdr_vote  no symbol votes both ways
    ``a_group_range``        nt_cdr_vote  each group sum within +/- the group size
    ``a_lol_on_fall``        nt_cdr_lock  a pulse comes only with lock falling
