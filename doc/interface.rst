@@ -605,8 +605,9 @@ quiet spells of two successive changes of lobe. The longer one crossed the weak
 region, and the lobe that follows it gives the direction of the slip.
 
 The loop acquires in an update cycle when the word uses the acquire gains and
-the lock flag is low. A vote is strong when V >= T or V <= -T, with
-T = 8 ``FD_THR`` of the active profile, and its sign s is then +1 or -1. The
+the lock flag is low. A vote is strong when V >= T, with sign s = +1, or
+otherwise when V <= -T, with s = -1, where T = 8 ``FD_THR`` of the active
+profile. The
 detector holds the sign S of the last strong vote (0 for none), the lobe length
 L, the quiet count Q and the quiet count Q' of the last change of lobe. L, Q
 and Q' are 12-bit counts that saturate at 4095. In every acquiring update cycle:
@@ -1044,7 +1045,7 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    CDR_LOCK0   15:8   BAL_UNLOCK      32       smallest balance of a bad window
    CDR_LOCK0   23:16  MOV_LOCK        16       largest movement of a good window
    CDR_LOCK0   31:24  MOV_UNLOCK      128      smallest movement of a bad window
-   CDR_LOCK1   3:0    WIN             6        window 2^(WIN+4) cycles
+   CDR_LOCK1   3:0    WIN             4        window 2^(WIN+4) cycles
    ==========  =====  ==============  =======  ===================================
 
 ``CDR_STATUS`` (0x058) holds the PI code in bits 6:0 and the lock flag in bit 8.

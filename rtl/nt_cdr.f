@@ -2,5 +2,6 @@
 nt_pkg.sv
 nt_cdr_lock.sv
 nt_cdr_loop.sv
+nt_cdr_slip.sv
 nt_cdr_vote.sv
 nt_cdr.sv

@@ -21,6 +21,9 @@ module nt_cdr_loop
     input  logic        [        4:0]              i_ki_acq,
     input  logic        [        4:0]              i_kp_trk,
     input  logic        [        4:0]              i_ki_trk,
+    input  logic        [        2:0]              i_fd_step,
+    input  logic        [        2:0]              i_fd_thr,
+    input  logic                                   i_lock,
     input  snap_cmd_t                              i_snap,
     output pi_code_t                               o_pi_code,
     output logic signed [INTEG_W-1:0]              o_integ,
@@ -68,6 +71,7 @@ module nt_cdr_loop
   logic signed [ PROP_W-1:0] prop_r;
   logic signed [ DINT_W-1:0] dinteg_r;
   logic                      valid_r;
+  logic                      track_r;
 
   always_comb begin
     vote_sum = '0;
@@ -116,11 +120,13 @@ module nt_cdr_loop
       prop_r   <= '0;
       dinteg_r <= '0;
       valid_r  <= 1'b0;
+      track_r  <= 1'b0;
     end else begin
       vote_r   <= vote_nxt;
       prop_r   <= prop_nxt;
       dinteg_r <= dinteg_nxt;
       valid_r  <= i_valid;
+      track_r  <= i_track;
     end
   end
 
@@ -133,10 +139,14 @@ module nt_cdr_loop
   logic                      update;
   logic                      clamp_up;
   logic                      clamp_down;
-  logic                      integ_keep;
+  logic                      dinteg_keep;
+  logic                      fstep_keep;
   logic        [PHASE_W-1:0] phase_free;
   logic        [PHASE_W-1:0] phase_nxt;
-  logic signed [   DINT_W:0] integ_sum;
+  logic signed [INTEG_W-1:0] fstep;
+  logic signed [   DINT_W:0] sum_both;
+  logic signed [   DINT_W:0] sum_dinteg;
+  logic signed [   DINT_W:0] sum_fstep;
   logic signed [   DINT_W:0] integ_sat;
   logic signed [INTEG_W-1:0] integ_nxt;
 
@@ -165,18 +175,49 @@ module nt_cdr_loop
     end
   end
 
+  // ===========================================================================
+  // Slip detector
+  // ===========================================================================
+  nt_cdr_slip u_slip (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_vote  (vote_r),
+      .i_update(update),
+      .i_clear (!i_enable || track_r || i_lock),
+      .i_step  (i_fd_step),
+      .i_thr   (i_fd_thr),
+      .o_step  (fstep)
+  );
+
+  // ===========================================================================
   // Integrator with anti-windup
-  assign integ_sum  = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(dinteg_r);
-  assign integ_keep = (clamp_up && dinteg_r > 0) || (clamp_down && dinteg_r < 0);
+  // ===========================================================================
+  // Each term is dropped on its own sign while the clamp pushes the same way.
+  // The three sums are saturated beside the clamp decision, which only selects.
+  assign dinteg_keep = (clamp_up && dinteg_r > 0) || (clamp_down && dinteg_r < 0);
+  assign fstep_keep  = (clamp_up && fstep > 0) || (clamp_down && fstep < 0);
+  assign sum_both    = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(dinteg_r) + (DINT_W + 1)'(fstep);
+  assign sum_dinteg  = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(dinteg_r);
+  assign sum_fstep   = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(fstep);
+
+  function automatic logic signed [DINT_W:0] integ_clip(input logic signed [DINT_W:0] value);
+    if (value > INTEG_MAX) begin
+      return INTEG_MAX;
+    end else if (value < INTEG_MIN) begin
+      return INTEG_MIN;
+    end
+    return value;
+  endfunction
 
   always_comb begin
-    if (integ_sum > INTEG_MAX) begin
-      integ_sat = INTEG_MAX;
-    end else if (integ_sum < INTEG_MIN) begin
-      integ_sat = INTEG_MIN;
-    end else begin
-      integ_sat = integ_sum;
-    end
+    case ({
+      dinteg_keep, fstep_keep
+    })
+      2'b00:   integ_sat = integ_clip(sum_both);
+      2'b01:   integ_sat = integ_clip(sum_dinteg);
+      2'b10:   integ_sat = integ_clip(sum_fstep);
+      default: integ_sat = (DINT_W + 1)'(integ_r);
+    endcase
   end
 
   always_comb begin
@@ -185,7 +226,7 @@ module nt_cdr_loop
       integ_nxt = '0;
     end else if (i_snap.restore) begin
       integ_nxt = lastgood_r;
-    end else if (update && !integ_keep) begin
+    end else if (update) begin
       integ_nxt = INTEG_W'(integ_sat);
     end
   end

@@ -137,6 +137,8 @@ package nt_pkg;
   typedef struct packed {
     logic [4:0] kp_acq;
     logic [4:0] ki_acq;
+    logic [2:0] fd_step;
+    logic [2:0] fd_thr;
     logic [4:0] kp_trk;
     logic [4:0] ki_trk;
     logic [3:0] adapt_win;

@@ -140,11 +140,11 @@ package nt_regs_pkg;
       32'h3F3F_3F3F,  // TX_FIR
       32'h00FF_FF0F,  // SIGDET
       32'h0000_0003,  // SLICE_CTRL
-      32'h1F1F_1F1F,  // PROF0_CDR
+      32'h1F1F_FFFF,  // PROF0_CDR
       32'h000F_FF0F,  // PROF0_ADAPT
       32'hFFFF_FFFF,  // PROF0_TIMEOUT
       32'h0000_FFFF,  // PROF0_SNAP
-      32'h1F1F_1F1F,  // PROF1_CDR
+      32'h1F1F_FFFF,  // PROF1_CDR
       32'h000F_FF0F,  // PROF1_ADAPT
       32'hFFFF_FFFF,  // PROF1_TIMEOUT
       32'h0000_FFFF,  // PROF1_SNAP
@@ -164,16 +164,16 @@ package nt_regs_pkg;
       32'h0000_1500,  // TX_FIR        MAIN 21
       32'h0008_1004,  // SIGDET        WIN 4, ON 16, OFF 8
       32'h0000_0000,  // SLICE_CTRL
-      32'h020A_040C,  // PROF0_CDR     12, 4, 10, 2
+      32'h020A_844C,  // PROF0_CDR     12, 4, 10, 2, FD 2, 4
       32'h0008_0806,  // PROF0_ADAPT   WIN 6, DEAD_ZONE 8, SLICE_WIN 8
       32'h8040_2040,  // PROF0_TIMEOUT 64, 32, 64, 128
       32'h0000_2010,  // PROF0_SNAP    16, 32
-      32'h040C_080F,  // PROF1_CDR     15, 8, 12, 4
+      32'h040C_888F,  // PROF1_CDR     15, 8, 12, 4, FD 4, 4
       32'h0006_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16
       32'h8010_2008,  // CDR_LOCK0     8, 32, 16, 128
-      32'h0000_0006,  // CDR_LOCK1     WIN 6
+      32'h0000_0004,  // CDR_LOCK1     WIN 4
       32'h0000_0000,  // ADAPT_FREEZE
       32'h0000_4000,  // ADAPT_CTRL    VGA_TARGET 64
       32'h0020_1000,  // GUARD         MSE_LIMIT 4096, MIN_SPACING 32
@@ -375,6 +375,8 @@ package nt_regs_pkg;
     profile_t profile;
     profile.kp_acq        = cdr[4:0];
     profile.ki_acq        = cdr[12:8];
+    profile.fd_step       = cdr[7:5];
+    profile.fd_thr        = cdr[15:13];
     profile.kp_trk        = cdr[20:16];
     profile.ki_trk        = cdr[28:24];
     profile.adapt_win     = adapt[3:0];

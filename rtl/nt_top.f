@@ -33,6 +33,7 @@ nt_mlse.sv
 nt_dec.sv
 nt_cdr_vote.sv
 nt_cdr_loop.sv
+nt_cdr_slip.sv
 nt_cdr_lock.sv
 nt_cdr.sv
 nt_mon_lfsr.sv

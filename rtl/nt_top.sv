@@ -399,6 +399,8 @@ module nt_top
       .i_ki_acq     (cfg.profile.ki_acq),
       .i_kp_trk     (cfg.profile.kp_trk),
       .i_ki_trk     (cfg.profile.ki_trk),
+      .i_fd_step    (cfg.profile.fd_step),
+      .i_fd_thr     (cfg.profile.fd_thr),
       .i_bal_lock   (cfg.cdr_lock.bal_lock),
       .i_bal_unlock (cfg.cdr_lock.bal_unlock),
       .i_mov_lock   (cfg.cdr_lock.mov_lock),

@@ -14,6 +14,9 @@ LOCK_BLOCK = 1 << LOCK_SHIFT
 INTEG_MIN = -(1 << 26)
 INTEG_MAX = (1 << 26) - 1
 CDR_LATENCY = 3
+SLIP_COUNT_MAX = 4095
+SLIP_STEP_BASE = 17
+SLIP_THR_UNIT = 8
 
 
 def word_vote(errors, decisions, carry=(0, 0)):
@@ -42,17 +45,62 @@ class LoopFilter:
     def code(self):
         return self.phase >> PHASE_FRAC
 
-    def update(self, vote, kp, ki):
+    def update(self, vote, kp, ki, step=0):
+        """One update with the word vote and the slip detector's step F."""
         proportional = vote * (1 << kp)
         delta = vote * (1 << ki)
         increment = proportional + self.integ
         applied = min(max(increment, -STEP), STEP)
         self.phase = (self.phase + applied) % PHASE_MOD
-        held = ((increment > STEP and delta > 0)
-                or (increment < -STEP and delta < 0))
-        if not held:
-            self.integ = min(max(self.integ + delta, INTEG_MIN), INTEG_MAX)
+        total = self.integ
+        for term in (delta, step):
+            if not ((increment > STEP and term > 0)
+                    or (increment < -STEP and term < 0)):
+                total += term
+        self.integ = min(max(total, INTEG_MIN), INTEG_MAX)
         return self.code
+
+
+class SlipDetector:
+    """Direction of phase slips from the lobes of the vote, while acquiring.
+
+    Of two successive changes of lobe, the one after the longer quiet spell
+    crossed the weak region around half a UI, and the lobe it enters tells
+    which way the phase slipped.
+    """
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.sign = 0
+        self.lobe = 0
+        self.quiet = 0
+        self.previous = SLIP_COUNT_MAX
+
+    def step(self, vote, fd_step, fd_thr):
+        """One acquiring update. Returns the frequency step F."""
+        threshold = SLIP_THR_UNIT * fd_thr
+        if vote >= threshold:
+            strong = 1
+        elif vote <= -threshold:
+            strong = -1
+        else:
+            self.quiet = min(self.quiet + 1, SLIP_COUNT_MAX)
+            return 0
+
+        step = 0
+        if strong == -self.sign:
+            if fd_step and self.previous < self.quiet <= 8 * self.lobe:
+                step = -strong * (1 << (SLIP_STEP_BASE + fd_step))
+            self.previous = self.quiet
+        if strong == self.sign and self.quiet <= self.lobe >> 1:
+            self.lobe = min(self.lobe + self.quiet + 1, SLIP_COUNT_MAX)
+        else:
+            self.lobe = 1
+        self.sign = strong
+        self.quiet = 0
+        return step
 
 
 class LockDetector:

@@ -83,9 +83,9 @@ class RegMap:
 # Access types and reset values of the register map
 # =============================================================================
 PROFILE_RESET = {
-    0: {"PROF_CDR": 0x020A040C, "PROF_ADAPT": 0x00080806,
+    0: {"PROF_CDR": 0x020A844C, "PROF_ADAPT": 0x00080806,
         "PROF_TIMEOUT": 0x80402040, "PROF_SNAP": 0x00002010},
-    1: {"PROF_CDR": 0x040C080F, "PROF_ADAPT": 0x00060804,
+    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x00060804,
         "PROF_TIMEOUT": 0x40201020, "PROF_SNAP": 0x00001008},
 }
 
@@ -95,7 +95,7 @@ CONTROL_RESET = {
     "TX_FIR":       0x00001500,
     "SIGDET":       0x00081004,
     "CDR_LOCK0":    0x80102008,
-    "CDR_LOCK1":    0x00000006,
+    "CDR_LOCK1":    0x00000004,
     "ADAPT_FREEZE": 0x00000000,
     "ADAPT_CTRL":   0x00004000,
     "GUARD":        0x00201000,

@@ -5,7 +5,7 @@
 import numpy as np
 
 from nt_ref_cdr import (INTEG_MAX, INTEG_MIN, STEP, CdrOpenLoop, LockDetector,
-                        LoopFilter, word_vote)
+                        LoopFilter, SlipDetector, word_vote)
 
 
 def sign_e(value):
@@ -123,3 +123,103 @@ def test_lock_movement_spans_the_window():
 
     detector.disable()
     assert not detector.locked and detector.count == 0
+
+
+# -----------------------------------------------------------------------------
+# Slip detector and integrator range
+# -----------------------------------------------------------------------------
+def slip_votes(direction, turns, rate=0.5, noise=None):
+    """Word votes of a phase slipping `rate` steps a cycle through `turns` UIs.
+
+    The S-curve has a positive lobe from -16 to 0 steps, a negative lobe from
+    0 to +20 and a weak region of -10 between them across half a UI.
+    """
+    votes = []
+    theta = -8.0
+    for _ in range(int(turns * 64 / rate)):
+        wrapped = (theta + 32) % 64 - 32
+        if -16 <= wrapped < 0:
+            vote = 40
+        elif 0 <= wrapped < 20:
+            vote = -50
+        else:
+            vote = -10
+        if noise is not None:
+            vote += int(noise.integers(-6, 7))
+        votes.append(vote)
+        theta += direction * rate
+    return votes
+
+
+def test_slip_direction():
+    rng = np.random.default_rng(73)
+    for direction in (1, -1):
+        for rate in (0.1, 0.5, 1.0, 2.0):
+            detector = SlipDetector()
+            steps = [detector.step(vote, 4, 4)
+                     for vote in slip_votes(direction, 6, rate, rng)]
+            fired = [step for step in steps if step]
+            # a late slip (theta rising) lowers I, an early slip raises it
+            assert fired and all(step == -direction * (1 << 21) for step in fired)
+            assert len(fired) >= 4
+
+
+def test_slip_quiet_at_lock():
+    rng = np.random.default_rng(74)
+    detector = SlipDetector()
+    votes = rng.integers(-20, 21, 20000).tolist()
+    # isolated strong votes of either sign after long quiet spells
+    for index in range(100, 20000, 97):
+        votes[index] = int(rng.choice([-40, 40]))
+    assert not any(detector.step(vote, 4, 4) for vote in votes)
+
+
+def test_slip_first_change_records():
+    detector = SlipDetector()
+    assert detector.step(40, 4, 4) == 0
+    for _ in range(30):
+        detector.step(0, 4, 4)
+    assert detector.step(-40, 4, 4) == 0 and detector.previous == 30
+    for _ in range(5):
+        detector.step(-40, 4, 4)
+    for _ in range(40):
+        detector.step(0, 4, 4)
+    assert detector.step(40, 4, 4) == -(1 << 21)
+    assert detector.step(-40, 1, 4) == 0         # quiet 0, not above 40
+    detector.clear()
+    assert (detector.sign, detector.lobe, detector.quiet,
+            detector.previous) == (0, 0, 0, 4095)
+
+
+def test_slip_step_off_and_threshold():
+    detector = SlipDetector()
+    for vote in slip_votes(1, 4):
+        assert detector.step(vote, 0, 4) == 0
+    # threshold 0 makes every vote strong, 0 counts as positive
+    detector.clear()
+    assert detector.step(0, 4, 0) == 0 and detector.sign == 1
+
+
+def test_slip_step_respects_clamp():
+    loop = LoopFilter()
+    loop.integ = STEP
+    loop.update(10, 20, 0, step=1 << 21)      # clamped up: both terms dropped
+    assert loop.integ == STEP
+    loop.update(10, 20, 0, step=-(1 << 21))   # the step against the clamp is taken
+    assert loop.integ == STEP - (1 << 21) + 0
+    loop = LoopFilter()
+    loop.integ = -STEP
+    loop.update(-10, 20, 4, step=1 << 20)     # dI dropped, F taken
+    assert loop.integ == -STEP + (1 << 20)
+
+
+def test_integrator_reaches_200ppm():
+    per_ppm = 1e-6 * 160 * 64 * STEP
+    target = round(200 * per_ppm)
+    assert target == 34_359_738
+    for sign in (1, -1):
+        loop = LoopFilter()
+        for vote, ki in ((98, 13), (77, 5), (26, 0), (64, 19)):
+            loop.update(sign * vote, 0, ki)
+        assert loop.integ == sign * target
+        assert INTEG_MIN <= loop.integ <= INTEG_MAX

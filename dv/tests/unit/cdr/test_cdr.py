@@ -10,13 +10,14 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from nt_ref import N_SYM, pack
-from nt_ref_cdr import LockDetector, LoopFilter, word_vote
+from nt_ref_cdr import LockDetector, LoopFilter, SlipDetector, word_vote
 
 # =============================================================================
 # Constants
 # =============================================================================
 CLOCK_NS = 4
 LOCK_DELAY = 3          # last counted cycle of a window to the lock flag
+PIPELINE = 3            # word in to its update shown on o_integ
 ERR_MAX = 2047
 TIMEOUT_MS = 600
 
@@ -64,6 +65,42 @@ def steady_word(rng, direction, mix=0.0):
     return errors, decisions
 
 
+def vote_word(rng, vote, carry):
+    """Word whose summed vote is exactly vote, given the carried e and d.
+
+    Symbol n votes (sgn(e(n)) sgn(d(n-1)) - sgn(e(n-1)) sgn(d(n))) / 2, so
+    d(n) fixes the second product and e(n) then picks the vote.
+    """
+    wanted = np.zeros(N_SYM, dtype=np.int64)
+    wanted[rng.permutation(N_SYM)[:abs(vote)]] = 1 if vote > 0 else -1
+    previous_e = 1 if carry[0] >= 0 else -1
+    previous_d = 1 if carry[1] >= 2 else -1
+    errors = np.zeros(N_SYM, dtype=np.int64)
+    decisions = np.zeros(N_SYM, dtype=np.int64)
+    for n, want in enumerate(wanted.tolist()):
+        if want:
+            sign_d = -want * previous_e
+            sign_e = want * previous_d
+        else:
+            sign_d = 1 if rng.random() < 0.5 else -1
+            sign_e = previous_e * sign_d * previous_d
+        decisions[n] = rng.integers(2, 4) if sign_d > 0 else rng.integers(0, 2)
+        magnitude = int(rng.integers(0, ERR_MAX))
+        errors[n] = magnitude if sign_e > 0 else -magnitude - 1
+        previous_e, previous_d = sign_e, sign_d
+    return errors, decisions
+
+
+def slip_vote(theta):
+    """S-curve of the reference channel, coarsely: word vote at phase theta."""
+    wrapped = (theta + 32) % 64 - 32
+    if -16 <= wrapped < 0:
+        return 40
+    if 0 <= wrapped < 20:
+        return -50
+    return -10
+
+
 # =============================================================================
 # Bench
 # =============================================================================
@@ -76,6 +113,8 @@ class Controls:
     ki_acq: int = 4
     kp_trk: int = 10
     ki_trk: int = 2
+    fd_step: int = 4
+    fd_thr: int = 4
     bal_lock: int = 8
     bal_unlock: int = 32
     mov_lock: int = 16
@@ -89,6 +128,7 @@ class Stage:
     valid: bool
     kp: int = 0
     ki: int = 0
+    track: int = 0
 
 
 @dataclass
@@ -126,12 +166,15 @@ class Bench:
         self.held = {1: 0, -1: 0}
         self.wraps = {1: 0, -1: 0}
         self.codes = []
+        self.steps = {1: 0, -1: 0}
+        self.steps_dropped = 0
 
     def model_reset(self):
         self.carry = (0, 0)
         self.stage1 = Stage(0, False)
         self.stage2 = Stage(0, False)
         self.loop = LoopFilter()
+        self.slip_detector = SlipDetector()
         self.candidate = 0
         self.last_good = 0
         self.lock = None
@@ -166,6 +209,8 @@ class Bench:
         dut.i_ki_acq.value = ctrl.ki_acq
         dut.i_kp_trk.value = ctrl.kp_trk
         dut.i_ki_trk.value = ctrl.ki_trk
+        dut.i_fd_step.value = ctrl.fd_step
+        dut.i_fd_thr.value = ctrl.fd_thr
         dut.i_bal_lock.value = ctrl.bal_lock
         dut.i_bal_unlock.value = ctrl.bal_unlock
         dut.i_mov_lock.value = ctrl.mov_lock
@@ -204,15 +249,25 @@ class Bench:
         word = self.stage2
         integ_before = self.loop.integ
         counted = word.valid and ctrl.enable
+        if not ctrl.enable or word.track or self.lock_flag:
+            self.slip_detector.clear()
+        step = 0
         if counted and not ctrl.hold:
+            if not (word.track or self.lock_flag):
+                step = self.slip_detector.step(word.vote, ctrl.fd_step,
+                                                 ctrl.fd_thr)
+                if step:
+                    self.steps[1 if step > 0 else -1] += 1
             increment = word.vote * (1 << word.kp) + integ_before
             direction = 1 if increment > 0 else -1
             if abs(increment) > (1 << 24):
                 self.clamped[direction] += 1
                 if word.vote * direction > 0:
                     self.held[direction] += 1
+                if step * direction > 0:
+                    self.steps_dropped += 1
             before = self.loop.code
-            self.loop.update(word.vote, word.kp, word.ki)
+            self.loop.update(word.vote, word.kp, word.ki, step)
             if before == 127 and self.loop.code == 0:
                 self.wraps[1] += 1
             if before == 0 and self.loop.code == 127:
@@ -245,7 +300,8 @@ class Bench:
         # sum stage: gains of this cycle
         kp, ki = ((ctrl.kp_trk, ctrl.ki_trk) if ctrl.track
                   else (ctrl.kp_acq, ctrl.ki_acq))
-        self.stage2 = Stage(self.stage1.vote, self.stage1.valid, kp, ki)
+        self.stage2 = Stage(self.stage1.vote, self.stage1.valid, kp, ki,
+                            ctrl.track)
 
         # vote stage
         vote, carry = word_vote(errors, decisions, self.carry)
@@ -302,6 +358,19 @@ class Bench:
             stimulus = word() if callable(word) else word
             await self.step(stimulus, valid=self.rng.random() < valid_prob)
 
+    async def vote(self, vote, valid=True, snap=0):
+        """One word with the given summed vote."""
+        await self.step(vote_word(self.rng, vote, self.carry), valid=valid,
+                        snap=snap)
+
+    async def slip(self, cycles, direction, rate, theta=-8.0, noise=6):
+        """Votes of a phase slipping rate steps a cycle; returns the end phase."""
+        for _ in range(cycles):
+            vote = slip_vote(theta) + int(self.rng.integers(-noise, noise + 1))
+            await self.vote(vote)
+            theta += direction * rate
+        return theta
+
     async def settle(self):
         """Invalid words until the pipeline and lock events are empty."""
         for _ in range(LOCK_DELAY + 2):
@@ -312,7 +381,8 @@ class Bench:
             f"{self.test}: {self.cycle} cycles, clamped +{self.clamped[1]} "
             f"-{self.clamped[-1]}, held +{self.held[1]} -{self.held[-1]}, "
             f"wraps +{self.wraps[1]} -{self.wraps[-1]}, locks {self.locks}, "
-            f"losses {self.losses}")
+            f"losses {self.losses}, slip steps +{self.steps[1]} -{self.steps[-1]}, "
+            f"dropped in the clamp {self.steps_dropped}")
 
 
 # =============================================================================
@@ -500,4 +570,188 @@ async def test_reset_mid_traffic(dut):
             for _ in range(length):
                 await bench.step(reset=True)
             await bench.run(10, word=lambda: steady_word(bench.rng, -1, 0.5))
+    bench.summary()
+
+
+# -----------------------------------------------------------------------------
+# Frequency acquisition
+# -----------------------------------------------------------------------------
+def acquire_gains(ctrl):
+    ctrl.kp_acq, ctrl.ki_acq, ctrl.fd_step, ctrl.fd_thr = 15, 8, 4, 4
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_slipping_loop(dut):
+    """Slips each way at several rates step the integrator against the slip."""
+    bench = Bench(dut, "test_slipping_loop", 3108, max_cycles=5000)
+    await bench.start()
+    ctrl = bench.ctrl
+    acquire_gains(ctrl)
+    for direction, rate in ((1, 0.5), (-1, 0.5), (1, 1.5), (-1, 1.0), (1, 0.2)):
+        before = dict(bench.steps)
+        integ = bench.loop.integ
+        await bench.slip(int(4 * 64 / rate), direction, rate)
+        # a late slip (direction +1) must lower I, an early one raise it
+        against = bench.steps[-direction] - before[-direction]
+        along = bench.steps[direction] - before[direction]
+        if against < 2 or along:
+            bench.fail(f"slip steps over four UIs slipping {direction:+d} at "
+                       f"{rate} steps a cycle", "at least 2 against the slip, "
+                       "none along it", (against, along))
+        if (bench.loop.integ - integ) * direction >= 0:
+            bench.fail("integrator moved against the slip", "yes",
+                       (integ, bench.loop.integ))
+        ctrl.enable = 0
+        await bench.step()
+        ctrl.enable = 1
+
+    # steps off, and the track gains, leave the detector quiet
+    before = dict(bench.steps)
+    ctrl.fd_step = 0
+    await bench.slip(600, 1, 0.5)
+    ctrl.fd_step, ctrl.track = 4, 1
+    await bench.slip(600, -1, 0.5)
+    if bench.steps != before:
+        bench.fail("slip steps with FD_STEP 0 or the track gains", "none",
+                   (before, bench.steps))
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_acquisition_handover(dut):
+    """Slip steps stop when lock is declared, with no jump of phase or I."""
+    bench = Bench(dut, "test_acquisition_handover", 3109, max_cycles=3000)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    await bench.step()
+    acquire_gains(ctrl)
+    ctrl.lock_win = 0
+    ctrl.enable = 1
+
+    for direction in (-1, 1):
+        # acquisition: the phase slips, then comes to rest at the lock point
+        theta = await bench.slip(400, direction, 0.8)
+        before = dict(bench.steps)
+        if bench.steps[-direction] == 0:
+            bench.fail("slip steps while acquiring", "some", bench.steps)
+        previous = (bench.loop.phase, bench.loop.integ)
+        jumps = []
+        for index in range(200):
+            await bench.vote(int(bench.rng.integers(-4, 5)))
+            phase, integ = bench.loop.phase, bench.loop.integ
+            if index < PIPELINE:
+                # the last slip votes are still in the vote and sum stages
+                previous = (phase, integ)
+                continue
+            # with |V| <= 4 at kp 15 and ki 8 no update moves further
+            if (abs((phase - previous[0] + (1 << 30)) % (1 << 31) - (1 << 30))
+                    > 4 * (1 << 15) + abs(previous[1])
+                    or abs(integ - previous[1]) > 4 * (1 << 8)):
+                jumps.append(bench.cycle)
+            previous = (phase, integ)
+        if not bench.lock_flag or jumps or bench.steps != before:
+            bench.fail("lock after the slip stops, no step or jump from then",
+                       "lock, no jump, no step",
+                       (bench.lock_flag, jumps[:4], before, bench.steps))
+
+        # a slip while locked takes no step until lock is lost
+        locked_steps = dict(bench.steps)
+        for _ in range(120):
+            await bench.vote(slip_vote(theta) + int(bench.rng.integers(-6, 7)))
+            theta += direction * 0.8
+            if bench.lock_flag and bench.steps != locked_steps:
+                bench.fail("slip steps while locked", "none", bench.steps)
+        if bench.lock_flag:
+            bench.fail("lock lost by the slip", "lost", "held")
+        await bench.slip(300, direction, 0.8, theta)
+    if bench.losses < 2:
+        bench.fail("losses of lock", ">= 2", bench.losses)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_false_lock(dut):
+    """A fast slip averages its votes out over a window but never locks."""
+    bench = Bench(dut, "test_false_lock", 3110, max_cycles=4000)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.kp_acq, ctrl.ki_acq, ctrl.fd_step = 15, 0, 0
+    ctrl.enable = 1
+
+    # one UI in 64 cycles: a 64-cycle window sums its two lobes to about
+    # zero, while every 16-cycle block lies inside one lobe
+    for win in (0, 2):
+        ctrl.enable = 0
+        await bench.step()
+        ctrl.lock_win = win
+        ctrl.enable = 1
+        theta = -8.0
+        for _ in range(16):
+            for _ in range(64):
+                vote = 40 if (theta + 32) % 64 - 32 < 0 else -40
+                await bench.vote(vote)
+                theta += 1.0
+            if bench.lock_flag or bench.locks:
+                bench.fail(f"lock on a slipping loop, window {win}",
+                           "never", bench.cycle)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_integrator_200ppm(dut):
+    """The integrator holds the +200 and -200 ppm values exactly."""
+    bench = Bench(dut, "test_integrator_200ppm", 3111, max_cycles=200)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.kp_acq, ctrl.fd_step = 0, 0
+    value = round(200e-6 * 160 * 64 * (1 << 24))
+    for ppm in (200, -200):
+        # I = -x 10^-6 160 64 2^24 tracks an offset of x ppm
+        sign = -1 if ppm > 0 else 1
+        ctrl.enable = 0
+        await bench.step(valid=False, snap=FALLBACK)
+        ctrl.enable = 1
+        for vote, ki in ((98, 13), (77, 5), (26, 0), (64, 19)):
+            ctrl.ki_acq = ki
+            await bench.vote(sign * vote)
+            await bench.vote(0, valid=False)
+        for _ in range(3):
+            await bench.vote(0, valid=False)
+        seen = to_signed(dut.o_integ.value.to_unsigned(), 27)
+        if value != 34_359_738 or seen != sign * value:
+            bench.fail(f"o_integ, read as CDR_INTEG, at {ppm:+d} ppm",
+                       sign * value, seen)
+        dut._log.info(f"{ppm:+d} ppm: o_integ {seen}")
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_slips(dut):
+    """Random slips, gains, holds, gaps and track changes against the model."""
+    bench = Bench(dut, "test_random_slips", 3112, max_cycles=4200)
+    await bench.start()
+    ctrl = bench.ctrl
+    rng = bench.rng
+    theta = 0.0
+    for _ in range(16):
+        ctrl.kp_acq = int(rng.integers(8, 21))
+        ctrl.ki_acq = int(rng.integers(4, 19))
+        ctrl.fd_step = int(rng.integers(0, 8))
+        ctrl.fd_thr = int(rng.integers(3, 5))
+        ctrl.track = int(rng.random() < 0.15)
+        direction = 1 if rng.random() < 0.5 else -1
+        rate = float(rng.uniform(0.3, 1.2))
+        for _ in range(int(rng.integers(120, 300))):
+            ctrl.hold = int(rng.random() < 0.08)
+            ctrl.enable = int(rng.random() > 0.002)
+            vote = slip_vote(theta) + int(rng.integers(-6, 7))
+            await bench.vote(vote, valid=rng.random() < 0.9)
+            theta += direction * rate
+    if min(bench.steps.values()) < 10 or bench.steps_dropped < 1:
+        bench.fail("slip steps each way and steps dropped in the clamp",
+                   ">= 10 each way, >= 1 dropped",
+                   (bench.steps, bench.steps_dropped))
     bench.summary()
