@@ -19,7 +19,6 @@ module nt_cdr_slip
   // Widths and limits
   // ===========================================================================
   localparam int COUNT_W = 12;
-  localparam int THR_W = VOTE_W;
   localparam int THR_SHIFT = 3;
   localparam int STEP_BASE = 17;
   localparam int LONG_W = COUNT_W + 3;
@@ -28,7 +27,7 @@ module nt_cdr_slip
   // ===========================================================================
   // Vote class
   // ===========================================================================
-  logic signed [  THR_W-1:0] threshold;
+  logic signed [ VOTE_W-1:0] threshold;
   logic                      lobe_pos;
   logic                      lobe_neg;
   logic                      in_lobe;
@@ -40,25 +39,25 @@ module nt_cdr_slip
   logic        [COUNT_W-1:0] quiet_r;
   logic        [COUNT_W-1:0] previous_r;
 
-  assign threshold  = THR_W'({i_thr, THR_SHIFT'(0)});
-  assign lobe_pos = i_vote >= threshold;
-  assign lobe_neg = !lobe_pos && i_vote <= -threshold;
-  assign in_lobe     = lobe_pos || lobe_neg;
-  assign acquire    = i_update && !i_clear;
+  assign threshold = VOTE_W'({i_thr, THR_SHIFT'(0)});
+  assign lobe_pos  = i_vote >= threshold;
+  assign lobe_neg  = !lobe_pos && i_vote <= -threshold;
+  assign in_lobe   = lobe_pos || lobe_neg;
+  assign acquire   = i_update && !i_clear;
 
   // ===========================================================================
   // Change of lobe and step
   // ===========================================================================
-  logic               change;
-  logic               same;
-  logic               long_enough;
-  logic               short_enough;
-  logic               fire;
-  logic               merge;
-  logic [  LONG_W-1:0] lobe_span;
-  logic [ COUNT_W:0]   lobe_sum;
-  logic [COUNT_W-1:0] lobe_nxt;
-  logic [COUNT_W-1:0] quiet_inc;
+  logic                      change;
+  logic                      same;
+  logic                      long_enough;
+  logic                      short_enough;
+  logic                      fire;
+  logic                      merge;
+  logic        [ LONG_W-1:0] lobe_span;
+  logic        [  COUNT_W:0] lobe_sum;
+  logic        [COUNT_W-1:0] lobe_nxt;
+  logic        [COUNT_W-1:0] quiet_inc;
   logic signed [INTEG_W-1:0] magnitude;
 
   assign change       = in_lobe && seen_r && (neg_r != lobe_neg);

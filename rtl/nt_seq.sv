@@ -515,7 +515,8 @@ module nt_seq
 
   logic unused_profile;
   assign unused_profile = ^{i_profile.kp_acq, i_profile.ki_acq, i_profile.kp_trk,
-                            i_profile.ki_trk, i_profile.dead_zone, i_profile.slice_win};
+                            i_profile.ki_trk, i_profile.dead_zone, i_profile.slice_win,
+                            i_profile.fd_step, i_profile.fd_thr};
 
   // ===========================================================================
   // Assertions
