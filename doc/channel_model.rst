@@ -375,27 +375,28 @@ the CDR off.
    simulated cycles per s      427               441
    ==========================  ================  ================
 
-The clock recovery figures below were measured by
-``NT_BUILD=<build> python dv/run.py top -k test_cdr_sweep --no-build -j 1`` with
-the fast-acquire gains, the reset lock window of 1,024 cycles and 0.02 TX
-units of noise. The lock cycle is counted from ``CTRL.CDR_EN``.
+The clock recovery figures below were measured by ``make cdr-sweep`` with the
+fast-acquire gains and slip detector fields at reset, the reset lock window of
+256 cycles and 0.02 TX units of noise. The lock cycle is counted from
+``CTRL.CDR_EN``.
 
-.. table:: Clock offset sweep (``test_cdr_sweep``)
+.. table:: Clock offset sweep (``test_cdr_sweep_plus`` and ``test_cdr_sweep_minus``)
 
-   ========  ==========  ======  ====================
-   Offset    Lock cycle  Held    Integrator at lock
-   ========  ==========  ======  ====================
-   +20 ppm   5,122       yes     -3,432,752
-   +40 ppm   10,242      yes     -6,869,296
-   +60 ppm   17,410      yes     -10,306,864
-   +80 ppm   none        no      -9,391,248 at the budget
-   +90 ppm   none        no      -8,698,512 at the budget
-   +95 ppm   none        no      -8,656,848 at the budget
-   +97 ppm   none        no      -8,620,656 at the budget
-   +100 ppm  none        no      -8,705,584 at the budget
-   ========  ==========  ======  ====================
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
+   Offset    Lock cycle  Held  Integrator at lock         Offset    Lock cycle  Held  Integrator at lock
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
+   +20 ppm   2,562       yes   -3,460,016                 -20 ppm   1,282       yes   3,423,984
+   +40 ppm   2,050       yes   -6,861,232                 -40 ppm   2,306       yes   6,852,912
+   +60 ppm   2,562       yes   -10,295,344                -60 ppm   3,074       yes   10,294,032
+   +80 ppm   3,586       yes   -13,736,912                -80 ppm   2,562       yes   13,750,896
+   +90 ppm   1,794       yes   -15,487,248                -90 ppm   3,330       yes   15,449,968
+   +95 ppm   7,682       yes   -16,244,944                -95 ppm   5,890       yes   16,275,792
+   +97 ppm   none        no    -16,475,824 at the budget  -97 ppm   none        no    16,516,176 at the budget
+   +100 ppm  none        no    -16,398,768 at the budget  -100 ppm  none        no    15,919,696 at the budget
+   +120 ppm  none        no    -15,735,248 at the budget  -120 ppm  none        no    19,557,808 at the budget
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
 
-The largest offset held within the lock budget of 17,952 cycles is +60 ppm.
-The pull-in time, not the one-step limit of 97.7 ppm, sets this figure,
-because the lock time grows by about 5,100 cycles per 20 ppm at these gains.
-The +120 ppm point had not finished when this table was written.
+Every offset that locked was also held (no loss of lock, slip or symbol error
+in 300 words). The largest offset held within the lock budget of 17,952 cycles
+is 95 ppm at both signs. From 97 ppm on the one-step limit of 97.7 ppm leaves
+the proportional path too little room, and the integrator stays near one step.

@@ -64,24 +64,32 @@ The findings of the first review are listed below.
      - A one-step-per-cycle PI limit tracks at most 97.7 ppm, while 200 ppm
        needs 2.05 steps per cycle. The two requirements cannot both hold.
      - high
-     - The one-step limit is kept and the integrator covers 200 ppm. The
-       200 ppm acquisition stays in the suite as a known issue with its
-       measured limit.
+     - The one-step limit is kept and the integrator covers 200 ppm. While
+       the loop acquires, a slip detector steps the integrator against the
+       direction of each phase slip, so offsets inside the tracking limit
+       pull in at either sign. The 200 ppm acquisition stays in the suite as
+       a known issue with its measured limit.
      - ``test_cdr_loop::test_lock_plus_200ppm`` and
        ``test_cdr_loop::test_lock_minus_200ppm`` (in the suite, failing, listed
-       as known issues), and ``make cdr-sweep``: +90 ppm is the largest offset
-       that locks.
+       as known issues), ``test_cdr::test_integrator_200ppm`` (the integrator
+       holds -34,359,738 and +34,359,738), ``test_cdr_loop`` at +/-50 and
+       +/-90 ppm, ``test_cdr::test_slipping_loop``,
+       ``test_cdr::test_acquisition_handover`` and ``test_cdr::test_false_lock``,
+       and ``make cdr-sweep``: +95 and -95 ppm are the largest offsets that
+       lock.
    * - DR-5
      - With the slew limit outside the loop, at 90 ppm and a large initial
        error the target ran ahead of the code, the modulo-128 gap passed 64 and
        the code reversed.
      - high
      - The code is the accumulator's integer part. Each increment is clamped
-       to one step and the integrator is held in the clamped direction.
-     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 6,786 cycles, no
-       reversal, no slip, seven wraps after lock). Step property as SVA in
-       every simulation and as the unbounded proof ``nt_cdr_step``
-       (abc pdr).
+       to one step and the integrator is held in the clamped direction. The
+       slip detector acts on the integrator only.
+     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 3,266 cycles, no
+       reversal, no slip, eight wraps after lock) and
+       ``test_cdr_loop::test_lock_minus_90ppm`` (seven wraps after lock). Step
+       property as SVA in every simulation and as the unbounded proof
+       ``nt_cdr_step`` (abc pdr) with the slip detector in place.
    * - DR-6
      - With c(m-1) adapting in tracking, every phase where the residual first
        pre-cursor is zero is a rest point of both loops, so the phase

@@ -78,10 +78,13 @@ seed given below.
                                     and off, mode switch seams in both directions,                     traffic, latency
                                     commits under traffic in both modes, reset, and
                                     per-symbol latency at m = 0 and 7
-   test_ref_cdr                     votes against the per-symbol formula, code step of     71, 72      DR-5, one-step property
-                                    at most one, integrator hold in the clamp, latency
+   test_ref_cdr                     votes against the per-symbol formula, code step of     71 to 74    DR-4, DR-5, one-step
+                                    at most one, integrator hold in the clamp, latency                 property
                                     of three cycles, lock hysteresis, integrator
-                                    movement over the whole window
+                                    movement over the whole window, slip steps against
+                                    slips each way at 0.1 to 2 steps a cycle, no step
+                                    from noise at the lock point, slip step dropped in
+                                    the clamp, the +/-200 ppm integrator values
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -361,13 +364,39 @@ The clock recovery test cases are listed below.
    test_lock_minus_200ppm      -200 ppm   16           fail (one-step limit, 97.7 ppm)
    ==========================  =========  ===========  =================================
 
-The offset sweep is the separate module ``test_cdr_sweep`` (seed 851 plus the
-offset), because its nine points take about eight minutes. It runs +20, +40, +60,
-+80, +90, +95, +97, +100 and +120 ppm with the reset lock window of 1,024
-cycles and 300 checked words. An offset is held when lock is reported within
-the budget and the checks above pass. The figure test records the largest
-offset held and fails if an offset below it, or any offset up to 90 ppm, is
-not held.
+The offset sweep is the pair of modules ``test_cdr_sweep_plus`` and
+``test_cdr_sweep_minus`` (seed 851 plus the offset), run by ``make cdr-sweep``
+outside CI in about seven minutes with two jobs. Each runs 20, 40, 60, 80, 90,
+95, 97, 100 and 120 ppm at its sign with the reset lock window of 256 cycles
+and 300 checked words. An offset is held when lock is reported within the
+budget and the checks above pass. The figure test of each sign records the
+largest offset held, and ``make cdr-sweep`` prints both. It fails if an offset
+below the largest held, or any offset up to 90 ppm, is not held.
+
+The unit testbench of ``nt_cdr`` (``dv/tests/unit/cdr``) checks every output in
+every cycle against a cycle model built from ``nt_ref_cdr``. Its clock recovery
+cases are listed below. The word votes are built symbol by symbol, and a slip
+is a sequence of word votes that follows a coarse S-curve of the reference
+channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
+
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3112)
+
+   ============================  ==============================================================
+   Test                          Case
+   ============================  ==============================================================
+   test_slipping_loop            slips each way at 0.2 to 1.5 steps a cycle step the
+                                 integrator against the slip only, and none with ``FD_STEP`` 0
+                                 or the track gains
+   test_acquisition_handover     slip steps while acquiring, then lock with no step and no
+                                 jump of phase or integrator, then a slip while locked takes
+                                 no step until lock is lost, at both signs
+   test_false_lock               a slip of one UI in 64 cycles sums to about zero over a
+                                 window but never locks, with 16- and 64-cycle windows
+   test_integrator_200ppm        the four words of the specification bring ``o_integ``
+                                 (``CDR_INTEG``) to -34,359,738 and +34,359,738
+   test_random_slips             random slips, gains, holds, gaps, track changes and
+                                 detector fields, with steps dropped in the clamp
+   ============================  ==============================================================
 
 Accuracy test
 -------------
@@ -387,34 +416,34 @@ Results
 
 The results below were measured on the full-size ``nt_top`` with the commands
 ``NT_BUILD=<build> python dv/run.py top -k test_cdr_loop --no-build -j 1`` and
-likewise ``-k test_ser`` and ``-k test_cdr_sweep``. The lock cycle is counted
-from ``CTRL.CDR_EN``.
+likewise ``-k test_ser``, and with ``make cdr-sweep``. The lock cycle is
+counted from ``CTRL.CDR_EN``.
 
 .. table:: Clock recovery results (``test_cdr_loop``)
 
-   ==========================  ======  ==========  ====================================
-   Test                        Result  Lock cycle  Failure case
-   ==========================  ======  ==========  ====================================
-   test_lock_0ppm              pass    834         --
-   test_lock_plus_50ppm        fail    2,242       phase moved 426 steps after lock
-   test_lock_minus_50ppm       fail    1,538       phase moved 607 steps after lock
-   test_lock_plus_90ppm        fail    514         phase moved 911 steps after lock
-   test_lock_minus_90ppm       fail    130         phase moved 976 steps after lock
-   test_wrap_start_90ppm       fail    130         phase moved 921 steps after lock
-   test_lock_plus_200ppm       fail    514         phase moved 2,065 steps after lock
-   test_lock_minus_200ppm      fail    130         phase moved 2,128 steps after lock
-   ==========================  ======  ==========  ====================================
+   ==========================  ======  ==========  ============  ====================================
+   Test                        Result  Lock cycle  Integrator    Failure case
+   ==========================  ======  ==========  ============  ====================================
+   test_lock_0ppm              pass    514         1,776         --
+   test_lock_plus_50ppm        pass    2,306       -8,584,688    --
+   test_lock_minus_50ppm       pass    1,538       8,600,304     --
+   test_lock_plus_90ppm        pass    2,050       -15,475,280   --
+   test_lock_minus_90ppm       pass    1,794       15,505,264    --
+   test_wrap_start_90ppm       pass    3,266       -15,471,280   --
+   test_lock_plus_200ppm       fail    none        -18,235,120   no lock, one-step limit
+   test_lock_minus_200ppm      fail    none        19,024,464    no lock, one-step limit
+   ==========================  ======  ==========  ============  ====================================
 
-Every failure is a false lock. With 64-cycle windows the movement M of a window
-is compared with ``MOV_LOCK`` without scaling by the window length, so a loop
-whose phase still slips against the data (votes near balance, integrator far
-from the offset) passes two windows. At +90 ppm the integrator held -248,272
-at lock against about -15,400,000 needed. At 0 ppm the lane locked and ran
-1,001 words without error, and the code wrapped once while the loop ran.
+Every passing run checked 1,001 words without a symbol error or slip, with the
+phase within 1.3 PI steps of its value at lock. At +/-200 ppm the integrator
+is read at the end of the budget, held near one step by the clamp.
 
-In ``test_cdr_sweep`` the largest offset held was +60 ppm, locked 17,410
-cycles after ``CTRL.CDR_EN``. From +80 ppm on, no lock was reported within the
-budget. ``test_sweep_figure`` fails because +80 and +90 ppm are not held.
+In ``make cdr-sweep`` the largest offset held was +95 ppm and -95 ppm. The lock
+cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,562, 2,050, 2,562, 3,586,
+1,794 and 7,682 at the positive sign and 1,282, 2,306, 3,074, 2,562, 3,330 and
+5,890 at the negative sign. From 97 ppm on no lock was reported within the
+budget, because the one-step limit of 97.7 ppm leaves no margin for the
+proportional path.
 
 In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
