@@ -14,7 +14,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep sweep clean
+.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-acq cdr-sweep sweep clean
 
 # Per-landing CI: the test command of the README
 ci:
@@ -115,6 +115,12 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py $(UNITS)
+
+# Timing loop acquisition on the channel models (outside CI)
+cdr-acq:
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS)
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS) --fd-step 0
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS) --profile normal --cycles 16384
 
 # Offset sweep of the closed timing loop (outside CI)
 cdr-sweep:

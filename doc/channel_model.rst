@@ -351,6 +351,60 @@ algorithm of the specification and against the lane's reference model in
 ``make test``.
 
 
+Timing loop acquisition
+=======================
+
+``dv/model/nt_cdr_acq.py`` closes the timing loop on the channel and ADC
+models with the bit-accurate parts of the lane model: the committed DFE set of
+the accuracy operating point, the serial DFE, the word vote, the loop filter,
+the slip detector and the lock detector of the specification. The ADC word of
+cycle t updates the loop 16 cycles later and samples with the code of cycle
+t + 17, as in ``nt_top``. ``make cdr-acq`` runs it at the accuracy noise of
+0.042 TX units with seed 5 and a start error of 16 PI steps.
+
+The word vote averages -7.74 over a UI, with a positive lobe peak of +41.4 and
+a negative lobe peak of -59.9. The negative lobe and the weak region around
+half a UI outweigh the positive lobe, so a slipping loop integrates a negative
+vote whatever the sign of its offset. Without the slip detector
+(``--fd-step 0``) the fast-acquire loop locks at 0, +50, +90 and +95 ppm, while
+at -50, -90 and -95 ppm its integrator walks to about -15,570,000, the value
+for +90 ppm, and no lock follows in 12,000 cycles.
+
+Two other ways to correct the integrator were tried on the same models before
+the slip detector was chosen, with scripts that are not kept. A bidirectional
+sweep of the integrator must move faster than the -7.74 mean to make progress
+against it, and then holds the captured loop at a phase error that the lock
+detector sees as imbalance, so at most offsets no lock came within 12,000
+cycles. A stepped search through frequency bins must let the loop settle in
+every bin, about 500 cycles, which puts the worst case of 17 bins past the CDR
+timeout of the fast-acquire profile. A third, removing the mean of the vote
+over a slip, was not tried, because it also removes the pull-in term that
+carries the direction. The slip detector reads the direction of each slip from
+the order of the lobes, so the integrator moves toward the offset by one step
+per slip and no search is needed.
+
+The results of ``make cdr-acq`` with the reset profile fields and the reset
+lock window of 256 cycles are given below. The lock cycle is counted from the
+first ADC word, and the first vote reaches the loop 16 cycles later.
+
+.. table:: Acquisition on the channel models (``make cdr-acq``)
+
+   ========  ===========  ===========  ===========  ===========
+   Offset    Fast, lock   Fast, steps  Normal,      Normal,
+             cycle        up/down      lock cycle   steps
+   ========  ===========  ===========  ===========  ===========
+   -95 ppm   4,111        9/1          4,879        16/0
+   -90 ppm   2,575        8/0          5,391        16/0
+   -50 ppm   3,087        5/1          5,903        9/0
+   0 ppm     2,575        1/0          3,599        0/0
+   +50 ppm   2,319        0/2          5,135        0/6
+   +90 ppm   3,087        0/4          8,719        1/11
+   +95 ppm   2,575        0/5          6,415        0/11
+   ========  ===========  ===========  ===========  ===========
+
+Every run ends with the integrator within 0.2 ppm of the offset. Lock comes
+well inside the CDR timeouts of the two profiles (8,192 and 16,384 cycles).
+
 Measured lane figures
 =====================
 

@@ -1025,9 +1025,9 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    ===============  =====  ==============  =====================  ================================
    Register         Bits   Field           Reset (normal, fast)   Function
    ===============  =====  ==============  =====================  ================================
-   PROFn_CDR        4:0    KP_ACQ          12, 15                 acquire proportional gain
-   PROFn_CDR        7:5    FD_STEP         2, 4                   slip step 2^(17+n), 0 off
-   PROFn_CDR        12:8   KI_ACQ          4, 8                   acquire integral gain
+   PROFn_CDR        4:0    KP_ACQ          14, 15                 acquire proportional gain
+   PROFn_CDR        7:5    FD_STEP         3, 4                   slip step 2^(17+n), 0 off
+   PROFn_CDR        12:8   KI_ACQ          6, 8                   acquire integral gain
    PROFn_CDR        15:13  FD_THR          4, 4                   slip threshold 8 n
    PROFn_CDR        20:16  KP_TRK          10, 12                 track proportional gain
    PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain

@@ -164,7 +164,7 @@ package nt_regs_pkg;
       32'h0000_1500,  // TX_FIR        MAIN 21
       32'h0008_1004,  // SIGDET        WIN 4, ON 16, OFF 8
       32'h0000_0000,  // SLICE_CTRL
-      32'h020A_844C,  // PROF0_CDR     12, 4, 10, 2, FD 2, 4
+      32'h020A_866E,  // PROF0_CDR     14, 6, 10, 2, FD 3, 4
       32'h0008_0806,  // PROF0_ADAPT   WIN 6, DEAD_ZONE 8, SLICE_WIN 8
       32'h8040_2040,  // PROF0_TIMEOUT 64, 32, 64, 128
       32'h0000_2010,  // PROF0_SNAP    16, 32
