@@ -619,10 +619,10 @@ and Q' are 12-bit counts that saturate at 4095. In every acquiring update cycle:
 3. A strong vote then sets L = min(L + Q + 1, 4095) if s = S and Q <= L >> 1,
    and L = 1 otherwise, and finally S = s and Q = 0.
 
-F is zero in every other cycle. In every cycle in which the loop is disabled,
-the track gains are selected or the lock flag is high, S, L and Q are cleared
-and Q' is set to 4095, so the first change of lobe of an acquisition only
-records its quiet spell. Cycles without an update change nothing else. The
+F is zero in every other cycle. In every cycle in which the loop is disabled
+or the lock flag is high, and in every cycle after one that selected the track
+gains, S, L and Q are cleared and Q' is set to 4095, so the first change of
+lobe of an acquisition only records its quiet spell. Cycles without an update change nothing else. The
 detector acts on the integrator only, never on the phase, and it stops when
 lock is declared, so the Mueller-Muller loop continues from the phase and
 integrator that it holds at that point.
