@@ -439,15 +439,15 @@ fast-acquire gains and slip detector fields at reset, the reset lock window of
    ========  ==========  ====  =========================  ========  ==========  ====  =========================
    Offset    Lock cycle  Held  Integrator at lock         Offset    Lock cycle  Held  Integrator at lock
    ========  ==========  ====  =========================  ========  ==========  ====  =========================
-   +20 ppm   2,562       yes   -3,460,016                 -20 ppm   1,282       yes   3,423,984
-   +40 ppm   2,050       yes   -6,861,232                 -40 ppm   2,306       yes   6,852,912
-   +60 ppm   2,562       yes   -10,295,344                -60 ppm   3,074       yes   10,294,032
-   +80 ppm   3,586       yes   -13,736,912                -80 ppm   2,562       yes   13,750,896
-   +90 ppm   1,794       yes   -15,487,248                -90 ppm   3,330       yes   15,449,968
-   +95 ppm   7,682       yes   -16,244,944                -95 ppm   5,890       yes   16,275,792
-   +97 ppm   none        no    -16,475,824 at the budget  -97 ppm   none        no    16,516,176 at the budget
-   +100 ppm  none        no    -16,398,768 at the budget  -100 ppm  none        no    15,919,696 at the budget
-   +120 ppm  none        no    -15,735,248 at the budget  -120 ppm  none        no    19,557,808 at the budget
+   +20 ppm   2,306       yes   -3,425,472                 -20 ppm   1,282       yes   3,429,056
+   +40 ppm   2,050       yes   -6,860,480                 -40 ppm   2,306       yes   6,854,592
+   +60 ppm   2,562       yes   -10,296,512                -60 ppm   2,306       yes   10,287,424
+   +80 ppm   3,586       yes   -13,769,280                -80 ppm   2,562       yes   13,755,328
+   +90 ppm   2,818       yes   -15,486,784                -90 ppm   3,330       yes   15,453,632
+   +95 ppm   7,682       yes   -16,247,104                -95 ppm   5,890       yes   16,266,048
+   +97 ppm   none        no    -16,478,656 at the budget  -97 ppm   none        no    16,515,904 at the budget
+   +100 ppm  none        no    -16,339,392 at the budget  -100 ppm  none        no    16,604,992 at the budget
+   +120 ppm  none        no    -16,416,832 at the budget  -120 ppm  none        no    16,765,632 at the budget
    ========  ==========  ====  =========================  ========  ==========  ====  =========================
 
 Every offset that locked was also held (no loss of lock, slip or symbol error

@@ -424,23 +424,26 @@ counted from ``CTRL.CDR_EN``.
    ==========================  ======  ==========  ============  ====================================
    Test                        Result  Lock cycle  Integrator    Failure case
    ==========================  ======  ==========  ============  ====================================
-   test_lock_0ppm              pass    514         1,776         --
-   test_lock_plus_50ppm        pass    2,306       -8,584,688    --
-   test_lock_minus_50ppm       pass    1,538       8,600,304     --
-   test_lock_plus_90ppm        pass    2,050       -15,475,280   --
-   test_lock_minus_90ppm       pass    1,794       15,505,264    --
-   test_wrap_start_90ppm       pass    3,266       -15,471,280   --
-   test_lock_plus_200ppm       fail    none        -18,235,120   no lock, one-step limit
-   test_lock_minus_200ppm      fail    none        19,024,464    no lock, one-step limit
+   test_lock_0ppm              pass    514         -64           --
+   test_lock_plus_50ppm        pass    2,306       -8,584,640    --
+   test_lock_minus_50ppm       pass    1,538       8,591,040     --
+   test_lock_plus_90ppm        pass    2,050       -15,463,488   --
+   test_lock_minus_90ppm       pass    1,602       15,454,912    --
+   test_wrap_start_90ppm       pass    2,370       -15,417,280   --
+   test_lock_plus_200ppm       fail    none        -18,235,072   no lock, one-step limit
+   test_lock_minus_200ppm      fail    none        18,960,192    no lock, one-step limit
    ==========================  ======  ==========  ============  ====================================
 
-Every passing run checked 1,001 words without a symbol error or slip, with the
-phase within 1.3 PI steps of its value at lock. At +/-200 ppm the integrator
+Every passing run checked 1,001 words without a symbol error, slip or PI step
+against the drift, with the phase within 1.1 PI steps of its value at lock.
+Lock cycles move by a few hundred cycles between builds of the same design,
+because the register start values drawn by the simulator change the first
+words. At +/-200 ppm the integrator
 is read at the end of the budget, held near one step by the clamp.
 
 In ``make cdr-sweep`` the largest offset held was +95 ppm and -95 ppm. The lock
-cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,562, 2,050, 2,562, 3,586,
-1,794 and 7,682 at the positive sign and 1,282, 2,306, 3,074, 2,562, 3,330 and
+cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,306, 2,050, 2,562, 3,586,
+2,818 and 7,682 at the positive sign and 1,282, 2,306, 2,306, 2,562, 3,330 and
 5,890 at the negative sign. From 97 ppm on no lock was reported within the
 budget, because the one-step limit of 97.7 ppm leaves no margin for the
 proportional path.
