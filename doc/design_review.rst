@@ -85,9 +85,9 @@ The findings of the first review are listed below.
      - The code is the accumulator's integer part. Each increment is clamped
        to one step and the integrator is held in the clamped direction. The
        slip detector acts on the integrator only.
-     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 3,266 cycles, no
+     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 2,370 cycles, no
        reversal, no slip, eight wraps after lock) and
-       ``test_cdr_loop::test_lock_minus_90ppm`` (seven wraps after lock). Step
+       ``test_cdr_loop::test_lock_minus_90ppm`` (eight wraps after lock). Step
        property as SVA in every simulation and as the unbounded proof
        ``nt_cdr_step`` (abc pdr) with the slip detector in place.
    * - DR-6
