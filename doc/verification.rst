@@ -633,9 +633,7 @@ specification does not name yet.
    test_irq (11 of 12)                           pass    --
    test_irq::test_irq_chk_lol                    fail    CHK_LOL set at the end of t + 1, read from
                                                          t + 2, for an erroneous word in cycle t
-   test_meetings (14 of 22)                      pass    --
-   test_meetings::test_slice_write_and_step      fail    a write of one SLICE field drops the step of
-                                                         the other field in that cycle
+   test_meetings (15 of 22)                      pass    --
    test_meetings, the seven forced meetings      fail    the forced command does not show on the net
                                                          (not forceable in this build)
    test_snapshot::test_promote_after_commit      pass    --
