@@ -619,8 +619,8 @@ Results
 
 The results below were measured on the full-size ``nt_top`` with
 ``python dv/run.py top -k <module> --no-build -j 1``. Every failure is an open
-disagreement between the RTL and the specification, or a net that the
-specification does not name yet.
+disagreement between the RTL and the specification, or a test access net
+that this build does not provide.
 
 .. table:: Monitor and register results
 
