@@ -2,7 +2,7 @@
 # nt_ref_mon.py : lane monitor and bank reference models
 # =============================================================================
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -408,9 +408,6 @@ def value_at(changes, setup, default=0):
 # =============================================================================
 # Coefficient banks
 # =============================================================================
-RESTORE_FIELDS = ("h1", "a", "level", "vga")
-
-
 @dataclass
 class BankState:
     """Committed, live, candidate and last-good banks as CoefSet values."""
@@ -429,7 +426,6 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
     freeze_taps is the 24-bit tap freeze mask and freeze a dict of the
     H1, A, LEVELS and VGA freeze bits.
     """
-    from dataclasses import replace
     main = committed.main_pos
     taps = []
     for k in range(len(committed.ffe)):
@@ -486,7 +482,7 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
     if pending is None or fallback or restore:
         # a commit in this cycle wins over a capture or promote
         if promote and valid:
-            lastgood = state.candidate if not fallback else lastgood
+            lastgood = state.candidate
         if capture and not fallback:
             candidate = state.live
             valid = True
