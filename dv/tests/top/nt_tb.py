@@ -42,10 +42,27 @@ def pack_samples(samples):
 
 def uint(handle):
     """Value of a port as an unsigned integer, one bit or many."""
+    # The binary string read skips the LogicArray object, which costs more
+    # than the read itself on the wide ports. An X or Z falls back to the
+    # LogicArray conversion, which raises as before.
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except (AttributeError, ValueError):
+        pass
     value = handle.value
     if hasattr(value, "to_unsigned"):
         return value.to_unsigned()
     return int(value)
+
+
+DAC_SHIFTS = np.arange(7, dtype=np.int64)
+
+
+def pack_dac(values):
+    """DAC word of 7-bit codes, symbol 0 in the least significant bits."""
+    bits = (np.asarray(values, dtype=np.int64)[:, None] >> DAC_SHIFTS) & 1
+    return int.from_bytes(np.packbits(bits.astype(np.uint8).ravel(),
+                                      bitorder="little").tobytes(), "little")
 
 
 def rx_symbols(word):
@@ -143,6 +160,7 @@ class Bench:
         self.log = []
         self.commits = []
         self.tx_taken = {}
+        self.apb_idle = False
 
     # -------------------------------------------------------------------------
     # Failure reports
@@ -221,6 +239,10 @@ class Bench:
         self.tx_taken = {}
 
     def drive_apb_idle(self):
+        # idle inputs are written once, not in every idle cycle
+        if self.apb_idle:
+            return
+        self.apb_idle = True
         dut = self.dut
         dut.i_psel.value = 0
         dut.i_penable.value = 0
@@ -270,6 +292,7 @@ class Bench:
         if transfer is None:
             self.drive_apb_idle()
             return
+        self.apb_idle = False
         dut.i_psel.value = 1
         dut.i_penable.value = int(transfer.phase == "access")
         dut.i_pwrite.value = int(transfer.write)
@@ -445,7 +468,7 @@ class Bench:
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
         dac = uint(dut.o_dac_data)
-        wanted = pack(out.dac, 7)
+        wanted = pack_dac(out.dac)
         if dac != wanted:
             seen = unpack(dac, 7, N_SYM, signed=True)
             symbol = int(np.flatnonzero(seen != out.dac)[0])
