@@ -4,20 +4,21 @@
 # =============================================================================
 
 import argparse
+import json
 import os
 import re
 import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 import cocotb_tools.config
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
-BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "sim"
+BUILD_ROOT = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve()
 
 # -----------------------------------------------------------------------------
 # Simulation configurations
@@ -28,6 +29,7 @@ CONFIGS = {
         "filelist": "rtl/nt_top.f",
         "params": {},
         "tests": "dv/tests/top",
+        "cover": True,
     },
     "lbdfe": {
         "top": "nt_lbdfe_tb",
@@ -57,6 +59,10 @@ CONFIGS = {
     },
 }
 OUTSIDE_CI = {"cdrsweep"}
+
+# Coverage builds add line and branch points and the cover points of dv/cover
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER_FILELIST = "dv/cover/cover.f"
 
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
@@ -92,13 +98,13 @@ def known_failures():
 # -----------------------------------------------------------------------------
 # Build
 # -----------------------------------------------------------------------------
-def build_dir_of(name):
-    return BUILD / CONFIGS[name].get("build", name)
+def build_dir_of(name, coverage=False):
+    return BUILD_ROOT / ("sim-cov" if coverage else "sim") / CONFIGS[name].get("build", name)
 
 
-def build(name):
+def build(name, coverage=False):
     config = CONFIGS[name]
-    build_dir = build_dir_of(name)
+    build_dir = build_dir_of(name, coverage)
     build_dir.mkdir(parents=True, exist_ok=True)
     control = build_dir / "public.vlt"
     control.write_text(
@@ -112,10 +118,12 @@ def build(name):
          "--top-module", config["top"], "--vpi", "--prefix", "Vtop",
          "-o", config["top"],
          "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
-        + VERILATOR_ARGS
+        + VERILATOR_ARGS + os.environ.get("NT_VL_EXTRA", "").split()
+        + (COVERAGE_ARGS if coverage else [])
         + [f"-G{key}={value}" for key, value in config["params"].items()]
         + [str(control), str(verilator_cpp)]
         + read_filelist(config["filelist"])
+        + (read_filelist(COVER_FILELIST) if coverage and config.get("cover") else [])
     )
     subprocess.run(command, check=True, cwd=ROOT)
     jobs = os.environ.get("NT_BUILD_JOBS", str(os.cpu_count() or 2))
@@ -123,25 +131,37 @@ def build(name):
     cache = []
     if shutil.which("ccache"):
         # Mutant copies share one cache, so only the changed files recompile
-        env["CCACHE_DIR"] = os.environ.get("NT_CCACHE_DIR", str(BUILD.parent / "ccache"))
+        env["CCACHE_DIR"] = os.environ.get("NT_CCACHE_DIR", str(BUILD_ROOT / "ccache"))
         env["CCACHE_BASEDIR"] = str(ROOT)
         env["CCACHE_NOHASHDIR"] = "1"
         cache = ["OBJCACHE=ccache"]
     subprocess.run(
         ["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
-         "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
+         "OPT_FAST=" + os.environ.get("NT_OPT_FAST", "-O1"), "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
         check=True, env=env,
     )
 
 
 # -----------------------------------------------------------------------------
-# Run one test module
+# Run one test case
 # -----------------------------------------------------------------------------
-def run_module(name, module, seed):
+# Each test case runs as its own simulation, so the long cases of one module
+# spread over the jobs instead of running in turn.
+TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@.*\n)*async def (\w+)", re.M | re.S)
+CLOCK_NS = 4
+
+
+def test_cases(name, module):
+    text = (ROOT / CONFIGS[name]["tests"] / f"{module}.py").read_text()
+    return TEST_DEF.findall(text)
+
+
+def run_case(name, module, case, seed, coverage=False):
     config = CONFIGS[name]
-    build_dir = build_dir_of(name)
-    test_dir = build_dir / "run" / module
-    test_dir.mkdir(parents=True, exist_ok=True)
+    build_dir = build_dir_of(name, coverage)
+    test_dir = build_dir / "run" / module / case
+    shutil.rmtree(test_dir, ignore_errors=True)
+    test_dir.mkdir(parents=True)
     results = test_dir / "results.xml"
     log = test_dir / "log.txt"
     python_path = os.pathsep.join(
@@ -159,40 +179,50 @@ def run_module(name, module, seed):
         try:
             runner.test(
                 test_module=module,
+                testcase=case,
                 hdl_toplevel=config["top"],
                 hdl_toplevel_lang="verilog",
                 build_dir=build_dir,
                 test_dir=test_dir,
                 results_xml=str(results),
                 extra_env={"PYTHONPATH": python_path, "NT_ROOT": str(ROOT)},
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+                + ([f"+verilator+coverage+file+{test_dir / 'coverage.dat'}"] if coverage else []),
                 log_file=str(log),
             )
         except (SystemExit, RuntimeError):
             pass
         finally:
             sys.stdout, sys.stderr = stdout, stderr
-    return parse_results(module, results)
+    return parse_results(f"{module}::{case}", module, results)
 
 
-def parse_results(module, results):
+def parse_results(label, module, results):
+    """[(test, status, detail, seconds, cycles)] of one results file."""
     if not results.is_file():
-        return [(f"{module}::<module>", "crash", "no results file")]
+        return [(label, "crash", "no results file", 0.0, 0)]
     outcome = []
     root = ElementTree.parse(results).getroot()
     for case in root.iter("testcase"):
         test_name = f"{module}::{case.get('name')}"
+        seconds = float(case.get("time", 0))
+        cycles = 0
+        for prop in case.iter("property"):
+            if prop.get("name") == "sim_time_duration":
+                cycles = int(float(prop.get("value")) / CLOCK_NS)
         failure = case.find("failure")
         error = case.find("error")
         if failure is not None or error is not None:
             node = failure if failure is not None else error
-            outcome.append((test_name, "fail", (node.get("message") or "")[:300]))
+            outcome.append((test_name, "fail", (node.get("message") or "")[:300], seconds, cycles))
         elif case.find("skipped") is not None:
-            outcome.append((test_name, "fail", "skipped"))
+            outcome.append((test_name, "fail", "skipped", seconds, cycles))
         else:
-            outcome.append((test_name, "pass", f"{float(case.get('time', 0)):.1f} s"))
+            rate = cycles / seconds if seconds > 0 else 0.0
+            outcome.append((test_name, "pass", f"{seconds:.1f} s, {cycles} cycles, {rate:.0f} per s",
+                            seconds, cycles))
     if not outcome:
-        outcome.append((f"{module}::<module>", "crash", "no test cases ran"))
+        outcome.append((label, "crash", "no test cases ran", 0.0, 0))
     return outcome
 
 
@@ -207,6 +237,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--build-only", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="run on the coverage build, one coverage.dat per test case")
+    parser.add_argument("--first-fail", action="store_true",
+                        help="stop at the first unexpected failure (mutant runs)")
     args = parser.parse_args()
 
     work = []
@@ -218,12 +252,17 @@ def main():
             continue
         if all(build_dir_of(other) != build_dir_of(name) for other in builds):
             builds.append(name)
-        work += [(name, module) for module in modules]
+        for module in modules:
+            cases = test_cases(name, module)
+            if not cases:
+                print(f"run.py: no test cases found in {module}")
+                return 1
+            work += [(name, module, case) for case in cases]
 
     # Configurations build side by side, each with its share of the jobs
     if builds and not args.no_build:
         with ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            for future in [pool.submit(build, name) for name in builds]:
+            for future in [pool.submit(build, name, args.coverage) for name in builds]:
                 future.result()
 
     if not work:
@@ -232,16 +271,30 @@ def main():
     if args.build_only:
         return 0
 
+    # Longest cases first, by the times of the last run; new cases lead
+    timings_file = BUILD_ROOT / ("sim-cov" if args.coverage else "sim") / "timings.json"
+    timings = json.loads(timings_file.read_text()) if timings_file.is_file() else {}
+    work.sort(key=lambda item: -timings.get(f"{item[1]}::{item[2]}", float("inf")))
+
     expected = known_failures()
     outcome = []
     with ProcessPoolExecutor(max_workers=args.jobs, max_tasks_per_child=1) as pool:
-        futures = [pool.submit(run_module, name, module, args.seed) for name, module in work]
-        for (name, module), future in zip(work, futures):
-            for test_name, status, detail in future.result():
-                outcome.append((name, test_name, status, detail))
+        futures = {pool.submit(run_case, name, module, case, args.seed, args.coverage): name
+                   for name, module, case in work}
+        for future in as_completed(futures):
+            for test_name, status, detail, seconds, cycles in future.result():
+                outcome.append((futures[future], test_name, status, detail, seconds, cycles))
+                timings[test_name] = seconds
+                if args.first_fail and status != "pass" and test_name not in expected:
+                    for other in futures:
+                        other.cancel()
+    timings_file.parent.mkdir(parents=True, exist_ok=True)
+    timings_file.write_text(json.dumps(timings, indent=1, sort_keys=True))
 
     failed = 0
-    for name, test_name, status, detail in outcome:
+    order = {(name, f"{module}::{case}"): index for index, (name, module, case) in enumerate(sorted(work))}
+    outcome.sort(key=lambda row: order.get((row[0], row[1]), len(order)))
+    for name, test_name, status, detail, _, _ in outcome:
         if status == "pass":
             label = "PASS"
         elif test_name in expected:
@@ -250,6 +303,12 @@ def main():
             label = "FAIL"
             failed += 1
         print(f"{label:6s}{name:7s}{test_name:55s}{detail}")
+    for name in args.configs:
+        seconds = sum(row[4] for row in outcome if row[0] == name)
+        cycles = sum(row[5] for row in outcome if row[0] == name)
+        if seconds > 0:
+            print(f"run.py: {name} simulated {cycles} cycles in {seconds:.0f} s of test time, "
+                  f"{cycles / seconds:.0f} cycles per second")
     print(f"run.py: {len(outcome)} tests, {failed} unexpected failures")
     return 1 if failed else 0
 
