@@ -1,10 +1,12 @@
 # =============================================================================
-# Makefile : lint, test, elab, synth, formal, mutants
+# Makefile : lint, test, elab, coverage, synth, formal, mutants
 # =============================================================================
 
 PYTHON     ?= python3
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
+TEST_JOBS  ?= 5
+MUT_JOBS   ?= 4
 TOP_F      := rtl/nt_top.f
 LINT_VLT   := rtl/nt_lint.vlt
 PERIOD_PS  := 3011.8
@@ -14,14 +16,28 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep sweep clean
+.PHONY: ci ci-verify lint lint-slang test elab coverage coverage-report synth pnr formal \
+        mutants mutants-draw cdr-sweep sweep clean
 
+# -----------------------------------------------------------------------------
 # Per-landing CI: the test command of the README
+# -----------------------------------------------------------------------------
+# The tests run once, on the coverage build. Formal and the mutants run beside
+# them, and every step's wall time goes to $(BUILD)/ci-times.txt.
 ci:
-	$(MAKE) -j4 lint elab
-	$(MAKE) test
-	$(MAKE) formal
-	$(MAKE) mutants
+	@mkdir -p $(BUILD) && rm -f $(BUILD)/ci-times.txt
+	$(MAKE) -j2 step-lint step-elab
+	$(MAKE) -j3 ci-verify step-formal step-mutants
+	@cat $(BUILD)/ci-times.txt
+
+ci-verify:
+	$(MAKE) step-test
+	$(MAKE) step-coverage-report
+
+step-%:
+	@start=$$(date +%s); $(MAKE) --no-print-directory $*; status=$$?; \
+	echo "ci: $* $$(( $$(date +%s) - start )) s, exit $$status" | tee -a $(BUILD)/ci-times.txt; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
@@ -38,11 +54,21 @@ lint-slang:
 	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror -G N_SYM=32
 
 # -----------------------------------------------------------------------------
-# Test: build each simulation once, run modules in parallel
+# Test: build each simulation once with coverage, run test cases in parallel
 # -----------------------------------------------------------------------------
 test:
 	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/model
-	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py -j $(JOBS)
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py --coverage -j $(TEST_JOBS)
+
+# -----------------------------------------------------------------------------
+# Coverage: line, branch and cover points of the test run, exclusions in
+# dv/cover/exclusions.tsv
+# -----------------------------------------------------------------------------
+coverage: test
+	$(MAKE) coverage-report
+
+coverage-report:
+	NT_BUILD=$(BUILD) $(PYTHON) dv/cover/report.py
 
 # -----------------------------------------------------------------------------
 # Elab: latches, loops, undriven and multiply driven nets
@@ -111,7 +137,7 @@ formal:
 # Mutants: one-line RTL faults from dv/mutants/table.tsv
 # -----------------------------------------------------------------------------
 mutants:
-	NT_BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py -j $(JOBS)
+	NT_BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py -j $(MUT_JOBS)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py $(UNITS)

@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -15,6 +16,7 @@ RTL = ROOT / "rtl"
 COVER = ROOT / "dv" / "cover"
 EXCLUSIONS = COVER / "exclusions.tsv"
 TARGET = 90.0
+KINDS = ("line", "branch", "both", "function")
 
 
 class ReportError(Exception):
@@ -39,7 +41,7 @@ def read_exclusions():
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 4 or fields[1] not in ("line", "branch", "both") or not fields[3].strip():
+        if len(fields) != 4 or fields[1] not in KINDS or not fields[3].strip():
             raise ReportError(f"{EXCLUSIONS.name}:{number}: needs file, kind, text and a reason")
         rows.append(dict(zip(header, fields), number=number))
     return rows
@@ -98,12 +100,19 @@ def apply_exclusions(files, exclusions):
             continue
         lines = Path(path).read_text().splitlines()
         numbers = {index + 1 for index, text in enumerate(lines) if text.strip() == row["text"].strip()}
+        if row["kind"] == "function":
+            # the whole body, from the header to its endfunction
+            for start in sorted(numbers):
+                end = start
+                while end < len(lines) and not lines[end - 1].strip().startswith("endfunction"):
+                    end += 1
+                numbers = numbers | set(range(start, end + 1))
         line_hits, branch_hits = files[path]
-        if row["kind"] in ("line", "both"):
+        if row["kind"] in ("line", "both", "function"):
             for number in numbers & set(line_hits):
                 del line_hits[number]
                 removed[row["number"]] += 1
-        if row["kind"] in ("branch", "both"):
+        if row["kind"] in ("branch", "both", "function"):
             for key in [key for key in branch_hits if key[0] in numbers]:
                 del branch_hits[key]
                 removed[row["number"]] += 1
@@ -156,6 +165,7 @@ def main():
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in data],
                    check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    shutil.rmtree(out / "annotated", ignore_errors=True)
     subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated"), "--annotate-min", "1",
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
 

@@ -16,6 +16,7 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "mutants"
 TIME_LIMIT = 1200
+MAX_WAIVED = 2
 
 
 def rows():
@@ -51,8 +52,8 @@ def run_row(row):
 
     config, module = row["test"].split(":")
     env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2",
-               NT_CCACHE_DIR=str(BUILD.parent / "ccache"))
-    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1"]
+               NT_CCACHE_DIR=os.environ.get("NT_CCACHE_DIR", str(BUILD.parent / "ccache")))
+    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1", "--first-fail"]
     try:
         built = subprocess.run(command + ["--build-only"], cwd=work, env=env,
                                capture_output=True, timeout=TIME_LIMIT)
@@ -69,10 +70,16 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--all", action="store_true", help="also the rows of units not yet in CI")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
-    selected = [row for row in rows() if row["unit"] in active_units()]
+    table = rows()
+    waivers = [row["id"] for row in table if row.get("waiver", "").strip()]
+    if len(waivers) > MAX_WAIVED:
+        print(f"mutants: {len(waivers)} rows waived ({', '.join(waivers)}), at most {MAX_WAIVED} allowed")
+        return 1
+    selected = [row for row in table if args.all or row["unit"] in active_units()]
     if args.ids:
         selected = [row for row in selected if row["id"] in args.ids]
     if not selected:
@@ -90,8 +97,10 @@ def main():
         note = f" waived: {row['waiver']}" if waived and outcome == "survived" else ""
         print(f"{row['id']}  {row['unit']:9s} {outcome:22s} {row['test']:24s} {row['file']}:{row['line']}{note}")
     gone = sum(outcome == "line gone" for _, outcome in results)
+    survived = sum(outcome == "survived" for _, outcome in results)
+    waived = sum(outcome == "survived" and bool(row.get("waiver", "").strip()) for row, outcome in results)
     print(f"mutants: {len(results)} run, {sum(o == 'killed' for _, o in results)} killed, "
-          f"{gone} with their line gone, {bad} not accepted")
+          f"{survived} survived ({waived} waived), {gone} with their line gone, {bad} not accepted")
     return 1 if bad else 0
 
 
