@@ -5,7 +5,7 @@
 PYTHON     ?= python3
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
-TEST_JOBS  ?= 5
+TEST_JOBS  ?= 4
 MUT_JOBS   ?= 4
 TOP_F      := rtl/nt_top.f
 LINT_VLT   := rtl/nt_lint.vlt
@@ -22,12 +22,12 @@ export TMPDIR := /tmp
 # -----------------------------------------------------------------------------
 # Per-landing CI: the test command of the README
 # -----------------------------------------------------------------------------
-# The tests run once, on the coverage build. Formal and the mutants run beside
-# them, and every step's wall time goes to $(BUILD)/ci-times.txt.
+# The tests run once, on the coverage build. Lint, elab, formal and the
+# mutants run beside them, and every step's wall time goes to
+# $(BUILD)/ci-times.txt.
 ci:
 	@mkdir -p $(BUILD) && rm -f $(BUILD)/ci-times.txt
-	$(MAKE) -j2 step-lint step-elab
-	$(MAKE) -j3 ci-verify step-formal step-mutants
+	$(MAKE) -j5 step-lint step-elab ci-verify step-formal step-mutants
 	@cat $(BUILD)/ci-times.txt
 
 ci-verify:

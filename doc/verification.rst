@@ -420,3 +420,118 @@ In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
 and both tests pass. The full-size top simulated 270 to 490 cycles per second
 with the channel models in the loop.
+
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of ``rtl/`` and the cover
+points below over one run of every top-level and unit test. ``make test`` runs
+the tests on coverage builds (Verilator ``--coverage-line`` and
+``--coverage-user``), so the suite runs once in CI and ``make coverage`` only
+merges and checks. Each test case runs as its own simulation and leaves its
+own coverage file. The coverage build ran within the spread of the plain build
+in the same load (about 10 %), while a second run of the suite would double
+the test time.
+
+Measures
+--------
+
+The measures and their targets are listed below.
+
+.. table:: Coverage measures
+
+   ============  ============================================================  ==========
+   Measure       Counted                                                       Target
+   ============  ============================================================  ==========
+   Line          every statement block of an ``rtl/`` file that Verilator      90 %
+                 instruments, merged over the full-size top and the unit
+                 testbenches of ``nt_lbdfe``, ``nt_mlse`` and ``nt_cdr``
+   Branch        every arm of an if, case and conditional operator in          90 %
+                 ``rtl/``
+   Cover points  every point of the table below                                all hit
+   ============  ============================================================  ==========
+
+Code in a generate branch that no build elaborates has no points and does not
+count. Testbench files and ``dv/cover`` are not counted in the line and branch
+figures.
+
+Every exclusion is a row of ``dv/cover/exclusions.tsv`` with the file, the
+statement text, the kind (line, branch, both, or a whole function) and its
+reason. The rows cover three cases: constant functions that Verilator
+evaluates at elaboration to build a table, function branches that end in a
+return (Verilator 5.052 counts no hit on them, as a four-line function called
+400 times shows), and assertion-only code that runs only when the design is
+wrong. The target fails on a figure below its target, a cover point not hit,
+an exclusion row that matches no point, a test case without its coverage file,
+a missing coverage report or a line of one that cannot be parsed.
+
+Cover points
+------------
+
+The cover points are SystemVerilog cover properties in ``dv/cover``, bound
+into ``nt_top``, so no RTL file carries them. They read the unit ports where a
+port shows the event and named internal signals only for requests that no port
+shows. The points are listed below.
+
+.. table:: Cover points
+
+   ====================  ======  ===============================================================
+   Group                 Points  Condition
+   ====================  ======  ===============================================================
+   Seed across words     4       two valid DFE words in a row in DFE mode with h1 not zero, one
+                                 point per level of the last decision of the first word
+   PI code wrap          2       ``o_pi_code`` from 127 to 0 and from 0 to 127 while the
+                                 adaptation is enabled
+   Maximum DFE tap       2       h1 at +511 or -512 in DFE mode for 16 host words, with receive
+                                 precoding on and off
+   Commit under traffic  1       a commit applied with host words valid in both directions
+   Sequencer restart     1       ``CMD.SEQ_RESTART`` in STAGE0, STAGE1 or TRACK with the
+                                 adaptation enabled
+   Sequencer states      9       every state of ``SEQ_STATUS.STATE``
+   Transitions           28      every row of the sequencer's transition table, each timeout and
+                                 rollback to the same state, a fallback, a disable and a restart
+   Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   Requests that meet    10      restore and commit, restore and step, commit and step, all
+                                 three, fallback and commit, fallback and step, commit and
+                                 capture or promote, APB slice write and slice step, hardware
+                                 set and write-one-to-clear of one ``INT_STATUS`` bit,
+                                 ``CMD.CLR_CNT`` and an ``ADC_SAT_CNT`` increment
+   Faults                3       entry into LOS, one slice holding one code in all its samples
+                                 for 64 words, ``STATUS.DIVERGED`` rising
+   Eye bins              64      a stored window of the bin with a count above zero
+   Burst bins            16      a rise of the ``BURST`` count
+   PRBS checker          2       lock set and a loss-of-lock pulse
+   PSLVERR               5       unaligned read, unaligned write, unmapped read, unmapped write,
+                                 write to a read-only register
+   ====================  ======  ===============================================================
+
+Two meetings of the section Requests that meet have no point, because the
+sequencer never issues them: a promote and a capture in one cycle, and a
+promote with no candidate captured (the candidate rules issue a promote only
+while a candidate is pending and a capture only while none is).
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` over the 72 test cases of
+the top-level and unit tests.
+
+.. table:: Coverage results (``make coverage``)
+
+   ============  ===================  ==================  ==========
+   Measure       After exclusions     Before exclusions   Target
+   ============  ===================  ==================  ==========
+   Line          2,217 of 2,234       2,217 of 2,274      90 %
+                 (99.2 %)             (97.5 %)
+   Branch        1,081 of 1,116       1,081 of 1,137      90 %
+                 (96.9 %)             (95.1 %)
+   Cover points  70 of 149            --                  all hit
+   ============  ===================  ==================  ==========
+
+The 79 cover points not hit are every eye bin (no test enables
+``CTRL.EYE_EN``), burst length 13, the transitions VGA to LOS, STAGE1 to LOS,
+TRACK to LOS, STAGE0 to CDR and STAGE1 to CDR on a loss of lock, STAGE1 to
+STAGE0 on a divergence and on a timeout, and the meetings restore and commit,
+commit and step, restore, commit and step, fallback and commit, fallback and
+step, commit and capture or promote, and ``CMD.CLR_CNT`` with an
+``ADC_SAT_CNT`` increment. ``make coverage`` fails until they are hit.
