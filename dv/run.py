@@ -282,6 +282,8 @@ def main():
         futures = {pool.submit(run_case, name, module, case, args.seed, args.coverage): name
                    for name, module, case in work}
         for future in as_completed(futures):
+            if future.cancelled():
+                continue
             for test_name, status, detail, seconds, cycles in future.result():
                 outcome.append((futures[future], test_name, status, detail, seconds, cycles))
                 timings[test_name] = seconds
