@@ -118,7 +118,7 @@ def build(name, coverage=False):
          "--top-module", config["top"], "--vpi", "--prefix", "Vtop",
          "-o", config["top"],
          "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
-        + VERILATOR_ARGS + os.environ.get("NT_VL_EXTRA", "").split()
+        + VERILATOR_ARGS
         + (COVERAGE_ARGS if coverage else [])
         + [f"-G{key}={value}" for key, value in config["params"].items()]
         + [str(control), str(verilator_cpp)]
@@ -137,7 +137,7 @@ def build(name, coverage=False):
         cache = ["OBJCACHE=ccache"]
     subprocess.run(
         ["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
-         "OPT_FAST=" + os.environ.get("NT_OPT_FAST", "-O1"), "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
+         "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
         check=True, env=env,
     )
 
