@@ -156,11 +156,15 @@ The findings of the first review are listed below.
        minutes serially before the build, and mutants and coverage at full size
        add far more.
      - medium
-     - Build once per configuration, run tests as parallel processes, and run
-       mutants and coverage on unit or reduced-size builds.
-     - Simulation speed and CI wall time recorded in the README. The
-       full-size top runs at 150 to 490 cycles per second, well below the
-       assumed figure, which is a known issue.
+     - Build once per configuration and run every test case as its own
+       process, longest first, so the longest case and not the longest module
+       sets the test time. Coverage is measured in the same run on coverage
+       builds, and the mutants, formal, lint and elab run beside the tests.
+     - Simulation speed and CI wall time recorded in the README, step times
+       in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
+       150 to 490 cycles per second, well below the assumed figure, which is
+       a known issue. About half of each cycle is the Python model and
+       scoreboard, a third the Verilator model and the rest port traffic.
 
 The cases of the second reading are listed below.
 
