@@ -271,10 +271,19 @@ def main():
     if args.build_only:
         return 0
 
-    # Longest cases first, by the times of the last run; new cases lead
+    # Longest cases first, by the times of the last run, so the long cases do
+    # not start last. A first-fail run takes the short cases first instead, to
+    # find a failure soon; NT_TIMINGS can lend it the times of another build.
     timings_file = BUILD_ROOT / ("sim-cov" if args.coverage else "sim") / "timings.json"
-    timings = json.loads(timings_file.read_text()) if timings_file.is_file() else {}
-    work.sort(key=lambda item: -timings.get(f"{item[1]}::{item[2]}", float("inf")))
+    source = Path(os.environ.get("NT_TIMINGS", timings_file))
+    try:
+        timings = json.loads(source.read_text())
+    except (OSError, ValueError):
+        timings = {}
+    if args.first_fail:
+        work.sort(key=lambda item: timings.get(f"{item[1]}::{item[2]}", float("inf")))
+    else:
+        work.sort(key=lambda item: -timings.get(f"{item[1]}::{item[2]}", float("inf")))
 
     expected = known_failures()
     outcome = []
@@ -291,7 +300,9 @@ def main():
                     for other in futures:
                         other.cancel()
     timings_file.parent.mkdir(parents=True, exist_ok=True)
-    timings_file.write_text(json.dumps(timings, indent=1, sort_keys=True))
+    partial = timings_file.with_suffix(".part")
+    partial.write_text(json.dumps(timings, indent=1, sort_keys=True))
+    partial.replace(timings_file)
 
     failed = 0
     order = {(name, f"{module}::{case}"): index for index, (name, module, case) in enumerate(sorted(work))}

@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -17,6 +18,9 @@ UNITS = ROOT / "dv" / "mutants" / "units.txt"
 BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "mutants"
 TIME_LIMIT = 1200
 MAX_WAIVED = 2
+JOBS_PER_ROW = 2
+# Test times of the last coverage run order each row's cases shortest first
+TIMINGS = BUILD.parent / "sim-cov" / "timings.json"
 
 
 def rows():
@@ -51,9 +55,10 @@ def run_row(row):
     target.write_text("".join(lines))
 
     config, module = row["test"].split(":")
-    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2",
+    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS=str(JOBS_PER_ROW),
+               NT_TIMINGS=str(TIMINGS),
                NT_CCACHE_DIR=os.environ.get("NT_CCACHE_DIR", str(BUILD.parent / "ccache")))
-    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1", "--first-fail"]
+    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", str(JOBS_PER_ROW), "--first-fail"]
     try:
         built = subprocess.run(command + ["--build-only"], cwd=work, env=env,
                                capture_output=True, timeout=TIME_LIMIT)
@@ -63,8 +68,14 @@ def run_row(row):
                              capture_output=True, text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
         return row, "time-out (no kill)"
-    (work / "result.txt").write_text(ran.stdout)
-    return row, "killed" if ran.returncode != 0 else "survived"
+    (work / "result.txt").write_text(ran.stdout + ran.stderr)
+    # Only a failing test kills; a crash of the runner itself is no kill
+    summary = re.search(r"^run\.py: \d+ tests, (\d+) unexpected failures$", ran.stdout, re.M)
+    if summary is None:
+        return row, "run error (no kill)"
+    if int(summary.group(1)) > 0:
+        return row, "killed"
+    return row, "survived"
 
 
 def main():
@@ -85,7 +96,7 @@ def main():
     if not selected:
         print("mutants: no rows for the active units")
         return 1
-    jobs = max(1, args.jobs // 2)
+    jobs = max(1, args.jobs // JOBS_PER_ROW)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_row, selected))
 
