@@ -91,7 +91,7 @@ Top-level tests
 ===============
 
 The top-level tests drive ``nt_top`` at full size under cocotb on Verilator with
-assertions on. Every test module runs as its own simulation, and every test
+assertions on. Every test case runs as its own simulation, and every test
 draws its stimulus from a NumPy generator with a fixed seed.
 
 Testbench
