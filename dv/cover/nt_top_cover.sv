@@ -18,7 +18,7 @@ module nt_top_cover
     input logic [           11:0] i_paddr,
     input logic                   o_pslverr,
     input logic                   o_rx_valid,
-    input logic [      PI_W-1:0] o_pi_code
+    input logic [       PI_W-1:0] o_pi_code
 );
 
   // ===========================================================================
@@ -43,18 +43,18 @@ module nt_top_cover
   localparam logic [3:0] ST_TRACK = 4'd7;
   localparam logic [3:0] ST_LOS = 4'd8;
 
-  logic [3:0] state;
-  logic [3:0] state_r;
-  logic       restart;
-  logic       seq_enable;
-  logic       adapt_en;
-  snap_cmd_t  snap;
-  logic       timeout;
-  coef_t      live;
-  logic       commit;
-  logic       commit_req;
-  logic       restore_in;
-  logic       step_valid;
+  logic      [3:0] state;
+  logic      [3:0] state_r;
+  logic            restart;
+  logic            seq_enable;
+  logic            adapt_en;
+  snap_cmd_t       snap;
+  logic            timeout;
+  coef_t           live;
+  logic            commit;
+  logic            commit_req;
+  logic            restore_in;
+  logic            step_valid;
 
   assign state      = nt_top.u_seq.o_state;
   assign restart    = nt_top.u_seq.i_restart;
@@ -94,10 +94,14 @@ module nt_top_cover
 
   assign seed_word = dec_valid_r && nt_top.u_lbdfe.o_dec_valid && live.mode == MODE_DFE && live.h1 != '0;
 
-  c_corner_seed_0 : cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd0);
-  c_corner_seed_1 : cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd1);
-  c_corner_seed_2 : cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd2);
-  c_corner_seed_3 : cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd3);
+  c_corner_seed_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd0);
+  c_corner_seed_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd1);
+  c_corner_seed_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd2);
+  c_corner_seed_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd3);
 
   // Interpolator code wrapping while the coefficients adapt
   logic [PI_W-1:0] pi_r;
@@ -136,8 +140,7 @@ module nt_top_cover
 
   // Commit applied while host words flow in both directions
   c_corner_commit_traffic :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit && o_rx_valid && i_tx_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && o_rx_valid && i_tx_valid);
 
   // Sequencer restart while the coefficients adapt
   c_corner_restart_adapting :
@@ -148,15 +151,24 @@ module nt_top_cover
   // ===========================================================================
   // Sequencer states
   // ===========================================================================
-  c_state_idle   : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_IDLE);
-  c_state_reset  : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_RESET);
-  c_state_sigdet : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_SIGDET);
-  c_state_vga    : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_VGA);
-  c_state_cdr    : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_CDR);
-  c_state_stage0 : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_STAGE0);
-  c_state_stage1 : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_STAGE1);
-  c_state_track  : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_TRACK);
-  c_state_los    : cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_LOS);
+  c_state_idle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_IDLE);
+  c_state_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_RESET);
+  c_state_sigdet :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_SIGDET);
+  c_state_vga :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_VGA);
+  c_state_cdr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_CDR);
+  c_state_stage0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_STAGE0);
+  c_state_stage1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_STAGE1);
+  c_state_track :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_TRACK);
+  c_state_los :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_LOS);
 
   // ===========================================================================
   // Sequencer transitions
@@ -175,31 +187,31 @@ module nt_top_cover
     c_trans_``NAME : cover property (@(posedge i_clk) disable iff (!i_rst_n) \
       state_r == FROM && state == TO && (EXTRA));
 
-  `NT_TRANSITION(idle_reset,        ST_IDLE,   ST_RESET,  1'b1)
-  `NT_TRANSITION(reset_sigdet,      ST_RESET,  ST_SIGDET, 1'b1)
-  `NT_TRANSITION(sigdet_vga,        ST_SIGDET, ST_VGA,    1'b1)
-  `NT_TRANSITION(sigdet_timeout,    ST_SIGDET, ST_SIGDET, timeout)
-  `NT_TRANSITION(vga_los,           ST_VGA,    ST_LOS,    1'b1)
-  `NT_TRANSITION(vga_cdr,           ST_VGA,    ST_CDR,    1'b1)
-  `NT_TRANSITION(vga_timeout,       ST_VGA,    ST_VGA,    timeout && rollback)
-  `NT_TRANSITION(cdr_los,           ST_CDR,    ST_LOS,    1'b1)
-  `NT_TRANSITION(cdr_stage0,        ST_CDR,    ST_STAGE0, 1'b1)
-  `NT_TRANSITION(cdr_timeout,       ST_CDR,    ST_CDR,    timeout && rollback)
-  `NT_TRANSITION(stage0_los,        ST_STAGE0, ST_LOS,    1'b1)
-  `NT_TRANSITION(stage0_lol,        ST_STAGE0, ST_CDR,    rollback)
-  `NT_TRANSITION(stage0_div,        ST_STAGE0, ST_STAGE0, rollback && !timeout)
-  `NT_TRANSITION(stage0_stage1,     ST_STAGE0, ST_STAGE1, 1'b1)
-  `NT_TRANSITION(stage0_timeout,    ST_STAGE0, ST_STAGE0, rollback && timeout)
-  `NT_TRANSITION(stage1_los,        ST_STAGE1, ST_LOS,    1'b1)
-  `NT_TRANSITION(stage1_lol,        ST_STAGE1, ST_CDR,    rollback)
-  `NT_TRANSITION(stage1_div,        ST_STAGE1, ST_STAGE0, rollback && !timeout)
-  `NT_TRANSITION(stage1_track,      ST_STAGE1, ST_TRACK,  1'b1)
-  `NT_TRANSITION(stage1_timeout,    ST_STAGE1, ST_STAGE0, rollback && timeout)
-  `NT_TRANSITION(track_los,         ST_TRACK,  ST_LOS,    1'b1)
-  `NT_TRANSITION(track_lol,         ST_TRACK,  ST_CDR,    rollback)
-  `NT_TRANSITION(track_div,         ST_TRACK,  ST_STAGE0, rollback)
-  `NT_TRANSITION(los_vga,           ST_LOS,    ST_VGA,    rollback)
-  `NT_TRANSITION(los_timeout,       ST_LOS,    ST_LOS,    timeout)
+  `NT_TRANSITION(idle_reset, ST_IDLE, ST_RESET, 1'b1)
+  `NT_TRANSITION(reset_sigdet, ST_RESET, ST_SIGDET, 1'b1)
+  `NT_TRANSITION(sigdet_vga, ST_SIGDET, ST_VGA, 1'b1)
+  `NT_TRANSITION(sigdet_timeout, ST_SIGDET, ST_SIGDET, timeout)
+  `NT_TRANSITION(vga_los, ST_VGA, ST_LOS, 1'b1)
+  `NT_TRANSITION(vga_cdr, ST_VGA, ST_CDR, 1'b1)
+  `NT_TRANSITION(vga_timeout, ST_VGA, ST_VGA, timeout && rollback)
+  `NT_TRANSITION(cdr_los, ST_CDR, ST_LOS, 1'b1)
+  `NT_TRANSITION(cdr_stage0, ST_CDR, ST_STAGE0, 1'b1)
+  `NT_TRANSITION(cdr_timeout, ST_CDR, ST_CDR, timeout && rollback)
+  `NT_TRANSITION(stage0_los, ST_STAGE0, ST_LOS, 1'b1)
+  `NT_TRANSITION(stage0_lol, ST_STAGE0, ST_CDR, rollback)
+  `NT_TRANSITION(stage0_div, ST_STAGE0, ST_STAGE0, rollback && !timeout)
+  `NT_TRANSITION(stage0_stage1, ST_STAGE0, ST_STAGE1, 1'b1)
+  `NT_TRANSITION(stage0_timeout, ST_STAGE0, ST_STAGE0, rollback && timeout)
+  `NT_TRANSITION(stage1_los, ST_STAGE1, ST_LOS, 1'b1)
+  `NT_TRANSITION(stage1_lol, ST_STAGE1, ST_CDR, rollback)
+  `NT_TRANSITION(stage1_div, ST_STAGE1, ST_STAGE0, rollback && !timeout)
+  `NT_TRANSITION(stage1_track, ST_STAGE1, ST_TRACK, 1'b1)
+  `NT_TRANSITION(stage1_timeout, ST_STAGE1, ST_STAGE0, rollback && timeout)
+  `NT_TRANSITION(track_los, ST_TRACK, ST_LOS, 1'b1)
+  `NT_TRANSITION(track_lol, ST_TRACK, ST_CDR, rollback)
+  `NT_TRANSITION(track_div, ST_TRACK, ST_STAGE0, rollback)
+  `NT_TRANSITION(los_vga, ST_LOS, ST_VGA, rollback)
+  `NT_TRANSITION(los_timeout, ST_LOS, ST_LOS, timeout)
 
   `undef NT_TRANSITION
 
@@ -208,8 +220,7 @@ module nt_top_cover
     fallback && state == ST_SIGDET && state_r != ST_SIGDET);
 
   c_trans_disable :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    moved && state == ST_IDLE);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) moved && state == ST_IDLE);
 
   c_trans_restart :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -245,32 +256,26 @@ module nt_top_cover
   // Requests that meet
   // ===========================================================================
   c_meet_restore_commit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    restore_in && commit_req && !step_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restore_in && commit_req && !step_valid);
 
   c_meet_restore_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     snap.restore && step_valid && !commit_req);
 
   c_meet_commit_step :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit && step_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && step_valid);
 
   c_meet_restore_commit_step :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    restore_in && commit_req && step_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restore_in && commit_req && step_valid);
 
   c_meet_fallback_commit :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    nt_top.u_regs.i_fallback && commit_req);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) nt_top.u_regs.i_fallback && commit_req);
 
   c_meet_fallback_step :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    snap.fallback && step_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) snap.fallback && step_valid);
 
   c_meet_commit_snapshot :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    commit && (snap.capture || snap.promote));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) commit && (snap.capture || snap.promote));
 
   c_meet_slice_write_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -292,9 +297,9 @@ module nt_top_cover
   // one code, which random or channel traffic does not produce.
   localparam int STUCK_WORDS = 64;
 
-  logic [N_SLICE-1:0]       same;
+  logic [N_SLICE-1:0]            same;
   logic [N_SLICE-1:0][ADC_W-1:0] code_r;
-  logic [N_SLICE-1:0][6:0]  run_r;
+  logic [N_SLICE-1:0][      6:0] run_r;
 
   for (genvar s = 0; s < N_SLICE; s++) begin : g_stuck
     always_comb begin
@@ -317,23 +322,23 @@ module nt_top_cover
   end
 
   c_fault_signal_loss :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    state == ST_LOS && state_r != ST_LOS);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state == ST_LOS && state_r != ST_LOS);
 
   c_fault_stuck_slice :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     state != ST_IDLE && (|(run_r == {N_SLICE{7'(STUCK_WORDS)}})));
 
   c_fault_divergence :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    nt_top.u_adapt.o_diverged && !$past(nt_top.u_adapt.o_diverged));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) nt_top.u_adapt.o_diverged && !$past(
+      nt_top.u_adapt.o_diverged
+  ));
 
   // ===========================================================================
   // Monitors
   // ===========================================================================
   // One point per bin, written out because Verilator merges the points of
   // generate loops into one.
-  logic [N_EYE_BINS-1:0][31:0]   eye_r;
+  logic [  N_EYE_BINS-1:0][31:0] eye_r;
   logic [N_BURST_BINS-1:0][31:0] burst_r;
 
   always_ff @(posedge i_clk) begin
@@ -356,24 +361,95 @@ module nt_top_cover
     c_burst_bin_``L : cover property (@(posedge i_clk) disable iff (!i_rst_n) \
       nt_top.u_mon.o_burst[L] > burst_r[L]);
 
-  `NT_EYE(0) `NT_EYE(1) `NT_EYE(2) `NT_EYE(3) `NT_EYE(4) `NT_EYE(5) `NT_EYE(6) `NT_EYE(7)
-  `NT_EYE(8) `NT_EYE(9) `NT_EYE(10) `NT_EYE(11) `NT_EYE(12) `NT_EYE(13) `NT_EYE(14) `NT_EYE(15)
-  `NT_EYE(16) `NT_EYE(17) `NT_EYE(18) `NT_EYE(19) `NT_EYE(20) `NT_EYE(21) `NT_EYE(22) `NT_EYE(23)
-  `NT_EYE(24) `NT_EYE(25) `NT_EYE(26) `NT_EYE(27) `NT_EYE(28) `NT_EYE(29) `NT_EYE(30) `NT_EYE(31)
-  `NT_EYE(32) `NT_EYE(33) `NT_EYE(34) `NT_EYE(35) `NT_EYE(36) `NT_EYE(37) `NT_EYE(38) `NT_EYE(39)
-  `NT_EYE(40) `NT_EYE(41) `NT_EYE(42) `NT_EYE(43) `NT_EYE(44) `NT_EYE(45) `NT_EYE(46) `NT_EYE(47)
-  `NT_EYE(48) `NT_EYE(49) `NT_EYE(50) `NT_EYE(51) `NT_EYE(52) `NT_EYE(53) `NT_EYE(54) `NT_EYE(55)
-  `NT_EYE(56) `NT_EYE(57) `NT_EYE(58) `NT_EYE(59) `NT_EYE(60) `NT_EYE(61) `NT_EYE(62) `NT_EYE(63)
+  `NT_EYE(0)
+  `NT_EYE(1)
+  `NT_EYE(2)
+  `NT_EYE(3)
+  `NT_EYE(4)
+  `NT_EYE(5)
+  `NT_EYE(6)
+  `NT_EYE(7)
+  `NT_EYE(8)
+  `NT_EYE(9)
+  `NT_EYE(10)
+  `NT_EYE(11)
+  `NT_EYE(12)
+  `NT_EYE(13)
+  `NT_EYE(14)
+  `NT_EYE(15)
+  `NT_EYE(16)
+  `NT_EYE(17)
+  `NT_EYE(18)
+  `NT_EYE(19)
+  `NT_EYE(20)
+  `NT_EYE(21)
+  `NT_EYE(22)
+  `NT_EYE(23)
+  `NT_EYE(24)
+  `NT_EYE(25)
+  `NT_EYE(26)
+  `NT_EYE(27)
+  `NT_EYE(28)
+  `NT_EYE(29)
+  `NT_EYE(30)
+  `NT_EYE(31)
+  `NT_EYE(32)
+  `NT_EYE(33)
+  `NT_EYE(34)
+  `NT_EYE(35)
+  `NT_EYE(36)
+  `NT_EYE(37)
+  `NT_EYE(38)
+  `NT_EYE(39)
+  `NT_EYE(40)
+  `NT_EYE(41)
+  `NT_EYE(42)
+  `NT_EYE(43)
+  `NT_EYE(44)
+  `NT_EYE(45)
+  `NT_EYE(46)
+  `NT_EYE(47)
+  `NT_EYE(48)
+  `NT_EYE(49)
+  `NT_EYE(50)
+  `NT_EYE(51)
+  `NT_EYE(52)
+  `NT_EYE(53)
+  `NT_EYE(54)
+  `NT_EYE(55)
+  `NT_EYE(56)
+  `NT_EYE(57)
+  `NT_EYE(58)
+  `NT_EYE(59)
+  `NT_EYE(60)
+  `NT_EYE(61)
+  `NT_EYE(62)
+  `NT_EYE(63)
 
-  `NT_BURST(0) `NT_BURST(1) `NT_BURST(2) `NT_BURST(3) `NT_BURST(4) `NT_BURST(5) `NT_BURST(6) `NT_BURST(7)
-  `NT_BURST(8) `NT_BURST(9) `NT_BURST(10) `NT_BURST(11) `NT_BURST(12) `NT_BURST(13) `NT_BURST(14) `NT_BURST(15)
+  `NT_BURST(0)
+  `NT_BURST(1)
+  `NT_BURST(2)
+  `NT_BURST(3)
+  `NT_BURST(4)
+  `NT_BURST(5)
+  `NT_BURST(6)
+  `NT_BURST(7)
+  `NT_BURST(8)
+  `NT_BURST(9)
+  `NT_BURST(10)
+  `NT_BURST(11)
+  `NT_BURST(12)
+  `NT_BURST(13)
+  `NT_BURST(14)
+  `NT_BURST(15)
 
   `undef NT_EYE
   `undef NT_BURST
 
   c_prbs_lock :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    nt_top.u_mon.o_lock && !$past(nt_top.u_mon.o_lock));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) nt_top.u_mon.o_lock && !$past(
+      nt_top.u_mon.o_lock
+  ));
 
   c_prbs_loss :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) nt_top.u_mon.o_lol);
