@@ -429,9 +429,9 @@ points below over one run of every top-level and unit test. ``make test`` runs
 the tests on coverage builds (Verilator ``--coverage-line`` and
 ``--coverage-user``), so the suite runs once in CI and ``make coverage`` only
 merges and checks. Each test case runs as its own simulation and leaves its
-own coverage file. The coverage build ran within the spread of the plain build
-in the same load (about 10 %), while a second run of the suite would double
-the test time.
+own coverage file. The coverage build simulated within the run-to-run spread
+of the plain build on a loaded machine, while a second run of the suite would
+double the test time.
 
 Measures
 --------
