@@ -163,8 +163,7 @@ The findings of the first review are listed below.
      - Simulation speed and CI wall time recorded in the README, step times
        in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
        150 to 490 cycles per second, well below the assumed figure, which is
-       a known issue. About half of each cycle is the Python model and
-       scoreboard, a third the Verilator model and the rest port traffic.
+       a known issue.
 
 The cases of the second reading are listed below.
 
