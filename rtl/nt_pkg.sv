@@ -100,24 +100,38 @@ package nt_pkg;
     logic [CTLE_W-1:0]        ctle;
   } bank_t;
 
-  // Reset set: unit main tap, levels matched to the reset loopback
-  localparam tap_t   RST_MAIN_TAP = tap_t'(128);
-  localparam level_t RST_LEVEL0   = level_t'(-504);
-  localparam level_t RST_LEVEL1   = level_t'(-168);
-  localparam level_t RST_LEVEL2   = level_t'(168);
-  localparam level_t RST_LEVEL3   = level_t'(504);
-  localparam logic [VGA_W-1:0] RST_VGA = VGA_W'(32);
+  // Reset set: long-reach preset for the 25 dB channel class
+  localparam logic [MAIN_W-1:0] RST_MAIN_POS = MAIN_W'(1);
+  localparam int RST_FFE[NT_TAPS] = '{
+    2,  -25, 215, 47, -57, -2, -11, -5,
+    -4, -3,  -3,  -2, -2,  -1, -1,  -1,
+    -1, -1,  -1,  -1, -1,  -1, 0,   -1
+  };
+  localparam h1_t     RST_H1     = h1_t'(51);
+  localparam target_t RST_TARGET = target_t'(172);
+  localparam level_t  RST_LEVEL0 = level_t'(-230);
+  localparam level_t  RST_LEVEL1 = level_t'(-77);
+  localparam level_t  RST_LEVEL2 = level_t'(77);
+  localparam level_t  RST_LEVEL3 = level_t'(230);
+  localparam logic [VGA_W-1:0]  RST_VGA  = VGA_W'(32);
+  localparam logic [CTLE_W-1:0] RST_CTLE = CTLE_W'(8);
 
   function automatic bank_t reset_bank();
     bank_t bank;
     bank = '0;
     bank.coef.mode = MODE_DFE;
-    bank.coef.ffe[0] = RST_MAIN_TAP;
+    bank.coef.main_pos = RST_MAIN_POS;
+    for (int k = 0; k < NT_TAPS; k++) begin
+      bank.coef.ffe[k] = tap_t'(RST_FFE[k]);
+    end
+    bank.coef.h1 = RST_H1;
+    bank.coef.a = RST_TARGET;
     bank.coef.level[0] = RST_LEVEL0;
     bank.coef.level[1] = RST_LEVEL1;
     bank.coef.level[2] = RST_LEVEL2;
     bank.coef.level[3] = RST_LEVEL3;
     bank.vga = RST_VGA;
+    bank.ctle = RST_CTLE;
     return bank;
   endfunction
 

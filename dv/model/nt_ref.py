@@ -231,6 +231,17 @@ class CoefSet:
                    ctle=int(rng.integers(0, 16)))
 
 
+# Reset set: long-reach preset, the rounded MMSE set of the 25 dB channel class
+# at CTLE 8 and VGA 32. The dataclass defaults above are the near-end loopback
+# set, which a host commits for loopback.
+RESET_SET = CoefSet(
+    main_pos=1,
+    ffe=(2, -25, 215, 47, -57, -2, -11, -5, -4, -3, -3, -2, -2, -1, -1, -1,
+         -1, -1, -1, -1, -1, -1, 0, -1),
+    h1=51, a=172, level=(-230, -77, 77, 230), vga=32, ctle=8)
+LOOPBACK_SET = CoefSet()
+
+
 @lru_cache(maxsize=4096)
 def feedback(coef):
     """F(p) for p = 0..3 in the mode of the set."""
@@ -257,9 +268,9 @@ class Banks:
         self.reset()
 
     def reset(self):
-        self.shadow = CoefSet().bank_words()
-        self.committed = CoefSet()
-        self.changes = [(0, CoefSet())]
+        self.shadow = RESET_SET.bank_words()
+        self.committed = RESET_SET
+        self.changes = [(0, RESET_SET)]
 
     def write_shadow(self, index, value, strobe=0xF):
         lanes = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
@@ -505,7 +516,7 @@ class Lane:
     # -------------------------------------------------------------------------
     def step(self, adc=None, tx_bits=None, ctrl=None, live=None):
         ctrl = ctrl or Ctrl()
-        live = live or CoefSet()
+        live = live or RESET_SET
         cycle = self.cycle
 
         # Transmit

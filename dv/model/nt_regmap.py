@@ -139,7 +139,7 @@ def register_table(regs=None):
 
     SLICE_CTRL is left out: the specification gives it no fields.
     """
-    from nt_ref import BANK_MASKS, CoefSet
+    from nt_ref import BANK_MASKS, RESET_SET
 
     regs = regs or RegMap()
     table = []
@@ -150,7 +150,7 @@ def register_table(regs=None):
         for name, reset in values.items():
             table.append(Register(f"{name}{profile}", regs.addr(name, profile),
                                   "RW", reset, field_union(regs, name)))
-    for index, word in enumerate(CoefSet().bank_words()):
+    for index, word in enumerate(RESET_SET.bank_words()):
         table.append(Register(f"SHADOW[{index}]",
                               regs.bank("SHADOW") + 4 * index, "RW", word,
                               BANK_MASKS[index]))
@@ -167,7 +167,7 @@ def register_table(regs=None):
         reset = regs.const("ID_VALUE") if name == "ID" else None
         table.append(Register(name, regs.addr(name), "RO", reset))
     for bank in ("LIVE", "COMMITTED", "LASTGOOD"):
-        for index, word in enumerate(CoefSet().bank_words()):
+        for index, word in enumerate(RESET_SET.bank_words()):
             table.append(Register(f"{bank}[{index}]",
                                   regs.bank(bank) + 4 * index, "RO", word,
                                   BANK_MASKS[index]))

@@ -2,7 +2,7 @@
 # test_ref_regmap.py : register header reader checks
 # =============================================================================
 
-from nt_ref import CoefSet
+from nt_ref import LOOPBACK_SET, CoefSet
 from nt_regmap import RegMap
 
 
@@ -33,6 +33,8 @@ def test_bank_words_round_trip():
 def test_shadow_writes_and_commit():
     from nt_ref import COMMIT_DELAY, Banks
     banks = Banks()
+    banks.write_set(LOOPBACK_SET)
+    banks.commit(0)
     banks.write_shadow(24, 0xFFFFF9FF, strobe=0x2)   # H1 byte 1 only
     assert banks.shadow[24] == 0x100
     banks.write_shadow(31, 0x1FF)

@@ -10,8 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (COMMIT_DELAY, DFE_DEPTH, N_BITS, N_SYM, Banks,
-                    Ctrl, Lane, pack, pack_bits, unpack, unpack_bits)
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SYM,
+                    RESET_SET, Banks, Ctrl, Lane, pack, pack_bits, unpack,
+                    unpack_bits)
 from nt_regmap import RegMap, mapped_addresses, register_table
 
 # =============================================================================
@@ -20,7 +21,8 @@ from nt_regmap import RegMap, mapped_addresses, register_table
 CLOCK_NS = 4
 TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
 FIR_RESET = 0x00001500
-VGA_RESET = 32
+VGA_RESET = RESET_SET.vga
+CTLE_RESET = RESET_SET.ctle
 
 REGS = RegMap()
 TABLE = {register.addr: register for register in register_table(REGS)}
@@ -349,6 +351,10 @@ class Bench:
         transfer = await self.wait(self.post_commit())
         return transfer.access_cycle + COMMIT_DELAY
 
+    async def commit_loopback_set(self):
+        """Commit the near-end loopback set in place of the reset preset."""
+        return await self.commit(LOOPBACK_SET)
+
     async def set_ctrl(self, **fields):
         word = self.ctrl_word
         for name, value in fields.items():
@@ -434,7 +440,7 @@ class Bench:
                              ("o_rx_valid", 0), ("o_link_up", 0),
                              ("o_irq", 0), ("o_pslverr", 0),
                              ("o_pi_code", 0), ("o_vga_code", VGA_RESET),
-                             ("o_ctle_code", 0), ("o_dac_data", 0)):
+                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0)):
             seen = uint(getattr(dut, name))
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
 
