@@ -271,9 +271,37 @@ the VGA and CTLE codes.
    last-good   nt_adapt   promoted candidate, restored on rollback
    ==========  =========  ==================================================================
 
-All banks reset to the reset set: mode DFE, m = 0, c(0) = 128 (1.0) and every
-other tap 0, h1 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. The
-reset levels match the near-end loopback with the reset TX FIR.
+All banks reset to the reset set, a long-reach preset for the class of channel
+the block is built for: smooth copper with 25 dB insertion loss at Nyquist, of
+which 10 dB is skin effect, and 0.042 TX units RMS of input noise. The preset
+is the double-precision MMSE solution for that channel at CTLE code 8 and VGA
+code 32, solved jointly for the 24 FFE taps and the first post-cursor at the
+sampling phase and main-cursor position of highest unbiased SNR. It is scaled
+so that the largest expected value 3 (g + f1) is 384 FFE output LSB, where g
+is the equalized main cursor and f1 the first post-cursor, and rounded to the
+bank formats (taps rnd(32 K c(k)); levels, h1 and a from the response of the
+rounded taps). The reset set is listed below.
+
+.. table:: Reset set
+
+   ===========  ==============================================================
+   Field        Reset value
+   ===========  ==============================================================
+   MODE         DFE
+   MAIN_POS     1
+   FFE_TAP      2, -25, 215, 47, -57, -2, -11, -5, -4, -3, -3, -2, -2, then -1
+                for taps 13 to 21, 0, -1 (taps 0 to 23)
+   H1           51
+   A            172
+   LEVEL        -230, -77, +77, +230
+   VGA          32
+   CTLE         8
+   ===========  ==============================================================
+
+The preset does not fit the near-end loopback. Before it uses the loopback, a
+host commits the loopback set: mode DFE, m = 0, c(0) = 128 (1.0) and every other
+tap 0, h1 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. Its
+levels match the near-end loopback with the reset TX FIR.
 
 A commit (``CMD.COMMIT``) copies the whole shadow bank into the committed bank
 and the live bank in one cycle, so the next word uses the new set in full. For
@@ -693,6 +721,31 @@ nt_seq Start-up and Recovery document, section Sequencer rules.
 With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 ``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
+
+Bring-up
+--------
+
+The reset values bring a lane up on a channel of the long-reach class with one
+host write to ``CTRL``: ``SEQ_EN`` set and ``PROFILE`` selecting the profile for
+acquisition. ``CHK_EN`` and ``CHK_PAT`` may be set in the same write to start the
+receive PRBS checker, which only observes the lane. The sequencer then runs
+from signal detect to tracking with the reset set as its committed set, and no
+other register needs a write. On another channel, or in near-end loopback, the
+host commits a set that fits before it enables the sequencer or the loopback.
+The host writes at bring-up are listed below in order.
+
+.. table:: Host writes at bring-up
+
+   ====================  ==========================================================
+   Channel               Writes
+   ====================  ==========================================================
+   long-reach class      ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
+   other channel         shadow bank with a set for the channel, ``CMD.COMMIT``,
+                         then ``CTRL`` as for the long-reach class
+   near-end loopback     shadow bank with the loopback set (section Banks),
+                         ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
+                         source and decoder fields
+   ====================  ==========================================================
 
 Monitors
 --------

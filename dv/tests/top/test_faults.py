@@ -110,6 +110,7 @@ async def test_fault_campaign(dut):
     bench = AdaptBench(dut, "test_fault_campaign", SEED + 1,
                        max_cycles=40000)
     await bench.start()
+    await bench.commit_loopback_set()
     await bench.set_fir(**FIR)
     await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
                               MSE_LIMIT)

@@ -56,6 +56,7 @@ async def test_loopback_sources(dut):
     bench.tx_source = host
     bench.adc_source = lambda cycle: bench.random_adc()
     await bench.start()
+    await bench.commit_loopback_set()
 
     cases = product((SRC_HOST, SRC_PRBS15, SRC_PRBS31), (0, 1), (0, 1))
     for src, precode_on, invert in cases:

@@ -163,6 +163,7 @@ async def checker_run(dut, name, seed, tx_src, pattern):
     bench.adc_source = bench.loop_word
     bench.tx_source = lambda cycle: bench.random_host()
     await bench.start()
+    await bench.commit_loopback_set()
     regs = bench.regs
 
     # lock in near-end loopback, both read parities

@@ -172,6 +172,7 @@ async def test_seq_commit_rollback(dut):
     bench = open_bench(dut, "test_seq_commit_rollback", SEED + 1,
                        max_cycles=9000)
     await bench.start()
+    await bench.commit_loopback_set()
     regs = bench.regs
     await configure(bench, adapt_win=0, timeouts=(8, 8, 16, 32),
                     freeze=freeze_word(regs, vga=True))
@@ -305,6 +306,7 @@ async def test_seq_timeouts(dut):
     """SIGDET, LOS, VGA, CDR, STAGE0 and STAGE1 leave by their timeouts."""
     bench = open_bench(dut, "test_seq_timeouts", SEED + 2, max_cycles=14000)
     await bench.start()
+    await bench.commit_loopback_set()
     regs = bench.regs
     zeros = np.zeros(160, dtype=np.int64)
     freeze_vga = freeze_word(regs, vga=True)
