@@ -656,10 +656,12 @@ lock is declared, so the Mueller-Muller loop continues from the phase and
 integrator that it holds at that point.
 
 The lobes exist only where the eye at the DFE error stage is open. With the
-reset coefficient set on the reference channel (unity main tap, CTLE code 0)
-the word vote stays within about +/-8 at every phase and has no zero crossing
-at the optimum, so acquisition needs a coefficient set for the channel to be
-committed before the loop or the sequencer is enabled.
+loopback set on the reference channel (unity main tap, CTLE code 0) the word
+vote stays within about +/-8 at every phase and has no zero crossing at the
+optimum, so acquisition needs a coefficient set for the channel in the live
+bank before the loop or the sequencer is enabled. The reset set is such a set
+for the long-reach class, and on other channels the host commits one (section
+Bring-up).
 
 Lock detector
 -------------
