@@ -135,6 +135,12 @@ not give, so the testbench stops comparing ``o_rx_data`` after the first slice
 write. The read-back test also writes random CTRL values, which start the loops
 and the sequencer, so it compares neither ``o_rx_data`` nor the loop outputs.
 
+The reset set is the long-reach preset, which does not fit the loopback. A test
+that checks the loopback stream against the sent bits, or runs the sequencer or
+adaptation on it from the reset set, commits the loopback set of the Lane
+Interface Specification (section Banks) right after reset, as a host does at
+bring-up in loopback.
+
 Tests
 -----
 
