@@ -801,16 +801,16 @@ The host writes at bring-up are listed below in order.
 
 .. table:: Host writes at bring-up
 
-   ====================  ==========================================================
+   ====================  ============================================================
    Channel               Writes
-   ====================  ==========================================================
+   ====================  ============================================================
    long-reach class      ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
    other channel         shadow bank with a set for the channel, ``CMD.COMMIT``,
                          then ``CTRL`` as for the long-reach class
    near-end loopback     shadow bank with the loopback set (section Banks),
                          ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
                          source and decoder fields
-   ====================  ==========================================================
+   ====================  ============================================================
 
 Monitors
 --------
