@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -16,6 +17,10 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 BUILD = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve() / "mutants"
 TIME_LIMIT = 1200
+MAX_WAIVED = 2
+JOBS_PER_ROW = 2
+# Test times of the last coverage run order each row's cases shortest first
+TIMINGS = BUILD.parent / "sim-cov" / "timings.json"
 
 
 def rows():
@@ -50,9 +55,10 @@ def run_row(row):
     target.write_text("".join(lines))
 
     config, module = row["test"].split(":")
-    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS="2",
-               NT_CCACHE_DIR=str(BUILD.parent / "ccache"))
-    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", "1"]
+    env = dict(os.environ, NT_BUILD=str(work / "build"), NT_BUILD_JOBS=str(JOBS_PER_ROW),
+               NT_TIMINGS=str(TIMINGS),
+               NT_CCACHE_DIR=os.environ.get("NT_CCACHE_DIR", str(BUILD.parent / "ccache")))
+    command = [sys.executable, "dv/run.py", config, "-k", module, "-j", str(JOBS_PER_ROW), "--first-fail"]
     try:
         built = subprocess.run(command + ["--build-only"], cwd=work, env=env,
                                capture_output=True, timeout=TIME_LIMIT)
@@ -62,23 +68,35 @@ def run_row(row):
                              capture_output=True, text=True, timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
         return row, "time-out (no kill)"
-    (work / "result.txt").write_text(ran.stdout)
-    return row, "killed" if ran.returncode != 0 else "survived"
+    (work / "result.txt").write_text(ran.stdout + ran.stderr)
+    # Only a failing test kills; a crash of the runner itself is no kill
+    summary = re.search(r"^run\.py: \d+ tests, (\d+) unexpected failures$", ran.stdout, re.M)
+    if summary is None:
+        return row, "run error (no kill)"
+    if int(summary.group(1)) > 0:
+        return row, "killed"
+    return row, "survived"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--all", action="store_true", help="also the rows of units not yet in CI")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
-    selected = [row for row in rows() if row["unit"] in active_units()]
+    table = rows()
+    waivers = [row["id"] for row in table if row.get("waiver", "").strip()]
+    if len(waivers) > MAX_WAIVED:
+        print(f"mutants: {len(waivers)} rows waived ({', '.join(waivers)}), at most {MAX_WAIVED} allowed")
+        return 1
+    selected = [row for row in table if args.all or row["unit"] in active_units()]
     if args.ids:
         selected = [row for row in selected if row["id"] in args.ids]
     if not selected:
         print("mutants: no rows for the active units")
         return 1
-    jobs = max(1, args.jobs // 2)
+    jobs = max(1, args.jobs // JOBS_PER_ROW)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(run_row, selected))
 
@@ -90,8 +108,10 @@ def main():
         note = f" waived: {row['waiver']}" if waived and outcome == "survived" else ""
         print(f"{row['id']}  {row['unit']:9s} {outcome:22s} {row['test']:24s} {row['file']}:{row['line']}{note}")
     gone = sum(outcome == "line gone" for _, outcome in results)
+    survived = sum(outcome == "survived" for _, outcome in results)
+    waived = sum(outcome == "survived" and bool(row.get("waiver", "").strip()) for row, outcome in results)
     print(f"mutants: {len(results)} run, {sum(o == 'killed' for _, o in results)} killed, "
-          f"{gone} with their line gone, {bad} not accepted")
+          f"{survived} survived ({waived} waived), {gone} with their line gone, {bad} not accepted")
     return 1 if bad else 0
 
 
