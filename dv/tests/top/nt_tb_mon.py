@@ -316,6 +316,7 @@ async def sc_adc_sat(bench):
 
 async def sc_chk_lol(bench):
     bench.adc_source = bench.loop_word
+    await bench.commit_loopback_set()
     await bench.write(bench.regs.addr("CHK_CTRL"), 0)
     await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
     await bench.run(30)

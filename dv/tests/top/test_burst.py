@@ -40,6 +40,7 @@ async def open_bench(dut, name, seed, max_cycles):
     bench.adc_source = bench.loop_word
     bench.tx_source = lambda cycle: bench.random_host()
     await bench.start()
+    await bench.commit_loopback_set()
     await bench.write(bench.regs.addr("CHK_CTRL"), 15)
     await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
     await bench.run(LOCK_WORDS)

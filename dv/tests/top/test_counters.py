@@ -44,6 +44,7 @@ async def checker_bench(dut, name, seed):
     bench = MonBench(dut, name, seed, 800)
     bench.adc_source = bench.loop_word
     await bench.start()
+    await bench.commit_loopback_set()
     await bench.write(bench.regs.addr("CHK_CTRL"), 15)
     await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
     await bench.run(30)

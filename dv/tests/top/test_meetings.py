@@ -5,7 +5,7 @@
 import cocotb
 import numpy as np
 
-from nt_ref import CoefSet, SRC_PRBS31
+from nt_ref import RESET_SET, SRC_PRBS31, CoefSet
 from nt_ref_mon import BankState, bank_cycle
 from nt_tb_loops import slice_fields, slice_word
 from nt_tb_mon import (ALL_FROZEN, HOST_DELAY, IRQ_DELAY, SNAP_BITS, IrqBench,
@@ -15,7 +15,8 @@ from nt_tb_mon import (ALL_FROZEN, HOST_DELAY, IRQ_DELAY, SNAP_BITS, IrqBench,
 SEED = 1281
 VGA_BIT = 1 << 27
 NEW_SET = CoefSet(a=77, vga=10, ctle=5)
-RESET_VGA = 32
+RESET_VGA = RESET_SET.vga
+RESET_CTLE = RESET_SET.ctle
 STUCK_SLICE = 5
 STUCK_SHIFT = 40
 
@@ -83,9 +84,10 @@ async def restore_commit(dut, name, seed, scenario, int_name):
     # held one cycle: CTLE from cycle request + 2, COMMIT_DONE set at the
     # end of request + 1
     ctle = [bench.ctle_log[request + k] for k in range(4)]
-    bench.expect(ctle == [0, 0, NEW_SET.ctle, NEW_SET.ctle],
+    wanted = [RESET_CTLE, RESET_CTLE, NEW_SET.ctle, NEW_SET.ctle]
+    bench.expect(ctle == wanted,
                  f"o_ctle_code in cycles {request} to {request + 3}",
-                 [0, 0, NEW_SET.ctle, NEW_SET.ctle], ctle)
+                 wanted, ctle)
     rise = first_irq(bench)
     bench.expect(rise == request + 1 + IRQ_DELAY, "o_irq of COMMIT_DONE",
                  f"from cycle {request + 1 + IRQ_DELAY}", rise)
@@ -311,11 +313,12 @@ async def test_clear_and_checker_counts(dut):
     """CLR_CNT and the checker counts: words from c - 1 on are counted."""
     bench = open_bench(dut, "test_clear_and_checker_counts", SEED + 6)
     await bench.start()
-    clear = 90
+    clear = 180
     symbols = {clear - 3: 1, clear - 2: 2, clear - 1: 3, clear: 4}
 
     async def scenario(bench):
         bench.adc_source = bench.loop_word
+        await bench.commit_loopback_set()
         await bench.write(bench.regs.addr("CHK_CTRL"), 15)
         await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
         for host, count in symbols.items():
@@ -479,7 +482,7 @@ def snapshot_plan(events):
         commits = [steps[index] + 2 for index, _, commit in events if commit]
 
         def check(bench, steps, banks):
-            state = BankState(CoefSet(), CoefSet(), CoefSet(), CoefSet())
+            state = BankState(RESET_SET, RESET_SET, RESET_SET, RESET_SET)
             last = max(forces) + 1
             for cycle in range(last + 1):
                 live = CoefSet(vga=bench.vga_log[cycle + 1])
@@ -558,8 +561,8 @@ async def test_shadow_write_and_held_commit(dut):
                  "access cycles", (request - 1, request + 1),
                  (commit.access_cycle, write.access_cycle))
     ctle = [bench.ctle_log[request + k] for k in (1, 2)]
-    bench.expect(ctle == [0, NEW_SET.ctle], "o_ctle_code around the held "
-                 "commit", [0, NEW_SET.ctle], ctle)
+    bench.expect(ctle == [RESET_CTLE, NEW_SET.ctle], "o_ctle_code around "
+                 "the held commit", [RESET_CTLE, NEW_SET.ctle], ctle)
     await bench.set_ctrl(seq_en=0)
     committed = await bank_words(bench, "COMMITTED")
     shadow = await bench.read(h1_addr)
@@ -613,6 +616,7 @@ async def test_command_bits_together(dut):
     await bench.start()
     regs = bench.regs
     bench.adc_source = bench.loop_word
+    await bench.commit_loopback_set()
     await bench.write(regs.addr("CHK_CTRL"), 15)
     await bench.set_ctrl(tx_src=SRC_PRBS31, chk_pat=1, chk_en=1)
     await bench.run(30)

@@ -11,19 +11,22 @@ from nt_tb_mon import ERR_AT_MON, MonBench, read_at, run_polling, write_at
 SEED = 1241
 
 
-async def open_bench(dut, name, seed, max_cycles, noise):
+def mon_word(bench, mse_win, dwell=4):
+    return bench.regs.put("MON_CTRL", "EYE_DWELL", dwell,
+                          bench.regs.put("MON_CTRL", "MSE_WIN", mse_win))
+
+
+async def open_bench(dut, name, seed, max_cycles, noise, mse_win=0):
     bench = MonBench(dut, name, seed, max_cycles)
     bench.noise = noise
     bench.adc_source = bench.noisy_loop_word
     bench.tx_source = lambda cycle: bench.random_host()
     await bench.start()
+    # the window size before the first window opens, 14 cycles after reset
+    await bench.write(bench.regs.addr("MON_CTRL"), mon_word(bench, mse_win))
+    await bench.commit_loopback_set()
     await bench.set_ctrl(tx_src=SRC_PRBS31)
     return bench
-
-
-def mon_word(bench, mse_win, dwell=4):
-    return bench.regs.put("MON_CTRL", "EYE_DWELL", dwell,
-                          bench.regs.put("MON_CTRL", "MSE_WIN", mse_win))
 
 
 def poll_addresses(bench):
@@ -117,7 +120,7 @@ async def test_snr_at_zero_mse(dut):
 async def test_mse_window_change(dut):
     """MSE_WIN lowered and raised inside a window, and at its first cycle."""
     bench = await open_bench(dut, "test_mse_window_change", SEED + 3, 3000,
-                             4.0)
+                             4.0, mse_win=2)
     addr = bench.regs.addr("MON_CTRL")
     await bench.write(addr, mon_word(bench, 2))
     await run_polling(bench, 300, poll_addresses(bench))
@@ -159,7 +162,7 @@ async def test_mse_window_change(dut):
 async def test_snr_levels_commit(dut):
     """A commit of new levels between a window's close and its MSE pulse."""
     bench = await open_bench(dut, "test_snr_levels_commit", SEED + 4, 2000,
-                             3.0)
+                             3.0, mse_win=2)
     await bench.write(bench.regs.addr("MON_CTRL"), mon_word(bench, 2))
     await run_polling(bench, 300, poll_addresses(bench))
     estimator = bench.mse_model()
