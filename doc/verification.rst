@@ -626,8 +626,8 @@ Results
 The results below were measured on the full-size ``nt_top`` with
 ``python dv/run.py top -k <module> --no-build -j 1``. Every failure is an open
 disagreement between the RTL and the specification, or a test access net
-that this build does not provide. The seven modules simulated 48,287 cycles in
-175 s of test time, the longest case being ``test_eye::test_eye_full_scans``
+that this build does not provide. The seven modules simulated 50,483 cycles in
+121 s of test time, the longest case being ``test_eye::test_eye_full_scans``
 with 5,630 cycles.
 
 .. table:: Monitor and register results
