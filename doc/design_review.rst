@@ -116,8 +116,13 @@ The findings of the first review are listed below.
      - high
      - Candidate promoted only after a clean period. Restore when signal
        detect returns, with loops held while waiting. Fallback to the committed
-       set after repeated rollbacks.
-     - ``test_faults::test_fault_before_capture`` (fails before its fault is
+       set after repeated rollbacks. The run of rollbacks ends only after one
+       clean period in tracking, so a fault that recurs soon after every
+       recovery still ends in a fallback.
+     - ``test_seq::test_seq_streak_fallback`` (signal loss soon after each
+       tracking entry ends in a fallback to the committed set, every rollback
+       checked against the streak rule).
+       ``test_faults::test_fault_before_capture`` (fails before its fault is
        injected, see the known issues). ``test_faults::test_fault_campaign``
        (three injections, recovery in under 2,400 cycles, no hang).
    * - DR-10
@@ -192,8 +197,12 @@ The cases of the second reading are listed below.
      - high
      - A restore takes the mode, m, every frozen tap and c(m-1) from the
        committed bank. A commit also copies the committed bank to last-good and
-       discards the candidate.
-     - ``test_seq::test_seq_commit_rollback``.
+       discards the candidate. A sequencer restart drops the pending candidate,
+       so no set captured before it is promoted after it.
+     - ``test_seq::test_seq_commit_rollback``,
+       ``test_seq::test_seq_restart_stages`` (restart in every stage under
+       traffic, no command, bank, slice or phase change after the first
+       RESET cycle).
    * - DR-16
      - With a 1,024-cycle MSE window, a candidate captured 100 cycles after
        divergence began was promoted before the first fully bad window closed,
@@ -202,7 +211,11 @@ The cases of the second reading are listed below.
      - The clean period exceeds the worst-case detection time: two full
        windows of the slowest detector, the windows its hysteresis needs and
        the pipeline depth.
-     - ``test_faults::test_fault_before_capture`` (in the suite, failing
+     - ``test_seq::test_seq_fault_in_clean_period`` (a fault that starts
+       inside the clean period of a pending candidate and one that starts 8
+       cycles before a capture, with every promotion and every last-good value
+       checked against the capture and fault cycles).
+       ``test_faults::test_fault_before_capture`` (in the suite, failing
        before its fault is injected, see the known issues).
    * - DR-17
      - A stuck ADC slice lowered the all-slice mean magnitude, so every healthy

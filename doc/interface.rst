@@ -171,7 +171,8 @@ registers shows there one cycle after the unit's own output changes. A command
 bit is a one-cycle pulse in the access phase of its write. An access whose
 setup phase is in the last reset cycle completes in the first cycle after reset
 with the reset values. ``o_prdata`` and ``o_pslverr`` are zero outside access
-phases. A write with no strobe changes nothing and gives no error.
+phases. A write with no strobe to a register that can be written (RW, WO or
+W1C) changes nothing and gives no error.
 
 Interrupt
 ---------
@@ -289,7 +290,9 @@ Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 Requests that meet
 ------------------
 
-Several writers can meet on the live bank in one cycle. The outcome is fixed:
+Several writers can meet on the live bank in one cycle. A commit meets the
+other requests in the cycle after its ``CMD.COMMIT`` access phase, in which it
+would change the banks. The outcome is fixed:
 
 .. table:: Live-bank arbitration
 
@@ -328,7 +331,20 @@ Other meetings on one resource:
 - a hardware set and an APB write-one-to-clear of the same ``INT_STATUS`` bit in
   one cycle: the bit stays set;
 - a ``CMD.CLR_CNT`` and a counter increment in one cycle: the counter is cleared
-  and the increment is lost.
+  and the increment is lost;
+- a SHADOW write and a commit being applied in one cycle (a held commit meets
+  the first SHADOW write that can follow its ``CMD.COMMIT``): the commit copies
+  the shadow bank as it stood at the end of the ``CMD.COMMIT`` access phase,
+  and the write lands in the shadow bank only;
+- a SLICE write and a capture, promote, restore or fallback in one cycle: the
+  write loads the live, host, candidate and last-good copies of its slice, and
+  the command acts on every other slice;
+- a commit and a capture or promote in one cycle: the commit wins for the
+  coefficient banks as above, and the slice and integrator copies, which a
+  commit does not touch, take the capture or promote as usual;
+- a ``CMD.SEQ_RESTART`` and a snapshot command in one cycle: the command is
+  applied and the restart follows (section `Sequencer`_);
+- several command bits in one ``CMD`` write: each acts as if written alone.
 
 
 Receive datapath
@@ -674,9 +690,13 @@ Loss of signal, loss of lock or divergence restores the last-good bank and
 reacquires. After a loss of signal the restore is applied when signal detect
 returns, and the CDR, VGA and adaptation are held while the lane waits. Loss of
 lock reacquires from CDR acquisition and divergence from staged adaptation.
-After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without reaching tracking,
-the sequencer falls back to the committed bank with a zeroed integrator, counts
-the event and starts again from signal detect.
+After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without settling in
+tracking, the next rollback falls back to the committed bank with a zeroed
+integrator, counts the event and starts again from signal detect. The lane
+settles when it has been in tracking for one clean period in a row with no MSE
+window above ``GUARD.MSE_LIMIT``. Reaching tracking alone does not end the
+run of rollbacks, so a fault that recurs soon after every recovery ends in a
+fallback.
 
 The clean period is max(``snap_clean`` x 256, 2^(E+5) + 32) cycles, with E
 the largest of ``MON_CTRL.MSE_WIN``, ``CDR_LOCK1.WIN`` and ``SIGDET.WIN``.
@@ -685,6 +705,17 @@ the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
 ``SEQ_STATUS`` and ``CMD.SEQ_RESTART`` does not. The exact rules are in the
 nt_seq Start-up and Recovery document, section Sequencer rules.
+
+A ``CMD.SEQ_RESTART`` whose access phase is in cycle t puts the sequencer in
+its first state (``SEQ_STATUS.STATE`` 1) from cycle t + 1 to t + 16. In these
+16 cycles the CDR, the VGA, the slice adaptation and the coefficient
+adaptation are all off and no snapshot command is issued, and from cycle t + 17
+the lane starts again at signal detect. A snapshot command issued in cycle t
+is applied at the end of cycle t, and an adaptation step decided in cycle t
+lands at the end of cycle t + 1. No step, capture, promotion, restore or
+fallback decided before the restart lands after cycle t + 1, and the candidate
+pending at the restart is never promoted. Setting ``CTRL.SEQ_EN`` leads through
+the same 16 cycles.
 
 With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,

@@ -202,11 +202,16 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-309   ``CMD.SEQ_RESTART`` in STAGE0 with a read in the next cycle,
+   test_seq            307-312   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
-                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field
+                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
+                                 Then, probing the command and bank nets of ``nt_top``: signal
+                                 loss soon after each tracking entry with every rollback
+                                 checked against the streak rule, a restart in each state from
+                                 VGA to TRACK and a reset in STAGE1, and faults inside the
+                                 clean period and just before a capture
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice

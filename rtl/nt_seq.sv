@@ -9,7 +9,8 @@ module nt_seq
   import nt_regs_pkg::MSE_W;
 #(
     parameter int STAGE_WINDOWS = 8,
-    parameter int PIPE_DEPTH    = 32
+    parameter int PIPE_DEPTH    = 32,
+    parameter int DRAIN_CYCLES  = 16
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -189,6 +190,7 @@ module nt_seq
   logic [FIELD_W-1:0] timeout_field;
   logic [TIMER_W-1:0] timeout_limit;
   logic               time_up;
+  logic               drained;
   logic               stage_done;
   logic               restart_timer;
 
@@ -204,6 +206,7 @@ module nt_seq
 
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
+  assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
   assign stage_done    = timer_r >= dwell_r && mse_ok_r && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin
@@ -266,8 +269,10 @@ module nt_seq
       state_nxt = ST_RESET;
     end else if (!snap_busy) begin
       case (state_r)
+        // Every loop stays off until the requests of the adaptation engine
+        // and the slice and CDR pipelines from before the restart have drained.
         ST_RESET: begin
-          state_nxt = ST_SIGDET;
+          if (drained) state_nxt = ST_SIGDET;
         end
 
         ST_SIGDET: begin
@@ -357,7 +362,7 @@ module nt_seq
   end
 
   assign entering      = state_nxt != state_r;
-  assign restart_timer = entering || timeout || restore || fallback;
+  assign restart_timer = entering || timeout || restore || fallback || (i_enable && i_restart);
   assign clear_mse     = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
   assign disarm        = restore || fallback || state_nxt inside {ST_IDLE, ST_RESET};
 
@@ -372,7 +377,9 @@ module nt_seq
   // ===========================================================================
   // Candidate and rollback streak
   // ===========================================================================
-  logic track_next;
+  logic               track_next;
+  logic [CLEAN_W-1:0] run_r;
+  logic               settled;
 
   assign track_next = state_nxt == ST_TRACK;
 
@@ -399,8 +406,22 @@ module nt_seq
     end
   end
 
+  // The streak is kept until TRACK has run one clean period with no MSE
+  // fault, so a fault that recurs soon after TRACK still ends in a fallback.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || fallback || track_next || state_nxt inside {ST_IDLE, ST_RESET}) begin
+    if (!i_rst_n || !track_next) begin
+      run_r <= '0;
+    end else if (state_r != ST_TRACK || mse_high_r) begin
+      run_r <= CLEAN_W'(1);
+    end else if (run_r != CLEAN_MAX) begin
+      run_r <= run_r + 1'b1;
+    end
+  end
+
+  assign settled = state_r == ST_TRACK && track_next && !mse_high_r && run_r >= period_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fallback || settled || state_nxt inside {ST_IDLE, ST_RESET}) begin
       streak_r <= '0;
     end else if (restore && streak_r != STREAK_MAX) begin
       streak_r <= streak_r + 1'b1;
@@ -568,6 +589,21 @@ module nt_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_IDLE |-> {o_cdr_en, o_cdr_track, o_adapt_en, o_slice_adapt_en, o_hold}
         == {i_manual_cdr_en, i_manual_track, i_manual_adapt, i_manual_slice, 1'b0});
+
+  a_streak_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_TRACK && track_next && !settled |=> $stable(
+      streak_r
+  ));
+
+  a_reset_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RESET |-> !o_cdr_en && !o_adapt_en && !o_vga_en && !o_slice_adapt_en && !o_hold
+        && o_snap == '0);
+
+  a_reset_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RESET && state_nxt == ST_SIGDET |-> timer_r == TIMER_W'(DRAIN_CYCLES));
 
   a_hold_only_los :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> state_r == ST_LOS);

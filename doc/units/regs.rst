@@ -102,7 +102,7 @@ writes, so an access that starts in cycle t + 1 already sees its effect.
    INT_STATUS write                bits written as one cleared at the end of cycle t
    CMD write                       ``o_cmd`` bit high in cycle t only
    SLICE write                     ``o_slice_wr_offset`` or ``o_slice_wr_gain`` high in cycle t
-   CMD.COMMIT                      ``o_commit`` high in cycle t, or t + 1 when held
+   CMD.COMMIT                      ``o_commit`` high in cycle t + 1, or t + 2 when held
    ==============================  ==================================================================
 
 ``o_prdata`` and ``o_pslverr`` are zero outside access phases. Write data is
@@ -119,23 +119,31 @@ a reset cycle is stretched, and it keeps its captured data until
 Commit
 ======
 
-A write of one to ``CMD.COMMIT`` in cycle t loads the committed bank from the
-shadow bank and drives ``o_commit`` in cycle t, so the committed and live banks
-take the new set at the same clock edge. If ``i_restore`` or ``i_fallback`` is
-high in cycle t, the commit is held: ``o_commit`` stays low, the committed bank
-keeps its old value for the restore or fallback, and ``STATUS.COMMIT_PEND`` is
-high in cycle t + 1. The commit is applied in cycle t + 1. If the sequencer
-raised a restore or fallback again in that cycle, the commit would stay held
-until the first free cycle, and an assertion flags this case.
+A write of one to ``CMD.COMMIT`` in cycle t is registered, so the request
+has a whole cycle to fan out to every bank flop. In cycle t + 1 the unit loads
+the committed bank from the shadow bank and drives ``o_commit``, so the
+committed and live banks take the new set at the same clock edge. If
+``i_restore`` or ``i_fallback`` is high in cycle t + 1, the commit is held:
+``o_commit`` stays low, the committed bank keeps its old value for the restore
+or fallback, and ``STATUS.COMMIT_PEND`` is high in cycle t + 2. The commit is
+applied in cycle t + 2. If the sequencer raised a restore or fallback again in
+that cycle, the commit would stay held until the first free cycle, and an
+assertion flags this case.
 
-.. table:: Commit meeting a restore
+The shadow bank cannot change between the write and the commit, because the
+next access phase is in cycle t + 2 at the earliest and a SHADOW write acts at
+the end of its access phase. A held commit applied in cycle t + 2 therefore
+copies the shadow bank of cycle t + 1, and a SHADOW write in that access phase
+lands in the shadow bank only.
+
+.. table:: Commit meeting a restore (CMD.COMMIT access phase in cycle t)
 
    =====  =========  ============  ===========  ===================
    Cycle  Sequencer  ``o_commit``  COMMIT_PEND  Live bank at end
    =====  =========  ============  ===========  ===================
-   t      restore    0             0            restored set
-   t + 1  none       1             1            committed set
-   t + 2  none       0             0            committed set
+   t + 1  restore    0             0            restored set
+   t + 2  none       1             1            committed set
+   t + 3  none       0             0            committed set
    =====  =========  ============  ===========  ===================
 
 ``o_commit_bank`` is the committed bank as it stands at the end of the cycle,
@@ -172,7 +180,8 @@ The map leaves the points below open, and the unit decides them as stated.
          with the live bank. A restore that holds a commit reads the previous
          committed bank.
    5     STATUS.COMMIT_PEND is high only in the cycle after a commit met a
-         restore or fallback.
+         restore or fallback, and a read shows it when its setup phase is in
+         that cycle.
    6     INT_STATUS.ROLLBACK is set by every restore and FALLBACK by every
          fallback request.
    7     A setup phase in the last reset cycle returns the reset values.

@@ -83,12 +83,15 @@ the first top-level instance.
    ``o_link_event``        out  logic             one-cycle pulse in the first TRACK cycle
    ======================  ===  ================  =====================================================
 
-The module has two parameters. ``STAGE_WINDOWS`` (default 8) is the dwell of
-each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is the
-detection pipeline allowance in cycles. It must be at least the delay from an
-ADC word to the last health flag that the word can change. The CDR lock path
+The module has three parameters. ``STAGE_WINDOWS`` (default 8) is the dwell
+of each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is
+the detection pipeline allowance in cycles. It must be at least the delay from
+an ADC word to the last health flag that the word can change. The CDR lock path
 takes 20 cycles (15 to the DFE error stage and 5 to the lock flag), so the
 default leaves 12 cycles for the MSE monitor and the divergence guard.
+``DRAIN_CYCLES`` (default 16) is the length of RESET. It must be at least the
+longest path from a loop enable to the last update that the loop can still
+make after the enable falls (section `Restart`_).
 
 Sequencer rules
 ===============
@@ -111,7 +114,7 @@ SIGDET, VGA, CDR, STAGE0, STAGE1 and LOS.
    Code   State       Purpose
    =====  ==========  =========================================================
    0      IDLE        sequencer disabled, controls follow the CTRL bits
-   1      RESET       first state, one cycle with every loop off
+   1      RESET       first state, ``DRAIN_CYCLES`` cycles with every loop off
    2      SIGDET      wait for signal detect
    3      VGA         wait for the VGA to settle
    4      CDR         CDR acquisition, wait for lock
@@ -172,7 +175,7 @@ Each cycle applies the first rule that matches:
 
 Rules 1 and 2 issue no command. A restart leaves the banks, the datapath, the
 registers and the counts as they are. It clears the rollback streak and drops
-a pending candidate.
+a pending candidate. Section `Restart`_ gives what still lands after it.
 
 State rules
 -----------
@@ -187,7 +190,7 @@ state is described under Rollback.
    ==========  ==================================  ==================================
    State       Condition                           Action
    ==========  ==================================  ==================================
-   RESET       always                              SIGDET
+   RESET       timer >= ``DRAIN_CYCLES``           SIGDET
    SIGDET      ``i_sig_det``                       VGA
    SIGDET      timer >= ``to_sd`` x 256            timeout, stay
    VGA         LOS                                 LOS
@@ -215,17 +218,17 @@ set, the guard is armed and ``i_diverged`` is low. The dwell is
 ``to_adapt`` x 256 above the dwell, or every stage times out.
 
 Every timeout sets ``o_timeout_event`` for one cycle and adds one to
-``o_timeouts``. TRACK is the only state without a timeout. IDLE and RESET do
-not wait, and every state is entered only from RESET or from a waiting state,
-so the sequencer never hangs.
+``o_timeouts``. TRACK is the only state without a timeout. IDLE does not wait,
+RESET leaves after a fixed time, and every state is entered only from RESET or
+from a waiting state, so the sequencer never hangs.
 
 State timer
 -----------
 
 The timer holds the number of cycles spent in the state, including the current
 cycle. It is 1 in the first cycle of a state and restarts at 1 after every
-change of state and after every timeout, restore or fallback, including those
-that return to the same state. It saturates at its maximum. A waiting state
+change of state and after every timeout, restore, fallback or restart,
+including those that return to the same state. It saturates at its maximum. A waiting state
 with timeout field T therefore leaves, or retries, after exactly T x 256
 cycles. With T = 0 it times out in its first cycle, or in its second when it
 was entered by a restore or fallback (rule 3).
@@ -234,7 +237,7 @@ Rollback
 --------
 
 A rollback to state S takes the streak count, the number of restores since
-tracking was last reached:
+the lane last settled in TRACK:
 
 - streak below ``i_max_rollback``: a restore, ``o_rollbacks`` plus one, the
   streak plus one, and the next state is S;
@@ -244,8 +247,19 @@ tracking was last reached:
 With ``i_max_rollback`` zero every rollback is a fallback. After a loss of
 signal the rollback is taken when signal detect returns, so the restore is
 applied with the signal present and the lane starts again from VGA. The streak
-saturates at 15 and is cleared in every cycle whose next state is TRACK, IDLE
-or RESET, and by a fallback.
+saturates at 15.
+
+Reaching TRACK does not clear the streak. The lane settles when it has spent P
+cycles in TRACK in a row with no MSE fault, where P is the clean period of
+section `Candidate rules`_. The run count R is 1 in the first TRACK cycle and in
+the TRACK cycle after an MSE fault, and rises by one per TRACK cycle,
+saturating. The streak is cleared at the end of every TRACK cycle with R >= P
+and no LOS, LOL, DIV or MSE fault, so with no fault it is cleared at the end of
+the P-th TRACK cycle. A fault that recurs before then counts toward the
+fallback, so a fault that returns after every recovery ends in a fallback to
+the committed set after at most ``i_max_rollback`` restores. The streak is
+also cleared by a fallback and in every cycle whose next state is IDLE or
+RESET.
 
 Counts
 ------
@@ -324,6 +338,34 @@ never in consecutive cycles. Before the first promotion after a reset or a
 commit, the last-good bank is the committed bank, so an early rollback
 restores the committed set.
 
+Restart
+-------
+
+A restart (``i_restart`` in cycle t) and the rise of ``i_enable`` out of IDLE
+both lead to RESET, which lasts ``DRAIN_CYCLES`` cycles (t + 1 to t + 16 for a
+restart at the default). A restart in RESET starts the count again. In RESET
+every loop control is low and no command is issued, and the state that follows
+is SIGDET.
+
+A command on ``o_snap`` in cycle t was decided in cycle t - 1 and is applied
+at the end of cycle t, together with the restart. No command is issued in
+cycle t + 1, and a capture or promote after the restart needs a new capture
+decision in TRACK, because the restart drops the pending candidate. A promote
+therefore never moves a candidate captured before the restart to last-good.
+
+The loops stop updating once their enables fall in cycle t + 1. The CDR loop
+and the slice adaptation test their enables in the cycle of every update, and
+a slice window is discarded while its enable is low. The adaptation engine of
+``nt_adapt`` registers its steps, so a step decided in cycle t lands at the end
+of cycle t + 1, and a group visit of a window that closed by cycle t ends by
+cycle t + 9 with its enables low, so it steps nothing. Every request decided
+before the restart has therefore landed by the end of cycle t + 1, and none
+lands after it. The correlator windows and the MSE flag start again from
+empty, and the guard is disarmed until two MSE windows have closed.
+
+A reset of ``i_rst_n`` returns the whole lane to its reset state, so nothing
+from before it lands after it either.
+
 Assertions
 ==========
 
@@ -345,6 +387,9 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_waiting_leaves``       a waiting state at its timeout changes state or times out
    ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
    ``a_idle_manual``          in IDLE the controls equal the CTRL bits
+   ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
+   ``a_reset_drains``         in RESET every loop control and command is low
+   ``a_reset_length``         RESET leaves for SIGDET after exactly ``DRAIN_CYCLES`` cycles
    ``a_hold_only_los``        ``o_hold`` only in LOS
    ``a_outputs_known``        commands, state and controls never unknown out of reset
    =========================  ==================================================================

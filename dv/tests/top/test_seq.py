@@ -1,16 +1,20 @@
 # =============================================================================
-# test_seq.py : sequencer restart, rollback after commit, timeouts
+# test_seq.py : sequencer restart, rollback streak, snapshots, timeouts
 # =============================================================================
 
 import cocotb
 import numpy as np
 
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_tb_adapt import (AdaptBench, amplitude_drop, bring_up,
+                         configure_sequencer, recover, signal_loss,
+                         state_trace)
 from nt_tb_loops import STATE_CODE, LoopBench
 
 SEED = 307
 FAST = 1
 TIMER_UNIT = 256
+DRAIN_CYCLES = 16
 
 CONFIG_REGS = ("CTRL", "SIGDET", "CDR_LOCK0", "CDR_LOCK1", "ADAPT_FREEZE",
                "ADAPT_CTRL", "GUARD", "SEQ_CTRL", "MON_CTRL", "CHK_CTRL",
@@ -112,23 +116,27 @@ async def test_seq_restart(dut):
                  "state before the restart", "STAGE0 or STAGE1",
                  STATE_NAME.get(state, state))
 
-    # restart, then reads in the first and third cycles after it
+    # restart, then reads back to back through the drain and past it
     restart = bench.post(regs.addr("CMD"), regs.const("CMD_SEQ_RESTART_MASK"))
-    first = bench.post(regs.addr("SEQ_STATUS"))
-    second = bench.post(regs.addr("SEQ_STATUS"))
-    await bench.wait(second)
+    reads = [bench.post(regs.addr("SEQ_STATUS")) for _ in range(10)]
+    await bench.wait(reads[-1])
+    first = reads[0]
     bench.expect(first.setup_cycle == restart.access_cycle + 1,
                  "read setup after the restart", restart.access_cycle + 1,
                  first.setup_cycle)
-    seen = regs.get("SEQ_STATUS", "STATE", first.rdata)
-    bench.expect(seen == STATE_CODE["RESET"],
-                 f"SEQ_STATUS.STATE read in the cycle after CMD.SEQ_RESTART "
-                 f"(access cycle {restart.access_cycle})", "1 (RESET)",
-                 f"{seen} ({STATE_NAME.get(seen)})")
-    seen = regs.get("SEQ_STATUS", "STATE", second.rdata)
-    bench.expect(seen in (STATE_CODE["SIGDET"], STATE_CODE["VGA"]),
-                 "SEQ_STATUS.STATE two cycles later", "SIGDET or VGA",
-                 f"{seen} ({STATE_NAME.get(seen)})")
+    leave = restart.access_cycle + DRAIN_CYCLES + 1
+    for read in reads:
+        seen = regs.get("SEQ_STATUS", "STATE", read.rdata)
+        if read.setup_cycle < leave:
+            wanted = {STATE_CODE["RESET"]}
+        else:
+            wanted = {STATE_CODE["SIGDET"], STATE_CODE["VGA"]}
+        bench.expect(seen in wanted,
+                     f"SEQ_STATUS.STATE read {read.setup_cycle - restart.access_cycle} "
+                     f"cycles after CMD.SEQ_RESTART (access cycle "
+                     f"{restart.access_cycle})",
+                     sorted(STATE_NAME[code] for code in wanted),
+                     f"{seen} ({STATE_NAME.get(seen)})")
     for name in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS"):
         wanted = regs.get("SEQ_STATUS", name, status_before)
         seen = regs.get("SEQ_STATUS", name, first.rdata)
@@ -361,3 +369,364 @@ async def test_seq_timeouts(dut):
     events = await bench.read(regs.addr("INT_STATUS"))
     bench.expect(regs.get("INT_STATUS", "TIMEOUT", events) == 1,
                  "INT_STATUS.TIMEOUT", 1, 0)
+
+
+# =============================================================================
+# Probes on the sequencer commands and the banks
+# =============================================================================
+CAPTURE, PROMOTE, RESTORE, FALLBACK = 8, 4, 2, 1
+FIR = {"pre": 0, "main": 21, "post1": 0, "post2": 0}
+START_LEVELS = (-480, -160, 160, 480)
+MSE_LIMIT = 1024
+MSE_WIN = 2
+SNAP_INTERVAL = 4
+SNAP_CLEAN = 1
+
+
+async def loose_lock(bench):
+    """No window is bad to the lock detector.
+
+    The ADC phase of this bench does not follow the PI code, so the integrator
+    wanders and lock would drop at random. The faults here act through signal
+    detect and the MSE only.
+    """
+    await bench.write(bench.regs.addr("CDR_LOCK0"), 0xFFFFFFFF)
+
+
+def clean_period(snap_clean, windows):
+    """Clean period P of the sequencer rules from the register fields."""
+    return max(snap_clean * TIMER_UNIT, 2 ** (max(windows) + 5) + 32)
+
+
+class ProbeBench(AdaptBench):
+    """AdaptBench that records nt_top's own command and bank nets each cycle.
+
+    A record is (cycle, state, snap, mse_high, live, lastgood, committed,
+    slices, pi code). mse_high is the MSE fault that the sequencer sees in
+    the cycle, from the window that closed in the cycle before.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        super().__init__(dut, test, seed, max_cycles)
+        self.records = []
+        self.mse_limit = MSE_LIMIT
+        self.window_high = False
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if reset:
+            self.records = []
+            self.window_high = False
+            return
+        dut = self.dut
+        slices = (int(dut.slice_live_offset.value),
+                  int(dut.slice_live_gain.value))
+        self.records.append((self.cycle, int(dut.seq_state.value),
+                             int(dut.snap.value), self.window_high,
+                             int(dut.live_bank.value),
+                             int(dut.lastgood_bank.value),
+                             int(dut.commit_bank.value), slices,
+                             int(dut.o_pi_code.value)))
+        self.window_high = (int(dut.mse_valid.value) == 1
+                            and int(dut.mse.value) > self.mse_limit)
+
+    def pulses(self, kind, since=0):
+        return [record[0] for record in self.records
+                if record[0] >= since and record[2] & kind]
+
+    def at(self, cycle):
+        first = self.records[0][0]
+        return self.records[cycle - first]
+
+    async def until_pulse(self, kind, limit, label):
+        start = self.cycle
+        while self.cycle - start < limit:
+            await self.step()
+            if self.records[-1][2] & kind:
+                return self.cycle
+        states = sorted({(record[1], record[3]) for record in
+                         self.records[-limit:]})
+        self.fail(f"{label}: command pulse within {limit} cycles (states "
+                  f"and MSE faults seen: {states}, commands "
+                  f"{[(r[0], r[2]) for r in self.records if r[2]][-6:]})",
+                  f"snap bit {kind}", "none")
+
+
+def check_streak(bench, max_rollback, period):
+    """Replay the streak rule over the records and compare every rollback.
+
+    Returns the rollbacks as (cycle, kind, TRACK entries since the previous
+    fallback).
+    """
+    streak = 0
+    run = 0
+    entries = 0
+    rollbacks = []
+    bench.settled_streaks = []
+    for record, after in zip(bench.records, bench.records[1:]):
+        state, next_state, high = record[1], after[1], record[3]
+        track, track_next = STATE_CODE["TRACK"], next_state == STATE_CODE["TRACK"]
+        if after[2] & (RESTORE | FALLBACK):
+            wanted = "fallback" if streak >= max_rollback else "restore"
+            seen = "fallback" if after[2] & FALLBACK else "restore"
+            bench.expect(seen == wanted,
+                         f"rollback decided in cycle {record[0]} with streak "
+                         f"{streak} and SEQ_CTRL.MAX_ROLLBACK {max_rollback}",
+                         wanted, seen)
+            rollbacks.append((after[0], seen, entries))
+            if seen == "fallback":
+                streak = 0
+                entries = 0
+            else:
+                streak = min(streak + 1, 15)
+        settled = state == track and track_next and not high and run >= period
+        if settled and streak:
+            bench.settled_streaks.append((record[0], streak))
+        if settled or next_state in (STATE_CODE["IDLE"], STATE_CODE["RESET"]):
+            streak = 0
+        if not track_next:
+            run = 0
+        elif state != track or high:
+            run = 1
+            entries += state != track
+        else:
+            run += 1
+    return rollbacks
+
+
+# =============================================================================
+# A fault that recurs just after TRACK ends in a fallback
+# =============================================================================
+@cocotb.test()
+async def test_seq_streak_fallback(dut):
+    """Signal loss soon after every TRACK entry, once after a settled run."""
+    bench = ProbeBench(dut, "test_seq_streak_fallback", SEED + 3,
+                       max_cycles=26000)
+    await bench.start()
+    await bench.set_fir(**FIR)
+    max_rollback = 3
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT, max_rollback=max_rollback)
+    await loose_lock(bench)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 5000, "start-up")
+    period = clean_period(SNAP_CLEAN, (MSE_WIN, 0, 0))
+
+    # fault right after TRACK, except in the second round
+    for number, settle in enumerate((False, True, False, False)):
+        if number:
+            sample = await bench.watch(
+                6000, stop=lambda sample: sample[1] == STATE_CODE["TRACK"])
+            bench.expect(sample is not None
+                         and sample[1] == STATE_CODE["TRACK"],
+                         f"round {number}: TRACK again (states "
+                         f"{state_trace(bench)})", "TRACK", sample)
+        if settle:
+            await bench.run(2 * period)
+        bench.fault = signal_loss
+        await bench.run(120)
+        bench.fault = None
+        await bench.watch(200)
+
+    rollbacks = check_streak(bench, max_rollback, period)
+    fallbacks = [entry for entry in rollbacks if entry[1] == "fallback"]
+    bench.expect(any(entries > 0 for _, _, entries in fallbacks),
+                 f"a fallback after TRACK was reached (rollbacks as (cycle, "
+                 f"kind, TRACK entries since the last fallback): {rollbacks})",
+                 "at least one", "none")
+    bench.expect(bench.settled_streaks,
+                 f"a settled TRACK run that cleared a streak (rollbacks "
+                 f"{rollbacks})", "at least one", "none")
+    for cycle, kind, _ in fallbacks:
+        record = bench.at(cycle + 1)
+        bench.expect(record[4] == bench.at(cycle)[6],
+                     f"LIVE after the fallback in cycle {cycle}",
+                     "the committed bank", "another set")
+
+    # the lane still comes back
+    await recover(bench, bench.cycle, "after the last fault")
+    dut._log.info(f"rollbacks {rollbacks}, streaks cleared by a settled run "
+                  f"{bench.settled_streaks}")
+
+
+# =============================================================================
+# Restart in every stage, and a reset in mid-adaptation
+# =============================================================================
+def check_drain(bench, restart, until, label):
+    """Nothing decided before a restart in cycle restart lands after t + 1.
+
+    The records from the cycle after the restart up to the cycle before
+    until (or the last record) are checked.
+    """
+    first = restart + 1
+    records = [record for record in bench.records
+               if record[0] >= first and (until is None or record[0] < until)]
+    bench.expect(len(records) > DRAIN_CYCLES + 2,
+                 f"{label}: cycles recorded after the restart",
+                 f"more than {DRAIN_CYCLES + 2}", len(records))
+    for record in records[:DRAIN_CYCLES]:
+        bench.expect(record[1] == STATE_CODE["RESET"],
+                     f"{label}: state in cycle {record[0]}", "RESET",
+                     STATE_NAME.get(record[1], record[1]))
+        bench.expect(record[2] == 0, f"{label}: command in cycle {record[0]}",
+                     0, record[2])
+    bench.expect(records[DRAIN_CYCLES][1] != STATE_CODE["RESET"],
+                 f"{label}: state in cycle {records[DRAIN_CYCLES][0]}",
+                 "past RESET", "RESET")
+
+    # banks, slices and phase still until their loops run again
+    vga = next((record[0] for record in records
+                if record[1] >= STATE_CODE["VGA"]), records[-1][0] + 1)
+    cdr = next((record[0] for record in records
+                if record[1] >= STATE_CODE["CDR"]), records[-1][0] + 1)
+    base = bench.at(first + 1)
+    for record in records[1:]:
+        for index, what, limit in ((4, "LIVE", vga), (5, "LASTGOOD", vga),
+                                   (7, "slices", vga), (8, "PI code", cdr)):
+            if record[0] <= limit:
+                bench.expect(record[index] == base[index],
+                             f"{label}: {what} in cycle {record[0]} (VGA "
+                             f"from {vga}, CDR from {cdr})",
+                             f"as in cycle {first + 1}", "changed")
+
+    # a promote after the restart moves a candidate captured after it
+    for promote in bench.pulses(PROMOTE, since=first):
+        if until is not None and promote >= until:
+            break
+        captures = [cycle for cycle in bench.pulses(CAPTURE) if cycle < promote]
+        bench.expect(captures and captures[-1] > restart,
+                     f"{label}: capture behind the promote in cycle {promote}",
+                     f"after {restart}", captures[-1:])
+
+
+@cocotb.test()
+async def test_seq_restart_stages(dut):
+    """CMD.SEQ_RESTART in every stage under traffic, then a reset."""
+    bench = ProbeBench(dut, "test_seq_restart_stages", SEED + 4,
+                       max_cycles=40000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 5000, "start-up")
+
+    # each restart is followed by the stage of the next one
+    restarts = []
+    for number, stage in enumerate(("TRACK", "STAGE0", "STAGE1", "VGA", "CDR",
+                                    "TRACK")):
+        code = STATE_CODE[stage]
+        sample = await bench.watch(6000, stop=lambda sample, code=code:
+                                   sample[1] == code)
+        bench.expect(sample is not None and sample[1] == code,
+                     f"restart {number}: state {stage} (states "
+                     f"{state_trace(bench)})", stage, sample)
+        if stage == "TRACK":
+            # inside the clean period of a pending candidate
+            await bench.until_pulse(CAPTURE, 6000, f"restart {number}: capture")
+            await bench.run(100)
+        restart = bench.post(regs.addr("CMD"),
+                             regs.const("CMD_SEQ_RESTART_MASK"))
+        await bench.wait(restart)
+        seen = bench.at(restart.access_cycle)[1]
+        restarts.append((restart.access_cycle,
+                         f"restart {number} in {STATE_NAME.get(seen, seen)} "
+                         f"at {restart.access_cycle}"))
+    await bench.watch(4000, stop=lambda sample:
+                      sample[1] >= STATE_CODE["STAGE0"])
+    for (cycle, label), after in zip(restarts, restarts[1:] + [(None, "")]):
+        check_drain(bench, cycle, after[0], label)
+    await recover(bench, restarts[-1][0], restarts[-1][1])
+
+    # full reset in STAGE1, then a cold start
+    await bench.command("SEQ_RESTART")
+    await bench.watch(6000, stop=lambda sample:
+                      sample[1] == STATE_CODE["STAGE1"])
+    await bench.reset(3)
+    await bench.run(40)
+    reset = bench.records[0]
+    for record in bench.records:
+        bench.expect(record[1] == STATE_CODE["IDLE"] and record[2] == 0
+                     and record[4] == reset[4] and record[5] == reset[5],
+                     f"after the reset: cycle {record[0]}",
+                     "IDLE, no command, banks still", record[1:3])
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 5000, "after the reset")
+    await recover(bench, 0, "after the reset")
+
+
+# =============================================================================
+# A fault inside the clean period of the next candidate
+# =============================================================================
+def check_promotions(bench, faults):
+    """No candidate captured during a fault is promoted."""
+    captures = bench.pulses(CAPTURE)
+    for promote in bench.pulses(PROMOTE):
+        before = [cycle for cycle in captures if cycle < promote]
+        if not before:
+            continue
+        for start, end in faults:
+            bench.expect(not start <= before[-1] <= end,
+                         f"promote in cycle {promote} of the candidate "
+                         f"captured in cycle {before[-1]}",
+                         f"no capture from the fault in cycles {start} to "
+                         f"{end}", "promoted")
+
+
+@cocotb.test()
+async def test_seq_fault_in_clean_period(dut):
+    """Last-good keeps a set from before a fault that starts while pending."""
+    bench = ProbeBench(dut, "test_seq_fault_in_clean_period", SEED + 5,
+                       max_cycles=30000)
+    await bench.start()
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT)
+    await loose_lock(bench)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 5000, "start-up")
+    period = clean_period(SNAP_CLEAN, (MSE_WIN, 0, 0))
+    interval = SNAP_INTERVAL * TIMER_UNIT
+
+    faults = []
+    for number, offset in enumerate((period // 2, -8)):
+        # a promotion first, then the next capture
+        await bench.until_pulse(PROMOTE, 4000, f"fault {number}: promotion")
+        capture = await bench.until_pulse(CAPTURE, 2000,
+                                          f"fault {number}: capture")
+        if offset < 0:
+            capture += interval
+        await bench.run(capture + offset - bench.cycle - 1)
+        start = bench.cycle + 1
+        lastgood = bench.at(bench.cycle)[5]
+        candidates = {bench.at(cycle)[4] for cycle in bench.pulses(CAPTURE)
+                      if cycle < start}
+        bench.fault = amplitude_drop
+        await bench.run(400)
+        bench.fault = None
+        end = bench.cycle
+        faults.append((start, end))
+        label = (f"fault {number} in cycles {start} to {end}, capture at "
+                 f"{capture}")
+        if offset < 0:
+            bench.expect(any(start <= cycle <= end
+                             for cycle in bench.pulses(CAPTURE)),
+                         f"{label}: capture after the fault began",
+                         f"in cycles {start} to {end}", bench.pulses(CAPTURE))
+        restores = [cycle for cycle in bench.pulses(RESTORE | FALLBACK)
+                    if cycle >= start]
+        bench.expect(restores, f"{label}: rollback", "at least one", "none")
+        dut._log.info(f"{label}: {len(candidates)} distinct sets captured "
+                      f"before the fault, rollbacks at {restores}")
+        for record in bench.records:
+            if record[0] >= start and record[5] != lastgood:
+                bench.expect(record[5] in candidates,
+                             f"{label}: LASTGOOD in cycle {record[0]}",
+                             "a set captured before the fault", "another")
+        await recover(bench, start, label)
+
+    check_promotions(bench, faults)
