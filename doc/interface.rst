@@ -346,6 +346,44 @@ Other meetings on one resource:
   applied and the restart follows (section `Sequencer`_);
 - several command bits in one ``CMD`` write: each acts as if written alone.
 
+Test access
+-----------
+
+A meeting of two requests in one cycle, and a counter at its limit, are hard
+to reach from the ports alone. The simulation build therefore makes the nets
+and counters below visible to the testbench, named by their path below
+``nt_top``. A net forced before a rising clock edge and released before the
+next one carries a request in exactly that one cycle. A deposit loads a
+counter, which then counts on from that value.
+These are simulation handles only and no register or port controls them.
+
+.. table:: Nets and counters for forcing and preloading
+
+   ===================================  ===================  =======  ===============================================
+   Path                                 Type                 Access   Use
+   ===================================  ===================  =======  ===============================================
+   ``snap``                             ``snap_cmd_t``       force    snapshot command to every bank owner
+   ``u_adapt.step_valid``               logic                force    adaptation step request of the live bank
+   ``u_adapt.step_up``                  ``coef_mask_t``      force    coefficients stepped up by one LSB
+   ``u_adapt.step_down``                ``coef_mask_t``      force    coefficients stepped down by one LSB
+   ``u_mon.u_chk.err_bits_r``           32 bits              deposit  ``CHK_ERR_BITS``
+   ``u_mon.u_chk.err_words_r``          32 bits              deposit  ``CHK_ERR_WORDS``
+   ``u_mon.u_burst.count_r``            16 x 32 bits         deposit  ``BURST[l]`` in bits 32 l + 31 to 32 l
+   ``u_rxfe.sat_cnt_r``                 32 bits              deposit  ``ADC_SAT_CNT``
+   ``u_tx.underrun_cnt_r``              32 bits              deposit  ``TX_UNDERRUN_CNT``
+   ===================================  ===================  =======  ===============================================
+
+A forced ``snap`` reaches ``nt_adapt``, ``nt_cdr``, ``nt_rxfe`` and
+``nt_regs`` as if the sequencer had issued it, and the sequencer itself does
+not see it. A forced command must keep the rules of the sequencer's own
+commands: at most one per cycle, and no restore or fallback in the cycle after
+a restore or fallback. A forced step acts on the live bank as stated in the
+Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
+``nt_adapt_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
+VGA code), and ``step_up`` and ``step_down`` must not both be set for one
+coefficient. A step request in a cycle with a commit, restore or fallback is
+dropped. A deposited counter saturates at 2^32 - 1 as stated for it.
+
 
 Receive datapath
 ================
@@ -741,8 +779,9 @@ bursts of a word presented in cycle t are included from cycle t + 4, and
 ``CMD.CLR_CNT`` in cycle c discards the words up to c - 3.
 
 ``SNR`` is 65535 if the MSE is 0 and otherwise max(0, rnd(12330 D / 2^16)) with
-D = LOG(S) - LOG(MSE) - 512, where S is the sum of the squared live levels when
-the MSE window closes and LOG(x) = 256 p + round(256 log2(1 + m / 128)) with p
+D = LOG(S) - LOG(MSE) - 512, where S is the sum of the squared levels of the
+live bank in the first cycle in which ``MSE`` holds the new window's value, and
+LOG(x) = 256 p + round(256 log2(1 + m / 128)) with p
 the leading-one position of x and m its next 7 bits, and LOG(0) = 0. It is
 updated 6 cycles after the MSE.
 

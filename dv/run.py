@@ -58,6 +58,23 @@ CONFIGS = {
 }
 OUTSIDE_CI = {"cdrsweep"}
 
+# Nets and counters that the top-level tests may force or preload, as listed
+# in the interface specification, section Test access
+TEST_ACCESS = [
+    'forceable -module "nt_top" -var "snap"\n',
+    'forceable -module "nt_adapt" -var "step_valid"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_valid"\n',
+    'forceable -module "nt_adapt" -var "step_up"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_up"\n',
+    'forceable -module "nt_adapt" -var "step_down"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_down"\n',
+    'public_flat_rw -module "nt_mon_chk" -var "err_bits_r"\n',
+    'public_flat_rw -module "nt_mon_chk" -var "err_words_r"\n',
+    'public_flat_rw -module "nt_mon_burst" -var "count_r"\n',
+    'public_flat_rw -module "nt_rxfe" -var "sat_cnt_r"\n',
+    'public_flat_rw -module "nt_tx" -var "underrun_cnt_r"\n',
+]
+
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
     "--assert",
@@ -104,6 +121,7 @@ def build(name):
     control.write_text(
         "`verilator_config\n"
         f'public_flat_rw -module "{config["top"]}" -var "*"\n'
+        + "".join(TEST_ACCESS if config["top"] == "nt_top" else [])
     )
     libs = cocotb_tools.config.libs_dir
     verilator_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"

@@ -234,22 +234,23 @@ module nt_seq
   // ===========================================================================
   // Next state
   // ===========================================================================
-  logic                  snap_busy;
-  logic                  los;
-  logic                  lol;
-  logic                  diverged;
-  logic                  rollback;
-  state_e                rollback_to;
-  logic                  timeout;
-  logic                  capture;
-  logic                  promote;
-  logic                  discard;
-  logic                  restore;
-  logic                  fallback;
-  logic                  entering;
-  logic   [STREAK_W-1:0] streak_r;
+  snap_cmd_t                snap_r;
+  logic                     snap_busy;
+  logic                     los;
+  logic                     lol;
+  logic                     diverged;
+  logic                     rollback;
+  state_e                   rollback_to;
+  logic                     timeout;
+  logic                     capture;
+  logic                     promote;
+  logic                     discard;
+  logic                     restore;
+  logic                     fallback;
+  logic                     entering;
+  logic      [STREAK_W-1:0] streak_r;
 
-  assign snap_busy = o_snap.restore || o_snap.fallback;
+  assign snap_busy = snap_r.restore || snap_r.fallback;
   assign los       = !i_sig_det;
   assign lol       = !i_cdr_lock;
   assign diverged  = i_diverged && armed;
@@ -448,11 +449,11 @@ module nt_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_snap          <= '0;
+      snap_r          <= '0;
       timeout_event_r <= 1'b0;
       link_event_r    <= 1'b0;
     end else begin
-      o_snap          <= snap_nxt;
+      snap_r          <= snap_nxt;
       timeout_event_r <= timeout;
       link_event_r    <= track_next && state_r != ST_TRACK;
     end
@@ -526,6 +527,9 @@ module nt_seq
     endcase
   end
 
+  // The sequencer decides on its own commands only, so a command that a
+  // testbench forces on the shared net reaches the owners and not this unit.
+  assign o_snap          = snap_r;
   assign o_link_up       = state_r == ST_TRACK;
   assign o_state         = state_r;
   assign o_rollbacks     = rollbacks_r;
@@ -552,26 +556,26 @@ module nt_seq
                     ST_LOS});
 
   a_snap_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_snap));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snap_r));
 
   a_restore_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snap.restore || o_snap.fallback |=> !o_snap.restore && !o_snap.fallback);
+    snap_r.restore || snap_r.fallback |=> !snap_r.restore && !snap_r.fallback);
 
   a_link_up_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_up == (state_r == ST_TRACK));
 
   a_snapshot_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snap.capture || o_snap.promote |-> state_r == ST_TRACK);
+    snap_r.capture || snap_r.promote |-> state_r == ST_TRACK);
 
   a_capture_healthy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.capture |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r.capture |-> $past(
       i_cdr_lock && i_sig_det && mse_ok_r
   ));
 
   a_promote_clean :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.promote |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r.promote |-> $past(
       pending_r && clean_r >= period_r && !mse_high_r
   ));
 
@@ -599,7 +603,7 @@ module nt_seq
   a_reset_drains :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_RESET |-> !o_cdr_en && !o_adapt_en && !o_vga_en && !o_slice_adapt_en && !o_hold
-        && o_snap == '0);
+        && snap_r == '0);
 
   a_reset_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -610,7 +614,7 @@ module nt_seq
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_snap, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
+      {snap_r, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
   ));
 `endif
 

@@ -336,7 +336,9 @@ Snapshot commands
 issued only in TRACK. Restore and fallback are issued only by a rollback, and
 never in consecutive cycles. Before the first promotion after a reset or a
 commit, the last-good bank is the committed bank, so an early rollback
-restores the committed set.
+restores the committed set. The rules use the unit's own command register, so
+a command forced on the shared net in simulation reaches the bank owners and
+leaves the sequencer's decisions alone.
 
 Restart
 -------
