@@ -70,7 +70,7 @@ module nt_mon_chk
   logic                seeded_r;
   logic [STREAK_W-1:0] streak_r;
   logic                lock_r;
-  logic                lol_r;
+  logic                lose;
   logic [WINDOW_W-1:0] window_r;
   logic [   BAD_W-1:0] bad_r;
 
@@ -83,6 +83,10 @@ module nt_mon_chk
   assign bad_sum = bad_r + BAD_W'(word_error);
   assign too_many = bad_sum > BAD_W'(i_limit);
 
+  // The loss of lock is flagged in the cycle of the word that causes it, so
+  // the interrupt bit is set at the same edge at which the lock falls.
+  assign lose = active && lock_r && too_many;
+
   // An all-zero seed would predict an all-zero stream and lock onto a dead
   // lane, so it leaves the checker unseeded.
   assign zero_seed = i_pattern ? i_bits[N_BIT-1-:STATE_W] == '0 : i_bits[N_BIT-1-:PRBS15_W] == '0;
@@ -93,11 +97,9 @@ module nt_mon_chk
       seeded_r <= 1'b0;
       streak_r <= '0;
       lock_r   <= 1'b0;
-      lol_r    <= 1'b0;
       window_r <= '0;
       bad_r    <= '0;
     end else begin
-      lol_r <= 1'b0;
       if (!i_enable || i_reseed) begin
         seeded_r <= 1'b0;
         streak_r <= '0;
@@ -109,7 +111,6 @@ module nt_mon_chk
           state_r  <= i_bits[N_BIT-1-:STATE_W];
           seeded_r <= !zero_seed;
           lock_r   <= 1'b0;
-          lol_r    <= 1'b1;
           window_r <= '0;
           bad_r    <= '0;
         end else begin
@@ -138,7 +139,7 @@ module nt_mon_chk
   end
 
   assign o_lock = lock_r;
-  assign o_lol  = lol_r;
+  assign o_lol  = lose;
 
   // ===========================================================================
   // Error counts
@@ -219,7 +220,7 @@ module nt_mon_chk
   end
 
   a_lol_on_fall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> !o_lock && $past(o_lock));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> o_lock ##1 !o_lock);
 
   a_lol_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |=> !o_lol);

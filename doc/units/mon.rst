@@ -43,7 +43,7 @@ The ports of ``nt_mon`` are listed below. ``N_SYM`` must be a multiple of 8.
    ``i_reseed``     in   1            reseed command (``CMD.CHK_RESEED``)
    ``i_clr``        in   1            counter clear (``CMD.CLR_CNT``)
    ``o_lock``       out  1            checker locked
-   ``o_lol``        out  1            one-cycle pulse on loss of lock
+   ``o_lol``        out  1            high in the cycle of a word that loses the lock
    ``o_err_bits``   out  32           bit errors, saturating
    ``o_err_words``  out  32           erroneous words, saturating
    ===============  ===  ===========  ===================================================
@@ -98,7 +98,11 @@ to a loss of lock and a new seed with the new pattern.
 Timing
 ======
 
-``o_lock`` and ``o_lol`` reflect a word presented in cycle t from cycle t + 1.
+``o_lock`` reflects a word presented in cycle t from cycle t + 1. ``o_lol`` is
+high in cycle t itself when that word clears the lock, so the
+``INT_STATUS.CHK_LOL`` bit that ``nt_regs`` sets at the end of the cycle shows
+from cycle t + 1, together with the lock. ``o_lol`` is decoded from the word
+and the lock state and has no register of its own.
 
 Error counters
 ==============
@@ -124,7 +128,7 @@ The checker carries the concurrent assertions below.
    =====================  ===========  ===============================================
    Assertion              Module       Property
    =====================  ===========  ===============================================
-   ``a_lol_on_fall``      nt_mon_chk   a pulse comes only with lock falling
+   ``a_lol_on_fall``      nt_mon_chk   a pulse comes only with the lock falling after it
    ``a_lol_pulse``        nt_mon_chk   the pulse lasts one cycle
    ``a_bad_bound``        nt_mon_chk   E never exceeds 15
    ``a_bits_monotonic``   nt_mon_chk   bit count never falls without a clear
