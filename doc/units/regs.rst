@@ -109,8 +109,9 @@ writes, so an access that starts in cycle t + 1 already sees its effect.
 merged per byte lane with the register value of cycle t. A write whose strobes
 are all zero changes nothing and gets no error.
 
-``o_pready`` is ``i_rst_n`` itself, so it is low in every reset cycle and high
-from the first cycle after reset. The read capture has no reset, so an access
+``o_pready`` is a register that reset clears and the first clock edge with
+``i_rst_n`` high sets, so it is low in every reset cycle and high from the
+first cycle after reset. The read capture has no reset, so an access
 whose setup phase falls in the last reset cycle completes in the first cycle
 after reset with the reset values of the registers. An access phase that meets
 a reset cycle is stretched, and it keeps its captured data until
