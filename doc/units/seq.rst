@@ -363,7 +363,10 @@ of cycle t + 1, and a group visit of a window that closed by cycle t ends by
 cycle t + 9 with its enables low, so it steps nothing. Every request decided
 before the restart has therefore landed by the end of cycle t + 1, and none
 lands after it. The correlator windows and the MSE flag start again from
-empty, and the guard is disarmed until two MSE windows have closed.
+empty, and the guard is disarmed until two MSE windows have closed. A restart
+leaves the live bank and the divergence flag of ``nt_adapt`` as they are, so a
+set that diverged before the restart keeps the stages from finishing and is
+restored as soon as the guard is armed again in STAGE0.
 
 A reset of ``i_rst_n`` returns the whole lane to its reset state, so nothing
 from before it lands after it either.
