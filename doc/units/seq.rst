@@ -328,7 +328,7 @@ capture is seen at the latest two windows plus the pipeline later, which is
 before the promotion. A fault that begins inside the clean period of a pending
 candidate either discards it or, when it is seen only after the promotion,
 leaves in last-good that candidate, which was captured before the fault. Any
-later capture falls after the fault began and is discarded by the rule above,
+later capture falls after the fault began and is never promoted, by the rule above,
 so after a fault last-good always holds a set captured before it. P is formed from the register fields with a shift and an
 add, and a change of a field reaches P within two cycles. It is at most
 2^20 + ``PIPE_DEPTH`` cycles.
