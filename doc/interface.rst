@@ -137,8 +137,8 @@ Host transmit
 ``o_tx_ready`` is high in every cycle after reset. A word is taken when
 ``i_tx_valid`` and ``o_tx_ready`` are both high. When the host source is
 selected and no word is offered in a cycle, the transmitter sends a word of zero
-bits in its place, adds one to ``TX_UNDERRUN_CNT`` and sets
-``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
+bits in its place, adds one to ``TX_UNDERRUN_CNT`` at the end of that cycle
+and sets ``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
 are taken and discarded.
 
 Host receive
