@@ -712,7 +712,9 @@ Sequencer
 
 ``nt_seq`` steps through signal detect, VGA, CDR acquisition, staged adaptation
 (levels and main tap, then all taps and the DFE tap) and tracking. Every
-waiting state has a timeout from the active profile and a retry count.
+waiting state has a timeout from the active profile and a retry count. A VGA
+that has not settled by its timeout hands over to CDR acquisition and goes on
+adapting there, so its steps are kept.
 ``o_link_up`` is high in tracking.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256

@@ -287,9 +287,10 @@ module nt_seq
           end else if (i_vga_settled) begin
             state_nxt = ST_CDR;
           end else if (time_up) begin
-            timeout     = 1'b1;
-            rollback    = 1'b1;
-            rollback_to = ST_VGA;
+            // The VGA adapts on through the later states, so a slow VGA keeps
+            // its progress rather than going back to the last-good code.
+            timeout   = 1'b1;
+            state_nxt = ST_CDR;
           end
         end
 

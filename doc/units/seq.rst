@@ -195,7 +195,7 @@ state is described under Rollback.
    SIGDET      timer >= ``to_sd`` x 256            timeout, stay
    VGA         LOS                                 LOS
    VGA         ``i_vga_settled``                   CDR
-   VGA         timer >= ``to_vga`` x 256           timeout, rollback to VGA
+   VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
    CDR         ``i_cdr_lock``                      STAGE0
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
@@ -211,6 +211,11 @@ state is described under Rollback.
    LOS         ``i_sig_det``                       rollback to VGA
    LOS         timer >= ``to_sd`` x 256            timeout, stay
    ==========  ==================================  ==================================
+
+A VGA timeout moves on to CDR rather than rolling back. The VGA stays enabled
+in every later state up to TRACK, so a VGA that needs more steps than its
+timeout allows finishes them there and keeps the steps already taken. A VGA
+that is truly lost shows as a CDR timeout, which rolls back.
 
 A stage is done when the timer has reached the stage dwell, the MSE flag is
 set, the guard is armed and ``i_diverged`` is low. The dwell is
