@@ -303,7 +303,7 @@ would change the banks. The outcome is fixed:
    restore and adaptation step          restore applied, step dropped
    commit and adaptation step           commit applied, step dropped
    restore, commit and step             restore applied, commit next cycle, step dropped
-   fallback and any other               fallback applied, commit held, step dropped
+   fallback with commit, step or both   fallback applied, commit held, step dropped
    ===================================  ======================================================
 
 A held commit is applied in the next cycle without a restore, because the
@@ -319,8 +319,9 @@ to last-good and discards the candidate, so a host commit survives every
 rollback. A fallback loads the live and last-good banks from the committed bank
 and discards the candidate. A commit wins over a capture or promote in the same
 cycle. A promote with no candidate captured since the last commit, fallback or
-reset has no effect, and a promote and a capture in one cycle promote the old
-candidate. ``INT_STATUS.ROLLBACK`` is set by every restore and
+reset has no effect. The sequencer issues at most one snapshot command per
+cycle, so a capture, a promote, a restore and a fallback never meet one
+another. ``INT_STATUS.ROLLBACK`` is set by every restore and
 ``INT_STATUS.FALLBACK`` by every fallback, at the end of its cycle.
 
 Other meetings on one resource:
