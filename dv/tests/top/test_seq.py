@@ -359,6 +359,19 @@ async def test_seq_timeouts(dut):
     await bench.watch(1400)
 
     seen = check_dwells(bench, bench.samples)
+
+    # a VGA timeout hands over to CDR with no rollback
+    vga_timeouts = 0
+    for previous, current in zip(bench.samples, bench.samples[1:]):
+        if previous[1] == STATE_CODE["VGA"] and current[4] != previous[4]:
+            vga_timeouts += 1
+            bench.expect(current[1] in (STATE_CODE["CDR"], STATE_CODE["LOS"])
+                         and current[2:4] == previous[2:4],
+                         f"VGA timeout between cycles {previous[0]} and "
+                         f"{current[0]}", "CDR, no rollback or fallback",
+                         f"{STATE_NAME.get(current[1])}, counts {current[2:4]} "
+                         f"after {previous[2:4]}")
+    bench.expect(vga_timeouts > 0, "VGA timeouts seen", "at least one", 0)
     changes = [sample for previous, sample in zip(bench.samples,
                                                    bench.samples[1:])
                if sample[1:] != previous[1:]]
