@@ -715,7 +715,9 @@ Sequencer
 (levels and main tap, then all taps and the DFE tap) and tracking. Every
 waiting state has a timeout from the active profile and a retry count. A VGA
 that has not settled by its timeout hands over to CDR acquisition and goes on
-adapting there, so its steps are kept.
+adapting there, so its steps are kept. The first adaptation stage ends on its
+dwell, and the lane enters tracking only after a window MSE at or below
+``GUARD.MSE_LIMIT`` in the second.
 ``o_link_up`` is high in tracking.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256

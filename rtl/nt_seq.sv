@@ -185,12 +185,15 @@ module nt_seq
   // State timer and timeouts
   // ===========================================================================
   // The timer holds the number of cycles spent in the state including the
-  // current one, so a state times out after exactly its limit.
+  // current one, so a state times out after exactly its limit. STAGE0 does
+  // not wait for the MSE, because only STAGE1 adapts the FFE and an
+  // unequalized channel can stay above the limit until then.
   logic [TIMER_W-1:0] timer_r;
   logic [FIELD_W-1:0] timeout_field;
   logic [TIMER_W-1:0] timeout_limit;
   logic               time_up;
   logic               drained;
+  logic               mse_gate;
   logic               stage_done;
   logic               restart_timer;
 
@@ -207,7 +210,8 @@ module nt_seq
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
   assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
-  assign stage_done    = timer_r >= dwell_r && mse_ok_r && armed && !i_diverged;
+  assign mse_gate      = mse_ok_r || state_r == ST_STAGE0;
+  assign stage_done    = timer_r >= dwell_r && mse_gate && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_timer) begin

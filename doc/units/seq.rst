@@ -217,9 +217,12 @@ in every later state up to TRACK, so a VGA that needs more steps than its
 timeout allows finishes them there and keeps the steps already taken. A VGA
 that is truly lost shows as a CDR timeout, which rolls back.
 
-A stage is done when the timer has reached the stage dwell, the MSE flag is
-set, the guard is armed and ``i_diverged`` is low. The dwell is
-``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
+A stage is done when the timer has reached the stage dwell, the guard is
+armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag set, and
+STAGE0 does not. STAGE0 adapts only the levels and the main tap, so on a lossy
+channel the window MSE of the unequalized FFE can stay above the limit until
+STAGE1 adapts the taps, and the MSE gate sits on the way into TRACK. The dwell
+is ``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
 ``to_adapt`` x 256 above the dwell, or every stage times out.
 
 Every timeout sets ``o_timeout_event`` for one cycle and adds one to
