@@ -14,7 +14,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep sweep clean
+.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-acq cdr-sweep sweep clean
 
 # Per-landing CI: the test command of the README
 ci:
@@ -116,9 +116,19 @@ mutants:
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py $(UNITS)
 
+# Timing loop acquisition on the channel models (outside CI)
+cdr-acq:
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS)
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS) --fd-step 0
+	$(PYTHON) dv/model/nt_cdr_acq.py --jobs $(JOBS) --profile normal --cycles 16384
+
 # Offset sweep of the closed timing loop (outside CI)
 cdr-sweep:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py cdrsweep -j $(JOBS)
+	@for sign in plus minus; do \
+	  $(PYTHON) -c "import json, sys; print('cdr-sweep: largest offset held, ' + sys.argv[2] + ': %+d ppm' % json.load(open(sys.argv[1]))['largest_offset_ppm'])" \
+	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/cdr_sweep_$$sign.json $$sign || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Metric sweep of the sequence detector (outside CI)

@@ -26,6 +26,9 @@ The model is organised as follows.
    ``nt_ref_mlse``     branch metrics, (min, +) block tree, windows and trace-back
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_regmap``       register addresses and fields read from the C register header
+   ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
+                       delay and window restart of the Adaptation Unit document, and
+                       the double-precision MMSE reference of the adaptation tests
    ==================  ===============================================================
 
 The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
@@ -78,13 +81,22 @@ seed given below.
                                     and off, mode switch seams in both directions,                     traffic, latency
                                     commits under traffic in both modes, reset, and
                                     per-symbol latency at m = 0 and 7
-   test_ref_cdr                     votes against the per-symbol formula, code step of     71, 72      DR-5, one-step property
-                                    at most one, integrator hold in the clamp, latency
+   test_ref_cdr                     votes against the per-symbol formula, code step of     71 to 74    DR-4, DR-5, one-step
+                                    at most one, integrator hold in the clamp, latency                 property
                                     of three cycles, lock hysteresis, integrator
-                                    movement over the whole window
+                                    movement over the whole window, slip steps against
+                                    slips each way at 0.1 to 2 steps a cycle, no step
+                                    from noise at the lock point, slip step dropped in
+                                    the clamp, the +/-200 ppm integrator values
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+                                    mode and m = 0, 3 in MLSE mode: the MSE of the last
+                                    768 words within the limit of the adaptation tests,
+                                    h1 and a within 0.02 level units of the first
+                                    post-cursor of the adapted FFE
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -217,6 +229,11 @@ The loop and monitor test modules are listed below.
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
                                  5 stuck at -3 and a SLICE write read back in the next cycle at
                                  every window phase
+   test_slice_fields   441       slice 2 offset walking up one code per 16-cycle window under a
+                                 DC of +3 LSB, gain-only SLICE writes (PSTRB 0b1100) in every
+                                 other cycle for three windows, twice with the two cycle
+                                 parities. Each pass must read back the written gain and show
+                                 three offset steps (one either way for the window phase)
    ==================  ========  =============================================================
 
 Limits chosen by the tests
@@ -254,13 +271,30 @@ set, so the stage is 2 and the CDR loop is open.
    Test                          Seed   Stimulus and checks
    ============================  =====  ==============================================================
    test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
-                                        set with c(m) = 160, other taps, h1 and a zero and levels
-                                        (-380, -120, 120, 380), 2,500 cycles of adaptation, then three
+                                        set drawn from the seed with c(m) = 160, every other tap in
+                                        -8 .. 8, h1 in 0 .. 32, a in 0 .. 64 and levels (-L, -L/3, L/3,
+                                        L) with L in 360 .. 460, 3,000 cycles of adaptation, then three
                                         256-cycle MSE windows against the limit below and a 300-cycle
                                         PRBS-31 checker window with no bit error
    test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
                                         post-cursor of the MMSE solution
-   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, a active and h1 inactive
+   test_adapt_converge_m7        816    as above at m = 7
+   test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
+   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
+                                        (inactive)
+   test_adapt_guard_acquire      815    DFE mode, m = 3, committed set drawn as above but with levels
+                                        (-330, -110, 110, 330), ``GUARD.MSE_LIMIT`` at twice the limit
+                                        below for the nominal level unit. Over 3,000 cycles of
+                                        acquisition ``STATUS.DIVERGED`` is polled and must stay low, an
+                                        MSE reading must lie above ``GUARD.MSE_LIMIT`` and the last one
+                                        at or below it. The signal is then cut to a quarter, and
+                                        ``STATUS.DIVERGED`` must rise within four MSE windows
+   test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
+                                        adapting, so that every window visit carries a VGA step. Pairs
+                                        of commits 30 to 51 cycles apart put the second commit in every
+                                        cycle of the visit of the window that follows the first.
+                                        ``o_vga_code`` must show the committed code 32 from 3 to 32
+                                        cycles after the second commit
    test_adapt_max_tap_guard      814    committed h1 = 511 with ``ADAPT_FREEZE.H1`` set, no adaptation
                                         window closing, ``GUARD.MSE_LIMIT`` placed between the measured
                                         MSE and twice it, so that only the clamp test is armed. For
@@ -291,8 +325,12 @@ dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
 taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
 windows must be at or below it.
 
-h1 and a must lie within 0.02 level units of the first post-cursor of the
-MMSE solution (h1 in FFE output LSB, a times 256). A residual post-cursor of
+In every convergence test h1 and a must lie within 0.02 level units of the
+first post-cursor of the FFE output formed by the live taps on the test
+channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
+in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
+unit). At m = 3 they must also lie within 0.02 level units of the first
+post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
@@ -366,13 +404,39 @@ The clock recovery test cases are listed below.
    test_lock_minus_200ppm      -200 ppm   16           fail (one-step limit, 97.7 ppm)
    ==========================  =========  ===========  =================================
 
-The offset sweep is the separate module ``test_cdr_sweep`` (seed 851 plus the
-offset), because its nine points take about eight minutes. It runs +20, +40, +60,
-+80, +90, +95, +97, +100 and +120 ppm with the reset lock window of 1,024
-cycles and 300 checked words. An offset is held when lock is reported within
-the budget and the checks above pass. The figure test records the largest
-offset held and fails if an offset below it, or any offset up to 90 ppm, is
-not held.
+The offset sweep is the pair of modules ``test_cdr_sweep_plus`` and
+``test_cdr_sweep_minus`` (seed 851 plus the offset), run by ``make cdr-sweep``
+outside CI in about seven minutes with two jobs. Each runs 20, 40, 60, 80, 90,
+95, 97, 100 and 120 ppm at its sign with the reset lock window of 256 cycles
+and 300 checked words. An offset is held when lock is reported within the
+budget and the checks above pass. The figure test of each sign records the
+largest offset held, and ``make cdr-sweep`` prints both. It fails if an offset
+below the largest held, or any offset up to 90 ppm, is not held.
+
+The unit testbench of ``nt_cdr`` (``dv/tests/unit/cdr``) checks every output in
+every cycle against a cycle model built from ``nt_ref_cdr``. Its clock recovery
+cases are listed below. The word votes are built symbol by symbol, and a slip
+is a sequence of word votes that follows a coarse S-curve of the reference
+channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
+
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3112)
+
+   ============================  ==============================================================
+   Test                          Case
+   ============================  ==============================================================
+   test_slipping_loop            slips each way at 0.2 to 1.5 steps a cycle step the
+                                 integrator against the slip only, and none with ``FD_STEP`` 0
+                                 or the track gains
+   test_acquisition_handover     slip steps while acquiring, then lock with no step and no
+                                 jump of phase or integrator, then a slip while locked takes
+                                 no step until lock is lost, at both signs
+   test_false_lock               a slip of one UI in 64 cycles sums to about zero over a
+                                 window but never locks, with 16- and 64-cycle windows
+   test_integrator_200ppm        the four words of the specification bring ``o_integ``
+                                 (``CDR_INTEG``) to -34,359,738 and +34,359,738
+   test_random_slips             random slips, gains, holds, gaps, track changes and
+                                 detector fields, with steps dropped in the clamp
+   ============================  ==============================================================
 
 Accuracy test
 -------------
@@ -392,34 +456,37 @@ Results
 
 The results below were measured on the full-size ``nt_top`` with the commands
 ``NT_BUILD=<build> python dv/run.py top -k test_cdr_loop --no-build -j 1`` and
-likewise ``-k test_ser`` and ``-k test_cdr_sweep``. The lock cycle is counted
-from ``CTRL.CDR_EN``.
+likewise ``-k test_ser``, and with ``make cdr-sweep``. The lock cycle is
+counted from ``CTRL.CDR_EN``.
 
 .. table:: Clock recovery results (``test_cdr_loop``)
 
-   ==========================  ======  ==========  ====================================
-   Test                        Result  Lock cycle  Failure case
-   ==========================  ======  ==========  ====================================
-   test_lock_0ppm              pass    834         --
-   test_lock_plus_50ppm        fail    2,242       phase moved 426 steps after lock
-   test_lock_minus_50ppm       fail    1,538       phase moved 607 steps after lock
-   test_lock_plus_90ppm        fail    514         phase moved 911 steps after lock
-   test_lock_minus_90ppm       fail    130         phase moved 976 steps after lock
-   test_wrap_start_90ppm       fail    130         phase moved 921 steps after lock
-   test_lock_plus_200ppm       fail    514         phase moved 2,065 steps after lock
-   test_lock_minus_200ppm      fail    130         phase moved 2,128 steps after lock
-   ==========================  ======  ==========  ====================================
+   ==========================  ======  ==========  ============  ====================================
+   Test                        Result  Lock cycle  Integrator    Failure case
+   ==========================  ======  ==========  ============  ====================================
+   test_lock_0ppm              pass    514         -64           --
+   test_lock_plus_50ppm        pass    2,306       -8,584,640    --
+   test_lock_minus_50ppm       pass    1,538       8,591,040     --
+   test_lock_plus_90ppm        pass    2,050       -15,463,488   --
+   test_lock_minus_90ppm       pass    1,602       15,454,912    --
+   test_wrap_start_90ppm       pass    2,370       -15,417,280   --
+   test_lock_plus_200ppm       fail    none        -18,235,072   no lock, one-step limit
+   test_lock_minus_200ppm      fail    none        18,960,192    no lock, one-step limit
+   ==========================  ======  ==========  ============  ====================================
 
-Every failure is a false lock. With 64-cycle windows the movement M of a window
-is compared with ``MOV_LOCK`` without scaling by the window length, so a loop
-whose phase still slips against the data (votes near balance, integrator far
-from the offset) passes two windows. At +90 ppm the integrator held -248,272
-at lock against about -15,400,000 needed. At 0 ppm the lane locked and ran
-1,001 words without error, and the code wrapped once while the loop ran.
+Every passing run checked 1,001 words without a symbol error, slip or PI step
+against the drift, with the phase within 1.1 PI steps of its value at lock.
+Lock cycles move by a few hundred cycles between builds of the same design,
+because the register start values drawn by the simulator change the first
+words. At +/-200 ppm the integrator
+is read at the end of the budget, held near one step by the clamp.
 
-In ``test_cdr_sweep`` the largest offset held was +60 ppm, locked 17,410
-cycles after ``CTRL.CDR_EN``. From +80 ppm on, no lock was reported within the
-budget. ``test_sweep_figure`` fails because +80 and +90 ppm are not held.
+In ``make cdr-sweep`` the largest offset held was +95 ppm and -95 ppm. The lock
+cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,306, 2,050, 2,562, 3,586,
+2,818 and 7,682 at the positive sign and 1,282, 2,306, 2,306, 2,562, 3,330 and
+5,890 at the negative sign. From 97 ppm on no lock was reported within the
+budget, because the one-step limit of 97.7 ppm leaves no margin for the
+proportional path.
 
 In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
