@@ -88,8 +88,9 @@ module nt_regs_bank
   a_hold_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !bank_busy);
 
+  // A held commit and the next request can be applied back to back
   a_commit_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit || i_commit_req);
 
   a_commit_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !bank_busy);

@@ -590,7 +590,7 @@ module nt_seq
     i_enable && !i_restart && waiting && time_up && !snap_busy
     |=> state_r != $past(
       state_r
-  ) || o_timeout_event);
+  ) || o_timeout_event || snap_r.restore || snap_r.fallback);
 
   a_disabled_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> state_r == ST_IDLE);

@@ -214,7 +214,7 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_access_stable``       nt_regs_apb   requester holds address, direction and data
    ``a_request_not_held``    nt_regs_bank  no commit request while one is held
    ``a_hold_one_cycle``      nt_regs_bank  no restore or fallback while a commit is held
-   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle
+   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle unless a new request follows
    ``a_commit_not_busy``     nt_regs_bank  no commit with a restore or fallback
    ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a commit
    ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit

@@ -401,7 +401,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_snapshot_in_track``    capture and promote only in TRACK
    ``a_capture_healthy``      a capture follows a cycle with lock, signal and the MSE flag
    ``a_promote_clean``        a promote follows a full clean period with no MSE fault
-   ``a_waiting_leaves``       a waiting state at its timeout changes state or times out
+   ``a_waiting_leaves``       a waiting state at its timeout changes state, times out or rolls back
    ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
    ``a_idle_manual``          in IDLE the controls equal the CTRL bits
    ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
