@@ -345,11 +345,13 @@ frozen by ``ADAPT_FREEZE`` in the cycle of the restore and c(m-1) for m > 0
 coefficients from the last-good bank. A commit also copies the committed bank
 to last-good and discards the candidate, so a host commit survives every
 rollback. A fallback loads the live and last-good banks from the committed bank
-and discards the candidate. A commit wins over a capture or promote in the same
-cycle. A promote with no candidate captured since the last commit, fallback or
-reset has no effect. The sequencer issues at most one snapshot command per
-cycle, so a capture, a promote, a restore and a fallback never meet one
-another. ``INT_STATUS.ROLLBACK`` is set by every restore and
+and discards the candidate. A commit or a fallback wins over a capture or
+promote in the same cycle. A promote with no candidate captured since the last
+commit, fallback or reset has no effect, and a promote and a capture in one
+cycle move the old candidate to last-good and load the new one. The sequencer
+issues at most one snapshot command per cycle, so these last meetings arise
+only when the commands are forced from outside (section Test access), and the
+bank owners still give them the outcome above. ``INT_STATUS.ROLLBACK`` is set by every restore and
 ``INT_STATUS.FALLBACK`` by every fallback, at the end of its cycle.
 
 Other meetings on one resource:

@@ -292,8 +292,13 @@ module nt_adapt
   // ===========================================================================
   // Candidate and last-good
   // ===========================================================================
-  // A commit also lands in last-good and drops the candidate, so no later
-  // promotion or restore can bring back a set older than the host commit.
+  // A commit or a fallback also lands in last-good and drops the candidate,
+  // so no later promotion or restore can bring back a set older than the
+  // committed one. Either wins over a capture or promote of its cycle.
+  logic to_committed;
+
+  assign to_committed = i_commit || i_snap.fallback;
+
   always_comb begin
     candidate_nxt       = candidate_r;
     candidate_valid_nxt = candidate_valid_r;
@@ -304,7 +309,7 @@ module nt_adapt
       candidate_valid_nxt = 1'b1;
     end
 
-    if (i_commit) begin
+    if (to_committed) begin
       candidate_valid_nxt = 1'b0;
       lastgood_nxt        = i_commit_bank;
     end else if (i_snap.promote && candidate_valid_r) begin
@@ -341,7 +346,7 @@ module nt_adapt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lastgood_is_committed_r <= 1'b1;
-    end else if (i_commit) begin
+    end else if (to_committed) begin
       lastgood_is_committed_r <= 1'b1;
     end else if (i_snap.promote && candidate_valid_r) begin
       lastgood_is_committed_r <= 1'b0;

@@ -109,16 +109,18 @@ The candidate and last-good banks are updated as follows.
    capture                            candidate takes the live bank of the cycle, flag set
    promote with the flag set          last-good takes the candidate of the cycle
    promote with the flag clear        no effect
-   commit                             last-good takes ``i_commit_bank``, flag cleared
+   commit or fallback                 last-good takes ``i_commit_bank``, flag cleared
    =================================  ======================================================
 
-A commit wins over a capture or promote in the same cycle. The candidate that a
-capture in that cycle loads is therefore never promoted, because it holds the
-set from before the commit. A promote and a capture in one cycle move the old
-candidate to last-good and load the new one. Restore and fallback leave the
-candidate and last-good banks alone. Because every commit also loads last-good
-and the banks reset together, the last-good bank equals the committed bank
-until the first promotion after a reset or a commit.
+A commit or a fallback wins over a capture or promote in the same cycle. The
+candidate that a capture in that cycle loads is therefore never promoted,
+because it holds the set from before the commit or fallback. A promote and a
+capture in one cycle move the old candidate to last-good and load the new one.
+A fallback loads last-good from ``i_commit_bank`` and clears the flag, like a
+commit. A restore leaves the candidate and last-good banks alone. Because every
+commit and fallback also loads last-good and the banks reset together, the
+last-good bank equals the committed bank until the first promotion after a
+reset, a commit or a fallback.
 
 Restore merge
 =============
