@@ -47,6 +47,19 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/cdr",
     },
+    # Proof harnesses run as simulations so their SVA run in Verilator too
+    "txwords": {
+        "top": "nt_tx_words_fv",
+        "filelist": "dv/tests/unit/txwords/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/txwords",
+    },
+    "seam": {
+        "top": "nt_dec_seam_fv",
+        "filelist": "dv/tests/unit/seam/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seam",
+    },
     # Offset sweep of the closed timing loop, about 8 minutes, outside CI
     "cdrsweep": {
         "top": "nt_top",

@@ -75,6 +75,10 @@ module nt_dec_seam_fv
     return word;
   endfunction
 
+  // The first word after reset carries the reset set, which is in DFE mode
+  m_first_word :
+  assume property (@(posedge i_clk) !(word_valid_r && !valid_hist_r[0]) || i_mode == MODE_DFE);
+
   // ===========================================================================
   // Decoder
   // ===========================================================================

@@ -50,10 +50,10 @@ module nt_tx_words_fv
   );
 
   // ===========================================================================
-  // Configuration held for the run
+  // Configuration held between resets
   // ===========================================================================
-  // The proof covers the word stream, so the precoder enable and the taps are
-  // fixed for a run. The source is the host.
+  // The proof covers the word stream, so the precoder enable and the taps
+  // change only in reset. The source is the host.
   logic   precode_r;
   txtap_t pre_r;
   txtap_t main_r;
@@ -68,13 +68,20 @@ module nt_tx_words_fv
     post2_r   <= i_fir_post2;
   end
 
-  always_comb begin
-    m_precode : assume (i_precode == precode_r);
-    m_pre : assume (i_fir_pre == pre_r);
-    m_main : assume (i_fir_main == main_r);
-    m_post1 : assume (i_fir_post1 == post1_r);
-    m_post2 : assume (i_fir_post2 == post2_r);
-  end
+  m_precode :
+  assume property (@(posedge i_clk) !i_rst_n || i_precode == precode_r);
+
+  m_pre :
+  assume property (@(posedge i_clk) !i_rst_n || i_fir_pre == pre_r);
+
+  m_main :
+  assume property (@(posedge i_clk) !i_rst_n || i_fir_main == main_r);
+
+  m_post1 :
+  assume property (@(posedge i_clk) !i_rst_n || i_fir_post1 == post1_r);
+
+  m_post2 :
+  assume property (@(posedge i_clk) !i_rst_n || i_fir_post2 == post2_r);
 
   // ===========================================================================
   // Reference transmit path
