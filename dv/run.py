@@ -62,6 +62,12 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/seam",
     },
+    "seqprog": {
+        "top": "nt_seq_progress_fv",
+        "filelist": "dv/tests/unit/seqprog/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seqprog",
+    },
     # Offset sweep of the closed timing loop, about 8 minutes, outside CI
     "cdrsweep": {
         "top": "nt_top",

@@ -1,0 +1,166 @@
+// =============================================================================
+// nt_seq_progress_fv.sv : sequencer leaves every waiting state in bound
+// =============================================================================
+
+module nt_seq_progress_fv
+  import nt_pkg::*;
+  import nt_regs_pkg::*;
+#(
+    parameter int TO_MAX = 1
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_enable,
+    input logic             i_restart,
+    input logic             i_clear,
+    input profile_t         i_profile,
+    input logic [      3:0] i_small_timeouts,
+    input logic [      3:0] i_max_rollback,
+    input logic             i_manual_cdr_en,
+    input logic             i_manual_track,
+    input logic             i_manual_adapt,
+    input logic             i_manual_slice,
+    input logic             i_sig_det,
+    input logic             i_cdr_lock,
+    input logic             i_diverged,
+    input logic             i_vga_settled,
+    input logic [MSE_W-1:0] i_mse,
+    input logic             i_mse_valid,
+    input logic [MSE_W-1:0] i_mse_limit,
+    input logic [      3:0] i_mse_win,
+    input logic [      3:0] i_lock_win,
+    input logic [      3:0] i_sd_win
+);
+
+  // Encodings of the States table of the sequencer document
+  localparam logic [SEQ_STATE_W-1:0] S_IDLE = 'd0;
+  localparam logic [SEQ_STATE_W-1:0] S_RESET = 'd1;
+  localparam logic [SEQ_STATE_W-1:0] S_TRACK = 'd7;
+  localparam logic [SEQ_STATE_W-1:0] S_LOS = 'd8;
+  localparam int DRAIN_CYCLES = 16;
+  localparam int WAIT_BOUND = TO_MAX * 256 + 1;
+  localparam int COUNT_W = 12;
+
+  snap_cmd_t              snap;
+  logic [SEQ_STATE_W-1:0] state;
+  logic                   timeout_event;
+
+  nt_seq u_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_restart       (i_restart),
+      .i_clear         (i_clear),
+      .i_profile       (profile),
+      .i_max_rollback  (i_max_rollback),
+      .i_manual_cdr_en (i_manual_cdr_en),
+      .i_manual_track  (i_manual_track),
+      .i_manual_adapt  (i_manual_adapt),
+      .i_manual_slice  (i_manual_slice),
+      .i_sig_det       (i_sig_det),
+      .i_cdr_lock      (i_cdr_lock),
+      .i_diverged      (i_diverged),
+      .i_vga_settled   (i_vga_settled),
+      .i_mse           (i_mse),
+      .i_mse_valid     (i_mse_valid),
+      .i_mse_limit     (i_mse_limit),
+      .i_mse_win       (i_mse_win),
+      .i_lock_win      (i_lock_win),
+      .i_sd_win        (i_sd_win),
+      .o_cdr_en        (),
+      .o_cdr_track     (),
+      .o_hold          (),
+      .o_adapt_en      (),
+      .o_adapt_stage   (),
+      .o_vga_en        (),
+      .o_slice_adapt_en(),
+      .o_snap          (snap),
+      .o_link_up       (),
+      .o_state         (state),
+      .o_rollbacks     (),
+      .o_fallbacks     (),
+      .o_timeouts      (),
+      .o_timeout_event (timeout_event),
+      .o_link_event    ()
+  );
+
+  // ===========================================================================
+  // Small timeout fields
+  // ===========================================================================
+  // Every timeout field is 0 or 1, so a waiting state times out within 256
+  // cycles. The other profile fields are free.
+  profile_t profile;
+
+  always_comb begin
+    profile          = i_profile;
+    profile.to_sd    = 8'(i_small_timeouts[0]);
+    profile.to_vga   = 8'(i_small_timeouts[1]);
+    profile.to_cdr   = 8'(i_small_timeouts[2]);
+    profile.to_adapt = 8'(i_small_timeouts[3]);
+  end
+
+  // ===========================================================================
+  // Time in one visit of a state
+  // ===========================================================================
+  // A visit ends at a change of state, a timeout, a restore or fallback (each
+  // re-enters its state) and a host restart. The count is the number of
+  // cycles since the visit began.
+  logic [SEQ_STATE_W-1:0] state_r;
+  logic [    COUNT_W-1:0] stay_r;
+  logic [    COUNT_W-1:0] stay;
+  logic [            1:0] los_r;
+  logic                   visit_ends;
+
+  assign visit_ends = state != state_r || timeout_event || snap.restore || snap.fallback
+      || i_restart;
+
+  assign stay = (visit_ends || state == S_IDLE) ? '0 : stay_r;
+
+  always_ff @(posedge i_clk) begin
+    state_r <= state;
+    if (!i_rst_n || visit_ends || state == S_IDLE) begin
+      stay_r <= '0;
+    end else if (stay_r != '1) begin
+      stay_r <= stay_r + 1'b1;
+    end
+    if (!i_rst_n || state != S_TRACK || i_sig_det) begin
+      los_r <= '0;
+    end else if (los_r != '1) begin
+      los_r <= los_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+  // Checks start after the first reset.
+  logic checking_r = 1'b0;
+  logic check;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) checking_r <= 1'b1;
+  end
+
+  assign check = checking_r && i_rst_n;
+
+  a_reset_leaves :
+  assert property (@(posedge i_clk)
+      !(check && state == S_RESET) || stay <= COUNT_W'(DRAIN_CYCLES));
+
+  a_waiting_leaves :
+  assert property (@(posedge i_clk)
+      !(check && state != S_IDLE && state != S_RESET && state != S_TRACK)
+      || stay <= COUNT_W'(WAIT_BOUND));
+
+  // Strengthening for induction: the visit count trails the state timer,
+  // and the state holds one of the nine encodings of the States table
+  a_stay_below_timer :
+  assert property (@(posedge i_clk) !check || COUNT_W'(stay) < u_seq.timer_r);
+
+  a_state_legal :
+  assert property (@(posedge i_clk) !check || state <= S_LOS);
+
+  a_track_leaves_on_loss :
+  assert property (@(posedge i_clk) !check || los_r <= 2'd1);
+
+endmodule
