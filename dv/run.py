@@ -62,6 +62,12 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/seam",
     },
+    "commit": {
+        "top": "nt_commit_fv",
+        "filelist": "dv/tests/unit/commit/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/commit",
+    },
     "seqprog": {
         "top": "nt_seq_progress_fv",
         "filelist": "dv/tests/unit/seqprog/tb.f",

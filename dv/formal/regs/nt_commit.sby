@@ -1,0 +1,20 @@
+# =============================================================================
+# nt_commit.sby : commits applied once and whole, held commit included
+# =============================================================================
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang nt_pkg.sv nt_regs_pkg.sv nt_regs_bank.sv nt_commit_fv.sv --top nt_commit_fv
+prep -top nt_commit_fv
+
+[files]
+rtl/nt_pkg.sv
+rtl/nt_regs_pkg.sv
+rtl/nt_regs_bank.sv
+dv/formal/regs/nt_commit_fv.sv
