@@ -41,6 +41,21 @@ module nt_seq_progress_fv
   localparam int WAIT_BOUND = TO_MAX * 256 + 1;
   localparam int COUNT_W = 12;
 
+  // ===========================================================================
+  // Small timeout fields
+  // ===========================================================================
+  // Every timeout field is 0 or 1, so a waiting state times out within 256
+  // cycles. The other profile fields are free.
+  profile_t profile;
+
+  always_comb begin
+    profile          = i_profile;
+    profile.to_sd    = 8'(i_small_timeouts[0]);
+    profile.to_vga   = 8'(i_small_timeouts[1]);
+    profile.to_cdr   = 8'(i_small_timeouts[2]);
+    profile.to_adapt = 8'(i_small_timeouts[3]);
+  end
+
   snap_cmd_t              snap;
   logic [SEQ_STATE_W-1:0] state;
   logic                   timeout_event;
@@ -83,21 +98,6 @@ module nt_seq_progress_fv
       .o_timeout_event (timeout_event),
       .o_link_event    ()
   );
-
-  // ===========================================================================
-  // Small timeout fields
-  // ===========================================================================
-  // Every timeout field is 0 or 1, so a waiting state times out within 256
-  // cycles. The other profile fields are free.
-  profile_t profile;
-
-  always_comb begin
-    profile          = i_profile;
-    profile.to_sd    = 8'(i_small_timeouts[0]);
-    profile.to_vga   = 8'(i_small_timeouts[1]);
-    profile.to_cdr   = 8'(i_small_timeouts[2]);
-    profile.to_adapt = 8'(i_small_timeouts[3]);
-  end
 
   // ===========================================================================
   // Time in one visit of a state
