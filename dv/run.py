@@ -49,6 +49,31 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/cdr",
     },
+    # Proof harnesses run as simulations so their SVA run in Verilator too
+    "txwords": {
+        "top": "nt_tx_words_fv",
+        "filelist": "dv/tests/unit/txwords/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/txwords",
+    },
+    "seam": {
+        "top": "nt_dec_seam_fv",
+        "filelist": "dv/tests/unit/seam/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seam",
+    },
+    "commit": {
+        "top": "nt_commit_fv",
+        "filelist": "dv/tests/unit/commit/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/commit",
+    },
+    "seqprog": {
+        "top": "nt_seq_progress_fv",
+        "filelist": "dv/tests/unit/seqprog/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seqprog",
+    },
     # Offset sweep of the closed timing loop, about 8 minutes, outside CI
     "cdrsweep": {
         "top": "nt_top",
