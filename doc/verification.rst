@@ -541,7 +541,10 @@ return (Verilator 5.052 counts no hit on them, as a four-line function called
 400 times shows), and assertion-only code that runs only when the design is
 wrong. The target fails on a figure below its target, a cover point not hit,
 an exclusion row that matches no point, a test case without its coverage file,
-a missing coverage report or a line of one that cannot be parsed.
+a missing coverage report or a line of one that cannot be parsed. A cover point
+that the README's known-issues list names as ``cover:NAME``, with the reason it
+is not hit, is reported as KNOWN instead, in the same way as a known failing
+test, and a listed name that matches no cover point fails the target.
 
 Cover points
 ------------

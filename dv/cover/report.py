@@ -5,6 +5,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -138,6 +139,15 @@ def percent(hit, total):
 # -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
+def known_misses():
+    """Cover points named in the README's known-issues list as `cover:NAME`."""
+    text = (ROOT / "README.md").read_text()
+    match = re.search(r"^## Known issues\n(.*?)(^## |\Z)", text, re.S | re.M)
+    if not match:
+        return set()
+    return set(re.findall(r"`cover:(\w+)`", match.group(1)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.environ.get("NT_BUILD", str(ROOT / "build")))
@@ -206,10 +216,16 @@ def main():
             points[name] += count
     if not points:
         problems.append("no cover points in the coverage data")
-    missed = sorted(name for name, count in points.items() if count == 0)
-    report.append(f"cover points: {len(points) - len(missed)} of {len(points)} hit")
+    known = known_misses()
+    missed = sorted(name for name, count in points.items() if count == 0 and name not in known)
+    listed = sorted(name for name, count in points.items() if count == 0 and name in known)
+    hit = sum(1 for count in points.values() if count)
+    report.append(f"cover points: {hit} of {len(points)} hit, {len(listed)} misses listed as known issues")
     for name in sorted(points):
-        report.append(f"  {'hit ' if points[name] else 'MISS'} {name:40s} {points[name]}")
+        label = "hit " if points[name] else ("KNOWN" if name in known else "MISS")
+        report.append(f"  {label:5s} {name:40s} {points[name]}")
+    for name in sorted(known - set(points)):
+        problems.append(f"known-issue cover point {name} does not exist")
 
     for problem in problems:
         report.append(f"coverage: FAIL {problem}")
