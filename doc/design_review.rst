@@ -241,3 +241,38 @@ The cases of the second reading are listed below.
      - After every gain update the mean deviation of the 32 gains from 1.0 is
        removed from all of them.
      - ``test_slice::test_slice_stuck``.
+
+Faults found by the tests after the review changed the design as listed below.
+
+.. list-table:: Later findings
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-18
+     - With 16-word adaptation windows a step landed up to 10 cycles after its
+       window closed and reached the sums 17 cycles later, so each window held
+       mostly words of the previous set. Every coefficient was stepped twice
+       for one error, and at m = 3 the MSE settled 1.6 times above the margin
+       over the double-precision MMSE solution.
+     - high
+     - Any step that changes a tap, h1, a or a level restarts the window, as
+       a commit does, so every window holds only words of the set in force.
+       VGA-only steps leave the window running.
+     - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode, and the model check
+       ``test_adapt_loops`` against the MMSE margin.
+   * - DR-19
+     - The reset set matched the near-end loopback. On the reference 25 dB
+       channel the outer levels were never decided and stayed at +/-504, and
+       at m = 0 with c(0) = 1.0 the FFE needed taps beyond +/-511, so a lane
+       never came up without a host commit.
+     - high
+     - The reset set is the long-reach preset, the rounded double-precision
+       MMSE set of the 25 dB channel class. A host that uses the near-end
+       loopback commits the loopback set first.
+     - ``test_reset_preset`` (model) and ``test_apb::test_apb_reset_values``;
+       the cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm.
