@@ -137,8 +137,8 @@ Host transmit
 ``o_tx_ready`` is high in every cycle after reset. A word is taken when
 ``i_tx_valid`` and ``o_tx_ready`` are both high. When the host source is
 selected and no word is offered in a cycle, the transmitter sends a word of zero
-bits in its place, adds one to ``TX_UNDERRUN_CNT`` and sets
-``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
+bits in its place, adds one to ``TX_UNDERRUN_CNT`` at the end of that cycle
+and sets ``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
 are taken and discarded.
 
 Host receive
@@ -171,7 +171,8 @@ registers shows there one cycle after the unit's own output changes. A command
 bit is a one-cycle pulse in the access phase of its write. An access whose
 setup phase is in the last reset cycle completes in the first cycle after reset
 with the reset values. ``o_prdata`` and ``o_pslverr`` are zero outside access
-phases. A write with no strobe changes nothing and gives no error.
+phases. A write with no strobe to a register that can be written (RW, WO or
+W1C) changes nothing and gives no error.
 
 Interrupt
 ---------
@@ -317,7 +318,9 @@ Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 Requests that meet
 ------------------
 
-Several writers can meet on the live bank in one cycle. The outcome is fixed:
+Several writers can meet on the live bank in one cycle. A commit meets the
+other requests in the cycle after its ``CMD.COMMIT`` access phase, in which it
+would change the banks. The outcome is fixed:
 
 .. table:: Live-bank arbitration
 
@@ -328,7 +331,7 @@ Several writers can meet on the live bank in one cycle. The outcome is fixed:
    restore and adaptation step          restore applied, step dropped
    commit and adaptation step           commit applied, step dropped
    restore, commit and step             restore applied, commit next cycle, step dropped
-   fallback and any other               fallback applied, commit held, step dropped
+   fallback with commit, step or both   fallback applied, commit held, step dropped
    ===================================  ======================================================
 
 A held commit is applied in the next cycle without a restore, because the
@@ -342,10 +345,13 @@ frozen by ``ADAPT_FREEZE`` in the cycle of the restore and c(m-1) for m > 0
 coefficients from the last-good bank. A commit also copies the committed bank
 to last-good and discards the candidate, so a host commit survives every
 rollback. A fallback loads the live and last-good banks from the committed bank
-and discards the candidate. A commit wins over a capture or promote in the same
-cycle. A promote with no candidate captured since the last commit, fallback or
-reset has no effect, and a promote and a capture in one cycle promote the old
-candidate. ``INT_STATUS.ROLLBACK`` is set by every restore and
+and discards the candidate. A commit or a fallback wins over a capture or
+promote in the same cycle. A promote with no candidate captured since the last
+commit, fallback or reset has no effect, and a promote and a capture in one
+cycle move the old candidate to last-good and load the new one. The sequencer
+issues at most one snapshot command per cycle, so these last meetings arise
+only when the commands are forced from outside (section Test access), and the
+bank owners still give them the outcome above. ``INT_STATUS.ROLLBACK`` is set by every restore and
 ``INT_STATUS.FALLBACK`` by every fallback, at the end of its cycle.
 
 Other meetings on one resource:
@@ -356,7 +362,58 @@ Other meetings on one resource:
 - a hardware set and an APB write-one-to-clear of the same ``INT_STATUS`` bit in
   one cycle: the bit stays set;
 - a ``CMD.CLR_CNT`` and a counter increment in one cycle: the counter is cleared
-  and the increment is lost.
+  and the increment is lost;
+- a SHADOW write and a commit being applied in one cycle (a held commit meets
+  the first SHADOW write that can follow its ``CMD.COMMIT``): the commit copies
+  the shadow bank as it stood at the end of the ``CMD.COMMIT`` access phase,
+  and the write lands in the shadow bank only;
+- a SLICE write and a capture, promote, restore or fallback in one cycle: the
+  write loads the live, host, candidate and last-good copies of its slice, and
+  the command acts on every other slice;
+- a commit and a capture or promote in one cycle: the commit wins for the
+  coefficient banks as above, and the slice and integrator copies, which a
+  commit does not touch, take the capture or promote as usual;
+- a ``CMD.SEQ_RESTART`` and a snapshot command in one cycle: the command is
+  applied and the restart follows (section `Sequencer`_);
+- several command bits in one ``CMD`` write: each acts as if written alone.
+
+Test access
+-----------
+
+A meeting of two requests in one cycle, and a counter at its limit, are hard
+to reach from the ports alone. The simulation build therefore makes the nets
+and counters below visible to the testbench, named by their path below
+``nt_top``. A net forced before a rising clock edge and released before the
+next one carries a request in exactly that one cycle. A deposit loads a
+counter, which then counts on from that value.
+These are simulation handles only and no register or port controls them.
+
+.. table:: Nets and counters for forcing and preloading
+
+   ===================================  ===================  =======  ===============================================
+   Path                                 Type                 Access   Use
+   ===================================  ===================  =======  ===============================================
+   ``snap``                             ``snap_cmd_t``       force    snapshot command to every bank owner
+   ``u_adapt.step_valid``               logic                force    adaptation step request of the live bank
+   ``u_adapt.step_up``                  ``coef_mask_t``      force    coefficients stepped up by one LSB
+   ``u_adapt.step_down``                ``coef_mask_t``      force    coefficients stepped down by one LSB
+   ``u_mon.u_chk.err_bits_r``           32 bits              deposit  ``CHK_ERR_BITS``
+   ``u_mon.u_chk.err_words_r``          32 bits              deposit  ``CHK_ERR_WORDS``
+   ``u_mon.u_burst.count_r``            16 x 32 bits         deposit  ``BURST[l]`` in bits 32 l + 31 to 32 l
+   ``u_rxfe.sat_cnt_r``                 32 bits              deposit  ``ADC_SAT_CNT``
+   ``u_tx.underrun_cnt_r``              32 bits              deposit  ``TX_UNDERRUN_CNT``
+   ===================================  ===================  =======  ===============================================
+
+A forced ``snap`` reaches ``nt_adapt``, ``nt_cdr``, ``nt_rxfe`` and
+``nt_regs`` as if the sequencer had issued it, and the sequencer itself does
+not see it. A forced command must keep the rules of the sequencer's own
+commands: at most one per cycle, and no restore or fallback in the cycle after
+a restore or fallback. A forced step acts on the live bank as stated in the
+Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
+``nt_adapt_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
+VGA code), and ``step_up`` and ``step_down`` must not both be set for one
+coefficient. A step request in a cycle with a commit, restore or fallback is
+dropped. A deposited counter saturates at 2^32 - 1 as stated for it.
 
 
 Receive datapath
@@ -755,7 +812,11 @@ Sequencer
 
 ``nt_seq`` steps through signal detect, VGA, CDR acquisition, staged adaptation
 (levels and main tap, then all taps and the DFE tap) and tracking. Every
-waiting state has a timeout from the active profile and a retry count.
+waiting state has a timeout from the active profile and a retry count. A VGA
+that has not settled by its timeout hands over to CDR acquisition and goes on
+adapting there, so its steps are kept. The first adaptation stage ends on its
+dwell, and the lane enters tracking only after a window MSE at or below
+``GUARD.MSE_LIMIT`` in the second.
 ``o_link_up`` is high in tracking.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256
@@ -771,9 +832,13 @@ Loss of signal, loss of lock or divergence restores the last-good bank and
 reacquires. After a loss of signal the restore is applied when signal detect
 returns, and the CDR, VGA and adaptation are held while the lane waits. Loss of
 lock reacquires from CDR acquisition and divergence from staged adaptation.
-After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without reaching tracking,
-the sequencer falls back to the committed bank with a zeroed integrator, counts
-the event and starts again from signal detect.
+After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without settling in
+tracking, the next rollback falls back to the committed bank with a zeroed
+integrator, counts the event and starts again from signal detect. The lane
+settles when it has been in tracking for one clean period in a row with no MSE
+window above ``GUARD.MSE_LIMIT``. Reaching tracking alone does not end the
+run of rollbacks, so a fault that recurs soon after every recovery ends in a
+fallback.
 
 The clean period is max(``snap_clean`` x 256, 2^(E+5) + 32) cycles, with E
 the largest of ``MON_CTRL.MSE_WIN``, ``CDR_LOCK1.WIN`` and ``SIGDET.WIN``.
@@ -782,6 +847,17 @@ the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
 ``SEQ_STATUS`` and ``CMD.SEQ_RESTART`` does not. The exact rules are in the
 nt_seq Start-up and Recovery document, section Sequencer rules.
+
+A ``CMD.SEQ_RESTART`` whose access phase is in cycle t puts the sequencer in
+its first state (``SEQ_STATUS.STATE`` 1) from cycle t + 1 to t + 16. In these
+16 cycles the CDR, the VGA, the slice adaptation and the coefficient
+adaptation are all off and no snapshot command is issued, and from cycle t + 17
+the lane starts again at signal detect. A snapshot command issued in cycle t
+is applied at the end of cycle t, and an adaptation step decided in cycle t
+lands at the end of cycle t + 1. No step, capture, promotion, restore or
+fallback decided before the restart lands after cycle t + 1, and the candidate
+pending at the restart is never promoted. Setting ``CTRL.SEQ_EN`` leads through
+the same 16 cycles.
 
 With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
@@ -832,8 +908,9 @@ bursts of a word presented in cycle t are included from cycle t + 4, and
 ``CMD.CLR_CNT`` in cycle c discards the words up to c - 3.
 
 ``SNR`` is 65535 if the MSE is 0 and otherwise max(0, rnd(12330 D / 2^16)) with
-D = LOG(S) - LOG(MSE) - 512, where S is the sum of the squared live levels when
-the MSE window closes and LOG(x) = 256 p + round(256 log2(1 + m / 128)) with p
+D = LOG(S) - LOG(MSE) - 512, where S is the sum of the squared levels of the
+live bank in the first cycle in which ``MSE`` holds the new window's value, and
+LOG(x) = 256 p + round(256 log2(1 + m / 128)) with p
 the leading-one position of x and m its next 7 bits, and LOG(0) = 0. It is
 updated 6 cycles after the MSE.
 

@@ -9,7 +9,8 @@ module nt_seq
   import nt_regs_pkg::MSE_W;
 #(
     parameter int STAGE_WINDOWS = 8,
-    parameter int PIPE_DEPTH    = 32
+    parameter int PIPE_DEPTH    = 32,
+    parameter int DRAIN_CYCLES  = 16
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -184,11 +185,15 @@ module nt_seq
   // State timer and timeouts
   // ===========================================================================
   // The timer holds the number of cycles spent in the state including the
-  // current one, so a state times out after exactly its limit.
+  // current one, so a state times out after exactly its limit. STAGE0 does
+  // not wait for the MSE, because only STAGE1 adapts the FFE and an
+  // unequalized channel can stay above the limit until then.
   logic [TIMER_W-1:0] timer_r;
   logic [FIELD_W-1:0] timeout_field;
   logic [TIMER_W-1:0] timeout_limit;
   logic               time_up;
+  logic               drained;
+  logic               mse_gate;
   logic               stage_done;
   logic               restart_timer;
 
@@ -204,7 +209,9 @@ module nt_seq
 
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
-  assign stage_done    = timer_r >= dwell_r && mse_ok_r && armed && !i_diverged;
+  assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
+  assign mse_gate      = mse_ok_r || state_r == ST_STAGE0;
+  assign stage_done    = timer_r >= dwell_r && mse_gate && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_timer) begin
@@ -231,22 +238,23 @@ module nt_seq
   // ===========================================================================
   // Next state
   // ===========================================================================
-  logic                  snap_busy;
-  logic                  los;
-  logic                  lol;
-  logic                  diverged;
-  logic                  rollback;
-  state_e                rollback_to;
-  logic                  timeout;
-  logic                  capture;
-  logic                  promote;
-  logic                  discard;
-  logic                  restore;
-  logic                  fallback;
-  logic                  entering;
-  logic   [STREAK_W-1:0] streak_r;
+  snap_cmd_t                snap_r;
+  logic                     snap_busy;
+  logic                     los;
+  logic                     lol;
+  logic                     diverged;
+  logic                     rollback;
+  state_e                   rollback_to;
+  logic                     timeout;
+  logic                     capture;
+  logic                     promote;
+  logic                     discard;
+  logic                     restore;
+  logic                     fallback;
+  logic                     entering;
+  logic      [STREAK_W-1:0] streak_r;
 
-  assign snap_busy = o_snap.restore || o_snap.fallback;
+  assign snap_busy = snap_r.restore || snap_r.fallback;
   assign los       = !i_sig_det;
   assign lol       = !i_cdr_lock;
   assign diverged  = i_diverged && armed;
@@ -266,8 +274,10 @@ module nt_seq
       state_nxt = ST_RESET;
     end else if (!snap_busy) begin
       case (state_r)
+        // Every loop stays off until the requests of the adaptation engine
+        // and the slice and CDR pipelines from before the restart have drained.
         ST_RESET: begin
-          state_nxt = ST_SIGDET;
+          if (drained) state_nxt = ST_SIGDET;
         end
 
         ST_SIGDET: begin
@@ -281,9 +291,10 @@ module nt_seq
           end else if (i_vga_settled) begin
             state_nxt = ST_CDR;
           end else if (time_up) begin
-            timeout     = 1'b1;
-            rollback    = 1'b1;
-            rollback_to = ST_VGA;
+            // The VGA adapts on through the later states, so a slow VGA keeps
+            // its progress rather than going back to the last-good code.
+            timeout   = 1'b1;
+            state_nxt = ST_CDR;
           end
         end
 
@@ -357,7 +368,7 @@ module nt_seq
   end
 
   assign entering      = state_nxt != state_r;
-  assign restart_timer = entering || timeout || restore || fallback;
+  assign restart_timer = entering || timeout || restore || fallback || (i_enable && i_restart);
   assign clear_mse     = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
   assign disarm        = restore || fallback || state_nxt inside {ST_IDLE, ST_RESET};
 
@@ -372,7 +383,9 @@ module nt_seq
   // ===========================================================================
   // Candidate and rollback streak
   // ===========================================================================
-  logic track_next;
+  logic               track_next;
+  logic [CLEAN_W-1:0] run_r;
+  logic               settled;
 
   assign track_next = state_nxt == ST_TRACK;
 
@@ -399,8 +412,22 @@ module nt_seq
     end
   end
 
+  // The streak is kept until TRACK has run one clean period with no MSE
+  // fault, so a fault that recurs soon after TRACK still ends in a fallback.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || fallback || track_next || state_nxt inside {ST_IDLE, ST_RESET}) begin
+    if (!i_rst_n || !track_next) begin
+      run_r <= '0;
+    end else if (state_r != ST_TRACK || mse_high_r) begin
+      run_r <= CLEAN_W'(1);
+    end else if (run_r != CLEAN_MAX) begin
+      run_r <= run_r + 1'b1;
+    end
+  end
+
+  assign settled = state_r == ST_TRACK && track_next && !mse_high_r && run_r >= period_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fallback || settled || state_nxt inside {ST_IDLE, ST_RESET}) begin
       streak_r <= '0;
     end else if (restore && streak_r != STREAK_MAX) begin
       streak_r <= streak_r + 1'b1;
@@ -427,11 +454,11 @@ module nt_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_snap          <= '0;
+      snap_r          <= '0;
       timeout_event_r <= 1'b0;
       link_event_r    <= 1'b0;
     end else begin
-      o_snap          <= snap_nxt;
+      snap_r          <= snap_nxt;
       timeout_event_r <= timeout;
       link_event_r    <= track_next && state_r != ST_TRACK;
     end
@@ -505,6 +532,9 @@ module nt_seq
     endcase
   end
 
+  // The sequencer decides on its own commands only, so a command that a
+  // testbench forces on the shared net reaches the owners and not this unit.
+  assign o_snap          = snap_r;
   assign o_link_up       = state_r == ST_TRACK;
   assign o_state         = state_r;
   assign o_rollbacks     = rollbacks_r;
@@ -532,26 +562,26 @@ module nt_seq
                     ST_LOS});
 
   a_snap_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_snap));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(snap_r));
 
   a_restore_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snap.restore || o_snap.fallback |=> !o_snap.restore && !o_snap.fallback);
+    snap_r.restore || snap_r.fallback |=> !snap_r.restore && !snap_r.fallback);
 
   a_link_up_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_link_up == (state_r == ST_TRACK));
 
   a_snapshot_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_snap.capture || o_snap.promote |-> state_r == ST_TRACK);
+    snap_r.capture || snap_r.promote |-> state_r == ST_TRACK);
 
   a_capture_healthy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.capture |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r.capture |-> $past(
       i_cdr_lock && i_sig_det && mse_ok_r
   ));
 
   a_promote_clean :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_snap.promote |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_r.promote |-> $past(
       pending_r && clean_r >= period_r && !mse_high_r
   ));
 
@@ -560,7 +590,7 @@ module nt_seq
     i_enable && !i_restart && waiting && time_up && !snap_busy
     |=> state_r != $past(
       state_r
-  ) || o_timeout_event);
+  ) || o_timeout_event || snap_r.restore || snap_r.fallback);
 
   a_disabled_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> state_r == ST_IDLE);
@@ -570,12 +600,27 @@ module nt_seq
     state_r == ST_IDLE |-> {o_cdr_en, o_cdr_track, o_adapt_en, o_slice_adapt_en, o_hold}
         == {i_manual_cdr_en, i_manual_track, i_manual_adapt, i_manual_slice, 1'b0});
 
+  a_streak_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_TRACK && track_next && !settled |=> $stable(
+      streak_r
+  ));
+
+  a_reset_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RESET |-> !o_cdr_en && !o_adapt_en && !o_vga_en && !o_slice_adapt_en && !o_hold
+        && snap_r == '0);
+
+  a_reset_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RESET && state_nxt == ST_SIGDET |-> timer_r == TIMER_W'(DRAIN_CYCLES));
+
   a_hold_only_los :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> state_r == ST_LOS);
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_snap, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
+      {snap_r, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
   ));
 `endif
 
