@@ -396,6 +396,9 @@ async def forced_run(bench, seed, forces, timed=None, cycles=150):
     handle = force_handle(bench, "snap")
 
     async def scenario(bench):
+        # forced restores and held commits move the live set away from the
+        # lane model, which follows host commits only
+        bench.check_rx = False
         for cycle, names in forces.items():
             value = sum(SNAP_BITS[name] for name in names)
             cocotb.start_soon(force_for_cycle(bench, handle, value, cycle))
