@@ -420,3 +420,157 @@ In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
 and both tests pass. The full-size top simulated 270 to 490 cycles per second
 with the channel models in the loop.
+
+Cold start and tracking tests
+=============================
+
+These tests start the lane from reset on the closed-loop testbench of the
+previous section and let the sequencer bring it up alone. The ADC start phase
+is drawn from the test's seed. After reset the testbench makes one register
+write, CTRL with ``PROFILE`` set to the fast-acquire profile, ``SEQ_EN`` set,
+and ``CHK_EN`` and ``CHK_PAT`` set for the PRBS-31 checker, which only
+observes the lane. The Lane Interface Specification gives no other host write
+at bring-up, so every other register keeps its reset value. The helpers are in
+``nt_tb_channel.py``.
+
+Observation
+-----------
+
+The testbench reads STATUS, MSE, INT_STATUS, SEQ_STATUS and CHK_ERR_BITS round
+robin, with STATUS in every other read, so STATUS is read every 8 cycles and
+the others every 16 or 32. In every cycle it also checks that ``o_pi_code``
+moved by -1, 0 or +1 modulo 128, records ``o_link_up``, and records the
+sampling instant of the ADC word against the far-end symbol grid (the sampling
+phase, in PI steps). Cycles are counted from the end of reset.
+
+The lock cycle is the setup cycle of the first STATUS read of the last unbroken
+run of reads with ``CDR_LOCK`` set, so a lock that is lost later does not
+count. The link-up cycle is the first cycle with ``o_link_up`` high. The
+checked span starts 64 cycles after link-up. At its start the testbench clears
+``INT_STATUS.CHK_LOL`` and reads CHK_ERR_BITS, and from then on it compares
+every host word with the far-end stream as in the previous section.
+
+MSE settling
+------------
+
+The MSE windows are those of the reset ``MON_CTRL.MSE_WIN`` (1,024 cycles). A
+cold-start run lasts 41 windows (41,984 cycles), more than twice the 20,000
+cycles of the cold-start budget. The final value is the mean of the last eight
+windows of the run. A window is in band when its MSE is within 0.5 dB of the
+final value. The settle cycle is the first cycle from which the MSE register
+shows only in-band windows, that is, the cycle in which the first window of
+the in-band tail of the run is reported. The first window is taken as reported
+at the first MSE read that is not zero, and each later one a whole number of
+window periods after it, so a settle cycle is late by at most one MSE read
+period (16 cycles).
+
+Double-precision receiver on the lane's samples
+-----------------------------------------------
+
+Where a test compares the lane's SER with the double-precision receiver, the
+ADC words of the counted span and 64 words before it are kept. The receiver of
+the Channel and Receiver Models document is solved at the CTLE code in use,
+the VGA code most often in use and the mean sampling phase of the kept words,
+with the main-cursor position of best SNR. Every kept word is scaled to that
+VGA code, so the receiver sees the lane's own samples at one gain. Its
+decisions are aligned to the far-end symbols by a search over nine symbol
+shifts on the first four words of the span, and its errors are counted over
+exactly the far-end symbols of the counted host words.
+
+Cold start
+----------
+
+``test_cold_start`` runs one cold start per clock offset at the noise of the
+DFE operating point (0.042 TX units RMS). A run passes when all of the
+following hold:
+
+- the lock cycle is at most 20,000;
+- the settle cycle is at most 20,000;
+- ``o_link_up`` rises once and stays high to the end of the run;
+- ``STATUS.DIVERGED`` is low in every read and ``INT_STATUS.DIVERGE`` is never
+  set;
+- from 64 cycles into the checked span, ``STATUS.CHK_LOCK`` is set in every
+  read and ``INT_STATUS.CHK_LOL`` stays clear;
+- every host word of the checked span keeps its alignment (no cycle slip);
+- the host SER over the checked span is at most 1.2 times that of the
+  double-precision receiver on the same samples.
+
+At this noise a checked span of about 20,000 cycles holds about 300 symbol
+errors, so the checker cannot be error-free. The last two criteria stand in
+for it. A run that reports no lock within 20,000 cycles stops there. The test
+cases are listed below.
+
+.. table:: Cold-start tests (``test_cold_start``, seeds 1101 to 1107)
+
+   ================================  =========  ===============================
+   Test                              Offset     Expected outcome
+   ================================  =========  ===============================
+   test_cold_start_0ppm              0          pass
+   test_cold_start_plus_50ppm        +50 ppm    pass
+   test_cold_start_minus_50ppm       -50 ppm    pass
+   test_cold_start_plus_90ppm        +90 ppm    pass
+   test_cold_start_minus_90ppm       -90 ppm    pass
+   test_cold_start_plus_200ppm       +200 ppm   fail (one-step limit, 97.7 ppm)
+   test_cold_start_minus_200ppm      -200 ppm   fail (one-step limit, 97.7 ppm)
+   ================================  =========  ===============================
+
+Interpolator wrap while adapting
+--------------------------------
+
+``test_pi_wrap`` brings the lane up as above at +90 and -90 ppm (seeds 1201
+and 1202), with ``ADAPT_CTRL.MAIN_EN`` also set before the bring-up write, so
+that in tracking every coefficient that may adapt with the CDR loop closed
+does, which is all but c(m-1). The noise is 0.02 TX units RMS, as in the clock
+recovery tests, so that a correct lane makes no symbol error. The checked span
+lasts 4,096 cycles, about 29 wraps at 90 ppm. At +90 ppm the code falls and
+wraps from 0 to 127, and at -90 ppm it rises and wraps from 127 to 0, so the
+two tests cover both directions. Each test requires:
+
+- at least two wraps in the direction of the drift within the checked span;
+- no symbol error in any host word and no cycle slip, and no rise of
+  CHK_ERR_BITS, with the checker locked as in the cold start;
+- the PI step check of every cycle (besides the ``a_pi_step`` assertion);
+- ``o_link_up`` rising once and staying high, and the guard quiet.
+
+Long tracking run
+-----------------
+
+``test_tracking`` runs the same bring-up at +90 and -90 ppm (seeds 1401 and
+1402) and then tracks for 100,000 cycles from link-up with every coefficient
+but c(m-1) adapting and the noise at 0.02 TX units RMS. The reference is taken
+4,096 cycles after link-up: the LIVE bank read there, and the mean sampling
+phase of the 1,024 cycles from there. The LIVE bank is read again every 2,048
+cycles. The specification gives no bounds for tracking, so this plan sets the
+following:
+
+.. table:: Tracking bounds
+
+   ===================================  ==========================================
+   Quantity                             Bound
+   ===================================  ==========================================
+   sampling phase                       within 8 PI steps (1/8 UI) of the reference
+   every FFE tap, h1, a, every level    within 16 codes of the reference set
+   FFE taps, h1 and levels              never at -512 or 511
+   a                                    never at 255
+   VGA code                             within 4 codes of the reference set
+   mode and m                           unchanged
+   ===================================  ==========================================
+
+Besides the bounds, the run requires an error-free checked span as in the
+wrap test, no rollback, fallback or timeout counted in SEQ_STATUS between the
+reference and the end, ``o_link_up`` high throughout and the guard quiet.
+
+Closed-loop accuracy
+--------------------
+
+``test_ser_closed`` runs the first use case with its loops closed, in DFE mode
+(seed 1301, noise 0.042) and MLSE mode (seed 1302, noise 0.0485). The lane
+comes up from a cold start at 0 ppm in the reset detector mode, DFE. Counting
+starts at the later of 20,000 cycles and 4,096 cycles after link-up. For MLSE
+mode the testbench first reads the LIVE bank and commits it back with
+``MODE`` set, so the adapted set carries on in MLSE mode, and counting starts
+64 cycles after the commit. 2,000,000 host symbols are counted with the CDR
+tracking and adaptation running. The hardware SER must be at most 1.2 times
+that of the double-precision receiver on the same samples, and a model count
+of zero fails the test. The checker, slip and guard criteria of the cold start
+also apply.

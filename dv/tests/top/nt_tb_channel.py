@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from nt_adc import Adc
 from nt_fartx import FarTx
-from nt_floatrx import operating_point, quantize
+from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, unpack_bits
 from nt_tb import Bench, pack_samples, uint
 
@@ -396,3 +396,520 @@ def check_locked_run(bench, result, wrap_expected):
         bench.expect(result.wraps_locked > 0,
                      f"PI code wraps between 127 and 0 after lock at {ppm:+g} ppm",
                      "at least one", result.wraps_locked)
+
+
+# =============================================================================
+# Cold start and closed-loop tracking
+# =============================================================================
+COLD_START_RUN = 41 * MSE_WINDOW_CYCLES     # more than twice the budget
+FINAL_WINDOWS = 8                   # MSE windows that give the final value
+SETTLE_DB = 0.5
+CHECK_DELAY = 64                    # cycles from link-up to the checked span
+POLL_REGS = ("STATUS", "MSE", "STATUS", "INT_STATUS", "STATUS", "SEQ_STATUS",
+             "STATUS", "CHK_ERR_BITS")
+ADC_HISTORY = 64                    # ADC words kept before a counted span
+
+
+def host_bring_up_ctrl(regs, word=0):
+    """CTRL word of a host bring-up: fast-acquire profile, sequencer on.
+
+    The PRBS-31 checker enable only observes the lane.
+    """
+    word = regs.put("CTRL", "PROFILE", 1, word)
+    word = regs.put("CTRL", "SEQ_EN", 1, word)
+    word = regs.put("CTRL", "CHK_PAT", 1, word)
+    return regs.put("CTRL", "CHK_EN", 1, word)
+
+
+class StreamCheck:
+    """Host symbols against the far-end PRBS-31, checked word by word.
+
+    Only a short stretch of the sent stream is held, so a run of any
+    length keeps a fixed footprint.
+    """
+
+    def __init__(self, tx):
+        self.tx = tx
+        self._chunks = 0
+        self._base = 0
+        self._sent = np.zeros(0, dtype=np.int64)
+        self.offset = None
+        self.align_count = None
+        self.first = None           # (cycle, far-end index) of the first word
+        self.last = None
+        self.slips = []
+        self.errors = 0
+        self.symbols = 0
+        self.error_words = []       # (cycle, errors)
+
+    def _load(self, end):
+        while self._base + len(self._sent) < end and self._chunks < len(self.tx.sent_bits):
+            fresh = [bit_pairs(bits) for bits in self.tx.sent_bits[self._chunks:]]
+            self._chunks = len(self.tx.sent_bits)
+            self._sent = np.concatenate([self._sent] + fresh)
+
+    def _trim(self, keep_from):
+        drop = keep_from - self._base
+        if drop > 16 * SLIP_SEARCH:
+            self._sent = self._sent[drop:]
+            self._base = keep_from
+
+    def _search(self, symbols, index, centre, span):
+        low = max(self._base - index, centre - span)
+        self._load(index + centre + span + len(symbols))
+        high = min(self._base + len(self._sent) - len(symbols) - index, centre + span)
+        if high < low:
+            return None, len(symbols)
+        window = np.lib.stride_tricks.sliding_window_view(self._sent, len(symbols))
+        starts = np.arange(low, high + 1) + index - self._base
+        counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
+        best = int(np.argmin(counts))
+        return int(low + best), int(counts[best])
+
+    def add(self, cycle, index, symbols, centre):
+        """One host word; the first word aligns the stream near centre."""
+        if self.offset is None:
+            offset, count = self._search(symbols, index, centre, SLIP_SEARCH)
+            self.align_count = count
+            if offset is None or count > WORD_ERROR_LIMIT:
+                return None
+            self.offset = offset
+            self.first = (cycle, index + offset)
+        start = index + self.offset
+        self._load(start + len(symbols))
+        part = self._sent[start - self._base:start - self._base + len(symbols)]
+        count = int(np.count_nonzero(part != symbols))
+        if count > WORD_ERROR_LIMIT:
+            offset, realigned = self._search(symbols, index, self.offset, REALIGN_SEARCH)
+            if offset is not None and offset != self.offset and realigned <= WORD_ERROR_LIMIT:
+                self.slips.append((cycle, self.offset, offset))
+                self.offset = offset
+                count = realigned
+        self.errors += count
+        self.symbols += len(symbols)
+        if count:
+            self.error_words.append((cycle, count))
+        self.last = (cycle, index + self.offset + len(symbols))
+        self._trim(index + self.offset - SLIP_SEARCH)
+        return count
+
+
+class LaneWatch(ChannelBench):
+    """Channel bench that polls the status registers round robin.
+
+    Every cycle it checks the PI step, and records o_link_up, the driven
+    VGA and CTLE codes and the sampling phase against the far-end symbols.
+    Host words after check_from are checked against the far-end stream as
+    they arrive.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
+                 ppm=0.0, phase=None):
+        super().__init__(dut, test, seed, max_cycles, mode=mode, noise=noise,
+                         ppm=ppm, phase=phase)
+        self.rotation = list(POLL_REGS)
+        self.turn = 0
+        self.pending = []
+        self.polls = {name: [] for name in set(POLL_REGS)}
+        self.link = []
+        self.relative = []          # sampling phase in PI steps, per cycle
+        self.codes = []             # (VGA, CTLE) driven, per cycle
+        self.adc_count = 0
+        self.adc_first = None       # ADC word index of adc_words[0]
+        self.check_from = None
+        self.stream = StreamCheck(self.tx)
+        self.step_faults = []
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        if self.keep_adc and self.adc_first is None and not reset:
+            self.adc_first = self.adc_count
+        await super().tick(adc, tx, reset, first)
+        index = self.adc_count
+        self.adc_count += 1
+        self.relative.append(PI_STEPS * (self.adc.instants[0] - N_SYM * index))
+        if reset:
+            return
+        dut = self.dut
+        self.link.append(uint(dut.o_link_up))
+        self.codes.append((uint(dut.o_vga_code), uint(dut.o_ctle_code)))
+        codes = self.pi_codes
+        if len(codes) > 1 and abs(code_step(codes[-1], codes[-2])) > 1:
+            self.step_faults.append((self.cycle, codes[-2], codes[-1]))
+            self.fail("o_pi_code step from one cycle to the next", "-1, 0 or +1",
+                      f"{codes[-2]} to {codes[-1]}")
+        if self.rx_words:
+            if self.check_from is not None:
+                for cycle, index, symbols in self.rx_words:
+                    if cycle >= self.check_from:
+                        self.stream.add(cycle, index, symbols,
+                                        self.expected_offset(index))
+            self.rx_words.clear()
+
+    def expected_offset(self, index):
+        """Far-end index minus host index from the sampling phase."""
+        sample = index + RESET_CYCLES * N_SYM
+        word = min(sample // N_SYM, len(self.relative) - 1)
+        return int(round(RESET_CYCLES * N_SYM + self.relative[word] / PI_STEPS))
+
+    # -------------------------------------------------------------------------
+    # Polling
+    # -------------------------------------------------------------------------
+    async def cycle_once(self):
+        if self.current is None and not self.queue and self.rotation:
+            name = self.rotation[self.turn % len(self.rotation)]
+            self.turn += 1
+            self.pending.append((name, self.post(self.regs.addr(name))))
+        await self.step()
+        while self.pending and self.pending[0][1].done:
+            name, transfer = self.pending.pop(0)
+            self.polls[name].append((transfer.setup_cycle, transfer.rdata))
+
+    async def run_until(self, cycle, stop=None):
+        while self.cycle < cycle:
+            await self.cycle_once()
+            if stop is not None and stop():
+                return True
+        return False
+
+    async def read_now(self, addr):
+        transfer = self.post(addr)
+        while not transfer.done:
+            await self.cycle_once()
+        return transfer.rdata
+
+    async def live_set(self):
+        base = self.regs.bank("LIVE")
+        transfers = [self.post(base + 4 * index) for index in range(32)]
+        while not transfers[-1].done:
+            await self.cycle_once()
+        return CoefSet.from_bank_words([transfer.rdata for transfer in transfers])
+
+    def field_series(self, reg, name):
+        return [(cycle, self.regs.get(reg, name, word)) for cycle, word in self.polls[reg]]
+
+    def first_of_final_run(self, reg, name, value=1):
+        """Setup cycle of the first poll of the last run of equal reads."""
+        series = self.field_series(reg, name)
+        if not series or series[-1][1] != value:
+            return None
+        start = series[-1][0]
+        for cycle, seen in reversed(series):
+            if seen != value:
+                break
+            start = cycle
+        return start
+
+    def link_rises(self):
+        link = np.asarray(self.link)
+        return [int(c) for c in np.flatnonzero((link[1:] == 1) & (link[:-1] == 0)) + 1] \
+            + ([0] if len(link) and link[0] else [])
+
+    # -------------------------------------------------------------------------
+    # MSE windows
+    # -------------------------------------------------------------------------
+    def mse_windows(self, window=MSE_WINDOW_CYCLES):
+        """(report cycle, MSE) of every closed window seen in the polls.
+
+        The first window is reported at the first nonzero read, and the
+        others follow at the window period, each taken from the last read
+        before the middle of its period.
+        """
+        reads = self.polls["MSE"]
+        first = next((cycle for cycle, value in reads if value), None)
+        if first is None:
+            return []
+        out = []
+        number = 0
+        position = 0
+        while True:
+            report = first + number * window
+            middle = report + window // 2
+            if middle > reads[-1][0]:
+                break
+            while position + 1 < len(reads) and reads[position + 1][0] <= middle:
+                position += 1
+            out.append((report, reads[position][1]))
+            number += 1
+        return out
+
+
+def settling(windows, final_windows=FINAL_WINDOWS, band_db=SETTLE_DB):
+    """Final MSE and the first cycle from which every window is in band.
+
+    The final value is the mean of the last final_windows windows. The
+    settle cycle is the report cycle of the first window of the longest
+    in-band tail, so from it on the MSE register reads only in-band values.
+    """
+    values = np.array([value for _, value in windows], dtype=float)
+    if len(values) < 2 * final_windows:
+        return None, None, []
+    final = float(np.mean(values[-final_windows:]))
+    with np.errstate(divide="ignore"):
+        offset_db = 10 * np.log10(np.maximum(values, 1e-9) / final)
+    inside = np.abs(offset_db) <= band_db
+    settle = None
+    for number in range(len(values) - 1, -1, -1):
+        if not inside[number]:
+            break
+        settle = windows[number][0]
+    return final, settle, [round(float(value), 2) for value in offset_db]
+
+
+# =============================================================================
+# Double-precision receiver on the lane's own samples
+# =============================================================================
+def model_errors(bench, mode, first, last):
+    """Symbol errors of the double-precision receiver on the kept ADC words.
+
+    first and last bound the far-end symbols that the host words covered.
+    The receiver is solved at the lane's CTLE code, its most common VGA
+    code and its mean sampling phase, and every word is scaled back to that
+    VGA code, so the receiver sees the lane's samples at one gain.
+    """
+    delay = bench.adc.delay
+    words = np.asarray(bench.adc_words, dtype=float)
+    first_word = bench.adc_first
+    indices = np.arange(first_word, first_word + len(words))
+    driven = [bench.codes[max(0, index - RESET_CYCLES - delay)] for index in indices]
+    vga = np.array([code[0] for code in driven])
+    ctle_codes = sorted({code[1] for code in driven})
+    values, counts = np.unique(vga, return_counts=True)
+    reference_vga = int(values[np.argmax(counts)])
+    gain = np.array([bench.channel.vga_gain(reference_vga) / bench.channel.vga_gain(int(v))
+                     for v in vga])
+    samples = (words * gain[:, None]).reshape(-1)
+
+    relative = np.asarray(bench.relative)[indices] / PI_STEPS
+    whole = int(np.floor(np.median(relative)))
+    phase = float(np.mean(relative - whole))
+    setting = best_setting(bench.channel, ctle_codes[-1], reference_vga,
+                           phases=[phase % 1.0])
+    receiver = FloatRx(setting)
+    decisions = (receiver.detect_dfe(samples) if mode == "dfe"
+                 else receiver.detect_mlse(samples))
+
+    # decision n estimates the far-end symbol of ADC sample n plus a shift
+    line = bench.tx.symbol_log().astype(np.int64)
+    base = first_word * N_SYM
+    probe = first - base
+    best = None
+    for shift in range(whole - 4, whole + 5):
+        start = probe - shift
+        if start < 0 or start + 4 * N_SYM > len(decisions):
+            continue
+        count = int(np.count_nonzero(decisions[start:start + 4 * N_SYM]
+                                     != line[first:first + 4 * N_SYM]))
+        if best is None or count < best[1]:
+            best = (shift, count)
+    if best is None or best[1] > WORD_ERROR_LIMIT:
+        return None, {"phase": phase, "vga": reference_vga, "align": best}
+    start = probe - best[0]
+    span = decisions[start:start + last - first]
+    errors = int(np.count_nonzero(span != line[first:last]))
+    info = {"phase_ui": round(phase + whole, 4), "vga": reference_vga,
+            "vga_codes": [int(v) for v in values], "ctle": ctle_codes,
+            "main": int(setting["main"]), "snr_db": round(float(setting["snr_db"]), 2),
+            "symbols": len(span)}
+    return errors, info
+
+
+# =============================================================================
+# Cold-start run
+# =============================================================================
+class ColdStart:
+    """Figures of one cold start, filled by cold_start_run()."""
+
+    def __init__(self, ppm, noise, phase):
+        self.ppm = ppm
+        self.noise = noise
+        self.start_phase = phase
+        self.lock_first = None
+        self.lock_cycle = None
+        self.link_cycle = None
+        self.link_rises = 0
+        self.check_from = None
+        self.settle_cycle = None
+        self.final_mse = None
+        self.windows = 0
+        self.diverged = False
+        self.rollbacks = None
+        self.fallbacks = None
+        self.timeouts = None
+        self.chk_lock_cycle = None
+        self.chk_lol = False
+        self.chk_err_bits = None
+        self.errors = None
+        self.symbols = 0
+        self.error_words = 0
+        self.slips = 0
+        self.model_errors = None
+        self.ratio = None
+        self.wraps_up = 0
+        self.wraps_down = 0
+        self.reversals = 0
+        self.cycles = 0
+        self.rate = None
+        self.wall_seconds = None
+
+    def summary(self):
+        return {key: value for key, value in vars(self).items()
+                if isinstance(value, (int, float, bool, str, type(None)))}
+
+
+def new_watch(dut, test, seed, ppm, noise=None, mode="dfe", max_cycles=None,
+              phase=None):
+    """LaneWatch at an offset, with a start phase drawn from the seed."""
+    rng = np.random.default_rng(seed + 0x3C)
+    start = float(rng.uniform(0.0, 1.0)) if phase is None else phase
+    bench = LaneWatch(dut, test, seed, max_cycles or COLD_START_RUN + 4000,
+                      mode=mode, noise=noise, ppm=ppm, phase=start)
+    return bench, ColdStart(ppm, bench.channel.noise_rms, start)
+
+
+async def bring_up(bench, main_en=False):
+    """Reset, then the host bring-up write.
+
+    main_en adds ADAPT_CTRL.MAIN_EN before it, so that every coefficient
+    that may adapt does.
+    """
+    regs = bench.regs
+    await bench.start(RESET_CYCLES)
+    if main_en:
+        word = await bench.read(regs.addr("ADAPT_CTRL"))
+        await bench.write(regs.addr("ADAPT_CTRL"), regs.put("ADAPT_CTRL", "MAIN_EN", 1, word))
+    await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
+
+
+async def watch_until(bench, result, end, keep_adc=False, stop=None,
+                      check_delay=CHECK_DELAY):
+    """Run to cycle end or until stop() holds.
+
+    The checked span starts check_delay cycles after link-up, or at
+    result.check_from where the test sets it.
+    """
+    regs = bench.regs
+    while bench.cycle < end:
+        await bench.cycle_once()
+        if result.link_cycle is None and bench.link and bench.link[-1]:
+            result.link_cycle = bench.cycle
+            if check_delay is not None and result.check_from is None:
+                result.check_from = bench.cycle + check_delay
+        if (result.check_from is not None and bench.check_from is None
+                and bench.cycle >= result.check_from - ADC_HISTORY):
+            bench.keep_adc = keep_adc
+            if bench.cycle >= result.check_from:
+                bench.check_from = bench.cycle
+                result.check_from = bench.cycle
+                # checker events of the acquisition are cleared once
+                bench.post(regs.addr("INT_STATUS"), regs.mask("INT_STATUS", "CHK_LOL"))
+                result.chk_err_bits = await bench.read_now(regs.addr("CHK_ERR_BITS"))
+        if stop is not None and stop():
+            return True
+    return False
+
+
+def finish_figures(bench, result):
+    """Lock, settling, link, guard, checker and phase figures of a run."""
+    regs = bench.regs
+    result.cycles = bench.cycle
+    result.rate = round(bench.rate(), 1)
+    result.wall_seconds = round(time.monotonic() - bench.wall_start, 1)
+    locks = bench.field_series("STATUS", "CDR_LOCK")
+    result.lock_first = next((cycle for cycle, value in locks if value), None)
+    result.lock_cycle = bench.first_of_final_run("STATUS", "CDR_LOCK")
+    rises = bench.link_rises()
+    result.link_rises = len(rises)
+
+    windows = bench.mse_windows()
+    result.windows = len(windows)
+    result.final_mse, result.settle_cycle, offsets = settling(windows)
+    result.mse_offsets_db = offsets
+
+    states = []
+    for cycle, state in bench.field_series("STATUS", "SEQ_STATE"):
+        if not states or states[-1][1] != state:
+            states.append((cycle, state))
+    result.states = str(states[:40])
+
+    diverged = [cycle for cycle, value in bench.field_series("STATUS", "DIVERGED") if value]
+    diverge_events = [cycle for cycle, value in bench.field_series("INT_STATUS", "DIVERGE")
+                      if value]
+    result.diverged = bool(diverged or diverge_events)
+    result.diverge_cycles = sorted(set(diverged[:1] + diverge_events[:1]))
+    seq = bench.polls["SEQ_STATUS"]
+    if seq:
+        last = seq[-1][1]
+        result.rollbacks = regs.get("SEQ_STATUS", "ROLLBACKS", last)
+        result.fallbacks = regs.get("SEQ_STATUS", "FALLBACKS", last)
+        result.timeouts = regs.get("SEQ_STATUS", "TIMEOUTS", last)
+
+    if result.check_from is not None:
+        after = result.check_from + 8
+        lol = [cycle for cycle, value in bench.field_series("INT_STATUS", "CHK_LOL")
+               if value and cycle > after]
+        result.chk_lol = bool(lol)
+        result.chk_lock_cycle = bench.first_of_final_run("STATUS", "CHK_LOCK")
+        bits = [value for cycle, value in bench.polls["CHK_ERR_BITS"] if cycle > after]
+        if bits and result.chk_err_bits is not None:
+            result.chk_err_bits = bits[-1] - result.chk_err_bits
+    stream = bench.stream
+    if stream.offset is not None:
+        result.errors = stream.errors
+        result.symbols = stream.symbols
+        result.error_words = len(stream.error_words)
+        result.slips = len(stream.slips)
+
+    codes = np.asarray(bench.pi_codes)
+    steps = (np.diff(codes) + PI_STEPS) % PI_CODES - PI_STEPS
+    wrap_up = (codes[:-1] == PI_CODES - 1) & (codes[1:] == 0)
+    wrap_down = (codes[:-1] == 0) & (codes[1:] == PI_CODES - 1)
+    since = np.arange(1, len(codes)) > (result.check_from or len(codes))
+    result.wraps_up = int(np.count_nonzero(wrap_up & since))
+    result.wraps_down = int(np.count_nonzero(wrap_down & since))
+    if result.ppm:
+        against = 1 if result.ppm > 0 else -1
+        result.reversals = int(np.count_nonzero((steps == against) & since))
+    return windows
+
+
+def cold_start_failures(result, budget=COLD_START_CYCLES):
+    """Failure lines of the cold-start criteria."""
+    failures = []
+    if result.lock_cycle is None or result.lock_cycle > budget:
+        failures.append(f"STATUS.CDR_LOCK set from a cycle within {budget} cycles of "
+                        f"reset and held to the end: lock of the final run from "
+                        f"{result.lock_cycle}, first lock {result.lock_first}")
+    if result.settle_cycle is None or result.settle_cycle > budget:
+        failures.append(f"MSE windows within {SETTLE_DB} dB of the final "
+                        f"{result.final_mse} from a cycle within {budget}: settled "
+                        f"from {result.settle_cycle} (window offsets in dB "
+                        f"{getattr(result, 'mse_offsets_db', [])[:24]})")
+    if result.link_cycle is None or result.link_rises != 1:
+        failures.append(f"o_link_up rises once and stays high: link-up at "
+                        f"{result.link_cycle}, {result.link_rises} rises")
+    if result.diverged:
+        failures.append(f"divergence guard quiet (STATUS.DIVERGED, INT_STATUS.DIVERGE): "
+                        f"set at {result.diverge_cycles}")
+    return failures
+
+
+def checker_failures(result, literal):
+    """Failure lines of the PRBS checks over the checked span."""
+    failures = []
+    if result.check_from is None:
+        return failures
+    if result.chk_lock_cycle is None or result.chk_lock_cycle > result.check_from + 64:
+        failures.append(f"STATUS.CHK_LOCK held from cycle {result.check_from + 64}: "
+                        f"held from {result.chk_lock_cycle}")
+    if result.chk_lol:
+        failures.append("INT_STATUS.CHK_LOL clear after link-up: set")
+    if result.errors is None:
+        failures.append("host words after link-up aligned to the far-end PRBS-31: "
+                        "no alignment")
+    if result.slips:
+        failures.append(f"no cycle slip: {result.slips} slips")
+    if literal and (result.errors or result.chk_err_bits):
+        failures.append(f"no PRBS error after link-up: {result.errors} symbol errors in "
+                        f"{result.error_words} of {result.symbols // N_SYM} words, "
+                        f"CHK_ERR_BITS rose by {result.chk_err_bits}")
+    return failures
