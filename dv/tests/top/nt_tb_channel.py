@@ -835,7 +835,7 @@ def finish_figures(bench, result):
     diverge_events = [cycle for cycle, value in bench.field_series("INT_STATUS", "DIVERGE")
                       if value]
     result.diverged = bool(diverged or diverge_events)
-    result.diverge_cycles = sorted(set(diverged[:1] + diverge_events[:1]))
+    result.diverge_cycles = str(sorted(set(diverged[:1] + diverge_events[:1])))
     seq = bench.polls["SEQ_STATUS"]
     if seq:
         last = seq[-1][1]
