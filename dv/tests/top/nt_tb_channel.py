@@ -830,6 +830,11 @@ def finish_figures(bench, result):
         if not states or states[-1][1] != state:
             states.append((cycle, state))
     result.states = str(states[:40])
+    vga = []
+    for cycle, (code, _) in enumerate(bench.codes):
+        if not vga or vga[-1][1] != code:
+            vga.append((cycle, code))
+    result.vga_codes = str(vga[:60])
 
     diverged = [cycle for cycle, value in bench.field_series("STATUS", "DIVERGED") if value]
     diverge_events = [cycle for cycle, value in bench.field_series("INT_STATUS", "DIVERGE")
