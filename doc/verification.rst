@@ -437,8 +437,8 @@ Observation
 -----------
 
 The testbench reads STATUS, MSE, INT_STATUS, SEQ_STATUS and CHK_ERR_BITS round
-robin, with STATUS in every other read, so STATUS is read every 8 cycles and
-the others every 16 or 32. In every cycle it also checks that ``o_pi_code``
+robin, with STATUS in every other read, so STATUS is read every 4 cycles and
+each of the others every 16. In every cycle it also checks that ``o_pi_code``
 moved by -1, 0 or +1 modulo 128, records ``o_link_up``, and records the
 sampling instant of the ADC word against the far-end symbol grid (the sampling
 phase, in PI steps). Cycles are counted from the end of reset.
