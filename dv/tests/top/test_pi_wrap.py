@@ -23,6 +23,7 @@ async def wrap_run(dut, name, seed, ppm):
     await watch_until(bench, result, COLD_START_RUN,
                       stop=lambda: result.link_cycle is not None)
     if result.link_cycle is not None:
+        await watch_until(bench, result, result.check_from)
         first = await bench.live_set()
         await watch_until(bench, result, result.check_from + WRAP_RUN)
         last = await bench.live_set()
