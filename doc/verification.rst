@@ -26,6 +26,9 @@ The model is organised as follows.
    ``nt_ref_mlse``     branch metrics, (min, +) block tree, windows and trace-back
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_regmap``       register addresses and fields read from the C register header
+   ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
+                       delay and window restart of the Adaptation Unit document, and
+                       the double-precision MMSE reference of the adaptation tests
    ==================  ===============================================================
 
 The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
@@ -85,6 +88,12 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+                                    mode and m = 0, 3 in MLSE mode: the MSE of the last
+                                    768 words within the limit of the adaptation tests,
+                                    h1 and a within 0.02 level units of the first
+                                    post-cursor of the adapted FFE
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -212,6 +221,11 @@ The loop and monitor test modules are listed below.
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
                                  5 stuck at -3 and a SLICE write read back in the next cycle at
                                  every window phase
+   test_slice_fields   441       slice 2 offset walking up one code per 16-cycle window under a
+                                 DC of +3 LSB, gain-only SLICE writes (PSTRB 0b1100) in every
+                                 other cycle for three windows, twice with the two cycle
+                                 parities. Each pass must read back the written gain and show
+                                 three offset steps (one either way for the window phase)
    ==================  ========  =============================================================
 
 Limits chosen by the tests
@@ -249,13 +263,30 @@ set, so the stage is 2 and the CDR loop is open.
    Test                          Seed   Stimulus and checks
    ============================  =====  ==============================================================
    test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
-                                        set with c(m) = 160, other taps, h1 and a zero and levels
-                                        (-380, -120, 120, 380), 2,500 cycles of adaptation, then three
+                                        set drawn from the seed with c(m) = 160, every other tap in
+                                        -8 .. 8, h1 in 0 .. 32, a in 0 .. 64 and levels (-L, -L/3, L/3,
+                                        L) with L in 360 .. 460, 3,000 cycles of adaptation, then three
                                         256-cycle MSE windows against the limit below and a 300-cycle
                                         PRBS-31 checker window with no bit error
    test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
                                         post-cursor of the MMSE solution
-   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, a active and h1 inactive
+   test_adapt_converge_m7        816    as above at m = 7
+   test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
+   test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
+                                        (inactive)
+   test_adapt_guard_acquire      815    DFE mode, m = 3, committed set drawn as above but with levels
+                                        (-330, -110, 110, 330), ``GUARD.MSE_LIMIT`` at twice the limit
+                                        below for the nominal level unit. Over 3,000 cycles of
+                                        acquisition ``STATUS.DIVERGED`` is polled and must stay low, an
+                                        MSE reading must lie above ``GUARD.MSE_LIMIT`` and the last one
+                                        at or below it. The signal is then cut to a quarter, and
+                                        ``STATUS.DIVERGED`` must rise within four MSE windows
+   test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
+                                        adapting, so that every window visit carries a VGA step. Pairs
+                                        of commits 30 to 51 cycles apart put the second commit in every
+                                        cycle of the visit of the window that follows the first.
+                                        ``o_vga_code`` must show the committed code 32 from 3 to 32
+                                        cycles after the second commit
    test_adapt_max_tap_guard      814    committed h1 = 511 with ``ADAPT_FREEZE.H1`` set, no adaptation
                                         window closing, ``GUARD.MSE_LIMIT`` placed between the measured
                                         MSE and twice it, so that only the clamp test is armed. For
@@ -286,8 +317,12 @@ dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
 taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
 windows must be at or below it.
 
-h1 and a must lie within 0.02 level units of the first post-cursor of the
-MMSE solution (h1 in FFE output LSB, a times 256). A residual post-cursor of
+In every convergence test h1 and a must lie within 0.02 level units of the
+first post-cursor of the FFE output formed by the live taps on the test
+channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
+in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
+unit). At m = 3 they must also lie within 0.02 level units of the first
+post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
