@@ -645,3 +645,54 @@ tracking and adaptation running. The hardware SER must be at most 1.2 times
 that of the double-precision receiver on the same samples, and a model count
 of zero fails the test. The checker, slip and guard criteria of the cold start
 also apply.
+
+Results
+-------
+
+The figures below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k <module> --no-build -j 1`` for each of the four
+modules, which write them to a JSON file in the module's run folder. Cycles
+are counted from the end of reset.
+
+.. table:: Cold-start results (``test_cold_start``)
+
+   ================================  ======  ======  ======  =======  ==========  =====
+   Test                              Result  Lock    Settle  Link-up  Final MSE   SER
+                                                                                  ratio
+   ================================  ======  ======  ======  =======  ==========  =====
+   test_cold_start_0ppm              fail    6,930   2,068   11,027   351         1.357
+   test_cold_start_plus_50ppm        fail    4,626   7,188   8,723    360         1.464
+   test_cold_start_minus_50ppm       fail    3,602   4,116   7,699    331         1.361
+   test_cold_start_plus_90ppm        fail    3,602   7,188   7,699    350         1.343
+   test_cold_start_minus_90ppm       fail    3,090   5,140   7,187    368         1.393
+   test_cold_start_plus_200ppm       fail    none    --      none     --          --
+   test_cold_start_minus_200ppm      fail    none    --      none     --          --
+   ================================  ======  ======  ======  =======  ==========  =====
+
+Every run from 0 to +/-90 ppm locked, settled and reached link-up inside the
+20,000-cycle budget with the guard quiet, no rollback, no slip and the checker
+locked, and fails only on the SER ratio against the limit of 1.2. At +/-200
+ppm no lock came within 20,000 cycles (integrator at -19,670,784 and
++19,687,168 of the +/-34,359,738 needed, two CDR timeouts each).
+
+.. table:: Wrap, tracking and closed-loop results
+
+   ================================  ======  ================================================
+   Test                              Result  Figures
+   ================================  ======  ================================================
+   test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
+   test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
+   test_tracking_plus_90ppm          pass    phase within 3.1 steps, 16,000,320 symbols,
+                                             no error, no rollback
+   test_tracking_minus_90ppm         pass    phase within 2.7 steps, 16,000,320 symbols,
+                                             no error, no rollback
+   test_ser_closed_dfe               fail    359 against 226 model errors, ratio 1.588
+   test_ser_closed_mlse              fail    274 against 215 model errors, ratio 1.274
+   ================================  ======  ================================================
+
+In the tracking runs the peak tap c(2) and the levels drift down together
+(c(2) from 216 to 205 and the outer levels from 238 to 226 in 100,000 cycles
+at -90 ppm), inside the bounds of this plan. The modules took 7 min
+(``test_cold_start``), 5.6 min (``test_tracking``), 1.7 min
+(``test_ser_closed``) and 1 min (``test_pi_wrap``) of wall time at 460 to 770
+simulated cycles per second.
