@@ -5,9 +5,8 @@
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM
-from nt_tb_channel import (CDR_NOISE, COLD_START_RUN, PI_STEPS, RESET_CYCLES,
-                           bring_up, checker_failures, finish_figures,
+from nt_tb_channel import (CDR_NOISE, COLD_START_RUN, RESET_CYCLES, bring_up,
+                           checker_failures, finish_figures,
                            new_watch, record, watch_until)
 
 RESULTS = "tracking.json"
