@@ -835,6 +835,7 @@ def finish_figures(bench, result):
     result.windows = len(windows)
     result.final_mse, result.settle_cycle, offsets = settling(windows)
     result.mse_offsets_db = offsets
+    result.mse_windows = str(windows[:48])
 
     states = []
     for cycle, state in bench.field_series("STATUS", "SEQ_STATE"):
