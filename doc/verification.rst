@@ -499,16 +499,13 @@ Cold start and tracking tests
 
 These tests start the lane from reset on the closed-loop testbench of the
 previous section and let the sequencer bring it up alone. The ADC start phase
-is drawn from the test's seed. Acquisition needs a coefficient set for the
-channel committed before the sequencer is enabled (Lane Interface
-Specification, section Frequency acquisition), so after reset the testbench
-writes and commits the quantized DFE set of the accuracy operating point
-(Channel and Receiver Models, section Quantized coefficient set, with CTLE
-code 8, VGA code 32 and m = 1). It then makes one CTRL write with ``PROFILE``
-set to the fast-acquire profile, ``SEQ_EN`` set, and ``CHK_EN`` and
-``CHK_PAT`` set for the PRBS-31 checker, which only observes the lane. The
-specification gives no other host write at bring-up, so every other register
-keeps its reset value. The helpers are in ``nt_tb_channel.py``.
+is drawn from the test's seed. The reference channel belongs to the
+long-reach class, so the testbench makes only the bring-up write of that class
+(Lane Interface Specification, section Bring-up): one CTRL write with
+``PROFILE`` set to the fast-acquire profile, ``SEQ_EN`` set, and ``CHK_EN`` and
+``CHK_PAT`` set for the PRBS-31 checker, which only observes the lane. Every
+other register, and the coefficient banks, keep their reset values. The
+helpers are in ``nt_tb_channel.py``.
 
 Observation
 -----------

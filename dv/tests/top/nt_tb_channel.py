@@ -766,18 +766,8 @@ def new_watch(dut, test, seed, ppm, noise=None, mode="dfe", max_cycles=None,
     return bench, ColdStart(ppm, bench.channel.noise_rms, start)
 
 
-def bring_up_set(bench):
-    """Coefficient set for the channel that a host commits at bring-up.
-
-    Acquisition needs an open eye, so the host commits the quantized DFE set
-    of the accuracy operating point before it enables the sequencer.
-    """
-    setting = bench.setting if bench.mode == "dfe" else operating_point("dfe")[1]
-    return coef_set("dfe", quantize(setting), vga=32, ctle=8)
-
-
 async def bring_up(bench, main_en=False):
-    """Reset, the committed set, then the host bring-up write.
+    """Reset, then the host bring-up write of the long-reach class.
 
     main_en adds ADAPT_CTRL.MAIN_EN before it, so that every coefficient
     that may adapt does.
@@ -787,7 +777,6 @@ async def bring_up(bench, main_en=False):
     if main_en:
         word = await bench.read(regs.addr("ADAPT_CTRL"))
         await bench.write(regs.addr("ADAPT_CTRL"), regs.put("ADAPT_CTRL", "MAIN_EN", 1, word))
-    await bench.commit_set(bring_up_set(bench))
     await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
 
 
