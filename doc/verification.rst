@@ -653,9 +653,9 @@ Results
 -------
 
 The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k <module> --no-build -j 1`` for each of the four
-modules, which write them to a JSON file in the module's run folder. Cycles
-are counted from the end of reset.
+``python dv/run.py top -k <module> --no-build``, which runs every test case as
+its own simulation and writes its figures to a JSON file in the case's run
+folder. Cycles are counted from the end of reset.
 
 .. table:: Cold-start results (``test_cold_start``)
 
@@ -685,20 +685,20 @@ ppm no lock came within 20,000 cycles (integrator at -19,670,784 and
    ================================  ======  ================================================
    test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
    test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          pass    phase within 3.1 steps, 16,000,320 symbols,
-                                             no error, no rollback
-   test_tracking_minus_90ppm         pass    phase within 2.7 steps, 16,000,320 symbols,
+   test_tracking_plus_90ppm          fail    L(3) from 237 to 220 (bound 16 codes), phase
+                                             within 3.8 steps, 16,000,320 symbols, no error
+   test_tracking_minus_90ppm         pass    phase within 1.6 steps, 16,000,320 symbols,
                                              no error, no rollback
    test_ser_closed_dfe               fail    359 against 226 model errors, ratio 1.588
    test_ser_closed_mlse              fail    274 against 215 model errors, ratio 1.274
    ================================  ======  ================================================
 
-In the tracking runs the peak tap c(2) and the levels drift down together
-(c(2) from 216 to 205 and the outer levels from 238 to 226 in 100,000 cycles
-at -90 ppm), inside the bounds of this plan. The modules took 7 min
-(``test_cold_start``), 5.6 min (``test_tracking``), 1.7 min
-(``test_ser_closed``) and 1 min (``test_pi_wrap``) of wall time at 460 to 770
-simulated cycles per second.
+In the tracking run at +90 ppm c(m), the peak tap c(2) and every level shrink
+together (c(2) from 214 to 197 and L(3) from 237 to 220 in 100,000 cycles),
+because with ``ADAPT_CTRL.MAIN_EN`` set no coefficient holds the gain. The
+cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
+``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
+``test_pi_wrap`` at 430 to 830 simulated cycles per second.
 
 Coverage
 ========
