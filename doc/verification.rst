@@ -220,11 +220,16 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-309   ``CMD.SEQ_RESTART`` in STAGE0 with a read in the next cycle,
+   test_seq            307-312   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
-                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field
+                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
+                                 Then, probing the command and bank nets of ``nt_top``: signal
+                                 loss soon after each tracking entry with every rollback
+                                 checked against the streak rule, a restart in each state from
+                                 VGA to TRACK and a reset in STAGE1, and faults inside the
+                                 clean period and just before a capture
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
@@ -742,7 +747,10 @@ return (Verilator 5.052 counts no hit on them, as a four-line function called
 400 times shows), and assertion-only code that runs only when the design is
 wrong. The target fails on a figure below its target, a cover point not hit,
 an exclusion row that matches no point, a test case without its coverage file,
-a missing coverage report or a line of one that cannot be parsed.
+a missing coverage report or a line of one that cannot be parsed. A cover point
+that the README's known-issues list names as ``cover:NAME``, with the reason it
+is not hit, is reported as KNOWN instead, in the same way as a known failing
+test, and a listed name that matches no cover point fails the target.
 
 Cover points
 ------------

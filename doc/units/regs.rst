@@ -102,15 +102,16 @@ writes, so an access that starts in cycle t + 1 already sees its effect.
    INT_STATUS write                bits written as one cleared at the end of cycle t
    CMD write                       ``o_cmd`` bit high in cycle t only
    SLICE write                     ``o_slice_wr_offset`` or ``o_slice_wr_gain`` high in cycle t
-   CMD.COMMIT                      ``o_commit`` high in cycle t, or t + 1 when held
+   CMD.COMMIT                      ``o_commit`` high in cycle t + 1, or t + 2 when held
    ==============================  ==================================================================
 
 ``o_prdata`` and ``o_pslverr`` are zero outside access phases. Write data is
 merged per byte lane with the register value of cycle t. A write whose strobes
 are all zero changes nothing and gets no error.
 
-``o_pready`` is ``i_rst_n`` itself, so it is low in every reset cycle and high
-from the first cycle after reset. The read capture has no reset, so an access
+``o_pready`` is a register that reset clears and the first clock edge with
+``i_rst_n`` high sets, so it is low in every reset cycle and high from the
+first cycle after reset. The read capture has no reset, so an access
 whose setup phase falls in the last reset cycle completes in the first cycle
 after reset with the reset values of the registers. An access phase that meets
 a reset cycle is stretched, and it keeps its captured data until
@@ -119,23 +120,31 @@ a reset cycle is stretched, and it keeps its captured data until
 Commit
 ======
 
-A write of one to ``CMD.COMMIT`` in cycle t loads the committed bank from the
-shadow bank and drives ``o_commit`` in cycle t, so the committed and live banks
-take the new set at the same clock edge. If ``i_restore`` or ``i_fallback`` is
-high in cycle t, the commit is held: ``o_commit`` stays low, the committed bank
-keeps its old value for the restore or fallback, and ``STATUS.COMMIT_PEND`` is
-high in cycle t + 1. The commit is applied in cycle t + 1. If the sequencer
-raised a restore or fallback again in that cycle, the commit would stay held
-until the first free cycle, and an assertion flags this case.
+A write of one to ``CMD.COMMIT`` in cycle t is registered, so the request
+has a whole cycle to fan out to every bank flop. In cycle t + 1 the unit loads
+the committed bank from the shadow bank and drives ``o_commit``, so the
+committed and live banks take the new set at the same clock edge. If
+``i_restore`` or ``i_fallback`` is high in cycle t + 1, the commit is held:
+``o_commit`` stays low, the committed bank keeps its old value for the restore
+or fallback, and ``STATUS.COMMIT_PEND`` is high in cycle t + 2. The commit is
+applied in cycle t + 2. If the sequencer raised a restore or fallback again in
+that cycle, the commit would stay held until the first free cycle, and an
+assertion flags this case.
 
-.. table:: Commit meeting a restore
+The shadow bank cannot change between the write and the commit, because the
+next access phase is in cycle t + 2 at the earliest and a SHADOW write acts at
+the end of its access phase. A held commit applied in cycle t + 2 therefore
+copies the shadow bank of cycle t + 1, and a SHADOW write in that access phase
+lands in the shadow bank only.
+
+.. table:: Commit meeting a restore (CMD.COMMIT access phase in cycle t)
 
    =====  =========  ============  ===========  ===================
    Cycle  Sequencer  ``o_commit``  COMMIT_PEND  Live bank at end
    =====  =========  ============  ===========  ===================
-   t      restore    0             0            restored set
-   t + 1  none       1             1            committed set
-   t + 2  none       0             0            committed set
+   t + 1  restore    0             0            restored set
+   t + 2  none       1             1            committed set
+   t + 3  none       0             0            committed set
    =====  =========  ============  ===========  ===================
 
 ``o_commit_bank`` is the committed bank as it stands at the end of the cycle,
@@ -172,7 +181,8 @@ The map leaves the points below open, and the unit decides them as stated.
          with the live bank. A restore that holds a commit reads the previous
          committed bank.
    5     STATUS.COMMIT_PEND is high only in the cycle after a commit met a
-         restore or fallback.
+         restore or fallback, and a read shows it when its setup phase is in
+         that cycle.
    6     INT_STATUS.ROLLBACK is set by every restore and FALLBACK by every
          fallback request.
    7     A setup phase in the last reset cycle returns the reset values.
@@ -204,7 +214,7 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_access_stable``       nt_regs_apb   requester holds address, direction and data
    ``a_request_not_held``    nt_regs_bank  no commit request while one is held
    ``a_hold_one_cycle``      nt_regs_bank  no restore or fallback while a commit is held
-   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle
+   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle unless a new request follows
    ``a_commit_not_busy``     nt_regs_bank  no commit with a restore or fallback
    ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a commit
    ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit

@@ -83,12 +83,15 @@ the first top-level instance.
    ``o_link_event``        out  logic             one-cycle pulse in the first TRACK cycle
    ======================  ===  ================  =====================================================
 
-The module has two parameters. ``STAGE_WINDOWS`` (default 8) is the dwell of
-each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is the
-detection pipeline allowance in cycles. It must be at least the delay from an
-ADC word to the last health flag that the word can change. The CDR lock path
+The module has three parameters. ``STAGE_WINDOWS`` (default 8) is the dwell
+of each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is
+the detection pipeline allowance in cycles. It must be at least the delay from
+an ADC word to the last health flag that the word can change. The CDR lock path
 takes 20 cycles (15 to the DFE error stage and 5 to the lock flag), so the
 default leaves 12 cycles for the MSE monitor and the divergence guard.
+``DRAIN_CYCLES`` (default 16) is the length of RESET. It must be at least the
+longest path from a loop enable to the last update that the loop can still
+make after the enable falls (section `Restart`_).
 
 Sequencer rules
 ===============
@@ -111,7 +114,7 @@ SIGDET, VGA, CDR, STAGE0, STAGE1 and LOS.
    Code   State       Purpose
    =====  ==========  =========================================================
    0      IDLE        sequencer disabled, controls follow the CTRL bits
-   1      RESET       first state, one cycle with every loop off
+   1      RESET       first state, ``DRAIN_CYCLES`` cycles with every loop off
    2      SIGDET      wait for signal detect
    3      VGA         wait for the VGA to settle
    4      CDR         CDR acquisition, wait for lock
@@ -172,7 +175,7 @@ Each cycle applies the first rule that matches:
 
 Rules 1 and 2 issue no command. A restart leaves the banks, the datapath, the
 registers and the counts as they are. It clears the rollback streak and drops
-a pending candidate.
+a pending candidate. Section `Restart`_ gives what still lands after it.
 
 State rules
 -----------
@@ -187,12 +190,12 @@ state is described under Rollback.
    ==========  ==================================  ==================================
    State       Condition                           Action
    ==========  ==================================  ==================================
-   RESET       always                              SIGDET
+   RESET       timer >= ``DRAIN_CYCLES``           SIGDET
    SIGDET      ``i_sig_det``                       VGA
    SIGDET      timer >= ``to_sd`` x 256            timeout, stay
    VGA         LOS                                 LOS
    VGA         ``i_vga_settled``                   CDR
-   VGA         timer >= ``to_vga`` x 256           timeout, rollback to VGA
+   VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
    CDR         ``i_cdr_lock``                      STAGE0
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
@@ -209,23 +212,31 @@ state is described under Rollback.
    LOS         timer >= ``to_sd`` x 256            timeout, stay
    ==========  ==================================  ==================================
 
-A stage is done when the timer has reached the stage dwell, the MSE flag is
-set, the guard is armed and ``i_diverged`` is low. The dwell is
-``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
+A VGA timeout moves on to CDR rather than rolling back. The VGA stays enabled
+in every later state up to TRACK, so a VGA that needs more steps than its
+timeout allows finishes them there and keeps the steps already taken. A VGA
+that is truly lost shows as a CDR timeout, which rolls back.
+
+A stage is done when the timer has reached the stage dwell, the guard is
+armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag set, and
+STAGE0 does not. STAGE0 adapts only the levels and the main tap, so on a lossy
+channel the window MSE of the unequalized FFE can stay above the limit until
+STAGE1 adapts the taps, and the MSE gate sits on the way into TRACK. The dwell
+is ``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
 ``to_adapt`` x 256 above the dwell, or every stage times out.
 
 Every timeout sets ``o_timeout_event`` for one cycle and adds one to
-``o_timeouts``. TRACK is the only state without a timeout. IDLE and RESET do
-not wait, and every state is entered only from RESET or from a waiting state,
-so the sequencer never hangs.
+``o_timeouts``. TRACK is the only state without a timeout. IDLE does not wait,
+RESET leaves after a fixed time, and every state is entered only from RESET or
+from a waiting state, so the sequencer never hangs.
 
 State timer
 -----------
 
 The timer holds the number of cycles spent in the state, including the current
 cycle. It is 1 in the first cycle of a state and restarts at 1 after every
-change of state and after every timeout, restore or fallback, including those
-that return to the same state. It saturates at its maximum. A waiting state
+change of state and after every timeout, restore, fallback or restart,
+including those that return to the same state. It saturates at its maximum. A waiting state
 with timeout field T therefore leaves, or retries, after exactly T x 256
 cycles. With T = 0 it times out in its first cycle, or in its second when it
 was entered by a restore or fallback (rule 3).
@@ -234,7 +245,7 @@ Rollback
 --------
 
 A rollback to state S takes the streak count, the number of restores since
-tracking was last reached:
+the lane last settled in TRACK:
 
 - streak below ``i_max_rollback``: a restore, ``o_rollbacks`` plus one, the
   streak plus one, and the next state is S;
@@ -244,8 +255,19 @@ tracking was last reached:
 With ``i_max_rollback`` zero every rollback is a fallback. After a loss of
 signal the rollback is taken when signal detect returns, so the restore is
 applied with the signal present and the lane starts again from VGA. The streak
-saturates at 15 and is cleared in every cycle whose next state is TRACK, IDLE
-or RESET, and by a fallback.
+saturates at 15.
+
+Reaching TRACK does not clear the streak. The lane settles when it has spent P
+cycles in TRACK in a row with no MSE fault, where P is the clean period of
+section `Candidate rules`_. The run count R is 1 in the first TRACK cycle and in
+the TRACK cycle after an MSE fault, and rises by one per TRACK cycle,
+saturating. The streak is cleared at the end of every TRACK cycle with R >= P
+and no LOS, LOL, DIV or MSE fault, so with no fault it is cleared at the end of
+the P-th TRACK cycle. A fault that recurs before then counts toward the
+fallback, so a fault that returns after every recovery ends in a fallback to
+the committed set after at most ``i_max_rollback`` restores. The streak is
+also cleared by a fallback and in every cycle whose next state is IDLE or
+RESET.
 
 Counts
 ------
@@ -311,7 +333,11 @@ detector clears lock after one bad window, signal detect clears its flag at one
 window below the clear threshold, and the MSE is compared at every window end),
 so the hysteresis adds no window. A fault present at the ADC input at the
 capture is seen at the latest two windows plus the pipeline later, which is
-before the promotion. P is formed from the register fields with a shift and an
+before the promotion. A fault that begins inside the clean period of a pending
+candidate either discards it or, when it is seen only after the promotion,
+leaves in last-good that candidate, which was captured before the fault. Any
+later capture falls after the fault began and is never promoted, by the rule above,
+so after a fault last-good always holds a set captured before it. P is formed from the register fields with a shift and an
 add, and a change of a field reaches P within two cycles. It is at most
 2^20 + ``PIPE_DEPTH`` cycles.
 
@@ -322,7 +348,40 @@ Snapshot commands
 issued only in TRACK. Restore and fallback are issued only by a rollback, and
 never in consecutive cycles. Before the first promotion after a reset or a
 commit, the last-good bank is the committed bank, so an early rollback
-restores the committed set.
+restores the committed set. The rules use the unit's own command register, so
+a command forced on the shared net in simulation reaches the bank owners and
+leaves the sequencer's decisions alone.
+
+Restart
+-------
+
+A restart (``i_restart`` in cycle t) and the rise of ``i_enable`` out of IDLE
+both lead to RESET, which lasts ``DRAIN_CYCLES`` cycles (t + 1 to t + 16 for a
+restart at the default). A restart in RESET starts the count again. In RESET
+every loop control is low and no command is issued, and the state that follows
+is SIGDET.
+
+A command on ``o_snap`` in cycle t was decided in cycle t - 1 and is applied
+at the end of cycle t, together with the restart. No command is issued in
+cycle t + 1, and a capture or promote after the restart needs a new capture
+decision in TRACK, because the restart drops the pending candidate. A promote
+therefore never moves a candidate captured before the restart to last-good.
+
+The loops stop updating once their enables fall in cycle t + 1. The CDR loop
+and the slice adaptation test their enables in the cycle of every update, and
+a slice window is discarded while its enable is low. The adaptation engine of
+``nt_adapt`` registers its steps, so a step decided in cycle t lands at the end
+of cycle t + 1, and a group visit of a window that closed by cycle t ends by
+cycle t + 9 with its enables low, so it steps nothing. Every request decided
+before the restart has therefore landed by the end of cycle t + 1, and none
+lands after it. The correlator windows and the MSE flag start again from
+empty, and the guard is disarmed until two MSE windows have closed. A restart
+leaves the live bank and the divergence flag of ``nt_adapt`` as they are, so a
+set that diverged before the restart keeps the stages from finishing and is
+restored as soon as the guard is armed again in STAGE0.
+
+A reset of ``i_rst_n`` returns the whole lane to its reset state, so nothing
+from before it lands after it either.
 
 Assertions
 ==========
@@ -342,9 +401,12 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_snapshot_in_track``    capture and promote only in TRACK
    ``a_capture_healthy``      a capture follows a cycle with lock, signal and the MSE flag
    ``a_promote_clean``        a promote follows a full clean period with no MSE fault
-   ``a_waiting_leaves``       a waiting state at its timeout changes state or times out
+   ``a_waiting_leaves``       a waiting state at its timeout changes state, times out or rolls back
    ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
    ``a_idle_manual``          in IDLE the controls equal the CTRL bits
+   ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
+   ``a_reset_drains``         in RESET every loop control and command is low
+   ``a_reset_length``         RESET leaves for SIGDET after exactly ``DRAIN_CYCLES`` cycles
    ``a_hold_only_los``        ``o_hold`` only in LOS
    ``a_outputs_known``        commands, state and controls never unknown out of reset
    =========================  ==================================================================
