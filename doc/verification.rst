@@ -574,8 +574,9 @@ following hold:
 - the host SER over the checked span is at most 1.2 times that of the
   double-precision receiver on the same samples.
 
-At this noise a checked span of about 20,000 cycles holds about 300 symbol
-errors, so the checker cannot be error-free. The last two criteria stand in
+At this noise the checked span of about 30,000 cycles holds several hundred
+symbol errors even for the double-precision receiver, so the checker cannot
+be error-free. The last two criteria stand in
 for it. A run that reports no lock within 20,000 cycles stops there. The test
 cases are listed below.
 
