@@ -76,7 +76,10 @@ The findings of the first review are listed below.
        +/-90 ppm, ``test_cdr::test_slipping_loop``,
        ``test_cdr::test_acquisition_handover`` and ``test_cdr::test_false_lock``,
        and ``make cdr-sweep``: +95 and -95 ppm are the largest offsets that
-       lock.
+       lock. Cold starts of ``test_cold_start`` lock in 3,090 to 6,930 cycles
+       at 0, +/-50 and +/-90 ppm; ``test_cold_start_plus_200ppm`` and
+       ``test_cold_start_minus_200ppm`` do not lock within 20,000 cycles
+       (failing, listed as known issues).
    * - DR-5
      - With the slew limit outside the loop, at 90 ppm and a large initial
        error the target ran ahead of the code, the modulo-128 gap passed 64 and
@@ -90,13 +93,22 @@ The findings of the first review are listed below.
        ``test_cdr_loop::test_lock_minus_90ppm`` (eight wraps after lock). Step
        property as SVA in every simulation and as the unbounded proof
        ``nt_cdr_step`` (abc pdr) with the slip detector in place.
+       ``test_pi_wrap::test_pi_wrap_plus_90ppm`` and
+       ``test_pi_wrap::test_pi_wrap_minus_90ppm``: 30 wraps each way with every
+       coefficient that may adapt adapting, no error or slip, and the
+       testbench's step check in every cycle.
    * - DR-6
      - With c(m-1) adapting in tracking, every phase where the residual first
        pre-cursor is zero is a rest point of both loops, so the phase
        random-walks until c(m-1) reaches its clamp.
      - high
      - c(m-1) is never adapted while the CDR loop is closed.
-     - Long tracking run with every other tap adapting (not yet written).
+     - ``test_tracking::test_tracking_plus_90ppm`` and
+       ``test_tracking::test_tracking_minus_90ppm``: 100,000 cycles with every
+       coefficient but c(m-1) adapting. The phase stays within 3.8 and 1.6 PI
+       steps. The +90 ppm run fails its tap bound because with the gain
+       reference released the taps and levels shrink together (listed as a
+       known issue), not because of the phase walk of this finding.
    * - DR-7
      - The plan's FFE formula needed the next word, and the main-cursor cycle
        was missing from the latency budget. An adapter following the formula
