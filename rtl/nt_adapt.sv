@@ -415,13 +415,13 @@ module nt_adapt
 
   a_lastgood_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_commit && !(i_snap.promote && candidate_valid_r) |=> $stable(
+    !to_committed && !(i_snap.promote && candidate_valid_r) |=> $stable(
       lastgood_r
   ));
 
   a_lastgood_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lastgood_is_committed_r && !i_commit |-> lastgood_r == i_commit_bank);
+    lastgood_is_committed_r && !to_committed |-> lastgood_r == i_commit_bank);
 `endif
 
 endmodule
