@@ -279,7 +279,7 @@ module nt_top_cover
 
   c_meet_slice_write_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    nt_top.u_rxfe.u_slice.i_we &&
+    (nt_top.u_rxfe.u_slice.i_we_ofs || nt_top.u_rxfe.u_slice.i_we_gain) &&
     (nt_top.u_rxfe.u_slice.offset_go || nt_top.u_rxfe.u_slice.gain_go));
 
   c_meet_set_clear :
