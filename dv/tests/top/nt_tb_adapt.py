@@ -2,10 +2,16 @@
 # nt_tb_adapt.py : adaptation and fault-recovery testbench helpers
 # =============================================================================
 
+import os
+import time
+from pathlib import Path
+
 import numpy as np
 
 from nt_floatrx import solve_mmse
 from nt_ref import N_SLICE, N_SYM, N_TAPS, SRC_PRBS31, CoefSet
+from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS,
+                           SequencerBench, record, sequencer_start)
 from nt_tb_loops import STATE_CODE, LoopBench
 
 # =============================================================================
@@ -263,3 +269,240 @@ async def recover(bench, start, label, bound=RECOVERY_BOUND):
                f"window within {bound} cycles of cycle {start} (state "
                f"changes: {state_trace(bench, since=start)})",
                "recovery", f"TRACK at {track}, none clean")
+
+
+# =============================================================================
+# Fault campaign on the channel
+# =============================================================================
+CAMPAIGN_LIST = "fault_campaign.txt"
+CAMPAIGN_RESULTS = "fault_campaign.json"
+CAMPAIGN_MSE_LIMIT = 512
+COLD_START_LIMIT = 40000
+SETTLE_CYCLES = 1024        # clean cycles after the window before the next fault
+LATE_WAIT = 30000           # extra wait for a missed recovery, to go on
+
+
+def campaign_rows(run):
+    """Injections of one run from the committed list, in order."""
+    path = Path(os.environ.get("NT_ROOT", Path(__file__).resolve().parents[3]))
+    path = path / "dv" / "tests" / "cases" / CAMPAIGN_LIST
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = line.split()
+        if len(fields) != 8:
+            raise ValueError(f"{CAMPAIGN_LIST}: unparsed line: {line!r}")
+        name, number, ppm, kind, anchor, cycle, length, target = fields
+        if name != run:
+            continue
+        values = {}
+        if target != "-":
+            values = {key: int(value) for key, value in
+                      (item.split("=") for item in target.split(","))}
+        rows.append({"run": name, "number": int(number), "ppm": int(ppm),
+                     "kind": kind, "anchor": anchor, "cycle": int(cycle),
+                     "length": int(length), "target": values})
+    if not rows:
+        raise ValueError(f"{CAMPAIGN_LIST}: no injections for run {run}")
+    return rows
+
+
+def injection_name(row):
+    target = ",".join(f"{key}={value}" for key, value in row["target"].items())
+    return (f"{row['run']}{row['number']} {row['kind']} {row['anchor']}+"
+            f"{row['cycle']} for {row['length']}" + (f" ({target})" if target
+                                                     else ""))
+
+
+class FaultPlan:
+    """One injection planted through the ADC model or on the live set."""
+
+    def __init__(self, bench, row):
+        self.bench = bench
+        self.row = row
+        self.start = None
+        self.end = None
+        self.bad_words = 0
+
+    def begin(self):
+        bench, row = self.bench, self.row
+        kind, target = row["kind"], row["target"]
+        if kind == "loss":
+            bench.adc.signal_on = False
+        elif kind == "stuck":
+            bench.adc.stuck[target["slice"]] = target["code"]
+        elif kind == "tap":
+            low = BANK_FFE + target["tap"] * BANK_TAP_BITS
+            value = target["value"]
+            bench.forces["tap"] = lambda bench: bench.upset_tap(
+                low, BANK_TAP_BITS, value)
+        self.start = bench.time
+
+    def finish(self):
+        bench, row = self.bench, self.row
+        if row["kind"] == "loss":
+            bench.adc.signal_on = True
+        elif row["kind"] == "stuck":
+            bench.adc.stuck.pop(row["target"]["slice"], None)
+        else:
+            bench.forces.pop("tap", None)
+        self.end = bench.time
+
+
+async def await_recovery(bench, since, bound):
+    """Wait for link up and error-free words that last.
+
+    Returns the time of the first cycle of the lasting good stretch, or None
+    if no stretch of CLEAN_WORDS + SETTLE_CYCLES good cycles started within
+    bound cycles of since.
+    """
+    needed = CLEAN_WORDS + SETTLE_CYCLES
+    while bench.time - since <= bound + needed:
+        await bench.step()
+        if bench.good_run >= needed and bench.good_start >= since:
+            return bench.good_start
+        if bench.good_run == 0 and bench.time - since > bound:
+            return None
+    return None
+
+
+async def run_campaign(dut, run, seed):
+    """Cold start, then the injections of one run; records every outcome."""
+    rows = campaign_rows(run)
+    ppm = rows[0]["ppm"]
+    needed = CLEAN_WORDS + SETTLE_CYCLES
+    budget = COLD_START_LIMIT + sum(row["cycle"] + row["length"]
+                                    + RECOVERY_BOUND + needed + 2000
+                                    for row in rows)
+    test = f"test_fault_campaign_{run}"
+    bench = SequencerBench(dut, test, seed, budget, ppm=ppm)
+    bench.find_live("live_bank")
+    regs = bench.regs
+    wall = time.monotonic()
+    results = []
+
+    async def status():
+        word = await bench.read(regs.addr("SEQ_STATUS"))
+        return {name: regs.get("SEQ_STATUS", name, word)
+                for name in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS")}
+
+    # cold start, with a fault during acquisition where the list asks
+    enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT)
+    first = rows[0]
+    if not first["anchor"].startswith("acquire"):
+        ready = await await_recovery(bench, bench.time, COLD_START_LIMIT)
+        if ready is None:
+            record(CAMPAIGN_RESULTS, f"{run}_cold_start",
+                   {"ppm": ppm, "recovered": None,
+                    "states": bench.state_trace()})
+            bench.fail(f"cold start at {ppm:+d} ppm: link up and "
+                       f"{needed} error-free cycles within "
+                       f"{COLD_START_LIMIT} cycles of SEQ_EN (cycle {enable})",
+                       "recovery", f"none (states {bench.state_trace()})")
+        record(CAMPAIGN_RESULTS, f"{run}_cold_start",
+               {"ppm": ppm, "recovered": ready})
+
+    misses = []
+    previous_before = None
+    for row in rows:
+        name = injection_name(row)
+        plan = FaultPlan(bench, row)
+        anchor = row["anchor"]
+
+        # anchor
+        if anchor.startswith("acquire"):
+            state = STATE_CODE[anchor.split(":")[1]]
+            if await bench.wait_state({state}, COLD_START_LIMIT) is None:
+                misses.append(f"{name}: state {anchor} never reached")
+                break
+            await bench.run(row["cycle"])
+        elif anchor == "rollback":
+            rollbacks = previous_before["ROLLBACKS"]
+            reached = await bench.wait_for(
+                lambda bench: any(sample[2] > rollbacks
+                                  for sample in bench.samples[-2:]),
+                RECOVERY_BOUND)
+            if reached is None:
+                misses.append(f"{name}: no rollback after the previous fault")
+                break
+            await bench.run(row["cycle"])
+        elif anchor == "commit":
+            await bench.run(CLEAN_WORDS)
+            commit = bench.post(regs.addr("CMD"), regs.const("CMD_COMMIT_MASK"))
+            plan.commit = commit
+        else:
+            await bench.run(row["cycle"])
+
+        # fault, from the access phase of the commit where the list asks
+        start_at = [None if anchor == "commit" else 0]
+
+        def begin(bench, plan=plan, start_at=start_at):
+            commit = getattr(plan, "commit", None)
+            if start_at[0] is None and commit.phase == "setup":
+                start_at[0] = bench.time + plan.row["cycle"]
+            if start_at[0] is not None and bench.time >= start_at[0]:
+                bench.forces.pop("begin")
+                plan.begin()
+
+        before = await status()
+        bench.forces["begin"] = begin
+        while plan.start is None:
+            await bench.step()
+        errors_before = bench.stream_bad
+        held_end = plan.start + row["length"]
+        await bench.wait_for(lambda bench: bench.time >= held_end - 1,
+                             row["length"] + 1)
+        bench.forces["end"] = lambda bench: (bench.forces.pop("end"),
+                                             plan.finish())
+        await bench.step()
+        plan.bad_words = bench.stream_bad - errors_before
+        during = await status()
+
+        # recovery, or straight on when the next fault lands in its rollback
+        follows = (row is not rows[-1]
+                   and rows[rows.index(row) + 1]["anchor"] == "rollback")
+        recovered = late = None
+        if not follows:
+            recovered = await await_recovery(bench, plan.end, RECOVERY_BOUND)
+            if recovered is None:
+                late = await await_recovery(bench, bench.time, LATE_WAIT)
+        after = await status()
+        outcome = {
+            "kind": row["kind"], "anchor": anchor, "cycle": row["cycle"],
+            "length": row["length"], "target": row["target"], "ppm": ppm,
+            "start": plan.start, "end": plan.end,
+            "bad_words_during_fault": plan.bad_words,
+            "rollbacks": after["ROLLBACKS"] - before["ROLLBACKS"],
+            "fallbacks": after["FALLBACKS"] - before["FALLBACKS"],
+            "timeouts": after["TIMEOUTS"] - before["TIMEOUTS"],
+            "rollbacks_while_held": during["ROLLBACKS"] - before["ROLLBACKS"],
+            "fallbacks_while_held": during["FALLBACKS"] - before["FALLBACKS"],
+            "recovered": "with the next injection" if follows else recovered,
+            "recovery_cycles": (recovered - plan.end) if recovered else None,
+            "late_recovery": late,
+            "slips": len(bench.stream.slips),
+            "states": [(time_, STATE_NAME.get(state, state)) for time_, state
+                       in bench.state_trace(plan.start - 64)],
+        }
+        results.append(outcome)
+        record(CAMPAIGN_RESULTS, f"{run}{row['number']}", outcome)
+        dut._log.info(f"{name}: {outcome}")
+        if recovered is None and not follows:
+            misses.append(f"{name}: link up and {needed} error-free cycles "
+                          f"within {RECOVERY_BOUND} cycles of the fault end at "
+                          f"{plan.end} (states {outcome['states']})")
+            if late is None:
+                break
+        previous_before = before
+
+    seconds = time.monotonic() - wall
+    record(CAMPAIGN_RESULTS, f"{run}_run",
+           {"injections": len(results), "wall_seconds": round(seconds, 1),
+            "cycles": bench.time,
+            "cycles_per_second": round(bench.time / seconds, 1)})
+    bench.expect(len(results) == len(rows) and not misses,
+                 f"run {run} at {ppm:+d} ppm: {len(results)} of {len(rows)} "
+                 f"injections ran", "every injection recovered",
+                 "; ".join(misses) or "not all ran")
+    return results

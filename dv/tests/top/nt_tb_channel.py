@@ -396,3 +396,296 @@ def check_locked_run(bench, result, wrap_expected):
         bench.expect(result.wraps_locked > 0,
                      f"PI code wraps between 127 and 0 after lock at {ppm:+g} ppm",
                      "at least one", result.wraps_locked)
+
+
+# =============================================================================
+# Sequencer on the channel
+# =============================================================================
+# Bank bit positions from the bank_t layout of the package (LSB first)
+BANK_CTLE = 0
+BANK_VGA = 4
+BANK_LEVEL = 10
+BANK_A = 50
+BANK_H1 = 58
+BANK_FFE = 68
+BANK_TAP_BITS = 10
+CLEAN_WORDS = 256           # error-free words that mark a recovered lane
+LOST_WORDS = 8              # bad words in a row before a wide search
+SEARCH_EVERY = 16           # words between wide searches while unaligned
+POLL_EVERY = 32             # cycles between background SEQ_STATUS polls
+SEQ_VGA_TARGET = 25
+
+
+class StreamCheck:
+    """Host words against the far-end stream, checked as they arrive.
+
+    The far-end symbols are kept only as far back as a search can reach, so
+    long runs stay small. words holds (cycle, symbol errors), with None for a
+    word that could not be aligned.
+    """
+
+    def __init__(self, tx, centre):
+        self.tx = tx
+        self.base = 0
+        self.sent = np.zeros(0, dtype=np.int64)
+        self.offset = None
+        self.centre = centre
+        self.bad_run = 0
+        self.since_search = SEARCH_EVERY
+        self.slips = []
+        self.cycles = []
+        self.errors = []
+
+    def pull(self):
+        if self.tx.sent_bits:
+            fresh = [bit_pairs(bits) for bits in self.tx.sent_bits]
+            self.tx.sent_bits.clear()
+            self.tx.sent_symbols.clear()
+            self.sent = np.concatenate([self.sent] + fresh)
+
+    def trim(self, keep_from):
+        drop = keep_from - self.base
+        if drop > 4 * SLIP_SEARCH:
+            self.sent = self.sent[drop:]
+            self.base += drop
+
+    def count(self, symbols, start):
+        local = start - self.base
+        if local < 0 or local + len(symbols) > len(self.sent):
+            return None
+        return int(np.count_nonzero(self.sent[local:local + len(symbols)] != symbols))
+
+    def search(self, symbols, index, centre, span):
+        low = max(self.base - index, centre - span)
+        high = min(self.base + len(self.sent) - len(symbols) - index, centre + span)
+        if high < low:
+            return None, len(symbols)
+        window = np.lib.stride_tricks.sliding_window_view(self.sent, len(symbols))
+        starts = np.arange(low, high + 1) + index - self.base
+        counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
+        best = int(np.argmin(counts))
+        return int(low + best), int(counts[best])
+
+    def check(self, cycle, index, symbols):
+        self.pull()
+        count = None
+        if self.offset is not None:
+            count = self.count(symbols, index + self.offset)
+            if count is not None and count > WORD_ERROR_LIMIT:
+                offset, realigned = self.search(symbols, index, self.offset,
+                                                REALIGN_SEARCH)
+                if offset is not None and realigned <= WORD_ERROR_LIMIT:
+                    self.slips.append((cycle, self.offset, offset))
+                    self.offset = offset
+                    count = realigned
+            self.bad_run = self.bad_run + 1 if (count is None
+                                                or count > WORD_ERROR_LIMIT) else 0
+            if self.bad_run >= LOST_WORDS:
+                self.centre = self.offset
+                self.offset = None
+                count = None
+        else:
+            self.since_search += 1
+            if self.since_search >= SEARCH_EVERY:
+                self.since_search = 0
+                offset, found = self.search(symbols, index, self.centre,
+                                            SLIP_SEARCH)
+                if offset is not None and found <= WORD_ERROR_LIMIT:
+                    self.offset = offset
+                    self.bad_run = 0
+                    count = found
+        self.cycles.append(cycle)
+        self.errors.append(-1 if count is None else count)
+        reach = (self.offset if self.offset is not None else self.centre)
+        self.trim(index + reach - 2 * SLIP_SEARCH)
+        return count
+
+    def clean_from(self, start, words=CLEAN_WORDS):
+        """First cycle at or after start that opens words error-free words."""
+        cycles = np.asarray(self.cycles, dtype=np.int64)
+        errors = np.asarray(self.errors, dtype=np.int64)
+        pick = cycles >= start
+        cycles, errors = cycles[pick], errors[pick]
+        run = 0
+        for position in range(len(errors)):
+            run = run + 1 if errors[position] == 0 else 0
+            if run == words:
+                return int(cycles[position - words + 1])
+        return None
+
+
+class SequencerBench(ChannelBench):
+    """Channel bench with the sequencer, faults at the ADC and on the banks.
+
+    Every cycle it checks the host word against the far-end stream, samples
+    o_link_up and applies the fault actions scheduled for that cycle. A
+    background poll of SEQ_STATUS runs whenever the APB is idle. Its records
+    count in bench time, which runs on through resets.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles, ppm=0.0, start_error=16,
+                 noise=CDR_NOISE):
+        super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm)
+        self.adc.phase = ((self.pi_optimum + start_error) % PI_STEPS) / PI_STEPS
+        self.ppm = ppm
+        self.keep_rx = True
+        self.stream = StreamCheck(self.tx, 0)
+        self.stream_bad = 0
+        self.good_run = 0
+        self.good_start = None
+        self.link_now = 0
+        self.link_rises = []
+        self.forces = {}
+        self.live_handle = None
+        self.polling = True
+        self.polls = []
+        self.samples = []
+        self.transfers = []
+        self.adc_step = self.adc.step
+        self.adc.step = self.step_with_faults
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    def step_with_faults(self, *codes):
+        # runs after the falling edge, where the design may be written
+        for action in list(self.forces.values()):
+            action(self)
+        return self.adc_step(*codes)
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if reset:
+            return
+        link = uint(self.dut.o_link_up)
+        if link and not self.link_now:
+            self.link_rises.append(self.time)
+        self.link_now = link
+        count = None
+        while self.rx_words:
+            _, _, symbols = self.rx_words.pop(0)
+            # index by time, so a reset or a seam does not move the alignment
+            count = self.stream.check(self.time, self.time * N_SYM, symbols)
+        if count != 0:
+            self.stream_bad += 1
+        if link and count == 0:
+            if self.good_run == 0:
+                self.good_start = self.time
+            self.good_run += 1
+        else:
+            self.good_run = 0
+        self.collect_polls()
+        if (self.polling and self.current is None and not self.queue
+                and self.cycle % POLL_EVERY == 0):
+            self.polls.append(self.post(self.regs.addr("SEQ_STATUS")))
+
+    def collect_polls(self):
+        regs = self.regs
+        while self.polls and self.polls[0].done:
+            word = self.polls.pop(0).rdata
+            self.samples.append((self.time,
+                                 regs.get("SEQ_STATUS", "STATE", word),
+                                 regs.get("SEQ_STATUS", "ROLLBACKS", word),
+                                 regs.get("SEQ_STATUS", "FALLBACKS", word),
+                                 regs.get("SEQ_STATUS", "TIMEOUTS", word)))
+
+    # -------------------------------------------------------------------------
+    # Register shorthands
+    # -------------------------------------------------------------------------
+    async def read_bank(self, bank):
+        base = self.regs.bank(bank)
+        transfers = [self.post(base + 4 * index) for index in range(32)]
+        for transfer in transfers:
+            await self.wait(transfer)
+        return [transfer.rdata for transfer in transfers]
+
+    async def seq_status(self):
+        regs = self.regs
+        word = await self.read(regs.addr("SEQ_STATUS"))
+        return {name: regs.get("SEQ_STATUS", name, word)
+                for name in ("STATE", "ROLLBACKS", "FALLBACKS", "TIMEOUTS")}
+
+    async def command(self, name):
+        return await self.write(self.regs.addr("CMD"),
+                                self.regs.const(f"CMD_{name}_MASK"))
+
+    def state_at(self, when):
+        """Last polled state at or before a time."""
+        state = None
+        for sample in self.samples:
+            if sample[0] > when:
+                break
+            state = sample[1]
+        return state
+
+    def state_trace(self, since=0):
+        trace = []
+        last = None
+        for sample in self.samples:
+            if sample[0] >= since and sample[1] != last:
+                trace.append((sample[0], sample[1]))
+                last = sample[1]
+        return trace[-40:]
+
+    async def wait_for(self, condition, limit):
+        """Run until condition(self) holds; returns the time or None."""
+        end = self.time + limit
+        while self.time < end:
+            await self.step()
+            if condition(self):
+                return self.time
+        return None
+
+    async def wait_state(self, codes, limit):
+        """Run until a poll shows one of codes; returns the poll cycle."""
+        seen = len(self.samples)
+
+        def reached(bench):
+            nonlocal seen
+            found = any(sample[1] in codes for sample in bench.samples[seen:])
+            seen = len(bench.samples)
+            return found
+
+        return await self.wait_for(reached, limit)
+
+    # -------------------------------------------------------------------------
+    # Live bank upset from outside
+    # -------------------------------------------------------------------------
+    def find_live(self, path):
+        handle = self.dut
+        for name in path.split("."):
+            handle = getattr(handle, name)
+        self.live_handle = handle
+
+    def upset_tap(self, field_low, width, value):
+        """Deposit one field of the live bank register, as a state upset."""
+        handle = self.live_handle
+        word = handle.value.to_unsigned()
+        mask = ((1 << width) - 1) << field_low
+        word = (word & ~mask) | ((value & ((1 << width) - 1)) << field_low)
+        handle.value = word
+
+
+async def sequencer_start(bench, mse_limit, max_rollback=4, extra=None,
+                          reset=True):
+    """Cold start: committed reference set, fast profile, sequencer on."""
+    regs = bench.regs
+    if reset:
+        await bench.start(RESET_CYCLES)
+    await bench.commit_set(bench.committed_set())
+    await bench.write_field("CDR_LOCK1", "WIN", LOCK_WINDOW, 0)
+    await bench.write_field("ADAPT_CTRL", "VGA_TARGET", SEQ_VGA_TARGET, 0)
+    guard = regs.put("GUARD", "MSE_LIMIT", mse_limit)
+    guard = regs.put("GUARD", "MIN_SPACING", 32, guard)
+    await bench.write(regs.addr("GUARD"), guard)
+    await bench.write(regs.addr("SEQ_CTRL"), max_rollback)
+    for addr, word in (extra or []):
+        await bench.write(addr, word)
+    await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+    ctrl = regs.put("CTRL", "TX_SRC", 3, 0)
+    ctrl = regs.put("CTRL", "CHK_PAT", 1, ctrl)
+    ctrl = regs.put("CTRL", "CHK_EN", 1, ctrl)
+    ctrl = regs.put("CTRL", "PROFILE", 1, ctrl)
+    ctrl = regs.put("CTRL", "SEQ_EN", 1, ctrl)
+    transfer = await bench.write(regs.addr("CTRL"), ctrl)
+    return transfer.access_cycle + 1
