@@ -14,7 +14,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 
 export TMPDIR := /tmp
 
-.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep sweep clean
+.PHONY: ci lint lint-slang test elab synth pnr formal mutants mutants-draw cdr-sweep fault-campaign sweep clean
 
 # Per-landing CI: the test command of the README
 ci:
@@ -119,6 +119,10 @@ mutants-draw:
 # Offset sweep of the closed timing loop (outside CI)
 cdr-sweep:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py cdrsweep -j $(JOBS)
+
+# Twenty fault injections, four runs side by side (also in CI)
+fault-campaign:
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py top -k test_fault_campaign_ -j $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Metric sweep of the sequence detector (outside CI)

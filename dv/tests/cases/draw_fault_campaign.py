@@ -12,6 +12,7 @@ SEED = 1109
 LIST = Path(__file__).resolve().parent / "fault_campaign.txt"
 KINDS = ("loss", "stuck", "tap")
 LOSS_CYCLES = 2000
+TRACK_SPAN = 12000
 
 # Runs of five injections, each from its own cold start
 RUNS = (("a", 0), ("b", 0), ("c", 90), ("d", -90))
@@ -47,7 +48,9 @@ def draw_row(rng, kind, anchor):
     elif anchor == "commit":
         cycle = int(rng.integers(0, 4))
     else:
-        cycle = int(rng.integers(0, 4000))
+        # past the first capture and promotion (6,144 cycles on the fast
+        # profile) about half the time, so that restores of promoted sets occur
+        cycle = int(rng.integers(0, TRACK_SPAN))
     if kind == "loss":
         length = LOSS_CYCLES
     elif anchor == "held":

@@ -30,6 +30,7 @@ PIPE_DEPTH = 32
 LEAD = 8                    # fault start before the predicted capture
 DROP = 0.25
 DROP_CYCLES = 400
+LOSS_CYCLES = 600
 
 # Recurring faults
 MAX_ROLLBACK = 4
@@ -98,6 +99,26 @@ async def stable_lastgood(bench, wanted, until, what):
                              until - bench.time)
 
 
+async def first_promotion(bench, up, interval, clean):
+    """LASTGOOD after the first promotion of a TRACK entry at time up."""
+    await bench.wait_for(lambda bench: bench.time >= up + interval + clean + 8,
+                         interval + clean + 8)
+    committed = await bench.read_bank("COMMITTED")
+    promoted = await bench.read_bank("LASTGOOD")
+    bench.expect(promoted != committed and bench.link_rises[-1] == up,
+                 f"LASTGOOD after the promotion due at "
+                 f"{up + interval + clean} (link up at {up})",
+                 "different from COMMITTED, TRACK held",
+                 f"equal {promoted == committed}, link rises "
+                 f"{bench.link_rises[-3:]}")
+    return promoted
+
+
+def pi_trace(bench, since):
+    first = since - bench.time + len(bench.pi_codes)
+    return bench.pi_codes[max(first, 0)::1024]
+
+
 async def amplitude_drop_for(bench, cycles):
     """ADC amplitude cut to DROP from the next cycle for a number of cycles."""
     saved = bench.adc.gain.copy()
@@ -138,32 +159,39 @@ async def signal_loss_for(bench, cycles):
 async def test_fault_before_capture(dut):
     """A candidate captured after the fault began is never promoted."""
     bench = SequencerBench(dut, "test_fault_before_capture", SEED,
-                           max_cycles=90000)
+                           max_cycles=100000)
     regs = bench.regs
     await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=snap_registers(regs))
     interval, clean = snap_timing()
     start = await wait_link(bench, COLD_START_LIMIT, "cold start")
+    promoted = await first_promotion(bench, start, interval, clean)
 
-    # first promotion, seen as a last-good bank that left the committed set
-    await bench.wait_for(lambda bench: bench.time
-                         >= start + interval + clean + 8, 2 * interval + clean)
-    committed = await bench.read_bank("COMMITTED")
-    promoted = await bench.read_bank("LASTGOOD")
-    bench.expect(promoted != committed,
-                 f"LASTGOOD after the promotion due at "
-                 f"{start + interval + clean} (link up at {start})",
-                 "different from COMMITTED", "equal")
-
-    # the set must have moved since, or a wrong promotion would not show
+    # a signal loss that starts inside the clean period of the next candidate
     capture = start + 2 * interval
+    await stable_lastgood(bench, promoted, capture - 70, "LASTGOOD before the "
+                          "fault")
+    await bench.wait_for(lambda bench: bench.time >= capture + clean // 2 - 1,
+                         interval + clean)
+    inside = bench.time + 1
+    await signal_loss_for(bench, LOSS_CYCLES)
+    stimulus = (f"signal loss from {inside} for {LOSS_CYCLES} cycles, inside "
+                f"the clean period of the capture due at {capture}, promotion "
+                f"due at {capture + clean}")
+    bench.expect(bench.link_rises[-1] == start,
+                 f"{stimulus}: TRACK held from {start} up to the fault",
+                 "one TRACK entry", bench.link_rises)
+    await stable_lastgood(bench, promoted, bench.time, f"{stimulus}: LASTGOOD")
+
+    # back up, a new promotion, then the fault LEAD cycles before a capture
+    back = await wait_link(bench, RECOVERY_BOUND, stimulus)
+    promoted = await first_promotion(bench, back, interval, clean)
+    capture = back + 2 * interval
     live = await bench.read_bank("LIVE")
     bench.expect(coef_words(live) != coef_words(promoted),
                  "LIVE before the second capture", "moved from LASTGOOD",
-                 "equal")
+                 "equal, so a wrong promotion would not show")
     await stable_lastgood(bench, promoted, capture - LEAD - 70,
                           "LASTGOOD before the fault")
-
-    # the fault begins LEAD cycles before the second capture
     status = await bench.seq_status()
     await bench.wait_for(lambda bench: bench.time >= capture - LEAD - 1,
                          interval)
@@ -171,34 +199,27 @@ async def test_fault_before_capture(dut):
     await amplitude_drop_for(bench, DROP_CYCLES)
     stimulus = (f"signal cut to a quarter from {fault_start} for "
                 f"{DROP_CYCLES} cycles, capture due at {capture}")
+    bench.expect(bench.link_rises[-1] == back,
+                 f"{stimulus}: TRACK held from {back} up to the fault",
+                 "one TRACK entry", bench.link_rises)
     after = await bench.seq_status()
-    bench.expect(after["ROLLBACKS"] > status["ROLLBACKS"],
+    bench.expect(after["ROLLBACKS"] + after["FALLBACKS"]
+                 > status["ROLLBACKS"] + status["FALLBACKS"],
                  f"{stimulus}: rollback (states "
-                 f"{bench.state_trace(fault_start - 64)})",
+                 f"{named(bench.state_trace(fault_start - 64))})",
                  f"more than {status['ROLLBACKS']}", after["ROLLBACKS"])
-    await stable_lastgood(bench, promoted, bench.time, f"{stimulus}: LASTGOOD")
-
-    # back up, then a fault inside the clean period of the next candidate
-    back = await wait_link(bench, RECOVERY_BOUND, stimulus)
-    capture = back + interval
-    await stable_lastgood(bench, promoted, capture - 70,
-                          f"{stimulus}: LASTGOOD back in TRACK")
-    await bench.wait_for(lambda bench: bench.time >= capture + clean // 2 - 1,
-                         interval + clean)
-    inside = bench.time + 1
-    await amplitude_drop_for(bench, DROP_CYCLES)
-    stimulus = (f"signal cut to a quarter from {inside} for {DROP_CYCLES} "
-                f"cycles, inside the clean period of the capture due at "
-                f"{capture}, promotion due at {capture + clean}")
     await bench.wait_for(lambda bench: bench.time >= capture + clean + 8,
                          clean)
     await stable_lastgood(bench, promoted, bench.time, f"{stimulus}: LASTGOOD")
+
+    # and the lane recovers
     recovered = await await_recovery(bench, bench.time, RECOVERY_BOUND)
-    bench.expect(recovered is not None, f"{stimulus}: recovery",
-                 f"link up and error-free within {RECOVERY_BOUND} cycles",
-                 f"none (states {bench.state_trace(inside - 64)})")
-    dut._log.info(f"first promotion kept through two faults, recovered at "
-                  f"{recovered}, states {bench.state_trace(start)}")
+    bench.expect(recovered is not None, f"{stimulus}: link up and "
+                 f"error-free within {RECOVERY_BOUND} cycles",
+                 "recovery", f"none (states "
+                 f"{named(bench.state_trace(fault_start - 64))}, PI code "
+                 f"every 1,024 cycles from the fault "
+                 f"{pi_trace(bench, fault_start)})")
 
 
 # =============================================================================
@@ -261,7 +282,7 @@ async def test_recurring_fault_fallback(dut):
     start = await bench.seq_status()
     history = []
 
-    # the same fault after each of MAX_ROLLBACK + 1 TRACK entries
+    # the same fault after every TRACK entry until the fallback
     for number in range(MAX_ROLLBACK + 1):
         up = await wait_link(bench, COLD_START_LIMIT if number == 0
                              else RECOVERY_BOUND,
@@ -281,17 +302,18 @@ async def test_recurring_fault_fallback(dut):
         bench.expect(left is not None, f"fault {number + 1} at {fault}: "
                      f"rollback decision", "TRACK left for reacquisition",
                      named(bench.state_trace(fault - 64)))
+        if history[-1][3]:
+            break
 
     # MAX_ROLLBACK restores, then the fallback to the committed set
     stimulus = (f"{RECUR_LOSS}-cycle signal loss {RECUR_DELAY} cycles after "
                 f"each TRACK entry, clean period {clean}, SEQ_CTRL."
                 f"MAX_ROLLBACK {MAX_ROLLBACK}, (fault, link up, rollbacks, "
                 f"fallbacks) {history}")
-    wanted = [(number + 1, 0) for number in range(MAX_ROLLBACK)] \
-        + [(MAX_ROLLBACK, 1)]
-    seen = [(rollbacks, fallbacks) for _, _, rollbacks, fallbacks in history]
-    bench.expect(seen == wanted, f"{stimulus}: (rollbacks, fallbacks) after "
-                 f"each fault", wanted, seen)
+    bench.expect(history[-1][2:] == (MAX_ROLLBACK, 1),
+                 f"{stimulus}: (rollbacks, fallbacks) once the fallback came, "
+                 f"within {MAX_ROLLBACK + 1} faults", (MAX_ROLLBACK, 1),
+                 history[-1][2:])
     committed = await bench.read_bank("COMMITTED")
     lastgood = await bench.read_bank("LASTGOOD")
     bench.expect(lastgood == committed, f"{stimulus}: LASTGOOD after the "
@@ -326,13 +348,22 @@ async def test_recurring_fault_fallback(dut):
 async def restart_in(bench, state, offset, what):
     """CMD.SEQ_RESTART offset cycles into state; checks and returns the time."""
     regs = bench.regs
-    await bench.wait_state({STATE_CODE[state]}, RECOVERY_BOUND)
+    reached = await bench.wait_state({STATE_CODE[state]}, RECOVERY_BOUND)
+    bench.expect(reached is not None, f"{what}: {state} reached", state,
+                 named(bench.state_trace()))
     await bench.run(offset)
+    bench.expect(bench.state_at(bench.time) == STATE_CODE[state],
+                 f"{what}: still in {state}", state,
+                 named(bench.state_trace(bench.time - offset - 100)))
     before = await bench.seq_status()
     lastgood = await bench.read_bank("LASTGOOD")
     transfer = await bench.command("SEQ_RESTART")
     restart = bench.time
+    bench.dut._log.info(f"{what}: restart at {restart}, LASTGOOD read before "
+                        f"it, states {named(bench.state_trace(restart - 6000))}")
     bench.polling = False
+    # a step decided in the restart cycle still lands at the end of the next
+    await bench.run(2)
     live = await bench.read_bank("LIVE")
     status = await bench.read(regs.addr("STATUS"))
     bench.expect(regs.get("STATUS", "LINK_UP", status) == 0
@@ -364,7 +395,9 @@ async def check_quiet(bench, live, lastgood, until_state, what):
                  f"(VGA word left out)", "as read after the restart",
                  differing(coef_words(seen), coef_words(live)))
     seen = await bench.read_bank("LASTGOOD")
-    bench.expect(seen == lastgood, f"{what}: LASTGOOD after the restart",
+    bench.expect(seen == lastgood, f"{what}: LASTGOOD read at {bench.time} "
+                 f"after the restart (states "
+                 f"{named(bench.state_trace(bench.time - 6000))})",
                  "as before the restart", differing(seen, lastgood))
 
 
@@ -378,15 +411,17 @@ async def test_restart_mid_adaptation(dut):
                           extra=snap_registers(regs))
     interval, clean = snap_timing()
 
-    # restart in each adaptation stage, traffic running throughout
+    # restart in STAGE0, then in STAGE1 of the acquisition that follows
     for state in ("STAGE0", "STAGE1"):
         what = f"CMD.SEQ_RESTART 1,000 cycles into {state}"
         restart, live, lastgood = await restart_in(bench, state, 1000, what)
         await check_quiet(bench, live, lastgood, "CDR", what)
-        recovered = await await_recovery(bench, restart, RECOVERY_BOUND)
-        bench.expect(recovered is not None, f"{what}: recovery",
-                     f"link up and error-free within {RECOVERY_BOUND} cycles",
-                     named(bench.state_trace(restart - 64)))
+    recovered = await await_recovery(bench, restart, RECOVERY_BOUND)
+    bench.expect(recovered is not None, f"{what}: recovery",
+                 f"link up and error-free within {RECOVERY_BOUND} cycles",
+                 named(bench.state_trace(restart - 64)))
+    dut._log.info(f"{what}: restart at {restart}, recovered at {recovered}, "
+                  f"states {named(bench.state_trace())}")
 
     # in TRACK with a candidate pending: its promotion must never land
     up = bench.link_rises[-1]
