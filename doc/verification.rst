@@ -262,12 +262,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
-   test_fault_before_capture     907    sequencer in TRACK with a 1,024-cycle capture interval and a
-                                        256-cycle clean period, a gain drift of 0.95 after the first
-                                        promotion, then the signal cut to a quarter from 8 cycles before
-                                        the second capture for 400 cycles. A rollback must follow,
-                                        LASTGOOD must keep the set promoted before the fault, and TRACK
-                                        and an error-free checker window must return
+   test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
                                         to a quarter. Each must be followed by TRACK and a 256-cycle
@@ -296,10 +291,6 @@ requirements, to keep the module within its simulation time. The recovery
 bound is the 30,000 cycles of the requirements, counted from the start of the
 injection.
 
-The capture in the snapshot test is predicted from the TRACK poll and the
-capture interval, with an uncertainty of a few cycles. The fault begins 8 to
-12 cycles before it, which is less than the 20 cycles from the ADC port to the
-first health flag, so no detector can have seen the fault at the capture.
 
 Closed-loop and accuracy tests
 ==============================
@@ -420,3 +411,149 @@ In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
 mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
 and both tests pass. The full-size top simulated 270 to 490 cycles per second
 with the channel models in the loop.
+
+
+Fault recovery tests
+====================
+
+These tests run the sequencer on the 25 dB channel of the closed-loop tests,
+from a cold start. The far-end transmitter sends PRBS-31 with noise of 0.02 TX
+units RMS, so a recovered lane must be error-free. The testbench commits the
+quantized DFE set of the accuracy operating point (CTLE code 8, VGA code 32,
+m = 1) and starts the sequencer on the fast-acquire profile. The register
+settings that differ from reset are listed below.
+
+.. table:: Register settings of the fault recovery tests
+
+   ============================  ======  ==============================================
+   Field                         Value   Reason
+   ============================  ======  ==============================================
+   ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
+   ``ADAPT_CTRL.VGA_TARGET``     25      the reset 64 is beyond the channel's reach
+   ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the CDR tests
+   ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
+   ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
+   ============================  ======  ==============================================
+
+The testbench compares every host word with the far-end stream as it arrives
+and keeps only the far-end symbols that a search can still reach, so long runs
+stay small. A word is aligned by a search within 2,048 symbols, a slip is
+searched within 128 symbols, and eight bad words in a row start a new search.
+A cycle is good when ``o_link_up`` is high and its host word has no symbol
+error. The lane has recovered at the first cycle of 1,280 good cycles in a row
+(a 256-word error-free window and 1,024 cycles of settling). The recovery time
+runs from the last cycle of the fault to that cycle, and the requirements
+bound it at 30,000 cycles. A background read of ``SEQ_STATUS`` every 32
+cycles gives the state trace and the counts. Every test has a cycle watchdog
+at the sum of its waits, so a hang fails the run.
+
+Faults
+------
+
+Faults are planted through the ADC model or on the top-level net of the live
+set, never through a register of the block. The kinds are listed below.
+
+.. table:: Fault kinds
+
+   ========  ====================================================================
+   Kind      How it is planted
+   ========  ====================================================================
+   loss      the ADC model drops the signal and keeps its noise
+   stuck     the ADC model holds every sample of one slice at one code
+   tap       the testbench writes the drawn value into one FFE tap of the live
+             set on the ``live_bank`` net of ``nt_top`` in every cycle of the
+             fault, at the falling edge, so every unit that samples that net at
+             the next rising edge sees the diverged tap
+   ========  ====================================================================
+
+Verilator gives no force on a net that is not declared forceable, so the tap
+value is written again in every cycle. The bank register inside ``nt_adapt`` is
+not reachable from the top level and keeps adapting, so LIVE reads back
+without the forced tap.
+
+Campaign
+--------
+
+The campaign holds the twenty injections of the third use case. The list
+``dv/tests/cases/fault_campaign.txt`` was drawn once by
+``draw_fault_campaign.py`` beside it (seed 1109). It gives each injection's
+run, kind, anchor, cycle (the delay from the anchor), length and target. A
+signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
+the held one 12,000 to 16,000 cycles, past the sequencer's own recovery
+attempts. A tap is forced for 500 to 4,000 cycles to a value of 200 to 511 in
+magnitude. The anchors are listed below.
+
+.. table:: Campaign anchors
+
+   ================  ==============================================================
+   Anchor            The fault starts
+   ================  ==============================================================
+   track             cycle cycles after the lane recovered from the injection before
+                     (or from the cold start), 0 to 12,000, so that about half the
+                     faults come after the first promotion (6,144 cycles into TRACK)
+   held              as track, with the stuck slice held past the recovery attempts
+   acquire:STATE     cycle cycles after the first poll that shows STATE during the
+                     cold start
+   rollback          cycle cycles after the first poll that shows the restore of the
+                     injection before, which is then not waited for
+   commit            cycle cycles after the access phase of a ``CMD.COMMIT`` that
+                     recommits the committed set
+   ================  ==============================================================
+
+The campaign runs as four test modules, one per run of five injections, so
+that they run side by side. Runs a and b are at 0 ppm, run c at +90 ppm and run
+d at -90 ppm. ``make fault-campaign`` runs the four modules alone, and
+``make test`` runs them with the rest. Each injection's record (fault cycles,
+rollbacks, fallbacks and timeouts from ``SEQ_STATUS``, recovery cycle and
+state trace) goes to ``fault_campaign.json`` in the module's run folder.
+
+.. table:: Campaign modules
+
+   ======================  ====  ======  ==============================================
+   Module                  Seed  Offset  Injections with a fixed anchor
+   ======================  ====  ======  ==============================================
+   test_fault_campaign_a   911   0       loss during acquisition, held stuck slice,
+                                         loss during a host commit
+   test_fault_campaign_b   912   0       loss during the rollback of a loss
+   test_fault_campaign_c   913   +90     --
+   test_fault_campaign_d   914   -90     --
+   ======================  ====  ======  ==============================================
+
+Snapshots, recurring faults and restarts
+----------------------------------------
+
+``test_faults`` holds three more tests on the same bench. Their snapshot timing
+follows the sequencer rules: with the first TRACK cycle at t0 (the first cycle
+with ``o_link_up`` high), capture k comes at t0 + k I and its promotion P
+cycles later, with I = ``snap_interval`` x 256 and P the clean period.
+
+.. table:: Fault recovery tests in test_faults
+
+   ==============================  ====  ===============================================================
+   Test                            Seed  Stimulus and checks
+   ==============================  ====  ===============================================================
+   test_fault_before_capture       907   I = 1,024 and P = 544 (``MON_CTRL.MSE_WIN`` 2). After the first
+                                         promotion (LASTGOOD read back different from COMMITTED), a
+                                         600-cycle signal loss starts P / 2 into the clean period of the
+                                         next candidate. After the next promotion, with LIVE moved from
+                                         LASTGOOD, the signal is cut to a quarter for 400 cycles from 8
+                                         cycles before the next capture, less than the 20 cycles from
+                                         the ADC port to the first health flag. A rollback must follow,
+                                         LASTGOOD must keep the set promoted before each fault past the
+                                         promotion time of the candidate, and the lane must recover
+   test_recurring_fault_fallback   909   a 600-cycle signal loss 64 cycles after every TRACK entry, with
+                                         ``SEQ_CTRL.MAX_ROLLBACK`` 4. The first rollback that finds 4
+                                         restores since the cold start must be a fallback, LASTGOOD must
+                                         then equal COMMITTED and the lane must recover. After one clean
+                                         period and one interval in TRACK the next loss must restore
+   test_restart_mid_adaptation     910   ``CMD.SEQ_RESTART`` 1,000 cycles into STAGE0, then into STAGE1
+                                         of the reacquisition, then inside the clean period of a pending
+                                         candidate in TRACK, and a 3-cycle reset 700 cycles into STAGE1,
+                                         all under traffic. After a restart ``o_link_up`` and
+                                         ``STATUS.LINK_UP`` are low and the counts unchanged. LIVE, read
+                                         from 3 cycles after the restart, must not change in any field
+                                         but the VGA code until CDR, LASTGOOD must not change, and the
+                                         pending candidate must not be promoted. After the reset LIVE,
+                                         COMMITTED and LASTGOOD read the reset set and ``SEQ_STATUS`` is
+                                         zero, LIVE stays so for 600 cycles, and the lane comes up again
+   ==============================  ====  ===============================================================

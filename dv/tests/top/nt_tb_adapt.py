@@ -11,7 +11,8 @@ import numpy as np
 from nt_floatrx import solve_mmse
 from nt_ref import N_SLICE, N_SYM, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS,
-                           SequencerBench, record, sequencer_start)
+                           SequencerBench, record, results_file,
+                           sequencer_start)
 from nt_tb_loops import STATE_CODE, LoopBench
 
 # =============================================================================
@@ -370,6 +371,7 @@ async def await_recovery(bench, since, bound):
 async def run_campaign(dut, run, seed):
     """Cold start, then the injections of one run; records every outcome."""
     rows = campaign_rows(run)
+    results_file(CAMPAIGN_RESULTS).unlink(missing_ok=True)
     ppm = rows[0]["ppm"]
     needed = CLEAN_WORDS + SETTLE_CYCLES
     budget = COLD_START_LIMIT + sum(row["cycle"] + row["length"]
@@ -429,8 +431,6 @@ async def run_campaign(dut, run, seed):
             await bench.run(row["cycle"])
         elif anchor == "commit":
             await bench.run(CLEAN_WORDS)
-            commit = bench.post(regs.addr("CMD"), regs.const("CMD_COMMIT_MASK"))
-            plan.commit = commit
         else:
             await bench.run(row["cycle"])
 
@@ -446,6 +446,9 @@ async def run_campaign(dut, run, seed):
                 plan.begin()
 
         before = await status()
+        if anchor == "commit":
+            plan.commit = bench.post(regs.addr("CMD"),
+                                     regs.const("CMD_COMMIT_MASK"))
         bench.forces["begin"] = begin
         while plan.start is None:
             await bench.step()

@@ -5,8 +5,8 @@
 import cocotb
 
 from nt_ref import CoefSet
-from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, COLD_START_LIMIT, RECOVERY_BOUND,
-                         STATE_NAME, AdaptBench, amplitude_drop,
+from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, COLD_START_LIMIT, LATE_WAIT,
+                         RECOVERY_BOUND, STATE_NAME, AdaptBench, amplitude_drop,
                          await_recovery, bring_up, configure_sequencer,
                          recover, signal_loss, stuck_slice)
 from nt_tb_channel import RESET_CYCLES, SequencerBench, sequencer_start
@@ -114,6 +114,25 @@ async def first_promotion(bench, up, interval, clean):
     return promoted
 
 
+async def late_link(bench, what, misses):
+    """Link up within the bound, or noted as a miss and waited for longer."""
+    rises = len(bench.link_rises)
+    since = bench.time
+    reached = await bench.wait_for(
+        lambda bench: len(bench.link_rises) > rises, RECOVERY_BOUND)
+    if reached is None:
+        misses.append(f"{what}: o_link_up within {RECOVERY_BOUND} cycles of "
+                      f"{since}, none (states "
+                      f"{named(bench.state_trace(since - 64))}, PI code every "
+                      f"1,024 cycles {pi_trace(bench, since)})")
+        reached = await bench.wait_for(
+            lambda bench: len(bench.link_rises) > rises, LATE_WAIT)
+    if reached is None:
+        bench.fail(f"{what}: o_link_up within {RECOVERY_BOUND + LATE_WAIT} "
+                   f"cycles (earlier: {misses})", "high", "low")
+    return bench.link_rises[-1]
+
+
 def pi_trace(bench, since):
     first = since - bench.time + len(bench.pi_codes)
     return bench.pi_codes[max(first, 0)::1024]
@@ -159,12 +178,13 @@ async def signal_loss_for(bench, cycles):
 async def test_fault_before_capture(dut):
     """A candidate captured after the fault began is never promoted."""
     bench = SequencerBench(dut, "test_fault_before_capture", SEED,
-                           max_cycles=100000)
+                           max_cycles=150000)
     regs = bench.regs
     await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=snap_registers(regs))
     interval, clean = snap_timing()
     start = await wait_link(bench, COLD_START_LIMIT, "cold start")
     promoted = await first_promotion(bench, start, interval, clean)
+    misses = []
 
     # a signal loss that starts inside the clean period of the next candidate
     capture = start + 2 * interval
@@ -183,7 +203,7 @@ async def test_fault_before_capture(dut):
     await stable_lastgood(bench, promoted, bench.time, f"{stimulus}: LASTGOOD")
 
     # back up, a new promotion, then the fault LEAD cycles before a capture
-    back = await wait_link(bench, RECOVERY_BOUND, stimulus)
+    back = await late_link(bench, stimulus, misses)
     promoted = await first_promotion(bench, back, interval, clean)
     capture = back + 2 * interval
     live = await bench.read_bank("LIVE")
@@ -214,12 +234,14 @@ async def test_fault_before_capture(dut):
 
     # and the lane recovers
     recovered = await await_recovery(bench, bench.time, RECOVERY_BOUND)
-    bench.expect(recovered is not None, f"{stimulus}: link up and "
-                 f"error-free within {RECOVERY_BOUND} cycles",
-                 "recovery", f"none (states "
-                 f"{named(bench.state_trace(fault_start - 64))}, PI code "
-                 f"every 1,024 cycles from the fault "
-                 f"{pi_trace(bench, fault_start)})")
+    if recovered is None:
+        misses.append(f"{stimulus}: link up and error-free within "
+                      f"{RECOVERY_BOUND} cycles, none (states "
+                      f"{named(bench.state_trace(fault_start - 64))}, PI code "
+                      f"every 1,024 cycles from the fault "
+                      f"{pi_trace(bench, fault_start)})")
+    bench.expect(not misses, "recovery after each fault", "within "
+                 f"{RECOVERY_BOUND} cycles", "; ".join(misses))
 
 
 # =============================================================================
@@ -446,9 +468,15 @@ async def test_restart_mid_adaptation(dut):
     bench.expect(seen == lastgood, f"{what}: LASTGOOD back in TRACK at {back}",
                  "as before the restart", differing(seen, lastgood))
 
-    # full reset in STAGE1 under traffic: every bank and count at reset
-    await bench.wait_state({STATE_CODE["STAGE1"]}, RECOVERY_BOUND)
+    # full reset in STAGE1 of a new acquisition, under traffic
+    await bench.command("SEQ_RESTART")
+    reached = await bench.wait_state({STATE_CODE["STAGE1"]}, RECOVERY_BOUND)
+    bench.expect(reached is not None, "STAGE1 after a restart from TRACK",
+                 "reached", named(bench.state_trace()))
     await bench.run(700)
+    bench.expect(bench.state_at(bench.time) == STATE_CODE["STAGE1"],
+                 "still in STAGE1 for the reset", "STAGE1",
+                 named(bench.state_trace(bench.time - 800)))
     bench.polling = False
     await bench.idle_apb()
     reset_at = bench.time
