@@ -471,6 +471,12 @@ async def run_campaign(dut, run, seed):
             if recovered is None:
                 late = await await_recovery(bench, bench.time, LATE_WAIT)
         after = await status()
+        if anchor == "commit":
+            word = await bench.read(regs.addr("INT_STATUS"))
+            if not regs.get("INT_STATUS", "COMMIT_DONE", word):
+                misses.append(f"{name}: INT_STATUS.COMMIT_DONE after the "
+                              f"commit at cycle {plan.commit.access_cycle} "
+                              f"under the fault: expected 1, seen 0")
         outcome = {
             "kind": row["kind"], "anchor": anchor, "cycle": row["cycle"],
             "length": row["length"], "target": row["target"], "ppm": ppm,
