@@ -401,12 +401,7 @@ def check_locked_run(bench, result, wrap_expected):
 # =============================================================================
 # Sequencer on the channel
 # =============================================================================
-# Bank bit positions from the bank_t layout of the package (LSB first)
-BANK_CTLE = 0
-BANK_VGA = 4
-BANK_LEVEL = 10
-BANK_A = 50
-BANK_H1 = 58
+# FFE tap 0 of the bank_t layout of the package, from the LSB
 BANK_FFE = 68
 BANK_TAP_BITS = 10
 CLEAN_WORDS = 256           # error-free words that mark a recovered lane
@@ -420,8 +415,8 @@ class StreamCheck:
     """Host words against the far-end stream, checked as they arrive.
 
     The far-end symbols are kept only as far back as a search can reach, so
-    long runs stay small. words holds (cycle, symbol errors), with None for a
-    word that could not be aligned.
+    long runs stay small. check() returns the symbol errors of a word, or
+    None for a word that could not be aligned.
     """
 
     def __init__(self, tx, centre):
@@ -433,8 +428,6 @@ class StreamCheck:
         self.bad_run = 0
         self.since_search = SEARCH_EVERY
         self.slips = []
-        self.cycles = []
-        self.errors = []
 
     def pull(self):
         if self.tx.sent_bits:
@@ -494,24 +487,9 @@ class StreamCheck:
                     self.offset = offset
                     self.bad_run = 0
                     count = found
-        self.cycles.append(cycle)
-        self.errors.append(-1 if count is None else count)
         reach = (self.offset if self.offset is not None else self.centre)
         self.trim(index + reach - 2 * SLIP_SEARCH)
         return count
-
-    def clean_from(self, start, words=CLEAN_WORDS):
-        """First cycle at or after start that opens words error-free words."""
-        cycles = np.asarray(self.cycles, dtype=np.int64)
-        errors = np.asarray(self.errors, dtype=np.int64)
-        pick = cycles >= start
-        cycles, errors = cycles[pick], errors[pick]
-        run = 0
-        for position in range(len(errors)):
-            run = run + 1 if errors[position] == 0 else 0
-            if run == words:
-                return int(cycles[position - words + 1])
-        return None
 
 
 class SequencerBench(ChannelBench):
@@ -527,7 +505,6 @@ class SequencerBench(ChannelBench):
                  noise=CDR_NOISE):
         super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm)
         self.adc.phase = ((self.pi_optimum + start_error) % PI_STEPS) / PI_STEPS
-        self.ppm = ppm
         self.keep_rx = True
         self.stream = StreamCheck(self.tx, 0)
         self.stream_bad = 0
@@ -540,7 +517,6 @@ class SequencerBench(ChannelBench):
         self.polling = True
         self.polls = []
         self.samples = []
-        self.transfers = []
         self.adc_step = self.adc.step
         self.adc.step = self.step_with_faults
 
