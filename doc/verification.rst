@@ -548,14 +548,17 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
                                          period and one interval in TRACK the next loss must restore
    test_restart_mid_adaptation     910   ``CMD.SEQ_RESTART`` 1,000 cycles into STAGE0, then into STAGE1
                                          of the reacquisition, then inside the clean period of a pending
-                                         candidate in TRACK, and a 3-cycle reset 700 cycles into STAGE1,
-                                         all under traffic. After a restart ``o_link_up`` and
-                                         ``STATUS.LINK_UP`` are low and the counts unchanged. LIVE, read
-                                         from 3 cycles after the restart, must not change in any field
-                                         but the VGA code until CDR, LASTGOOD must not change, and the
-                                         pending candidate must not be promoted. After the reset LIVE,
-                                         COMMITTED and LASTGOOD read the reset set and ``SEQ_STATUS`` is
-                                         zero, LIVE stays so for 600 cycles, and the lane comes up again
+                                         candidate in TRACK, then with its access phase in the cycle
+                                         that decides a promotion (LASTGOOD unchanged) and in the cycle
+                                         of the promote pulse (LASTGOOD promoted), and a 3-cycle reset
+                                         700 cycles into STAGE1, all under traffic. After a restart
+                                         ``o_link_up`` and ``STATUS.LINK_UP`` are low and the counts
+                                         unchanged. LIVE, read from 3 cycles after the restart, must not
+                                         change in any field but the VGA code until CDR, LASTGOOD must
+                                         not change, and the pending candidate must not be promoted.
+                                         After the reset LIVE, COMMITTED and LASTGOOD read the reset set
+                                         and ``SEQ_STATUS`` is zero, LIVE stays so for 600 cycles, and
+                                         the lane comes up again
    ==============================  ====  ===============================================================
 
 Results

@@ -404,6 +404,24 @@ async def restart_in(bench, state, offset, what):
     return restart, live, lastgood
 
 
+async def restart_at(bench, when):
+    """CMD.SEQ_RESTART with its access phase at bench time when."""
+    bench.polling = False
+    await bench.idle_apb()
+    bench.expect(bench.time <= when - 2, "time left to place a restart",
+                 f"at most {when - 2}", bench.time)
+    while bench.time < when - 2:
+        await bench.step()
+    offset = bench.time - bench.cycle
+    transfer = bench.post(bench.regs.addr("CMD"),
+                          bench.regs.const("CMD_SEQ_RESTART_MASK"))
+    await bench.wait(transfer)
+    bench.polling = True
+    bench.expect(transfer.access_cycle + offset == when,
+                 "access phase of the placed restart", when,
+                 transfer.access_cycle + offset)
+
+
 async def check_quiet(bench, live, lastgood, until_state, what):
     """No step or promotion lands between a restart and the next STAGE0."""
     entered = await bench.wait_state({STATE_CODE[until_state]},
@@ -467,6 +485,24 @@ async def test_restart_mid_adaptation(dut):
     seen = await bench.read_bank("LASTGOOD")
     bench.expect(seen == lastgood, f"{what}: LASTGOOD back in TRACK at {back}",
                  "as before the restart", differing(seen, lastgood))
+
+    # restart in the cycle that decides a promotion, then in its pulse cycle
+    for lead, promoted in ((1, False), (0, True)):
+        up = bench.link_rises[-1]
+        capture = up + interval
+        while capture + clean - 200 <= bench.time:
+            capture += interval
+        before = await bench.read_bank("LASTGOOD")
+        await restart_at(bench, capture + clean - lead)
+        what = (f"CMD.SEQ_RESTART with its access phase {lead} cycles before "
+                f"the promotion due at {capture + clean} (TRACK from {up})")
+        await bench.run(8)
+        seen = await bench.read_bank("LASTGOOD")
+        bench.expect((seen != before) == promoted and bench.link_rises[-1] == up,
+                     f"{what}: LASTGOOD", "promoted" if promoted
+                     else "unchanged", f"{differing(seen, before)}, link "
+                     f"rises {bench.link_rises[-3:]}")
+        await wait_link(bench, RECOVERY_BOUND, what)
 
     # full reset in STAGE1 of a new acquisition, under traffic
     await bench.command("SEQ_RESTART")
