@@ -488,7 +488,8 @@ from a cold start. The far-end transmitter sends PRBS-31 with noise of 0.02 TX
 units RMS, so a recovered lane must be error-free. The testbench commits the
 quantized DFE set of the accuracy operating point (CTLE code 8, VGA code 32,
 m = 1) and starts the sequencer on the fast-acquire profile. The register
-settings that differ from reset are listed below.
+settings that differ from reset are listed below, and every other field keeps
+its reset value.
 
 .. table:: Register settings of the fault recovery tests
 
@@ -496,10 +497,13 @@ settings that differ from reset are listed below.
    Field                         Value   Reason
    ============================  ======  ==============================================
    ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
-   ``ADAPT_CTRL.VGA_TARGET``     25      the reset 64 is beyond the channel's reach
-   ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the CDR tests
+   ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the clock
+                                         recovery tests. With the reset 4 the lane
+                                         found no lock at 0 ppm in 40,000 cycles
    ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
    ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
+   ``CTRL.CHK_EN``, ``CHK_PAT``  1, 1    on-chip checker on PRBS-31, not judged
+   ``CTRL.SEQ_EN``               1       written last
    ============================  ======  ==============================================
 
 The testbench compares every host word with the far-end stream as it arrives

@@ -408,7 +408,6 @@ CLEAN_WORDS = 256           # error-free words that mark a recovered lane
 LOST_WORDS = 8              # bad words in a row before a wide search
 SEARCH_EVERY = 16           # words between wide searches while unaligned
 POLL_EVERY = 32             # cycles between background SEQ_STATUS polls
-SEQ_VGA_TARGET = 25
 
 
 class StreamCheck:
@@ -644,13 +643,15 @@ class SequencerBench(ChannelBench):
 
 async def sequencer_start(bench, mse_limit, max_rollback=4, extra=None,
                           reset=True):
-    """Cold start: committed reference set, fast profile, sequencer on."""
+    """Cold start: committed reference set, fast profile, sequencer on.
+
+    Every other field keeps its reset value unless extra writes it.
+    """
     regs = bench.regs
     if reset:
         await bench.start(RESET_CYCLES)
     await bench.commit_set(bench.committed_set())
     await bench.write_field("CDR_LOCK1", "WIN", LOCK_WINDOW, 0)
-    await bench.write_field("ADAPT_CTRL", "VGA_TARGET", SEQ_VGA_TARGET, 0)
     guard = regs.put("GUARD", "MSE_LIMIT", mse_limit)
     guard = regs.put("GUARD", "MIN_SPACING", 32, guard)
     await bench.write(regs.addr("GUARD"), guard)
