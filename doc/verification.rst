@@ -508,8 +508,10 @@ its reset value.
 
 The testbench compares every host word with the far-end stream as it arrives
 and keeps only the far-end symbols that a search can still reach, so long runs
-stay small. A word is aligned by a search within 2,048 symbols, a slip is
-searched within 128 symbols, and eight bad words in a row start a new search.
+stay small. A word is aligned by a search within 4,096 symbols of the receive
+latency (16 cycles), because the phase can move by hundreds of UI while the
+loop acquires. A slip is searched within 128 symbols, and eight bad words in a
+row start a new search.
 A cycle is good when ``o_link_up`` is high and its host word has no symbol
 error. The lane has recovered at the first cycle of 1,280 good cycles in a row
 (a 256-word error-free window and 1,024 cycles of settling). The recovery time

@@ -406,6 +406,8 @@ BANK_FFE = 68
 BANK_TAP_BITS = 10
 CLEAN_WORDS = 256           # error-free words that mark a recovered lane
 LOST_WORDS = 8              # bad words in a row before a wide search
+ALIGN_SPAN = 4096           # symbols either side of a wide search
+ALIGN_CENTRE = -2560        # receive latency of 16 cycles, in symbols
 SEARCH_EVERY = 16           # words between wide searches while unaligned
 POLL_EVERY = 32             # cycles between background SEQ_STATUS polls
 
@@ -437,7 +439,7 @@ class StreamCheck:
 
     def trim(self, keep_from):
         drop = keep_from - self.base
-        if drop > 4 * SLIP_SEARCH:
+        if drop > 2 * ALIGN_SPAN:
             self.sent = self.sent[drop:]
             self.base += drop
 
@@ -481,13 +483,13 @@ class StreamCheck:
             if self.since_search >= SEARCH_EVERY:
                 self.since_search = 0
                 offset, found = self.search(symbols, index, self.centre,
-                                            SLIP_SEARCH)
+                                            ALIGN_SPAN)
                 if offset is not None and found <= WORD_ERROR_LIMIT:
                     self.offset = offset
                     self.bad_run = 0
                     count = found
         reach = (self.offset if self.offset is not None else self.centre)
-        self.trim(index + reach - 2 * SLIP_SEARCH)
+        self.trim(index + reach - 2 * ALIGN_SPAN)
         return count
 
 
@@ -505,7 +507,7 @@ class SequencerBench(ChannelBench):
         super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm)
         self.adc.phase = ((self.pi_optimum + start_error) % PI_STEPS) / PI_STEPS
         self.keep_rx = True
-        self.stream = StreamCheck(self.tx, 0)
+        self.stream = StreamCheck(self.tx, ALIGN_CENTRE)
         self.stream_bad = 0
         self.good_run = 0
         self.good_start = None
