@@ -10,8 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (COMMIT_DELAY, DFE_DEPTH, N_BITS, N_SYM, Banks,
-                    Ctrl, Lane, pack, pack_bits, unpack, unpack_bits)
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SYM,
+                    RESET_SET, Banks, Ctrl, Lane, pack, pack_bits, unpack,
+                    unpack_bits)
 from nt_regmap import RegMap, mapped_addresses, register_table
 
 # =============================================================================
@@ -20,7 +21,8 @@ from nt_regmap import RegMap, mapped_addresses, register_table
 CLOCK_NS = 4
 TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
 FIR_RESET = 0x00001500
-VGA_RESET = 32
+VGA_RESET = RESET_SET.vga
+CTLE_RESET = RESET_SET.ctle
 
 REGS = RegMap()
 TABLE = {register.addr: register for register in register_table(REGS)}
@@ -42,10 +44,27 @@ def pack_samples(samples):
 
 def uint(handle):
     """Value of a port as an unsigned integer, one bit or many."""
+    # The binary string read skips the LogicArray object, which costs more
+    # than the read itself on the wide ports. An X or Z falls back to the
+    # LogicArray conversion, which raises as before.
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except (AttributeError, ValueError):
+        pass
     value = handle.value
     if hasattr(value, "to_unsigned"):
         return value.to_unsigned()
     return int(value)
+
+
+DAC_SHIFTS = np.arange(7, dtype=np.int64)
+
+
+def pack_dac(values):
+    """DAC word of 7-bit codes, symbol 0 in the least significant bits."""
+    bits = (np.asarray(values, dtype=np.int64)[:, None] >> DAC_SHIFTS) & 1
+    return int.from_bytes(np.packbits(bits.astype(np.uint8).ravel(),
+                                      bitorder="little").tobytes(), "little")
 
 
 def rx_symbols(word):
@@ -143,6 +162,7 @@ class Bench:
         self.log = []
         self.commits = []
         self.tx_taken = {}
+        self.apb_idle = False
 
     # -------------------------------------------------------------------------
     # Failure reports
@@ -221,6 +241,10 @@ class Bench:
         self.tx_taken = {}
 
     def drive_apb_idle(self):
+        # idle inputs are written once, not in every idle cycle
+        if self.apb_idle:
+            return
+        self.apb_idle = True
         dut = self.dut
         dut.i_psel.value = 0
         dut.i_penable.value = 0
@@ -270,6 +294,7 @@ class Bench:
         if transfer is None:
             self.drive_apb_idle()
             return
+        self.apb_idle = False
         dut.i_psel.value = 1
         dut.i_penable.value = int(transfer.phase == "access")
         dut.i_pwrite.value = int(transfer.write)
@@ -348,6 +373,10 @@ class Bench:
         self.post_set(coef)
         transfer = await self.wait(self.post_commit())
         return transfer.access_cycle + COMMIT_DELAY
+
+    async def commit_loopback_set(self):
+        """Commit the near-end loopback set in place of the reset preset."""
+        return await self.commit(LOOPBACK_SET)
 
     async def set_ctrl(self, **fields):
         word = self.ctrl_word
@@ -434,7 +463,7 @@ class Bench:
                              ("o_rx_valid", 0), ("o_link_up", 0),
                              ("o_irq", 0), ("o_pslverr", 0),
                              ("o_pi_code", 0), ("o_vga_code", VGA_RESET),
-                             ("o_ctle_code", 0), ("o_dac_data", 0)):
+                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0)):
             seen = uint(getattr(dut, name))
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
 
@@ -445,7 +474,7 @@ class Bench:
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
         dac = uint(dut.o_dac_data)
-        wanted = pack(out.dac, 7)
+        wanted = pack_dac(out.dac)
         if dac != wanted:
             seen = unpack(dac, 7, N_SYM, signed=True)
             symbol = int(np.flatnonzero(seen != out.dac)[0])
