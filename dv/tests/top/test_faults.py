@@ -4,7 +4,7 @@
 
 import cocotb
 
-from nt_ref import CoefSet
+from nt_ref import RESET_SET
 from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, COLD_START_LIMIT, LATE_WAIT,
                          RECOVERY_BOUND, STATE_NAME, AdaptBench, amplitude_drop,
                          await_recovery, bring_up, configure_sequencer,
@@ -36,7 +36,7 @@ LOSS_CYCLES = 600
 MAX_ROLLBACK = 4
 RECUR_DELAY = 64            # fault start after the link comes up
 RECUR_LOSS = 600            # two signal detect windows and more
-RESET_SET_WORDS = CoefSet().bank_words()
+RESET_SET_WORDS = RESET_SET.bank_words()
 RESTART_LEAD = 150          # the reads before a restart take about 75 cycles
 VGA_WORD = 30
 
