@@ -766,60 +766,60 @@ Results
 -------
 
 The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_fault_campaign_ --no-build -j 2`` and
-``-k test_faults -j 1`` side by side, on a shared machine. Cycles count from
+``python dv/run.py top -k test_fault --no-build -j 3`` on a shared machine
+(``make fault-campaign`` runs the campaign modules alone). Cycles count from
 the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
 the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
 recovery is counted from the last faulted cycle.
 
-.. table:: Campaign results
+.. table:: Campaign results (``test_fault_campaign_a`` to ``_e``)
 
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
-   a2    0       stuck  held              18,924  12,119  6          1          0         4,821
-   a3    0       tap    track             38,121  2,217   2          0          0         11,493
-   a4    0       loss   commit            53,375  2,000   1          0          0         7,130
-   a5    0       loss   track             73,385  2,000   1          0          0         5,808
+   a2    0       stuck  held              18,924  12,119  1          0          0         1,749
+   a3    0       tap    track             35,049  2,217   2          0          0         5,143
+   a4    0       loss   commit            43,953  2,000   1          0          0         5,096
+   a5    0       loss   track             61,929  2,000   1          0          0         8,112
    b1    0       loss   track             14,144  2,000   1          0          0         4,825
    b2    0       loss   track             25,649  2,000   --         --         --        with b3
    b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
-   b4    0       stuck  track             41,999  1,221   2          0          0         5,956
-   b5    0       tap    track             52,160  2,397   4          0          0         5,883
-   c1    +90     stuck  track             20,625  2,639   3          0          0         4,727
-   c2    +90     loss   track             31,446  2,000   2          0          0         6,595
-   c3    +90     loss   track             45,999  2,000   1          0          0         5,802
-   c4    +90     stuck  track             63,041  5,061   0          0          0         14
-   c5    +90     stuck  track             78,010  1,914   2          0          0         5,092
-   d1-5  -90     --     --                --      --      --         --         --        not run
-   e1    +90     stuck  track             15,425  2,639   6          1          0         30,631
+   b4    0       stuck  track             41,999  1,221   1          0          0         3,908
+   b5    0       tap    track             50,112  2,397   2          0          0         9,612
+   c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
+   c2    +90     loss   track             24,983  2,000   1          0          0         5,122
+   c3    +90     loss   track             38,063  2,000   1          0          0         5,866
+   c4    +90     stuck  track             55,169  5,061   0          0          0         14
+   c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
+   d1    -90     loss   track             12,396  2,000   1          0          0         5,101
+   d2    -90     tap    track             22,927  1,754   2          0          0         4,416
+   d3    -90     loss   track             42,380  2,000   1          0          0         4,877
+   d4    -90     stuck  track             58,859  5,887   1          0          0         814
+   d5    -90     tap    track             71,423  1,038   2          0          0         4,444
+   e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
 
-Fifteen of the twenty injections ran, and all fifteen recovered within the
-bound (b2 through b3, which started during its rollback). The worst recovery
-among them was a3 at 11,493 cycles, of which 7,360 cycles were spent
-in CDR acquisition at a steady PI code. Run d did not start its injections,
-because the cold start at -90 ppm found no lock in 40,000 cycles. Injection e1
-missed the bound by 631 cycles, after three losses of lock within 256 cycles
-of STAGE0, each after a CDR acquisition of about 6,900 cycles. While slice 20
-was held stuck (a2) the sequencer made five restores and one fallback before
-the release. Slice 23 stuck
-at code 12 (c4) raised no rollback and the lane was error-free 14 cycles after
-its release. The wall times were 332 s (a), 247 s (b), 363 s (c), 201 s (d),
-104 s (e) and 552 s for ``test_faults``.
+All twenty injections and e1 recovered within the bound, with no slip of the
+host stream and no hang (b2 through b3, which started during its rollback).
+The worst recovery was b5 at 9,612 cycles, of which 5,440 cycles were spent in
+CDR acquisition after the restore at a steady PI code. While slice 20 was held
+stuck (a2) the sequencer restored once and held the lane in STAGE0 until the
+release. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
+error-free 14 cycles after its release. The wall times were 121 s (a), 102 s
+(b), 129 s (c), 197 s (d) and 49 s (e).
 
 .. table:: Results of the tests in test_faults
 
    ==============================  ======  ==============================================================
    Test                            Result  Outcome
    ==============================  ======  ==============================================================
-   test_fault_before_capture       fail    LASTGOOD kept the promoted set through both faults. After the
-                                           signal loss the lane sat in CDR at PI code 111 to 112 through
-                                           three CDR timeouts and came up only after the fallback, about
-                                           30,000 cycles after the fault
-   test_recurring_fault_fallback   fail    five restores and no fallback: the streak ends at every TRACK
-                                           entry
-   test_restart_mid_adaptation     pass    no change of LIVE or LASTGOOD after any restart, reset values
-                                           after the reset, the lane up again each time
+   test_fault_before_capture       pass    LASTGOOD kept the promoted set through both faults, and the
+                                           lane recovered within the bound after each (63 s)
+   test_recurring_fault_fallback   pass    four restores, then the fallback, LASTGOOD equal to COMMITTED,
+                                           and a restore again after a clean period (109 s)
+   test_restart_mid_adaptation     pass    no change of LIVE or LASTGOOD after any restart, the promotion
+                                           decided in the restart cycle dropped and the one issued in it
+                                           applied, reset values after the reset, the lane up again each
+                                           time (110 s)
    ==============================  ======  ==============================================================
