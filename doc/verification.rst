@@ -335,10 +335,10 @@ post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
-The injection campaign has three injections, not the twenty of the
-requirements, to keep the module within its simulation time. The recovery
-bound is the 30,000 cycles of the requirements, counted from the start of the
-injection.
+``test_fault_campaign`` has three injections on the external loopback. The
+twenty of the requirements run on the channel (section `Fault recovery
+tests`_). The recovery bound is the 30,000 cycles of the requirements, counted
+here from the start of the injection.
 
 
 Closed-loop and accuracy tests
