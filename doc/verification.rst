@@ -307,12 +307,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
-   test_fault_before_capture     907    sequencer in TRACK with a 1,024-cycle capture interval and a
-                                        256-cycle clean period, a gain drift of 0.95 after the first
-                                        promotion, then the signal cut to a quarter from 8 cycles before
-                                        the second capture for 400 cycles. A rollback must follow,
-                                        LASTGOOD must keep the set promoted before the fault, and TRACK
-                                        and an error-free checker window must return
+   test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
                                         to a quarter. Each must be followed by TRACK and a 256-cycle
@@ -340,15 +335,11 @@ post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
-The injection campaign has three injections, not the twenty of the
-requirements, to keep the module within its simulation time. The recovery
-bound is the 30,000 cycles of the requirements, counted from the start of the
-injection.
+``test_fault_campaign`` has three injections on the external loopback. The
+twenty of the requirements run on the channel (section `Fault recovery
+tests`_). The recovery bound is the 30,000 cycles of the requirements, counted
+here from the start of the injection.
 
-The capture in the snapshot test is predicted from the TRACK poll and the
-capture interval, with an uncertainty of a few cycles. The fault begins 8 to
-12 cycles before it, which is less than the 20 cycles from the ADC port to the
-first health flag, so no detector can have seen the fault at the capture.
 
 Closed-loop and accuracy tests
 ==============================
@@ -977,3 +968,219 @@ STAGE0 on a divergence and on a timeout, and the meetings restore and commit,
 commit and step, restore, commit and step, fallback and commit, fallback and
 step, commit and capture or promote, and ``CMD.CLR_CNT`` with an
 ``ADC_SAT_CNT`` increment. ``make coverage`` fails until they are hit.
+
+Fault recovery tests
+====================
+
+These tests run the sequencer on the 25 dB channel of the closed-loop tests,
+from a cold start. The far-end transmitter sends PRBS-31 with noise of 0.02 TX
+units RMS, so a recovered lane must be error-free. The testbench commits the
+quantized DFE set of the accuracy operating point (CTLE code 8, VGA code 32,
+m = 1) and starts the sequencer on the fast-acquire profile. The register
+settings that differ from reset are listed below, and every other field keeps
+its reset value.
+
+.. table:: Register settings of the fault recovery tests
+
+   ============================  ======  ==============================================
+   Field                         Value   Reason
+   ============================  ======  ==============================================
+   ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
+   ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the clock
+                                         recovery tests. With the reset 4 the lane
+                                         found no lock at 0 ppm in 40,000 cycles
+   ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
+   ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
+   ``CTRL.CHK_EN``, ``CHK_PAT``  1, 1    on-chip checker on PRBS-31, not judged
+   ``CTRL.SEQ_EN``               1       written last
+   ============================  ======  ==============================================
+
+The testbench compares every host word with the far-end stream as it arrives
+and keeps only the far-end symbols that a search can still reach, so long runs
+stay small. A word is aligned by a search within 4,096 symbols of the receive
+latency (16 cycles), because the phase can move by hundreds of UI while the
+loop acquires. A slip is searched within 128 symbols, and eight bad words in a
+row start a new search.
+A cycle is good when ``o_link_up`` is high and its host word has no symbol
+error. The lane has recovered at the first cycle of 1,280 good cycles in a row
+(a 256-word error-free window and 1,024 cycles of settling). The recovery time
+runs from the last cycle of the fault to that cycle, and the requirements
+bound it at 30,000 cycles. A background read of ``SEQ_STATUS`` every 32
+cycles gives the state trace and the counts. Every test has a cycle watchdog
+at the sum of its waits, so a hang fails the run.
+
+Faults
+------
+
+Faults are planted through the ADC model or on the top-level net of the live
+set, never through a register of the block. The kinds are listed below.
+
+.. table:: Fault kinds
+
+   ========  ====================================================================
+   Kind      How it is planted
+   ========  ====================================================================
+   loss      the ADC model drops the signal and keeps its noise
+   stuck     the ADC model holds every sample of one slice at one code
+   tap       the testbench writes the drawn value into one FFE tap of the live
+             set on the ``live_bank`` net of ``nt_top`` in every cycle of the
+             fault, at the falling edge, so every unit that samples that net at
+             the next rising edge sees the diverged tap
+   ========  ====================================================================
+
+Verilator gives no force on a net that is not declared forceable, so the tap
+value is written again in every cycle. The bank register inside ``nt_adapt`` is
+not reachable from the top level and keeps adapting, so LIVE reads back
+without the forced tap.
+
+Campaign
+--------
+
+The campaign holds the twenty injections of the third use case. The list
+``dv/tests/cases/fault_campaign.txt`` was drawn once by
+``draw_fault_campaign.py`` beside it (seed 1109). It gives each injection's
+run, kind, anchor, cycle (the delay from the anchor), length and target. A
+signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
+the held one 12,000 to 16,000 cycles, past the sequencer's own recovery
+attempts. A tap is forced for 500 to 4,000 cycles to a value of 200 to 511 in
+magnitude. The anchors are listed below.
+
+.. table:: Campaign anchors
+
+   ================  ==============================================================
+   Anchor            The fault starts
+   ================  ==============================================================
+   track             cycle cycles after the lane recovered from the injection before
+                     (or from the cold start), 0 to 12,000, so that about half the
+                     faults come after the first promotion (6,144 cycles into TRACK)
+   held              as track, with the stuck slice held past the recovery attempts
+   acquire:STATE     cycle cycles after the first poll that shows STATE during the
+                     cold start
+   rollback          cycle cycles after the first poll that shows the restore of the
+                     injection before, which is then not waited for
+   commit            cycle cycles after the access phase of a ``CMD.COMMIT`` that
+                     recommits the committed set
+   ================  ==============================================================
+
+The campaign runs as four test modules, one per run of five injections, so
+that they run side by side. Runs a and b are at 0 ppm, run c at +90 ppm and run
+d at -90 ppm. ``make fault-campaign`` runs the four modules alone, and
+``make test`` runs them with the rest. Each injection's record (fault cycles,
+rollbacks, fallbacks and timeouts from ``SEQ_STATUS``, recovery cycle and
+state trace) goes to ``fault_campaign.json`` in the module's run folder.
+
+.. table:: Campaign modules
+
+   ======================  ====  ======  ==============================================
+   Module                  Seed  Offset  Injections with a fixed anchor
+   ======================  ====  ======  ==============================================
+   test_fault_campaign_a   911   0       loss during acquisition, held stuck slice,
+                                         loss during a host commit
+   test_fault_campaign_b   912   0       loss during the rollback of a loss
+   test_fault_campaign_c   913   +90     --
+   test_fault_campaign_d   914   -90     --
+   ======================  ====  ======  ==============================================
+
+Snapshots, recurring faults and restarts
+----------------------------------------
+
+``test_faults`` holds three more tests on the same bench. Their snapshot timing
+follows the sequencer rules: with the first TRACK cycle at t0 (the first cycle
+with ``o_link_up`` high), capture k comes at t0 + k I and its promotion P
+cycles later, with I = ``snap_interval`` x 256 and P the clean period.
+
+.. table:: Fault recovery tests in test_faults
+
+   ==============================  ====  ===============================================================
+   Test                            Seed  Stimulus and checks
+   ==============================  ====  ===============================================================
+   test_fault_before_capture       907   I = 1,024 and P = 544 (``MON_CTRL.MSE_WIN`` 2). After the first
+                                         promotion (LASTGOOD read back different from COMMITTED), a
+                                         600-cycle signal loss starts P / 2 into the clean period of the
+                                         next candidate. After the next promotion, with LIVE moved from
+                                         LASTGOOD, the signal is cut to a quarter for 400 cycles from 8
+                                         cycles before the next capture, less than the 20 cycles from
+                                         the ADC port to the first health flag. A rollback must follow,
+                                         LASTGOOD must keep the set promoted before each fault past the
+                                         promotion time of the candidate, and the lane must recover
+   test_recurring_fault_fallback   909   a 600-cycle signal loss 64 cycles after every TRACK entry, with
+                                         ``SEQ_CTRL.MAX_ROLLBACK`` 4. The first rollback that finds 4
+                                         restores since the cold start must be a fallback, LASTGOOD must
+                                         then equal COMMITTED and the lane must recover. After one clean
+                                         period and one interval in TRACK the next loss must restore
+   test_restart_mid_adaptation     910   ``CMD.SEQ_RESTART`` 1,000 cycles into STAGE0, then into STAGE1
+                                         of the reacquisition, then inside the clean period of a pending
+                                         candidate in TRACK, then with its access phase in the cycle
+                                         that decides a promotion (LASTGOOD unchanged) and in the cycle
+                                         of the promote pulse (LASTGOOD promoted), and a 3-cycle reset
+                                         700 cycles into STAGE1, all under traffic. After a restart
+                                         ``o_link_up`` and ``STATUS.LINK_UP`` are low and the counts
+                                         unchanged. LIVE, read from 3 cycles after the restart, must not
+                                         change in any field but the VGA code until CDR, LASTGOOD must
+                                         not change, and the pending candidate must not be promoted.
+                                         After the reset LIVE, COMMITTED and LASTGOOD read the reset set
+                                         and ``SEQ_STATUS`` is zero, LIVE stays so for 600 cycles, and
+                                         the lane comes up again
+   ==============================  ====  ===============================================================
+
+Results
+-------
+
+The results below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k test_fault --no-build -j 3`` on a shared machine
+(``make fault-campaign`` runs the campaign modules alone). Cycles count from
+the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
+the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
+recovery is counted from the last faulted cycle.
+
+.. table:: Campaign results (``test_fault_campaign_a`` to ``_e``)
+
+   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
+   Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
+   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
+   a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
+   a2    0       stuck  held              18,924  12,119  1          0          0         1,749
+   a3    0       tap    track             35,049  2,217   2          0          0         5,143
+   a4    0       loss   commit            43,953  2,000   1          0          0         5,096
+   a5    0       loss   track             61,929  2,000   1          0          0         8,112
+   b1    0       loss   track             14,144  2,000   1          0          0         4,825
+   b2    0       loss   track             25,649  2,000   --         --         --        with b3
+   b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
+   b4    0       stuck  track             41,999  1,221   1          0          0         3,908
+   b5    0       tap    track             50,112  2,397   2          0          0         9,612
+   c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
+   c2    +90     loss   track             24,983  2,000   1          0          0         5,122
+   c3    +90     loss   track             38,063  2,000   1          0          0         5,866
+   c4    +90     stuck  track             55,169  5,061   0          0          0         14
+   c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
+   d1    -90     loss   track             12,396  2,000   1          0          0         5,101
+   d2    -90     tap    track             22,927  1,754   2          0          0         4,416
+   d3    -90     loss   track             42,380  2,000   1          0          0         4,877
+   d4    -90     stuck  track             58,859  5,887   1          0          0         814
+   d5    -90     tap    track             71,423  1,038   2          0          0         4,444
+   e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
+   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
+
+All twenty injections and e1 recovered within the bound, with no slip of the
+host stream and no hang (b2 through b3, which started during its rollback).
+The worst recovery was b5 at 9,612 cycles, of which 5,440 cycles were spent in
+CDR acquisition after the restore at a steady PI code. While slice 20 was held
+stuck (a2) the sequencer restored once and held the lane in STAGE0 until the
+release. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
+error-free 14 cycles after its release. The wall times were 121 s (a), 102 s
+(b), 129 s (c), 197 s (d) and 49 s (e).
+
+.. table:: Results of the tests in test_faults
+
+   ==============================  ======  ==============================================================
+   Test                            Result  Outcome
+   ==============================  ======  ==============================================================
+   test_fault_before_capture       pass    LASTGOOD kept the promoted set through both faults, and the
+                                           lane recovered within the bound after each (63 s)
+   test_recurring_fault_fallback   pass    four restores, then the fallback, LASTGOOD equal to COMMITTED,
+                                           and a restore again after a clean period (109 s)
+   test_restart_mid_adaptation     pass    no change of LIVE or LASTGOOD after any restart, the promotion
+                                           decided in the restart cycle dropped and the one issued in it
+                                           applied, reset values after the reset, the lane up again each
+                                           time (110 s)
+   ==============================  ======  ==============================================================
