@@ -475,7 +475,7 @@ The carry is the last symbol after the polarity inversion.
 Detector mode change
 --------------------
 
-The two detector paths differ in depth by D = 5 cycles (MLSE 9, DFE 4). In each
+The two detector paths differ in depth by D = 6 cycles (MLSE 10, DFE 4). In each
 cycle the decoder sees the word leaving the DFE path and the word leaving the
 MLSE path, which is D words older. If both have the same mode, that mode's
 word is decoded. A word whose valid bit is low counts as DFE mode
@@ -488,12 +488,12 @@ decoded after reset, so that its carry is right. A word decoded from the MLSE
 path is also not valid if a word was decoded from the DFE path in any of the
 previous D cycles, because those DFE words are newer. Mode changes closer than
 D words apart therefore drop more words but never reorder them. A single
-switch gives exactly D + 1 = 6 cycles with ``o_rx_valid`` low, and:
+switch gives exactly D + 1 = 7 cycles with ``o_rx_valid`` low, and:
 
 - DFE to MLSE at word s: the valid words run up to s-1 and resume at s+1. Word s
   is dropped.
-- MLSE to DFE at word s: the valid words run up to s-6 and resume at s+6. The 11
-  words s-5 to s+5 are dropped.
+- MLSE to DFE at word s: the valid words run up to s-7 and resume at s+7. The 13
+  words s-6 to s+6 are dropped.
 
 No word is repeated and the valid words stay in order.
 
@@ -791,11 +791,11 @@ that the last m symbols of a word spend in the next FFE word.
    Mode       rxfe   ffe    detector  dec  Total  Limit
    =========  =====  =====  ========  ===  =====  =====
    DFE        3      6 + 1  4         1    15     16
-   MLSE       3      6 + 1  9         1    20     22
+   MLSE       3      6 + 1  10        1    21     22
    =========  =====  =====  ========  ===  =====  =====
 
 A symbol whose main-cursor sample is sample i of the ADC word presented in cycle
-t reaches the host port in cycle t + 14 in DFE mode and t + 19 in MLSE mode if
+t reaches the host port in cycle t + 14 in DFE mode and t + 20 in MLSE mode if
 i + m < 160, and one cycle later otherwise.
 
 

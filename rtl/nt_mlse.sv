@@ -33,8 +33,8 @@ module nt_mlse
   localparam int END_W = BLOCK_W + 2;  // window-end metrics
   localparam int ST_BLOCK = LEVELS + 1;  // block matrices
   localparam int ST_START = LEVELS + 2;  // warm-up metrics
-  localparam int ST_END = LEVELS + 4;  // tail step
-  localparam int LATENCY = LEVELS + 5;  // decisions
+  localparam int ST_TRACE = LEVELS + 5;  // block-end and block-start states
+  localparam int LATENCY = LEVELS + 6;  // decisions
 
   // Internal arrays are unpacked and the loops of the unit are kept rolled
   // (unroll_disable), so that Verilator indexes plain arrays of narrow words
@@ -100,8 +100,8 @@ module nt_mlse
   // ===========================================================================
   // Block matrices
   // ===========================================================================
-  // The tree argmins are held inside the tree until the trace-back stage.
-  localparam int ARG_HOLD = ST_END - ST_BLOCK;
+  // The tree argmins are held inside the tree until the expansion stage.
+  localparam int ARG_HOLD = ST_TRACE - ST_BLOCK;
 
   block_mat_t block   [BLOCKS];
   arg_mat_t   node_arg[LEVELS][N_SYM/2];
@@ -227,9 +227,8 @@ module nt_mlse
   end
 
   end_vec_t   window_end      [BLOCKS];
+  end_vec_t   window_end_r    [BLOCKS];
   state_vec_t tail_arg        [BLOCKS];
-  sym_t       end_state       [BLOCKS];
-  sym_t       end_state_r     [BLOCKS];
   state_vec_t tail_arg_r      [BLOCKS];
   state_vec_t block_arg_hold_r[BLOCKS];
 
@@ -244,9 +243,18 @@ module nt_mlse
       .o_arg   (tail_arg)
   );
 
-  // The window end state is chosen in this stage rather than in the
-  // trace-back, which keeps the trace-back stage within the clock at the slow
-  // corner.
+  always_ff @(posedge i_clk) begin
+    window_end_r     <= window_end;
+    tail_arg_r       <= tail_arg;
+    block_arg_hold_r <= block_arg_r;
+  end
+
+  // ===========================================================================
+  // Window end, block end and block start
+  // ===========================================================================
+  // The three state choices have a stage of their own. Shared with the tail
+  // step and the expansion, they left both stages under 300 ps of slack at the
+  // slow corner before placement.
   function automatic sym_t best_state(input logic [STATES-1:0][END_W-1:0] cand);
     logic             low_pick;
     logic             high_pick;
@@ -260,26 +268,32 @@ module nt_mlse
   endfunction
 
   logic [STATES-1:0][END_W-1:0] window;
+  sym_t                         end_state          [BLOCKS];
+  sym_t                         block_end_state    [BLOCKS];
+  sym_t                         block_start_state  [BLOCKS];
+  sym_t                         block_end_state_r  [BLOCKS];
+  sym_t                         block_start_state_r[BLOCKS];
 
   always_comb begin
     window = '0;
     /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
       for (int q = 0; q < STATES; q++) begin
-        window[q] = window_end[b][q];
+        window[q] = window_end_r[b][q];
       end
-      end_state[b] = best_state(window);
+      end_state[b]         = best_state(window);
+      block_end_state[b]   = tail_arg_r[b][end_state[b]];
+      block_start_state[b] = block_arg_hold_r[b][block_end_state[b]];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    end_state_r      <= end_state;
-    tail_arg_r       <= tail_arg;
-    block_arg_hold_r <= block_arg_r;
+    block_end_state_r   <= block_end_state;
+    block_start_state_r <= block_start_state;
   end
 
   // ===========================================================================
-  // Trace-back and decisions
+  // Expansion and decisions
   // ===========================================================================
   sym_t [N_SYM-1:0] dec;
   sym_t [N_SYM-1:0] dec_r;
@@ -288,11 +302,10 @@ module nt_mlse
       .N_SYM(N_SYM),
       .BLK  (BLK)
   ) u_trace (
-      .i_end_state(end_state_r),
-      .i_tail_arg (tail_arg_r),
-      .i_block_arg(block_arg_hold_r),
-      .i_node_arg (node_arg),
-      .o_dec      (dec)
+      .i_block_start(block_start_state_r),
+      .i_block_end  (block_end_state_r),
+      .i_node_arg   (node_arg),
+      .o_dec        (dec)
   );
 
   always_ff @(posedge i_clk) begin
@@ -328,8 +341,8 @@ module nt_mlse
     /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
       for (int q = 0; q < STATES; q++) begin
-        if (window_end[b][end_state[b]] > window_end[b][q]) end_ok = 1'b0;
-        if (sym_t'(q) < end_state[b] && window_end[b][end_state[b]] >= window_end[b][q]) begin
+        if (window_end_r[b][end_state[b]] > window_end_r[b][q]) end_ok = 1'b0;
+        if (sym_t'(q) < end_state[b] && window_end_r[b][end_state[b]] >= window_end_r[b][q]) begin
           end_ok = 1'b0;
         end
       end

@@ -1,5 +1,5 @@
 // =============================================================================
-// nt_mlse_trace.sv : trace-back and argmin expansion of every block
+// nt_mlse_trace.sv : argmin expansion of every block
 // =============================================================================
 
 module nt_mlse_trace
@@ -11,26 +11,11 @@ module nt_mlse_trace
     localparam int BLOCKS = N_SYM / BLK,
     localparam int LEVELS = $clog2(BLK)
 ) (
-    input  sym_t                  i_end_state[BLOCKS],
-    input  sym_t     [STATES-1:0] i_tail_arg [BLOCKS],
-    input  sym_t     [STATES-1:0] i_block_arg[BLOCKS],
-    input  arg_mat_t              i_node_arg [LEVELS][N_SYM/2],
-    output sym_t     [ N_SYM-1:0] o_dec
+    input  sym_t                 i_block_start[BLOCKS],
+    input  sym_t                 i_block_end  [BLOCKS],
+    input  arg_mat_t             i_node_arg   [LEVELS][N_SYM/2],
+    output sym_t     [N_SYM-1:0] o_dec
 );
-
-  // ===========================================================================
-  // Block end and block start
-  // ===========================================================================
-  sym_t block_end  [BLOCKS];
-  sym_t block_start[BLOCKS];
-
-  always_comb begin
-    /* verilator unroll_disable */
-    for (int b = 0; b < BLOCKS; b++) begin
-      block_end[b]   = i_tail_arg[b][i_end_state[b]];
-      block_start[b] = i_block_arg[b][block_end[b]];
-    end
-  end
 
   // ===========================================================================
   // Expansion through the tree
@@ -45,8 +30,8 @@ module nt_mlse_trace
     o_dec = '0;
     /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
-      path[0]   = block_start[b];
-      path[BLK] = block_end[b];
+      path[0]   = i_block_start[b];
+      path[BLK] = i_block_end[b];
       /* verilator unroll_disable */
       for (int depth = 0; depth < LEVELS; depth++) begin
         /* verilator unroll_disable */
@@ -71,7 +56,7 @@ module nt_mlse_trace
     end_kept = 1'b1;
     /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
-      if (o_dec[b*BLK+BLK-1] != block_end[b]) end_kept = 1'b0;
+      if (o_dec[b*BLK+BLK-1] != i_block_end[b]) end_kept = 1'b0;
     end
   end
 

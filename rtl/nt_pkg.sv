@@ -45,7 +45,7 @@ package nt_pkg;
 
   // Detector depths from FFE output to decisions
   localparam int DFE_LATENCY  = 4;
-  localparam int MLSE_LATENCY = 9;
+  localparam int MLSE_LATENCY = 10;
 
   // MLSE branch metric scale and width (fixed by the metric sweep)
   localparam int BM_SHIFT  = 3;

@@ -29,14 +29,14 @@ block.
    Module                Function
    ====================  =======================================================
    ``nt_mlse``           expected values, valid and mode pipeline, warm-up carry,
-                         window steps, window end states and decision register
+                         window steps, end, block-end and block-start states,
+                         decision register
    ``nt_mlse_tree``      branch metric register and the composition levels of
-                         the word, with the argmin delay lines up to stage 8
+                         the word, with the argmin delay lines up to stage 9
    ``nt_mlse_bm``        branch metrics of the word, combinational
    ``nt_mlse_compose``   (min, +) products of one tree level, with argmins
    ``nt_mlse_step``      vector steps of every block through its matrix
-   ``nt_mlse_trace``     block-end and block-start states, and the expansion of
-                         every block through the stored argmins
+   ``nt_mlse_trace``     expansion of every block through the stored argmins
    ``nt_mlse_pkg``       sizes and matrix types of the unit
    ====================  =======================================================
 
@@ -68,12 +68,14 @@ one block per word.
 Pipeline
 ========
 
-A word presented on ``i_y`` in cycle t leaves on ``o_dec`` in cycle t + 9 with
-``BLK`` = 16. The latency is ``log2(BLK)`` + 5 cycles in general. Every stage
-holds at most one composition level or one vector step. Stage 8 also
-chooses the window end state, so that the trace-back stage fits the clock at
-the slow corner. The stages are listed
-below, numbered by the register that ends them.
+A word presented on ``i_y`` in cycle t leaves on ``o_dec`` in cycle t + 10 with
+``BLK`` = 16. The latency is ``log2(BLK)`` + 6 cycles in general. Every stage
+holds at most one composition level or one vector step. The end, block-end and
+block-start states are chosen in a stage of their own (stage 9), because with
+the window end state in the tail step and the other two in the expansion, both
+of those stages kept less than 300 ps of slack at the slow corner before
+placement. The stages are listed below, numbered by the register that ends
+them.
 
 .. table:: Stages (BLK = 16)
 
@@ -88,8 +90,9 @@ below, numbered by the register that ends them.
    5      block matrices and argmins
    6      warm-up metrics v0, block matrices, argmins
    7      block-end metrics v1 and step argmins, tail matrices
-   8      window end state e2 and step argmins
-   9      decisions
+   8      window-end metrics v2 and step argmins
+   9      block-end state e1 and block-start state e0 of every block
+   10     decisions
    =====  ====================================================================
 
 The expected values are computed from ``i_coef_next`` and registered, so stage
@@ -164,7 +167,7 @@ The assertions below are compiled for simulation and left out of synthesis.
    ====================  ======================================================
    Module                Property
    ====================  ======================================================
-   ``nt_mlse``           ``o_valid`` implies a valid input 9 cycles earlier,
+   ``nt_mlse``           ``o_valid`` implies a valid input 10 cycles earlier,
                          the carry changes only with a valid word in stage 5,
                          valid words and the control outputs carry no X, the
                          window end state is the lowest index of the minimum

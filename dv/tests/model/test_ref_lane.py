@@ -97,7 +97,8 @@ def switch_run(first_mode, second_mode, switch, precode_on, cycles=70):
 @pytest.mark.parametrize("precode_on", [0, 1])
 def test_mode_switch_seams(precode_on):
     for first, second, dropped in ((MODE_DFE, MODE_MLSE, [0]),
-                                   (MODE_MLSE, MODE_DFE, list(range(-5, 6)))):
+                                   (MODE_MLSE, MODE_DFE,
+                                    list(range(-SEAM_D, SEAM_D + 1)))):
         switch = 30
         lane, outputs = switch_run(first, first, 0, precode_on)
         start_first = [o.cycle for o in outputs if o.rx_valid][0]

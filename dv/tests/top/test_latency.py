@@ -14,7 +14,7 @@ BACKGROUND = 42         # +1 level with the unit main tap
 MARKER = -126           # -3 level
 MARKER_SAMPLES = (0, 80, 152, 153, 159)
 LIMIT = {MODE_DFE: 16, MODE_MLSE: 22}
-BASE = {MODE_DFE: 14, MODE_MLSE: 19}
+BASE = {MODE_DFE: 14, MODE_MLSE: 20}
 
 
 def spec_latency(mode, main_pos, sample):

@@ -136,7 +136,7 @@ async def test_mlse_mode_switch(dut):
         await bench.run(int(bench.rng.integers(25, 40)))
 
         for coef, dropped in ((MLSE_SET, [0]),
-                              (DFE_SET, list(range(-5, 6)))):
+                              (DFE_SET, list(range(-SEAM_D, SEAM_D + 1)))):
             since = bench.cycle
             seam_word = await bench.commit(coef)
             await bench.run(int(bench.rng.integers(40, 60)))

@@ -16,7 +16,7 @@ from nt_ref_mlse import MlseDetector
 # Constants
 # =============================================================================
 CLOCK_NS = 4
-LATENCY = 9
+LATENCY = 10
 BLOCK = 16
 BLOCKS = N_SYM // BLOCK
 Y_MIN = -512
