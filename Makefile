@@ -52,12 +52,17 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
-# Synth: one unit to ASAP7 and OpenSTA at the slow corner
-#   make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=160"
+# Synth: every unit at full size, the top level's own logic, and the table
+#   make synth
+#   make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"
 # -----------------------------------------------------------------------------
-UNIT   ?= nt_lbdfe
-PARAMS ?=
-SYN_OUT = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))
+SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe \
+             nt_mlse nt_ffe
+UNIT      ?=
+PARAMS    ?=
+BOXES     ?=
+SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)
+SYN_LIBS   = $(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)
 
 $(BUILD)/lib/.done:
 	@mkdir -p $(BUILD)/lib
@@ -67,16 +72,26 @@ $(BUILD)/lib/.done:
 	done
 	@touch $@
 
+ifeq ($(UNIT),)
+# One unit at a time, because the largest take about half the memory
+synth:
+	@for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth UNIT=$$unit || exit 1; \
+	done
+	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_UNITS)"
+	$(PYTHON) syn/table.py $(addprefix $(BUILD)/syn/,$(SYN_UNITS) nt_top_own)
+else
 synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)
 	NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" NT_OUT=$(SYN_OUT) \
-	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
+	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" \
+	  /usr/bin/time -f "%M kB peak, %e s" -o $(SYN_OUT)/usage.txt \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
-	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) \
-	NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
-	  sta -no_init -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log
-	@grep -E "Chip area|Number of cells" $(SYN_OUT)/stat.txt | tail -2
-	@cat $(SYN_OUT)/wns.txt
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	  sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
+	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
+	$(PYTHON) syn/table.py $(SYN_OUT)
+endif
 
 # -----------------------------------------------------------------------------
 # Pnr: OpenROAD flow on one unit, outside per-landing CI

@@ -10,11 +10,15 @@ set params   $::env(NT_PARAMS)
 set out      $::env(NT_OUT)
 set liberty  $::env(NT_LIBERTY)
 set period   $::env(NT_PERIOD_PS)
+set boxes    [expr {[info exists ::env(NT_BLACKBOX)] ? $::env(NT_BLACKBOX) : ""}]
 
 # -----------------------------------------------------------------------------
 # Read and elaborate
 # -----------------------------------------------------------------------------
-eval read_slang -F $filelist --top $top $params
+# Units named in NT_BLACKBOX stay instances without content, so that the
+# top level's own logic can be timed at full size on its own.
+set box_args [join [lmap unit $boxes {list --blackboxed-module $unit}] " "]
+eval read_slang -F $filelist --top $top $params $box_args
 hierarchy -top $top
 
 # -----------------------------------------------------------------------------
@@ -33,3 +37,26 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 tee -o $out/stat.txt stat {*}[join [lmap lib [split $liberty " "] {list -liberty $lib}] " "]
 write_verilog -noattr $out/netlist.v
+
+# OpenSTA reads no parameters on an instance, so they are dropped from the
+# instances of the boxed units
+if {$boxes ne ""} {
+  set file [open $out/netlist.v]
+  set lines [split [read $file] "\n"]
+  close $file
+  set kept {}
+  set type ""
+  foreach line $lines {
+    if {[regexp {^(\s+)(\S+) #\($} $line -> indent name]} {
+      set type $indent$name
+    } elseif {$type eq ""} {
+      lappend kept $line
+    } elseif {[regexp {^\s+\) (\S+ \($)} $line -> instance]} {
+      lappend kept "$type $instance"
+      set type ""
+    }
+  }
+  set file [open $out/netlist.v w]
+  puts -nonewline $file [join $kept "\n"]
+  close $file
+}

@@ -1,0 +1,60 @@
+#!/usr/bin/env python3
+# =============================================================================
+# table.py : cells, area and slack of synthesis runs
+# =============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+
+def field(path, pattern):
+    """First match of pattern in path, or exit naming what is missing."""
+    if not path.is_file():
+        sys.exit(f"table.py: {path} is missing")
+    match = re.search(pattern, path.read_text(), re.M)
+    if not match:
+        sys.exit(f"table.py: no '{pattern}' in {path}")
+    return match.group(1)
+
+
+def row(run):
+    config = field(run / "config.txt", r"^(.*)$").split(maxsplit=1)
+    return {
+        "unit": config[0],
+        "params": config[1] if len(config) > 1 else "full size",
+        "boxes": "own logic" if run.name.endswith("_own") else "",
+        "cells": int(field(run / "stat.txt", r"^\s+(\d+)\s+\S+\s+cells$")),
+        "area": float(field(run / "stat.txt", r"Chip area for module \S+: ([\d.]+)")),
+        "slack": float(field(run / "wns.txt", r"worst slack max (-?[\d.]+)")),
+        "tns": float(field(run / "wns.txt", r"tns max (-?[\d.]+)")),
+        "peak": int(field(run / "usage.txt", r"^(\d+) kB peak")),
+        "seconds": float(field(run / "usage.txt", r"kB peak, ([\d.]+) s$")),
+    }
+
+
+def main():
+    runs = [Path(arg) for arg in sys.argv[1:]]
+    if not runs:
+        sys.exit("table.py: no synthesis runs given")
+    rows = [row(run) for run in runs]
+
+    # Peak memory in GB and wall time in minutes
+    header = f"{'Unit':10s} {'Configuration':22s} {'Cells':>10s} {'Area um2':>10s} " \
+             f"{'WNS ps':>8s} {'TNS ps':>8s} {'GB':>5s} {'min':>5s}"
+    print(header)
+    print("-" * len(header))
+    for entry in rows:
+        config = " ".join(filter(None, (entry["params"], entry["boxes"])))
+        print(f"{entry['unit']:10s} {config:22s} {entry['cells']:10,d} {entry['area']:10,.0f} "
+              f"{entry['slack']:+8.1f} {entry['tns']:8.1f} {entry['peak'] / 2**20:5.1f} "
+              f"{entry['seconds'] / 60:5.1f}")
+    print("-" * len(header))
+    print(f"{'Total':33s} {sum(e['cells'] for e in rows):10,d} "
+          f"{sum(e['area'] for e in rows):10,.0f} {min(e['slack'] for e in rows):+8.1f}")
+    if min(entry["slack"] for entry in rows) < 0:
+        sys.exit("table.py: negative slack")
+
+
+if __name__ == "__main__":
+    main()
