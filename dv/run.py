@@ -55,8 +55,16 @@ CONFIGS = {
         "tests": "dv/tests/sweep",
         "build": "top",
     },
+    # Reduced word that the synthesized netlist is checked at, outside CI
+    "top32": {
+        "top": "nt_top",
+        "filelist": "rtl/nt_top.f",
+        "params": {"N_SYM": 32},
+        "env": {"NT_N_SYM": "32"},
+        "tests": "dv/tests/top",
+    },
 }
-OUTSIDE_CI = {"cdrsweep"}
+OUTSIDE_CI = {"cdrsweep", "top32"}
 
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
@@ -164,7 +172,8 @@ def run_module(name, module, seed):
                 build_dir=build_dir,
                 test_dir=test_dir,
                 results_xml=str(results),
-                extra_env={"PYTHONPATH": python_path, "NT_ROOT": str(ROOT)},
+                extra_env={"PYTHONPATH": python_path, "NT_ROOT": str(ROOT),
+                           **config.get("env", {})},
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                 log_file=str(log),
             )

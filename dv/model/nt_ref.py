@@ -2,6 +2,7 @@
 # nt_ref.py : bit-accurate transaction model of the lane
 # =============================================================================
 
+import os
 from dataclasses import dataclass, replace
 from functools import lru_cache
 
@@ -12,7 +13,8 @@ from nt_ref_mlse import MlseDetector
 # =============================================================================
 # Sizes, latencies and codes
 # =============================================================================
-N_SYM = 160
+# NT_N_SYM selects a reduced word for a build of that size (N_SYM parameter)
+N_SYM = int(os.environ.get("NT_N_SYM", "160"))
 N_SLICE = 32
 N_TAPS = 24
 SEG = 8
