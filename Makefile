@@ -94,17 +94,65 @@ synth: $(BUILD)/lib/.done
 endif
 
 # -----------------------------------------------------------------------------
-# Pnr: OpenROAD flow on one unit, outside per-landing CI
-#   make pnr UNIT=nt_lbdfe PNR_PARAMS="N_SYM 32" PNR_TAG=_32
+# Netlist checks: the top level at a reduced word, synthesized and simulated
+# in Icarus with the ASAP7 cell models, outside per-landing CI
 # -----------------------------------------------------------------------------
-PNR_PARAMS ?=
-PNR_TAG    ?=
+NETLIST_SYM := 32
+NETLIST_DIR  = $(BUILD)/syn/nt_top_N_SYM$(NETLIST_SYM)
+NETLIST_RUN  = $(PYTHON) syn/netlist.py $(NETLIST_DIR)/netlist.v --n-sym $(NETLIST_SYM) \
+               --build $(BUILD)/netlist
 
+.PHONY: netlist netlist-test netlist-x
+
+netlist: $(NETLIST_DIR)/netlist.v
+
+$(NETLIST_DIR)/netlist.v: $(wildcard rtl/*.sv rtl/*.f)
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=$(NETLIST_SYM)"
+
+netlist-test: netlist
+	$(NETLIST_RUN) --module test_random_ffe --test test_random_ffe_small_signals
+
+netlist-x: netlist
+	$(NETLIST_RUN) --module test_netlist_x
+
+# -----------------------------------------------------------------------------
+# Pnr: OpenROAD flow on every unit from one config and SDC, outside CI
+#   make pnr
+#   make pnr UNIT=nt_lbdfe PNR_SIZE=32
+#   make pnr-report UNIT=nt_lbdfe PNR_SIZE=32
+# -----------------------------------------------------------------------------
+# Units past about 40,000 cells at full size are laid out at the word size
+# after the colon
+PNR_UNITS := nt_regs nt_seq nt_adapt nt_rxfe nt_dec nt_cdr nt_mon nt_tx:32 \
+             nt_lbdfe:32 nt_mlse:16 nt_ffe:16
+PNR_SIZE  ?=
+PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
+
+.PHONY: pnr-report
+
+ifeq ($(UNIT),)
+pnr:
+	@status=0; for entry in $(PNR_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory pnr UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
+	done; exit $$status
+
+pnr-report:
+	@status=0; for entry in $(PNR_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory pnr-report UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
+	done; exit $$status
+else
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(PNR_PARAMS)" NT_TAG=$(PNR_TAG) \
-	  NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
+	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(if $(PNR_SIZE),N_SYM $(PNR_SIZE))" \
+	  NT_TAG=$(PNR_TAG) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(abspath $(BUILD))/pnr $(UNIT)$(PNR_TAG)
+endif
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs

@@ -21,3 +21,6 @@ export CORE_UTILIZATION    = 45
 export PLACE_DENSITY       = 0.55
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
+
+# Routed nets and slack per corner, for syn/pnr/report.py
+export POST_FINAL_REPORT_TCL = $(NT_ROOT)/syn/pnr/corners.tcl

@@ -1,5 +1,5 @@
 # =============================================================================
-# corners.tcl : worst setup and hold slack per corner
+# corners.tcl : routed nets and slack per corner of a layout
 # =============================================================================
 
 # Runs as the flow's final report hook, with the routed design and its
@@ -21,6 +21,23 @@ set_propagated_clock [all_clocks]
 # -----------------------------------------------------------------------------
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
 puts $out "stage $stage parasitics [expr {[file exists $spef] ? "spef" : "placement"}]"
+
+# Signal nets with two or more terminals, and those with a routed wire
+set nets 0
+set routed 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed
+  }
+}
+puts $out "nets $nets routed $routed"
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
     set paths [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack]
