@@ -24,12 +24,28 @@ hierarchy -top $top
 # -----------------------------------------------------------------------------
 # Generic synthesis and mapping
 # -----------------------------------------------------------------------------
-synth -top $top -flatten
+# The generic gate mapping of synth is skipped, because the mapping to the
+# library below does that work again, and it costs most at full size.
+synth -top $top -flatten -noabc
 foreach lib [split $liberty " "] {
   read_liberty -lib $lib
 }
 eval dfflibmap [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "]
-eval abc -D $period [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "] \
+
+# Mapping as in the stock ABC script for a delay target, with buffering of
+# every net past 16 loads, flop outputs and ports included. Placement buffers
+# these nets too, and without it a valid bit that fans out to hundreds of
+# flops is timed as one gate driving them all.
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 2.0"
+close $constr
+set script [join [list strash "&get -n" "&fraig -x" &put scorr dc2 dretime strash \
+  "&get -n" "&dch -f" "&nf -D $period" &put "buffer -p -N 16" "upsize -D $period" \
+  "dnsize -D $period" "stime -p"] ";"]
+eval abc -D $period -constr $out/abc.constr \
+  -script [list "+[string map {" " ,} $script]"] \
+  [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "] \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 opt_clean -purge
 setundef -zero
