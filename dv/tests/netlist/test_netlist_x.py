@@ -47,6 +47,10 @@ async def test_reset_from_x(dut):
         getattr(dut, name).value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
 
+    # The clock starts high from X, which is no rising edge for the flops,
+    # so reset begins with the first edge from low to high
+    await FallingEdge(dut.i_clk)
+
     # reset, outputs checked after every reset edge
     for cycle in range(RESET_CYCLES):
         await RisingEdge(dut.i_clk)
