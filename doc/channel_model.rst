@@ -351,6 +351,60 @@ algorithm of the specification and against the lane's reference model in
 ``make test``.
 
 
+Timing loop acquisition
+=======================
+
+``dv/model/nt_cdr_acq.py`` closes the timing loop on the channel and ADC
+models with the bit-accurate parts of the lane model: the committed DFE set of
+the accuracy operating point, the serial DFE, the word vote, the loop filter,
+the slip detector and the lock detector of the specification. The ADC word of
+cycle t updates the loop 16 cycles later and samples with the code of cycle
+t + 17, as in ``nt_top``. ``make cdr-acq`` runs it at the accuracy noise of
+0.042 TX units with seed 5 and a start error of 16 PI steps.
+
+The word vote averages -7.74 over a UI, with a positive lobe peak of +41.4 and
+a negative lobe peak of -59.9. The negative lobe and the weak region around
+half a UI outweigh the positive lobe, so a slipping loop integrates a negative
+vote whatever the sign of its offset. Without the slip detector
+(``--fd-step 0``) the fast-acquire loop locks at 0, +50, +90 and +95 ppm, while
+at -50, -90 and -95 ppm its integrator walks to about -15,570,000, the value
+for +90 ppm, and no lock follows in 12,000 cycles.
+
+Two other ways to correct the integrator were tried on the same models before
+the slip detector was chosen, with scripts that are not kept. A bidirectional
+sweep of the integrator must move faster than the -7.74 mean to make progress
+against it, and then holds the captured loop at a phase error that the lock
+detector sees as imbalance, so at most offsets no lock came within 12,000
+cycles. A stepped search through frequency bins must let the loop settle in
+every bin, about 500 cycles, which puts the worst case of 17 bins past the CDR
+timeout of the fast-acquire profile. A third, removing the mean of the vote
+over a slip, was not tried, because it also removes the pull-in term that
+carries the direction. The slip detector reads the direction of each slip from
+the order of the lobes, so the integrator moves toward the offset by one step
+per slip and no search is needed.
+
+The results of ``make cdr-acq`` with the reset profile fields and the reset
+lock window of 256 cycles are given below. The lock cycle is counted from the
+first ADC word, and the first vote reaches the loop 16 cycles later.
+
+.. table:: Acquisition on the channel models (``make cdr-acq``)
+
+   ========  ===========  ===========  ===========  ===========
+   Offset    Fast, lock   Fast, steps  Normal,      Normal,
+             cycle        up/down      lock cycle   steps
+   ========  ===========  ===========  ===========  ===========
+   -95 ppm   4,111        9/1          4,879        16/0
+   -90 ppm   2,575        8/0          5,391        16/0
+   -50 ppm   3,087        5/1          5,903        9/0
+   0 ppm     2,575        1/0          3,599        0/0
+   +50 ppm   2,319        0/2          5,135        0/6
+   +90 ppm   3,087        0/4          8,719        1/11
+   +95 ppm   2,575        0/5          6,415        0/11
+   ========  ===========  ===========  ===========  ===========
+
+Every run ends with the integrator within 0.2 ppm of the offset. Lock comes
+well inside the CDR timeouts of the two profiles (8,192 and 16,384 cycles).
+
 Measured lane figures
 =====================
 
@@ -375,27 +429,28 @@ the CDR off.
    simulated cycles per s      427               441
    ==========================  ================  ================
 
-The clock recovery figures below were measured by
-``NT_BUILD=<build> python dv/run.py top -k test_cdr_sweep --no-build -j 1`` with
-the fast-acquire gains, the reset lock window of 1,024 cycles and 0.02 TX
-units of noise. The lock cycle is counted from ``CTRL.CDR_EN``.
+The clock recovery figures below were measured by ``make cdr-sweep`` with the
+fast-acquire gains and slip detector fields at reset, the reset lock window of
+256 cycles and 0.02 TX units of noise. The lock cycle is counted from
+``CTRL.CDR_EN``.
 
-.. table:: Clock offset sweep (``test_cdr_sweep``)
+.. table:: Clock offset sweep (``test_cdr_sweep_plus`` and ``test_cdr_sweep_minus``)
 
-   ========  ==========  ======  ====================
-   Offset    Lock cycle  Held    Integrator at lock
-   ========  ==========  ======  ====================
-   +20 ppm   5,122       yes     -3,432,752
-   +40 ppm   10,242      yes     -6,869,296
-   +60 ppm   17,410      yes     -10,306,864
-   +80 ppm   none        no      -9,391,248 at the budget
-   +90 ppm   none        no      -8,698,512 at the budget
-   +95 ppm   none        no      -8,656,848 at the budget
-   +97 ppm   none        no      -8,620,656 at the budget
-   +100 ppm  none        no      -8,705,584 at the budget
-   ========  ==========  ======  ====================
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
+   Offset    Lock cycle  Held  Integrator at lock         Offset    Lock cycle  Held  Integrator at lock
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
+   +20 ppm   2,306       yes   -3,425,472                 -20 ppm   1,282       yes   3,429,056
+   +40 ppm   2,050       yes   -6,860,480                 -40 ppm   2,306       yes   6,854,592
+   +60 ppm   2,562       yes   -10,296,512                -60 ppm   2,306       yes   10,287,424
+   +80 ppm   3,586       yes   -13,769,280                -80 ppm   2,562       yes   13,755,328
+   +90 ppm   2,818       yes   -15,486,784                -90 ppm   3,330       yes   15,453,632
+   +95 ppm   7,682       yes   -16,247,104                -95 ppm   5,890       yes   16,266,048
+   +97 ppm   none        no    -16,478,656 at the budget  -97 ppm   none        no    16,515,904 at the budget
+   +100 ppm  none        no    -16,339,392 at the budget  -100 ppm  none        no    16,604,992 at the budget
+   +120 ppm  none        no    -16,416,832 at the budget  -120 ppm  none        no    16,765,632 at the budget
+   ========  ==========  ====  =========================  ========  ==========  ====  =========================
 
-The largest offset held within the lock budget of 17,952 cycles is +60 ppm.
-The pull-in time, not the one-step limit of 97.7 ppm, sets this figure,
-because the lock time grows by about 5,100 cycles per 20 ppm at these gains.
-The +120 ppm point had not finished when this table was written.
+Every offset that locked was also held (no loss of lock, slip or symbol error
+in 300 words). The largest offset held within the lock budget of 17,952 cycles
+is 95 ppm at both signs. From 97 ppm on the one-step limit of 97.7 ppm leaves
+the proportional path too little room, and the integrator stays near one step.

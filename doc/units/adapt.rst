@@ -213,6 +213,14 @@ F2(p) = h1 s(p) in MLSE mode, with the word's own a, h1 and levels. The
 weights 8 and 4 bring the term of the other tap and of a level to the scale of
 a full-word term, so one dead zone serves every coefficient.
 
+The tap in force and c(m + 1) both act on the first post-cursor, and their
+terms count the same symbols almost alike, so the loops settle where the tap in
+force equals the first post-cursor that the FFE leaves. The split between the
+two is set by the rest of the error and is unique only as far as the channel
+makes it so. On a channel with little ISI besides the first post-cursor the
+mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
+of c(m), and the split then depends on the set that adaptation starts from.
+
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
 magnitude of -128 is 128) and T = ``ADAPT_CTRL.VGA_TARGET``, the term is +16
@@ -236,6 +244,21 @@ cycle c, the terms of error words at the error stage output up to cycle c + 14
 and of corrected words at ``i_word`` up to cycle c + 15 are discarded, because
 they come from sets older than the new one. The first word kept is the first
 word of the new set.
+
+A step that changes a coefficient of the set (a tap, h1, a or a level)
+restarts the window in the same way. The sums and the word count are cleared
+at the end of the cycle in which the bank core applies the step, and the terms
+are discarded as after a commit in that cycle, so the next window holds only
+words of the stepped set. A step request that moves none of these, because
+each coefficient it names is frozen, at the end of its range or the VGA code,
+leaves the window running. The VGA code is left out so that the VGA stage of
+the sequencer keeps one step per window. The restart is needed because
+the update loop is longer than the shortest window. The last step of a visit
+lands up to ten cycles after the window closes, and the first word of the
+stepped set reaches the sums 17 cycles later. Without the restart the next window would be
+made almost entirely of words of the old set, each coefficient would be
+stepped twice for one error, and the taps with a weak correlation would wander
+by several LSB.
 
 Update engine
 -------------
@@ -286,9 +309,21 @@ and in the cycle after a commit, restore or fallback.
 Divergence guard
 ----------------
 
-``o_diverged`` is set at the end of a cycle in which ``i_adapt_en`` is high,
-``i_hold`` is low and one of the conditions below holds. It stays set until
-the end of a cycle with a commit, restore or fallback, which clears it.
+A lane that is still acquiring runs above ``GUARD.MSE_LIMIT``, so the guard
+flags nothing until it is armed by a window at or below the limit. It is
+disarmed at reset, in every cycle in which ``i_adapt_en`` is low and at the end
+of a cycle with a commit, restore or fallback. It is armed at the end of a
+cycle in which ``i_adapt_en`` is high, ``i_hold`` is low, ``i_mse_valid`` is
+high with ``i_mse`` <= ``GUARD.MSE_LIMIT``, and ``i_mse_valid`` was also high in
+an earlier cycle after the last cycle in which the guard was disarmed. The MSE
+window that is open when the guard is disarmed therefore never arms it. A lane
+that never comes below the limit is left to the stage timeouts of the
+sequencer.
+
+``o_diverged`` is set at the end of a cycle in which the guard was armed at the
+start of the cycle, ``i_adapt_en`` is high, ``i_hold`` is low and one of the
+conditions below holds. It stays set until the end of a cycle with a commit,
+restore or fallback, which clears it.
 
 .. table:: Divergence conditions
 
@@ -342,6 +377,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
    ``a_diverged_cause``        the flag rises only after a condition held
+   ``a_diverged_armed``        the flag rises only while the guard is armed
    ==========================  ============================================================
 
 The unit has no testbench of its own. Its banks and loops are tested at the
