@@ -18,6 +18,10 @@ def field(path, pattern):
     return match.group(1)
 
 
+def slack(value):
+    return f"{'no path':>8s}" if value == float("inf") else f"{value:+8.1f}"
+
+
 def row(run):
     config = field(run / "config.txt", r"^(.*)$").split(maxsplit=1)
     return {
@@ -26,7 +30,8 @@ def row(run):
         "boxes": "own logic" if run.name.endswith("_own") else "",
         "cells": int(field(run / "stat.txt", r"^\s+(\d+)\s+\S+\s+cells$")),
         "area": float(field(run / "stat.txt", r"Chip area for module \S+: ([\d.]+)")),
-        "slack": float(field(run / "wns.txt", r"worst slack max (-?[\d.]+)")),
+        # INF where no path is constrained, as in the top level's own logic
+        "slack": float(field(run / "wns.txt", r"worst slack max (-?[\d.]+|INF)")),
         "tns": float(field(run / "wns.txt", r"tns max (-?[\d.]+)")),
         "peak": int(field(run / "usage.txt", r"^(\d+) kB peak")),
         "seconds": float(field(run / "usage.txt", r"kB peak, ([\d.]+) s$")),
@@ -47,11 +52,11 @@ def main():
     for entry in rows:
         config = " ".join(filter(None, (entry["params"], entry["boxes"])))
         print(f"{entry['unit']:10s} {config:22s} {entry['cells']:10,d} {entry['area']:10,.0f} "
-              f"{entry['slack']:+8.1f} {entry['tns']:8.1f} {entry['peak'] / 2**20:5.1f} "
+              f"{slack(entry['slack'])} {entry['tns']:8.1f} {entry['peak'] / 2**20:5.1f} "
               f"{entry['seconds'] / 60:5.1f}")
     print("-" * len(header))
     print(f"{'Total':33s} {sum(e['cells'] for e in rows):10,d} "
-          f"{sum(e['area'] for e in rows):10,.0f} {min(e['slack'] for e in rows):+8.1f}")
+          f"{sum(e['area'] for e in rows):10,.0f} {slack(min(e['slack'] for e in rows))}")
     if min(entry["slack"] for entry in rows) < 0:
         sys.exit("table.py: negative slack")
 
