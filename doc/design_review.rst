@@ -46,10 +46,13 @@ The findings of the first review are listed below.
        cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
      - high
      - 16-step look-ahead: block matrices from a four-level (min, +) tree, two
-       vector steps per window, trace-back and argmin expansion, 9 cycles.
-     - ``test_latency::test_latency_per_symbol`` (MLSE mode, 20 cycles worst
-       symbol). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"``: one block,
-       +48.2 ps worst slack at the slow corner.
+       vector steps per window, trace-back and argmin expansion, 10 cycles.
+       The end, block-end and block-start states have a stage of their own,
+       because the tail step and the expansion kept less than 300 ps of
+       slack with them.
+     - ``test_latency::test_latency_per_symbol`` (MLSE mode, 21 cycles worst
+       symbol). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks,
+       +1,289.0 ps worst slack at the slow corner before placement.
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric
