@@ -49,6 +49,31 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/cdr",
     },
+    # Proof harnesses run as simulations so their SVA run in Verilator too
+    "txwords": {
+        "top": "nt_tx_words_fv",
+        "filelist": "dv/tests/unit/txwords/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/txwords",
+    },
+    "seam": {
+        "top": "nt_dec_seam_fv",
+        "filelist": "dv/tests/unit/seam/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seam",
+    },
+    "commit": {
+        "top": "nt_commit_fv",
+        "filelist": "dv/tests/unit/commit/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/commit",
+    },
+    "seqprog": {
+        "top": "nt_seq_progress_fv",
+        "filelist": "dv/tests/unit/seqprog/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/seqprog",
+    },
     # Offset sweep of the closed timing loop, about 8 minutes, outside CI
     "cdrsweep": {
         "top": "nt_top",
@@ -71,6 +96,23 @@ OUTSIDE_CI = {"cdrsweep", "top32"}
 # Coverage builds add line and branch points and the cover points of dv/cover
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER_FILELIST = "dv/cover/cover.f"
+
+# Nets and counters that the top-level tests may force or preload, as listed
+# in the interface specification, section Test access
+TEST_ACCESS = [
+    'forceable -module "nt_top" -var "snap"\n',
+    'forceable -module "nt_adapt" -var "step_valid"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_valid"\n',
+    'forceable -module "nt_adapt" -var "step_up"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_up"\n',
+    'forceable -module "nt_adapt" -var "step_down"\n',
+    'public_flat_rw -module "nt_adapt" -var "step_down"\n',
+    'public_flat_rw -module "nt_mon_chk" -var "err_bits_r"\n',
+    'public_flat_rw -module "nt_mon_chk" -var "err_words_r"\n',
+    'public_flat_rw -module "nt_mon_burst" -var "count_r"\n',
+    'public_flat_rw -module "nt_rxfe" -var "sat_cnt_r"\n',
+    'public_flat_rw -module "nt_tx" -var "underrun_cnt_r"\n',
+]
 
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
@@ -118,6 +160,7 @@ def build(name, coverage=False):
     control.write_text(
         "`verilator_config\n"
         f'public_flat_rw -module "{config["top"]}" -var "*"\n'
+        + "".join(TEST_ACCESS if config["top"] == "nt_top" else [])
     )
     libs = cocotb_tools.config.libs_dir
     verilator_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
