@@ -37,10 +37,12 @@ The findings of the first review are listed below.
      - A look-ahead tree composes the 20 overlap maps into one word map, so
        the loop is one mux. The pre-cell chain is feed-forward from the seed
        register and has its own stage.
-     - ``make synth UNIT=nt_lbdfe``: full size, +946.5 ps worst slack at the
-       slow corner, seed loop +2.6 ns. ``test_lbdfe`` (unit testbench against
-       the serial DFE, with the equivalence also as concurrent SVA) and the
-       16-way proof ``nt_lbdfe_eq``.
+     - ``make synth UNIT=nt_lbdfe``: full size, +994.5 ps worst slack at the
+       slow corner before placement. ``make pnr UNIT=nt_lbdfe PNR_SIZE=32``:
+       every net routed, no router violation, worst setup and hold slack
+       +700.6 and +32.0 ps (WC), +1,622.4 and +10.7 ps (BC). ``test_lbdfe``
+       (unit testbench against the serial DFE, with the equivalence also as
+       concurrent SVA) and the 16-way proof ``nt_lbdfe_eq``.
    * - DR-2
      - With 4- or 8-step look-ahead the sequence detector needed 11 to 17
        cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
@@ -156,8 +158,10 @@ The findings of the first review are listed below.
      - A valid bit travels with every word, and every loop state holds its
        reset value until its input word is valid.
      - ``test_reset::test_reset_mid_traffic``, bit-exact, and the unit tests'
-       reset cases. The synthesized netlist started from X belongs to
-       ``make pnr`` and has not been run.
+       reset cases. ``make netlist-x``: the synthesized 32-symbol top level,
+       started from X in Icarus, has every control output known from the
+       first reset edge and no unknown host or DAC word in 60 cycles of
+       traffic.
    * - DR-11
      - A DFE to MLSE switch repeated 7 words and the reverse lost 7, with valid
        high, and a was stale after a switch from DFE mode.
