@@ -60,7 +60,47 @@ memory and run time in ``build/syn``, and ``syn/table.py`` prints the table.
 Results
 -------
 
-RESULTS_TABLE
+Every unit was synthesized by ``make synth`` at full size, except the three
+below, whose full-size runs were not completed. The full-size ``nt_mlse`` run
+was stopped at 8.4 GB in generic synthesis, when a layout on the same 24 GB
+machine took 9.3 GB, the full-size ``nt_ffe`` run was not started for the same
+reason, and the ABC mapping of the full-size ``nt_rxfe`` ran for over an hour
+without finishing. Each of them was run at
+``N_SYM`` = 32 instead. In ``nt_mlse`` that is two of the ten blocks, with the
+tail step and the carry between blocks. In ``nt_ffe`` and ``nt_rxfe`` every
+symbol has the same logic, and ``nt_rxfe`` holds all 32 slices at any word. At
+full size the cells of these three are about five times those listed, and only
+the fanout trees of the coefficients and the valid bits grow, by one buffer
+level. The results are listed below (``make synth``, or ``make synth
+UNIT=<unit> PARAMS="-G N_SYM=32"`` for the three).
+
+.. table:: Synthesis results at the slow corner before placement
+
+   ==========  =============  =========  =========  =============  =======
+   Unit        Word           Cells      Area um2   Worst slack    Memory
+   ==========  =============  =========  =========  =============  =======
+   nt_regs     full           10,224     1,365      +1,980.6 ps    0.2 GB
+   nt_seq      full           1,236      172        +1,824.1 ps    0.2 GB
+   nt_adapt    full           62,633     9,060      +1,295.4 ps    0.4 GB
+   nt_tx       full           50,591     5,760      +727.7 ps      0.4 GB
+   nt_rxfe     RXFE_ROW
+   nt_dec      full           3,781      502        +2,104.4 ps    0.2 GB
+   nt_cdr      full           4,972      653        +1,347.9 ps    0.2 GB
+   nt_mon      full           67,149     9,487      +1,140.9 ps    0.6 GB
+   nt_lbdfe    full           102,455    15,236     +994.5 ps      1.3 GB
+   nt_mlse     32 symbols     191,777    26,594     +1,289.0 ps    2.2 GB
+   nt_ffe      32 symbols     220,547    29,569     +1,720.3 ps    1.1 GB
+   nt_top      own logic      19         1          no path        0.2 GB
+   nt_top      32 symbols     570,817    78,218     +349.1 ps      4.7 GB
+   ==========  =============  =========  =========  =============  =======
+
+The top level's own logic is 19 cells between unit pins, two edge-detect
+flops and their gates, so with the units as black boxes it has no timed path.
+The paths through it and every other path between units are timed in the
+flattened 32-symbol top level (``make netlist``). Its worst path, +349.1 ps,
+runs inside ``nt_rxfe``, from a live slice gain register through an XOR and
+carry chain whose result fans out through a buffer tree to the gain
+register of another slice.
 
 Pipelining for timing
 ---------------------
@@ -111,11 +151,45 @@ A unit with more than about 40,000 cells at full size is laid out at a reduced
 word (``N_SYM``), which keeps its structure and shortens the run. The sizes are
 given below with the full-size cell counts of section Results.
 
-PNR_SIZES
+.. table:: Layout sizes (``PNR_UNITS`` in the Makefile)
+
+   ==========  ==================  ===========
+   Unit        Cells at full size  Layout word
+   ==========  ==================  ===========
+   nt_regs     10,224              full
+   nt_seq      1,236               full
+   nt_adapt    62,633              32
+   nt_rxfe     RXFE_CELLS
+   nt_dec      3,781               full
+   nt_cdr      4,972               full
+   nt_mon      67,149              32
+   nt_tx       50,591              32
+   nt_lbdfe    102,455             32
+   nt_mlse     about 960,000       16
+   nt_ffe      about 1,100,000     16
+   ==========  ==================  ===========
+
+At 16 symbols ``nt_mlse`` and ``nt_ffe`` still exceed 40,000 cells, and 16 is
+the smallest word that they accept.
 
 The results are listed below.
 
-PNR_RESULTS
+.. table:: Layout results (``make pnr-report``)
+
+   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
+   Unit        Word  Routed nets  DRC  WC setup   WC hold    BC setup   BC hold    Cells   Area um2
+   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
+   nt_lbdfe    32    27,026       0    +700.6 ps  +32.0 ps   +1,622 ps  +10.7 ps   27,869  4,261
+   nt_dec      full  6,380        0    +1,708 ps  +81.7 ps   +2,054 ps  +35.0 ps   6,100   703
+   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
+
+Both units meet every target. The routed nets are the signal nets with two or
+more terminals, every one of which has a wire. These two layouts were made
+from the design before the sequence detector gained its stage, which changes
+neither unit except the depth of the ``nt_dec`` seam history (5 to 6 cycles),
+and before the corner report joined the flow, so ``syn/pnr/corners.tcl`` was
+run on the finished layouts through the flow's ``run`` target. The other units
+have not been laid out yet.
 
 Netlist checks
 ==============

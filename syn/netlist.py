@@ -59,8 +59,10 @@ def main():
               or case.find("skipped") is not None]
     for case in cases:
         status = "FAIL" if case.get("name") in failed else "PASS"
+        duration = {prop.get("name"): prop.get("value") for prop in case.iter("property")}
         print(f"{status:6s}{args.module}::{case.get('name')}  "
-              f"{float(case.get('sim_time_ns', 0)):.0f} ns  {float(case.get('time', 0)):.0f} s")
+              f"{float(duration.get('sim_time_duration', 0)):.0f} ns simulated "
+              f"in {float(case.get('time', 0)):.0f} s")
     if not cases or failed:
         sys.exit(1)
 
