@@ -82,8 +82,11 @@ elab:
 #   make synth
 #   make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"
 # -----------------------------------------------------------------------------
-SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe \
-             nt_mlse nt_ffe
+# Three units are timed at 32 symbols, because their full-size runs (about a
+# million cells each) did not finish next to other jobs on a 24 GB machine;
+# every symbol or block of them has the same logic
+SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe:32 nt_dec nt_cdr nt_mon nt_lbdfe \
+             nt_mlse:32 nt_ffe:32
 UNIT      ?=
 PARAMS    ?=
 BOXES     ?=
@@ -100,12 +103,18 @@ $(BUILD)/lib/.done:
 
 ifeq ($(UNIT),)
 # One unit at a time, because the largest take about half the memory
+SYN_NAMES = $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u))))
+SYN_DIRS  = $(foreach u,$(SYN_UNITS),$(subst :,_N_SYM,$(u))) nt_top_own nt_top_N_SYM32
+
 synth:
-	@for unit in $(SYN_UNITS); do \
-	  $(MAKE) --no-print-directory synth UNIT=$$unit || exit 1; \
+	@for entry in $(SYN_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory synth UNIT=$${entry%%:*} \
+	    PARAMS="$${size:+-G N_SYM=$$size}" || exit 1; \
 	done
-	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_UNITS)"
-	$(PYTHON) syn/table.py $(addprefix $(BUILD)/syn/,$(SYN_UNITS) nt_top_own)
+	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_NAMES)"
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=32"
+	$(PYTHON) syn/table.py $(addprefix $(BUILD)/syn/,$(SYN_DIRS))
 else
 synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)

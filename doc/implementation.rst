@@ -213,4 +213,16 @@ host words and checks the control outputs in every cycle and the host words
 whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
 reads ``CTRL`` over APB. The results are listed below.
 
-NETLIST_RESULTS
+.. table:: Netlist results (Icarus, 32-symbol top level, 570,817 cells)
+
+   ===================================================  ======  =================================
+   Test                                                 Result  Run
+   ===================================================  ======  =================================
+   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 169 s
+   ``test_random_ffe::test_random_ffe_small_signals``   NETTEST_RESULT
+   ===================================================  ======  =================================
+
+From X, every control output was known after the first reset edge and stayed
+known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
+was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
+The gate-level simulation runs at about 0.3 cycles per second.
