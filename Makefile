@@ -78,12 +78,20 @@ elab:
 	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
-# Synth: one unit to ASAP7 and OpenSTA at the slow corner
-#   make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=160"
+# Synth: every unit at full size, the top level's own logic, and the table
+#   make synth
+#   make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"
 # -----------------------------------------------------------------------------
-UNIT   ?= nt_lbdfe
-PARAMS ?=
-SYN_OUT = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))
+# Three units are timed at 32 symbols, because their full-size runs (about a
+# million cells each) did not finish next to other jobs on a 24 GB machine;
+# every symbol or block of them has the same logic
+SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe:32 nt_dec nt_cdr nt_mon nt_lbdfe \
+             nt_mlse:32 nt_ffe:32
+UNIT      ?=
+PARAMS    ?=
+BOXES     ?=
+SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)
+SYN_LIBS   = $(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)
 
 $(BUILD)/lib/.done:
 	@mkdir -p $(BUILD)/lib
@@ -93,29 +101,93 @@ $(BUILD)/lib/.done:
 	done
 	@touch $@
 
+ifeq ($(UNIT),)
+# One unit at a time, because the largest take about half the memory
+SYN_NAMES = $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u))))
+SYN_DIRS  = $(foreach u,$(SYN_UNITS),$(subst :,_N_SYM,$(u))) nt_top_own nt_top_N_SYM32
+
+synth:
+	@for entry in $(SYN_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory synth UNIT=$${entry%%:*} \
+	    PARAMS="$${size:+-G N_SYM=$$size}" || exit 1; \
+	done
+	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_NAMES)"
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=32"
+	$(PYTHON) syn/table.py $(addprefix $(BUILD)/syn/,$(SYN_DIRS))
+else
 synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)
 	NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" NT_OUT=$(SYN_OUT) \
-	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
+	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" \
+	  /usr/bin/time -f "%M kB peak, %e s" -o $(SYN_OUT)/usage.txt \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
-	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) \
-	NT_LIBERTY="$(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)" \
-	  sta -no_init -exit syn/sta.tcl | tee $(SYN_OUT)/sta.log
-	@grep -E "Chip area|Number of cells" $(SYN_OUT)/stat.txt | tail -2
-	@cat $(SYN_OUT)/wns.txt
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	  sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
+	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
+	$(PYTHON) syn/table.py $(SYN_OUT)
+endif
 
 # -----------------------------------------------------------------------------
-# Pnr: OpenROAD flow on one unit, outside per-landing CI
-#   make pnr UNIT=nt_lbdfe PNR_PARAMS="N_SYM 32" PNR_TAG=_32
+# Netlist checks: the top level at a reduced word, synthesized and simulated
+# in Icarus with the ASAP7 cell models, outside per-landing CI
 # -----------------------------------------------------------------------------
-PNR_PARAMS ?=
-PNR_TAG    ?=
+NETLIST_SYM := 32
+NETLIST_DIR  = $(BUILD)/syn/nt_top_N_SYM$(NETLIST_SYM)
+NETLIST_RUN  = $(PYTHON) syn/netlist.py $(NETLIST_DIR)/netlist.v --n-sym $(NETLIST_SYM) \
+               --build $(BUILD)/netlist
 
+.PHONY: netlist netlist-test netlist-x
+
+netlist: $(NETLIST_DIR)/netlist.v
+
+$(NETLIST_DIR)/netlist.v: $(wildcard rtl/*.sv rtl/*.f)
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=$(NETLIST_SYM)"
+
+netlist-test: netlist
+	$(NETLIST_RUN) --module test_random_ffe --test test_random_ffe_small_signals
+
+netlist-x: netlist
+	$(NETLIST_RUN) --module test_netlist_x
+
+# -----------------------------------------------------------------------------
+# Pnr: OpenROAD flow on every unit from one config and SDC, outside CI
+#   make pnr
+#   make pnr UNIT=nt_lbdfe PNR_SIZE=32
+#   make pnr-report UNIT=nt_lbdfe PNR_SIZE=32
+# -----------------------------------------------------------------------------
+# Units past about 40,000 cells at full size are laid out at the word size
+# after the colon
+PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe nt_dec nt_cdr nt_mon:32 nt_tx:32 \
+             nt_lbdfe:32 nt_mlse:16 nt_ffe:16
+PNR_SIZE  ?=
+PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
+
+.PHONY: pnr-report
+
+ifeq ($(UNIT),)
+pnr:
+	@status=0; for entry in $(PNR_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory pnr UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
+	done; exit $$status
+
+pnr-report:
+	@status=0; for entry in $(PNR_UNITS); do \
+	  size=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory pnr-report UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
+	done; exit $$status
+else
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(PNR_PARAMS)" NT_TAG=$(PNR_TAG) \
-	  NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
+	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(if $(PNR_SIZE),N_SYM $(PNR_SIZE))" \
+	  NT_TAG=$(PNR_TAG) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	$(PYTHON) syn/pnr/report.py $(abspath $(BUILD))/pnr $(UNIT)$(PNR_TAG)
+endif
 
 # -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs

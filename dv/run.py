@@ -82,8 +82,16 @@ CONFIGS = {
         "tests": "dv/tests/sweep",
         "build": "top",
     },
+    # Reduced word that the synthesized netlist is checked at, outside CI
+    "top32": {
+        "top": "nt_top",
+        "filelist": "rtl/nt_top.f",
+        "params": {"N_SYM": 32},
+        "env": {"NT_N_SYM": "32"},
+        "tests": "dv/tests/top",
+    },
 }
-OUTSIDE_CI = {"cdrsweep"}
+OUTSIDE_CI = {"cdrsweep", "top32"}
 
 # Coverage builds add line and branch points and the cover points of dv/cover
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -228,7 +236,8 @@ def run_case(name, module, case, seed, coverage=False):
                 build_dir=build_dir,
                 test_dir=test_dir,
                 results_xml=str(results),
-                extra_env={"PYTHONPATH": python_path, "NT_ROOT": str(ROOT)},
+                extra_env={"PYTHONPATH": python_path, "NT_ROOT": str(ROOT),
+                           **config.get("env", {})},
                 plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
                 + ([f"+verilator+coverage+file+{test_dir / 'coverage.dat'}"] if coverage else []),
                 log_file=str(log),

@@ -10,22 +10,42 @@ set params   $::env(NT_PARAMS)
 set out      $::env(NT_OUT)
 set liberty  $::env(NT_LIBERTY)
 set period   $::env(NT_PERIOD_PS)
+set boxes    [expr {[info exists ::env(NT_BLACKBOX)] ? $::env(NT_BLACKBOX) : ""}]
 
 # -----------------------------------------------------------------------------
 # Read and elaborate
 # -----------------------------------------------------------------------------
-eval read_slang -F $filelist --top $top $params
+# Units named in NT_BLACKBOX stay instances without content, so that the
+# top level's own logic can be timed at full size on its own.
+set box_args [join [lmap unit $boxes {list --blackboxed-module $unit}] " "]
+eval read_slang -F $filelist --top $top $params $box_args
 hierarchy -top $top
 
 # -----------------------------------------------------------------------------
 # Generic synthesis and mapping
 # -----------------------------------------------------------------------------
-synth -top $top -flatten
+# The generic gate mapping of synth is skipped, because the mapping to the
+# library below does that work again, and it costs most at full size.
+synth -top $top -flatten -noabc
 foreach lib [split $liberty " "] {
   read_liberty -lib $lib
 }
 eval dfflibmap [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "]
-eval abc -D $period [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "] \
+
+# Mapping as in the stock ABC script for a delay target, with buffering of
+# every net past 16 loads, flop outputs and ports included. Placement buffers
+# these nets too, and without it a valid bit that fans out to hundreds of
+# flops is timed as one gate driving them all.
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 2.0"
+close $constr
+set script [join [list strash "&get -n" "&fraig -x" &put scorr dc2 dretime strash \
+  "&get -n" "&dch -f" "&nf -D $period" &put "buffer -p -N 16" "upsize -D $period" \
+  "dnsize -D $period" "stime -p"] ";"]
+eval abc -D $period -constr $out/abc.constr \
+  -script [list "+[string map {" " ,} $script]"] \
+  [join [lmap lib [split $liberty " "] {list -liberty $lib}] " "] \
   -dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*
 opt_clean -purge
 setundef -zero
@@ -33,3 +53,26 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 
 tee -o $out/stat.txt stat {*}[join [lmap lib [split $liberty " "] {list -liberty $lib}] " "]
 write_verilog -noattr $out/netlist.v
+
+# OpenSTA reads no parameters on an instance, so they are dropped from the
+# instances of the boxed units
+if {$boxes ne ""} {
+  set file [open $out/netlist.v]
+  set lines [split [read $file] "\n"]
+  close $file
+  set kept {}
+  set type ""
+  foreach line $lines {
+    if {[regexp {^(\s+)(\S+) #\($} $line -> indent name]} {
+      set type $indent$name
+    } elseif {$type eq ""} {
+      lappend kept $line
+    } elseif {[regexp {^\s+\) (\S+ \($)} $line -> instance]} {
+      lappend kept "$type $instance"
+      set type ""
+    }
+  }
+  set file [open $out/netlist.v w]
+  puts -nonewline $file [join $kept "\n"]
+  close $file
+}
