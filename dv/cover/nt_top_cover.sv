@@ -193,7 +193,7 @@ module nt_top_cover
   `NT_TRANSITION(sigdet_timeout, ST_SIGDET, ST_SIGDET, timeout)
   `NT_TRANSITION(vga_los, ST_VGA, ST_LOS, 1'b1)
   `NT_TRANSITION(vga_cdr, ST_VGA, ST_CDR, 1'b1)
-  `NT_TRANSITION(vga_timeout, ST_VGA, ST_VGA, timeout && rollback)
+  `NT_TRANSITION(vga_timeout, ST_VGA, ST_CDR, timeout && !rollback)
   `NT_TRANSITION(cdr_los, ST_CDR, ST_LOS, 1'b1)
   `NT_TRANSITION(cdr_stage0, ST_CDR, ST_STAGE0, 1'b1)
   `NT_TRANSITION(cdr_timeout, ST_CDR, ST_CDR, timeout && rollback)
