@@ -83,7 +83,7 @@ UNIT=<unit> PARAMS="-G N_SYM=32"`` for the three).
    nt_seq      full           1,236      172        +1,824.1 ps    0.2 GB
    nt_adapt    full           62,633     9,060      +1,295.4 ps    0.4 GB
    nt_tx       full           50,591     5,760      +727.7 ps      0.4 GB
-   nt_rxfe     RXFE_ROW
+   nt_rxfe     32 symbols     73,784     9,989      +346.0 ps      0.5 GB
    nt_dec      full           3,781      502        +2,104.4 ps    0.2 GB
    nt_cdr      full           4,972      653        +1,347.9 ps    0.2 GB
    nt_mon      full           67,149     9,487      +1,140.9 ps    0.6 GB
@@ -100,7 +100,9 @@ The paths through it and every other path between units are timed in the
 flattened 32-symbol top level (``make netlist``). Its worst path, +349.1 ps,
 runs inside ``nt_rxfe``, from a live slice gain register through an XOR and
 carry chain whose result fans out through a buffer tree to the gain
-register of another slice.
+register of another slice. The same path limits the 32-symbol ``nt_rxfe`` run
+(+346.0 ps), which has the least margin of all units, and its full-size figure
+is missing.
 
 Pipelining for timing
 ---------------------
@@ -159,7 +161,7 @@ given below with the full-size cell counts of section Results.
    nt_regs     10,224              full
    nt_seq      1,236               full
    nt_adapt    62,633              32
-   nt_rxfe     RXFE_CELLS
+   nt_rxfe     not measured        32
    nt_dec      3,781               full
    nt_cdr      4,972               full
    nt_mon      67,149              32
@@ -169,8 +171,8 @@ given below with the full-size cell counts of section Results.
    nt_ffe      about 1,100,000     16
    ==========  ==================  ===========
 
-At 16 symbols ``nt_mlse`` and ``nt_ffe`` still exceed 40,000 cells, and 16 is
-the smallest word that they accept.
+At their smallest words ``nt_mlse`` and ``nt_ffe`` (16 symbols) and
+``nt_rxfe`` (32 symbols, one sample per slice) still exceed 40,000 cells.
 
 The results are listed below.
 
@@ -181,12 +183,13 @@ The results are listed below.
    ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
    nt_lbdfe    32    27,026       0    +700.6 ps  +32.0 ps   +1,622 ps  +10.7 ps   27,869  4,261
    nt_dec      full  6,380        0    +1,708 ps  +81.7 ps   +2,054 ps  +35.0 ps   6,100   703
+   nt_tx       32    13,252       0    +1,651 ps  +74.0 ps   +1,711 ps  +30.5 ps   13,873  1,686
    ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
 
-Both units meet every target. The routed nets are the signal nets with two or
-more terminals, every one of which has a wire. These two layouts were made
+The three units meet every target. The routed nets are the signal nets with two or
+more terminals, every one of which has a wire. These layouts were made
 from the design before the sequence detector gained its stage, which changes
-neither unit except the depth of the ``nt_dec`` seam history (5 to 6 cycles),
+none of them except the depth of the ``nt_dec`` seam history (5 to 6 cycles),
 and before the corner report joined the flow, so ``syn/pnr/corners.tcl`` was
 run on the finished layouts through the flow's ``run`` target. The other units
 have not been laid out yet.
