@@ -55,8 +55,8 @@ def main():
               f"{slack(entry['slack'])} {entry['tns']:8.1f} {entry['peak'] / 2**20:5.1f} "
               f"{entry['seconds'] / 60:5.1f}")
     print("-" * len(header))
-    print(f"{'Total':33s} {sum(e['cells'] for e in rows):10,d} "
-          f"{sum(e['area'] for e in rows):10,.0f} {slack(min(e['slack'] for e in rows))}")
+    # Runs overlap (a unit and the flattened top level), so no totals
+    print(f"{'Worst slack':33s} {'':10s} {'':10s} {slack(min(e['slack'] for e in rows))}")
     if min(entry["slack"] for entry in rows) < 0:
         sys.exit("table.py: negative slack")
 
