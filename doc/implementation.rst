@@ -222,10 +222,13 @@ reads ``CTRL`` over APB. The results are listed below.
    Test                                                 Result  Run
    ===================================================  ======  =================================
    ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 169 s
-   ``test_random_ffe::test_random_ffe_small_signals``   NETTEST_RESULT
+   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,274 ns simulated in 954 s
    ===================================================  ======  =================================
 
 From X, every control output was known after the first reset edge and stayed
 known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
 was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
-The gate-level simulation runs at about 0.3 cycles per second.
+The gate-level simulation runs at about 0.3 cycles per second. The netlist
+was synthesized before the long-reach reset set and the latest ``nt_seq`` and
+``nt_adapt`` changes reached the design, and the model and tests of the same
+revision were used.
