@@ -17,7 +17,7 @@ SS_LIBS    := AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211
 export TMPDIR := /tmp
 
 .PHONY: ci ci-verify lint lint-slang test elab coverage coverage-report synth pnr formal \
-        mutants mutants-draw cdr-acq cdr-sweep sweep clean
+        mutants mutants-draw cdr-acq cdr-sweep fault-campaign sweep clean
 
 # -----------------------------------------------------------------------------
 # Per-landing CI: the test command of the README
@@ -227,6 +227,10 @@ cdr-sweep:
 	  $(PYTHON) -c "import json, sys; print('cdr-sweep: largest offset held, ' + sys.argv[2] + ': %+d ppm' % json.load(open(sys.argv[1]))['largest_offset_ppm'])" \
 	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/cdr_sweep_$$sign.json $$sign || exit 1; \
 	done
+
+# Twenty fault injections, four runs side by side (also in CI)
+fault-campaign:
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py top -k test_fault_campaign_ -j $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Metric sweep of the sequence detector (outside CI)
