@@ -26,17 +26,29 @@ software is `sw/nt_regs.h`.
 
 - 160 symbols per cycle, one clock, no stalls, fixed latency after every reset.
 - ADC front end with per-slice offset and gain correction for a 32-slice
-  interleaved 8-bit ADC, saturation counter and signal detect.
+  interleaved 8-bit ADC, background slice adaptation, saturation counter and
+  signal detect.
 - 24-tap FFE with the main cursor in any of the first 8 positions, radix-8
   Booth products in carry-save form and one carry-propagate add.
 - One-tap loop-break DFE with 20 segments of 8 symbols and 4 sub-chains each,
   equal to a serial DFE on every symbol, with a one-mux seed loop.
 - Four-state sequence detector for a 1+aD target with 16-step look-ahead,
   selectable against the DFE per coefficient set.
+- Baud-rate clock recovery: sign-sign Mueller-Muller votes over 160 symbols,
+  second-order loop with a one-step PI code, a slip detector that pulls in the
+  frequency at either sign while the loop acquires, and a lock detector.
+- Time-shared sign-sign LMS adaptation of the FFE taps, h1, a, the levels and
+  the VGA code, with freeze masks and a divergence guard armed once the lane
+  has converged.
+- Start-up and recovery sequencer with staged adaptation, candidate and
+  last-good snapshots, rollback and fallback to the committed set.
+- Monitors: PRBS checker with auto-lock, error-burst histogram, MSE and SNR
+  estimate and a 64-bin eye scanner.
 - 1/(1+D) precoder and decoder, Gray mapping, polarity inversion.
 - PRBS-15/31 generator, 4-tap TX FIR and near-end loopback.
-- APB4 registers with shadow, committed, live and last-good coefficient banks
-  and atomic commit at a word boundary.
+- APB4 registers with shadow, committed, live, candidate and last-good
+  coefficient banks, atomic commit at a word boundary and a long-reach reset
+  preset that brings a lane up on the reference channel without a host commit.
 
 ## Repository
 
@@ -44,15 +56,17 @@ software is `sw/nt_regs.h`.
 |---|---|
 | `rtl/` | SystemVerilog, one module per file, a `.f` list per unit and `nt_top.f` for the whole block, `nt_lint.vlt` with the lint waivers |
 | `sw/nt_regs.h` | C register header |
-| `doc/interface.rst` | interface specification: ports, formats, rules, register map |
+| `doc/interface.rst` | interface specification: ports, formats, rules, register map, bring-up |
 | `doc/units/` | one microarchitecture document per unit, with the cycle-exact rules the specification cites |
 | `doc/design_review.rst` | review findings with their covering tests |
-| `doc/verification.rst`, `doc/channel_model.rst` | test plan, reference model and testbench channel models |
+| `doc/verification.rst`, `doc/channel_model.rst` | test plan, reference model, coverage and testbench channel models |
 | `dv/model/` | bit-accurate NumPy model of the lane, channel, ADC and double-precision receiver models |
-| `dv/tests/top/`, `dv/tests/unit/` | cocotb tests of `nt_top` and unit testbenches of `nt_lbdfe`, `nt_mlse` and `nt_cdr` |
+| `dv/tests/top/`, `dv/tests/unit/` | cocotb tests of `nt_top`, unit testbenches of `nt_lbdfe`, `nt_mlse` and `nt_cdr`, and simulations of the proof harnesses |
+| `dv/tests/cases/` | the fault campaign list and its drawing script |
+| `dv/cover/` | cover points bound into `nt_top`, coverage exclusions and report |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | mutant table, draw and run scripts |
-| `syn/` | Yosys and OpenSTA scripts, constraints, layout configuration |
+| `syn/` | Yosys and OpenSTA scripts, constraints, layout configuration and report |
 
 ## Using it
 
@@ -61,12 +75,17 @@ Test command: `make ci`
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and 32-symbol builds |
-| `make test` | model self-checks, then every cocotb test, each configuration built once and the modules run in parallel |
+| `make test` | model self-checks, then every cocotb test case as its own simulation on the coverage builds, longest first |
+| `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` with the exclusions of `dv/cover/exclusions.tsv` |
 | `make elab` | Yosys structural checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | one-line RTL faults of the units listed in `dv/mutants/units.txt` against their catching tests |
-| `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner |
+| `make mutants` | one-line RTL faults of `dv/mutants/table.tsv` against their catching tests |
+| `make ci` | lint, elab, test with the coverage report, formal and mutants side by side, step times in `build/ci-times.txt` |
+| `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<unit> PNR_PARAMS=...` | OpenROAD flow on one unit from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
+| `make fault-campaign` | the five fault campaign modules alone (they also run in `make test`) |
+| `make cdr-sweep` | closed-loop offset sweep at both signs (outside CI, about 10 minutes) |
+| `make cdr-acq` | frequency acquisition on the channel and float models (outside CI) |
 | `make sweep` | sequence-detector metric sweep (outside CI, about 20 minutes) |
 
 `.ci/run` installs what it uses (ccache from Debian, cocotb, NumPy, SciPy and
@@ -76,20 +95,10 @@ changes.
 
 ## Measured results
 
-Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries and
-OpenSTA at 3011.8 ps with no placement, wires or clock tree (`syn/nt.sdc`). The
-FFE and sequence detector are timed at reduced width, as the specification's
-reduced configurations allow.
-
-| Block | Configuration | Cells | Area (um2) | Worst setup slack | Make target |
-|---|---|---|---|---|---|
-| `nt_lbdfe` | full size (160 symbols, 8-symbol segments) | 92,301 | 14,349 | +946.5 ps | `make synth UNIT=nt_lbdfe` |
-| `nt_mlse` | one 16-symbol block | 105,655 | 14,875 | +48.2 ps | `make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"` |
-| `nt_ffe` | 16 symbols | 106,793 | 14,900 | +928.1 ps | `make synth UNIT=nt_ffe PARAMS="-G N_SYM=16"` |
-| `nt_cdr` | full size | 4,601 | 611 | +1,365.2 ps | `make synth UNIT=nt_cdr` |
-
-The DFE seed loop, the one-mux loop of the look-ahead design, closes with more
-than 2.6 ns of slack in the full-size `nt_lbdfe` run.
+Release 1.0 is not declared. The lane has every feature of the requirements,
+but the closed-loop error rate, the 200 ppm cold start, the bring-up on
+channels of lower loss and the layout of most units are open (see the known
+issues), and a release must have none of them.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -97,73 +106,166 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Figure | Target | Measured | Where |
 |---|---|---|---|
 | Latency, DFE mode, worst symbol, m = 0 and 7 | at most 16 cycles | 15 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
-| Latency, MLSE mode, worst symbol | at most 22 cycles | 20 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
-| SER, DFE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.085e-4 against 9.9e-5 (1.096x) | `test_ser::test_ser_dfe` |
-| SER, MLSE mode, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.37e-4 against 1.15e-4 (1.191x) | `test_ser::test_ser_mlse` |
+| Latency, MLSE mode, worst symbol | at most 22 cycles | 21 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
+| SER, DFE mode, fixed set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.096x | `test_ser::test_ser_dfe` |
+| SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.191x | `test_ser::test_ser_mlse` |
+| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.588x (359 against 226 errors), missed | `test_ser_closed::test_ser_closed_dfe` |
+| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.274x (274 against 215), missed | `test_ser_closed::test_ser_closed_mlse` |
+| Largest frequency offset that locks | 200 ppm | +95 and -95 ppm | `make cdr-sweep` |
+| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 6,930 / 2,068 / 11,027; +50 ppm 4,626 / 7,188 / 8,723; -50 ppm 3,602 / 4,116 / 7,699; +90 ppm 3,602 / 7,188 / 7,699; -90 ppm 3,090 / 5,140 / 7,187; +/-200 ppm no lock | `test_cold_start` |
+| Cold start, host SER after link-up | within 1.2x of the model | 1.34x to 1.46x, missed | `test_cold_start` |
+| PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
+| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | -90 ppm met (phase within 1.6 steps); +90 ppm phase within 3.8 steps, taps drift 8 % | `test_tracking` |
+| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered, worst 9,612 cycles (signal loss during tracking, run b) | `make fault-campaign` (also in `make test`) |
+| Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it (m = 3 at 0.69 of the margin) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Largest frequency offset that locks | 200 ppm | +90 ppm (negative offsets do not lock) | `make cdr-sweep` |
-| Mutants | 30 in all, each caught | 30 in the table; 27 in CI, 26 killed, 1 waived; the 3 of `nt_adapt` not yet in CI | `make mutants` |
-| Simulation speed, full-size top | | 150 to 490 cycles per second | `make test` logs |
-| CI wall time, `bash .ci/run` on a clean clone | ten minutes while units are built | 20 minutes (setup, lint, elab and test 11, formal 3, mutants 6) | `.ci/run` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.5 % and 97.0 % | `make coverage` |
+| Cover points of the test plan | every point hit | 145 of 149 hit; the 4 misses are listed below | `make coverage` |
+| Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
+| Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
+| CI wall time, `bash .ci/run` on a clean clone | half an hour | CI_MINUTES | `.ci/run` |
+
+The proofs of `make formal` run at small sizes. Each property is also a
+concurrent assertion that runs in Verilator, in the unit testbench or in a
+simulation of the proof harness on random stimulus (`dv/tests/unit`).
+
+| Proof | Property | Size | Result |
+|---|---|---|---|
+| `nt_lbdfe_eq` | loop-break DFE equals a serial DFE, seed carried across words | 16 symbols, 4-symbol segments | bounded, depth 10 (five words); two unbounded attempts did not close |
+| `nt_cdr_step` | the PI code moves at most one step per cycle | 16 symbols | unbounded (abc pdr) |
+| `nt_tx_words` | every host word taken reaches the DAC exactly once and in order, none taken in reset | 4 symbols | unbounded (k-induction, depth 6) |
+| `nt_dec_seam` | at a detector mode change no host word is repeated or reordered, each from its own detector, and none lost away from a seam | 4 symbols | unbounded (abc pdr) |
+| `nt_commit` | every commit applied exactly once and whole, a held commit one cycle late, never beside a restore or fallback | full bank | unbounded (k-induction, depth 4) |
+| `nt_seq_progress` | every waiting state left within its timeout, RESET within its drain, TRACK on a loss of signal | timeout fields 0 or 1 | unbounded (k-induction, depth 4) |
+
+Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
+and OpenSTA at 3011.8 ps before placement (`make synth`, method and
+constraints in the Implementation document). Three units did not complete at
+full size on this 24 GB machine and were run at 32 symbols, as that document
+explains.
+
+| Unit | Word | Cells | Area (um2) | Worst setup slack |
+|---|---|---|---|---|
+| `nt_regs` | full | 10,224 | 1,365 | +1,980.6 ps |
+| `nt_seq` | full | 1,236 | 172 | +1,824.1 ps |
+| `nt_adapt` | full | 62,633 | 9,060 | +1,295.4 ps |
+| `nt_tx` | full | 50,591 | 5,760 | +727.7 ps |
+| `nt_rxfe` | 32 symbols | 73,784 | 9,989 | +346.0 ps |
+| `nt_dec` | full | 3,781 | 502 | +2,104.4 ps |
+| `nt_cdr` | full | 4,972 | 653 | +1,347.9 ps |
+| `nt_mon` | full | 67,149 | 9,487 | +1,140.9 ps |
+| `nt_lbdfe` | full | 102,455 | 15,236 | +994.5 ps |
+| `nt_mlse` | 32 symbols | 191,777 | 26,594 | +1,289.0 ps |
+| `nt_ffe` | 32 symbols | 220,547 | 29,569 | +1,720.3 ps |
+| `nt_top` | 32 symbols, flattened | 570,817 | 78,218 | +349.1 ps |
+
+Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
+corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`).
+
+| Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
+|---|---|---|---|---|---|---|---|---|
+| `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622 ps | +10.7 ps | 27,869 |
+| `nt_dec` | full | 6,380 | 0 | +1,708 ps | +81.7 ps | +2,054 ps | +35.0 ps | 6,100 |
+| `nt_tx` | 32 | 13,252 | 0 | +1,651 ps | +74.0 ps | +1,711 ps | +30.5 ps | 13,873 |
+
+The synthesized 32-symbol top level passes
+`test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
+netlist-test`) and, started from X, leaves reset with every control output
+known (`make netlist-x`). Both ran on a netlist of an earlier revision, before
+the reset preset and the last `nt_seq` and `nt_adapt` changes.
+
+`bash .ci/run` on a clean clone of main on this 8-core machine takes the
+time given in the results table. Lint, elab, the tests with the coverage
+report, formal and the mutants run side by side, and `build/ci-times.txt`
+holds each step's wall time. The tests and the mutants cost most, both bound
+by the speed of the full-size top.
 
 ## Known issues
 
-The list below holds every failing test, missed target and feature not yet
-built, one line each with its reason. Tests named here in the form
-`module::test` run in CI and do not fail it.
+The list below holds every failing test, missed target, cover point not hit
+and feature not complete, one line each with its reason. Tests named here in
+the form `module::test` and cover points named `cover:NAME` run in CI and do
+not fail it.
 
 Failing tests:
 
-- `test_cdr_loop::test_lock_minus_50ppm` and `test_cdr_loop::test_lock_minus_90ppm`:
-  negative frequency offsets are not pulled in. On the reference channel the
-  S-curve of the sign-sign Mueller-Muller vote averages about -7.9 per word
-  over a UI (its pre-cursor lobe is larger), so a slipping loop drifts its
-  integrator down whatever the sign of the offset, to about -14.6M instead of
-  the positive value needed. Positive offsets lock up to +90 ppm in
-  `make cdr-sweep`. A bidirectional frequency sweep during acquisition (an
-  offset of +/-16 on the vote, reversed every 8,192 cycles) locks -50 and
-  -90 ppm in a Python model of the loop but is not built.
-- `test_cdr_loop::test_lock_plus_200ppm` and `test_cdr_loop::test_lock_minus_200ppm`:
-  the one-step-per-cycle limit of the PI code caps tracking at 97.7 ppm, below
-  the 200 ppm of the cold-start requirement. The two requirements conflict and
-  the one-step limit is kept until the customer rules. From 95 ppm the
-  integrator hold near the clamp also stops the phase from catching up.
-- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`:
-  at main-cursor position 3 the sign-sign loops split the first post-cursor
-  between c(m+1) and h1, and the MSE settles 1.6 times above the margin over
-  the double-precision MMSE solution.
-- `test_faults::test_fault_before_capture`: under the sequencer the levels
-  barely adapt in 1,500 cycles and no candidate is promoted before the planned
-  fault, so the case of a fault just before a capture is never reached.
+- `test_cdr_loop::test_lock_plus_200ppm`, `test_cdr_loop::test_lock_minus_200ppm`,
+  `test_cold_start::test_cold_start_plus_200ppm` and
+  `test_cold_start::test_cold_start_minus_200ppm`: the one-step-per-cycle
+  limit of the PI code caps tracking at 97.7 ppm, below the 200 ppm of the
+  cold-start requirement. The two requirements conflict, and the one-step
+  limit is kept until the customer rules. The integrator reaches its
+  +/-200 ppm values (`test_cdr::test_integrator_200ppm`).
+- `test_cold_start::test_cold_start_0ppm`, `test_cold_start::test_cold_start_plus_50ppm`,
+  `test_cold_start::test_cold_start_minus_50ppm`, `test_cold_start::test_cold_start_plus_90ppm`
+  and `test_cold_start::test_cold_start_minus_90ppm`: lock, MSE settling and
+  link-up are inside 20,000 cycles with no rollback, slip or checker loss of
+  lock, but the host SER after link-up is 1.34 to 1.46 times the
+  double-precision model on the same samples, against 1.2. With the normal
+  profile the same starts measured 1.11 and 1.20, so the fast profile's
+  adaptation noise is the likely cause.
+- `test_ser_closed::test_ser_closed_dfe` (1.588x) and
+  `test_ser_closed::test_ser_closed_mlse` (1.274x): the first use case with its
+  loops closed misses 1.2x. A model check at the lane's own phase and VGA code
+  gives 1.24x for the adapted set alone, and one PI step or one VGA code off
+  the optimum gives 1.5x to 3.6x.
+- `test_tracking::test_tracking_plus_90ppm`: with the main-cursor tap released
+  (`ADAPT_CTRL.MAIN_EN`) no coefficient holds the gain, so c(m), the peak tap
+  and the levels shrink together by about 8 % in 100,000 cycles and leave the
+  test plan's tap bound. The phase stays within 3.8 steps and no symbol error
+  occurs.
+- `test_adapt::test_adapt_converge_m3`: the MSE is at 0.69 of the margin, but
+  the check of h1 against the MMSE first post-cursor fails (30 against
+  19.5 +/- 2.8) because c(m+1) and h1 trade the first post-cursor at almost
+  no MSE cost on the test channel (0.045 dB), so the split has no unique
+  solution. `test_adapt::test_adapt_converge_mlse` carries the same check and
+  passes or fails with the cycle alignment.
+- `test_seq::test_seq_streak_fallback`: on the merged design four restores
+  occur without the expected fallback. It passed before the reset preset,
+  whose loopback-set commit moves the run by about 60 cycles in a bench whose
+  ADC phase ignores the PI code. Not yet analysed.
+
+Cover points not hit (`make coverage`):
+
+- `cover:c_trans_stage0_div`, `cover:c_trans_stage0_lol`,
+  `cover:c_trans_stage1_div` and `cover:c_trans_stage1_los`: no top-level test
+  yet drives a divergence, a loss of lock or a loss of signal inside the
+  staged adaptation. The sequencer progress proof and its random simulation
+  (`seqprog`) drive these transitions at the unit.
 
 Missed targets and open items:
 
-- The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words
-  of decisions from reset). Unbounded engines (abc pdr, k-induction) did not
-  close.
-- `make pnr` on `nt_lbdfe` at 32 symbols stops in clock-tree synthesis: hold
-  repair of 3,282 flop-to-flop endpoints at -43 ps reaches the buffer limit,
-  after a first run that failed on input hold. No layout figure exists for any
-  unit, and the synthesized netlist has not been simulated from X.
-- The full-size top simulates at 150 to 490 cycles per second, well below the
-  thousands the review plan assumed, so long closed-loop runs take minutes,
-  and a CI run takes 20 minutes against the ten-minute aim.
-- The full-size FFE and sequence detector are about 1,000,000 cells each by
-  extrapolation from their 16-symbol runs and have not been synthesized at
-  full size. `nt_tx` is about 48,000 cells at full size, above the layout
-  limit, so its layout must run at a reduced size.
-- A SLICE write that strobes only the gain lanes also drops that cycle's offset
-  adaptation step, because `nt_rxfe` has one write enable for both fields. The
-  specification keeps the hardware update of an unwritten field.
-- The divergence guard can fire during acquisition while the window MSE is
-  still above `GUARD.MSE_LIMIT`, and the flag is sticky until a restore or
-  commit.
-- The sequencer clears its rollback streak when it reaches tracking, so a fault
-  that recurs just after tracking never leads to the fallback.
-- The reset `ADAPT_CTRL.VGA_TARGET` of 64 is above what the reference channel
-  reaches at the largest VGA code, so the tests on that channel write 25.
-- The fault campaign runs three injections, not the twenty of the requirements.
-- Coverage is not yet measured; the cold start on the channel at 0 ppm, the
-  long tracking run with every other tap adapting and convergence against the
-  double-precision model in MLSE mode from random coefficients are not yet
-  written as tests.
+- Release 1.0 is not declared, for the items of this list.
+- On channels of 15 and 20 dB loss the reset preset does not come up at every
+  offset (+90 ppm at 20 dB, both +/-90 ppm at 15 dB), and on a 15 dB channel
+  the sequencer reached tracking with mostly wrong host data, because the MSE
+  gate cannot see cycle slips. The lock detector cannot tell a closed eye from
+  a locked loop.
+- The fault campaign writes `CDR_LOCK1.WIN` 2: with the reset window and the
+  fast profile, lock at 0 ppm was not reported within 12,000 cycles in the
+  campaign's start although the loop had settled. The campaign commits the
+  accuracy set rather than relying on the reset preset, and its forced tap
+  divergence reaches only the top-level live-bank net, so the guard's level
+  and clamp checks are not exercised by it.
+- The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
+  k-induction with an invariant on the seed register (50 minutes) and abc pdr
+  (45 minutes) did not close.
+- Full-size synthesis of `nt_mlse`, `nt_ffe` and `nt_rxfe` did not complete on
+  this machine (memory for the first two, an ABC mapping over an hour for the
+  third); they were synthesized at 32 symbols. `nt_rxfe` has +346 ps before
+  placement on its slice gain re-centering path, close to the 300 ps at which
+  a unit is pipelined.
+- Layout was run on `nt_lbdfe` (32 symbols), `nt_dec` and `nt_tx` (32
+  symbols), which meet every target. The other eight units have not been laid
+  out.
+- The gate-level checks ran on a netlist of an earlier revision.
+- The full-size top simulates at 170 to 830 cycles per second per test case,
+  so closed-loop runs take minutes. About half of each cycle is the Python
+  model and scoreboard.
+- `nt_mon_chk` now reports a loss of lock in the cycle of the word that causes
+  it, which adds a path from the host word to the `INT_STATUS` flop that has
+  not been timed at full size.
+- Two meetings of the specification (a promote and a capture in one cycle,
+  a fallback with a capture or promote) arise only when commands are forced
+  from outside, because the sequencer issues one command per cycle; they are
+  tested that way.
