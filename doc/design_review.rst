@@ -144,12 +144,14 @@ The findings of the first review are listed below.
        set after repeated rollbacks. The run of rollbacks ends only after one
        clean period in tracking, so a fault that recurs soon after every
        recovery still ends in a fallback.
-     - ``test_seq::test_seq_streak_fallback`` (signal loss soon after each
-       tracking entry ends in a fallback to the committed set, every rollback
-       checked against the streak rule).
-       ``test_faults::test_fault_before_capture`` (fails before its fault is
-       injected, see the known issues). ``test_faults::test_fault_campaign``
-       (three injections, recovery in under 2,400 cycles, no hang).
+     - ``test_faults::test_recurring_fault_fallback`` (four restores, then
+       the fallback, last-good equal to committed, and a plain restore again
+       after a clean period in tracking). ``test_seq::test_seq_streak_fallback``
+       (failing on the merged design, see the known issues).
+       ``test_faults::test_fault_before_capture``. The fault campaign
+       ``test_fault_campaign_a`` to ``test_fault_campaign_e``: twenty
+       injections and one kept case, every one recovered, worst 9,612 cycles,
+       no hang.
    * - DR-10
      - Words left in the pipeline at reset release updated the DFE seed and
        the CDR accumulator, so the first words differed from the model. From X,
@@ -250,8 +252,10 @@ The cases of the second reading are listed below.
        inside the clean period of a pending candidate and one that starts 8
        cycles before a capture, with every promotion and every last-good value
        checked against the capture and fault cycles).
-       ``test_faults::test_fault_before_capture`` (in the suite, failing
-       before its fault is injected, see the known issues).
+       ``test_faults::test_fault_before_capture`` (a promotion read back
+       over APB, then a signal loss inside the next candidate's clean period,
+       and a second fault 8 cycles before a capture; last-good keeps the set
+       from before each fault).
    * - DR-17
      - A stuck ADC slice lowered the all-slice mean magnitude, so every healthy
        slice kept stepping its gain down to its clamp, and the common gain
