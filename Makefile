@@ -82,10 +82,10 @@ elab:
 #   make synth
 #   make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"
 # -----------------------------------------------------------------------------
-# Three units are timed at 32 symbols, because their full-size runs (about a
-# million cells each) did not finish next to other jobs on a 24 GB machine;
-# every symbol or block of them has the same logic
-SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe:32 nt_dec nt_cdr nt_mon nt_lbdfe \
+# Two units are timed at 32 symbols, because their full-size runs (about a
+# million cells each) did not finish next to other jobs on a 24 GB machine.
+# Every block or symbol of them has the same logic.
+SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe \
              nt_mlse:32 nt_ffe:32
 UNIT      ?=
 PARAMS    ?=

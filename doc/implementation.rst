@@ -60,19 +60,16 @@ memory and run time in ``build/syn``, and ``syn/table.py`` prints the table.
 Results
 -------
 
-Every unit was synthesized by ``make synth`` at full size, except the three
+Every unit was synthesized by ``make synth`` at full size, except the two
 below, whose full-size runs were not completed. The full-size ``nt_mlse`` run
 was stopped at 8.4 GB in generic synthesis, when a layout on the same 24 GB
-machine took 9.3 GB, the full-size ``nt_ffe`` run was not started for the same
-reason, and the ABC mapping of the full-size ``nt_rxfe`` ran for over an hour
-without finishing. Each of them was run at
-``N_SYM`` = 32 instead. In ``nt_mlse`` that is two of the ten blocks, with the
-tail step and the carry between blocks. In ``nt_ffe`` and ``nt_rxfe`` every
-symbol has the same logic, and ``nt_rxfe`` holds all 32 slices at any word. At
-full size the cells of these three are about five times those listed, and only
-the fanout trees of the coefficients and the valid bits grow, by one buffer
-level. The results are listed below (``make synth``, or ``make synth
-UNIT=<unit> PARAMS="-G N_SYM=32"`` for the three).
+machine took 9.3 GB, and the full-size ``nt_ffe`` run was not started for the
+same reason. Both were run at ``N_SYM`` = 32 instead. In ``nt_mlse`` that is
+two of the ten blocks, with the tail step and the carry between blocks, and in
+``nt_ffe`` every symbol has the same logic. At full size their cells are about
+five times those listed, and only the fanout trees of the coefficients and the
+valid bits grow, by one buffer level. The results are listed below (``make
+synth``, or ``make synth UNIT=<unit>`` for one unit).
 
 .. table:: Synthesis results at the slow corner before placement
 
@@ -83,7 +80,7 @@ UNIT=<unit> PARAMS="-G N_SYM=32"`` for the three).
    nt_seq      full           1,236      172        +1,824.1 ps    0.2 GB
    nt_adapt    full           62,633     9,060      +1,295.4 ps    0.4 GB
    nt_tx       full           50,591     5,760      +727.7 ps      0.4 GB
-   nt_rxfe     32 symbols     73,784     9,989      +346.0 ps      0.5 GB
+   nt_rxfe     full           183,805    24,416     +369.5 ps      1.3 GB
    nt_dec      full           3,781      502        +2,104.4 ps    0.2 GB
    nt_cdr      full           4,972      653        +1,347.9 ps    0.2 GB
    nt_mon      full           67,149     9,487      +1,140.9 ps    0.6 GB
@@ -100,9 +97,8 @@ The paths through it and every other path between units are timed in the
 flattened 32-symbol top level (``make netlist``). Its worst path, +349.1 ps,
 runs inside ``nt_rxfe``, from a live slice gain register through an XOR and
 carry chain whose result fans out through a buffer tree to the gain
-register of another slice. The same path limits the 32-symbol ``nt_rxfe`` run
-(+346.0 ps), which has the least margin of all units, and its full-size figure
-is missing.
+register of another slice. The same path limits ``nt_rxfe`` itself (+369.5 ps
+at full size, +346.0 ps at 32 symbols), the unit with the least margin.
 
 Pipelining for timing
 ---------------------
@@ -161,7 +157,7 @@ given below with the full-size cell counts of section Results.
    nt_regs     10,224              full
    nt_seq      1,236               full
    nt_adapt    62,633              32
-   nt_rxfe     not measured        32
+   nt_rxfe     183,805             32
    nt_dec      3,781               full
    nt_cdr      4,972               full
    nt_mon      67,149              32
