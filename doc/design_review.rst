@@ -170,9 +170,11 @@ The findings of the first review are listed below.
      - medium
      - The mode travels with the set. Seam words are dropped with host valid
        low. h1 and a are both kept converged in both modes.
-     - ``test_mlse::test_mlse_mode_switch`` (6 valid-low cycles, 1 or 11
-       words dropped, none repeated). Adaptation of the inactive tap is built
-       and documented but not yet covered by a committed test.
+     - ``test_mlse::test_mlse_mode_switch`` (7 valid-low cycles, 1 or 13
+       words dropped, none repeated) and the seam proof ``nt_dec_seam`` (order,
+       no repeat and the path of every valid word for any sequence of modes,
+       at 4 symbols). Adaptation of the inactive tap is built and documented
+       but not yet covered by a committed test.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11

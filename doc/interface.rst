@@ -513,7 +513,7 @@ from state p to state q is E(p, q) = L(q) + F_MLSE(p), with
 F_MLSE(p) = rnd(a L(p) / 2^8) from the symbol's own set. The branch metric of
 symbol n for that transition is
 
-   BM(n, p, q) = min( ((|y(n) - E(p, q)| + R) >> S)^2, 2^W - 1 )
+   BM(n, p, q) = min( ((abs(y(n) - E(p, q)) + R) >> S)^2, 2^W - 1 )
 
 with S = 3, W = 8 and R = 2^(S-1). S and W were fixed by the metric sweep
 described in the channel model document.
@@ -664,7 +664,7 @@ I = -x 10^-6 160 64 2^24. +200 ppm is therefore I = -34,359,738 and -200 ppm is
 I = +34,359,738, both inside the 27-bit range. Because the clamp stops I from
 growing further in the clamped direction, a loop driven beyond 97.7 ppm holds I
 near one step and slips. The full range is reached by integral steps that start
-inside the clamp. With kp = 0, P is V, so the clamp stays open while |I + V| <= 2^24, and
+inside the clamp. With kp = 0, P is V, so the clamp stays open while abs(I + V) <= 2^24, and
 the update that crosses it is taken whole. From I = 0, four words with V = 98
 at ki = 13, V = 77 at ki = 5, V = 26 at ki = 0 and V = 64 at ki = 19 give
 I = 802,816 + 2,464 + 26 + 33,554,432 = 34,359,738, and the same words with
@@ -725,9 +725,9 @@ Lock detector
 
 The lock detector works on windows of 2^n cycles with a valid vote while the
 loop is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into
-blocks of 16 such cycles, and the balance of a block is min(|sum of V| >> 4,
+blocks of 16 such cycles, and the balance of a block is min(abs(sum of V) >> 4,
 255) over its cycles. At the end of a window, B is the largest block balance of
-the window and M = min(|I_end - I_start| >> 12, 255), where I_start is I before
+the window and M = min(abs(I_end - I_start) >> 12, 255), where I_start is I before
 the window's first update and I_end is I after its last. The balance is taken
 per block because a loop that slips through a whole UI within one window
 averages its votes to nearly zero over the window. A window is good if B <=
@@ -1013,47 +1013,47 @@ C register header ``sw/nt_regs.h`` gives every address and field.
 
 .. table:: Register summary
 
-   ===============  ==============  ======  ========================================
-   Address          Name            Access  Function
-   ===============  ==============  ======  ========================================
-   0x000            ID              RO      0x4E54_0100
-   0x004            CTRL            RW      lane control
-   0x008            CMD             WO      commands
-   0x00C            STATUS          RO      live status
-   0x010            INT_STATUS      W1C     sticky events
-   0x014            INT_ENABLE      RW      interrupt enables
-   0x018            TX_FIR          RW      transmit FIR taps
-   0x01C            SIGDET          RW      signal detect window and thresholds
-   0x020            ADC_SAT_CNT     RO      ADC rail samples
-   0x024            TX_UNDERRUN_CNT RO      host words missing
-   0x028            SLICE_CTRL      RW      slice adaptation
-   0x030 - 0x03C    PROF0_*         RW      normal profile
-   0x040 - 0x04C    PROF1_*         RW      fast-acquire profile
-   0x050            CDR_LOCK0       RW      lock thresholds
-   0x054            CDR_LOCK1       RW      lock window
-   0x058            CDR_STATUS      RO      PI code and lock
-   0x05C            CDR_INTEG       RO      frequency integrator
-   0x060            ADAPT_FREEZE    RW      per-coefficient freeze mask
-   0x064            ADAPT_CTRL      RW      adaptation control
-   0x068            GUARD           RW      divergence guard limits
-   0x06C            SEQ_CTRL        RW      sequencer control
-   0x070            SEQ_STATUS      RO      sequencer state and counts
-   0x080            MON_CTRL        RW      monitor control
-   0x084            MSE             RO      mean squared error
-   0x088            SNR             RO      SNR estimate
-   0x08C            CHK_STATUS      RO      PRBS checker status
-   0x090            CHK_ERR_BITS    RO      PRBS bit errors
-   0x094            CHK_ERR_WORDS   RO      PRBS word errors
-   0x098            CHK_CTRL        RW      PRBS checker control
-   0x100 - 0x17C    SHADOW          RW      shadow bank
-   0x180 - 0x1FC    LIVE            RO      live bank
-   0x200 - 0x27C    COMMITTED       RO      committed bank
-   0x280 - 0x2FC    LASTGOOD        RO      last-good bank
-   0x400 - 0x47C    SLICE[0..31]    RW      live slice offset and gain
-   0x480 - 0x4FC    SLICE_LG[0..31] RO      last-good slice offset and gain
-   0x600 - 0x6FC    EYE[0..63]      RO      eye scanner counts
-   0x700 - 0x73C    BURST[0..15]    RO      error-burst histogram
-   ===============  ==============  ======  ========================================
+   ===============  ================  ======  ========================================
+   Address          Name              Access  Function
+   ===============  ================  ======  ========================================
+   0x000            ID                RO      0x4E54_0100
+   0x004            CTRL              RW      lane control
+   0x008            CMD               WO      commands
+   0x00C            STATUS            RO      live status
+   0x010            INT_STATUS        W1C     sticky events
+   0x014            INT_ENABLE        RW      interrupt enables
+   0x018            TX_FIR            RW      transmit FIR taps
+   0x01C            SIGDET            RW      signal detect window and thresholds
+   0x020            ADC_SAT_CNT       RO      ADC rail samples
+   0x024            TX_UNDERRUN_CNT   RO      host words missing
+   0x028            SLICE_CTRL        RW      slice adaptation
+   0x030 - 0x03C    PROF0_*           RW      normal profile
+   0x040 - 0x04C    PROF1_*           RW      fast-acquire profile
+   0x050            CDR_LOCK0         RW      lock thresholds
+   0x054            CDR_LOCK1         RW      lock window
+   0x058            CDR_STATUS        RO      PI code and lock
+   0x05C            CDR_INTEG         RO      frequency integrator
+   0x060            ADAPT_FREEZE      RW      per-coefficient freeze mask
+   0x064            ADAPT_CTRL        RW      adaptation control
+   0x068            GUARD             RW      divergence guard limits
+   0x06C            SEQ_CTRL          RW      sequencer control
+   0x070            SEQ_STATUS        RO      sequencer state and counts
+   0x080            MON_CTRL          RW      monitor control
+   0x084            MSE               RO      mean squared error
+   0x088            SNR               RO      SNR estimate
+   0x08C            CHK_STATUS        RO      PRBS checker status
+   0x090            CHK_ERR_BITS      RO      PRBS bit errors
+   0x094            CHK_ERR_WORDS     RO      PRBS word errors
+   0x098            CHK_CTRL          RW      PRBS checker control
+   0x100 - 0x17C    SHADOW            RW      shadow bank
+   0x180 - 0x1FC    LIVE              RO      live bank
+   0x200 - 0x27C    COMMITTED         RO      committed bank
+   0x280 - 0x2FC    LASTGOOD          RO      last-good bank
+   0x400 - 0x47C    SLICE[0..31]      RW      live slice offset and gain
+   0x480 - 0x4FC    SLICE_LG[0..31]   RO      last-good slice offset and gain
+   0x600 - 0x6FC    EYE[0..63]        RO      eye scanner counts
+   0x700 - 0x73C    BURST[0..15]      RO      error-burst histogram
+   ===============  ================  ======  ========================================
 
 Control and status
 ------------------

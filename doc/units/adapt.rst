@@ -270,7 +270,7 @@ one group of four coefficients per cycle in the order of the ``coef_mask_t``
 bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
 1, then levels 2 and 3 and the VGA code). With A the sum of a coefficient and
 
-   D = ``DEAD_ZONE`` x 2^(``WIN``+4)
+   D = ``DEAD_ZONE`` x 2^(``WIN`` + 4)
 
 read in the visit cycle, the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation

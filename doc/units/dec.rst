@@ -70,16 +70,14 @@ single level of 2-bit adders with no ripple.
 ``o_bits`` loads only in cycles that decode a word and has no reset, because
 it is undefined while ``o_valid`` is low.
 
-Limitations
-===========
+Close mode changes
+==================
 
-The seam rule assumes that mode changes are at least D+1 = 6 words apart.
-Two changes closer than that can report a word with ``o_valid`` high out of
-order or decoded with the carry of a word that is not its predecessor. For
-example, with words 0 to 3 in DFE mode, word 4 in MLSE mode, words 5 to 7 in
-DFE mode, words 8 and 9 in MLSE mode, word 10 in DFE mode and MLSE mode after
-it, word 9 leaves valid after word 10, and word 10 is decoded with the carry
-of word 4.
+Mode changes closer than D + 1 = 7 words apart drop more words than a single
+change, but the valid words stay in order, none is repeated, and each comes
+from the detector of its own mode. The seam proof ``nt_dec_seam`` shows this
+for any sequence of modes at 4 symbols with the precoder off, and a word with
+no change within D + 1 words on either side always leaves valid.
 
 Assertions
 ==========

@@ -165,18 +165,16 @@ UNIT=nt_lbdfe``. The results are listed below.
    ===========================  ==========================================
    Quantity                     Value
    ===========================  ==========================================
-   cells                        92,301
-   area                         14,349 um^2
-   flip-flops                   16,676
-   worst setup slack            +946.5 ps
-   worst path                   ``i_coef_next`` through the a L(p) product
-                                and the threshold sum (set stage)
+   cells                        102,455
+   area                         15,236 um^2
+   worst setup slack            +994.5 ps
    ===========================  ==========================================
 
 Every path meets the clock, the seed loop included. Yosys merges the per-segment
 threshold copies into one register set, so the figures are for the merged
-netlist. The timing is taken before placement, with ideal clocks and no
-buffering.
+netlist. The timing is taken before placement, with ideal clocks, and the
+mapping buffers every net with more than 16 loads, as the Implementation
+document describes.
 
 Assertions
 ==========

@@ -56,7 +56,7 @@ The estimator uses the first P symbols of every word, with P = 128 when
 ``N_SYM`` is at least 128 and P = ``N_SYM`` otherwise (P must be a power of two
 of at least 8). The square of symbol n is
 
-   s(n) = min(|e(n)|, 255)^2
+   s(n) = min(abs(e(n)), 255)^2
 
 so a symbol with a larger error counts as 255^2. The window sum S adds s(n)
 for n = 0 to P - 1 over every valid word of the window. Words whose valid bit

@@ -82,7 +82,9 @@ Test command: `make ci`
 | `make mutants` | one-line RTL faults of `dv/mutants/table.tsv` against their catching tests |
 | `make ci` | lint, elab, test with the coverage report, formal and mutants side by side, step times in `build/ci-times.txt` |
 | `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner (outside CI) |
-| `make pnr UNIT=<unit> PNR_PARAMS=...` | OpenROAD flow on one unit from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
+| `make pnr UNIT=<unit>` | OpenROAD flow on one unit, or on every unit without `UNIT`, at the sizes of `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
+| `make pnr-report UNIT=<unit>` | layout figures of a finished unit; fails on a missing report or a missed target |
+| `make netlist-test`, `make netlist-x` | the synthesized 32-symbol top level in Icarus: one top-level test, and reset from X (outside CI) |
 | `make fault-campaign` | the five fault campaign modules alone (they also run in `make test`) |
 | `make cdr-sweep` | closed-loop offset sweep at both signs (outside CI, about 10 minutes) |
 | `make cdr-acq` | frequency acquisition on the channel and float models (outside CI) |
@@ -140,9 +142,9 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 
 Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
 and OpenSTA at 3011.8 ps before placement (`make synth`, method and
-constraints in the Implementation document). Three units did not complete at
-full size on this 24 GB machine and were run at 32 symbols, as that document
-explains.
+constraints in the Implementation document). `nt_mlse` and `nt_ffe` did not
+fit at full size beside a layout on this 24 GB machine and were run at 32
+symbols, as that document explains.
 
 | Unit | Word | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|
@@ -150,7 +152,7 @@ explains.
 | `nt_seq` | full | 1,236 | 172 | +1,824.1 ps |
 | `nt_adapt` | full | 62,633 | 9,060 | +1,295.4 ps |
 | `nt_tx` | full | 50,591 | 5,760 | +727.7 ps |
-| `nt_rxfe` | 32 symbols | 73,784 | 9,989 | +346.0 ps |
+| `nt_rxfe` | full | 183,805 | 24,416 | +369.5 ps |
 | `nt_dec` | full | 3,781 | 502 | +2,104.4 ps |
 | `nt_cdr` | full | 4,972 | 653 | +1,347.9 ps |
 | `nt_mon` | full | 67,149 | 9,487 | +1,140.9 ps |
@@ -250,11 +252,11 @@ Missed targets and open items:
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
-- Full-size synthesis of `nt_mlse`, `nt_ffe` and `nt_rxfe` did not complete on
-  this machine (memory for the first two, an ABC mapping over an hour for the
-  third); they were synthesized at 32 symbols. `nt_rxfe` has +346 ps before
-  placement on its slice gain re-centering path, close to the 300 ps at which
-  a unit is pipelined.
+- Full-size synthesis of `nt_mlse` and `nt_ffe` (about 960,000 and 1,100,000
+  cells) did not fit beside a layout in this machine's 24 GB; both were
+  synthesized at 32 symbols. `nt_rxfe` has +369.5 ps before placement on its
+  slice gain update path, the least margin of the design and the first
+  candidate for a pipeline stage.
 - Layout was run on `nt_lbdfe` (32 symbols), `nt_dec` and `nt_tx` (32
   symbols), which meet every target. The other eight units have not been laid
   out.
