@@ -258,8 +258,9 @@ Missed targets and open items:
   slice gain update path, the least margin of the design and the first
   candidate for a pipeline stage.
 - Layout was run on `nt_lbdfe` (32 symbols), `nt_dec` and `nt_tx` (32
-  symbols), which meet every target. The other eight units have not been laid
-  out.
+  symbols), which meet every target. A run of `nt_ffe` at 16 symbols was
+  stopped in placement unfinished, and the other seven units have not been
+  laid out.
 - The gate-level checks ran on a netlist of an earlier revision.
 - The full-size top simulates at 170 to 830 cycles per second per test case,
   so closed-loop runs take minutes. About half of each cycle is the Python
