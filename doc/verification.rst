@@ -946,28 +946,28 @@ while a candidate is pending and a capture only while none is).
 Results
 -------
 
-The figures below were measured by ``make coverage`` over the 72 test cases of
-the top-level and unit tests.
+The figures below were measured by ``make coverage`` in a ``bash .ci/run`` of
+a clean clone, over the 161 test cases of the top-level and unit tests and the
+proof harness simulations. The figures before exclusions were not recorded in
+that run.
 
 .. table:: Coverage results (``make coverage``)
 
-   ============  ===================  ==================  ==========
-   Measure       After exclusions     Before exclusions   Target
-   ============  ===================  ==================  ==========
-   Line          2,217 of 2,234       2,217 of 2,274      90 %
-                 (99.2 %)             (97.5 %)
-   Branch        1,081 of 1,116       1,081 of 1,137      90 %
-                 (96.9 %)             (95.1 %)
-   Cover points  70 of 149            --                  all hit
-   ============  ===================  ==================  ==========
+   ============  ===================  ==========
+   Measure       After exclusions     Target
+   ============  ===================  ==========
+   Line          2,303 of 2,314       90 %
+                 (99.5 %)
+   Branch        1,142 of 1,177       90 %
+                 (97.0 %)
+   Cover points  146 of 149           all hit
+   ============  ===================  ==========
 
-The 79 cover points not hit are every eye bin (no test enables
-``CTRL.EYE_EN``), burst length 13, the transitions VGA to LOS, STAGE1 to LOS,
-TRACK to LOS, STAGE0 to CDR and STAGE1 to CDR on a loss of lock, STAGE1 to
-STAGE0 on a divergence and on a timeout, and the meetings restore and commit,
-commit and step, restore, commit and step, fallback and commit, fallback and
-step, commit and capture or promote, and ``CMD.CLR_CNT`` with an
-``ADC_SAT_CNT`` increment. ``make coverage`` fails until they are hit.
+The three cover points not hit are the sequencer transitions STAGE0 to STAGE0
+and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS, because no top-level
+test yet drives a divergence inside the staged adaptation or a loss of signal
+in its second stage. They are listed in the README's known issues, so the
+target reports them as KNOWN.
 
 Fault recovery tests
 ====================

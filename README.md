@@ -122,10 +122,10 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it (m = 3 at 0.69 of the margin) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.5 % and 97.0 % | `make coverage` |
-| Cover points of the test plan | every point hit | 145 of 149 hit; the 4 misses are listed below | `make coverage` |
+| Cover points of the test plan | every point hit | 146 of 149 hit; the 3 misses are listed below | `make coverage` |
 | Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `bash .ci/run` on a clean clone | half an hour | CI_MINUTES | `.ci/run` |
+| CI wall time, `bash .ci/run` on a clean clone | half an hour | 13.7 minutes (823 s) | `.ci/run` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -176,18 +176,19 @@ netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`). Both ran on a netlist of an earlier revision, before
 the reset preset and the last `nt_seq` and `nt_adapt` changes.
 
-`bash .ci/run` on a clean clone of main on this 8-core machine takes the
-time given in the results table. Lint, elab, the tests with the coverage
-report, formal and the mutants run side by side, and `build/ci-times.txt`
-holds each step's wall time. The tests and the mutants cost most, both bound
-by the speed of the full-size top.
+`bash .ci/run` on a clean clone of main on this 8-core machine took 823 s.
+Lint (47 s), elab (239 s), the tests with the coverage report (807 s),
+formal (261 s) and the mutants (634 s) run side by side, and
+`build/ci-times.txt` holds each step's wall time. The tests cost most, bound
+by the longest closed-loop cases (the 100,000-cycle tracking runs) on the
+full-size top.
 
 ## Known issues
 
 The list below holds every failing test, missed target, cover point not hit
 and feature not complete, one line each with its reason. Tests named here in
-the form `module::test` and cover points named `cover:NAME` run in CI and do
-not fail it.
+the form `module::test` and cover points in the form cover:NAME run in CI and
+do not fail it.
 
 Failing tests:
 
@@ -229,10 +230,9 @@ Failing tests:
 
 Cover points not hit (`make coverage`):
 
-- `cover:c_trans_stage0_div`, `cover:c_trans_stage0_lol`,
-  `cover:c_trans_stage1_div` and `cover:c_trans_stage1_los`: no top-level test
-  yet drives a divergence, a loss of lock or a loss of signal inside the
-  staged adaptation. The sequencer progress proof and its random simulation
+- `cover:c_trans_stage0_div`, `cover:c_trans_stage1_div` and
+  `cover:c_trans_stage1_los`: no top-level test yet drives a divergence inside
+  the staged adaptation or a loss of signal in its second stage. The sequencer progress proof and its random simulation
   (`seqprog`) drive these transitions at the unit.
 
 Missed targets and open items:
