@@ -81,16 +81,21 @@ elab:
 # Synth: every unit at full size, the top level's own logic, and the table
 #   make synth
 #   make synth UNIT=nt_mlse PARAMS="-G N_SYM=16"
+#   make synth UNIT=nt_mlse SPLIT=split
 # -----------------------------------------------------------------------------
-# Two units are timed at 32 symbols, because their full-size runs (about a
-# million cells each) did not finish next to other jobs on a 24 GB machine.
-# Every block or symbol of them has the same logic.
+# A unit marked split is synthesized one module at a time, because in one run
+# it needs more memory than a shared 24 GB machine leaves. Its modules are
+# timed together.
 SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe \
-             nt_mlse:32 nt_ffe:32
+             nt_mlse:split nt_ffe
 UNIT      ?=
 PARAMS    ?=
 BOXES     ?=
-SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)
+SPLIT     ?=
+SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))
+SYN_ENV    = NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" \
+             NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)"
+SYN_TIME   = /usr/bin/time -f "%M kB peak, %e s" -o
 SYN_LIBS   = $(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)
 
 $(BUILD)/lib/.done:
@@ -101,29 +106,60 @@ $(BUILD)/lib/.done:
 	done
 	@touch $@
 
+SYN_NAMES  = $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u))))
+SYN_RUNS   = $(addprefix $(BUILD)/syn/,$(subst :,_,$(SYN_UNITS)))
+SYN_LINKED = $(BUILD)/syn/nt_top_linked
+
+# The full-size top level: its own logic linked with the netlist of every
+# unit, timed as one design
+.PHONY: synth-link
+synth-link: $(BUILD)/lib/.done
+	@mkdir -p $(SYN_LINKED)
+	@echo $(BUILD)/syn/nt_top_own $(SYN_RUNS) | tr ' ' '\n' > $(SYN_LINKED)/runs.txt
+	NT_TOP=nt_top NT_OUT=$(SYN_LINKED) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	NT_NETLISTS="$$(for run in $$(cat $(SYN_LINKED)/runs.txt); do \
+	  if [ -f $$run/parts.txt ]; then sed "s|.*|$$run/&/netlist.v|" $$run/parts.txt; \
+	  else echo $$run/netlist.v; fi; done)" \
+	NT_THROUGH="u_mon/o_lol" \
+	  $(SYN_TIME) $(SYN_LINKED)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_LINKED)/sta.log
+	@echo "nt_top" > $(SYN_LINKED)/config.txt
+	$(PYTHON) syn/table.py $(SYN_LINKED)
+
 ifeq ($(UNIT),)
 # One unit at a time, because the largest take about half the memory
-SYN_NAMES = $(foreach u,$(SYN_UNITS),$(firstword $(subst :, ,$(u))))
-SYN_DIRS  = $(foreach u,$(SYN_UNITS),$(subst :,_N_SYM,$(u))) nt_top_own nt_top_N_SYM32
-
 synth:
 	@for entry in $(SYN_UNITS); do \
-	  size=$$(echo $$entry | sed -n 's/.*://p'); \
-	  $(MAKE) --no-print-directory synth UNIT=$${entry%%:*} \
-	    PARAMS="$${size:+-G N_SYM=$$size}" || exit 1; \
+	  split=$$(echo $$entry | sed -n 's/.*://p'); \
+	  $(MAKE) --no-print-directory synth UNIT=$${entry%%:*} SPLIT=$$split || exit 1; \
 	done
 	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_NAMES)"
+	$(MAKE) --no-print-directory synth-link
 	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=32"
-	$(PYTHON) syn/table.py $(addprefix $(BUILD)/syn/,$(SYN_DIRS))
-else
+	$(PYTHON) syn/table.py $(SYN_RUNS) $(BUILD)/syn/nt_top_own $(SYN_LINKED) \
+	  $(BUILD)/syn/nt_top_N_SYM32
+else ifeq ($(SPLIT),)
 synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)
-	NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" NT_OUT=$(SYN_OUT) \
-	NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" \
-	  /usr/bin/time -f "%M kB peak, %e s" -o $(SYN_OUT)/usage.txt \
+	$(SYN_ENV) NT_OUT=$(SYN_OUT) $(SYN_TIME) $(SYN_OUT)/usage.txt \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
 	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
-	  sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
+	  $(SYN_TIME) $(SYN_OUT)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
+	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
+	$(PYTHON) syn/table.py $(SYN_OUT)
+else
+# One run per module of the unit, timed together
+synth: $(BUILD)/lib/.done
+	@rm -rf $(SYN_OUT) && mkdir -p $(SYN_OUT)
+	$(SYN_ENV) NT_OUT=$(SYN_OUT) NT_PART=list yosys -q -l $(SYN_OUT)/parts.log -c syn/synth.tcl
+	@for part in $$(cat $(SYN_OUT)/parts.txt); do \
+	  mkdir -p $(SYN_OUT)/$$part; \
+	  echo "synth: $(UNIT) part $$part"; \
+	  $(SYN_ENV) NT_OUT=$(SYN_OUT)/$$part NT_PART=$$part $(SYN_TIME) $(SYN_OUT)/$$part/usage.txt \
+	    yosys -q -l $(SYN_OUT)/$$part/yosys.log -c syn/synth.tcl || exit 1; \
+	done
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	NT_NETLISTS="$$(sed 's|.*|$(SYN_OUT)/&/netlist.v|' $(SYN_OUT)/parts.txt)" \
+	  $(SYN_TIME) $(SYN_OUT)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
 	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
 	$(PYTHON) syn/table.py $(SYN_OUT)
 endif

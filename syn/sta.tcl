@@ -9,7 +9,11 @@ set period  $::env(NT_PERIOD_PS)
 foreach lib [split $::env(NT_LIBERTY) " "] {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+# A split unit or the linked top level reads one netlist per module
+set netlists [expr {[info exists ::env(NT_NETLISTS)] ? $::env(NT_NETLISTS) : "$out/netlist.v"}]
+foreach netlist $netlists {
+  read_verilog $netlist
+}
 link_design $top
 source [file join [file dirname [info script]] nt.sdc]
 
@@ -19,3 +23,11 @@ report_tns -digits 1 >> $out/wns.txt
 report_checks -path_delay max -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
+
+# Worst path through each pin in NT_THROUGH, for paths that cross units
+if {[info exists ::env(NT_THROUGH)]} {
+  file delete -force $out/through.txt
+  foreach pin $::env(NT_THROUGH) {
+    report_checks -path_delay max -through [get_pins $pin] -fields {fanout} -digits 1 >> $out/through.txt
+  }
+}

@@ -11,6 +11,7 @@ set out      $::env(NT_OUT)
 set liberty  $::env(NT_LIBERTY)
 set period   $::env(NT_PERIOD_PS)
 set boxes    [expr {[info exists ::env(NT_BLACKBOX)] ? $::env(NT_BLACKBOX) : ""}]
+set part     [expr {[info exists ::env(NT_PART)] ? $::env(NT_PART) : ""}]
 
 # -----------------------------------------------------------------------------
 # Read and elaborate
@@ -18,8 +19,39 @@ set boxes    [expr {[info exists ::env(NT_BLACKBOX)] ? $::env(NT_BLACKBOX) : ""}
 # Units named in NT_BLACKBOX stay instances without content, so that the
 # top level's own logic can be timed at full size on its own.
 set box_args [join [lmap unit $boxes {list --blackboxed-module $unit}] " "]
-eval read_slang -F $filelist --top $top $params $box_args
+set keep_args [expr {$part ne "" ? "--keep-hierarchy" : ""}]
+eval read_slang -F $filelist --top $top $params $box_args $keep_args
 hierarchy -top $top
+
+# -----------------------------------------------------------------------------
+# One module of a split unit
+# -----------------------------------------------------------------------------
+# A unit too large for one run is split at its module boundaries. Every run
+# elaborates the whole unit, names each module after its instance path, keeps
+# one module and leaves its submodules as boxes. With NT_PART set to "list"
+# the run only writes the module names.
+if {$part ne ""} {
+  set modules [lrange [yosys tee -q -s result.string ls] 2 end]
+  foreach module $modules {
+    if {[regexp {^[^$]+\$(.*)$} $module -> path]} {
+      set name [regsub -all {[^A-Za-z0-9_]+} $path _]
+      yosys rename $module $name
+      chtype -map $module $name
+    }
+  }
+  if {$part eq "list"} {
+    set file [open $out/parts.txt w]
+    puts $file [join [lrange [yosys tee -q -s result.string ls] 2 end] "\n"]
+    close $file
+    exit
+  }
+  hierarchy -top $part
+  set children [lsearch -all -inline -not [lrange [yosys tee -q -s result.string ls] 2 end] $part]
+  if {$children ne ""} {
+    blackbox {*}$children
+  }
+  set top $part
+}
 
 # -----------------------------------------------------------------------------
 # Generic synthesis and mapping

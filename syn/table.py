@@ -22,20 +22,51 @@ def slack(value):
     return f"{'no path':>8s}" if value == float("inf") else f"{value:+8.1f}"
 
 
-def row(run):
-    config = field(run / "config.txt", r"^(.*)$").split(maxsplit=1)
+def synthesis(run, boxes=()):
+    """Cells, area, peak memory and time of one Yosys run, without the boxes."""
+    stat = run / "stat.txt"
+    cells = int(field(stat, r"^\s+(\d+)\s+\S+\s+cells$"))
+    for box in boxes:
+        match = re.search(rf"^\s+(\d+)\s+-\s+{box}$", stat.read_text(), re.M)
+        cells -= int(match.group(1)) if match else 0
     return {
-        "unit": config[0],
-        "params": config[1] if len(config) > 1 else "full size",
-        "boxes": "own logic" if run.name.endswith("_own") else "",
-        "cells": int(field(run / "stat.txt", r"^\s+(\d+)\s+\S+\s+cells$")),
-        "area": float(field(run / "stat.txt", r"Chip area for module \S+: ([\d.]+)")),
-        # INF where no path is constrained, as in the top level's own logic
-        "slack": float(field(run / "wns.txt", r"worst slack max (-?[\d.]+|INF)")),
-        "tns": float(field(run / "wns.txt", r"tns max (-?[\d.]+)")),
+        "cells": cells,
+        "area": float(field(stat, r"Chip area for module \S+: ([\d.]+)")),
         "peak": int(field(run / "usage.txt", r"^(\d+) kB peak")),
         "seconds": float(field(run / "usage.txt", r"kB peak, ([\d.]+) s$")),
     }
+
+
+def row(run):
+    config = field(run / "config.txt", r"^(.*)$").split(maxsplit=1)
+    entry = {
+        "unit": config[0],
+        "params": config[1] if len(config) > 1 else "full size",
+        "boxes": "own logic" if run.name.endswith("_own") else "",
+        # INF where no path is constrained, as in the top level's own logic
+        "slack": float(field(run / "wns.txt", r"worst slack max (-?[\d.]+|INF)")),
+        "tns": float(field(run / "wns.txt", r"tns max (-?[\d.]+)")),
+    }
+
+    # A linked top level adds up its runs, and its peak and time are the timer's
+    if (run / "runs.txt").is_file():
+        runs = [row(Path(path)) for path in field(run / "runs.txt", r"(?s)^(.*)$").split()]
+        entry["boxes"] = f"{len(runs) - 1} units linked"
+        entry.update({key: sum(part[key] for part in runs) for key in ("cells", "area")})
+        entry["peak"] = int(field(run / "sta_usage.txt", r"^(\d+) kB peak"))
+        entry["seconds"] = float(field(run / "sta_usage.txt", r"kB peak, ([\d.]+) s$"))
+
+    # A split unit adds up its modules, and its peak is the largest run
+    elif (run / "parts.txt").is_file():
+        parts = field(run / "parts.txt", r"(?s)^(.*)$").split()
+        runs = [synthesis(run / part, parts) for part in parts]
+        entry["boxes"] = f"{len(parts)} modules"
+        entry.update({key: sum(part[key] for part in runs)
+                      for key in ("cells", "area", "seconds")})
+        entry["peak"] = max(part["peak"] for part in runs)
+    else:
+        entry.update(synthesis(run))
+    return entry
 
 
 def main():
