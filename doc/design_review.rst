@@ -1,3 +1,7 @@
+.. ============================================================================
+.. design_review.rst : review findings and their covering tests
+.. ============================================================================
+
 =====================================
 Nitre-DSP Design Review Record
 =====================================
@@ -53,7 +57,7 @@ The findings of the first review are listed below.
        because the tail step and the expansion kept less than 300 ps of
        slack with them.
      - ``test_latency::test_latency_per_symbol`` (MLSE mode, 21 cycles worst
-       symbol). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks,
+       symbol, the same table after three resets). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks,
        +1,289.0 ps worst slack at the slow corner before placement.
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
@@ -82,9 +86,9 @@ The findings of the first review are listed below.
        ``test_cdr::test_acquisition_handover`` and ``test_cdr::test_false_lock``,
        and ``make cdr-sweep``: +95 and -95 ppm are the largest offsets that
        lock. Cold starts of ``test_cold_start`` lock in 3,090 to 6,930 cycles
-       at 0, +/-50 and +/-90 ppm; ``test_cold_start_plus_200ppm`` and
-       ``test_cold_start_minus_200ppm`` do not lock within 20,000 cycles
-       (failing, listed as known issues).
+       at 0, +/-50 and +/-90 ppm. ``test_cold_start::test_cold_start_plus_200ppm``
+       and ``test_cold_start::test_cold_start_minus_200ppm`` do not lock within
+       20,000 cycles (failing, listed as known issues).
    * - DR-5
      - With the slew limit outside the loop, at 90 ppm and a large initial
        error the target ran ahead of the code, the modulo-128 gap passed 64 and
@@ -123,7 +127,13 @@ The findings of the first review are listed below.
        x(j - k), and one cycle added for the last m symbols of a word.
      - ``test_latency::test_latency_per_symbol`` at m = 0 and m = 7.
        ``test_random_ffe::test_random_ffe_dfe`` at m = 0 to 7. Adaptation
-       convergence at several m is not yet covered by a committed test.
+       from random sets at m = 0, 3 and 7 in DFE mode and m = 0 and 3 in MLSE
+       mode (``test_adapt::test_adapt_converge_m0``,
+       ``test_adapt::test_adapt_converge_m3``,
+       ``test_adapt::test_adapt_converge_m7``,
+       ``test_adapt::test_adapt_converge_mlse_m0`` and
+       ``test_adapt::test_adapt_converge_mlse``), each MSE within the MMSE
+       margin. The m = 3 case fails its h1 check (listed as a known issue).
    * - DR-8
      - Sequence detector windows straddle words. Under a commit the model held
        one set per word while the hardware scored the tail with the next
@@ -144,11 +154,13 @@ The findings of the first review are listed below.
        set after repeated rollbacks. The run of rollbacks ends only after one
        clean period in tracking, so a fault that recurs soon after every
        recovery still ends in a fallback.
-     - ``test_faults::test_recurring_fault_fallback`` (four restores, then
+     - ``test_faults::test_fault_before_capture`` (a signal cut to a quarter
+       from 8 cycles before a capture, in place of a forced tap divergence,
+       and last-good keeps the earlier set).
+       ``test_faults::test_recurring_fault_fallback`` (four restores, then
        the fallback, last-good equal to committed, and a plain restore again
        after a clean period in tracking). ``test_seq::test_seq_streak_fallback``
-       (failing on the merged design, see the known issues).
-       ``test_faults::test_fault_before_capture``. The fault campaign
+       (failing, listed as a known issue). The fault campaign
        ``test_fault_campaign_a`` to ``test_fault_campaign_e``: twenty
        injections and one kept case, every one recovered, worst 9,612 cycles,
        no hang.
@@ -173,8 +185,11 @@ The findings of the first review are listed below.
      - ``test_mlse::test_mlse_mode_switch`` (7 valid-low cycles, 1 or 13
        words dropped, none repeated) and the seam proof ``nt_dec_seam`` (order,
        no repeat and the path of every valid word for any sequence of modes,
-       at 4 symbols). Adaptation of the inactive tap is built and documented
-       but not yet covered by a committed test.
+       at 4 symbols). ``test_adapt::test_adapt_converge_m3`` (DFE mode) and
+       ``test_adapt::test_adapt_converge_mlse`` (MLSE mode) check h1 and a,
+       the active and the inactive tap, against the first post-cursor. Both
+       are listed as known issues for the h1 check, because c(m+1) and h1
+       share the first post-cursor at almost no MSE cost on the test channel.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
@@ -191,7 +206,9 @@ The findings of the first review are listed below.
        armed only by an MSE window at or below ``GUARD.MSE_LIMIT``, stays quiet
        while an acquiring lane is above the limit and fires on a signal cut to a
        quarter. The guard part with the sequencer running is not yet covered by
-       a committed test.
+       a committed test. The campaign's forced tap divergence reaches only the
+       top-level live-bank net, so it does not exercise the guard's level and
+       clamp checks.
    * - DR-13
      - The required runs come to about 665,000 full-size cycles, 3.5 to 12
        minutes serially before the build, and mutants and coverage at full size
@@ -203,8 +220,8 @@ The findings of the first review are listed below.
        builds, and the mutants, formal, lint and elab run beside the tests.
      - Simulation speed and CI wall time recorded in the README, step times
        in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
-       150 to 490 cycles per second, well below the assumed figure, which is
-       a known issue.
+       170 to 830 cycles per second per test case (``make test`` log), well
+       below the assumed figure, which is a known issue.
 
 The cases of the second reading are listed below.
 
@@ -288,8 +305,10 @@ Faults found by the tests after the review changed the design as listed below.
      - Any step that changes a tap, h1, a or a level restarts the window, as
        a commit does, so every window holds only words of the set in force.
        VGA-only steps leave the window running.
-     - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode, and the model check
-       ``test_adapt_loops`` against the MMSE margin.
+     - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode, each MSE within the
+       MMSE margin (the m = 3 case fails only its h1 check, listed as a known
+       issue), and the model check ``test_adapt_loops`` against the MMSE
+       margin.
    * - DR-19
      - The reset set matched the near-end loopback. On the reference 25 dB
        channel the outer levels were never decided and stayed at +/-504, and
@@ -299,5 +318,7 @@ Faults found by the tests after the review changed the design as listed below.
      - The reset set is the long-reach preset, the rounded double-precision
        MMSE set of the 25 dB channel class. A host that uses the near-end
        loopback commits the loopback set first.
-     - ``test_reset_preset`` (model) and ``test_apb::test_apb_reset_values``;
-       the cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm.
+     - ``test_reset_preset`` (model) and ``test_apb::test_apb_reset_values``.
+       The cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm come
+       up within 20,000 cycles with no host commit and fail only their host
+       SER check (listed as known issues).
