@@ -19,7 +19,7 @@ double-precision receiver with the lane's tap counts gives the reference SER of
 the accuracy target. A fixed-point copy of the FFE and the sequence detector
 measures the SER of every branch-metric scale S and width W.
 
-The models are NumPy classes in ``dv/model``.
+The models are NumPy classes in ``dv/model``, held in the files below.
 
 .. table:: Model files
 
@@ -410,9 +410,9 @@ Measured lane figures
 
 The full-size ``nt_top`` was run against these models by the closed-loop and
 accuracy tests of the Nitre-DSP Verification Plan. The SER figures below were
-measured by ``NT_BUILD=<build> python dv/run.py top -k test_ser --no-build -j 1``
-over 2,000,000 symbols per mode, with the ADC phase fixed at PI code 38 and
-the CDR off.
+measured by ``test_ser::test_ser_dfe`` and ``test_ser::test_ser_mlse``, run one
+at a time, over 2,000,000 symbols per mode, with the ADC phase fixed at PI code
+38 and the CDR off.
 
 .. table:: Lane SER against the double-precision receiver (``test_ser``)
 

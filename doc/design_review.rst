@@ -218,7 +218,8 @@ The findings of the first review are listed below.
        process, longest first, so the longest case and not the longest module
        sets the test time. Coverage is measured in the same run on coverage
        builds, and the mutants, formal, lint and elab run beside the tests.
-     - Simulation speed and CI wall time recorded in the README, step times
+     - Simulation speed and CI wall time recorded in the measured results of
+       the Nitre-DSP README, step times
        in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
        170 to 830 cycles per second per test case (``make test`` log), well
        below the assumed figure, which is a known issue.

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. dec.rst : decoder unit nt_dec
+.. ============================================================================
+
 ===========================
 nt_dec Decoder
 ===========================

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. ffe.rst : feed-forward equalizer unit nt_ffe
+.. ============================================================================
+
 ========================================
 Feed-Forward Equalizer Microarchitecture
 ========================================
@@ -24,8 +28,8 @@ later work phase by phase.
 Ports
 =====
 
-The ports are those of the specification. ``N_SYM`` must be a multiple of the
-phase group of 16, so 16, 32 and 160 are legal.
+The ports are those of the specification and are listed below. ``N_SYM``
+must be a multiple of the phase group of 16, so 16, 32 and 160 are legal.
 
 .. table:: Ports
 
@@ -89,7 +93,7 @@ Partial-product rows
 --------------------
 
 Every phase sums 73 rows of 23 bits modulo 2^23. The exact sum fits in 22 bits,
-so the modular sum is exact.
+so the modular sum is exact. The rows of one phase are listed below.
 
 .. table:: Rows of one phase
 
@@ -130,9 +134,9 @@ Reduction
 Each 3:2 compressor works on whole lane vectors. The sum row is a ^ b ^ c and
 the carry row is maj(a, b, c) shifted left by one, with bit 0 of every lane
 cleared. The clear drops the carry out of bit 22 of each lane, which is the
-modular sum of one phase, and keeps it out of the next phase. Each level turns every triple into
-two rows and moves the remaining rows down, so 73 rows take 10 levels (73, 49,
-33, 22, 15, 10, 7, 5, 4, 3, 2).
+modular sum of one phase, and keeps it out of the next phase. Each level turns
+every triple into two rows and moves the remaining rows down, so 73 rows take
+10 levels (73, 49, 33, 22, 15, 10, 7, 5, 4, 3, 2).
 
 Rounding
 --------
@@ -161,7 +165,9 @@ the ``LEVELS_FIRST`` constant of ``nt_ffe`` and can be moved without changing
 the latency. The lane vectors are wiring only, so the netlist holds the same
 per-phase select muxes and compressors as a phase-by-phase description.
 
-Stages 2 and 3 are computed inside their clocked blocks. A simulator that
-allows writes to every signal (as cocotb builds do) would otherwise evaluate
-these stages again on every input change, several times per clock cycle. Each digit register drives the muxes of 24 phases across
-12 bits, so the digit fan-out is left to buffering in layout.
+Each digit register drives the muxes of 24 phases across 12 bits, and the
+digit fan-out is left to buffering in layout.
+
+Stages 2 and 3 are computed inside their clocked blocks, because a simulator
+that allows writes to every signal (as cocotb builds do) would otherwise
+evaluate them again on every input change, several times per clock cycle.

@@ -41,7 +41,7 @@ Ports
 =====
 
 The ports are listed below. ``N_SYM`` (default 160) must be a multiple of
-``SEG`` (default 8), and at least 2.
+``SEG`` (default 8) and hold at least two segments.
 
 .. table:: nt_lbdfe ports
 
@@ -201,5 +201,6 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_err_keeps_sign``      nt_lbdfe_err     saturation keeps the sign of the error
    ========================  ===============  ======================================================
 
-Equality of the decisions with the serial DFE needs a reference model and is
-outside these assertions.
+Equality of the decisions and errors with the serial DFE needs a reference,
+so it is asserted in the unit testbench of ``test_lbdfe``, which carries a
+serial DFE beside the unit, and proved at 16 symbols by ``nt_lbdfe_eq``.

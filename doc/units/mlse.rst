@@ -15,8 +15,7 @@ Design
 every word in blocks of ``BLK`` symbols, each from a window made of the
 previous block, the block itself and the next block. The decision rule, the
 tree order and every tie-break are those of the Nitre-DSP Lane Interface
-Specification, section Sequence detector. This document gives the structure,
-the pipeline and the choices that the specification leaves to the unit.
+Specification, section Sequence detector.
 
 The unit is built from the modules below. Each module is placed once and
 covers the whole word, so its logic is a set of loops over the blocks or the
@@ -103,8 +102,7 @@ sets without further logic.
 
 The branch metric saturates as soon as the scaled distance exceeds the
 largest root whose square is below 2^W, so only a few bits are squared. The
-metric widths follow ``nt_pkg::BM_SHIFT`` and ``nt_pkg::BM_W``. The table below
-gives them for W = ``BM_W``.
+metric widths follow ``nt_pkg::BM_SHIFT`` and ``nt_pkg::BM_W``. The table below gives them for W = ``BM_W``.
 
 .. table:: Metric widths
 
@@ -173,9 +171,9 @@ The valid pipeline, the mode pipeline and the warm-up carry are reset, and
 captured from ``i_coef_next`` in every cycle, reset included, so a valid word
 in the first cycle after reset is scored with the set presented in the last
 reset cycle. The metric, matrix, argmin and decision registers have no reset
-and never reach ``o_valid`` or the carry while their word is not valid. A reset in mid-traffic
-drops every word in the pipeline, and the first valid word after the reset
-starts from a zero warm-up.
+and never reach ``o_valid`` or the carry while their word is not valid. A
+reset in mid-traffic drops every word in the pipeline, and the first valid word
+after the reset starts from a zero warm-up.
 
 Assertions
 ==========

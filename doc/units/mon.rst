@@ -20,8 +20,7 @@ a parallel generator (``nt_mon_lfsr``) that produces all 320 bits of a word in
 one cycle, and counts the bits and words that differ from the prediction.
 
 The unit also contains the error-burst histogram (``nt_mon_burst``), the SNR
-estimate (``nt_mon_snr``) and the eye scanner (``nt_mon_eye``), described in
-their own sections.
+estimate (``nt_mon_snr``) and the eye scanner (``nt_mon_eye``).
 
 Ports
 =====
@@ -62,38 +61,24 @@ recurrences s(n) = s(n-15) xor s(n-14) and s(n) = s(n-31) xor s(n-28).
 PRBS checker rules
 ==================
 
-Each valid word is compared with the word predicted from the state with the
-pattern of ``i_pattern`` in the same cycle. A word is clean when all its bits
-match the prediction and erroneous otherwise. The checker keeps a seed flag, a
-clean-word count C while unlocked, and a window position and an erroneous-word
-count E while locked. In every cycle the first of the following rules that
-applies is used:
+The checker follows the PRBS checker rules of the Nitre-DSP Lane Interface
+Specification, section Monitors, for seeding, lock, loss of lock and counting.
+The register fields of those rules reach the unit as the ports below.
 
-1. ``i_enable`` low or ``i_reseed`` high. The checker becomes unseeded and
-   unlocked, and C, the window position and E are cleared. The word of the
-   cycle is ignored and not counted, and no loss-of-lock pulse is given.
-2. ``i_valid`` low. Nothing changes.
-3. Unlocked. The state is loaded with the last 31 received bits of the word.
-   The checker becomes seeded, unless the bits that the pattern uses (the last
-   15 for PRBS-15, all 31 for PRBS-31) are all zero, in which case it becomes
-   unseeded. If it was seeded before the word and the word is clean, C rises by
-   one, and when C reaches 4 the lock is set and C, the window position and E
-   are cleared. Otherwise C is cleared. Nothing is counted.
-4. Locked. The word is counted (section `Error counters`_). With E' = E + 1 for
-   an erroneous word and E' = E otherwise, E' > ``i_limit`` clears the lock,
-   gives a loss-of-lock pulse and loads the state and the seed flag from the
-   word as in rule 3, with C = 0. Otherwise the state takes the last 31
-   predicted bits, E takes E', and after the 16th word of the window the
-   window restarts with E = 0.
+.. table:: Register fields of the checker rules
 
-After a reset, an enable or a reseed the first valid word seeds the checker,
-the next four valid words must all be clean, the lock is set by the fifth, and
-counting starts with the sixth. An error while unlocked reseeds the checker
-from that word at once. The word that causes a loss of lock is counted. With
-``i_limit`` = 15 a loss of lock needs all 16 words of a window to be
-erroneous. An all-zero stream never locks the checker, because a zero seed is
-refused. A change of ``i_pattern`` while locked normally leads
-to a loss of lock and a new seed with the new pattern.
+   ======================  ===============
+   Field                   Port
+   ======================  ===============
+   ``CTRL.CHK_EN``         ``i_enable``
+   ``CTRL.CHK_PAT``        ``i_pattern``
+   ``CMD.CHK_RESEED``      ``i_reseed``
+   ``CHK_CTRL.LIMIT``      ``i_limit``
+   ``CMD.CLR_CNT``         ``i_clr``
+   ======================  ===============
+
+A word is valid when ``i_valid`` is high, and the lock of the rules is
+``o_lock``.
 
 Timing
 ======
@@ -269,10 +254,10 @@ in its cycles. At the end of the window the count is stored in ``EYE[b]``, so
 
 A cycle with ``i_enable`` low or ``i_clr`` high restarts the scan. The window in
 progress is dropped, the word of that cycle is not counted, and the next
-enabled cycle starts a window on bin 0. ``i_enable`` low keeps the stored counts, and a
-window that ended before the cycle is still stored. ``i_clr`` in cycle c also
-clears every stored count at the end of cycle c, and a window that ended in
-cycle c or earlier but is not yet stored is dropped.
+enabled cycle starts a window on bin 0. ``i_enable`` low keeps the stored
+counts, and a window that ended before the cycle is still stored. ``i_clr`` in
+cycle c also clears every stored count at the end of cycle c, and a window that
+ended in cycle c or earlier but is not yet stored is dropped.
 
 A count is at most N_SYM 2^19 (83,886,080 at full size), so it never saturates.
 The counts are held in 27 bits at full size and read as 32-bit values with

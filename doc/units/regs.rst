@@ -16,9 +16,7 @@ map, the interrupt status and enables, the shadow and committed coefficient
 banks, and the read path to the status, banks, slices and monitor tables owned
 by other units. The register map, the access types and the bank layout are
 those of the Nitre-DSP Lane Interface Specification, sections APB4, Interrupt,
-Banks, Requests that meet and Register map. This document gives the structure,
-the cycle in which every access acts and the choices that the specification
-leaves to the unit.
+Banks, Requests that meet and Register map.
 
 The unit is built from three modules:
 
@@ -89,7 +87,8 @@ Access timing
 Let the setup phase of an access be in cycle t - 1 and its access phase in
 cycle t. The unit has no wait states, so every access phase lasts one cycle.
 Every write acts at the end of cycle t, including the commands and slice
-writes, so an access that starts in cycle t + 1 already sees its effect.
+writes, so an access that starts in cycle t + 1 already sees its effect. The
+effect of each kind of access is listed below.
 
 .. table:: Effect of an access with its access phase in cycle t
 
@@ -111,11 +110,11 @@ are all zero changes nothing and gets no error.
 
 ``o_pready`` is a register that reset clears and the first clock edge with
 ``i_rst_n`` high sets, so it is low in every reset cycle and high from the
-first cycle after reset. The read capture has no reset, so an access
-whose setup phase falls in the last reset cycle completes in the first cycle
-after reset with the reset values of the registers. An access phase that meets
-a reset cycle is stretched, and it keeps its captured data until
-``o_pready`` rises.
+first cycle after reset. The read capture has no reset, so an access whose
+setup phase falls in the last reset cycle completes in the first cycle after
+reset with the reset values of the registers. An access phase that meets a
+reset cycle is stretched, and it keeps its captured data until ``o_pready``
+rises.
 
 Commit
 ======
@@ -135,7 +134,8 @@ The shadow bank cannot change between the write and the commit, because the
 next access phase is in cycle t + 2 at the earliest and a SHADOW write acts at
 the end of its access phase. A held commit applied in cycle t + 2 therefore
 copies the shadow bank of cycle t + 1, and a SHADOW write in that access phase
-lands in the shadow bank only.
+lands in the shadow bank only. The cycles of a commit that meets a restore are
+listed below.
 
 .. table:: Commit meeting a restore (CMD.COMMIT access phase in cycle t)
 
@@ -162,10 +162,10 @@ strobed and the gain when lane 2 or 3 is strobed. A field that is not written
 keeps its hardware update of that cycle. Slice registers with an index of
 ``N_SLICE`` or above are unmapped in reduced configurations.
 
-Choices left open by the specification
-======================================
+Register map details
+====================
 
-The map leaves the points below open, and the unit decides them as stated.
+The unit implements the register map with the details below.
 
 .. table:: Decided behaviour
 

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. rxfe.rst : receive front end unit nt_rxfe
+.. ============================================================================
+
 ===================================
 Receive Front End Microarchitecture
 ===================================
@@ -11,6 +15,7 @@ Design
 with the offset and gain of its ADC slice, and passes the word with its valid
 bit and coefficient set to ``nt_ffe``. It also counts rail samples, runs signal
 detect and holds and adapts the slice banks. The datapath latency is 3 cycles.
+The RTL is held in the files below.
 
 .. table:: Source files
 
@@ -135,9 +140,8 @@ listed below in order of priority.
    ====================  ==========================================================
 
 Capture and promote act independently of the live-bank updates in the same
-cycle and read the values held before the clock edge.
-An adaptation step or re-centering of slice s is an update of the lowest
-priority. It is applied only when none of the events above changes the live
+cycle and read the values held before the clock edge. An adaptation step or
+re-centering of slice s is an update of the lowest priority. It is applied only when none of the events above changes the live
 copy of slice s in that cycle.
 
 The offset and the gain are written separately. ``i_slice_we_ofs`` writes the
@@ -262,5 +266,6 @@ Snapshots and host writes
 Capture, promote, restore, fallback and host writes act on the banks as
 described in section Slice banks, and the adaptation changes only the live
 copies. A host write of a field of slice s in a step or re-centering cycle
-replaces the update of that field of slice s. The other slices are updated as usual, and a re-centering
-in that cycle uses the gain of slice s held before the write.
+replaces the update of that field of slice s. The other slices are updated as
+usual, and a re-centering in that cycle uses the gain of slice s held before
+the write.

@@ -1,3 +1,7 @@
+.. ============================================================================
+.. tx.rst : transmit path unit nt_tx
+.. ============================================================================
+
 ===========================
 nt_tx Transmit Path
 ===========================
