@@ -203,4 +203,5 @@ The modules carry the concurrent assertions below, which run in Verilator with
 
 Equality of the decisions and errors with the serial DFE needs a reference,
 so it is asserted in the unit testbench of ``test_lbdfe``, which carries a
-serial DFE beside the unit, and proved at 16 symbols by ``nt_lbdfe_eq``.
+serial DFE beside the unit, and checked at 16 symbols by the bounded proof
+``nt_lbdfe_eq`` (depth 10, five words).
