@@ -57,8 +57,9 @@ The findings of the first review are listed below.
        because the tail step and the expansion kept less than 300 ps of
        slack with them.
      - ``test_latency::test_latency_per_symbol`` (MLSE mode, 21 cycles worst
-       symbol, the same table after three resets). ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks,
-       +1,289.0 ps worst slack at the slow corner before placement.
+       symbol, the same table after three resets).
+       ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks, +1,289.0 ps
+       worst slack at the slow corner before placement.
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric
@@ -187,9 +188,11 @@ The findings of the first review are listed below.
        no repeat and the path of every valid word for any sequence of modes,
        at 4 symbols). ``test_adapt::test_adapt_converge_m3`` (DFE mode) and
        ``test_adapt::test_adapt_converge_mlse`` (MLSE mode) check h1 and a,
-       the active and the inactive tap, against the first post-cursor. Both
-       are listed as known issues for the h1 check, because c(m+1) and h1
-       share the first post-cursor at almost no MSE cost on the test channel.
+       the active and the inactive tap, against the first post-cursor. The
+       DFE case fails its h1 check and the MLSE case passes or fails it with
+       the cycle alignment (both listed as known issues), because c(m+1) and
+       h1 share the first post-cursor at almost no MSE cost on the test
+       channel.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
