@@ -1,3 +1,7 @@
+.. ============================================================================
+.. interface.rst : lane interface specification
+.. ============================================================================
+
 ======================================
 Nitre-DSP Lane Interface Specification
 ======================================
@@ -111,7 +115,7 @@ port is synchronous to ``i_clk``. The ports are listed below.
    ``o_dac_data``    out  1120   0          160 DAC codes, signed 7-bit, code i in [7i+6:7i]
    ``o_pi_code``     out  7      0          interpolator code, 64 steps per UI, modulo 128
    ``o_vga_code``    out  6      32         VGA code of the live set
-   ``o_ctle_code``   out  4      0          CTLE code of the live set
+   ``o_ctle_code``   out  4      8          CTLE code of the live set
    ``i_tx_data``     in   320    --         host transmit bits, symbol i in [2i+1:2i]
    ``i_tx_valid``    in   1      --         host transmit word valid
    ``o_tx_ready``    out  1      0          transmit word accepted when valid and ready
@@ -410,7 +414,7 @@ not see it. A forced command must keep the rules of the sequencer's own
 commands: at most one per cycle, and no restore or fallback in the cycle after
 a restore or fallback. A forced step acts on the live bank as stated in the
 Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
-``nt_adapt_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
+``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
 VGA code), and ``step_up`` and ``step_down`` must not both be set for one
 coefficient. A step request in a cycle with a commit, restore or fallback is
 dropped. A deposited counter saturates at 2^32 - 1 as stated for it.
@@ -675,7 +679,7 @@ Frequency acquisition
 
 A loop that slips through whole UIs cannot rely on its integrator to pull in,
 because the vote averaged over a slipped UI is not zero on a real channel (about
--7.5 per word on the reference channel of the Channel Model document, so that
+-7.5 per word on the reference channel of the Channel and Receiver Models document, so that
 the integrator walks the same way at either sign of offset). While the loop
 acquires, a slip detector finds the direction of each slip and steps the
 integrator against it.
@@ -937,7 +941,7 @@ applies is used:
 1. ``CTRL.CHK_EN`` low or ``CMD.CHK_RESEED`` high. The checker becomes unseeded and
    unlocked, and C, the window position and E are cleared. The word of the
    cycle is ignored and not counted, and no loss-of-lock pulse is given.
-2. ``i_valid`` low. Nothing changes.
+2. The host word is not valid. Nothing changes.
 3. Unlocked. The state is loaded with the last 31 received bits of the word.
    The checker becomes seeded, unless the bits that the pattern uses (the last
    15 for PRBS-15, all 31 for PRBS-31) are all zero, in which case it becomes
@@ -945,7 +949,7 @@ applies is used:
    one, and when C reaches 4 the lock is set and C, the window position and E
    are cleared. Otherwise C is cleared. Nothing is counted.
 4. Locked. The word is counted (see below). With E' = E + 1 for
-   an erroneous word and E' = E otherwise, E' > ``CHK_LIMIT`` clears the lock,
+   an erroneous word and E' = E otherwise, E' > ``CHK_CTRL.LIMIT`` clears the lock,
    gives a loss-of-lock pulse and loads the state and the seed flag from the
    word as in rule 3, with C = 0. Otherwise the state takes the last 31
    predicted bits, E takes E', and after the 16th word of the window the
@@ -955,7 +959,7 @@ After a reset, an enable or a reseed the first valid word seeds the checker,
 the next four valid words must all be clean, the lock is set by the fifth, and
 counting starts with the sixth. An error while unlocked reseeds the checker
 from that word at once. The word that causes a loss of lock is counted. With
-``CHK_LIMIT`` = 15 a loss of lock needs all 16 words of a window to be
+``CHK_CTRL.LIMIT`` = 15 a loss of lock needs all 16 words of a window to be
 erroneous. An all-zero stream never locks the checker, because a zero seed is
 refused. A change of ``CTRL.CHK_PAT`` while locked normally leads
 to a loss of lock and a new seed with the new pattern.
@@ -1081,6 +1085,8 @@ The fields of the control and status registers are listed below.
    14     EYE_EN              eye scanner enable
    =====  ==================  ==========================================================
 
+The command bits are listed below.
+
 .. table:: CMD (0x008, WO)
 
    =====  ==================  ==========================================================
@@ -1091,6 +1097,8 @@ The fields of the control and status registers are listed below.
    2      CLR_CNT             clear every event counter and histogram
    3      CHK_RESEED          reseed the PRBS checker
    =====  ==================  ==========================================================
+
+The status fields are listed below.
 
 .. table:: STATUS (0x00C, RO)
 
@@ -1105,6 +1113,8 @@ The fields of the control and status registers are listed below.
    5      DIVERGED            divergence guard flag
    11:8   SEQ_STATE           sequencer state
    =====  ==================  ==========================================================
+
+The interrupt sources are listed below.
 
 .. table:: INT_STATUS (0x010, W1C) and INT_ENABLE (0x014, RW), reset 0
 
@@ -1124,6 +1134,8 @@ The fields of the control and status registers are listed below.
    10     ADC_SAT             ADC samples at a rail
    =====  ==================  ==========================================================
 
+The transmit FIR fields are listed below.
+
 .. table:: TX_FIR (0x018, RW)
 
    =====  ==================  =======  =============================================
@@ -1134,6 +1146,8 @@ The fields of the control and status registers are listed below.
    21:16  POST1               0        first post-cursor tap, s6
    29:24  POST2               0        second post-cursor tap, s6
    =====  ==================  =======  =============================================
+
+The signal-detect fields are listed below.
 
 .. table:: SIGDET (0x01C, RW)
 

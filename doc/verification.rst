@@ -1,3 +1,7 @@
+.. ============================================================================
+.. verification.rst : test plan and reference model
+.. ============================================================================
+
 =====================================
 Nitre-DSP Verification Plan
 =====================================

@@ -142,7 +142,13 @@ def known_failures():
     match = re.search(r"^## Known issues\n(.*?)(^## |\Z)", text, re.S | re.M)
     if not match:
         return set()
-    return set(re.findall(r"`(test_\w+::test_\w+)`", match.group(1)))
+    # Only the names that open an item, before its reason, are failing tests,
+    # so a passing test named inside a reason stays checked.
+    names = set()
+    for item in re.split(r"^- ", match.group(1), flags=re.M)[1:]:
+        head = item.split("`:", 1)[0]
+        names.update(re.findall(r"`(test_\w+::test_\w+)", head))
+    return names
 
 
 # -----------------------------------------------------------------------------

@@ -102,6 +102,7 @@ CONTROL_RESET = {
     "SEQ_CTRL":     0x00000004,
     "MON_CTRL":     0x00000406,
     "CHK_CTRL":     0x00000004,
+    "SLICE_CTRL":   0x00000000,
 }
 
 FIELD_GROUP = {"INT_ENABLE": "INT"}
@@ -135,10 +136,7 @@ def field_union(regs, group):
 
 
 def register_table(regs=None):
-    """Every register of the map with its access, reset and field mask.
-
-    SLICE_CTRL is left out: the specification gives it no fields.
-    """
+    """Every register of the map with its access, reset and field mask."""
     from nt_ref import BANK_MASKS, RESET_SET
 
     regs = regs or RegMap()
@@ -181,6 +179,4 @@ def register_table(regs=None):
 
 def mapped_addresses(regs=None):
     regs = regs or RegMap()
-    addresses = {register.addr for register in register_table(regs)}
-    addresses.add(regs.addr("SLICE_CTRL"))
-    return addresses
+    return {register.addr for register in register_table(regs)}

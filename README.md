@@ -217,12 +217,12 @@ Failing tests:
   and the levels shrink together by about 8 % in 100,000 cycles and leave the
   test plan's tap bound. The phase stays within 3.8 steps and no symbol error
   occurs.
-- `test_adapt::test_adapt_converge_m3`: the MSE is at 0.69 of the margin, but
+- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`
+  (the latter passes or fails with the cycle alignment): the MSE is at 0.69 of the margin, but
   the check of h1 against the MMSE first post-cursor fails (30 against
   19.5 +/- 2.8) because c(m+1) and h1 trade the first post-cursor at almost
   no MSE cost on the test channel (0.045 dB), so the split has no unique
-  solution. `test_adapt::test_adapt_converge_mlse` carries the same check and
-  passes or fails with the cycle alignment.
+  solution.
 - `test_seq::test_seq_streak_fallback`: on the merged design four restores
   occur without the expected fallback. It passed before the reset preset,
   whose loopback-set commit moves the run by about 60 cycles in a bench whose
