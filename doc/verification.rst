@@ -455,9 +455,8 @@ a model count of zero fails the test.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with the commands
-``NT_BUILD=<build> python dv/run.py top -k test_cdr_loop --no-build -j 1`` and
-likewise ``-k test_ser``, and with ``make cdr-sweep``. The lock cycle is
+The results below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in each table) and by ``make cdr-sweep``. The lock cycle is
 counted from ``CTRL.CDR_EN``.
 
 .. table:: Clock recovery results (``test_cdr_loop``)
@@ -654,10 +653,9 @@ also apply.
 Results
 -------
 
-The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k <module> --no-build``, which runs every test case as
-its own simulation and writes its figures to a JSON file in the case's run
-folder. Cycles are counted from the end of reset.
+The figures below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in each table), which runs every test case as its own
+simulation and writes its figures to a JSON file in the case's run folder. Cycles are counted from the end of reset.
 
 .. table:: Cold-start results (``test_cold_start``)
 
@@ -831,9 +829,9 @@ need. That meeting is tested with a commit held behind a restore instead.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k <module> --no-build -j 3``, which runs every test
-case as its own simulation. The seven modules simulated about 50,000 cycles in
+The results below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in the table), which runs every test case as its own
+simulation. The seven modules simulated about 50,000 cycles in
 about 2 minutes of test time, the longest case being
 ``test_eye::test_eye_full_scans`` with 5,630 cycles.
 
@@ -848,9 +846,7 @@ about 2 minutes of test time, the longest case being
    test_irq (all twelve)                         pass    --
    test_meetings (all 22)                        pass    --
    test_snapshot::test_promote_after_commit      pass    --
-   test_snapshot::test_snapshot_readback         fail    the assertion ``a_lastgood_hold`` of
-                                                         ``nt_adapt`` stops the simulation at the
-                                                         fallback, which now loads last-good
+   test_snapshot::test_snapshot_readback         pass    --
    test_counters (all four)                      pass    --
    ============================================  ======  ===============================================
 
@@ -898,7 +894,7 @@ return (Verilator 5.052 counts no hit on them, as a four-line function called
 wrong. The target fails on a figure below its target, a cover point not hit,
 an exclusion row that matches no point, a test case without its coverage file,
 a missing coverage report or a line of one that cannot be parsed. A cover point
-that the README's known-issues list names as ``cover:NAME``, with the reason it
+that the known issues of the Nitre-DSP README name as ``cover:NAME``, with the reason it
 is not hit, is reported as KNOWN instead, in the same way as a known failing
 test, and a listed name that matches no cover point fails the target.
 
@@ -970,7 +966,7 @@ that run.
 The three cover points not hit are the sequencer transitions STAGE0 to STAGE0
 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS, because no top-level
 test yet drives a divergence inside the staged adaptation or a loss of signal
-in its second stage. They are listed in the README's known issues, so the
+in its second stage. They are listed in the known issues of the Nitre-DSP README, so the
 target reports them as KNOWN.
 
 Fault recovery tests
@@ -1130,9 +1126,8 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_fault --no-build -j 3`` on a shared machine
-(``make fault-campaign`` runs the campaign modules alone). Cycles count from
+The results below were measured on the full-size ``nt_top`` by ``make test``
+on a shared machine (``make fault-campaign`` runs the campaign modules alone). Cycles count from
 the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
 the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
 recovery is counted from the last faulted cycle.
