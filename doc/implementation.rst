@@ -57,6 +57,21 @@ layout runs below add the wires, the clock tree and the hold repair.
 given size. Each run leaves its netlist, cell statistics, timing report, peak
 memory and run time in ``build/syn``, and ``syn/table.py`` prints the table.
 
+A unit that needs more memory in one run than a shared machine leaves is split
+at its module boundaries (``make synth UNIT=<unit> SPLIT=split``). Every run of
+a split unit elaborates the whole unit with its hierarchy, keeps one module,
+leaves the submodules of that module as boxes and maps it with the script
+above. OpenSTA then links the module netlists and times the unit as one
+design, so the paths across module boundaries are timed as in a flat run.
+Logic is not optimized across a boundary, which costs cells but hides no path.
+
+``make synth-link`` times the full-size top level. It links the netlist of the
+top level's own logic with the full-size netlists of all units and times them
+as one design. The constraints then apply at the ports of the top level only,
+and every path between units is timed from flop to flop with its actual
+drivers and loads. Note that each unit was mapped on its own, with its port
+nets sized for a BUFx2 driver and a 2 fF load.
+
 Results
 -------
 
