@@ -57,7 +57,8 @@ module nt_regs_apb
   end
 
   // Ready rises at the edge that ends reset, so an access phase can complete
-  // in the first cycle after it.
+  // in the first cycle after it. The reset input gates it so that an access
+  // phase in the first reset cycle is held rather than taken.
   logic ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -68,7 +69,7 @@ module nt_regs_apb
     end
   end
 
-  assign o_pready = ready_r;
+  assign o_pready = ready_r && i_rst_n;
 
   // ===========================================================================
   // Setup-phase capture
@@ -118,7 +119,7 @@ module nt_regs_apb
   // ===========================================================================
 `ifndef SYNTHESIS
   a_pready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
 
   a_pready_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access && $past(i_rst_n) |-> o_pready);
