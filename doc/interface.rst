@@ -82,6 +82,14 @@ of one clock domain alone is met by this one reset. While ``i_rst_n`` is low:
 - ``o_tx_ready`` and ``o_pready`` are low, so no transfer is accepted;
 - ``o_rx_valid``, ``o_link_up`` and ``o_irq`` are low.
 
+These six outputs are gated by ``i_rst_n``, so they are low from the first
+cycle with ``i_rst_n`` low. Every other output takes its reset value at the
+first rising edge with ``i_rst_n`` low. An APB access phase presented while
+``i_rst_n`` is low is abandoned. If the requester still presents it in the
+first cycle after reset, it completes there with ``o_pslverr`` high,
+``o_prdata`` zero and no write. A setup phase in the last reset cycle is
+followed by a normal access phase, which sees the register values after reset.
+
 Reset ends at the first rising edge of ``i_clk`` at which ``i_rst_n`` is high.
 The ADC word presented in the cycle before that edge is the first valid receive
 word. ``o_tx_ready`` and ``o_pready`` are high from the cycle after that edge,

@@ -75,16 +75,17 @@ module nt_regs_apb
   // Setup-phase capture
   // ===========================================================================
   // The address, the register value and the response are captured at the end
-  // of the setup phase, so the access phase starts from flops. The capture has
-  // no reset, so a setup phase in the last reset cycle still returns the
-  // post-reset values, and a response is held while reset stretches an access.
+  // of the setup phase, so the access phase starts from flops. A setup phase in
+  // the last reset cycle therefore returns the post-reset values. An access
+  // phase presented in reset is abandoned: it ends with an error and no write
+  // if the requester still holds it after the reset.
   always_comb begin
     if (setup) begin
       read_nxt  = !i_pwrite && !error;
       error_nxt = error;
-    end else if (access && !o_pready) begin
-      read_nxt  = read_r;
-      error_nxt = error_r;
+    end else if (access && !i_rst_n) begin
+      read_nxt  = 1'b0;
+      error_nxt = 1'b1;
     end else begin
       read_nxt  = 1'b0;
       error_nxt = 1'b0;
@@ -100,8 +101,8 @@ module nt_regs_apb
     end
   end
 
-  assign o_prdata = read_r ? data_r : '0;
-  assign o_pslverr = error_r;
+  assign o_prdata = read_r && i_rst_n ? data_r : '0;
+  assign o_pslverr = error_r && access;
 
   // ===========================================================================
   // Write of the access phase

@@ -76,6 +76,8 @@ module nt_top
   logic          [             1:0]   seq_adapt_stage;
   logic                               seq_slice_adapt_en;
   logic                               seq_link_up;
+  logic                               host_valid;
+  logic                               irq;
   logic          [ SEQ_STATE_W-1:0]   seq_state;
   logic          [ SEQ_COUNT_W-1:0]   seq_rollbacks;
   logic          [ SEQ_COUNT_W-1:0]   seq_fallbacks;
@@ -151,7 +153,7 @@ module nt_top
       .o_prdata          (o_prdata),
       .o_pready          (o_pready),
       .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
+      .o_irq             (irq),
       .o_cfg             (cfg),
       .o_cmd             (cmd),
       .i_sts             (sts),
@@ -253,7 +255,9 @@ module nt_top
       .o_link_event     (seq_link_event)
   );
 
-  assign o_link_up = seq_link_up;
+  // The status outputs are low from the first reset cycle, ahead of their flops
+  assign o_link_up = seq_link_up && i_rst_n;
+  assign o_irq     = irq && i_rst_n;
 
   // ===========================================================================
   // Transmit path
@@ -378,9 +382,11 @@ module nt_top
       .i_invert     (cfg.ctrl.rx_invert),
       .i_precode    (cfg.ctrl.rx_precode),
       .o_bits       (o_rx_data),
-      .o_valid      (o_rx_valid),
+      .o_valid      (host_valid),
       .o_seam       ()
   );
+
+  assign o_rx_valid = host_valid && i_rst_n;
 
   // ===========================================================================
   // Clock recovery
@@ -424,7 +430,7 @@ module nt_top
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_bits      (o_rx_data),
-      .i_valid     (o_rx_valid),
+      .i_valid     (host_valid),
       .i_enable    (cfg.ctrl.chk_en),
       .i_pattern   (cfg.ctrl.chk_pat),
       .i_limit     (cfg.chk_limit),
@@ -505,7 +511,7 @@ module nt_top
 `ifndef SYNTHESIS
   // Host receive valid never rises in reset
   a_rx_valid_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_valid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_valid && !o_link_up && !o_irq);
 
   // The PI code moves at most one step per cycle
   a_pi_step :
