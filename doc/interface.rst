@@ -82,7 +82,7 @@ of one clock domain alone is met by this one reset. While ``i_rst_n`` is low:
 - ``o_tx_ready`` and ``o_pready`` are low, so no transfer is accepted;
 - ``o_rx_valid``, ``o_link_up`` and ``o_irq`` are low.
 
-These six outputs are gated by ``i_rst_n``, so they are low from the first
+These five outputs are gated by ``i_rst_n``, so they are low from the first
 cycle with ``i_rst_n`` low. Every other output takes its reset value at the
 first rising edge with ``i_rst_n`` low. An APB access phase presented while
 ``i_rst_n`` is low is abandoned. If the requester still presents it in the
