@@ -92,6 +92,7 @@ UNIT      ?=
 PARAMS    ?=
 BOXES     ?=
 SPLIT     ?=
+THROUGH   ?=
 SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))
 SYN_ENV    = NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" \
              NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)"
@@ -142,7 +143,7 @@ synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)
 	$(SYN_ENV) NT_OUT=$(SYN_OUT) $(SYN_TIME) $(SYN_OUT)/usage.txt \
 	  yosys -q -l $(SYN_OUT)/yosys.log -c syn/synth.tcl
-	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_THROUGH="$(THROUGH)" \
 	  $(SYN_TIME) $(SYN_OUT)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
 	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
 	$(PYTHON) syn/table.py $(SYN_OUT)
@@ -157,7 +158,7 @@ synth: $(BUILD)/lib/.done
 	  $(SYN_ENV) NT_OUT=$(SYN_OUT)/$$part NT_PART=$$part $(SYN_TIME) $(SYN_OUT)/$$part/usage.txt \
 	    yosys -q -l $(SYN_OUT)/$$part/yosys.log -c syn/synth.tcl || exit 1; \
 	done
-	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	NT_TOP=$(UNIT) NT_OUT=$(SYN_OUT) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_THROUGH="$(THROUGH)" \
 	NT_NETLISTS="$$(sed 's|.*|$(SYN_OUT)/&/netlist.v|' $(SYN_OUT)/parts.txt)" \
 	  $(SYN_TIME) $(SYN_OUT)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_OUT)/sta.log
 	@echo "$(UNIT) $(PARAMS)" > $(SYN_OUT)/config.txt
