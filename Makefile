@@ -121,7 +121,7 @@ synth-link: $(BUILD)/lib/.done
 	NT_NETLISTS="$$(for run in $$(cat $(SYN_LINKED)/runs.txt); do \
 	  if [ -f $$run/parts.txt ]; then sed "s|.*|$$run/&/netlist.v|" $$run/parts.txt; \
 	  else echo $$run/netlist.v; fi; done)" \
-	NT_THROUGH="u_mon/o_lol" \
+	NT_THROUGH="u_mon/o_lol u_*/o_*" \
 	  $(SYN_TIME) $(SYN_LINKED)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_LINKED)/sta.log
 	@echo "nt_top" > $(SYN_LINKED)/config.txt
 	$(PYTHON) syn/table.py $(SYN_LINKED)

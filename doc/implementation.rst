@@ -13,9 +13,9 @@ Design
 
 The lane is implemented in the ASAP7 PDK at 332.03 MHz (3011.8 ps), its only
 clock. Every unit is synthesized and timed on its own at full size, and the
-top level's own logic is timed with the units as black boxes. A flattened
-top level at a reduced word of 32 symbols is synthesized for the netlist
-checks and times the paths between units. Every unit is laid out on its own
+full-size top level is timed by linking the unit netlists with the netlist of
+its own logic. A flattened top level at a reduced word of 32 symbols is
+synthesized for the netlist checks. Every unit is laid out on its own
 with the stock OpenROAD flow, at full size where it has fewer than about
 40,000 cells and at a reduced word otherwise.
 
@@ -75,45 +75,80 @@ nets sized for a BUFx2 driver and a 2 fF load.
 Results
 -------
 
-Every unit was synthesized by ``make synth`` at full size, except the two
-below, whose full-size runs were not completed. The full-size ``nt_mlse`` run
-was stopped at 8.4 GB in generic synthesis, when a layout on the same 24 GB
-machine took 9.3 GB, and the full-size ``nt_ffe`` run was not started for the
-same reason. Both were run at ``N_SYM`` = 32 instead. In ``nt_mlse`` that is
-two of the ten blocks, with the tail step and the carry between blocks, and in
-``nt_ffe`` every symbol has the same logic. At full size their cells are about
-five times those listed, and only the fanout trees of the coefficients and the
-valid bits grow, by one buffer level. The results are listed below (``make
-synth``, or ``make synth UNIT=<unit>`` for one unit).
+Every unit was synthesized and timed at full size by ``make synth``, or by
+``make synth UNIT=<unit>`` for one unit. ``nt_mlse`` was split into its ten
+modules, because its branch metric module alone took 5.2 GB, and in one run
+it had passed 8.4 GB before mapping. ``nt_ffe`` is one module and was mapped
+in one run. The results are listed below.
 
 .. table:: Synthesis results at the slow corner before placement
 
-   ==========  =============  =========  =========  =============  =======
-   Unit        Word           Cells      Area um2   Worst slack    Memory
-   ==========  =============  =========  =========  =============  =======
-   nt_regs     full           10,224     1,365      +1,980.6 ps    0.2 GB
-   nt_seq      full           1,236      172        +1,824.1 ps    0.2 GB
-   nt_adapt    full           62,633     9,060      +1,295.4 ps    0.4 GB
-   nt_tx       full           50,591     5,760      +727.7 ps      0.4 GB
-   nt_rxfe     full           183,805    24,416     +369.5 ps      1.3 GB
-   nt_dec      full           3,781      502        +2,104.4 ps    0.2 GB
-   nt_cdr      full           4,972      653        +1,347.9 ps    0.2 GB
-   nt_mon      full           67,149     9,487      +1,140.9 ps    0.6 GB
-   nt_lbdfe    full           102,455    15,236     +994.5 ps      1.3 GB
-   nt_mlse     32 symbols     191,777    26,594     +1,289.0 ps    2.2 GB
-   nt_ffe      32 symbols     220,547    29,569     +1,720.3 ps    1.1 GB
-   nt_top      own logic      19         1          no path        0.2 GB
-   nt_top      32 symbols     570,817    78,218     +349.1 ps      4.7 GB
-   ==========  =============  =========  =========  =============  =======
+   ==========  ==================  ===========  =========  =============  =======
+   Unit        Run                 Cells        Area um2   Worst slack    Memory
+   ==========  ==================  ===========  =========  =============  =======
+   nt_regs     full                10,172       1,361      +1,980.6 ps    0.2 GB
+   nt_seq      full                1,236        172        +1,824.1 ps    0.2 GB
+   nt_adapt    full                62,633       9,060      +1,295.4 ps    0.4 GB
+   nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
+   nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
+   nt_dec      full                3,781        502        +2,104.4 ps    0.2 GB
+   nt_cdr      full                4,972        653        +1,347.9 ps    0.2 GB
+   nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
+   nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
+   nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
+   nt_ffe      full                1,084,470    143,041    +1,625.2 ps    4.8 GB
+   nt_top      own logic           22           1          no path        0.2 GB
+   nt_top      full, linked        2,415,223    326,500    +727.7 ps      6.7 GB
+   nt_top      32 symbols, flat    571,487      78,286     +336.9 ps      4.7 GB
+   ==========  ==================  ===========  =========  =============  =======
 
-The top level's own logic is 19 cells between unit pins, two edge-detect
-flops and their gates, so with the units as black boxes it has no timed path.
-The paths through it and every other path between units are timed in the
-flattened 32-symbol top level (``make netlist``). Its worst path, +349.1 ps,
-runs inside ``nt_rxfe``, from a live slice gain register through an XOR and
-carry chain whose result fans out through a buffer tree to the gain
-register of another slice. The same path limits ``nt_rxfe`` itself (+369.5 ps
-at full size, +346.0 ps at 32 symbols), the unit with the least margin.
+The memory is the peak of the largest Yosys run, and for the linked top level
+that of OpenSTA. The worst path of ``nt_mlse`` runs from the coefficient input
+through the arithmetic of the expected levels to a flop. The worst path of
+``nt_ffe`` starts at a register whose fanout ABC buffers as a chain of twelve
+buffers, which placement replaces with a tree.
+
+The top level's own logic is 22 cells between unit pins, the edge-detect flops
+and the gates that hold status outputs low in reset, so with the units as
+black boxes it has no timed path. The linked top level holds every unit except
+``nt_rxfe``, whose full-size run on this revision had not finished when the
+table was made, so the paths into and out of ``nt_rxfe`` are timed only in the
+32-symbol top level. The ``nt_rxfe`` row is from a run on the same ``nt_rxfe``
+source. The worst path of the linked top level is the one inside ``nt_tx``,
+and the worst path between units runs from an output flop of ``nt_ffe``
+through the slicer arithmetic of ``nt_lbdfe`` with +1,195.0 ps. The worst
+path of the 32-symbol top level, +336.9 ps, runs inside ``nt_rxfe``, from a
+slice gain register through an XOR and carry chain whose result fans out
+through a buffer tree to the gain register of another slice. The same path
+limits ``nt_rxfe`` itself, the unit with the least margin.
+
+The loss of lock of the PRBS checker is flagged in the cycle of the word that
+causes it, so the host word reaches the ``INT_STATUS`` register through
+``nt_mon`` in one cycle. That path was timed at full size in a top level that
+holds only ``nt_dec``, ``nt_mon``, ``nt_regs`` and ``nt_seq``, split at its
+module boundaries so that the unit pins keep their names. It has 83,429 cells
+and a worst slack of +1,379.6 ps and was run as below.
+
+.. code-block:: sh
+
+   make synth UNIT=nt_top SPLIT=split THROUGH=u_mon/o_lol SYN_OUT=build/syn/nt_top_status \
+     BOXES="nt_adapt nt_tx nt_rxfe nt_ffe nt_lbdfe nt_mlse nt_cdr"
+
+The results are listed below.
+
+.. table:: Checker loss of lock to ``INT_STATUS`` at full size
+
+   ==========================================================  =============
+   Path                                                        Slack
+   ==========================================================  =============
+   host word flop in ``nt_dec`` to the ``CHK_LOL`` status flop +2,012.9 ps
+   pattern select flop in ``nt_regs`` to the same flop         +1,682.5 ps
+   ==========================================================  =============
+
+The slower path runs from the pattern select through the expected word, the
+comparison with the host word, the reduction of the 320 mismatch bits and the
+error count limit. In the linked top level, with ``nt_mon`` mapped in one run,
+the worst path through the loss of lock has +1,603.8 ps.
 
 Pipelining for timing
 ---------------------
@@ -129,6 +164,10 @@ raised the worst slack of one block to +999.9 ps. The detector takes 10 cycles
 and MLSE mode 21 cycles at the worst symbol, within its limit of 22. Both
 figures of one block were taken with the same script, before buffering was
 added to the mapping.
+
+No other unit is below the limit. The least slack of a unit at full size is
+the +369.5 ps of ``nt_rxfe``, and the least in the 32-symbol top level is
++336.9 ps on the same path.
 
 Layout
 ======
@@ -228,19 +267,18 @@ host words and checks the control outputs in every cycle and the host words
 whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
 reads ``CTRL`` over APB. The results are listed below.
 
-.. table:: Netlist results (Icarus, 32-symbol top level, 570,817 cells)
+.. table:: Netlist results (Icarus, 32-symbol top level, 571,487 cells)
 
    ===================================================  ======  =================================
    Test                                                 Result  Run
    ===================================================  ======  =================================
-   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 169 s
-   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,274 ns simulated in 954 s
+   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 240 s
+   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 1,199 s
    ===================================================  ======  =================================
 
 From X, every control output was known after the first reset edge and stayed
 known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
 was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
 The gate-level simulation runs at about 0.3 cycles per second. The netlist
-was synthesized before the long-reach reset set and the latest ``nt_seq`` and
-``nt_adapt`` changes reached the design, and the model and tests of the same
-revision were used.
+was synthesized from the current source, with the status outputs held low
+from the first reset cycle.
