@@ -1,0 +1,324 @@
+# =============================================================================
+# nt_tb_link.py : link-up checks on channels of any loss
+# =============================================================================
+
+from types import SimpleNamespace
+
+import numpy as np
+
+from nt_channel import Channel
+from nt_adc import Adc
+from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
+from nt_ref import N_SYM
+from nt_tb import uint
+from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY, PI_STEPS,
+                           RESET_CYCLES, LaneWatch, PrbsReference,
+                           SequencerBench, StreamCheck, model_errors)
+from nt_tb_loops import STATE_CODE
+
+# =============================================================================
+# Constants
+# =============================================================================
+LINK_ALLOWANCE = CHECK_DELAY    # cycles of link-up before its words count
+SER_RATIO_LIMIT = 1.2
+PIPE_DEPTH = 32                 # detection allowance of the sequencer
+FAST_TIMEOUTS = {"SD": 32, "VGA": 16, "CDR": 32, "ADAPT": 64}
+LONGEST_WAIT = 256 * max(FAST_TIMEOUTS.values())
+STATUS_POLL = 16                # SEQ_STATUS read period of LaneWatch
+TRACK = STATE_CODE["TRACK"]
+IDLE = STATE_CODE["IDLE"]
+
+
+def detection_bound(mse_win, lock_win, sd_win):
+    """Cycles from a fault at the ADC input to o_link_up low.
+
+    Two windows of the slowest detector plus the pipeline allowance, as the
+    clean period of the sequencer, and two cycles for the decision and the
+    registered state.
+    """
+    slowest = max(mse_win, lock_win, sd_win)
+    return 2 ** (slowest + 5) + PIPE_DEPTH + 2
+
+
+def channel_at(bench, loss_db, noise):
+    """Replace the reference channel of a fresh bench with one of loss_db."""
+    bench.channel = Channel(loss_db=loss_db, noise_rms=noise)
+    bench.setting = best_setting(bench.channel, CTLE_CODE, VGA_CODE)
+    bench.pi_optimum = int(round(bench.setting["phase"] * PI_STEPS))
+    bench.quantized = quantize(bench.setting)
+    adc = bench.adc
+    bench.adc = Adc(bench.channel, bench.tx, ppm=adc.ppm, phase=adc.phase,
+                    pi_code=0, vga_code=32, ctle_code=0, seed=bench.seed + 1)
+    bench.reference = PrbsReference(bench.tx)
+
+
+# =============================================================================
+# Host words while the link is up
+# =============================================================================
+class LinkSpan:
+    """One stretch of o_link_up high, and its checked words."""
+
+    def __init__(self, rise):
+        self.rise = rise
+        self.fall = None
+        self.check = None
+        self.first_cycle = None
+        self.last_cycle = None
+        self.unaligned = []
+        self.model_errors = None
+        self.model = None
+
+    def summary(self):
+        check = self.check
+        aligned = check is not None and check.offset is not None
+        return {"rise": self.rise, "fall": self.fall,
+                "checked": [self.first_cycle, self.last_cycle],
+                "unaligned": len(self.unaligned),
+                "errors": check.errors if aligned else None,
+                "words": check.symbols // N_SYM if aligned else 0,
+                "slips": [slip[0] for slip in check.slips][:8] if aligned else [],
+                "model_errors": self.model_errors,
+                "errors_per_4096": self.error_profile() if aligned else []}
+
+    def error_profile(self, period=4096):
+        """Host symbol errors in each period from the first checked cycle."""
+        bins = {}
+        for cycle, count in self.check.error_words:
+            number = (cycle - self.first_cycle) // period
+            bins[number] = bins.get(number, 0) + count
+        return [bins.get(number, 0) for number in range(max(bins, default=-1) + 1)]
+
+
+class LinkCheck:
+    """Checks every host word of a LaneWatch while o_link_up is high.
+
+    LaneWatch hands it each word with the far-end offset expected from the
+    sampling phase. Each stretch of link-up aligns afresh on its first
+    checked word, so an offset may change only across a link-down.
+    """
+
+    def __init__(self, bench, allowance=LINK_ALLOWANCE):
+        self.bench = bench
+        self.allowance = allowance
+        self.spans = []
+        self.current = None
+
+    def add(self, cycle, index, symbols, centre):
+        link = self.bench.link[cycle] if cycle < len(self.bench.link) else 0
+        if not link:
+            if self.current is not None:
+                self.current.fall = cycle
+                self.current = None
+            return None
+        if self.current is None:
+            self.current = LinkSpan(cycle)
+            self.spans.append(self.current)
+        span = self.current
+        if cycle - span.rise < self.allowance:
+            return None
+        if span.check is None:
+            span.check = StreamCheck(self.bench.tx)
+            span.first_cycle = cycle
+        span.last_cycle = cycle
+        count = span.check.add(cycle, index, symbols, centre)
+        if count is None:
+            span.unaligned.append(cycle)
+        return count
+
+    # figures that finish_figures reads from a stream
+    @property
+    def checked(self):
+        return [span for span in self.spans
+                if span.check is not None and span.check.offset is not None]
+
+    @property
+    def offset(self):
+        return 0 if self.checked else None
+
+    @property
+    def errors(self):
+        return sum(span.check.errors for span in self.checked)
+
+    @property
+    def symbols(self):
+        return sum(span.check.symbols for span in self.checked)
+
+    @property
+    def error_words(self):
+        return [word for span in self.checked for word in span.check.error_words]
+
+    @property
+    def slips(self):
+        return [slip for span in self.checked for slip in span.check.slips]
+
+
+class LossWatch(LaneWatch):
+    """LaneWatch on a channel of chosen loss that checks every link-up."""
+
+    def __init__(self, dut, test, seed, max_cycles, loss_db, ppm=0.0,
+                 noise=None, phase=None):
+        super().__init__(dut, test, seed, max_cycles, ppm=ppm, noise=noise,
+                         phase=phase)
+        channel_at(self, loss_db, self.channel.noise_rms)
+        self.loss_db = loss_db
+        self.stream = LinkCheck(self)
+        self.check_from = 0
+        self.keep_adc = True
+        self.valid = []
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc, tx, reset, first)
+        if not reset:
+            self.valid.append(uint(self.dut.o_rx_valid))
+
+
+def new_loss_watch(dut, test, seed, ppm, loss_db, max_cycles, noise=None):
+    """LossWatch with the start phase drawn from the seed as new_watch does."""
+    rng = np.random.default_rng(seed + 0x3C)
+    start = float(rng.uniform(0.0, 1.0))
+    return LossWatch(dut, test, seed, max_cycles, loss_db, ppm=ppm, noise=noise,
+                     phase=start)
+
+
+# =============================================================================
+# Double-precision receiver on one link-up
+# =============================================================================
+def span_model_errors(bench, span):
+    """Model errors over exactly the far-end symbols of a span's words."""
+    check = span.check
+    low = max(0, span.first_cycle + RESET_CYCLES - ADC_HISTORY - bench.adc_first)
+    high = min(len(bench.adc_words), span.last_cycle + RESET_CYCLES + 2 - bench.adc_first)
+    view = SimpleNamespace(adc=bench.adc, adc_words=bench.adc_words[low:high],
+                           adc_first=bench.adc_first + low, codes=bench.codes,
+                           relative=bench.relative, channel=bench.channel,
+                           tx=bench.tx)
+    return model_errors(view, "dfe", check.first[1], check.last[1])
+
+
+def link_failures(bench, check):
+    """Failure lines of the link-up invariant; fills the spans' model figures."""
+    failures = []
+    unaligned = [cycle for span in check.spans for cycle in span.unaligned]
+    if unaligned:
+        failures.append(f"every host word of a link-up from {check.allowance} cycles "
+                        f"after its rise aligned to the far-end PRBS-31: "
+                        f"{len(unaligned)} words not aligned, first at "
+                        f"{unaligned[:4]}")
+    slips = check.slips
+    if slips:
+        failures.append(f"no cycle slip while o_link_up is high: (cycle, old, new "
+                        f"offset) {slips[:4]}, {len(slips)} in all")
+
+    lane = 0
+    model = 0
+    for span in check.checked:
+        span.model_errors, span.model = span_model_errors(bench, span)
+        if span.model_errors is None:
+            failures.append(f"double-precision receiver aligned on the link-up from "
+                            f"{span.rise}: {span.model}")
+            continue
+        lane += span.check.errors
+        model += span.model_errors
+    if check.checked and lane > SER_RATIO_LIMIT * model:
+        failures.append(f"host SER while o_link_up is high at most {SER_RATIO_LIMIT} "
+                        f"times the double-precision receiver on the same samples "
+                        f"(none where the receiver has none): {lane} against "
+                        f"{model} errors in {check.symbols} symbols")
+    return failures, lane, model
+
+
+# =============================================================================
+# Hang
+# =============================================================================
+def hang_failures(bench, end):
+    """Failure lines of the no-hang rules for a LaneWatch run to cycle end."""
+    failures = []
+    valid = np.asarray(bench.valid)
+    first = int(np.argmax(valid)) if valid.any() else None
+    if first is None or not valid[first:].all():
+        gaps = [] if first is None else (np.flatnonzero(valid[first:] == 0) + first)[:4]
+        failures.append(f"o_rx_valid high in every cycle from the first valid word: "
+                        f"first valid {first}, low at {list(gaps)}")
+    if bench.cycle < end:
+        failures.append(f"run reaches cycle {end}: stopped at {bench.cycle}")
+    reads = bench.polls["SEQ_STATUS"]
+    if not reads or reads[-1][0] < bench.cycle - 4 * STATUS_POLL:
+        failures.append(f"SEQ_STATUS read completes every {STATUS_POLL} cycles to the "
+                        f"end: last read at {reads[-1][0] if reads else None}")
+    # a waiting state either leaves, times out or rolls back within its timeout
+    limit = LONGEST_WAIT + 2 * STATUS_POLL
+    since = None
+    last = None
+    for cycle, word in reads:
+        state = word & 0xF
+        mark = (state, word >> 8)
+        if state in (TRACK, IDLE):
+            since = None
+        elif mark != last or since is None:
+            since = cycle
+        elif cycle - since > limit:
+            failures.append(f"sequencer leaves, times out or rolls back within "
+                            f"{limit} cycles outside TRACK: state {state} with the "
+                            f"same counts from {since} to {cycle}")
+            break
+        last = mark
+    return failures
+
+
+# =============================================================================
+# Sequencer bench with per-cycle host word outcomes
+# =============================================================================
+class SlipBench(SequencerBench):
+    """SequencerBench that keeps o_link_up and the word outcome per cycle.
+
+    outcome holds the symbol errors of the cycle's host word, -1 for a word
+    that could not be aligned and -2 for a cycle without a word.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles, ppm=0.0, noise=CDR_NOISE):
+        super().__init__(dut, test, seed, max_cycles, ppm=ppm, noise=noise)
+        self.links = []
+        self.outcome = []
+        self.offsets = []
+        self.times = []
+        self._count = None
+        check = self.stream.check
+
+        def recording(cycle, index, symbols):
+            self._count = check(cycle, index, symbols)
+            return self._count
+
+        self.stream.check = recording
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        self._count = -2
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if reset:
+            return
+        self.times.append(self.time)
+        self.links.append(self.link_now)
+        self.outcome.append(-1 if self._count is None else self._count)
+        self.offsets.append(self.stream.offset)
+
+    def link_age(self):
+        """Cycles that o_link_up has been high, per recorded cycle."""
+        links = np.asarray(self.links, dtype=np.int64)
+        age = np.zeros(len(links), dtype=np.int64)
+        run = 0
+        for position, value in enumerate(links):
+            run = run + 1 if value else 0
+            age[position] = run
+        return age
+
+    def bad_link_cycles(self, exempt=(), allowance=LINK_ALLOWANCE):
+        """Times with o_link_up high past the allowance and a word not clean.
+
+        exempt lists (first, last) time ranges where the rule is suspended.
+        """
+        times = np.asarray(self.times)
+        outcome = np.asarray(self.outcome)
+        age = self.link_age()
+        bad = (age > allowance) & (outcome != 0)
+        for low, high in exempt:
+            bad &= ~((times >= low) & (times <= high))
+        return [int(value) for value in times[bad]]

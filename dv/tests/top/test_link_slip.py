@@ -1,0 +1,149 @@
+# =============================================================================
+# test_link_slip.py : a locked lane made to slip after link-up
+# =============================================================================
+
+import cocotb
+
+from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, RECOVERY_BOUND, SETTLE_CYCLES,
+                         await_recovery, state_trace)
+from nt_tb_channel import CLEAN_WORDS, LOCK_WINDOW, record, sequencer_start
+from nt_tb_link import LINK_ALLOWANCE, SlipBench, detection_bound
+
+RESULTS = "link_slip.json"
+MSE_WIN = 6                 # reset MON_CTRL.MSE_WIN
+SIGDET_WIN = 4              # reset SIGDET.WIN
+BOUND = detection_bound(MSE_WIN, LOCK_WINDOW, SIGDET_WIN)
+UP_LIMIT = 24000            # cycles from SEQ_EN to a clean link-up
+TRACK_BEFORE = 1024         # clean tracking before the fault
+STEP_PPM = 150.0            # past the one-step limit of 97.7 ppm
+STEP_CYCLES = 6000
+JUMP_UI = 0.5
+HOLD_AFTER = 2048           # tracking checked after the recovery
+NEEDED = CLEAN_WORDS + SETTLE_CYCLES
+
+
+def spans(bench, since):
+    """(rise, fall) times of o_link_up from since."""
+    out = []
+    rise = None
+    for when, link in zip(bench.times, bench.links):
+        if when < since:
+            continue
+        if link and rise is None:
+            rise = when
+        elif not link and rise is not None:
+            out.append((rise, when))
+            rise = None
+    if rise is not None:
+        out.append((rise, None))
+    return out
+
+
+def offset_changes(bench, exempt, allowance=LINK_ALLOWANCE):
+    """Link-ups whose checked words do not keep one far-end offset."""
+    changes = []
+    age = bench.link_age()
+    low, high = exempt
+    seen = None
+    for position, when in enumerate(bench.times):
+        if age[position] == 0:
+            seen = None
+            continue
+        if age[position] <= allowance or low <= when <= high:
+            continue
+        offset = bench.offsets[position]
+        if seen is None:
+            seen = offset
+        elif offset != seen:
+            changes.append((when, seen, offset))
+            seen = offset
+    return changes
+
+
+async def slip_run(dut, name, seed, fault):
+    budget = (UP_LIMIT + NEEDED + TRACK_BEFORE + STEP_CYCLES + RECOVERY_BOUND
+              + NEEDED + HOLD_AFTER + 1000)
+    bench = SlipBench(dut, name, seed, budget)
+    enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT)
+
+    # clean link-up, then some tracking
+    up = await await_recovery(bench, enable, UP_LIMIT)
+    if up is None:
+        bench.fail(f"{name}: o_link_up with {NEEDED} error-free cycles within "
+                   f"{UP_LIMIT} cycles of SEQ_EN (states {state_trace(bench)})",
+                   "a clean link-up", "none")
+    await bench.wait_for(lambda bench: bench.time >= up + NEEDED + TRACK_BEFORE,
+                         NEEDED + TRACK_BEFORE)
+
+    # fault
+    start = bench.time + 1
+    if fault == "step":
+        bench.adc.ppm = STEP_PPM
+        await bench.wait_for(lambda bench: bench.time >= start + STEP_CYCLES - 1,
+                             STEP_CYCLES)
+        bench.adc.ppm = 0.0
+        end = bench.time + 1
+    else:
+        bench.adc.phase += JUMP_UI
+        end = start
+
+    # link down within the bound, or kept with clean words from the bound on
+    await bench.wait_for(lambda bench: bench.time >= start + BOUND, BOUND + 1)
+    fall = next((when for when, link in zip(bench.times, bench.links)
+                 if when >= start and not link), None)
+    dropped = fall is not None and fall <= start + BOUND
+    recovered = None
+    if dropped or fault == "step":
+        recovered = await await_recovery(bench, end, RECOVERY_BOUND)
+        if recovered is not None:
+            await bench.wait_for(
+                lambda bench: bench.time >= recovered + NEEDED + HOLD_AFTER,
+                NEEDED + HOLD_AFTER + 1)
+    else:
+        await bench.wait_for(
+            lambda bench: bench.time >= start + BOUND + NEEDED + HOLD_AFTER,
+            NEEDED + HOLD_AFTER + 1)
+
+    # invariant outside the detection allowance of the fault
+    exempt = (start, start + BOUND)
+    bad = bench.bad_link_cycles(exempt=[exempt])
+    moved = offset_changes(bench, exempt)
+    failures = []
+    if fault == "step" and not dropped:
+        failures.append(f"o_link_up low within {BOUND} cycles of the step to "
+                        f"{STEP_PPM:+g} ppm at {start}: first low at {fall}")
+    if recovered is None and (dropped or fault == "step"):
+        failures.append(f"o_link_up with {NEEDED} error-free cycles within "
+                        f"{RECOVERY_BOUND} cycles of the fault's end at {end}: none")
+    if bad:
+        failures.append(f"every host word error-free while o_link_up has been high "
+                        f"for more than {LINK_ALLOWANCE} cycles, outside {exempt}: "
+                        f"{len(bad)} cycles not clean, first {bad[:6]}")
+    if moved:
+        failures.append(f"one far-end offset per link-up (a slip drops o_link_up): "
+                        f"(time, old, new) {moved[:4]}")
+
+    figures = {"seed": seed, "fault": fault, "start": start, "end": end,
+               "bound": BOUND, "up": up, "fall": fall, "dropped": dropped,
+               "recovered": recovered,
+               "recovery": None if recovered is None else recovered - end,
+               "link_spans": str(spans(bench, up)[:12]),
+               "bad_cycles": len(bad), "first_bad": bad[:4],
+               "slips": str(bench.stream.slips[:8]),
+               "states": str(state_trace(bench, since=start - 100)),
+               "rate": round(bench.rate(), 1)}
+    record(RESULTS, name, figures)
+    dut._log.info(f"{name}: {figures}")
+    if failures:
+        bench.fail(f"{name}: {fault} at {start}", "every criterion",
+                   "; ".join(failures))
+
+
+@cocotb.test()
+async def test_link_slip_freq_step(dut):
+    await slip_run(dut, "test_link_slip_freq_step", 1601, "step")
+
+
+@cocotb.test()
+async def test_link_slip_phase_jump(dut):
+    await slip_run(dut, "test_link_slip_phase_jump", 1602, "jump")
