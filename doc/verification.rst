@@ -699,6 +699,115 @@ cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
 ``test_pi_wrap`` at 430 to 830 simulated cycles per second.
 
 
+Link-up integrity tests
+=======================
+
+These tests check that ``o_link_up`` is high only while the host receives the
+right data, on channels of lower loss than the reference and after a slip in
+tracking. They use the closed-loop testbench of the previous sections. The
+helpers are in ``nt_tb_link.py``.
+
+Link-up rule
+------------
+
+A link-up is a stretch of cycles with ``o_link_up`` high. Its host words are
+compared with the far-end PRBS-31 from the 64th cycle after its rise, as in
+the checked span of the cold start, because the words of the first cycles were
+sampled before the lane entered tracking. The specification gives no settling
+time after link-up, and the receive latency is 15 cycles in DFE mode. Each
+link-up is aligned afresh on its first compared word by the search of the
+cold start, so the far-end offset may change only while ``o_link_up`` is low.
+Over a run the rule requires:
+
+- every compared word aligned to the far-end stream, and no word that moves
+  the offset (no cycle slip);
+- host symbol errors over all compared words at most 1.2 times those of the
+  double-precision receiver of section `Double-precision receiver on the
+  lane's samples`_, run on each link-up's own ADC words, and no error where
+  the receiver has none.
+
+A run must also not hang:
+
+- ``o_rx_valid`` is high in every cycle from the first valid word;
+- the run reaches its last cycle with the background reads of SEQ_STATUS
+  still completing;
+- outside TRACK and IDLE the sequencer changes its state or one of the
+  SEQ_STATUS counts at least once in every 16,416 cycles, the longest
+  timeout of the fast-acquire profile (64 x 256 cycles) plus two read
+  periods.
+
+Cold start on lower-loss channels
+---------------------------------
+
+``test_bringup_loss`` repeats the cold start of section `Cold start`_ on the
+channel of the Channel and Receiver Models document with its loss at Nyquist
+set to 20 dB and to 15 dB. The skin-effect share, the CTLE, the noise of 0.042
+TX units and the start phase drawn from the seed are as in the cold start.
+Only the bring-up write of the long-reach class is made, so the lane starts
+from the reset set, which is the preset for 25 dB. Every run lasts 41,984
+cycles, whether or not it locks, so that a late link-up is judged as well. A
+run passes when the lock, settle, link-up and guard criteria of the cold
+start, the link-up rule and the no-hang rules all hold. The checker
+criteria of the cold start are replaced by the link-up rule. The cases are
+listed below.
+
+.. table:: Lower-loss cold-start tests (``test_bringup_loss``)
+
+   ===================================  =====  =========  ====
+   Test                                 Loss   Offset     Seed
+   ===================================  =====  =========  ====
+   test_bringup_loss_20db_0ppm          20 dB  0          1101
+   test_bringup_loss_20db_plus_90ppm    20 dB  +90 ppm    1104
+   test_bringup_loss_20db_minus_90ppm   20 dB  -90 ppm    1105
+   test_bringup_loss_15db_0ppm          15 dB  0          1101
+   test_bringup_loss_15db_plus_90ppm    15 dB  +90 ppm    1104
+   test_bringup_loss_15db_minus_90ppm   15 dB  -90 ppm    1105
+   ===================================  =====  =========  ====
+
+The seeds are those of the cold start at the same offsets.
+
+Slip after link-up
+------------------
+
+``test_link_slip`` brings the lane up as the fault recovery tests do (section
+`Fault recovery tests`_): the 25 dB channel, noise of 0.02 TX units, so that a
+correct lane is error-free, and the register settings listed there. The lane
+must show 1,280 good cycles in a row within 24,000 cycles of ``SEQ_EN``, and
+then tracks for 1,024 more cycles before the fault. The faults are planted in
+the ADC model:
+
+.. table:: Slip tests (``test_link_slip``)
+
+   ===========================  ====  ========================================================
+   Test                         Seed  Fault
+   ===========================  ====  ========================================================
+   test_link_slip_freq_step     1601  far-end clock steps from 0 to +150 ppm, past the 97.7 ppm
+                                      tracking limit, for 6,000 cycles, and back to 0
+   test_link_slip_phase_jump    1602  sampling phase jumps by 0.5 UI, where the eye is closed
+   ===========================  ====  ========================================================
+
+The specification bounds the time from a fault at the ADC input to its
+detection by two windows of the slowest health detector plus the pipeline
+allowance of 32 cycles (Lane Interface Specification, section Sequencer,
+clean period). With the largest window field at 6 (``MON_CTRL.MSE_WIN``) this
+is 2,080 cycles. The test adds two cycles for the sequencer's decision and its
+registered state, so the bound D is 2,082 cycles from the first ADC word of
+the fault. A run passes when the following hold:
+
+- after the frequency step ``o_link_up`` is low within D, and the lane shows
+  1,280 good cycles in a row within 30,000 cycles of the step back, the
+  recovery bound of the requirements;
+- after the phase jump ``o_link_up`` is low within D and the lane recovers as
+  above, or ``o_link_up`` stays high and every host word from D on is
+  error-free at the offset held before the jump;
+- outside the D cycles after the fault, every cycle in which ``o_link_up`` has
+  been high for more than 64 cycles carries an error-free host word, and each
+  link-up keeps one far-end offset.
+
+A good cycle is defined in section `Fault recovery tests`_. The run ends
+2,048 cycles after the recovered stretch, and its cycle watchdog is the sum
+of all waits.
+
 Monitor and register tests
 ==========================
 
