@@ -778,13 +778,14 @@ the ADC model:
 
 .. table:: Slip tests (``test_link_slip``)
 
-   ===========================  ====  ========================================================
-   Test                         Seed  Fault
-   ===========================  ====  ========================================================
-   test_link_slip_freq_step     1601  far-end clock steps from 0 to +150 ppm, past the 97.7 ppm
-                                      tracking limit, for 6,000 cycles, and back to 0
-   test_link_slip_phase_jump    1602  sampling phase jumps by 0.5 UI, where the eye is closed
-   ===========================  ====  ========================================================
+   =============================  ====  ========================================================
+   Test                           Seed  Fault
+   =============================  ====  ========================================================
+   test_link_slip_freq_step       1601  far-end clock steps from 0 to +150 ppm, past the 97.7 ppm
+                                        tracking limit, for 6,000 cycles, and back to 0
+   test_link_slip_phase_jump      1602  sampling phase jumps by 0.5 UI, where the eye is closed
+   test_link_slip_phase_quarter   1603  sampling phase jumps by 0.25 UI
+   =============================  ====  ========================================================
 
 The specification bounds the time from a fault at the ADC input to its
 detection by two windows of the slowest health detector plus the pipeline
@@ -797,9 +798,10 @@ the fault. A run passes when the following hold:
 - after the frequency step ``o_link_up`` is low within D, and the lane shows
   1,280 good cycles in a row within 30,000 cycles of the step back, the
   recovery bound of the requirements;
-- after the phase jump ``o_link_up`` is low within D and the lane recovers as
+- after a phase jump ``o_link_up`` is low within D and the lane recovers as
   above, or ``o_link_up`` stays high and every host word from D on is
   error-free at the offset held before the jump;
+- once recovered, ``o_link_up`` stays high to the end of the run;
 - outside the D cycles after the fault, every cycle in which ``o_link_up`` has
   been high for more than 64 cycles carries an error-free host word, and each
   link-up keeps one far-end offset.

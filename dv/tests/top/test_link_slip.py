@@ -17,7 +17,7 @@ UP_LIMIT = 24000            # cycles from SEQ_EN to a clean link-up
 TRACK_BEFORE = 1024         # clean tracking before the fault
 STEP_PPM = 150.0            # past the one-step limit of 97.7 ppm
 STEP_CYCLES = 6000
-JUMP_UI = 0.5
+JUMP_UI = {"jump": 0.5, "quarter": 0.25}
 HOLD_AFTER = 2048           # tracking checked after the recovery
 NEEDED = CLEAN_WORDS + SETTLE_CYCLES
 
@@ -84,7 +84,7 @@ async def slip_run(dut, name, seed, fault):
         bench.adc.ppm = 0.0
         end = bench.time + 1
     else:
-        bench.adc.phase += JUMP_UI
+        bench.adc.phase += JUMP_UI[fault]
         end = start
 
     # link down within the bound, or kept with clean words from the bound on
@@ -108,6 +108,10 @@ async def slip_run(dut, name, seed, fault):
     exempt = (start, start + BOUND)
     bad = bench.bad_link_cycles(exempt=[exempt])
     moved = offset_changes(bench, exempt)
+    during = [when for when in bench.bad_link_cycles(allowance=0)
+              if start <= when <= start + BOUND]
+    kept = [when for when, link in zip(bench.times, bench.links)
+            if recovered is not None and when >= recovered and not link]
     failures = []
     if fault == "step" and not dropped:
         failures.append(f"o_link_up low within {BOUND} cycles of the step to "
@@ -115,6 +119,9 @@ async def slip_run(dut, name, seed, fault):
     if recovered is None and (dropped or fault == "step"):
         failures.append(f"o_link_up with {NEEDED} error-free cycles within "
                         f"{RECOVERY_BOUND} cycles of the fault's end at {end}: none")
+    if kept:
+        failures.append(f"o_link_up high from the recovery at {recovered} to the end "
+                        f"of the run at {bench.time}: low from {kept[0]}")
     if bad:
         failures.append(f"every host word error-free while o_link_up has been high "
                         f"for more than {LINK_ALLOWANCE} cycles, outside {exempt}: "
@@ -129,8 +136,11 @@ async def slip_run(dut, name, seed, fault):
                "recovery": None if recovered is None else recovered - end,
                "link_spans": str(spans(bench, up)[:12]),
                "bad_cycles": len(bad), "first_bad": bad[:4],
+               "bad_in_bound": len(during),
+               "bad_in_bound_span": [during[0], during[-1]] if during else None,
                "slips": str(bench.stream.slips[:8]),
                "states": str(state_trace(bench, since=start - 100)),
+               "counts": bench.samples[-1][2:] if bench.samples else None,
                "rate": round(bench.rate(), 1)}
     record(RESULTS, name, figures)
     dut._log.info(f"{name}: {figures}")
@@ -147,3 +157,8 @@ async def test_link_slip_freq_step(dut):
 @cocotb.test()
 async def test_link_slip_phase_jump(dut):
     await slip_run(dut, "test_link_slip_phase_jump", 1602, "jump")
+
+
+@cocotb.test()
+async def test_link_slip_phase_quarter(dut):
+    await slip_run(dut, "test_link_slip_phase_quarter", 1603, "quarter")
