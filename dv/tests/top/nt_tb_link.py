@@ -12,7 +12,7 @@ from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
 from nt_ref import N_SYM
 from nt_tb import uint
 from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY, PI_STEPS,
-                           RESET_CYCLES, LaneWatch, PrbsReference,
+                           POLL_EVERY, RESET_CYCLES, LaneWatch, PrbsReference,
                            SequencerBench, StreamCheck, model_errors)
 from nt_tb_loops import STATE_CODE
 
@@ -281,6 +281,8 @@ class SlipBench(SequencerBench):
         self.outcome = []
         self.offsets = []
         self.times = []
+        self.integ_reads = []
+        self.integ = []             # (time, CDR_INTEG)
         self._count = None
         check = self.stream.check
 
@@ -299,6 +301,23 @@ class SlipBench(SequencerBench):
         self.links.append(self.link_now)
         self.outcome.append(-1 if self._count is None else self._count)
         self.offsets.append(self.stream.offset)
+
+        # integrator reads between the SEQ_STATUS reads
+        while self.integ_reads and self.integ_reads[0].done:
+            word = self.integ_reads.pop(0).rdata
+            self.integ.append((self.time, word - (1 << 32) if word >> 31 else word))
+        if (self.polling and self.current is None and not self.queue
+                and self.cycle % POLL_EVERY == POLL_EVERY // 2):
+            self.integ_reads.append(self.post(self.regs.addr("CDR_INTEG")))
+
+    def integrator_at(self, when):
+        """Last CDR_INTEG read at or before a time."""
+        value = None
+        for read, word in self.integ:
+            if read > when:
+                break
+            value = word
+        return value
 
     def link_age(self):
         """Cycles that o_link_up has been high, per recorded cycle."""

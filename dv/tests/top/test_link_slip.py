@@ -141,6 +141,13 @@ async def slip_run(dut, name, seed, fault):
                "slips": str(bench.stream.slips[:8]),
                "states": str(state_trace(bench, since=start - 100)),
                "counts": bench.samples[-1][2:] if bench.samples else None,
+               "integrator": {"before": bench.integrator_at(start - 1),
+                              "fault_end": bench.integrator_at(end),
+                              "recovered": (bench.integrator_at(recovered)
+                                            if recovered is not None else None),
+                              "end": bench.integrator_at(bench.time)},
+               "integrator_after_fault": str([read for read in bench.integ
+                                              if read[0] >= end][::8][:40]),
                "rate": round(bench.rate(), 1)}
     record(RESULTS, name, figures)
     dut._log.info(f"{name}: {figures}")
