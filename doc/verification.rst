@@ -812,6 +812,52 @@ A good cycle is defined in section `Fault recovery tests`_. The run ends
 2,048 cycles after the recovered stretch, and its cycle watchdog is the sum
 of all waits.
 
+Results
+-------
+
+The figures below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k test_bringup_loss`` and ``-k test_link_slip``. Each
+case writes its figures to ``bringup_loss.json`` or ``link_slip.json`` in its
+run folder. Cycles are counted from the end of reset. The host and model
+errors are those of the link-up rule.
+
+.. table:: Lower-loss cold-start results (``test_bringup_loss``)
+
+   ===================================  ======  ======  =======  ======  ============
+   Test                                 Result  Lock    Link-up  Settle  Host / model
+                                                                         errors
+   ===================================  ======  ======  =======  ======  ============
+   test_bringup_loss_20db_0ppm          fail    3,090   7,187    13,332  2 / 0
+   test_bringup_loss_20db_plus_90ppm    fail    none    none     36,884  --
+   test_bringup_loss_20db_minus_90ppm   fail    4,114   8,211    14,356  9 / 0
+   test_bringup_loss_15db_0ppm          fail    6,162   10,259   22,548  11,183 / 11
+   test_bringup_loss_15db_plus_90ppm    fail    none    none     none    --
+   test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
+   ===================================  ======  ======  =======  ======  ============
+
+Every host error of the runs that came up fell in the first 4,096 cycles after
+link-up, while the window MSE was still 3 to 13 dB above its final value, and
+none was a slip. The runs without lock made four CDR timeouts and four
+rollbacks each, with no link-up and no hang.
+
+.. table:: Slip results (``test_link_slip``)
+
+   =============================  ======  ==========  ===================  ==========
+   Test                           Result  Link-up     Link-up cycles with  Recovery
+                                          low after   wrong words          (cycles)
+   =============================  ======  ==========  ===================  ==========
+   test_link_slip_freq_step       fail    63          29                   5,839
+   test_link_slip_phase_jump      pass    768         754                  8,511
+   test_link_slip_phase_quarter   pass    63          49                   4,799
+   =============================  ======  ==========  ===================  ==========
+
+The frequency step fails because ``o_link_up`` fell again 1,664 cycles after
+the recovery, with every host word error-free and the integrator within 0.3
+ppm of zero, through a loss of lock. After the 0.5 UI jump the lock was held
+with the eye closed, and the link-up fell only through the divergence guard.
+The slip cases took 40 to 55 s each and the cold-start cases 90 to 130 s each
+at 300 to 650 simulated cycles per second.
+
 Monitor and register tests
 ==========================
 
