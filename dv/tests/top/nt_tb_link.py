@@ -11,9 +11,13 @@ from nt_adc import Adc
 from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
 from nt_ref import N_SYM
 from nt_tb import uint
-from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY, PI_STEPS,
-                           POLL_EVERY, RESET_CYCLES, LaneWatch, PrbsReference,
-                           SequencerBench, StreamCheck, model_errors)
+from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY,
+                           COLD_START_CYCLES, COLD_START_RUN, PI_STEPS,
+                           POLL_EVERY, RESET_CYCLES, ColdStart, LaneWatch,
+                           PrbsReference, SequencerBench, StreamCheck,
+                           cold_start_failures, finish_figures,
+                           host_bring_up_ctrl, model_errors, record,
+                           watch_until)
 from nt_tb_loops import STATE_CODE
 
 # =============================================================================
@@ -25,6 +29,7 @@ PIPE_DEPTH = 32                 # detection allowance of the sequencer
 FAST_TIMEOUTS = {"SD": 32, "VGA": 16, "CDR": 32, "ADAPT": 64}
 LONGEST_WAIT = 256 * max(FAST_TIMEOUTS.values())
 STATUS_POLL = 16                # SEQ_STATUS read period of LaneWatch
+COLD_SEEDS = {0.0: 1101, 90.0: 1104, -90.0: 1105}
 TRACK = STATE_CODE["TRACK"]
 IDLE = STATE_CODE["IDLE"]
 
@@ -178,6 +183,48 @@ def new_loss_watch(dut, test, seed, ppm, loss_db, max_cycles, noise=None):
     start = float(rng.uniform(0.0, 1.0))
     return LossWatch(dut, test, seed, max_cycles, loss_db, ppm=ppm, noise=noise,
                      phase=start)
+
+
+# =============================================================================
+# Cold start on a channel of chosen loss
+# =============================================================================
+async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
+    """Cold start judged by the cold-start, link-up and no-hang rules.
+
+    With own_set the host commits the channel's own quantized set before
+    the bring-up write, as for a channel outside the long-reach class.
+    """
+    end = COLD_START_RUN
+    bench = new_loss_watch(dut, name, COLD_SEEDS[ppm], ppm, loss_db, end + 4000)
+    result = ColdStart(ppm, bench.channel.noise_rms, bench.phase)
+    regs = bench.regs
+    await bench.start(RESET_CYCLES)
+    if own_set:
+        await bench.commit_set(bench.committed_set())
+    await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
+
+    # the whole run, lock or not, so that a late link-up is judged too
+    await watch_until(bench, result, end, check_delay=None)
+    finish_figures(bench, result)
+    failures = cold_start_failures(result, COLD_START_CYCLES)
+    invariant, lane, model = link_failures(bench, bench.stream)
+    failures += invariant
+    failures += hang_failures(bench, end)
+
+    result.loss_db = loss_db
+    result.own_set = str(bench.committed_set()) if own_set else None
+    result.link_errors = lane
+    result.link_model_errors = model
+    result.spans = str([span.summary() for span in bench.stream.spans][:12])
+    summary = result.summary()
+    record(results, name, summary)
+    dut._log.info(f"{name}: {summary}")
+    if failures:
+        start = "its own set committed" if own_set else "the reset set"
+        bench.fail(f"cold start on the {loss_db:g} dB channel from {start} at "
+                   f"{ppm:+g} ppm, noise {result.noise} TX units, start phase "
+                   f"{result.start_phase:.3f} UI", "every criterion",
+                   "; ".join(failures))
 
 
 # =============================================================================

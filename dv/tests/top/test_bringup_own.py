@@ -1,0 +1,43 @@
+# =============================================================================
+# test_bringup_own.py : start-up on 15 and 20 dB channels from their own set
+# =============================================================================
+
+import cocotb
+
+from nt_tb_link import loss_cold_start
+
+RESULTS = "bringup_own.json"
+
+
+async def bringup_own(dut, name, loss_db, ppm):
+    await loss_cold_start(dut, name, loss_db, ppm, RESULTS, own_set=True)
+
+
+@cocotb.test()
+async def test_bringup_own_20db_0ppm(dut):
+    await bringup_own(dut, "test_bringup_own_20db_0ppm", 20.0, 0.0)
+
+
+@cocotb.test()
+async def test_bringup_own_20db_plus_90ppm(dut):
+    await bringup_own(dut, "test_bringup_own_20db_plus_90ppm", 20.0, 90.0)
+
+
+@cocotb.test()
+async def test_bringup_own_20db_minus_90ppm(dut):
+    await bringup_own(dut, "test_bringup_own_20db_minus_90ppm", 20.0, -90.0)
+
+
+@cocotb.test()
+async def test_bringup_own_15db_0ppm(dut):
+    await bringup_own(dut, "test_bringup_own_15db_0ppm", 15.0, 0.0)
+
+
+@cocotb.test()
+async def test_bringup_own_15db_plus_90ppm(dut):
+    await bringup_own(dut, "test_bringup_own_15db_plus_90ppm", 15.0, 90.0)
+
+
+@cocotb.test()
+async def test_bringup_own_15db_minus_90ppm(dut):
+    await bringup_own(dut, "test_bringup_own_15db_minus_90ppm", 15.0, -90.0)
