@@ -768,6 +768,14 @@ listed below.
 
 The seeds are those of the cold start at the same offsets.
 
+``test_bringup_own`` runs the same six cases with the bring-up writes of
+another channel (Lane Interface Specification, section Bring-up): before the
+CTRL write the host commits the channel's own quantized set of the Channel and
+Receiver Models document (section Quantized coefficient set), solved for the
+test's loss at CTLE code 8 and VGA code 32. Its cases are named
+``test_bringup_own_<loss>db_<offset>`` after those above and are judged by the
+same rules.
+
 Slip after link-up
 ------------------
 
@@ -835,10 +843,29 @@ errors are those of the link-up rule.
    test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
    ===================================  ======  ======  =======  ======  ============
 
-Every host error of the runs that came up fell in the first 4,096 cycles after
-link-up, while the window MSE was still 3 to 13 dB above its final value, and
+.. table:: Own-set cold-start results (``test_bringup_own``)
+
+   ===================================  ======  ======  =======  ======  ==================
+   Test                                 Result  Lock    Link-up  Settle  Host / model
+                                                                         errors
+   ===================================  ======  ======  =======  ======  ==================
+   test_bringup_own_20db_0ppm           pass    11,538  15,635   18,456  0 / 0
+   test_bringup_own_20db_plus_90ppm     fail    12,818  16,915   20,504  0 / 0
+   test_bringup_own_20db_minus_90ppm    fail    none    none     1,048   --
+   test_bringup_own_15db_0ppm           fail    none    17,427   36,890  975,984 / 146,997
+   test_bringup_own_15db_plus_90ppm     fail    14,868  18,963   none    2,128,684 / none
+   test_bringup_own_15db_minus_90ppm    fail    none    none     37,914  --
+   ===================================  ======  ======  =======  ======  ==================
+
+Every host error of the reset-set runs that came up fell in the first 4,096
+cycles after link-up, while the window MSE was still 3 to 13 dB above its final value, and
 none was a slip. The runs without lock made four CDR timeouts and four
-rollbacks each, with no link-up and no hang.
+rollbacks each, with no link-up and no hang. From its own set the 15 dB lane
+reached tracking with wrong host data: at 0 ppm with 35 percent of its symbols
+in error for 17,600 cycles until a loss of lock (its lock of 13,332 did not
+last to the end), and at +90 ppm with six one-symbol slips and 2,747 words
+that aligned nowhere, on samples where the double-precision receiver found no
+alignment either.
 
 .. table:: Slip results (``test_link_slip``)
 
