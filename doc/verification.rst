@@ -824,9 +824,9 @@ Results
 -------
 
 The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_bringup_loss`` and ``-k test_link_slip``. Each
-case writes its figures to ``bringup_loss.json`` or ``link_slip.json`` in its
-run folder. Cycles are counted from the end of reset. The host and model
+``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own`` and
+``-k test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
+``bringup_own.json`` or ``link_slip.json`` in its run folder. Cycles are counted from the end of reset. The host and model
 errors are those of the link-up rule.
 
 .. table:: Lower-loss cold-start results (``test_bringup_loss``)
@@ -858,8 +858,8 @@ errors are those of the link-up rule.
    ===================================  ======  ======  =======  ======  ==================
 
 Every host error of the reset-set runs that came up fell in the first 4,096
-cycles after link-up, while the window MSE was still 3 to 13 dB above its final value, and
-none was a slip. The runs without lock made four CDR timeouts and four
+cycles after link-up, while the window MSE was still 3 to 13 dB above its
+final value, and none was a slip. The runs without lock made four CDR timeouts and four
 rollbacks each, with no link-up and no hang. From its own set the 15 dB lane
 reached tracking with wrong host data: at 0 ppm with 35 percent of its symbols
 in error for 17,600 cycles until a loss of lock (its lock of 13,332 did not
