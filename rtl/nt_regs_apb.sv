@@ -34,6 +34,7 @@ module nt_regs_apb
 
   logic   setup;
   logic   access;
+  logic   capture;
   logic   error;
   word_t  strobe_mask;
 
@@ -75,10 +76,13 @@ module nt_regs_apb
   // Setup-phase capture
   // ===========================================================================
   // The address, the register value and the response are captured at the end
-  // of the setup phase, so the access phase starts from flops. A setup phase in
-  // the last reset cycle therefore returns the post-reset values. An access
-  // phase presented in reset is abandoned: it ends with an error and no write
-  // if the requester still holds it after the reset.
+  // of the setup phase, so the access phase starts from flops. While an access
+  // phase waits for ready the capture repeats, so an access that waits out the
+  // end of reset returns the register values after reset. An access phase
+  // presented in reset is abandoned: if the requester still holds it after the
+  // reset, it ends with an error and no write.
+  assign capture  = setup || (access && !o_pready);
+
   always_comb begin
     if (setup) begin
       read_nxt  = !i_pwrite && !error;
@@ -86,6 +90,9 @@ module nt_regs_apb
     end else if (access && !i_rst_n) begin
       read_nxt  = 1'b0;
       error_nxt = 1'b1;
+    end else if (access && !o_pready) begin
+      read_nxt  = read_r;
+      error_nxt = error_r;
     end else begin
       read_nxt  = 1'b0;
       error_nxt = 1'b0;
@@ -95,14 +102,15 @@ module nt_regs_apb
   always_ff @(posedge i_clk) begin
     read_r  <= read_nxt;
     error_r <= error_nxt;
-    if (setup) begin
+    if (capture) begin
       data_r <= i_rd_data;
       addr_r <= o_rd_addr;
     end
   end
 
-  assign o_prdata = read_r && i_rst_n ? data_r : '0;
-  assign o_pslverr = error_r && access;
+  // Response outputs are zero until ready
+  assign o_prdata = read_r && o_pready ? data_r : '0;
+  assign o_pslverr = error_r && access && o_pready;
 
   // ===========================================================================
   // Write of the access phase
