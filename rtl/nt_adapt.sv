@@ -27,6 +27,7 @@ module nt_adapt
     input  guard_t                  i_guard,
     input  logic        [      3:0] i_adapt_win,
     input  logic        [      7:0] i_dead_zone,
+    input  gear_t                   i_gear,
     // Corrected samples from nt_rxfe
     input  sample_t     [N_SYM-1:0] i_word,
     input  logic                    i_word_valid,
@@ -74,6 +75,33 @@ module nt_adapt
   bank_t              lastgood_nxt;
 
   // ===========================================================================
+  // Gear
+  // ===========================================================================
+  // Tracking (stage 2) runs longer windows with a smaller dead zone, so the
+  // set settles closer to the optimum and dithers less. The VGA code keeps
+  // the acquisition dead zone, because a VGA step moves every level
+  // at once and a finer VGA band only makes it hunt.
+  localparam logic [1:0] STAGE_TRACK = 2'd2;
+  localparam logic [WIN_EXP_W-1:0] WIN_FIELD_MAX = WIN_EXP_W'(WIN_EXP_MAX - WIN_BASE);
+
+  logic                 tracking;
+  logic [WIN_EXP_W-1:0] trk_win_sum;
+  logic [          3:0] adapt_win;
+  logic [          7:0] dead_zone;
+
+  assign tracking    = i_adapt_stage == STAGE_TRACK;
+  assign trk_win_sum = WIN_EXP_W'(i_adapt_win) + WIN_EXP_W'(i_gear.trk_win);
+
+  always_comb begin
+    adapt_win = i_adapt_win;
+    dead_zone = i_dead_zone;
+    if (tracking) begin
+      adapt_win = (trk_win_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_win_sum);
+      dead_zone = i_dead_zone >> i_gear.trk_dz;
+    end
+  end
+
+  // ===========================================================================
   // Correlators
   // ===========================================================================
   logic               bank_clear;
@@ -106,7 +134,7 @@ module nt_adapt
       .i_err_coef  (i_err_coef),
       .i_run       (corr_run),
       .i_clear     (corr_clear),
-      .i_win       (i_adapt_win),
+      .i_win       (adapt_win),
       .i_vga_target(i_adapt_ctrl.vga_target),
       .o_sums      (sums),
       .o_sums_valid(sums_valid)
@@ -133,8 +161,9 @@ module nt_adapt
       .i_hold       (i_hold),
       .i_main_en    (i_adapt_ctrl.main_en),
       .i_freeze     (i_freeze),
-      .i_win        (i_adapt_win),
-      .i_dead_zone  (i_dead_zone),
+      .i_win        (adapt_win),
+      .i_dead_zone  (dead_zone),
+      .i_vga_zone   (i_dead_zone),
       .i_main_pos   (live_r.coef.main_pos),
       .i_vga        (live_r.vga),
       .o_step_valid (step_valid),

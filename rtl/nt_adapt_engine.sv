@@ -23,6 +23,7 @@ module nt_adapt_engine
     input  freeze_t                 i_freeze,
     input  logic       [       3:0] i_win,
     input  logic       [       7:0] i_dead_zone,
+    input  logic       [       7:0] i_vga_zone,
     // Live values the masks depend on
     input  logic       [MAIN_W-1:0] i_main_pos,
     input  logic       [ VGA_W-1:0] i_vga,
@@ -35,6 +36,8 @@ module nt_adapt_engine
 
   localparam logic [1:0] STAGE_LEVELS = 2'd0;
   localparam logic [VGA_W-1:0] VGA_MAX = '1;
+  localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
+  localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
 
   // ===========================================================================
   // Coefficients allowed to move
@@ -61,6 +64,9 @@ module nt_adapt_engine
     for (int q = 0; q < NT_LEVELS; q++) begin
       allowed[IDX_LEVEL+q] = loops_on && !i_freeze.levels;
     end
+
+    // The outer level holds the gain while the main tap adapts
+    allowed[IDX_LEVEL+NT_LEVELS-1] = loops_on && !i_freeze.levels && !i_main_en;
     allowed[IDX_VGA] = i_vga_en && !i_hold && !i_freeze.vga;
   end
 
@@ -87,6 +93,8 @@ module nt_adapt_engine
   // Dead zone compare, one group per cycle
   // ===========================================================================
   acc_t                  threshold;
+  acc_t                  vga_threshold;
+  acc_t [GROUP_SIZE-1:0] limit;
   acc_t [GROUP_SIZE-1:0] picked;
   logic [GROUP_SIZE-1:0] due_up;
   logic [GROUP_SIZE-1:0] due_down;
@@ -94,12 +102,14 @@ module nt_adapt_engine
   logic [    N_COEF-1:0] down;
 
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+  assign vga_threshold = acc_t'(i_vga_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
 
   always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
       picked[i]   = i_sums[{group_r, 2'(i)}];
-      due_up[i]   = picked[i] > threshold;
-      due_down[i] = picked[i] < -threshold;
+      limit[i]    = (group_r == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
+      due_up[i]   = picked[i] > limit[i];
+      due_down[i] = picked[i] < -limit[i];
     end
   end
 
@@ -146,9 +156,6 @@ module nt_adapt_engine
   // ===========================================================================
   // Settled means no VGA step was due at the last visit, or none could be
   // taken because the code is frozen or at the end of its range.
-  localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
-  localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
-
   logic vga_settled_r;
   logic vga_visit;
   logic vga_blocked;
@@ -203,6 +210,11 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $stable(
       i_freeze
   ) |-> ((o_step_up | o_step_down) & frozen) == '0);
+
+  a_outer_level_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+      i_main_en
+  ) |-> !o_step_up.level[NT_LEVELS-1] && !o_step_down.level[NT_LEVELS-1]);
 
   a_step_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

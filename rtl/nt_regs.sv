@@ -440,6 +440,7 @@ module nt_regs
     o_cfg.cdr_lock = cdr_lock_t'({rw_r[RW_CDR_LOCK1][3:0], rw_r[RW_CDR_LOCK0]});
     o_cfg.freeze = freeze_t'(rw_r[RW_ADAPT_FREEZE][$bits(freeze_t)-1:0]);
     o_cfg.adapt_ctrl = adapt_ctrl_view(rw_r[RW_ADAPT_CTRL]);
+    o_cfg.gear = gear_view(o_cfg.ctrl.profile ? rw_r[RW_PROF1_ADAPT] : rw_r[RW_PROF0_ADAPT]);
     o_cfg.guard = guard_view(rw_r[RW_GUARD]);
     o_cfg.max_rollback = rw_r[RW_SEQ_CTRL][3:0];
     o_cfg.mon_ctrl = mon_ctrl_view(rw_r[RW_MON_CTRL]);

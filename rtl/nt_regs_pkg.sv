@@ -141,11 +141,11 @@ package nt_regs_pkg;
       32'h00FF_FF0F,  // SIGDET
       32'h0000_0003,  // SLICE_CTRL
       32'h1F1F_FFFF,  // PROF0_CDR
-      32'h000F_FF0F,  // PROF0_ADAPT
+      32'h077F_FF0F,  // PROF0_ADAPT
       32'hFFFF_FFFF,  // PROF0_TIMEOUT
       32'h0000_FFFF,  // PROF0_SNAP
       32'h1F1F_FFFF,  // PROF1_CDR
-      32'h000F_FF0F,  // PROF1_ADAPT
+      32'h077F_FF0F,  // PROF1_ADAPT
       32'hFFFF_FFFF,  // PROF1_TIMEOUT
       32'h0000_FFFF,  // PROF1_SNAP
       32'hFFFF_FFFF,  // CDR_LOCK0
@@ -265,6 +265,12 @@ package nt_regs_pkg;
     logic       main_en;
   } adapt_ctrl_t;
 
+  // Tracking gear of a profile, from PROFn_ADAPT
+  typedef struct packed {
+    logic [2:0] trk_dz;
+    logic [2:0] trk_win;
+  } gear_t;
+
   typedef struct packed {
     logic [LVL_W-1:0] min_spacing;
     logic [15:0]      mse_limit;
@@ -284,6 +290,7 @@ package nt_regs_pkg;
     cdr_lock_t   cdr_lock;
     freeze_t     freeze;
     adapt_ctrl_t adapt_ctrl;
+    gear_t       gear;          // selected by ctrl.profile
     guard_t      guard;
     logic [3:0]  max_rollback;
     mon_ctrl_t   mon_ctrl;
@@ -389,6 +396,13 @@ package nt_regs_pkg;
     profile.snap_interval = snap[7:0];
     profile.snap_clean    = snap[15:8];
     return profile;
+  endfunction
+
+  function automatic gear_t gear_view(word_t adapt);
+    gear_t gear;
+    gear.trk_win = adapt[22:20];
+    gear.trk_dz  = adapt[26:24];
+    return gear;
   endfunction
 
   function automatic adapt_ctrl_t adapt_ctrl_view(word_t word);

@@ -192,6 +192,7 @@ module nt_top
       .i_guard       (cfg.guard),
       .i_adapt_win   (cfg.profile.adapt_win),
       .i_dead_zone   (cfg.profile.dead_zone),
+      .i_gear        (cfg.gear),
       .i_word        (rx_word),
       .i_word_valid  (rx_valid),
       .i_err         (err),

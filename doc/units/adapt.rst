@@ -57,6 +57,7 @@ The ports of ``nt_adapt`` are listed below.
    ``i_guard``          in   ``guard_t``         fields of ``GUARD``
    ``i_adapt_win``      in   logic [3:0]         ``PROFn_ADAPT.WIN`` of the active profile
    ``i_dead_zone``      in   logic [7:0]         ``PROFn_ADAPT.DEAD_ZONE`` of the active profile
+   ``i_gear``           in   ``gear_t``          ``PROFn_ADAPT.TRK_WIN`` and ``TRK_DZ`` of the active profile
    ``i_word``           in   ``sample_t`` x N    ``nt_rxfe`` ``o_word``
    ``i_word_valid``     in   logic               ``nt_rxfe`` ``o_valid``
    ``i_err``            in   ``err_t`` x N       ``nt_lbdfe`` ``o_err``
@@ -229,13 +230,42 @@ magnitude of -128 is 128) and T = ``ADAPT_CTRL.VGA_TARGET``, the term is +16
 if S < N T, -16 if S > N T and 0 otherwise. A raised VGA code is taken to
 raise the signal.
 
+Gears
+-----
+
+The loops run in one of two gears, chosen in every cycle by
+``i_adapt_stage``. Stages 0 and 1 run the acquisition gear and stage 2 runs
+the tracking gear. The sequencer drives stage 2 in tracking and while it is
+idle, so manual adaptation with ``CTRL.SEQ_EN`` clear also runs the tracking
+gear. Each gear has a window exponent E and a dead zone Z, from the fields of
+the active profile.
+
+.. table:: Window exponent and dead zone of each gear
+
+   ============  ===============================  ==================================
+   Gear          E                                Z
+   ============  ===============================  ==================================
+   acquisition   ``WIN``                          ``DEAD_ZONE``
+   tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``)
+   ============  ===============================  ==================================
+
+The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
+at once, so a finer VGA band would only make the code hunt between two
+values. With ``TRK_WIN`` and ``TRK_DZ`` both zero the two gears are the same.
+
+The tracking gear trades speed for precision. A longer window lowers the
+noise of each sum and a smaller dead zone lets every coefficient settle closer
+to the point where its correlation is zero, so the set dithers less around
+the optimum. Drift of the channel is followed more slowly, by one LSB per
+window at most.
+
 Window
 ------
 
 The sums run while the loops run, that is while (``i_adapt_en`` or
 ``i_vga_en``) and not ``i_hold``. A window closes with the word that brings the
-word count to 2^(``WIN``+4), with ``WIN`` read in that cycle (or with the next
-word if ``WIN`` has been lowered below the count). The closed sums are handed
+word count to 2^(E+4), with E read in that cycle (or with the next
+word if E has been lowered below the count). The closed sums are handed
 to the engine and the next window starts from zero. Each sum is 30 bits,
 which holds the largest level sum of the longest window, so no sum saturates.
 
@@ -270,11 +300,14 @@ one group of four coefficients per cycle in the order of the ``coef_mask_t``
 bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
 1, then levels 2 and 3 and the VGA code). With A the sum of a coefficient and
 
-   D = ``DEAD_ZONE`` x 2^(``WIN`` + 4)
+   D = Z x 2^(E + 4)
 
-read in the visit cycle, the coefficient is raised by one LSB if A > D and
+with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
+of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
-per word. The request of a visit reaches the bank core in the next cycle, and
+per word. A window that closes in stage 1 and is visited after the sequencer
+has entered tracking is compared against the tracking gear, so its steps are
+mostly withheld. The request of a visit reaches the bank core in the next cycle, and
 it is cancelled if a commit, restore or fallback occurs in the visit cycle.
 The bank core applies the clamps and drops a request that meets a commit,
 restore or fallback.
@@ -290,14 +323,24 @@ A coefficient is stepped only if it is allowed in the visit cycle.
    c(m - 1), m > 0      loops on, stage not 0, not frozen, ``i_cdr_en`` low
    other FFE taps       loops on, stage not 0, not frozen
    h1, a                loops on, stage not 0, not frozen
-   levels               loops on, ``ADAPT_FREEZE.LEVELS`` clear
+   L(0), L(1), L(2)     loops on, ``ADAPT_FREEZE.LEVELS`` clear
+   L(3)                 loops on, ``ADAPT_FREEZE.LEVELS`` clear, ``MAIN_EN`` clear
    VGA code             ``i_vga_en`` high, ``i_hold`` low, not frozen
    ===================  =================================================================
 
 Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
-the levels and the main tap, and stages 1 and 2 behave the same. Both h1 and a
-are allowed in both detector modes.
+the levels and the main tap, and stages 1 and 2 allow the same coefficients.
+Both h1 and a are allowed in both detector modes.
+
+Gain reference
+--------------
+
+The FFE taps and the levels can be scaled together at no cost in error, so
+one of them must hold the gain. With ``ADAPT_CTRL.MAIN_EN`` clear the main tap
+c(m) is held and the levels follow the gain of the lane. With ``MAIN_EN`` set
+c(m) adapts and the outer level L(3) is held instead, so c(m) takes the gain
+and the other three levels keep their place against L(3).
 
 VGA settled
 -----------
@@ -375,6 +418,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_visit_done``            a window never closes while the previous one is visited
    ``a_first_pre_held``        no step of c(m - 1) while the CDR loop is enabled
    ``a_frozen_held``           no step of a frozen coefficient
+   ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag

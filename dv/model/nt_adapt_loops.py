@@ -20,6 +20,7 @@ GROUPS = 8
 DECIMATION = 8
 TAP_RANGE = (-512, 511)
 A_RANGE = (0, 255)
+WIN_MAX = 15
 
 FFE_GAIN = 4                # FFE output LSB per ADC LSB at unity gain
 TAP_ONE = 128
@@ -141,17 +142,29 @@ def fir_channel(symbols, fir, sigma, rng):
 # =============================================================================
 # Loops
 # =============================================================================
+def gear_window(win, track_win):
+    """Window exponent of the tracking gear, WIN plus TRK_WIN up to 15."""
+    return min(win + track_win, WIN_MAX)
+
+
+def gear_dead_zone(dead_zone, track_dead_zone):
+    """Dead zone of the tracking gear, DEAD_ZONE shifted down by TRK_DZ."""
+    return dead_zone >> track_dead_zone
+
+
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
-        restart=True):
+        restart=True, main_en=False, track=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
-    weights and group visits of the Adaptation rules. restart applies the
-    window restart after a step. Returns the final set and the MSE of every
-    word (first 128 errors, clipped at 255).
+    weights and group visits of the Adaptation rules. main_en adapts c(m)
+    as well and holds L(3) as the gain reference. track is (cycle, window,
+    dead zone) of the tracking gear, which applies to the windows that
+    close from that cycle on. restart applies the window restart after a
+    step. Returns the final set and the MSE of every word (first 128
+    errors, clipped at 255).
     """
     live = start.copy()
-    threshold = dead_zone * window
     tail = np.zeros(N_TAPS - 1, dtype=np.int64)
     seed = 0
     pending = []
@@ -164,7 +177,7 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     for cycle, word in enumerate(samples):
         for landing in [item for item in pending if item[0] <= cycle]:
             _, group, steps = landing
-            apply_group(live, group, steps, main_pos)
+            apply_group(live, group, steps)
         pending = [item for item in pending if item[0] > cycle]
 
         now = live.copy()
@@ -206,11 +219,18 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
                 continue
             sums += term
             count += 1
-            if count < window:
+            length, zone = window, dead_zone
+            if track is not None and arrival >= track[0]:
+                length, zone = track[1], track[2]
+            if count < length:
                 continue
+            threshold = zone * length
             steps = np.where(sums > threshold, 1,
                              np.where(sums < -threshold, -1, 0))
-            steps[main_pos] = 0
+            if main_en:
+                steps[N_TAPS + 2 + 3] = 0
+            else:
+                steps[main_pos] = 0
             for group in range(GROUPS):
                 pending.append((arrival + VISIT_DELAY + group, group, steps))
             if restart and steps.any():
@@ -221,12 +241,11 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     return live, np.array(mse)
 
 
-def apply_group(live, group, steps, main_pos):
+def apply_group(live, group, steps):
     """Steps of one visit group: four taps, or h1, a and levels."""
     if group < N_TAPS // 4:
         for k in range(4 * group, 4 * group + 4):
-            if k != main_pos:
-                live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
+            live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
     elif group == N_TAPS // 4:
         live.h1 = int(np.clip(live.h1 + steps[N_TAPS], *TAP_RANGE))
         live.a = int(np.clip(live.a + steps[N_TAPS + 1], *A_RANGE))
