@@ -775,14 +775,20 @@ of 2^(``adapt_win``+4) words from the active profile. An update engine visits
 one coefficient group per cycle, steps each coefficient whose accumulated
 correlation passes the dead zone by one LSB, clamps it to its range and skips
 frozen ones. A coefficient steps when its window sum A satisfies
-abs(A) > DEAD_ZONE 2^(WIN+4). FFE-tap and active-tap terms count once per
+abs(A) > DEAD_ZONE 2^(WIN+4). In tracking (adaptation stage 2, which is also
+the stage of manual adaptation) the loops shift to a tracking gear with the
+window 2^(min(WIN + TRK_WIN, 15)+4) and the dead zone floor(DEAD_ZONE /
+2^TRK_DZ), so the set dithers less around its optimum. The VGA code keeps
+DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
 in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
 window restarts after every step that changes a tap, h1, a or a level, so each
 window holds only words of the set in force. The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
-cleared and ``ADAPT_CTRL.MAIN_EN`` is set. c(m-1) is never adapted while the CDR
+cleared and ``ADAPT_CTRL.MAIN_EN`` is set. With ``MAIN_EN`` set the outer level
+L(3) is held instead, so that the taps and levels cannot drift together in
+scale. c(m-1) is never adapted while the CDR
 loop is closed. h1 and a are both kept converged in both modes, the tap of the
 inactive mode on a decimated subset of symbols with its own error.
 
@@ -1170,6 +1176,8 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
    PROFn_ADAPT      15:8   DEAD_ZONE       8, 8                   correlation dead zone
    PROFn_ADAPT      19:16  SLICE_WIN       8, 6                   slice window 2^(SLICE_WIN+4)
+   PROFn_ADAPT      22:20  TRK_WIN         0, 2                   tracking window added to WIN
+   PROFn_ADAPT      26:24  TRK_DZ          1, 1                   tracking dead zone shift
    PROFn_TIMEOUT    7:0    SD              64, 32                 signal detect, x 256 cycles
    PROFn_TIMEOUT    15:8   VGA             32, 16                 VGA, x 256 cycles
    PROFn_TIMEOUT    23:16  CDR             64, 32                 CDR acquisition, x 256 cycles
