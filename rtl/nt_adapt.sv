@@ -65,22 +65,22 @@ module nt_adapt
   // ===========================================================================
   // Banks
   // ===========================================================================
-  bank_t              live_r;
-  bank_t              live_nxt;
-  bank_t              candidate_r;
-  bank_t              candidate_nxt;
-  logic               candidate_valid_r;
-  logic               candidate_valid_nxt;
-  bank_t              lastgood_r;
-  bank_t              lastgood_nxt;
+  bank_t live_r;
+  bank_t live_nxt;
+  bank_t candidate_r;
+  bank_t candidate_nxt;
+  logic  candidate_valid_r;
+  logic  candidate_valid_nxt;
+  bank_t lastgood_r;
+  bank_t lastgood_nxt;
 
   // ===========================================================================
   // Gear
   // ===========================================================================
   // Tracking (stage 2) runs longer windows with a smaller dead zone, so the
   // set settles closer to the optimum and dithers less. The VGA code keeps
-  // the acquisition dead zone, because a VGA step moves every level
-  // at once and a finer VGA band only makes it hunt.
+  // the acquisition dead zone, because a VGA step moves every level at once
+  // and the levels take many tracking windows to follow it.
   localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [WIN_EXP_W-1:0] WIN_FIELD_MAX = WIN_EXP_W'(WIN_EXP_MAX - WIN_BASE);
 
@@ -104,12 +104,12 @@ module nt_adapt
   // ===========================================================================
   // Correlators
   // ===========================================================================
-  logic               bank_clear;
-  logic               corr_clear;
-  logic               step_moved;
-  logic               corr_run;
-  acc_t  [N_COEF-1:0] sums;
-  logic               sums_valid;
+  logic              bank_clear;
+  logic              corr_clear;
+  logic              step_moved;
+  logic              corr_run;
+  acc_t [N_COEF-1:0] sums;
+  logic              sums_valid;
 
   assign bank_clear = i_snap.restore || i_snap.fallback || i_commit;
   assign corr_run   = (i_adapt_en || i_vga_en) && !i_hold;

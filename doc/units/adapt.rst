@@ -250,8 +250,9 @@ the active profile.
    ============  ===============================  ==================================
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
-at once, so a finer VGA band would only make the code hunt between two
-values. With ``TRK_WIN`` and ``TRK_DZ`` both zero the two gears are the same.
+at once and the levels take many tracking windows to follow it, so the VGA
+band is not narrowed. With ``TRK_WIN`` and ``TRK_DZ`` both zero the two gears
+are the same.
 
 The tracking gear trades speed for precision. A longer window lowers the
 noise of each sum and a smaller dead zone lets every coefficient settle closer
