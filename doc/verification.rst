@@ -91,12 +91,15 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
-                                    post-cursor of the adapted FFE
+                                    post-cursor of the adapted FFE. At m = 3 also with
+                                    ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
+                                    moved, MSE within the limit) and with the tracking
+                                    gear (64 words, dead zone 4) from cycle 1,500
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -307,6 +310,17 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
+   test_adapt_gear_window        1901   only the VGA code free, ``VGA_TARGET`` 255, so every window
+                                        steps it. With (``WIN``, ``TRK_WIN``) = (0, 2), (1, 0) and
+                                        (0, 3) in stage 2 the five gaps between VGA steps must each be
+                                        2^(min(``WIN`` + ``TRK_WIN``, 15) + 4) cycles
+   test_adapt_gear_vga_zone      1902   as above with ``WIN`` 0 and ``TRK_DZ`` 1. ``DEAD_ZONE`` 16 gives
+                                        no VGA step in 12 windows, because the VGA keeps ``DEAD_ZONE``,
+                                        and ``DEAD_ZONE`` 15 gives three steps in six windows
+   test_adapt_main_en_anchor     1903   DFE mode, m = 3, TX FIR and noise as above, ``MAIN_EN`` set,
+                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, 3,000
+                                        cycles of adaptation: L(3) unchanged, c(m) above 144 and three
+                                        256-cycle MSE windows within the limit below
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
