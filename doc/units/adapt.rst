@@ -242,12 +242,12 @@ the active profile.
 
 .. table:: Window exponent and dead zone of each gear
 
-   ============  ===============================  ==================================
+   ============  ===============================  ===================================
    Gear          E                                Z
-   ============  ===============================  ==================================
+   ============  ===============================  ===================================
    acquisition   ``WIN``                          ``DEAD_ZONE``
    tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``)
-   ============  ===============================  ==================================
+   ============  ===============================  ===================================
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
 at once and the levels take many tracking windows to follow it, so the VGA
