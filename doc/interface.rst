@@ -804,7 +804,9 @@ Slice adaptation
 
 Slice offsets step toward zero mean and slice gains toward the all-slice mean
 magnitude. Each slice sums its corrected samples and their magnitudes over a
-window of 2^(``slice_win``+4) words, and at the end of the window every offset
+window of 2^(``slice_win``+4) words, where ``slice_win`` is ``SLICE_WIN`` of
+the active profile in acquisition and min(``SLICE_WIN`` + ``TRK_SLICE``, 15)
+in tracking (adaptation stage 2), as for the coefficient loops, and at the end of the window every offset
 and gain moves by at most one code in the direction of its sum, with a dead
 zone and clamps (offset -128 .. +128 codes, gain 448 .. 576). After every gain
 update the rounded mean deviation of the 32 gains from 512 is removed from all
@@ -1178,6 +1180,7 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    PROFn_ADAPT      19:16  SLICE_WIN       8, 6                   slice window 2^(SLICE_WIN+4)
    PROFn_ADAPT      22:20  TRK_WIN         0, 2                   tracking window added to WIN
    PROFn_ADAPT      26:24  TRK_DZ          1, 1                   tracking dead zone shift
+   PROFn_ADAPT      30:28  TRK_SLICE       2, 4                   tracking slice window added to SLICE_WIN
    PROFn_TIMEOUT    7:0    SD              64, 32                 signal detect, x 256 cycles
    PROFn_TIMEOUT    15:8   VGA             32, 16                 VGA, x 256 cycles
    PROFn_TIMEOUT    23:16  CDR             64, 32                 CDR acquisition, x 256 cycles

@@ -28,6 +28,7 @@ module nt_adapt
     input  logic        [      3:0] i_adapt_win,
     input  logic        [      7:0] i_dead_zone,
     input  gear_t                   i_gear,
+    input  logic        [      3:0] i_slice_win,
     // Corrected samples from nt_rxfe
     input  sample_t     [N_SYM-1:0] i_word,
     input  logic                    i_word_valid,
@@ -43,6 +44,7 @@ module nt_adapt
     // Status
     output logic                    o_diverged,
     output logic                    o_vga_settled,
+    output logic        [      3:0] o_slice_win,
     // Banks
     output bank_t                   o_live,
     output bank_t                   o_candidate,
@@ -80,26 +82,35 @@ module nt_adapt
   // Tracking (stage 2) runs longer windows with a smaller dead zone, so the
   // set settles closer to the optimum and dithers less. The VGA code keeps
   // the acquisition dead zone, because a VGA step moves every level at once
-  // and the levels take many tracking windows to follow it.
+  // and the levels take many tracking windows to follow it. The slice window
+  // of nt_rxfe shifts with the same gear, because its offset dead zone is far
+  // below the noise of a short window and the offsets would wander.
   localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [WIN_EXP_W-1:0] WIN_FIELD_MAX = WIN_EXP_W'(WIN_EXP_MAX - WIN_BASE);
 
   logic                 tracking;
   logic [WIN_EXP_W-1:0] trk_win_sum;
+  logic [WIN_EXP_W-1:0] trk_slice_sum;
   logic [          3:0] adapt_win;
   logic [          7:0] dead_zone;
+  logic [          3:0] slice_win;
 
-  assign tracking    = i_adapt_stage == STAGE_TRACK;
-  assign trk_win_sum = WIN_EXP_W'(i_adapt_win) + WIN_EXP_W'(i_gear.trk_win);
+  assign tracking      = i_adapt_stage == STAGE_TRACK;
+  assign trk_win_sum   = WIN_EXP_W'(i_adapt_win) + WIN_EXP_W'(i_gear.trk_win);
+  assign trk_slice_sum = WIN_EXP_W'(i_slice_win) + WIN_EXP_W'(i_gear.trk_slice);
 
   always_comb begin
     adapt_win = i_adapt_win;
     dead_zone = i_dead_zone;
+    slice_win = i_slice_win;
     if (tracking) begin
       adapt_win = (trk_win_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_win_sum);
       dead_zone = i_dead_zone >> i_gear.trk_dz;
+      slice_win = (trk_slice_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_slice_sum);
     end
   end
+
+  assign o_slice_win = slice_win;
 
   // ===========================================================================
   // Correlators

@@ -141,11 +141,11 @@ package nt_regs_pkg;
       32'h00FF_FF0F,  // SIGDET
       32'h0000_0003,  // SLICE_CTRL
       32'h1F1F_FFFF,  // PROF0_CDR
-      32'h077F_FF0F,  // PROF0_ADAPT
+      32'h777F_FF0F,  // PROF0_ADAPT
       32'hFFFF_FFFF,  // PROF0_TIMEOUT
       32'h0000_FFFF,  // PROF0_SNAP
       32'h1F1F_FFFF,  // PROF1_CDR
-      32'h077F_FF0F,  // PROF1_ADAPT
+      32'h777F_FF0F,  // PROF1_ADAPT
       32'hFFFF_FFFF,  // PROF1_TIMEOUT
       32'h0000_FFFF,  // PROF1_SNAP
       32'hFFFF_FFFF,  // CDR_LOCK0
@@ -165,11 +165,11 @@ package nt_regs_pkg;
       32'h0008_1004,  // SIGDET        WIN 4, ON 16, OFF 8
       32'h0000_0000,  // SLICE_CTRL
       32'h020A_866E,  // PROF0_CDR     14, 6, 10, 2, FD 3, 4
-      32'h0108_0806,  // PROF0_ADAPT   WIN 6, DEAD_ZONE 8, SLICE_WIN 8, TRK 0, 1
+      32'h2108_0806,  // PROF0_ADAPT   WIN 6, DEAD_ZONE 8, SLICE_WIN 8, TRK 0, 1, 2
       32'h8040_2040,  // PROF0_TIMEOUT 64, 32, 64, 128
       32'h0000_2010,  // PROF0_SNAP    16, 32
       32'h040C_888F,  // PROF1_CDR     15, 8, 12, 4, FD 4, 4
-      32'h0126_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6, TRK 2, 1
+      32'h4126_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6, TRK 2, 1, 4
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16
       32'h8010_2008,  // CDR_LOCK0     8, 32, 16, 128
@@ -267,6 +267,7 @@ package nt_regs_pkg;
 
   // Tracking gear of a profile, from PROFn_ADAPT
   typedef struct packed {
+    logic [2:0] trk_slice;
     logic [2:0] trk_dz;
     logic [2:0] trk_win;
   } gear_t;
@@ -400,8 +401,9 @@ package nt_regs_pkg;
 
   function automatic gear_t gear_view(word_t adapt);
     gear_t gear;
-    gear.trk_win = adapt[22:20];
-    gear.trk_dz  = adapt[26:24];
+    gear.trk_win   = adapt[22:20];
+    gear.trk_dz    = adapt[26:24];
+    gear.trk_slice = adapt[30:28];
     return gear;
   endfunction
 

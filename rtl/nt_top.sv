@@ -132,6 +132,7 @@ module nt_top
   logic                               diverged;
   logic                               vga_settled;
   logic                               seq_vga_en;
+  logic          [             3:0]   slice_win;
 
   assign adc_word   = i_adc_data;
   assign o_dac_data = dac_word;
@@ -193,6 +194,7 @@ module nt_top
       .i_adapt_win   (cfg.profile.adapt_win),
       .i_dead_zone   (cfg.profile.dead_zone),
       .i_gear        (cfg.gear),
+      .i_slice_win   (cfg.profile.slice_win),
       .i_word        (rx_word),
       .i_word_valid  (rx_valid),
       .i_err         (err),
@@ -204,6 +206,7 @@ module nt_top
       .i_mse_valid   (mse_valid),
       .o_diverged    (diverged),
       .o_vga_settled (vga_settled),
+      .o_slice_win   (slice_win),
       .o_live        (live_bank),
       .o_candidate   (),
       .o_lastgood    (lastgood_bank)
@@ -307,7 +310,7 @@ module nt_top
       .i_snap          (snap),
       .i_adapt_en      (seq_slice_adapt_en),
       .i_adapt_hold    (seq_hold),
-      .i_slice_win     (cfg.profile.slice_win),
+      .i_slice_win     (slice_win),
       .i_offset_freeze (cfg.slice_ctrl.offset_freeze),
       .i_gain_freeze   (cfg.slice_ctrl.gain_freeze),
       .i_sd_win        (cfg.sigdet.win),

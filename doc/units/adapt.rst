@@ -57,7 +57,8 @@ The ports of ``nt_adapt`` are listed below.
    ``i_guard``          in   ``guard_t``         fields of ``GUARD``
    ``i_adapt_win``      in   logic [3:0]         ``PROFn_ADAPT.WIN`` of the active profile
    ``i_dead_zone``      in   logic [7:0]         ``PROFn_ADAPT.DEAD_ZONE`` of the active profile
-   ``i_gear``           in   ``gear_t``          ``PROFn_ADAPT.TRK_WIN`` and ``TRK_DZ`` of the active profile
+   ``i_gear``           in   ``gear_t``          ``PROFn_ADAPT.TRK_WIN``, ``TRK_DZ`` and ``TRK_SLICE`` of the active profile
+   ``i_slice_win``      in   logic [3:0]         ``PROFn_ADAPT.SLICE_WIN`` of the active profile
    ``i_word``           in   ``sample_t`` x N    ``nt_rxfe`` ``o_word``
    ``i_word_valid``     in   logic               ``nt_rxfe`` ``o_valid``
    ``i_err``            in   ``err_t`` x N       ``nt_lbdfe`` ``o_err``
@@ -69,6 +70,7 @@ The ports of ``nt_adapt`` are listed below.
    ``i_mse_valid``      in   logic               ``nt_mon`` ``o_mse_valid``
    ``o_diverged``       out  logic               divergence flag, sticky
    ``o_vga_settled``    out  logic               VGA loop settled
+   ``o_slice_win``      out  logic [3:0]         slice window of the gear in force, to ``nt_rxfe``
    ``o_live``           out  ``bank_t``          live bank
    ``o_candidate``      out  ``bank_t``          candidate bank
    ``o_lastgood``       out  ``bank_t``          last-good bank
@@ -251,8 +253,13 @@ the active profile.
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
 at once and the levels take many tracking windows to follow it, so the VGA
-band is not narrowed. With ``TRK_WIN`` and ``TRK_DZ`` both zero the two gears
-are the same.
+band is not narrowed. The slice adaptation of ``nt_rxfe`` shifts with the same gear. Its window
+exponent, ``o_slice_win``, is ``SLICE_WIN`` in the acquisition gear and
+min(``SLICE_WIN`` + ``TRK_SLICE``, 15) in the tracking gear, in the same cycle.
+The offset dead zone of a slice is a mean of 1/8 ADC LSB, below the noise of
+the slice mean over a short window, so without the shift the slice offsets
+would step on noise in tracking. With ``TRK_WIN``, ``TRK_DZ`` and
+``TRK_SLICE`` all zero the two gears are the same.
 
 The tracking gear trades speed for precision. A longer window lowers the
 noise of each sum and a smaller dead zone lets every coefficient settle closer

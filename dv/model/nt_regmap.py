@@ -83,9 +83,9 @@ class RegMap:
 # Access types and reset values of the register map
 # =============================================================================
 PROFILE_RESET = {
-    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x01080806,
+    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x21080806,
         "PROF_TIMEOUT": 0x80402040, "PROF_SNAP": 0x00002010},
-    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x01260804,
+    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x41260804,
         "PROF_TIMEOUT": 0x40201020, "PROF_SNAP": 0x00001008},
 }
 

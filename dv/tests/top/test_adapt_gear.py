@@ -8,6 +8,8 @@ import numpy as np
 from nt_ref import MODE_DFE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb_adapt import (NORMAL, AdaptBench, fir_response, freeze_word,
                          level_unit, mmse_reference, mse_limit)
+from nt_tb_loops import LoopBench
+from test_slice_offset import GAIN_FREEZE, DcSource, poll_slice
 
 SEED = 1901
 FIR = {"pre": -1, "main": 14, "post1": 3, "post2": 1}
@@ -155,3 +157,33 @@ async def test_adapt_main_en_anchor(dut):
                  "above 144", live.ffe[main_pos])
     bench.expect(max(readings) <= limit, f"{stimulus}: MSE windows {readings}",
                  f"<= {limit:.1f}", max(readings))
+
+
+@cocotb.test()
+async def test_adapt_gear_slice_window(dut):
+    """Stage 2 runs slice windows of 2^(min(SLICE_WIN + TRK_SLICE, 15) + 4)."""
+    bench = LoopBench(dut, "test_adapt_gear_slice_window", SEED + 3, max_cycles=3000)
+    bench.check_rx = False
+    bench.check_loops = False
+    bench.adc_source = DcSource(bench.rng)
+    await bench.start()
+    regs = bench.regs
+    slice_win, trk_slice = 0, 2
+    window = 1 << (min(slice_win + trk_slice, WIN_FIELD_MAX) + WIN_BASE)
+
+    word = profile_word(regs, 6, 8)
+    word = regs.put("PROF_ADAPT", "SLICE_WIN", slice_win, word)
+    word = regs.put("PROF_ADAPT", "TRK_SLICE", trk_slice, word)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL), word)
+    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
+    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
+
+    # slice 2 carries +3 LSB, so its offset climbs one code per window
+    seen = await poll_slice(bench, 2, 8 * window)
+    steps = [cycle for (_, before), (cycle, after) in zip(seen, seen[1:]) if after != before]
+    gap = max(later[0] - earlier[0] for earlier, later in zip(seen, seen[1:]))
+    gaps = [later - earlier for earlier, later in zip(steps, steps[1:])]
+    bench.expect(len(gaps) >= 5 and all(abs(value - window) < gap for value in gaps[:5]),
+                 f"SLICE_WIN {slice_win}, TRK_SLICE {trk_slice}, manual slice adaptation, "
+                 f"+3 LSB on slice 2: cycles between offset steps (reads {gap} apart)",
+                 f"at least 5 gaps of {window}", gaps)
