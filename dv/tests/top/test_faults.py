@@ -5,6 +5,7 @@
 import cocotb
 
 from nt_ref import RESET_SET
+from nt_regmap import PROFILE_RESET
 from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, COLD_START_LIMIT, LATE_WAIT,
                          RECOVERY_BOUND, STATE_NAME, AdaptBench, amplitude_drop,
                          await_recovery, bring_up, configure_sequencer,
@@ -180,7 +181,13 @@ async def test_fault_before_capture(dut):
     bench = SequencerBench(dut, "test_fault_before_capture", SEED,
                            max_cycles=150000)
     regs = bench.regs
-    await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=snap_registers(regs))
+    # the tracking gear off, so that the live set keeps moving between
+    # captures and a wrong promotion shows in LASTGOOD
+    adapt = PROFILE_RESET[1]["PROF_ADAPT"]
+    for field in ("TRK_WIN", "TRK_DZ", "TRK_SLICE"):
+        adapt = regs.put("PROF_ADAPT", field, 0, adapt)
+    extra = snap_registers(regs) + [(regs.addr("PROF_ADAPT", 1), adapt)]
+    await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=extra)
     interval, clean = snap_timing()
     start = await wait_link(bench, COLD_START_LIMIT, "cold start")
     promoted = await first_promotion(bench, start, interval, clean)
