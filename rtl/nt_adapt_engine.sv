@@ -67,6 +67,7 @@ module nt_adapt_engine
 
     // The outer level holds the gain while the main tap adapts
     allowed[IDX_LEVEL+NT_LEVELS-1] = loops_on && !i_freeze.levels && !i_main_en;
+
     allowed[IDX_VGA] = i_vga_en && !i_hold && !i_freeze.vga;
   end
 
