@@ -38,9 +38,9 @@ The ports of ``nt_adapt`` are listed below.
 
 .. table:: nt_adapt ports
 
-   ===================  ===  ==================  ===============================================
+   ===================  ===  ==================  ==================================================================================
    Name                 Dir  Type                Function
-   ===================  ===  ==================  ===============================================
+   ===================  ===  ==================  ==================================================================================
    ``N_SYM``            par  int                 symbols per word
    ``i_clk``            in   logic               DSP clock
    ``i_rst_n``          in   logic               synchronous reset, active low
@@ -74,7 +74,7 @@ The ports of ``nt_adapt`` are listed below.
    ``o_live``           out  ``bank_t``          live bank
    ``o_candidate``      out  ``bank_t``          candidate bank
    ``o_lastgood``       out  ``bank_t``          last-good bank
-   ===================  ===  ==================  ===============================================
+   ===================  ===  ==================  ==================================================================================
 
 Every bank and the candidate flag reset to the reset set of the
 specification, and the candidate flag to zero.
