@@ -690,7 +690,7 @@ quiet spells of two successive changes of lobe. The longer one crossed the weak
 region, and the lobe that follows it gives the direction of the slip.
 
 The loop acquires in an update cycle when the word uses the acquire gains and
-the lock flag is low. A vote is strong when V >= T, with sign s = +1, or
+the loop flag of the lock detector is low. A vote is strong when V >= T, with sign s = +1, or
 otherwise when V <= -T, with s = -1, where T = 8 ``FD_THR`` of the active
 profile. The
 detector holds the sign S of the last strong vote (0 for none), the lobe length
@@ -705,11 +705,11 @@ and Q' are 12-bit counts that saturate at 4095. In every acquiring update cycle:
    and L = 1 otherwise, and finally S = s and Q = 0.
 
 F is zero in every other cycle. In every cycle in which the loop is disabled
-or the lock flag is high, and in every cycle after one that selected the track
+or the loop flag is high, and in every cycle after one that selected the track
 gains, S, L and Q are cleared and Q' is set to 4095, so the first change of
 lobe of an acquisition only records its quiet spell. Cycles without an update change nothing else. The
 detector acts on the integrator only, never on the phase, and it stops when
-lock is declared, so the Mueller-Muller loop continues from the phase and
+the loop flag is set, so the Mueller-Muller loop continues from the phase and
 integrator that it holds at that point.
 
 The lobes exist only where the eye at the DFE error stage is open. With the
@@ -723,26 +723,62 @@ Bring-up).
 Lock detector
 -------------
 
-The lock detector works on windows of 2^n cycles with a valid vote while the
-loop is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into
-blocks of 16 such cycles, and the balance of a block is min(abs(sum of V) >> 4,
-255) over its cycles. At the end of a window, B is the largest block balance of
-the window and M = min(abs(I_end - I_start) >> 12, 255), where I_start is I before
-the window's first update and I_end is I after its last. The balance is taken
-per block because a loop that slips through a whole UI within one window
-averages its votes to nearly zero over the window. A window is good if B <=
-``BAL_LOCK`` and M <= ``MOV_LOCK``, and bad if B > ``BAL_UNLOCK`` or M >
-``MOV_UNLOCK``. Lock is set after two consecutive good windows and cleared
-after one bad window or when the loop is disabled. A window ends at the first
-counted cycle in which the low n bits of the count of counted cycles are all
-ones, so a change of the window size applies to the running window. The four
-thresholds are read in the last counted cycle of a window. A window that is
-both good and bad is bad. Windows stay consecutive across cycles that do not
-count. The lock flag changes three cycles after the last counted cycle of the
-window. While the loop is disabled the detector clears and gives no loss of
-lock, and the first window after the loop is enabled again starts with the
-first counted cycle. Clearing lock while the loop is enabled is a loss of lock,
-which sets ``INT_STATUS.LOL``.
+The lock detector keeps two flags, a loop flag that says the timing loop has
+settled and an eye flag that says the eye at the DFE error stage is open.
+``nt_cdr`` reports lock (``STATUS.CDR_LOCK``) while both are set. A loop can
+settle at a phase where the eye is closed, for instance with a coefficient set
+that does not fit the channel, and its votes then look just like those of a
+locked loop. A loop that slips moves its sampling phase through the closed
+part of the UI, so the eye flag also clears on every slip that the balance
+does not catch.
+
+The detector works on windows of 2^n cycles with a valid vote while the loop
+is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into blocks
+of 16 such cycles. For each block it forms two measures:
+
+- the balance, min(abs(sum of V) >> 4, 255) over the block;
+- the wide share, min(W >> 1, 255), where W is the number of wide error
+  samples in the block. A sample is wide when abs(e) > ``CDR_LOCK1.EYE_THR``,
+  and only the first 32 symbols of each word are counted, one from each ADC
+  slice, so W is at most 512 and the share is in units of 1/256.
+
+At the end of a window, B is the largest block balance of the window, S the
+largest wide share and M = min(abs(I_end - I_start) >> 12, 255), where I_start
+is I before the window's first update and I_end is I after its last. The
+measures are taken per block because a loop that slips through a whole UI
+within one window averages its votes to nearly zero over the window. A window
+is judged twice:
+
+.. table:: Window judgement
+
+   ======  =================================================  =============================================
+   Flag    Good window                                        Bad window
+   ======  =================================================  =============================================
+   loop    B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``            B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``
+   eye     S <= ``EYE_LOCK``, or ``EYE_THR`` = 0              S > ``EYE_UNLOCK`` and ``EYE_THR`` is not 0
+   ======  =================================================  =============================================
+
+A window that is both good and bad for a flag is bad for it. Each flag is set
+after two consecutive windows that are good for it and cleared after one
+window that is bad for it. A window that is neither restarts the count of good
+windows and keeps the flag. ``EYE_THR`` = 0 turns the eye test off, so the eye
+flag follows the loop windows alone. The eye threshold acts on the error
+samples as they enter ``nt_cdr``, and the other thresholds and the test
+enable are read in the cycle that judges the window.
+
+A window ends at the first counted cycle in which the low n bits of the count
+of counted cycles are all ones, so a change of the window size applies to the
+running window. Windows stay consecutive across cycles that do not count. The
+flags change three cycles after the last counted cycle of the window. While
+the loop is disabled the detector clears both flags and gives no loss of lock,
+and the first window after the loop is enabled again starts with the first
+counted cycle. Clearing lock while the loop is enabled, by either flag, is a
+loss of lock, which sets ``INT_STATUS.LOL``.
+
+The reset thresholds separate the reference channel at the lock point (a
+largest wide share of 14 to 27 with an ``EYE_THR`` of 40) from an eye closed
+by a set for another channel (a share of 120 and more), and one stuck ADC
+slice adds at most 8 to the share.
 
 Snapshot
 --------
@@ -814,10 +850,18 @@ Sequencer
 (levels and main tap, then all taps and the DFE tap) and tracking. Every
 waiting state has a timeout from the active profile and a retry count. A VGA
 that has not settled by its timeout hands over to CDR acquisition and goes on
-adapting there, so its steps are kept. The first adaptation stage ends on its
-dwell, and the lane enters tracking only after a window MSE at or below
-``GUARD.MSE_LIMIT`` in the second.
-``o_link_up`` is high in tracking.
+adapting there, so its steps are kept. CDR acquisition ends when the loop flag
+of the lock detector is set. The first adaptation stage ends on its dwell, and
+the lane enters tracking from the second only while the CDR reports lock,
+with the eye open, and after a window MSE at or below ``GUARD.MSE_LIMIT`` in
+that stage. ``o_link_up`` is high in tracking.
+
+The sequencer watches the loop flag during the adaptation stages and the
+reported lock in tracking. A set that does not fit the channel can leave the
+eye closed at the settled phase until the FFE has adapted, so a closed eye
+holds the lane in the second stage, where it keeps adapting until its timeout,
+but never lets it reach tracking. In tracking a closed eye or a slip clears
+lock, and the lane rolls back as for any loss of lock.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256
 cycles while lock holds and the MSE is below its limit. It is promoted to
@@ -1180,17 +1224,21 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
 
 .. table:: CDR_LOCK0 (0x050) and CDR_LOCK1 (0x054), RW
 
-   ==========  =====  ==============  =======  ===================================
+   ==========  =====  ==============  =======  ========================================
    Register    Bits   Field           Reset    Function
-   ==========  =====  ==============  =======  ===================================
-   CDR_LOCK0   7:0    BAL_LOCK        8        largest balance of a good window
+   ==========  =====  ==============  =======  ========================================
+   CDR_LOCK0   7:0    BAL_LOCK        16       largest balance of a good window
    CDR_LOCK0   15:8   BAL_UNLOCK      32       smallest balance of a bad window
    CDR_LOCK0   23:16  MOV_LOCK        16       largest movement of a good window
    CDR_LOCK0   31:24  MOV_UNLOCK      128      smallest movement of a bad window
    CDR_LOCK1   3:0    WIN             4        window 2^(WIN+4) cycles
-   ==========  =====  ==============  =======  ===================================
+   CDR_LOCK1   15:8   EYE_THR         40       wide error sample threshold, 0 no eye test
+   CDR_LOCK1   23:16  EYE_LOCK        32       largest wide share of a good window
+   CDR_LOCK1   31:24  EYE_UNLOCK      64       smallest wide share of a bad window
+   ==========  =====  ==============  =======  ========================================
 
-``CDR_STATUS`` (0x058) holds the PI code in bits 6:0 and the lock flag in bit 8.
+``CDR_STATUS`` (0x058) holds the PI code in bits 6:0 and the lock flag in bit 8,
+the same as ``STATUS.CDR_LOCK``.
 ``CDR_INTEG`` (0x05C) holds the integrator I sign-extended to 32 bits.
 
 Adaptation, sequencer and monitor registers

@@ -26,8 +26,12 @@ module nt_cdr
     input  logic        [        7:0] i_mov_lock,
     input  logic        [        7:0] i_mov_unlock,
     input  logic        [        3:0] i_lock_win,
+    input  logic        [        7:0] i_eye_thr,
+    input  logic        [        7:0] i_eye_lock,
+    input  logic        [        7:0] i_eye_unlock,
     input  snap_cmd_t                 i_snap,
     output pi_code_t                  o_pi_code,
+    output logic                      o_loop_lock,
     output logic                      o_lock,
     output logic                      o_lol,
     output logic signed [INTEG_W-1:0] o_integ,
@@ -38,10 +42,13 @@ module nt_cdr
   localparam int GROUP = (N_SYM % 32 == 0) ? 32 : 16;
   localparam int N_GROUP = N_SYM / GROUP;
   localparam int GROUP_W = $clog2(GROUP) + 2;
+  localparam int EYE_SYMS = (N_SYM < 32) ? N_SYM : 32;
+  localparam int EYE_W = $clog2(EYE_SYMS + 1);
 
   logic signed [N_GROUP-1:0][GROUP_W-1:0] group;
   logic                                   group_valid;
   logic                                   vote_valid;
+  logic                  [   EYE_W-1:0]   eye_count;
 
   // ===========================================================================
   // Vote stage
@@ -79,7 +86,7 @@ module nt_cdr
       .i_ki_trk    (i_ki_trk),
       .i_fd_step   (i_fd_step),
       .i_fd_thr    (i_fd_thr),
-      .i_lock      (o_lock),
+      .i_lock      (o_loop_lock),
       .i_snap      (i_snap),
       .o_pi_code   (o_pi_code),
       .o_integ     (o_integ),
@@ -88,12 +95,28 @@ module nt_cdr
   );
 
   // ===========================================================================
+  // Eye count, aligned with the update stage
+  // ===========================================================================
+  nt_cdr_eye #(
+      .N_SYM(N_SYM)
+  ) u_eye (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_err  (i_err),
+      .i_thr  (i_eye_thr),
+      .o_count(eye_count)
+  );
+
+  // ===========================================================================
   // Lock detector
   // ===========================================================================
-  nt_cdr_lock u_lock (
+  nt_cdr_lock #(
+      .EYE_SYMS(EYE_SYMS)
+  ) u_lock (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_vote      (o_vote),
+      .i_eye       (eye_count),
       .i_valid     (vote_valid),
       .i_enable    (i_enable),
       .i_integ     (o_integ),
@@ -102,6 +125,10 @@ module nt_cdr
       .i_mov_lock  (i_mov_lock),
       .i_mov_unlock(i_mov_unlock),
       .i_win       (i_lock_win),
+      .i_eye_on    (i_eye_thr != '0),
+      .i_eye_lock  (i_eye_lock),
+      .i_eye_unlock(i_eye_unlock),
+      .o_loop_lock (o_loop_lock),
       .o_lock      (o_lock),
       .o_lol       (o_lol)
   );
@@ -119,7 +146,7 @@ module nt_cdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_pi_code));
 
   a_status_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_lock, o_lol}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_loop_lock, o_lock, o_lol}));
 `endif
 
 endmodule

@@ -4,10 +4,14 @@
 
 module nt_cdr_lock
   import nt_pkg::*;
-(
+#(
+    parameter  int EYE_SYMS = 32,
+    localparam int EYE_W    = $clog2(EYE_SYMS + 1)
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic signed [ VOTE_W-1:0] i_vote,
+    input  logic        [  EYE_W-1:0] i_eye,
     input  logic                      i_valid,
     input  logic                      i_enable,
     input  logic signed [INTEG_W-1:0] i_integ,
@@ -16,6 +20,10 @@ module nt_cdr_lock
     input  logic        [        7:0] i_mov_lock,
     input  logic        [        7:0] i_mov_unlock,
     input  logic        [        3:0] i_win,
+    input  logic                      i_eye_on,
+    input  logic        [        7:0] i_eye_lock,
+    input  logic        [        7:0] i_eye_unlock,
+    output logic                      o_loop_lock,
     output logic                      o_lock,
     output logic                      o_lol
 );
@@ -33,6 +41,8 @@ module nt_cdr_lock
   localparam int MEASURE_W = 8;
   localparam logic [MEASURE_W-1:0] MEASURE_MAX = '1;
   localparam logic [WIN_BASE-1:0] BLOCK_END = '1;
+  localparam int EYE_SUM_W = EYE_W + WIN_BASE;
+  localparam int EYE_SHIFT = $clog2(EYE_SYMS) - WIN_BASE;
 
   // ===========================================================================
   // Window and block accumulation
@@ -48,9 +58,11 @@ module nt_cdr_lock
   logic                      block_first;
   logic                      block_last;
   logic signed [BLOCK_W-1:0] block_sum;
+  logic      [EYE_SUM_W-1:0] block_wide;
 
   logic        [COUNT_W-1:0] count_r;
   logic signed [BLOCK_W-1:0] sum_r;
+  logic      [EYE_SUM_W-1:0] wide_r;
   logic signed [INTEG_W-1:0] start_r;
 
   assign counted     = i_valid && i_enable;
@@ -61,15 +73,18 @@ module nt_cdr_lock
   assign block_first = count_r[WIN_BASE-1:0] == '0;
   assign block_last  = count_r[WIN_BASE-1:0] == BLOCK_END;
   assign block_sum   = (block_first ? BLOCK_W'(0) : sum_r) + BLOCK_W'(i_vote);
+  assign block_wide  = (block_first ? EYE_SUM_W'(0) : wide_r) + EYE_SUM_W'(i_eye);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       count_r <= '0;
       sum_r   <= '0;
+      wide_r  <= '0;
       start_r <= '0;
     end else if (counted) begin
       count_r <= last ? '0 : count_r + 1'b1;
       sum_r   <= block_sum;
+      wide_r  <= block_wide;
       if (first) begin
         start_r <= i_integ;
       end
@@ -84,15 +99,21 @@ module nt_cdr_lock
   logic                        block_done_r;
   logic                        done_r;
   logic signed [  BLOCK_W-1:0] block_sum_r;
+  logic        [EYE_SUM_W-1:0] block_wide_r;
   logic        [  BLOCK_W-1:0] block_abs;
   logic        [  BLOCK_W-1:0] block_shifted;
   logic        [MEASURE_W-1:0] block_balance;
+  logic        [EYE_SUM_W-1:0] wide_shifted;
+  logic        [MEASURE_W-1:0] block_eye;
   logic        [MEASURE_W-1:0] peak_nxt;
+  logic        [MEASURE_W-1:0] eye_peak_nxt;
   logic signed [  DELTA_W-1:0] delta_nxt;
 
   logic        [MEASURE_W-1:0] peak_r;
+  logic        [MEASURE_W-1:0] eye_peak_r;
   logic                        measured_r;
   logic        [MEASURE_W-1:0] balance_r;
+  logic        [MEASURE_W-1:0] eye_r;
   logic signed [  DELTA_W-1:0] delta_r;
 
   always_ff @(posedge i_clk) begin
@@ -100,11 +121,13 @@ module nt_cdr_lock
       block_done_r <= 1'b0;
       done_r       <= 1'b0;
       block_sum_r  <= '0;
+      block_wide_r <= '0;
     end else begin
       block_done_r <= counted && block_last;
       done_r       <= counted && last;
       if (counted && block_last) begin
-        block_sum_r <= block_sum;
+        block_sum_r  <= block_sum;
+        block_wide_r <= block_wide;
       end
     end
   end
@@ -117,19 +140,29 @@ module nt_cdr_lock
   assign peak_nxt = (block_balance > peak_r) ? block_balance : peak_r;
   assign delta_nxt = DELTA_W'(i_integ) - DELTA_W'(start_r);
 
+  // Share of wide samples in the block, in 1/256
+  assign wide_shifted = block_wide_r >> EYE_SHIFT;
+  assign block_eye = (wide_shifted > EYE_SUM_W'(MEASURE_MAX)) ? MEASURE_MAX :
+      MEASURE_W'(wide_shifted);
+  assign eye_peak_nxt = (block_eye > eye_peak_r) ? block_eye : eye_peak_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       peak_r     <= '0;
+      eye_peak_r <= '0;
       measured_r <= 1'b0;
       balance_r  <= '0;
+      eye_r      <= '0;
       delta_r    <= '0;
     end else begin
       measured_r <= done_r;
       if (block_done_r) begin
-        peak_r <= done_r ? '0 : peak_nxt;
+        peak_r     <= done_r ? '0 : peak_nxt;
+        eye_peak_r <= done_r ? '0 : eye_peak_nxt;
       end
       if (done_r) begin
         balance_r <= peak_nxt;
+        eye_r     <= eye_peak_nxt;
         delta_r   <= delta_nxt;
       end
     end
@@ -141,11 +174,17 @@ module nt_cdr_lock
   logic [  DELTA_W-1:0] movement_abs;
   logic [  DELTA_W-1:0] movement_shifted;
   logic [MEASURE_W-1:0] movement;
-  logic                 window_good;
-  logic                 window_bad;
+  logic                 loop_good;
+  logic                 loop_bad;
+  logic                 eye_good;
+  logic                 eye_bad;
+  logic                 loop_lock_nxt;
+  logic                 eye_open_nxt;
 
-  logic                 good_seen_r;
-  logic                 lock_r;
+  logic                 loop_seen_r;
+  logic                 eye_seen_r;
+  logic                 loop_lock_r;
+  logic                 eye_open_r;
   logic                 lol_r;
 
   assign movement_abs = delta_r < 0 ? -delta_r : delta_r;
@@ -153,35 +192,45 @@ module nt_cdr_lock
   assign movement = (movement_shifted > DELTA_W'(MEASURE_MAX)) ? MEASURE_MAX :
       MEASURE_W'(movement_shifted);
 
-  assign window_good = balance_r <= i_bal_lock && movement <= i_mov_lock;
-  assign window_bad = balance_r > i_bal_unlock || movement > i_mov_unlock;
+  // A window that is both good and bad counts as bad
+  assign loop_bad = balance_r > i_bal_unlock || movement > i_mov_unlock;
+  assign loop_good = !loop_bad && balance_r <= i_bal_lock && movement <= i_mov_lock;
+  assign eye_bad = i_eye_on && eye_r > i_eye_unlock;
+  assign eye_good = !eye_bad && (!i_eye_on || eye_r <= i_eye_lock);
+
+  // Each flag sets after two good windows in a row and clears after a bad one
+  always_comb begin
+    loop_lock_nxt = loop_lock_r;
+    eye_open_nxt  = eye_open_r;
+    if (measured_r) begin
+      if (loop_bad) loop_lock_nxt = 1'b0;
+      else if (loop_good && loop_seen_r) loop_lock_nxt = 1'b1;
+      if (eye_bad) eye_open_nxt = 1'b0;
+      else if (eye_good && eye_seen_r) eye_open_nxt = 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
-      good_seen_r <= 1'b0;
-      lock_r      <= 1'b0;
+      loop_seen_r <= 1'b0;
+      eye_seen_r  <= 1'b0;
+      loop_lock_r <= 1'b0;
+      eye_open_r  <= 1'b0;
       lol_r       <= 1'b0;
     end else begin
-      lol_r <= 1'b0;
+      loop_lock_r <= loop_lock_nxt;
+      eye_open_r  <= eye_open_nxt;
+      lol_r       <= loop_lock_r && eye_open_r && !(loop_lock_nxt && eye_open_nxt);
       if (measured_r) begin
-        if (window_bad) begin
-          good_seen_r <= 1'b0;
-          lock_r      <= 1'b0;
-          lol_r       <= lock_r;
-        end else if (window_good) begin
-          good_seen_r <= 1'b1;
-          if (good_seen_r) begin
-            lock_r <= 1'b1;
-          end
-        end else begin
-          good_seen_r <= 1'b0;
-        end
+        loop_seen_r <= loop_good;
+        eye_seen_r  <= eye_good;
       end
     end
   end
 
-  assign o_lock = lock_r;
-  assign o_lol  = lol_r;
+  assign o_loop_lock = loop_lock_r;
+  assign o_lock      = loop_lock_r && eye_open_r;
+  assign o_lol       = lol_r;
 
   // ===========================================================================
   // Assertions
@@ -198,6 +247,9 @@ module nt_cdr_lock
 
   a_lock_needs_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_lock && !measured_r) |=> !o_lock);
+
+  a_lock_needs_loop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> o_loop_lock);
 `endif
 
 endmodule

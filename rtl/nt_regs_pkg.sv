@@ -149,7 +149,7 @@ package nt_regs_pkg;
       32'hFFFF_FFFF,  // PROF1_TIMEOUT
       32'h0000_FFFF,  // PROF1_SNAP
       32'hFFFF_FFFF,  // CDR_LOCK0
-      32'h0000_000F,  // CDR_LOCK1
+      32'hFFFF_FF0F,  // CDR_LOCK1
       32'h0FFF_FFFF,  // ADAPT_FREEZE
       32'h0000_FF01,  // ADAPT_CTRL
       32'h03FF_FFFF,  // GUARD
@@ -172,8 +172,8 @@ package nt_regs_pkg;
       32'h0006_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16
-      32'h8010_2008,  // CDR_LOCK0     8, 32, 16, 128
-      32'h0000_0004,  // CDR_LOCK1     WIN 4
+      32'h8010_2010,  // CDR_LOCK0     16, 32, 16, 128
+      32'h4020_2804,  // CDR_LOCK1     WIN 4, EYE 40, 32, 64
       32'h0000_0000,  // ADAPT_FREEZE
       32'h0000_1A00,  // ADAPT_CTRL    VGA_TARGET 26
       32'h0020_1000,  // GUARD         MSE_LIMIT 4096, MIN_SPACING 32
@@ -245,6 +245,9 @@ package nt_regs_pkg;
   } slice_ctrl_t;
 
   typedef struct packed {
+    logic [7:0] eye_unlock;
+    logic [7:0] eye_lock;
+    logic [7:0] eye_thr;
     logic [3:0] win;
     logic [7:0] mov_unlock;
     logic [7:0] mov_lock;

@@ -24,6 +24,7 @@ module nt_seq
     input  logic                        i_manual_adapt,
     input  logic                        i_manual_slice,
     input  logic                        i_sig_det,
+    input  logic                        i_loop_lock,
     input  logic                        i_cdr_lock,
     input  logic                        i_diverged,
     input  logic                        i_vga_settled,
@@ -186,14 +187,14 @@ module nt_seq
   // ===========================================================================
   // The timer holds the number of cycles spent in the state including the
   // current one, so a state times out after exactly its limit. STAGE0 does
-  // not wait for the MSE, because only STAGE1 adapts the FFE and an
-  // unequalized channel can stay above the limit until then.
+  // not wait for the MSE or the eye, because only STAGE1 adapts the FFE and
+  // an unequalized channel can stay above the limit until then.
   logic [TIMER_W-1:0] timer_r;
   logic [FIELD_W-1:0] timeout_field;
   logic [TIMER_W-1:0] timeout_limit;
   logic               time_up;
   logic               drained;
-  logic               mse_gate;
+  logic               link_gate;
   logic               stage_done;
   logic               restart_timer;
 
@@ -210,8 +211,8 @@ module nt_seq
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
   assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
-  assign mse_gate      = mse_ok_r || state_r == ST_STAGE0;
-  assign stage_done    = timer_r >= dwell_r && mse_gate && armed && !i_diverged;
+  assign link_gate      = (mse_ok_r && i_cdr_lock) || state_r == ST_STAGE0;
+  assign stage_done    = timer_r >= dwell_r && link_gate && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_timer) begin
@@ -242,6 +243,7 @@ module nt_seq
   logic                     snap_busy;
   logic                     los;
   logic                     lol;
+  logic                     loop_lost;
   logic                     diverged;
   logic                     rollback;
   state_e                   rollback_to;
@@ -257,6 +259,7 @@ module nt_seq
   assign snap_busy = snap_r.restore || snap_r.fallback;
   assign los       = !i_sig_det;
   assign lol       = !i_cdr_lock;
+  assign loop_lost = !i_loop_lock;
   assign diverged  = i_diverged && armed;
 
   always_comb begin
@@ -301,7 +304,7 @@ module nt_seq
         ST_CDR: begin
           if (los) begin
             state_nxt = ST_LOS;
-          end else if (i_cdr_lock) begin
+          end else if (i_loop_lock) begin
             state_nxt = ST_STAGE0;
           end else if (time_up) begin
             timeout     = 1'b1;
@@ -310,10 +313,12 @@ module nt_seq
           end
         end
 
+        // The eye may stay closed until the FFE has adapted, so the stages
+        // watch the loop alone and STAGE1 waits for the full lock to finish.
         ST_STAGE0, ST_STAGE1: begin
           if (los) begin
             state_nxt = ST_LOS;
-          end else if (lol) begin
+          end else if (loop_lost) begin
             rollback    = 1'b1;
             rollback_to = ST_CDR;
           end else if (diverged) begin

@@ -34,6 +34,7 @@ nt_dec.sv
 nt_cdr_vote.sv
 nt_cdr_loop.sv
 nt_cdr_slip.sv
+nt_cdr_eye.sv
 nt_cdr_lock.sv
 nt_cdr.sv
 nt_mon_lfsr.sv

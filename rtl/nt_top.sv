@@ -115,6 +115,7 @@ module nt_top
 
   // Clock recovery
   logic                               cdr_lock;
+  logic                               cdr_loop_lock;
   logic                               cdr_lol;
   logic signed   [     INTEG_W-1:0]   cdr_integ;
 
@@ -227,6 +228,7 @@ module nt_top
       .i_manual_adapt   (cfg.ctrl.adapt_en),
       .i_manual_slice   (cfg.ctrl.slice_adapt_en),
       .i_sig_det        (sig_det),
+      .i_loop_lock      (cdr_loop_lock),
       .i_cdr_lock       (cdr_lock),
       .i_diverged       (diverged),
       .i_vga_settled    (vga_settled),
@@ -407,8 +409,12 @@ module nt_top
       .i_mov_lock   (cfg.cdr_lock.mov_lock),
       .i_mov_unlock (cfg.cdr_lock.mov_unlock),
       .i_lock_win   (cfg.cdr_lock.win),
+      .i_eye_thr    (cfg.cdr_lock.eye_thr),
+      .i_eye_lock   (cfg.cdr_lock.eye_lock),
+      .i_eye_unlock (cfg.cdr_lock.eye_unlock),
       .i_snap       (snap),
       .o_pi_code    (o_pi_code),
+      .o_loop_lock  (cdr_loop_lock),
       .o_lock       (cdr_lock),
       .o_lol        (cdr_lol),
       .o_integ      (cdr_integ),

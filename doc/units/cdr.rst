@@ -35,9 +35,14 @@ filter. It classifies the word vote of the update stage, keeps its lobe and
 quiet counts and hands the loop filter the frequency step F of the cycle, which
 the integrator adds with dI.
 
-The lock detector (``nt_cdr_lock``) accumulates the word votes of the update
-stage over blocks of 16 cycles, keeps the largest block balance of a window
-and evaluates the window in two further stages.
+The eye stage (``nt_cdr_eye``) runs beside the vote and sum stages. It marks
+the wide error samples among the first 32 symbols of every word and counts
+them, so the count of a word reaches the update stage together with its vote.
+
+The lock detector (``nt_cdr_lock``) accumulates the word votes and eye counts
+of the update stage over blocks of 16 cycles, keeps the largest block balance
+and wide share of a window and evaluates the window in two further stages. It
+keeps a loop flag and an eye flag, and the lock output is both.
 
 Ports
 =====
@@ -68,9 +73,13 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ``i_mov_lock``    in   8 bits                   ``CDR_LOCK0.MOV_LOCK``
    ``i_mov_unlock``  in   8 bits                   ``CDR_LOCK0.MOV_UNLOCK``
    ``i_lock_win``    in   4 bits                   ``CDR_LOCK1.WIN``
+   ``i_eye_thr``     in   8 bits                   ``CDR_LOCK1.EYE_THR``
+   ``i_eye_lock``    in   8 bits                   ``CDR_LOCK1.EYE_LOCK``
+   ``i_eye_unlock``  in   8 bits                   ``CDR_LOCK1.EYE_UNLOCK``
    ``i_snap``        in   ``snap_cmd_t``           snapshot commands of the sequencer
    ``o_pi_code``     out  ``pi_code_t``            interpolator code, phase bits 30:24
-   ``o_lock``        out  logic                    lock flag
+   ``o_loop_lock``   out  logic                    loop flag of the lock detector
+   ``o_lock``        out  logic                    lock flag, loop flag and eye flag
    ``o_lol``         out  logic                    one-cycle pulse on loss of lock
    ``o_integ``       out  signed ``INTEG_W``       frequency integrator I
    ``o_vote``        out  signed ``VOTE_W``        saturated word vote V of the update stage
@@ -92,6 +101,7 @@ inputs act in the cycles given below.
    Input                                                Cycle     Effect
    ===================================================  ========  =============================================
    ``i_err``, ``i_dec``, ``i_valid``                    t         votes, carry update on a valid word
+   ``i_eye_thr``                                        t         wide samples of the word
    ``i_track``, gain exponents                          t + 1     P and dI of the word, acquire or track
    ``i_enable``, ``i_hold``                             t + 2     whether the word updates the loop
    ``i_fd_step``, ``i_fd_thr``                          t + 2     slip detector class and step F
@@ -146,9 +156,9 @@ Slip detector
 The detector follows the rules of the specification, section Frequency
 acquisition. A cycle acquires when the update stage holds a valid word,
 ``i_enable`` is high, ``i_hold`` is low, the word was given the acquire gains
-(``i_track`` low in cycle t + 1) and ``o_lock`` is low. The detector is cleared
+(``i_track`` low in cycle t + 1) and ``o_loop_lock`` is low. The detector is cleared
 (S, L and Q to zero, Q' to 4095) in every cycle in which ``i_enable`` is low,
-``o_lock`` is high or the update stage holds the track selection, whether or
+``o_loop_lock`` is high or the update stage holds the track selection, whether or
 not a word is valid. In any other cycle that does not acquire the detector
 keeps its state. F is formed from the registered counts and the vote of the
 update stage in the cycle in which it is added, and the counts change at the
@@ -158,6 +168,17 @@ The counts need 12 bits because a lobe lasts 1,000 cycles or more only when the
 phase slips by less than 1/64 UI per 16 cycles, where the loop pulls in without
 help. The bound Q <= 8 L rejects a pair of opposite strong votes after a long
 quiet spell, which is what noise looks like at the lock point.
+
+Eye count
+=========
+
+A sample is wide when abs(e) > ``i_eye_thr``, with abs(-2048) = 2048. The
+stage compares the first min(32, ``N_SYM``) error samples of the word of cycle
+t with the threshold of that cycle and registers the flags, and the count is
+registered in cycle t + 1, so it is presented with ``o_vote`` of the same word
+in cycle t + 2. The first 32 symbols come from the 32 ADC slices, one each, so
+a stuck slice raises the count of a word by at most one. The count is formed
+for every word, valid or not, and only counted cycles use it.
 
 Lock detector
 =============
@@ -170,29 +191,34 @@ cycle number are all ones, and the count then restarts from zero. A change of
 
 I_start is ``o_integ`` in the first counted cycle of the window, and I_end is
 ``o_integ`` in the cycle after the last counted cycle, so it includes the last
-update. The movement M is formed as in the specification. The vote sum of each
-block of 16 counted cycles is registered at the block's last counted cycle,
-and its balance is compared with the largest balance of the window so far in
-the next cycle. A window always ends with a block, because its length is a
-multiple of 16, so B is ready in the same cycle as M. The window outcome is
-then decided as follows:
+update. The movement M is formed as in the specification. The vote sum and the
+eye count sum of each block of 16 counted cycles are registered at the block's
+last counted cycle, and their balance and wide share are compared with the
+largest of the window so far in the next cycle. With 32 eye symbols a word the
+share is the block sum shifted right by one, and with 16 it is the sum itself,
+so the share is in units of 1/256 in both cases. A window always ends with a
+block, because its length is a multiple of 16, so B and S are ready in the
+same cycle as M.
 
-.. table:: Window outcome
+The window is then judged for the loop flag on B and M and for the eye flag on
+S, with ``i_eye_thr`` = 0 turning the eye test off. For each flag:
+
+.. table:: Window outcome for one flag
 
    ========================  ==================================================
-   Window                    Effect
+   Window                    Effect on the flag
    ========================  ==================================================
-   bad                       lock cleared, good count cleared, pulse if locked
-   good and not bad          lock set if the previous window was also good
-   neither                   good count cleared, lock kept
+   bad                       flag cleared, good count cleared
+   good and not bad          flag set if the previous window was also good
+   neither                   good count cleared, flag kept
    ========================  ==================================================
 
-A window that is both good and bad (possible only with a lock threshold above
-its unlock threshold) counts as bad. Windows stay consecutive across cycles
-that do not count. The lock flag and the loss-of-lock pulse change in the third
-cycle after the last counted cycle of the window. While ``i_enable`` is low the
-window count, the sum, the evaluation pipeline, the good count and the lock
-flag are cleared, and no pulse is given.
+``o_lock`` is the AND of the two flags, and ``o_lol`` pulses for one cycle
+when ``o_lock`` falls while ``i_enable`` is high. The flags, ``o_lock`` and the
+loss-of-lock pulse change in the third cycle after the last counted cycle of
+the window. Windows stay consecutive across cycles that do not count. While
+``i_enable`` is low the window count, the sums, the evaluation pipeline, the
+good counts and both flags are cleared, and no pulse is given.
 
 Assertions and proof
 ====================
@@ -220,8 +246,10 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_lol_pulse``          nt_cdr_lock  the pulse lasts one cycle
    ``a_disable_unlock``     nt_cdr_lock  no lock and no pulse after a disabled cycle
    ``a_lock_needs_window``  nt_cdr_lock  lock rises only after a window evaluation
+   ``a_lock_needs_loop``    nt_cdr_lock  lock only with the loop flag
+   ``a_count_range``        nt_cdr_eye   eye count at most the number of eye symbols
    ``a_pi_known``           nt_cdr       PI code never unknown out of reset
-   ``a_status_known``       nt_cdr       lock and pulse never unknown out of reset
+   ``a_status_known``       nt_cdr       flags and pulse never unknown out of reset
    =======================  ===========  =======================================================
 
 The step property is also proved with SymbiYosys at ``N_SYM`` = 16 from any

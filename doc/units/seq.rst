@@ -57,7 +57,8 @@ the first top-level instance.
    ``i_manual_adapt``      in   logic             ``CTRL.ADAPT_EN``
    ``i_manual_slice``      in   logic             ``CTRL.SLICE_ADAPT_EN``
    ``i_sig_det``           in   logic             signal detect flag of ``nt_rxfe``
-   ``i_cdr_lock``          in   logic             lock flag of ``nt_cdr``
+   ``i_loop_lock``         in   logic             loop flag of ``nt_cdr``
+   ``i_cdr_lock``          in   logic             lock flag of ``nt_cdr``, loop and eye
    ``i_diverged``          in   logic             divergence guard flag of ``nt_adapt``
    ``i_vga_settled``       in   logic             VGA settled flag of ``nt_adapt``
    ``i_mse``               in   16 bits           MSE of the window that ends in this cycle
@@ -156,9 +157,12 @@ windows while the loop is held, so with no signal it could report a loss of
 lock. Disabled, it clears its lock without a loss-of-lock event, and the
 phase and the integrator keep their values because a disabled loop does not
 update. The VGA and the slice adaptation stay enabled and are frozen by
-``o_hold``. The sequencer ignores ``i_cdr_lock`` in every state except STAGE0,
-STAGE1 and TRACK, where it is a fault, and CDR, where it is the exit
-condition.
+``o_hold``. The sequencer reads ``i_loop_lock`` in CDR, where it is the exit
+condition, and in STAGE0 and STAGE1, where its loss is a fault. It reads
+``i_cdr_lock`` in STAGE1, where it gates the exit to TRACK, and in TRACK,
+where its loss is a fault. The eye of a set that does not fit the channel can
+stay closed at the settled phase until STAGE1 has adapted the FFE, so the
+stages watch the loop alone, and a closed eye keeps the lane in STAGE1.
 
 Priority in a cycle
 -------------------
@@ -181,8 +185,9 @@ State rules
 -----------
 
 Within a state the conditions are tested in the order listed, and the first
-that holds decides. LOS means ``i_sig_det`` low, LOL means ``i_cdr_lock`` low
-and DIV means ``i_diverged`` high while the guard is armed. A rollback to a
+that holds decides. LOS means ``i_sig_det`` low, LOL means ``i_cdr_lock`` low,
+LOOP means ``i_loop_lock`` low and DIV means ``i_diverged`` high while the
+guard is armed. A rollback to a
 state is described under Rollback.
 
 .. table:: Transitions
@@ -197,10 +202,10 @@ state is described under Rollback.
    VGA         ``i_vga_settled``                   CDR
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
-   CDR         ``i_cdr_lock``                      STAGE0
+   CDR         ``i_loop_lock``                     STAGE0
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
    STAGE0/1    LOS                                 LOS
-   STAGE0/1    LOL                                 rollback to CDR
+   STAGE0/1    LOOP                                rollback to CDR
    STAGE0/1    DIV                                 rollback to STAGE0
    STAGE0/1    stage done                          STAGE1 from STAGE0, TRACK from STAGE1
    STAGE0/1    timer >= ``to_adapt`` x 256         timeout, rollback to STAGE0
@@ -218,10 +223,11 @@ timeout allows finishes them there and keeps the steps already taken. A VGA
 that is truly lost shows as a CDR timeout, which rolls back.
 
 A stage is done when the timer has reached the stage dwell, the guard is
-armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag set, and
-STAGE0 does not. STAGE0 adapts only the levels and the main tap, so on a lossy
-channel the window MSE of the unequalized FFE can stay above the limit until
-STAGE1 adapts the taps, and the MSE gate sits on the way into TRACK. The dwell
+armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag set and
+``i_cdr_lock`` high, and STAGE0 needs neither. STAGE0 adapts only the levels
+and the main tap, so the window MSE and the eye of the unequalized FFE can
+stay bad until STAGE1 adapts the taps, and both gates sit on the way into
+TRACK. The dwell
 is ``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
 ``to_adapt`` x 256 above the dwell, or every stage times out.
 

@@ -17,6 +17,7 @@ CDR_LATENCY = 3
 SLIP_COUNT_MAX = 4095
 SLIP_STEP_BASE = 17
 SLIP_THR_UNIT = 8
+EYE_SYMS = 32
 
 
 def word_vote(errors, decisions, carry=(0, 0)):
@@ -32,6 +33,12 @@ def word_vote(errors, decisions, carry=(0, 0)):
     votes = (sign_e * previous_d - previous_e * sign_d) // 2
     total = int(votes.sum())
     return min(max(total, -128), 127), (int(errors[-1]), int(decisions[-1]))
+
+
+def eye_count(errors, threshold):
+    """Wide error samples (abs(e) > threshold) among the first EYE_SYMS symbols."""
+    errors = np.asarray(errors, dtype=np.int64)[:EYE_SYMS]
+    return int(np.count_nonzero(np.abs(errors) > threshold))
 
 
 class LoopFilter:
@@ -104,58 +111,90 @@ class SlipDetector:
 
 
 class LockDetector:
-    """Block balance and integrator movement over windows, with hysteresis."""
+    """Loop and eye flags over windows of block measures, with hysteresis.
 
-    def __init__(self, win=6, bal_lock=8, bal_unlock=32, mov_lock=16,
-                 mov_unlock=128):
+    The loop flag follows the block balance and the integrator movement, the
+    eye flag the share of wide error samples per block. Lock is both flags.
+    eye_syms is the number of symbols per word that the eye count covers.
+    """
+
+    def __init__(self, win=6, bal_lock=16, bal_unlock=32, mov_lock=16,
+                 mov_unlock=128, eye_on=True, eye_lock=32, eye_unlock=64,
+                 eye_syms=EYE_SYMS):
         self.exponent = win + 4
         self.bal_lock = bal_lock
         self.bal_unlock = bal_unlock
         self.mov_lock = mov_lock
         self.mov_unlock = mov_unlock
-        self.locked = False
-        self.good_run = 0
+        self.eye_on = eye_on
+        self.eye_lock = eye_lock
+        self.eye_unlock = eye_unlock
+        self.eye_shift = eye_syms.bit_length() - 1 - LOCK_SHIFT
+        self.loop_locked = False
+        self.eye_open = False
+        self.loop_run = 0
+        self.eye_run = 0
         self.count = 0
         self.balance = 0
+        self.wide = 0
         self.peak = 0
+        self.eye_peak = 0
         self.integ_start = None
 
+    @property
+    def locked(self):
+        return self.loop_locked and self.eye_open
+
     def disable(self):
-        """Loop disabled: lock cleared without a loss of lock, window restarted."""
-        self.locked = False
-        self.good_run = 0
+        """Loop disabled: flags cleared without a loss of lock, window restarted."""
+        self.loop_locked = False
+        self.eye_open = False
+        self.loop_run = 0
+        self.eye_run = 0
         self.count = 0
         self.balance = 0
+        self.wide = 0
         self.peak = 0
+        self.eye_peak = 0
 
-    def update(self, vote, integ_before, integ_after):
+    def update(self, vote, integ_before, integ_after, eye=0):
         """One enabled cycle with a valid vote. Returns True on loss of lock."""
         if self.count == 0:
             self.integ_start = integ_before
         self.balance += vote
+        self.wide += eye
         self.count += 1
         if self.count % LOCK_BLOCK == 0:
             block = min(abs(self.balance) >> LOCK_SHIFT, 255)
             self.peak = max(self.peak, block)
+            self.eye_peak = max(self.eye_peak, min(self.wide >> self.eye_shift, 255))
             self.balance = 0
+            self.wide = 0
         if self.count < (1 << self.exponent):
             return False
         balance = self.peak
+        share = self.eye_peak
         movement = min(abs(integ_after - self.integ_start) >> 12, 255)
         self.count = 0
         self.peak = 0
-        lost = False
-        if balance > self.bal_unlock or movement > self.mov_unlock:
-            lost = self.locked
-            self.locked = False
-            self.good_run = 0
-        elif balance <= self.bal_lock and movement <= self.mov_lock:
-            self.good_run += 1
-            if self.good_run >= 2:
-                self.locked = True
-        else:
-            self.good_run = 0
-        return lost
+        self.eye_peak = 0
+        was_locked = self.locked
+
+        loop_bad = balance > self.bal_unlock or movement > self.mov_unlock
+        loop_good = not loop_bad and balance <= self.bal_lock and movement <= self.mov_lock
+        eye_bad = self.eye_on and share > self.eye_unlock
+        eye_good = not eye_bad and (not self.eye_on or share <= self.eye_lock)
+        if loop_bad:
+            self.loop_locked = False
+        elif loop_good and self.loop_run:
+            self.loop_locked = True
+        self.loop_run = int(loop_good)
+        if eye_bad:
+            self.eye_open = False
+        elif eye_good and self.eye_run:
+            self.eye_open = True
+        self.eye_run = int(eye_good)
+        return was_locked and not self.locked
 
 
 class CdrOpenLoop:

@@ -26,6 +26,9 @@ module nt_cdr_step_fv
     input logic      [      7:0] i_mov_lock,
     input logic      [      7:0] i_mov_unlock,
     input logic      [      3:0] i_lock_win,
+    input logic      [      7:0] i_eye_thr,
+    input logic      [      7:0] i_eye_lock,
+    input logic      [      7:0] i_eye_unlock,
     input snap_cmd_t             i_snap
 );
 
@@ -53,8 +56,12 @@ module nt_cdr_step_fv
       .i_mov_lock  (i_mov_lock),
       .i_mov_unlock(i_mov_unlock),
       .i_lock_win  (i_lock_win),
+      .i_eye_thr   (i_eye_thr),
+      .i_eye_lock  (i_eye_lock),
+      .i_eye_unlock(i_eye_unlock),
       .i_snap      (i_snap),
       .o_pi_code   (pi_code),
+      .o_loop_lock (),
       .o_lock      (),
       .o_lol       (),
       .o_integ     (),

@@ -5,7 +5,7 @@
 import numpy as np
 
 from nt_ref_cdr import (INTEG_MAX, INTEG_MIN, STEP, CdrOpenLoop, LockDetector,
-                        LoopFilter, SlipDetector, word_vote)
+                        LoopFilter, SlipDetector, eye_count, word_vote)
 
 
 def sign_e(value):
@@ -123,6 +123,57 @@ def test_lock_movement_spans_the_window():
 
     detector.disable()
     assert not detector.locked and detector.count == 0
+
+
+def test_eye_share_clears_lock_and_keeps_loop():
+    # 32 symbols a cycle over a 16-cycle block, the share in 1/256
+    detector = LockDetector(win=0, eye_lock=32, eye_unlock=64)
+    for _ in range(32):
+        detector.update(0, 0, 0, eye=4)
+    assert detector.locked
+
+    # 8 of 32 wide is a share of 64, neither good nor bad
+    for _ in range(16):
+        assert not detector.update(0, 0, 0, eye=8)
+    assert detector.locked
+
+    # 9 of 32 is 72, bad: lock and its pulse go, the loop flag stays
+    lost = False
+    for _ in range(16):
+        lost |= detector.update(0, 0, 0, eye=9)
+    assert lost and not detector.locked and detector.loop_locked
+
+    # two open windows bring lock back
+    for _ in range(32):
+        detector.update(0, 0, 0, eye=0)
+    assert detector.locked
+
+
+def test_eye_block_peak_and_off():
+    # one block of 16 in a 64-cycle window is enough to close the eye
+    detector = LockDetector(win=2)
+    for _ in range(128):
+        detector.update(0, 0, 0, eye=1)
+    assert detector.locked
+    lost = False
+    for cycle in range(64):
+        lost |= detector.update(0, 0, 0, eye=32 if 16 <= cycle < 32 else 0)
+    assert lost and detector.loop_locked and not detector.eye_open
+
+    # with the eye test off a closed eye locks
+    detector = LockDetector(win=0, eye_on=False)
+    for _ in range(32):
+        detector.update(0, 0, 0, eye=32)
+    assert detector.locked
+
+
+def test_eye_count():
+    errors = np.zeros(160, dtype=np.int64)
+    errors[:4] = [41, -41, 40, -40]
+    errors[40] = 2047
+    assert eye_count(errors, 40) == 2
+    assert eye_count(errors, 0) == 4
+    assert eye_count(np.full(160, -2048), 255) == 32
 
 
 # -----------------------------------------------------------------------------

@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
 from nt_ref import N_SYM, pack
-from nt_ref_cdr import LockDetector, LoopFilter, SlipDetector, word_vote
+from nt_ref_cdr import EYE_SYMS, LockDetector, LoopFilter, SlipDetector, eye_count, word_vote
 
 # =============================================================================
 # Constants
@@ -91,6 +91,17 @@ def vote_word(rng, vote, carry):
     return errors, decisions
 
 
+def shape_errors(word, rng, wide, threshold):
+    """Word with its error signs kept and a share wide of abs(e) > threshold."""
+    errors, decisions = word
+    negative = errors < 0
+    chosen = rng.random(N_SYM) < wide
+    narrow = np.where(negative, rng.integers(1, threshold + 1, N_SYM),
+                      rng.integers(0, threshold + 1, N_SYM))
+    magnitude = np.where(chosen, rng.integers(threshold + 1, ERR_MAX + 1, N_SYM), narrow)
+    return np.where(negative, -magnitude, magnitude), decisions
+
+
 def slip_vote(theta):
     """S-curve of the reference channel, coarsely: word vote at phase theta."""
     wrapped = (theta + 32) % 64 - 32
@@ -120,6 +131,9 @@ class Controls:
     mov_lock: int = 16
     mov_unlock: int = 128
     lock_win: int = 6
+    eye_thr: int = 0
+    eye_lock: int = 32
+    eye_unlock: int = 64
 
 
 @dataclass
@@ -129,6 +143,7 @@ class Stage:
     kp: int = 0
     ki: int = 0
     track: int = 0
+    eye: int = 0
 
 
 @dataclass
@@ -138,6 +153,7 @@ class Expected:
     vote: int
     lock: int
     lol: int
+    loop_lock: int
     notes: list = field(default_factory=list)
 
 
@@ -180,6 +196,7 @@ class Bench:
         self.lock = None
         self.lock_params = None
         self.lock_flag = 0
+        self.loop_flag = 0
         self.lol = 0
         self.events = {}
 
@@ -216,6 +233,9 @@ class Bench:
         dut.i_mov_lock.value = ctrl.mov_lock
         dut.i_mov_unlock.value = ctrl.mov_unlock
         dut.i_lock_win.value = ctrl.lock_win
+        dut.i_eye_thr.value = ctrl.eye_thr
+        dut.i_eye_lock.value = ctrl.eye_lock
+        dut.i_eye_unlock.value = ctrl.eye_unlock
         dut.i_snap.value = snap
 
     # -------------------------------------------------------------------------
@@ -224,16 +244,17 @@ class Bench:
     def lock_detector(self):
         ctrl = self.ctrl
         params = (ctrl.lock_win, ctrl.bal_lock, ctrl.bal_unlock,
-                  ctrl.mov_lock, ctrl.mov_unlock)
+                  ctrl.mov_lock, ctrl.mov_unlock, ctrl.eye_thr != 0,
+                  ctrl.eye_lock, ctrl.eye_unlock)
         if self.lock is None or params != self.lock_params:
             if self.lock is not None and self.lock.count:
                 self.fail("bench: lock settings changed inside a window",
                           "a disabled cycle first", params)
-            locked = self.lock.locked if self.lock is not None else False
-            good_run = self.lock.good_run if self.lock is not None else 0
-            self.lock = LockDetector(*params)
-            self.lock.locked = locked
-            self.lock.good_run = good_run
+            old = self.lock
+            self.lock = LockDetector(*params, eye_syms=min(EYE_SYMS, N_SYM))
+            if old is not None:
+                for name in ("loop_locked", "eye_open", "loop_run", "eye_run"):
+                    setattr(self.lock, name, getattr(old, name))
             self.lock_params = params
         return self.lock
 
@@ -241,19 +262,20 @@ class Bench:
         """Outputs of this cycle, then the state at its end."""
         ctrl = self.ctrl
         cycle = self.cycle
-        self.lock_flag, self.lol = self.events.pop(cycle, (self.lock_flag, 0))
+        self.lock_flag, self.lol, self.loop_flag = self.events.pop(
+            cycle, (self.lock_flag, 0, self.loop_flag))
         expected = Expected(self.loop.code, self.loop.integ, self.stage2.vote,
-                            self.lock_flag, self.lol)
+                            self.lock_flag, self.lol, self.loop_flag)
 
         # update stage: the word of cycle t - 2
         word = self.stage2
         integ_before = self.loop.integ
         counted = word.valid and ctrl.enable
-        if not ctrl.enable or word.track or self.lock_flag:
+        if not ctrl.enable or word.track or self.loop_flag:
             self.slip_detector.clear()
         step = 0
         if counted and not ctrl.hold:
-            if not (word.track or self.lock_flag):
+            if not (word.track or self.loop_flag):
                 step = self.slip_detector.step(word.vote, ctrl.fd_step,
                                                  ctrl.fd_thr)
                 if step:
@@ -286,14 +308,16 @@ class Bench:
             detector = self.lock_detector()
             detector.disable()
             self.events = {}
-            self.events[cycle + 1] = (0, 0)
+            self.events[cycle + 1] = (0, 0, 0)
         elif counted:
             detector = self.lock_detector()
             locked_before = detector.locked
-            lost = detector.update(word.vote, integ_before, self.loop.integ)
+            lost = detector.update(word.vote, integ_before, self.loop.integ,
+                                   word.eye)
             if detector.count == 0:
                 self.events[cycle + LOCK_DELAY] = (int(detector.locked),
-                                                   int(lost))
+                                                   int(lost),
+                                                   int(detector.loop_locked))
                 self.locks += int(detector.locked and not locked_before)
                 self.losses += int(lost)
 
@@ -301,13 +325,13 @@ class Bench:
         kp, ki = ((ctrl.kp_trk, ctrl.ki_trk) if ctrl.track
                   else (ctrl.kp_acq, ctrl.ki_acq))
         self.stage2 = Stage(self.stage1.vote, self.stage1.valid, kp, ki,
-                            ctrl.track)
+                            ctrl.track, self.stage1.eye)
 
-        # vote stage
+        # vote stage and eye count
         vote, carry = word_vote(errors, decisions, self.carry)
         if valid:
             self.carry = carry
-        self.stage1 = Stage(vote, bool(valid))
+        self.stage1 = Stage(vote, bool(valid), eye=eye_count(errors, ctrl.eye_thr))
         return expected
 
     # -------------------------------------------------------------------------
@@ -340,10 +364,11 @@ class Bench:
         seen = (dut.o_pi_code.value.to_unsigned(),
                 to_signed(dut.o_integ.value.to_unsigned(), 27),
                 to_signed(dut.o_vote.value.to_unsigned(), 8),
-                int(dut.o_lock.value), int(dut.o_lol.value))
+                int(dut.o_lock.value), int(dut.o_lol.value),
+                int(dut.o_loop_lock.value))
         wanted = (expected.code, expected.integ, expected.vote, expected.lock,
-                  expected.lol)
-        names = ("o_pi_code", "o_integ", "o_vote", "o_lock", "o_lol")
+                  expected.lol, expected.loop_lock)
+        names = ("o_pi_code", "o_integ", "o_vote", "o_lock", "o_lol", "o_loop_lock")
         for name, want, got in zip(names, wanted, seen):
             if want != got:
                 self.fail(f"{name} (controls {self.ctrl})", want, got)
@@ -358,10 +383,12 @@ class Bench:
             stimulus = word() if callable(word) else word
             await self.step(stimulus, valid=self.rng.random() < valid_prob)
 
-    async def vote(self, vote, valid=True, snap=0):
-        """One word with the given summed vote."""
-        await self.step(vote_word(self.rng, vote, self.carry), valid=valid,
-                        snap=snap)
+    async def vote(self, vote, valid=True, snap=0, wide=None):
+        """One word with the given summed vote, and a share of wide errors."""
+        word = vote_word(self.rng, vote, self.carry)
+        if wide is not None:
+            word = shape_errors(word, self.rng, wide, max(self.ctrl.eye_thr, 1))
+        await self.step(word, valid=valid, snap=snap)
 
     async def slip(self, cycles, direction, rate, theta=-8.0, noise=6):
         """Votes of a phase slipping rate steps a cycle; returns the end phase."""
@@ -754,4 +781,136 @@ async def test_random_slips(dut):
         bench.fail("slip steps each way and steps dropped in the clamp",
                    ">= 10 each way, >= 1 dropped",
                    (bench.steps, bench.steps_dropped))
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_eye_lock_and_loss(dut):
+    """A closed eye clears lock with a pulse and keeps the loop flag."""
+    bench = Bench(dut, "test_eye_lock_and_loss", 3113, max_cycles=1200)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.lock_win = 0
+    ctrl.kp_acq, ctrl.ki_acq = 4, 0
+    ctrl.eye_thr, ctrl.eye_lock, ctrl.eye_unlock = 40, 32, 64
+    ctrl.enable = 1
+
+    async def spell(cycles, wide):
+        for _ in range(cycles):
+            await bench.vote(int(bench.rng.integers(-4, 5)), wide=wide)
+
+    # open eye locks; a share of about 1/2 is bad and 1/5 is neither
+    await spell(16 * 3, 0.03)
+    if not bench.lock_flag:
+        bench.fail("lock with balanced votes and an open eye", 1, 0)
+    losses = bench.losses
+    await spell(16 * 2, 0.5)
+    if bench.lock_flag or not bench.loop_flag or bench.losses != losses + 1:
+        bench.fail("closed eye: lock, loop flag, losses", (0, 1, losses + 1),
+                   (bench.lock_flag, bench.loop_flag, bench.losses))
+    await spell(16 * 3, 0.2)
+    if bench.lock_flag:
+        bench.fail("lock with a share between the thresholds", 0, 1)
+    await spell(16 * 3, 0.0)
+    if not bench.lock_flag:
+        bench.fail("lock after two open windows", 1, 0)
+
+    # every sample wide saturates the share; the eye test off ignores it
+    await spell(16 * 2, 1.0)
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.eye_thr = 0
+    ctrl.enable = 1
+    await spell(16 * 3, 1.0)
+    if not bench.lock_flag:
+        bench.fail("lock with EYE_THR 0 and every error wide", 1, 0)
+    await bench.settle()
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_closed_eye_never_locks(dut):
+    """Balanced votes at a closed eye, as on a mismatched channel, never lock."""
+    bench = Bench(dut, "test_closed_eye_never_locks", 3114, max_cycles=3000)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.lock_win = 2
+    ctrl.kp_trk, ctrl.ki_trk, ctrl.track = 12, 4, 1
+    ctrl.eye_thr = 40
+    ctrl.enable = 1
+    for _ in range(40 * 64):
+        await bench.vote(int(bench.rng.integers(-8, 9)), wide=0.45)
+        if bench.lock_flag:
+            bench.fail("lock with a closed eye", "never", bench.cycle)
+    if not bench.loop_flag:
+        bench.fail("loop flag with balanced votes and a still integrator", 1, 0)
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_slip_closes_eye(dut):
+    """A locked loop that starts to slip loses lock when the phase crosses the closed eye."""
+    bench = Bench(dut, "test_slip_closes_eye", 3115, max_cycles=2500)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.enable = 0
+    await bench.step()
+    ctrl.lock_win = 4
+    ctrl.kp_trk, ctrl.ki_trk, ctrl.track = 12, 4, 1
+    ctrl.eye_thr = 40
+    # balance and movement alone would hold lock through this slip
+    ctrl.bal_unlock, ctrl.mov_unlock = 255, 255
+    ctrl.enable = 1
+    for _ in range(256 * 3):
+        await bench.vote(int(bench.rng.integers(-6, 7)), wide=0.04)
+    if not bench.lock_flag:
+        bench.fail("lock before the slip", 1, 0)
+
+    # the phase walks one UI in 512 cycles; the eye is closed over a third
+    theta = 0.0
+    lost_at = None
+    for _ in range(512):
+        wrapped = (theta + 32) % 64 - 32
+        closed = abs(wrapped) > 22
+        await bench.vote(int(bench.rng.integers(-6, 7)), wide=0.55 if closed else 0.04)
+        theta += 64 / 512
+        if lost_at is None and not bench.lock_flag:
+            lost_at = bench.cycle
+    if lost_at is None or bench.losses != 1:
+        bench.fail("one loss of lock during the slip", 1, bench.losses)
+    dut._log.info(f"lock lost at cycle {lost_at}")
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_eye(dut):
+    """Random eye shares, thresholds and windows against the model."""
+    bench = Bench(dut, "test_random_eye", 3116, max_cycles=12000)
+    await bench.start()
+    ctrl = bench.ctrl
+    rng = bench.rng
+    ctrl.kp_acq, ctrl.ki_acq = 6, 2
+    for _ in range(24):
+        ctrl.enable = 0
+        await bench.step()
+        ctrl.lock_win = int(rng.integers(0, 3))
+        ctrl.eye_thr = int(rng.choice([0, 1, 20, 40, 255]))
+        ctrl.eye_lock = int(rng.choice([0, 16, 32, 64, 128]))
+        ctrl.eye_unlock = min(255, ctrl.eye_lock + int(rng.integers(-16, 64)))
+        ctrl.enable = 1
+        # open and closed spells take turns, each two to three windows long
+        for spell in range(int(rng.integers(3, 8))):
+            wide = float(rng.choice([0.0, 0.05, 0.15] if spell % 2 == 0
+                                    else [0.25, 0.5, 1.0]))
+            for _ in range(int(rng.integers(2, 4)) * (16 << ctrl.lock_win)):
+                await bench.vote(int(rng.integers(-5, 6)), wide=wide,
+                                 valid=rng.random() < 0.95)
+    await bench.settle()
+    if bench.locks < 5 or bench.losses < 3:
+        bench.fail("locks and losses of lock", ">= 5 and >= 3",
+                   (bench.locks, bench.losses))
     bench.summary()

@@ -37,6 +37,7 @@ async def test_random_status(dut):
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     flags = {
         "i_sig_det": Flag(rng, 0.9, 800),
+        "i_loop_lock": Flag(rng, 0.8, 300),
         "i_cdr_lock": Flag(rng, 0.7, 300),
         "i_diverged": Flag(rng, 0.1, 50),
         "i_vga_settled": Flag(rng, 0.5, 100),
