@@ -853,8 +853,9 @@ that has not settled by its timeout hands over to CDR acquisition and goes on
 adapting there, so its steps are kept. CDR acquisition ends when the loop flag
 of the lock detector is set. The first adaptation stage ends on its dwell, and
 the lane enters tracking from the second only while the CDR reports lock,
-with the eye open, and after a window MSE at or below ``GUARD.MSE_LIMIT`` in
-that stage. ``o_link_up`` is high in tracking.
+with the eye open, after a window MSE at or below ``GUARD.MSE_LIMIT`` in that
+stage, and once the window MSE has stopped falling by an eighth or more from
+one window to the next. ``o_link_up`` is high in tracking.
 
 The sequencer watches the loop flag during the adaptation stages and the
 reported lock in tracking. A set that does not fit the channel can leave the

@@ -139,20 +139,38 @@ module nt_seq
   // ===========================================================================
   // MSE health
   // ===========================================================================
-  logic mse_ok_r;
-  logic mse_high_r;
-  logic clear_mse;
+  // The MSE is steady when a window has fallen by less than an eighth from
+  // the window before it in the same state.
+  localparam int STEADY_SHIFT = 3;
+
+  logic             mse_ok_r;
+  logic             mse_high_r;
+  logic             mse_seen_r;
+  logic             mse_steady_r;
+  logic [MSE_W-1:0] mse_last_r;
+  logic             clear_mse;
+  logic             steady;
+
+  assign steady = mse_seen_r && i_mse >= mse_last_r - (mse_last_r >> STEADY_SHIFT);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mse_ok_r   <= 1'b0;
-      mse_high_r <= 1'b0;
+      mse_ok_r     <= 1'b0;
+      mse_high_r   <= 1'b0;
+      mse_seen_r   <= 1'b0;
+      mse_steady_r <= 1'b0;
+      mse_last_r   <= '0;
     end else begin
       mse_high_r <= i_mse_valid && (i_mse > i_mse_limit);
       if (clear_mse) begin
-        mse_ok_r <= 1'b0;
+        mse_ok_r     <= 1'b0;
+        mse_seen_r   <= 1'b0;
+        mse_steady_r <= 1'b0;
       end else if (i_mse_valid) begin
-        mse_ok_r <= i_mse <= i_mse_limit;
+        mse_ok_r     <= i_mse <= i_mse_limit;
+        mse_seen_r   <= 1'b1;
+        mse_steady_r <= steady;
+        mse_last_r   <= i_mse;
       end
     end
   end
@@ -211,7 +229,7 @@ module nt_seq
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
   assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
-  assign link_gate      = (mse_ok_r && i_cdr_lock) || state_r == ST_STAGE0;
+  assign link_gate      = (mse_ok_r && mse_steady_r && i_cdr_lock) || state_r == ST_STAGE0;
   assign stage_done    = timer_r >= dwell_r && link_gate && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin

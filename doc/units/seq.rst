@@ -223,8 +223,8 @@ timeout allows finishes them there and keeps the steps already taken. A VGA
 that is truly lost shows as a CDR timeout, which rolls back.
 
 A stage is done when the timer has reached the stage dwell, the guard is
-armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag set and
-``i_cdr_lock`` high, and STAGE0 needs neither. STAGE0 adapts only the levels
+armed and ``i_diverged`` is low. STAGE1 also needs the MSE flag and the
+steady flag set and ``i_cdr_lock`` high, and STAGE0 needs none of them. STAGE0 adapts only the levels
 and the main tap, so the window MSE and the eye of the unequalized FFE can
 stay bad until STAGE1 adapts the taps, and both gates sit on the way into
 TRACK. The dwell
@@ -293,6 +293,14 @@ the window of that cycle dropped, at the end of every cycle whose next state
 is STAGE0, STAGE1 or TRACK and which enters it, retries it or restores into
 it. The flag therefore describes the last window that ended in the current
 state.
+
+The steady flag is set at the end of a cycle with ``i_mse_valid`` high when a
+window has ended since the MSE flag was last cleared and ``i_mse`` >=
+L - (L >> 3), where L is the MSE of the last such window, and cleared at the end of a cycle with
+``i_mse_valid`` high otherwise. It is cleared, and the earlier window
+forgotten, whenever the MSE flag is. A lane therefore enters TRACK only once
+its MSE has stopped falling by an eighth or more per window, so a lane whose
+adaptation is still opening the eye does not report link-up early.
 
 Guard arming
 ------------
