@@ -738,7 +738,7 @@ of 16 such cycles. For each block it forms two measures:
 
 - the balance, min(abs(sum of V) >> 4, 255) over the block;
 - the wide share, min(W >> 1, 255), where W is the number of wide error
-  samples in the block. A sample is wide when abs(e) > ``CDR_LOCK1.EYE_THR``,
+  samples in the block. A sample is wide when abs(e) > ``CDR_EYE.THR``,
   and only the first 32 symbols of each word are counted, one from each ADC
   slice, so W is at most 512 and the share is in units of 1/256.
 
@@ -751,18 +751,18 @@ is judged twice:
 
 .. table:: Window judgement
 
-   ======  =================================================  =============================================
+   ======  =================================================  =================================================
    Flag    Good window                                        Bad window
-   ======  =================================================  =============================================
+   ======  =================================================  =================================================
    loop    B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``            B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``
-   eye     S <= ``EYE_LOCK``, or ``EYE_THR`` = 0              S > ``EYE_UNLOCK`` and ``EYE_THR`` is not 0
-   ======  =================================================  =============================================
+   eye     S <= ``CDR_EYE.LOCK``, or ``CDR_EYE.THR`` = 0      S > ``CDR_EYE.UNLOCK`` and ``CDR_EYE.THR`` > 0
+   ======  =================================================  =================================================
 
 A window that is both good and bad for a flag is bad for it. Each flag is set
 after two consecutive windows that are good for it and cleared after one
 window that is bad for it. A window that is neither restarts the count of good
-windows and keeps the flag. ``EYE_THR`` = 0 turns the eye test off, so the eye
-flag follows the loop windows alone. The eye threshold acts on the error
+windows and keeps the flag. ``CDR_EYE.THR`` = 0 turns the eye test off, so
+every window is good for the eye flag. The eye threshold acts on the error
 samples as they enter ``nt_cdr``, and the other thresholds and the test
 enable are read in the cycle that judges the window.
 
@@ -776,7 +776,7 @@ counted cycle. Clearing lock while the loop is enabled, by either flag, is a
 loss of lock, which sets ``INT_STATUS.LOL``.
 
 The reset thresholds separate the reference channel at the lock point (a
-largest wide share of 14 to 27 with an ``EYE_THR`` of 40) from an eye closed
+largest wide share of 14 to 27 with ``CDR_EYE.THR`` at 40) from an eye closed
 by a set for another channel (a share of 120 and more), and one stuck ADC
 slice adds at most 8 to the share.
 
@@ -1090,6 +1090,7 @@ C register header ``sw/nt_regs.h`` gives every address and field.
    0x090            CHK_ERR_BITS      RO      PRBS bit errors
    0x094            CHK_ERR_WORDS     RO      PRBS word errors
    0x098            CHK_CTRL          RW      PRBS checker control
+   0x0A4            CDR_EYE           RW      eye test of the CDR lock detector
    0x100 - 0x17C    SHADOW            RW      shadow bank
    0x180 - 0x1FC    LIVE              RO      live bank
    0x200 - 0x27C    COMMITTED         RO      committed bank
@@ -1223,7 +1224,7 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    PROFn_SNAP       15:8   CLEAN           32, 16                 clean period, x 256 cycles
    ===============  =====  ==============  =====================  ================================
 
-.. table:: CDR_LOCK0 (0x050) and CDR_LOCK1 (0x054), RW
+.. table:: CDR_LOCK0 (0x050), CDR_LOCK1 (0x054) and CDR_EYE (0x0A4), RW
 
    ==========  =====  ==============  =======  ========================================
    Register    Bits   Field           Reset    Function
@@ -1233,9 +1234,9 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    CDR_LOCK0   23:16  MOV_LOCK        16       largest movement of a good window
    CDR_LOCK0   31:24  MOV_UNLOCK      128      smallest movement of a bad window
    CDR_LOCK1   3:0    WIN             4        window 2^(WIN+4) cycles
-   CDR_LOCK1   15:8   EYE_THR         40       wide error sample threshold, 0 no eye test
-   CDR_LOCK1   23:16  EYE_LOCK        32       largest wide share of a good window
-   CDR_LOCK1   31:24  EYE_UNLOCK      64       smallest wide share of a bad window
+   CDR_EYE     7:0    THR             40       wide error sample threshold, 0 no eye test
+   CDR_EYE     15:8   LOCK            32       largest wide share of a good window
+   CDR_EYE     23:16  UNLOCK          64       smallest wide share of a bad window
    ==========  =====  ==============  =======  ========================================
 
 ``CDR_STATUS`` (0x058) holds the PI code in bits 6:0 and the lock flag in bit 8,

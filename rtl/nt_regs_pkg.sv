@@ -66,6 +66,7 @@ package nt_regs_pkg;
   localparam waddr_t WA_CHK_ERR_BITS = waddr_t'(12'h090 >> 2);
   localparam waddr_t WA_CHK_ERR_WORDS = waddr_t'(12'h094 >> 2);
   localparam waddr_t WA_CHK_CTRL = waddr_t'(12'h098 >> 2);
+  localparam waddr_t WA_CDR_EYE = waddr_t'(12'h0A4 >> 2);
 
   // Regions, matched on the word address above the index bits
   localparam int BANK_REGION_W = WORD_W - BANK_IDX_W;
@@ -108,7 +109,8 @@ package nt_regs_pkg;
   localparam int RW_SEQ_CTRL = 18;
   localparam int RW_MON_CTRL = 19;
   localparam int RW_CHK_CTRL = 20;
-  localparam int N_RW = 21;
+  localparam int RW_CDR_EYE = 21;
+  localparam int N_RW = 22;
 
   localparam waddr_t RW_ADDR[N_RW] = '{
       WA_CTRL,
@@ -131,7 +133,8 @@ package nt_regs_pkg;
       WA_GUARD,
       WA_SEQ_CTRL,
       WA_MON_CTRL,
-      WA_CHK_CTRL
+      WA_CHK_CTRL,
+      WA_CDR_EYE
   };
 
   localparam word_t RW_MASK[N_RW] = '{
@@ -149,13 +152,14 @@ package nt_regs_pkg;
       32'hFFFF_FFFF,  // PROF1_TIMEOUT
       32'h0000_FFFF,  // PROF1_SNAP
       32'hFFFF_FFFF,  // CDR_LOCK0
-      32'hFFFF_FF0F,  // CDR_LOCK1
+      32'h0000_000F,  // CDR_LOCK1
       32'h0FFF_FFFF,  // ADAPT_FREEZE
       32'h0000_FF01,  // ADAPT_CTRL
       32'h03FF_FFFF,  // GUARD
       32'h0000_000F,  // SEQ_CTRL
       32'h0000_0F0F,  // MON_CTRL
-      32'h0000_000F  // CHK_CTRL
+      32'h0000_000F,  // CHK_CTRL
+      32'h00FF_FFFF  // CDR_EYE
   };
 
   localparam word_t RW_RESET[N_RW] = '{
@@ -173,13 +177,14 @@ package nt_regs_pkg;
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16
       32'h8010_2010,  // CDR_LOCK0     16, 32, 16, 128
-      32'h4020_2804,  // CDR_LOCK1     WIN 4, EYE 40, 32, 64
+      32'h0000_0004,  // CDR_LOCK1     WIN 4
       32'h0000_0000,  // ADAPT_FREEZE
       32'h0000_1A00,  // ADAPT_CTRL    VGA_TARGET 26
       32'h0020_1000,  // GUARD         MSE_LIMIT 4096, MIN_SPACING 32
       32'h0000_0004,  // SEQ_CTRL      MAX_ROLLBACK 4
       32'h0000_0406,  // MON_CTRL      MSE_WIN 6, EYE_DWELL 4
-      32'h0000_0004  // CHK_CTRL      LIMIT 4
+      32'h0000_0004,  // CHK_CTRL      LIMIT 4
+      32'h0040_2028  // CDR_EYE       THR 40, LOCK 32, UNLOCK 64
   };
 
   // ===========================================================================

@@ -39,6 +39,7 @@
 #define NT_CHK_ERR_BITS         0x090u
 #define NT_CHK_ERR_WORDS        0x094u
 #define NT_CHK_CTRL             0x098u
+#define NT_CDR_EYE              0x0A4u
 
 #define NT_BANK_SHADOW          0x100u
 #define NT_BANK_LIVE            0x180u
@@ -182,12 +183,6 @@
 #define NT_CDR_LOCK0_MOV_UNLOCK_MASK  0xFF000000u
 #define NT_CDR_LOCK1_WIN_SHIFT        0
 #define NT_CDR_LOCK1_WIN_MASK         0x0000000Fu
-#define NT_CDR_LOCK1_EYE_THR_SHIFT    8
-#define NT_CDR_LOCK1_EYE_THR_MASK     0x0000FF00u
-#define NT_CDR_LOCK1_EYE_LOCK_SHIFT   16
-#define NT_CDR_LOCK1_EYE_LOCK_MASK    0x00FF0000u
-#define NT_CDR_LOCK1_EYE_UNLOCK_SHIFT 24
-#define NT_CDR_LOCK1_EYE_UNLOCK_MASK  0xFF000000u
 #define NT_CDR_STATUS_PI_CODE_SHIFT   0
 #define NT_CDR_STATUS_PI_CODE_MASK    0x0000007Fu
 #define NT_CDR_STATUS_LOCK_MASK       0x00000100u
@@ -221,6 +216,12 @@
 #define NT_CHK_STATUS_LOCK_MASK       0x00000001u
 #define NT_CHK_CTRL_LIMIT_SHIFT       0
 #define NT_CHK_CTRL_LIMIT_MASK        0x0000000Fu
+#define NT_CDR_EYE_THR_SHIFT          0
+#define NT_CDR_EYE_THR_MASK           0x000000FFu
+#define NT_CDR_EYE_LOCK_SHIFT         8
+#define NT_CDR_EYE_LOCK_MASK          0x0000FF00u
+#define NT_CDR_EYE_UNLOCK_SHIFT       16
+#define NT_CDR_EYE_UNLOCK_MASK        0x00FF0000u
 
 #define NT_BANK_TAP_MASK              0x000003FFu
 #define NT_BANK_A_MASK                0x000000FFu

@@ -73,9 +73,9 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ``i_mov_lock``    in   8 bits                   ``CDR_LOCK0.MOV_LOCK``
    ``i_mov_unlock``  in   8 bits                   ``CDR_LOCK0.MOV_UNLOCK``
    ``i_lock_win``    in   4 bits                   ``CDR_LOCK1.WIN``
-   ``i_eye_thr``     in   8 bits                   ``CDR_LOCK1.EYE_THR``
-   ``i_eye_lock``    in   8 bits                   ``CDR_LOCK1.EYE_LOCK``
-   ``i_eye_unlock``  in   8 bits                   ``CDR_LOCK1.EYE_UNLOCK``
+   ``i_eye_thr``     in   8 bits                   ``CDR_EYE.THR``
+   ``i_eye_lock``    in   8 bits                   ``CDR_EYE.LOCK``
+   ``i_eye_unlock``  in   8 bits                   ``CDR_EYE.UNLOCK``
    ``i_snap``        in   ``snap_cmd_t``           snapshot commands of the sequencer
    ``o_pi_code``     out  ``pi_code_t``            interpolator code, phase bits 30:24
    ``o_loop_lock``   out  logic                    loop flag of the lock detector

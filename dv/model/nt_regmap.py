@@ -95,13 +95,14 @@ CONTROL_RESET = {
     "TX_FIR":       0x00001500,
     "SIGDET":       0x00081004,
     "CDR_LOCK0":    0x80102010,
-    "CDR_LOCK1":    0x40202804,
+    "CDR_LOCK1":    0x00000004,
     "ADAPT_FREEZE": 0x00000000,
     "ADAPT_CTRL":   0x00001A00,
     "GUARD":        0x00201000,
     "SEQ_CTRL":     0x00000004,
     "MON_CTRL":     0x00000406,
     "CHK_CTRL":     0x00000004,
+    "CDR_EYE":      0x00402028,
 }
 
 FIELD_GROUP = {"INT_ENABLE": "INT"}
