@@ -638,6 +638,10 @@ module nt_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_RESET && state_nxt == ST_SIGDET |-> timer_r == TIMER_W'(DRAIN_CYCLES));
 
+  a_link_needs_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != ST_TRACK && state_nxt == ST_TRACK |-> i_cdr_lock && mse_ok_r && mse_steady_r);
+
   a_hold_only_los :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold |-> state_r == ST_LOS);
 

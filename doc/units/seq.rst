@@ -421,6 +421,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
    ``a_reset_drains``         in RESET every loop control and command is low
    ``a_reset_length``         RESET leaves for SIGDET after exactly ``DRAIN_CYCLES`` cycles
+   ``a_link_needs_lock``      TRACK is entered only with lock, the MSE flag and the steady flag
    ``a_hold_only_los``        ``o_hold`` only in LOS
    ``a_outputs_known``        commands, state and controls never unknown out of reset
    =========================  ==================================================================
