@@ -416,7 +416,7 @@ cases are listed below. The word votes are built symbol by symbol, and a slip
 is a sequence of word votes that follows a coarse S-curve of the reference
 channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
 
-.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3112)
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3116)
 
    ============================  ==============================================================
    Test                          Case
@@ -433,6 +433,15 @@ channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
                                  (``CDR_INTEG``) to -34,359,738 and +34,359,738
    test_random_slips             random slips, gains, holds, gaps, track changes and
                                  detector fields, with steps dropped in the clamp
+   test_eye_lock_and_loss        an open eye locks, a wide share of about 1/2 clears lock with
+                                 a pulse and keeps the loop flag, 1/5 neither sets nor clears,
+                                 a saturated share and ``CDR_EYE.THR`` 0 lock
+   test_closed_eye_never_locks   balanced votes with 45 % wide errors at the track gains set
+                                 the loop flag and never lock over 40 windows
+   test_slip_closes_eye          a locked loop slipping one UI in 512 cycles, with balance
+                                 and movement unable to unlock, loses lock once by the eye
+   test_random_eye               open and closed spells with random eye thresholds, lock and
+                                 unlock shares and windows, at least 5 locks and 3 losses
    ============================  ==============================================================
 
 Accuracy test
