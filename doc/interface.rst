@@ -933,6 +933,14 @@ The host writes at bring-up are listed below in order.
                          source and decoder fields
    ====================  ============================================================
 
+A lane on a channel of lower loss than the long-reach class can be started with
+the reset set alone. The sequencer then reaches tracking only once the eye is
+open and the window MSE has stopped falling, so such a lane either comes up
+with its adaptation settled or stays in acquisition and retries, and it never
+reports link-up while its eye is closed. Where the slip detector cannot pull a
+frequency offset in with the reset set, the lane keeps retrying acquisition,
+and the host commits a set for the channel to bring it up.
+
 Monitors
 --------
 
