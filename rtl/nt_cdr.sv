@@ -48,7 +48,7 @@ module nt_cdr
   logic signed [N_GROUP-1:0][GROUP_W-1:0] group;
   logic                                   group_valid;
   logic                                   vote_valid;
-  logic                  [   EYE_W-1:0]   eye_count;
+  logic        [  EYE_W-1:0]              eye_count;
 
   // ===========================================================================
   // Vote stage
@@ -146,7 +146,9 @@ module nt_cdr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_pi_code));
 
   a_status_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_loop_lock, o_lock, o_lol}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {o_loop_lock, o_lock, o_lol}
+  ));
 `endif
 
 endmodule

@@ -9,11 +9,11 @@ module nt_cdr_eye
     localparam int EYE_SYMS = (N_SYM < 32) ? N_SYM : 32,
     localparam int COUNT_W  = $clog2(EYE_SYMS + 1)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  err_t   [       N_SYM-1:0] i_err,
-    input  logic   [             7:0] i_thr,
-    output logic   [     COUNT_W-1:0] o_count
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  err_t [  N_SYM-1:0] i_err,
+    input  logic [        7:0] i_thr,
+    output logic [COUNT_W-1:0] o_count
 );
 
   // ===========================================================================

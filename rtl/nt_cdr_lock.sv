@@ -50,20 +50,20 @@ module nt_cdr_lock
   // The balance is taken over blocks of 2^WIN_BASE counted cycles, so that a
   // loop slipping through a whole UI within one window cannot average its
   // votes to zero.
-  logic                      counted;
-  logic        [  EXP_W-1:0] window_exp;
-  logic        [COUNT_W-1:0] window_mask;
-  logic                      first;
-  logic                      last;
-  logic                      block_first;
-  logic                      block_last;
-  logic signed [BLOCK_W-1:0] block_sum;
-  logic      [EYE_SUM_W-1:0] block_wide;
+  logic                        counted;
+  logic        [    EXP_W-1:0] window_exp;
+  logic        [  COUNT_W-1:0] window_mask;
+  logic                        first;
+  logic                        last;
+  logic                        block_first;
+  logic                        block_last;
+  logic signed [  BLOCK_W-1:0] block_sum;
+  logic        [EYE_SUM_W-1:0] block_wide;
 
-  logic        [COUNT_W-1:0] count_r;
-  logic signed [BLOCK_W-1:0] sum_r;
-  logic      [EYE_SUM_W-1:0] wide_r;
-  logic signed [INTEG_W-1:0] start_r;
+  logic        [  COUNT_W-1:0] count_r;
+  logic signed [  BLOCK_W-1:0] sum_r;
+  logic        [EYE_SUM_W-1:0] wide_r;
+  logic signed [  INTEG_W-1:0] start_r;
 
   assign counted     = i_valid && i_enable;
   assign window_exp  = EXP_W'(i_win) + EXP_W'(WIN_BASE);

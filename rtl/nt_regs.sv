@@ -437,8 +437,9 @@ module nt_regs
     o_cfg.sigdet = sigdet_view(rw_r[RW_SIGDET]);
     o_cfg.slice_ctrl = slice_ctrl_t'(rw_r[RW_SLICE_CTRL][$bits(slice_ctrl_t)-1:0]);
     o_cfg.profile = o_cfg.ctrl.profile ? profile_fast : profile_normal;
-    o_cfg.cdr_lock = cdr_lock_t'({rw_r[RW_CDR_EYE][23:0], rw_r[RW_CDR_LOCK1][3:0],
-                                  rw_r[RW_CDR_LOCK0]});
+    o_cfg.cdr_lock = cdr_lock_t'({
+      rw_r[RW_CDR_EYE][23:0], rw_r[RW_CDR_LOCK1][3:0], rw_r[RW_CDR_LOCK0]
+    });
     o_cfg.freeze = freeze_t'(rw_r[RW_ADAPT_FREEZE][$bits(freeze_t)-1:0]);
     o_cfg.adapt_ctrl = adapt_ctrl_view(rw_r[RW_ADAPT_CTRL]);
     o_cfg.guard = guard_view(rw_r[RW_GUARD]);

@@ -229,7 +229,7 @@ module nt_seq
   assign timeout_limit = TIMER_W'({timeout_field, UNIT_SHIFT'(0)});
   assign time_up       = timer_r >= timeout_limit;
   assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
-  assign link_gate      = (mse_ok_r && mse_steady_r && i_cdr_lock) || state_r == ST_STAGE0;
+  assign link_gate     = (mse_ok_r && mse_steady_r && i_cdr_lock) || state_r == ST_STAGE0;
   assign stage_done    = timer_r >= dwell_r && link_gate && armed && !i_diverged;
 
   always_ff @(posedge i_clk) begin
