@@ -775,9 +775,8 @@ and the first window after the loop is enabled again starts with the first
 counted cycle. Clearing lock while the loop is enabled, by either flag, is a
 loss of lock, which sets ``INT_STATUS.LOL``.
 
-The reset thresholds separate the reference channel at the lock point (a
-largest wide share of 14 to 27 with ``CDR_EYE.THR`` at 40) from an eye closed
-by a set for another channel (a share of 120 and more), and one stuck ADC
+The reset thresholds leave a wide margin between the reference channel at its
+lock point and an eye closed by a set for another channel, and one stuck ADC
 slice adds at most 8 to the share.
 
 Snapshot
