@@ -853,8 +853,8 @@ adapting there, so its steps are kept. CDR acquisition ends when the loop flag
 of the lock detector is set. The first adaptation stage ends on its dwell, and
 the lane enters tracking from the second only while the CDR reports lock,
 with the eye open, after a window MSE at or below ``GUARD.MSE_LIMIT`` in that
-stage, and once the window MSE has stopped falling by an eighth or more from
-one window to the next. ``o_link_up`` is high in tracking.
+stage, and once a window MSE has fallen by less than an eighth from the window
+before it in that stage. ``o_link_up`` is high in tracking.
 
 The sequencer watches the loop flag during the adaptation stages and the
 reported lock in tracking. A set that does not fit the channel can leave the
