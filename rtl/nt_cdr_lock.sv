@@ -218,12 +218,13 @@ module nt_cdr_lock
       eye_open_r  <= 1'b0;
       lol_r       <= 1'b0;
     end else begin
-      loop_lock_r <= loop_lock_nxt;
-      eye_open_r  <= eye_open_nxt;
-      lol_r       <= loop_lock_r && eye_open_r && !(loop_lock_nxt && eye_open_nxt);
+      lol_r <= 1'b0;
       if (measured_r) begin
         loop_seen_r <= loop_good;
         eye_seen_r  <= eye_good;
+        loop_lock_r <= loop_lock_nxt;
+        eye_open_r  <= eye_open_nxt;
+        lol_r       <= loop_lock_r && eye_open_r && !(loop_lock_nxt && eye_open_nxt);
       end
     end
   end
