@@ -862,6 +862,12 @@ of them, so that a stuck slice cannot pull the healthy slices to their clamp.
 gain steps. The exact rules are in the Receive Front End Microarchitecture
 document, section Slice adaptation rules.
 
+The slice window of both reset profiles is long, because slice calibration
+corrects static mismatch and has no need to be fast. On the reference channel
+the noise of a slice mean over 2^10 words is about 0.45 ADC LSB, well above the
+offset dead zone of 1/8 LSB, so a short window lets the offsets walk on noise
+during acquisition and costs host SER after link-up.
+
 Sequencer
 ---------
 
@@ -1252,7 +1258,7 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain
    PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
    PROFn_ADAPT      15:8   DEAD_ZONE       8, 8                   correlation dead zone
-   PROFn_ADAPT      19:16  SLICE_WIN       8, 6                   slice window 2^(SLICE_WIN+4)
+   PROFn_ADAPT      19:16  SLICE_WIN       8, 10                  slice window 2^(SLICE_WIN+4)
    PROFn_ADAPT      22:20  TRK_WIN         0, 2                   tracking window added to WIN
    PROFn_ADAPT      26:24  TRK_DZ          1, 1                   tracking dead zone shift
    PROFn_ADAPT      30:28  TRK_SLICE       2, 4                   tracking slice window added to SLICE_WIN

@@ -173,7 +173,7 @@ package nt_regs_pkg;
       32'h8040_2040,  // PROF0_TIMEOUT 64, 32, 64, 128
       32'h0000_2010,  // PROF0_SNAP    16, 32
       32'h040C_888F,  // PROF1_CDR     15, 8, 12, 4, FD 4, 4
-      32'h4126_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 6, TRK 2, 1, 4
+      32'h412A_0804,  // PROF1_ADAPT   WIN 4, DEAD_ZONE 8, SLICE_WIN 10, TRK 2, 1, 4
       32'h4020_1020,  // PROF1_TIMEOUT 32, 16, 32, 64
       32'h0000_1008,  // PROF1_SNAP    8, 16
       32'h8010_2010,  // CDR_LOCK0     16, 32, 16, 128
