@@ -858,37 +858,34 @@ errors are those of the link-up rule.
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
-   test_bringup_loss_20db_0ppm          fail    3,090   7,187    13,332  2 / 0
+   test_bringup_loss_20db_0ppm          pass    8,466   13,332   12,308  0 / 0
    test_bringup_loss_20db_plus_90ppm    fail    none    none     36,884  --
-   test_bringup_loss_20db_minus_90ppm   fail    4,114   8,211    14,356  9 / 0
-   test_bringup_loss_15db_0ppm          fail    6,162   10,259   22,548  11,183 / 11
+   test_bringup_loss_20db_minus_90ppm   pass    9,234   14,356   14,356  0 / 0
+   test_bringup_loss_15db_0ppm          fail    16,146  23,572   22,548  0 / 0
    test_bringup_loss_15db_plus_90ppm    fail    none    none     none    --
    test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
    ===================================  ======  ======  =======  ======  ============
 
 .. table:: Own-set cold-start results (``test_bringup_own``)
 
-   ===================================  ======  ======  =======  ======  ==================
+   ===================================  ======  ======  =======  ======  ============
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
-   ===================================  ======  ======  =======  ======  ==================
-   test_bringup_own_20db_0ppm           pass    11,538  15,635   18,456  0 / 0
-   test_bringup_own_20db_plus_90ppm     fail    12,818  16,915   20,504  0 / 0
+   ===================================  ======  ======  =======  ======  ============
+   test_bringup_own_20db_0ppm           fail    24,338  28,692   27,672  0 / 0
+   test_bringup_own_20db_plus_90ppm     fail    32,530  36,884   38,936  0 / 0
    test_bringup_own_20db_minus_90ppm    fail    none    none     1,048   --
-   test_bringup_own_15db_0ppm           fail    none    17,427   36,890  975,984 / 146,997
-   test_bringup_own_15db_plus_90ppm     fail    14,868  18,963   none    2,128,684 / none
-   test_bringup_own_15db_minus_90ppm    fail    none    none     37,914  --
-   ===================================  ======  ======  =======  ======  ==================
+   test_bringup_own_15db_0ppm           fail    none    none     none    --
+   test_bringup_own_15db_plus_90ppm     fail    none    none     none    --
+   test_bringup_own_15db_minus_90ppm    fail    none    none     none    --
+   ===================================  ======  ======  =======  ======  ============
 
-Every host error of the reset-set runs that came up fell in the first 4,096
-cycles after link-up, while the window MSE was still 3 to 13 dB above its
-final value, and none was a slip. The runs without lock made four CDR timeouts and four
-rollbacks each, with no link-up and no hang. From its own set the 15 dB lane
-reached tracking with wrong host data: at 0 ppm with 35 percent of its symbols
-in error for 17,600 cycles until a loss of lock (its lock of 13,332 did not
-last to the end), and at +90 ppm with six one-symbol slips and 2,747 words
-that aligned nowhere, on samples where the double-precision receiver found no
-alignment either.
+No run reported link-up with wrong host data: every link-up was error-free,
+as was the double-precision receiver on the same samples, and no slip was
+seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
+without lock went through one to four timeouts and three or four rollbacks
+each, with no link-up and no hang. The own-set runs at 20 dB and 0 and +90
+ppm locked only after two and three rollbacks.
 
 .. table:: Slip results (``test_link_slip``)
 
@@ -896,17 +893,17 @@ alignment either.
    Test                           Result  Link-up     Link-up cycles with  Recovery
                                           low after   wrong words          (cycles)
    =============================  ======  ==========  ===================  ==========
-   test_link_slip_freq_step       fail    63          29                   5,839
-   test_link_slip_phase_jump      pass    768         754                  8,511
-   test_link_slip_phase_quarter   pass    63          49                   4,799
+   test_link_slip_freq_step       pass    63          29                   5,776
+   test_link_slip_phase_jump      pass    62          48                   6,526
+   test_link_slip_phase_quarter   pass    62          48                   4,670
    =============================  ======  ==========  ===================  ==========
 
-The frequency step fails because ``o_link_up`` fell again 1,664 cycles after
-the recovery, with every host word error-free and the integrator within 0.3
-ppm of zero, through a loss of lock. After the 0.5 UI jump the lock was held
-with the eye closed, and the link-up fell only through the divergence guard.
-The slip cases took 40 to 55 s each and the cold-start cases 90 to 130 s each
-at 300 to 650 simulated cycles per second.
+In every slip case ``o_link_up`` fell about 60 cycles after the fault, far
+inside D, and stayed high after the recovery. The sequencer left TRACK for
+CDR (a loss of lock) after the frequency step and the 0.25 UI jump, and for
+STAGE0 (a divergence) after the 0.5 UI jump. The slip cases took 20 to
+35 s each and the cold-start cases 70 to 130 s each at 450 to 700 simulated
+cycles per second.
 
 Monitor and register tests
 ==========================
