@@ -976,7 +976,9 @@ lowered. The MSE estimator squares min(abs(e), 255) for the first 128 symbols of
 valid error word, sums over windows of 2^(``MON_CTRL.MSE_WIN``+4) cycles
 starting with the first valid word, and reports floor(S / 2^(MSE_WIN+11)) in
 FFE output LSB squared in ``MSE``. The exact rules are in the MSE Estimator
-document, section MSE estimator rules. A symbol is in error when either of its bits differs from the PRBS checker's
+document, section MSE estimator rules.
+
+A symbol is in error when either of its bits differs from the PRBS checker's
 prediction. The burst stream is the symbols of valid words in order. A word
 counted under the checker's counting rule enters with its errors, and any other
 valid word enters as clean symbols. A burst is a maximal run of erroneous
@@ -1189,6 +1191,10 @@ The status fields are listed below.
    11:8   SEQ_STATE           sequencer state
    =====  ==================  ==========================================================
 
+In every cycle ``STATUS.CDR_LOCK`` equals bit 8 of ``CDR_STATUS``,
+``STATUS.CHK_LOCK`` equals bit 0 of ``CHK_STATUS`` and ``STATUS.SEQ_STATE``
+equals ``SEQ_STATUS.STATE``.
+
 The interrupt sources are listed below.
 
 .. table:: INT_STATUS (0x010, W1C) and INT_ENABLE (0x014, RW), reset 0
@@ -1270,6 +1276,8 @@ PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
    PROFn_SNAP       15:8   CLEAN           32, 16                 clean period, x 256 cycles
    ===============  =====  ==============  =====================  ================================
 
+The lock detector thresholds are listed below.
+
 .. table:: CDR_LOCK0 (0x050), CDR_LOCK1 (0x054) and CDR_EYE (0x0A4), RW
 
    ==========  =====  ==============  =======  ========================================
@@ -1291,6 +1299,8 @@ the same as ``STATUS.CDR_LOCK``.
 
 Adaptation, sequencer and monitor registers
 -------------------------------------------
+
+The fields of the adaptation, sequencer and monitor registers are listed below.
 
 .. table:: Adaptation, sequencer and monitor fields
 
@@ -1317,7 +1327,7 @@ Adaptation, sequencer and monitor registers
    ==============  =====  ==============  =======  ==========================================
 
 ``MSE`` (0x084) is the mean squared error of the last closed window in FFE
-output LSB squared, 16 bits. ``SNR`` (0x088) is the SNR estimate in 1/16 dB.
+output LSB squared, 16 bits. ``SNR`` (0x088) is the SNR estimate in 1/16 dB, unsigned 16 bits in bits 15:0.
 ``CHK_STATUS`` (0x08C) holds the lock flag in bit 0. ``CHK_ERR_BITS`` (0x090) and
 ``CHK_ERR_WORDS`` (0x094) are 32-bit saturating counters cleared by
 ``CMD.CLR_CNT``.
