@@ -527,8 +527,11 @@ async def test_seq_streak_fallback(dut):
     await bring_up(bench, 5000, "start-up")
     period = clean_period(SNAP_CLEAN, (MSE_WIN, 0, 0))
 
-    # fault right after TRACK, except in the second round
-    for number, settle in enumerate((False, True, False, False)):
+    # Fault right after TRACK, except in the second round. The settled run
+    # clears the streak, so it takes MAX_ROLLBACK + 1 faults after it to
+    # reach the fallback.
+    rounds = (False, True) + (False,) * max_rollback
+    for number, settle in enumerate(rounds):
         if number:
             sample = await bench.watch(
                 6000, stop=lambda sample: sample[1] == STATE_CODE["TRACK"])
