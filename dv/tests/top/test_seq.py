@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, amplitude_drop, bring_up,
                          configure_sequencer, recover, signal_loss,
                          state_trace)
@@ -748,3 +749,229 @@ async def test_seq_fault_in_clean_period(dut):
         await recover(bench, start, label)
 
     check_promotions(bench, faults)
+
+
+# =============================================================================
+# Divergence and signal loss inside the staged adaptation
+# =============================================================================
+# coef_mask_t bits of nt_adapt_pkg: taps, then h1, a, the levels and the VGA
+MASK_LEVEL = N_TAPS + 2
+STAGE_WIN = 2               # PROF_ADAPT.WIN, stage dwell 8 x 64 cycles
+FORCE_LIMIT = 600           # forced steps before a rollback must have come
+BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
+               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
+
+
+def bank_set(word):
+    """CoefSet of a bank_t value, fields packed from the CTLE code upwards."""
+    fields = {}
+    for name, width, *count in BANK_FIELDS:
+        values = []
+        for _ in range(count[0] if count else 1):
+            value = word & ((1 << width) - 1)
+            word >>= width
+            if name in ("level", "h1", "ffe") and value >> (width - 1):
+                value -= 1 << width
+            values.append(value)
+        fields[name] = tuple(values) if count else values[0]
+    return CoefSet(**fields)
+
+
+class StageBench(ProbeBench):
+    """ProbeBench that also keeps the MSE window ends and can force steps."""
+
+    def __init__(self, dut, test, seed, max_cycles):
+        super().__init__(dut, test, seed, max_cycles)
+        self.windows = []
+        self.force_misses = []
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if not reset and int(self.dut.mse_valid.value) == 1:
+            self.windows.append((self.cycle, int(self.dut.mse.value)))
+
+    async def until_state(self, codes, limit, label):
+        start = self.cycle
+        while self.cycle - start < limit:
+            await self.step()
+            if self.records[-1][1] in codes:
+                return self.cycle
+        self.fail(f"{label}: one of states {sorted(codes)} within {limit} "
+                  f"cycles (states {state_trace(self)})", codes,
+                  STATE_NAME.get(self.records[-1][1]))
+
+    async def until_armed(self, since, limit, label):
+        """Run until the divergence guard is armed by the rules.
+
+        The sequencer arms PIPE_DEPTH cycles plus two MSE windows after its
+        last disarm, and nt_adapt arms on the second window end after its
+        own with an MSE at or below GUARD.MSE_LIMIT. Both are taken from
+        cycle since, and the later of the two is waited for.
+        """
+        start = self.cycle
+        while self.cycle - start < limit:
+            ends = [window for window in self.windows
+                    if window[0] > since + 32]
+            if len(ends) >= 2 and ends[-1][1] <= self.mse_limit:
+                return self.cycle
+            await self.step()
+        self.fail(f"{label}: two MSE windows at or below {self.mse_limit} "
+                  f"after cycle {since} within {limit} cycles (windows "
+                  f"{self.windows[-6:]})", "guard armed", "not armed")
+
+    async def force_steps(self, up, down, label):
+        """Force one step request per cycle until a rollback command.
+
+        Returns the cycle of the restore or fallback pulse. The force of
+        that cycle is dropped by the bank owners, and the force is released
+        before the next cycle.
+        """
+        from cocotb.handle import Force, Release
+        from cocotb.triggers import FallingEdge, ReadOnly
+        adapt = self.dut.u_adapt
+        handles = ((adapt.step_valid, 1), (adapt.step_up, up),
+                   (adapt.step_down, down))
+        start = self.cycle
+        seen = len(self.records)
+        rollback = None
+
+        async def driver():
+            while True:
+                await FallingEdge(self.dut.i_clk)
+                if rollback is not None or self.cycle - start > FORCE_LIMIT:
+                    for handle, _ in handles:
+                        handle.value = Release()
+                    return
+                for handle, value in handles:
+                    handle.value = Force(value)
+                await ReadOnly()
+                for handle, value in handles:
+                    if int(handle.value) != value:
+                        self.force_misses.append((self.cycle, value))
+
+        task = cocotb.start_soon(driver())
+        while self.cycle - start <= FORCE_LIMIT:
+            await self.step()
+            pulses = [record[0] for record in self.records[seen:]
+                      if record[2] & (RESTORE | FALLBACK)]
+            seen = len(self.records)
+            if pulses:
+                rollback = pulses[0]
+                break
+        await self.step()
+        await task
+        self.expect(not self.force_misses, f"{label}: forced step nets",
+                    "forced values seen", self.force_misses[:4])
+        self.expect(rollback is not None,
+                    f"{label}: rollback within {FORCE_LIMIT} forced cycles "
+                    f"(states {state_trace(self)})", "restore", "none")
+        return rollback
+
+    def check_restore(self, cycle, before, after, label):
+        """A restore from state before into state after, LIVE by the model."""
+        record, prior, next_record = (self.at(cycle), self.at(cycle - 1),
+                                      self.at(cycle + 1))
+        self.expect(record[2] == RESTORE, f"{label}: command in cycle {cycle}",
+                    "restore", record[2])
+        self.expect(prior[1] == STATE_CODE[before],
+                    f"{label}: state in cycle {cycle - 1}", before,
+                    STATE_NAME.get(prior[1]))
+        self.expect(record[1] == STATE_CODE[after],
+                    f"{label}: state in cycle {cycle}", after,
+                    STATE_NAME.get(record[1]))
+        committed, lastgood = bank_set(record[6]), bank_set(record[5])
+        wanted = restore_merge(committed, lastgood, 0, {"VGA": 1})
+        seen = bank_set(next_record[4])
+        self.expect(seen == wanted, f"{label}: LIVE after the restore in "
+                    f"cycle {cycle}", wanted, seen)
+        self.expect(next_record[5] == record[5],
+                    f"{label}: LASTGOOD after the restore", "unchanged",
+                    bank_set(next_record[5]))
+
+
+@cocotb.test()
+async def test_seq_stage_faults(dut):
+    """Divergence in STAGE0 and STAGE1 and signal loss in STAGE1."""
+    bench = StageBench(dut, "test_seq_stage_faults", SEED + 6,
+                       max_cycles=20000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT, adapt_win=STAGE_WIN,
+                              max_rollback=8)
+    await loose_lock(bench)
+    committed = CoefSet(level=START_LEVELS)
+    await bench.commit(committed)
+    await bench.run(2)
+    bench.expect(bank_set(bench.records[-1][6]) == committed,
+                 "committed bank net read as a set", committed,
+                 bank_set(bench.records[-1][6]))
+    await bring_up(bench, 6000, "start-up")
+
+    # a promotion, so that last-good differs from the committed set
+    await bench.until_pulse(PROMOTE, 6000, "promotion in TRACK")
+    await bench.run(2)
+    bench.expect(bench.records[-1][5] != bench.records[-1][6],
+                 "LASTGOOD after the promotion", "not the committed set",
+                 "the committed set")
+    before = await bench.seq_status()
+
+    # loss of signal in TRACK leads back through the stages
+    bench.fault = signal_loss
+    await bench.run(120)
+    bench.fault = None
+    track_restore = await bench.until_pulse(RESTORE | FALLBACK, 3000,
+                                            "restore after the loss")
+    await bench.run(1)
+    bench.check_restore(track_restore, "LOS", "VGA", "loss in TRACK")
+
+    # levels pushed together in STAGE0: restore into STAGE0
+    stage0 = await bench.until_state({STATE_CODE["STAGE0"]}, 3000,
+                                     "STAGE0 after the loss")
+    await bench.until_armed(stage0, 400, "STAGE0")
+    inner = (1 << (MASK_LEVEL + 1), 1 << (MASK_LEVEL + 2))
+    rollback = await bench.force_steps(*inner, label="STAGE0 divergence")
+    bench.check_restore(rollback, "STAGE0", "STAGE0", "STAGE0 divergence")
+
+    # the same in STAGE1: restore into STAGE0
+    stage1 = await bench.until_state({STATE_CODE["STAGE1"]}, 3000,
+                                     "STAGE1 after the restore")
+    await bench.until_armed(rollback, 400, "STAGE1")
+    await bench.run(8)
+    bench.expect(bench.records[-1][1] == STATE_CODE["STAGE1"],
+                 f"state {bench.cycle - stage1} cycles into STAGE1", "STAGE1",
+                 STATE_NAME.get(bench.records[-1][1]))
+    rollback = await bench.force_steps(*inner, label="STAGE1 divergence")
+    bench.check_restore(rollback, "STAGE1", "STAGE0", "STAGE1 divergence")
+
+    # loss of signal in STAGE1: LOS, then a restore into VGA
+    stage1 = await bench.until_state({STATE_CODE["STAGE1"]}, 3000,
+                                     "STAGE1 after the second restore")
+    await bench.run(16)
+    start = bench.cycle + 1
+    bench.fault = signal_loss
+    await bench.run(120)
+    bench.fault = None
+    los = [record for record in bench.records if record[0] >= start
+           and record[1] != STATE_CODE["STAGE1"]]
+    bench.expect(los and los[0][1] == STATE_CODE["LOS"] and los[0][2] == 0,
+                 f"first state after STAGE1 (entered at {stage1}) under the "
+                 f"loss from cycle {start}", "LOS with no command",
+                 los[0][1:3] if los else "STAGE1 throughout")
+    rollback = await bench.until_pulse(RESTORE | FALLBACK, 3000,
+                                       "restore after the loss in STAGE1")
+    await bench.run(1)
+    bench.check_restore(rollback, "LOS", "VGA", "loss in STAGE1")
+
+    # four restores and nothing else, then the lane back
+    after = await bench.seq_status()
+    restores = bench.pulses(RESTORE, since=track_restore)
+    bench.expect(len(restores) == 4, "restores from the loss in TRACK on",
+                 4, restores)
+    for name, wanted in (("ROLLBACKS", 4), ("FALLBACKS", 0), ("TIMEOUTS", 0)):
+        bench.expect(after[name] - before[name] == wanted,
+                     f"SEQ_STATUS.{name} over the four faults", wanted,
+                     after[name] - before[name])
+    dut._log.info(f"restores at {restores}, states {state_trace(bench)}")
+    await recover(bench, start, "after the loss in STAGE1")
