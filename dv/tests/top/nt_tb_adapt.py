@@ -270,7 +270,7 @@ def injection_name(row):
 
 
 class FaultPlan:
-    """One injection planted through the ADC model or on the live set."""
+    """One injection planted through the ADC model or the step request."""
 
     def __init__(self, bench, row):
         self.bench = bench
@@ -278,6 +278,8 @@ class FaultPlan:
         self.start = None
         self.end = None
         self.bad_words = 0
+        self.forced = 0
+        self.reached = False
 
     def begin(self):
         bench, row = self.bench, self.row
@@ -287,11 +289,35 @@ class FaultPlan:
         elif kind == "stuck":
             bench.adc.stuck[target["slice"]] = target["code"]
         elif kind == "tap":
-            low = BANK_FFE + target["tap"] * BANK_TAP_BITS
-            value = target["value"]
-            bench.forces["tap"] = lambda bench: bench.upset_tap(
-                low, BANK_TAP_BITS, value)
+            bench.forces["tap"] = self.hold_tap
         self.start = bench.time
+
+    def hold_tap(self, bench):
+        """Step the tap toward its value through the forced step request.
+
+        The request enters the live bank of nt_adapt, so the divergence guard
+        sees the tap as it would see an adaptation step. The engine's own
+        request is replaced in the cycles in which the tap is off its value.
+        """
+        from cocotb.handle import Force, Release
+        tap, value = self.row["target"]["tap"], self.row["target"]["value"]
+        low = BANK_FFE + tap * BANK_TAP_BITS
+        field = bench.live_handle.value.to_unsigned() >> low
+        field &= (1 << BANK_TAP_BITS) - 1
+        if field >> (BANK_TAP_BITS - 1):
+            field -= 1 << BANK_TAP_BITS
+        adapt = bench.dut.u_adapt
+        handles = (adapt.step_valid, adapt.step_up, adapt.step_down)
+        if field == value:
+            self.reached = True
+            for handle in handles:
+                handle.value = Release()
+            return
+        up = 1 << tap if field < value else 0
+        down = 1 << tap if field > value else 0
+        for handle, word in zip(handles, (1, up, down)):
+            handle.value = Force(word)
+        self.forced += 1
 
     def finish(self):
         bench, row = self.bench, self.row
@@ -300,7 +326,11 @@ class FaultPlan:
         elif row["kind"] == "stuck":
             bench.adc.stuck.pop(row["target"]["slice"], None)
         else:
+            from cocotb.handle import Release
             bench.forces.pop("tap", None)
+            adapt = bench.dut.u_adapt
+            for handle in (adapt.step_valid, adapt.step_up, adapt.step_down):
+                handle.value = Release()
         self.end = bench.time
 
 
@@ -435,6 +465,8 @@ async def run_campaign(dut, run, seed):
             "length": row["length"], "target": row["target"], "ppm": ppm,
             "start": plan.start, "end": plan.end,
             "bad_words_during_fault": plan.bad_words,
+            "forced_steps": plan.forced,
+            "tap_reached": plan.reached if row["kind"] == "tap" else None,
             "rollbacks": after["ROLLBACKS"] - before["ROLLBACKS"],
             "fallbacks": after["FALLBACKS"] - before["FALLBACKS"],
             "timeouts": after["TIMEOUTS"] - before["TIMEOUTS"],

@@ -1149,21 +1149,13 @@ class SequencerBench(ChannelBench):
         return await self.wait_for(reached, limit)
 
     # -------------------------------------------------------------------------
-    # Live bank upset from outside
+    # Live bank, read by the forced tap divergence
     # -------------------------------------------------------------------------
     def find_live(self, path):
         handle = self.dut
         for name in path.split("."):
             handle = getattr(handle, name)
         self.live_handle = handle
-
-    def upset_tap(self, field_low, width, value):
-        """Deposit one field of the live bank register, as a state upset."""
-        handle = self.live_handle
-        word = handle.value.to_unsigned()
-        mask = ((1 << width) - 1) << field_low
-        word = (word & ~mask) | ((value & ((1 << width) - 1)) << field_low)
-        handle.value = word
 
 
 async def sequencer_start(bench, mse_limit, max_rollback=4, extra=None,
