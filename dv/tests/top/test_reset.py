@@ -4,8 +4,8 @@
 
 import cocotb
 
-from nt_ref import MODE_MLSE, SRC_PRBS31, CoefSet
-from nt_tb import Bench, first_rx_cycle
+from nt_ref import MODE_MLSE, RESET_SET, SRC_PRBS31, CoefSet
+from nt_tb import Bench, first_rx_cycle, uint
 
 SEED = 501
 RESETS = 6
@@ -98,4 +98,107 @@ async def test_reset_holds_ports(dut):
     # the first host word after reset is the one offered in cycle 1
     taken = sorted(bench.tx_taken)
     bench.expect(taken[0] == 1, "first host word taken", "cycle 1", taken[0])
+    bench.finish()
+
+
+# =============================================================================
+# Reset while an APB transfer waits for its ready
+# =============================================================================
+class HeldBench(Bench):
+    """Bench whose APB master can hold one transfer through a reset.
+
+    The held transfer bypasses the queue, so the register mirror of the
+    bench never applies it and the lane model runs as if it never happened.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.held = None
+        self.held_cycles = 0
+        self.ready_in_reset = []
+
+    def drive_apb(self):
+        if self.held is None:
+            super().drive_apb()
+        else:
+            self.drive_held()
+
+    def drive_apb_idle(self):
+        if self.held is None:
+            super().drive_apb_idle()
+        else:
+            self.drive_held()
+
+    def drive_held(self):
+        addr, data = self.held
+        dut = self.dut
+        self.apb_idle = False
+        dut.i_psel.value = 1
+        dut.i_penable.value = int(self.held_cycles > 0)
+        dut.i_pwrite.value = int(data is not None)
+        dut.i_paddr.value = addr
+        dut.i_pwdata.value = data or 0
+        dut.i_pstrb.value = 0xF if data is not None else 0
+        dut.i_pprot.value = 0
+        self.held_cycles += 1
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if reset:
+            self.ready_in_reset.append((uint(self.dut.o_pready),
+                                        uint(self.dut.o_tx_ready)))
+
+
+@cocotb.test()
+async def test_reset_apb_in_flight(dut):
+    """Reset in the setup or access phase of a transfer: nothing taken."""
+    bench = HeldBench.deferring(dut, "test_reset_apb_in_flight", SEED + 2,
+                                max_cycles=1200)
+    bench.adc_source = lambda cycle: bench.random_adc(-80, 80)
+    await bench.start()
+    regs = bench.regs
+    h1_addr = regs.bank("SHADOW", "H1")
+    loopback = regs.put("CTRL", "LOOPBACK", 1)
+    loopback = regs.put("CTRL", "TX_SRC", SRC_PRBS31, loopback)
+    reset_h1 = RESET_SET.h1 & 0x3FF
+
+    # (address, write data or None for a read, reset value, setup before reset)
+    cases = ((h1_addr, 0x155, reset_h1, True),
+             (regs.addr("CTRL"), loopback, 0, True),
+             (h1_addr, 0x0AA, reset_h1, False),
+             (regs.addr("CTRL"), loopback, 0, False),
+             (regs.addr("ID"), None, regs.const("ID_VALUE"), True))
+    for number, (addr, data, reset_value, setup_before) in enumerate(cases):
+        await bench.set_ctrl(tx_src=int(bench.rng.integers(0, 3)),
+                             rx_invert=int(bench.rng.integers(0, 2)))
+        await bench.run(int(bench.rng.integers(10, 40)))
+
+        label = (f"case {number}: {'write' if data is not None else 'read'} "
+                 f"0x{addr:03x} with its setup phase "
+                 f"{'before' if setup_before else 'in'} the reset")
+        bench.held = (addr, data)
+        bench.held_cycles = 0
+        bench.ready_in_reset = []
+        if setup_before:
+            await bench.step()
+        await bench.reset(int(bench.rng.integers(1, 5)))
+        bench.held = None
+        for index, (name, _) in enumerate((("o_pready", 0),
+                                           ("o_tx_ready", 0))):
+            seen = [ready[index] for ready in bench.ready_in_reset]
+            bench.note(not any(seen), f"{label}: {name} in the cycles with "
+                       f"i_rst_n low, from the first", 0, seen)
+
+        # the register read back in the first cycle after the reset
+        transfer = await bench.wait(bench.post(addr))
+        bench.note(transfer.access_cycle == 1, f"{label}: access phase of "
+                   "the first transfer after the reset", "cycle 1",
+                   transfer.access_cycle)
+        bench.note(transfer.rdata == reset_value,
+                   f"{label}: register after the reset", hex(reset_value),
+                   hex(transfer.rdata))
+        await bench.run(int(bench.rng.integers(20, 60)))
+
+    for message in bench.noted.values():
+        dut._log.info(message)
     bench.finish()
