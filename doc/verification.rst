@@ -161,9 +161,12 @@ The test modules are listed below.
    test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
                                  random words, and the rail case with the FFE output at +511
                                  after a +3 and at -512 after a 0 decision
-   test_reset          501, 502  six resets at random cycles and of random length under traffic,
+   test_reset          501-503   six resets at random cycles and of random length under traffic,
                                  an APB access in the first cycle after each, a reset in the
-                                 cycle after a commit write, ports held in a long reset
+                                 cycle after a commit write, ports held in a long reset, and
+                                 resets in the setup and access phase of an APB write or read
+                                 with ``o_pready`` and ``o_tx_ready`` low from the first reset
+                                 cycle and the register read back in the first cycle after it
    test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
                                  the specification gives it, the same after three resets
    test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
@@ -220,16 +223,22 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-312   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
+   test_seq            307-313   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
                                  VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
                                  Then, probing the command and bank nets of ``nt_top``: signal
                                  loss soon after each tracking entry with every rollback
-                                 checked against the streak rule, a restart in each state from
-                                 VGA to TRACK and a reset in STAGE1, and faults inside the
-                                 clean period and just before a capture
+                                 checked against the streak rule (one settled run, then
+                                 ``SEQ_CTRL.MAX_ROLLBACK`` + 1 losses, the last a fallback), a
+                                 restart in each state from VGA to TRACK and a reset in STAGE1,
+                                 faults inside the clean period and just before a capture, and
+                                 after a promotion a forced divergence (levels 1 and 2 stepped
+                                 together through ``u_adapt.step_up`` and ``step_down``) in
+                                 STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
+                                 checked against the restore merge of the model and the
+                                 ``SEQ_STATUS`` counts
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
@@ -1012,8 +1021,9 @@ at the sum of its waits, so a hang fails the run.
 Faults
 ------
 
-Faults are planted through the ADC model or on the top-level net of the live
-set, never through a register of the block. The kinds are listed below.
+Faults are planted through the ADC model or through the forced step request
+of the test access of the Lane Interface Specification, never through a
+register of the block. The kinds are listed below.
 
 .. table:: Fault kinds
 
@@ -1022,16 +1032,21 @@ set, never through a register of the block. The kinds are listed below.
    ========  ====================================================================
    loss      the ADC model drops the signal and keeps its noise
    stuck     the ADC model holds every sample of one slice at one code
-   tap       the testbench writes the drawn value into one FFE tap of the live
-             set on the ``live_bank`` net of ``nt_top`` in every cycle of the
-             fault, at the falling edge, so every unit that samples that net at
-             the next rising edge sees the diverged tap
+   tap       in every cycle of the fault in which one FFE tap of the live bank
+             differs from the drawn value, the testbench forces
+             ``u_adapt.step_valid`` and one bit of ``u_adapt.step_up`` or
+             ``step_down``, so the tap walks to the value at one LSB per cycle
+             and is held there
    ========  ====================================================================
 
-Verilator gives no force on a net that is not declared forceable, so the tap
-value is written again in every cycle. The bank register inside ``nt_adapt`` is
-not reachable from the top level and keeps adapting, so LIVE reads back
-without the forced tap.
+The forced step enters the live bank of ``nt_adapt`` like an adaptation step,
+so the divergence guard, the snapshots and LIVE all see the diverged tap. The
+engine's own request is replaced in the cycles of a forced step, and a restore
+or fallback drops the forced step of its cycle as it drops any step. The
+forcing goes on after a restore until the fault ends, so the tap walks back to
+the drawn value. No drawn value is at the clamp, so the guard flags these
+injections through its MSE test, and its level and clamp tests see the tap but
+do not fire.
 
 Campaign
 --------
