@@ -972,11 +972,11 @@ that run.
    Cover points  146 of 149           all hit
    ============  ===================  ==========
 
-The three cover points not hit are the sequencer transitions STAGE0 to STAGE0
-and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS, because no top-level
-test yet drives a divergence inside the staged adaptation or a loss of signal
-in its second stage. They are listed in the known issues of the Nitre-DSP README, so the
-target reports them as KNOWN.
+The three cover points not hit in that run are the sequencer transitions
+STAGE0 to STAGE0 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS.
+``test_seq::test_seq_stage_faults``, which came after that run, hits each of
+them once in a run of its own on the coverage build (``dv/cover/report.py``
+over that run). The table above has not been measured again with it.
 
 Fault recovery tests
 ====================
@@ -1141,8 +1141,9 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` by ``make test``
-on a shared machine (``make fault-campaign`` runs the campaign modules alone). Cycles count from
+The results below were measured on the full-size ``nt_top`` by the modules of
+``make fault-campaign`` (also in ``make test``), run two at a time on a shared
+machine. Cycles count from
 the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
 the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
 recovery is counted from the last faulted cycle.
@@ -1154,35 +1155,44 @@ recovery is counted from the last faulted cycle.
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
    a2    0       stuck  held              18,924  12,119  1          0          0         1,749
-   a3    0       tap    track             35,049  2,217   2          0          0         5,143
-   a4    0       loss   commit            43,953  2,000   1          0          0         5,096
-   a5    0       loss   track             61,929  2,000   1          0          0         8,112
+   a3    0       tap    track             35,049  2,217   3          1          1         23,030
+   a4    0       loss   commit            61,840  2,000   1          0          0         8,969
+   a5    0       loss   track             83,689  2,000   1          0          0         5,616
    b1    0       loss   track             14,144  2,000   1          0          0         4,825
    b2    0       loss   track             25,649  2,000   --         --         --        with b3
    b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
    b4    0       stuck  track             41,999  1,221   1          0          0         3,908
-   b5    0       tap    track             50,112  2,397   2          0          0         9,612
+   b5    0       tap    track             50,112  2,397   3          1          1         22,635
    c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
    c2    +90     loss   track             24,983  2,000   1          0          0         5,122
    c3    +90     loss   track             38,063  2,000   1          0          0         5,866
    c4    +90     stuck  track             55,169  5,061   0          0          0         14
    c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
    d1    -90     loss   track             12,396  2,000   1          0          0         5,101
-   d2    -90     tap    track             22,927  1,754   2          0          0         4,416
-   d3    -90     loss   track             42,380  2,000   1          0          0         4,877
-   d4    -90     stuck  track             58,859  5,887   1          0          0         814
-   d5    -90     tap    track             71,423  1,038   2          0          0         4,444
+   d2    -90     tap    track             22,927  1,754   3          1          1         23,775
+   d3    -90     loss   track             61,739  2,000   2          0          0         5,998
+   d4    -90     stuck  track             79,339  5,887   1          0          0         814
+   d5    -90     tap    track             91,903  1,038   3          0          1         22,300
    e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
 
 All twenty injections and e1 recovered within the bound, with no slip of the
 host stream and no hang (b2 through b3, which started during its rollback).
-The worst recovery was b5 at 9,612 cycles, of which 5,440 cycles were spent in
-CDR acquisition after the restore at a steady PI code. While slice 20 was held
-stuck (a2) the sequencer restored once and held the lane in STAGE0 until the
-release. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
-error-free 14 cycles after its release. The wall times were 121 s (a), 102 s
-(b), 129 s (c), 197 s (d) and 49 s (e).
+The four tap injections took longest, 22,300 to 23,775 cycles. In each the
+guard flagged the walking tap in TRACK through the MSE and the sequencer
+restored into STAGE0, but the forcing walked the tap back while the fault
+lasted. With the window MSE above ``GUARD.MSE_LIMIT`` the guard could not arm
+again, STAGE0 ended on its dwell, and STAGE1 waited for an MSE window below
+the limit until its timeout (16,384 cycles of the fast profile). The restore
+of that timeout and the rollbacks after it (a loss of lock, and in a3, b5 and
+d2 a fallback) brought the lane back. A tap that stays diverged past its first
+restore therefore recovers through the STAGE1 timeout, about 7,000 cycles
+inside the bound. Among the other kinds the worst recovery was a4 at 8,969
+cycles. While slice 20 was held stuck (a2) the sequencer restored once and held
+the lane in STAGE0 until the release. Slice 23 stuck at code 12 (c4) raised no
+rollback and the lane was error-free 14 cycles after its release. The wall
+times were 177 s (a), 152 s (b), 116 s (c), 266 s (d) and 39 s (e), two runs
+side by side.
 
 .. table:: Results of the tests in test_faults
 
