@@ -104,6 +104,9 @@ async def test_reset_holds_ports(dut):
 # =============================================================================
 # Reset while an APB transfer waits for its ready
 # =============================================================================
+LOW_IN_RESET = ("o_pready", "o_tx_ready", "o_rx_valid", "o_link_up", "o_irq")
+
+
 class HeldBench(Bench):
     """Bench whose APB master can hold one transfer through a reset.
 
@@ -115,7 +118,7 @@ class HeldBench(Bench):
         super().__init__(*args, **kwargs)
         self.held = None
         self.held_cycles = 0
-        self.ready_in_reset = []
+        self.outputs_in_reset = []
 
     def drive_apb(self):
         if self.held is None:
@@ -145,8 +148,8 @@ class HeldBench(Bench):
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         if reset:
-            self.ready_in_reset.append((uint(self.dut.o_pready),
-                                        uint(self.dut.o_tx_ready)))
+            self.outputs_in_reset.append(tuple(
+                uint(getattr(self.dut, name)) for name in LOW_IN_RESET))
 
 
 @cocotb.test()
@@ -178,14 +181,13 @@ async def test_reset_apb_in_flight(dut):
                  f"{'before' if setup_before else 'in'} the reset")
         bench.held = (addr, data)
         bench.held_cycles = 0
-        bench.ready_in_reset = []
+        bench.outputs_in_reset = []
         if setup_before:
             await bench.step()
         await bench.reset(int(bench.rng.integers(1, 5)))
         bench.held = None
-        for index, (name, _) in enumerate((("o_pready", 0),
-                                           ("o_tx_ready", 0))):
-            seen = [ready[index] for ready in bench.ready_in_reset]
+        for index, name in enumerate(LOW_IN_RESET):
+            seen = [ready[index] for ready in bench.outputs_in_reset]
             bench.note(not any(seen), f"{label}: {name} in the cycles with "
                        f"i_rst_n low, from the first", 0, seen)
 
