@@ -149,7 +149,8 @@ class HeldBench(Bench):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         if reset:
             self.outputs_in_reset.append(tuple(
-                uint(getattr(self.dut, name)) for name in LOW_IN_RESET))
+                uint(getattr(self.dut, name))
+                for name in LOW_IN_RESET + ("o_prdata",)))
 
 
 @cocotb.test()
@@ -171,6 +172,7 @@ async def test_reset_apb_in_flight(dut):
              (h1_addr, 0x0AA, reset_h1, False),
              (regs.addr("CTRL"), loopback, 0, False),
              (regs.addr("ID"), None, regs.const("ID_VALUE"), True))
+    logged = []
     for number, (addr, data, reset_value, setup_before) in enumerate(cases):
         await bench.set_ctrl(tx_src=int(bench.rng.integers(0, 3)),
                              rx_invert=int(bench.rng.integers(0, 2)))
@@ -187,9 +189,15 @@ async def test_reset_apb_in_flight(dut):
         await bench.reset(int(bench.rng.integers(1, 5)))
         bench.held = None
         for index, name in enumerate(LOW_IN_RESET):
-            seen = [ready[index] for ready in bench.outputs_in_reset]
+            seen = [outputs[index] for outputs in bench.outputs_in_reset]
             bench.note(not any(seen), f"{label}: {name} in the cycles with "
                        f"i_rst_n low, from the first", 0, seen)
+
+        # o_prdata takes its reset value at the first reset edge
+        seen = [outputs[-1] for outputs in bench.outputs_in_reset[1:]]
+        bench.note(not any(seen), f"{label}: o_prdata in the cycles with "
+                   f"i_rst_n low, from the second", 0,
+                   [hex(value) for value in seen])
 
         # the register read back in the first cycle after the reset
         transfer = await bench.wait(bench.post(addr))
@@ -199,8 +207,10 @@ async def test_reset_apb_in_flight(dut):
         bench.note(transfer.rdata == reset_value,
                    f"{label}: register after the reset", hex(reset_value),
                    hex(transfer.rdata))
+        # logged as they come, because a failing assertion ends the run
+        for message in list(bench.noted.values())[len(logged):]:
+            dut._log.info(message)
+            logged.append(message)
         await bench.run(int(bench.rng.integers(20, 60)))
 
-    for message in bench.noted.values():
-        dut._log.info(message)
     bench.finish()
