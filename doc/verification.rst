@@ -169,8 +169,10 @@ The test modules are listed below.
                                  an APB access in the first cycle after each, a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets in the setup and access phase of an APB write or read
-                                 with ``o_pready`` and ``o_tx_ready`` low from the first reset
-                                 cycle and the register read back in the first cycle after it
+                                 with ``o_pready``, ``o_tx_ready``, ``o_rx_valid``,
+                                 ``o_link_up`` and ``o_irq`` low from the first reset cycle,
+                                 ``o_prdata`` zero from the second, and the register read
+                                 back in the first cycle after it
    test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
                                  the specification gives it, the same after three resets
    test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
