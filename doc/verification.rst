@@ -229,7 +229,7 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-313   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
+   test_seq            307-314   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
@@ -244,7 +244,13 @@ The loop and monitor test modules are listed below.
                                  together through ``u_adapt.step_up`` and ``step_down``) in
                                  STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
                                  checked against the restore merge of the model and the
-                                 ``SEQ_STATUS`` counts
+                                 ``SEQ_STATUS`` counts. Last, the guard's level test alone
+                                 (``GUARD.MIN_SPACING`` raised above the level spacing between
+                                 two MSE window ends, restore within 16 cycles) and its clamp
+                                 test alone (``GUARD.MSE_LIMIT`` set so that every window MSE
+                                 lies above half of it and none above it, a forced to 255 in
+                                 DFE mode, restore exactly two cycles after the first window
+                                 end that finds a at 255)
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice

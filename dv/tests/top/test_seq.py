@@ -8,8 +8,8 @@ import numpy as np
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, amplitude_drop, bring_up,
-                         configure_sequencer, recover, signal_loss,
-                         state_trace)
+                         configure_sequencer, guard_word, recover,
+                         signal_loss, state_trace)
 from nt_tb_loops import STATE_CODE, LoopBench
 
 SEED = 307
@@ -819,18 +819,18 @@ class StageBench(ProbeBench):
                   f"after cycle {since} within {limit} cycles (windows "
                   f"{self.windows[-6:]})", "guard armed", "not armed")
 
-    async def force_steps(self, up, down, label):
-        """Force one step request per cycle until a rollback command.
+    async def force_steps(self, masks, label, limit=FORCE_LIMIT):
+        """Force step requests until a rollback command.
 
-        Returns the cycle of the restore or fallback pulse. The force of
-        that cycle is dropped by the bank owners, and the force is released
-        before the next cycle.
+        masks(bench) gives the (up, down) masks of a cycle, or None for no
+        forced request in it. Returns the cycle of the restore or fallback
+        pulse. The force of that cycle is dropped by the bank owners, and the
+        force is released before the next cycle.
         """
         from cocotb.handle import Force, Release
         from cocotb.triggers import FallingEdge, ReadOnly
         adapt = self.dut.u_adapt
-        handles = ((adapt.step_valid, 1), (adapt.step_up, up),
-                   (adapt.step_down, down))
+        handles = (adapt.step_valid, adapt.step_up, adapt.step_down)
         start = self.cycle
         seen = len(self.records)
         rollback = None
@@ -838,19 +838,24 @@ class StageBench(ProbeBench):
         async def driver():
             while True:
                 await FallingEdge(self.dut.i_clk)
-                if rollback is not None or self.cycle - start > FORCE_LIMIT:
-                    for handle, _ in handles:
+                wanted = masks(self)
+                done = rollback is not None or self.cycle - start > limit
+                if done or wanted is None:
+                    for handle in handles:
                         handle.value = Release()
-                    return
-                for handle, value in handles:
+                    if done:
+                        return
+                    continue
+                values = (1,) + tuple(wanted)
+                for handle, value in zip(handles, values):
                     handle.value = Force(value)
                 await ReadOnly()
-                for handle, value in handles:
+                for handle, value in zip(handles, values):
                     if int(handle.value) != value:
                         self.force_misses.append((self.cycle, value))
 
         task = cocotb.start_soon(driver())
-        while self.cycle - start <= FORCE_LIMIT:
+        while self.cycle - start <= limit:
             await self.step()
             pulses = [record[0] for record in self.records[seen:]
                       if record[2] & (RESTORE | FALLBACK)]
@@ -863,7 +868,7 @@ class StageBench(ProbeBench):
         self.expect(not self.force_misses, f"{label}: forced step nets",
                     "forced values seen", self.force_misses[:4])
         self.expect(rollback is not None,
-                    f"{label}: rollback within {FORCE_LIMIT} forced cycles "
+                    f"{label}: rollback within {limit} forced cycles "
                     f"(states {state_trace(self)})", "restore", "none")
         return rollback
 
@@ -931,7 +936,8 @@ async def test_seq_stage_faults(dut):
                                      "STAGE0 after the loss")
     await bench.until_armed(stage0, 400, "STAGE0")
     inner = (1 << (MASK_LEVEL + 1), 1 << (MASK_LEVEL + 2))
-    rollback = await bench.force_steps(*inner, label="STAGE0 divergence")
+    rollback = await bench.force_steps(lambda bench: inner,
+                                       "STAGE0 divergence")
     bench.check_restore(rollback, "STAGE0", "STAGE0", "STAGE0 divergence")
 
     # the same in STAGE1: restore into STAGE0
@@ -942,7 +948,8 @@ async def test_seq_stage_faults(dut):
     bench.expect(bench.records[-1][1] == STATE_CODE["STAGE1"],
                  f"state {bench.cycle - stage1} cycles into STAGE1", "STAGE1",
                  STATE_NAME.get(bench.records[-1][1]))
-    rollback = await bench.force_steps(*inner, label="STAGE1 divergence")
+    rollback = await bench.force_steps(lambda bench: inner,
+                                       "STAGE1 divergence")
     bench.check_restore(rollback, "STAGE1", "STAGE0", "STAGE1 divergence")
 
     # loss of signal in STAGE1: LOS, then a restore into VGA
@@ -975,3 +982,100 @@ async def test_seq_stage_faults(dut):
                      after[name] - before[name])
     dut._log.info(f"restores at {restores}, states {state_trace(bench)}")
     await recover(bench, start, "after the loss in STAGE1")
+
+
+# =============================================================================
+# Level and clamp tests of the divergence guard, each alone
+# =============================================================================
+MASK_A = N_TAPS + 1
+A_MAX = 255
+LEVEL_MSE_WIN = 6           # 1,024-cycle MSE windows around the level test
+LEVEL_DECISION = 16         # cycles from the GUARD write to the restore
+
+
+@cocotb.test()
+async def test_seq_guard_tests(dut):
+    """A level spacing below GUARD.MIN_SPACING and a at its clamp in TRACK."""
+    bench = StageBench(dut, "test_seq_guard_tests", SEED + 7,
+                       max_cycles=24000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT, max_rollback=8)
+    await loose_lock(bench)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 6000, "start-up")
+    await bench.run(256)
+
+    # level test between two window ends, so the MSE and clamp tests are idle
+    await bench.write(regs.addr("MON_CTRL"), LEVEL_MSE_WIN | 4 << 8)
+    mark = bench.cycle
+    while not [end for end, _ in bench.windows if end > mark]:
+        await bench.step()
+    await bench.run(64)
+    live = bank_set(bench.records[-1][4])
+    spacing = min(high - low for low, high in zip(live.level, live.level[1:]))
+    before = await bench.seq_status()
+    write = await bench.write(regs.addr("GUARD"),
+                              guard_word(regs, MSE_LIMIT, spacing + 8))
+    rollback = await bench.until_pulse(RESTORE | FALLBACK, LEVEL_DECISION,
+                                       "level test")
+    await bench.run(1)
+    ends = [end for end, _ in bench.windows
+            if write.access_cycle <= end <= rollback]
+    bench.expect(not ends, f"MSE window ends from the GUARD write in cycle "
+                 f"{write.access_cycle} to the restore in cycle {rollback}",
+                 "none", ends)
+    bench.check_restore(rollback, "TRACK", "STAGE0", "level test")
+    level_delay = rollback - write.access_cycle
+    await bench.write(regs.addr("GUARD"), guard_word(regs, MSE_LIMIT))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    after = await bench.seq_status()
+    bench.expect(after["ROLLBACKS"] - before["ROLLBACKS"] == 1,
+                 "SEQ_STATUS.ROLLBACKS over the level test", 1,
+                 after["ROLLBACKS"] - before["ROLLBACKS"])
+    await recover(bench, rollback, "after the level test")
+
+    # clamp test: every window MSE above half the limit and none above it
+    await bench.run(8 * 64)
+    values = [value for _, value in bench.windows[-8:]]
+    limit = 2 * min(values) - 1
+    bench.expect(min(values) > 0 and max(values) <= limit,
+                 f"window MSE in TRACK {values} inside (limit / 2, limit] "
+                 f"for a limit", f"largest at most {limit}", max(values))
+    await bench.write(regs.addr("GUARD"), guard_word(regs, limit))
+    control = bench.cycle
+    await bench.run(6 * 64)
+    bench.expect(not bench.pulses(RESTORE | FALLBACK, since=control),
+                 f"rollback with GUARD.MSE_LIMIT {limit} and a unforced",
+                 "none", bench.pulses(RESTORE | FALLBACK, since=control))
+    before = await bench.seq_status()
+
+    def raise_a(bench):
+        if bank_set(bench.records[-1][4]).a < A_MAX:
+            return 1 << MASK_A, 0
+        return None
+
+    rollback = await bench.force_steps(raise_a, "clamp test", limit=1500)
+    ends = [(end, value) for end, value in bench.windows
+            if control <= end <= rollback]
+    bench.expect(all(value <= limit for _, value in ends),
+                 f"window MSE from cycle {control} to the restore",
+                 f"at most {limit}", ends)
+    flagged = [end for end, value in ends if value > limit // 2
+               and bank_set(bench.at(end - 1)[4]).a == A_MAX]
+    bench.expect(flagged and rollback == flagged[0] + 2,
+                 f"restore after the first window end above {limit // 2} "
+                 f"with a at {A_MAX} in the cycle before (window ends "
+                 f"{flagged[:3]})", "two cycles after it", rollback)
+    bench.check_restore(rollback, "TRACK", "STAGE0", "clamp test")
+    await bench.write(regs.addr("GUARD"), guard_word(regs, MSE_LIMIT))
+    after = await bench.seq_status()
+    bench.expect(after["ROLLBACKS"] - before["ROLLBACKS"] == 1,
+                 "SEQ_STATUS.ROLLBACKS over the clamp test", 1,
+                 after["ROLLBACKS"] - before["ROLLBACKS"])
+    dut._log.info(f"level test: spacing {spacing}, restore {level_delay} "
+                  f"cycles after the GUARD write; clamp test: limit {limit}, "
+                  f"windows {values}, restore in cycle {rollback}")
+    await recover(bench, rollback, "after the clamp test")
