@@ -108,17 +108,20 @@ LOW_IN_RESET = ("o_pready", "o_tx_ready", "o_rx_valid", "o_link_up", "o_irq")
 
 
 class HeldBench(Bench):
-    """Bench whose APB master can hold one transfer through a reset.
+    """Bench whose APB master can hold one transfer across a reset.
 
     The held transfer bypasses the queue, so the register mirror of the
-    bench never applies it and the lane model runs as if it never happened.
+    bench never applies it. It stays on the pins up to cycle held_until after
+    the reset, or is dropped when the reset ends if held_until is None.
     """
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.held = None
         self.held_cycles = 0
+        self.held_until = None
         self.outputs_in_reset = []
+        self.outputs_after = []
 
     def drive_apb(self):
         if self.held is None:
@@ -145,19 +148,33 @@ class HeldBench(Bench):
         dut.i_pprot.value = 0
         self.held_cycles += 1
 
+    def apb_outputs(self):
+        return tuple(uint(getattr(self.dut, name)) for name in
+                     ("o_pready", "o_pslverr", "o_prdata"))
+
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         if reset:
             self.outputs_in_reset.append(tuple(
                 uint(getattr(self.dut, name))
                 for name in LOW_IN_RESET + ("o_prdata",)))
+        elif self.held is not None and self.outputs_in_reset:
+            self.outputs_after.append(self.apb_outputs())
+            if self.held_until is None or self.cycle >= self.held_until:
+                self.held = None
+
+
+# The master's behaviour across the reset: setup phase before the reset or in
+# its first or last cycle, and the access phase dropped at the end of the
+# reset or still presented until it completes in cycle 1.
+SETUP_BEFORE, SETUP_FIRST, SETUP_LAST = "before", "first", "last"
 
 
 @cocotb.test()
 async def test_reset_apb_in_flight(dut):
-    """Reset in the setup or access phase of a transfer: nothing taken."""
+    """Reset in the setup or access phase of a transfer, then cycle 1."""
     bench = HeldBench.deferring(dut, "test_reset_apb_in_flight", SEED + 2,
-                                max_cycles=1200)
+                                max_cycles=1600)
     bench.adc_source = lambda cycle: bench.random_adc(-80, 80)
     await bench.start()
     regs = bench.regs
@@ -165,48 +182,83 @@ async def test_reset_apb_in_flight(dut):
     loopback = regs.put("CTRL", "LOOPBACK", 1)
     loopback = regs.put("CTRL", "TX_SRC", SRC_PRBS31, loopback)
     reset_h1 = RESET_SET.h1 & 0x3FF
+    id_value = regs.const("ID_VALUE")
 
-    # (address, write data or None for a read, reset value, setup before reset)
-    cases = ((h1_addr, 0x155, reset_h1, True),
-             (regs.addr("CTRL"), loopback, 0, True),
-             (h1_addr, 0x0AA, reset_h1, False),
-             (regs.addr("CTRL"), loopback, 0, False),
-             (regs.addr("ID"), None, regs.const("ID_VALUE"), True))
+    # (address, write data or None, reset value, setup, kept to cycle 1)
+    cases = ((h1_addr, 0x155, reset_h1, SETUP_BEFORE, False),
+             (regs.addr("CTRL"), loopback, 0, SETUP_BEFORE, False),
+             (h1_addr, 0x0AA, reset_h1, SETUP_FIRST, False),
+             (regs.addr("CTRL"), loopback, 0, SETUP_FIRST, False),
+             (regs.addr("ID"), None, id_value, SETUP_BEFORE, False),
+             (h1_addr, 0x133, reset_h1, SETUP_BEFORE, True),
+             (regs.addr("ID"), None, id_value, SETUP_BEFORE, True),
+             (h1_addr, 0x1CC, reset_h1, SETUP_LAST, True),
+             (regs.addr("ID"), None, id_value, SETUP_LAST, True))
     logged = []
-    for number, (addr, data, reset_value, setup_before) in enumerate(cases):
+    for number, (addr, data, reset_value, setup, kept) in enumerate(cases):
         await bench.set_ctrl(tx_src=int(bench.rng.integers(0, 3)),
                              rx_invert=int(bench.rng.integers(0, 2)))
         await bench.run(int(bench.rng.integers(10, 40)))
 
-        label = (f"case {number}: {'write' if data is not None else 'read'} "
-                 f"0x{addr:03x} with its setup phase "
-                 f"{'before' if setup_before else 'in'} the reset")
-        bench.held = (addr, data)
+        kind = "write" if data is not None else "read"
+        label = (f"case {number}: {kind} 0x{addr:03x} with its setup phase "
+                 f"{setup} the reset"
+                 + (", kept to cycle 1" if kept else ""))
         bench.held_cycles = 0
+        bench.held_until = 1 if kept else None
         bench.outputs_in_reset = []
-        if setup_before:
+        bench.outputs_after = []
+        cycles = int(bench.rng.integers(2, 5))
+        if setup == SETUP_BEFORE:
+            bench.held = (addr, data)
             await bench.step()
-        await bench.reset(int(bench.rng.integers(1, 5)))
-        bench.held = None
+            await bench.reset(cycles)
+        elif setup == SETUP_FIRST:
+            bench.held = (addr, data)
+            await bench.reset(cycles)
+        else:
+            await bench.reset(cycles - 1)
+            bench.held = (addr, data)
+            await bench.tick(tx=bench.random_host(), reset=True)
+        if not kept:
+            bench.held = None
+
+        # gated outputs from the first reset cycle, o_prdata from the second
         for index, name in enumerate(LOW_IN_RESET):
             seen = [outputs[index] for outputs in bench.outputs_in_reset]
             bench.note(not any(seen), f"{label}: {name} in the cycles with "
                        f"i_rst_n low, from the first", 0, seen)
-
-        # o_prdata takes its reset value at the first reset edge
         seen = [outputs[-1] for outputs in bench.outputs_in_reset[1:]]
         bench.note(not any(seen), f"{label}: o_prdata in the cycles with "
                    f"i_rst_n low, from the second", 0,
                    [hex(value) for value in seen])
 
-        # the register read back in the first cycle after the reset
+        if kept:
+            # cycle 0 waits, cycle 1 completes: an error for an access phase
+            # presented in reset, a normal transfer for a setup in its last
+            # cycle
+            while bench.held is not None:
+                await bench.step()
+            normal = setup == SETUP_LAST
+            wanted = [(0, 0, 0),
+                      (1, 0, id_value if data is None else 0) if normal
+                      else (1, 1, 0)]
+            bench.note(bench.outputs_after == wanted,
+                       f"{label}: (o_pready, o_pslverr, o_prdata) in cycles "
+                       f"0 and 1", wanted, bench.outputs_after)
+            if normal and data is not None:
+                reset_value = data
+
+        # the register read back in the first cycle free for a transfer
         transfer = await bench.wait(bench.post(addr))
-        bench.note(transfer.access_cycle == 1, f"{label}: access phase of "
-                   "the first transfer after the reset", "cycle 1",
+        first = 3 if kept else 1
+        bench.note(transfer.access_cycle == first, f"{label}: access phase "
+                   "of the next transfer after the reset", f"cycle {first}",
                    transfer.access_cycle)
         bench.note(transfer.rdata == reset_value,
                    f"{label}: register after the reset", hex(reset_value),
                    hex(transfer.rdata))
+
         # logged as they come, because a failing assertion ends the run
         for message in list(bench.noted.values())[len(logged):]:
             dut._log.info(message)
