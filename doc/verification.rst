@@ -168,11 +168,14 @@ The test modules are listed below.
    test_reset          501-503   six resets at random cycles and of random length under traffic,
                                  an APB access in the first cycle after each, a reset in the
                                  cycle after a commit write, ports held in a long reset, and
-                                 resets in the setup and access phase of an APB write or read
-                                 with ``o_pready``, ``o_tx_ready``, ``o_rx_valid``,
-                                 ``o_link_up`` and ``o_irq`` low from the first reset cycle,
-                                 ``o_prdata`` zero from the second, and the register read
-                                 back in the first cycle after it
+                                 resets across an APB write or read (setup phase before the
+                                 reset or in its first or last cycle, access phase dropped at
+                                 the end of the reset or kept until it completes) with the five
+                                 gated outputs low from the first reset cycle, ``o_prdata`` and
+                                 ``o_pslverr`` at reset from the second, a kept access phase
+                                 completing in the first cycle after reset with an error and
+                                 no write, a setup in the last reset cycle completing normally,
+                                 and the register read back after each
    test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
                                  the specification gives it, the same after three resets
    test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
