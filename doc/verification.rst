@@ -986,8 +986,8 @@ that run.
 The three cover points not hit in that run are the sequencer transitions
 STAGE0 to STAGE0 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS.
 ``test_seq::test_seq_stage_faults``, which came after that run, hits each of
-them once in a run of its own on the coverage build (``dv/cover/report.py``
-over that run). The table above has not been measured again with it.
+them once in ``python dv/run.py top --coverage -k test_seq`` followed by
+``dv/cover/report.py``. The table above has not been measured again with it.
 
 Fault recovery tests
 ====================
