@@ -95,12 +95,15 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
-                                    post-cursor of the adapted FFE
+                                    post-cursor of the adapted FFE. At m = 3 also with
+                                    ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
+                                    moved, MSE within the limit) and with the tracking
+                                    gear (64 words, dead zone 4) from cycle 1,500
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -331,6 +334,17 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
+   test_adapt_gear_window        1901   only the VGA code free, ``VGA_TARGET`` 255, so every window
+                                        steps it. With (``WIN``, ``TRK_WIN``) = (0, 2), (1, 0) and
+                                        (0, 3) in stage 2 the five gaps between VGA steps must each be
+                                        2^(min(``WIN`` + ``TRK_WIN``, 15) + 4) cycles
+   test_adapt_gear_vga_zone      1902   as above with ``WIN`` 0 and ``TRK_DZ`` 1. ``DEAD_ZONE`` 16 gives
+                                        no VGA step in 12 windows, because the VGA keeps ``DEAD_ZONE``,
+                                        and ``DEAD_ZONE`` 15 gives three steps in six windows
+   test_adapt_main_en_anchor     1903   DFE mode, m = 3, TX FIR and noise as above, ``MAIN_EN`` set,
+                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, 3,000
+                                        cycles of adaptation: L(3) unchanged, c(m) above 144 and three
+                                        256-cycle MSE windows within the limit below
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
@@ -440,7 +454,7 @@ cases are listed below. The word votes are built symbol by symbol, and a slip
 is a sequence of word votes that follows a coarse S-curve of the reference
 channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
 
-.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3112)
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3116)
 
    ============================  ==============================================================
    Test                          Case
@@ -457,6 +471,15 @@ channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
                                  (``CDR_INTEG``) to -34,359,738 and +34,359,738
    test_random_slips             random slips, gains, holds, gaps, track changes and
                                  detector fields, with steps dropped in the clamp
+   test_eye_lock_and_loss        an open eye locks, a wide share of about 1/2 clears lock with
+                                 a pulse and keeps the loop flag, 1/5 neither sets nor clears,
+                                 a saturated share and ``CDR_EYE.THR`` 0 lock
+   test_closed_eye_never_locks   balanced votes with 45 % wide errors at the track gains set
+                                 the loop flag and never lock over 40 windows
+   test_slip_closes_eye          a locked loop slipping one UI in 512 cycles, with balance
+                                 and movement unable to unlock, loses lock once by the eye
+   test_random_eye               open and closed spells with random eye thresholds, lock and
+                                 unlock shares and windows, at least 5 locks and 3 losses
    ============================  ==============================================================
 
 Accuracy test

@@ -117,6 +117,7 @@ module nt_top
 
   // Clock recovery
   logic                               cdr_lock;
+  logic                               cdr_loop_lock;
   logic                               cdr_lol;
   logic signed   [     INTEG_W-1:0]   cdr_integ;
 
@@ -134,6 +135,7 @@ module nt_top
   logic                               diverged;
   logic                               vga_settled;
   logic                               seq_vga_en;
+  logic          [             3:0]   slice_win;
 
   assign adc_word   = i_adc_data;
   assign o_dac_data = dac_word;
@@ -194,6 +196,8 @@ module nt_top
       .i_guard       (cfg.guard),
       .i_adapt_win   (cfg.profile.adapt_win),
       .i_dead_zone   (cfg.profile.dead_zone),
+      .i_gear        (cfg.gear),
+      .i_slice_win   (cfg.profile.slice_win),
       .i_word        (rx_word),
       .i_word_valid  (rx_valid),
       .i_err         (err),
@@ -205,6 +209,7 @@ module nt_top
       .i_mse_valid   (mse_valid),
       .o_diverged    (diverged),
       .o_vga_settled (vga_settled),
+      .o_slice_win   (slice_win),
       .o_live        (live_bank),
       .o_candidate   (),
       .o_lastgood    (lastgood_bank)
@@ -229,6 +234,7 @@ module nt_top
       .i_manual_adapt   (cfg.ctrl.adapt_en),
       .i_manual_slice   (cfg.ctrl.slice_adapt_en),
       .i_sig_det        (sig_det),
+      .i_loop_lock      (cdr_loop_lock),
       .i_cdr_lock       (cdr_lock),
       .i_diverged       (diverged),
       .i_vga_settled    (vga_settled),
@@ -310,7 +316,7 @@ module nt_top
       .i_snap          (snap),
       .i_adapt_en      (seq_slice_adapt_en),
       .i_adapt_hold    (seq_hold),
-      .i_slice_win     (cfg.profile.slice_win),
+      .i_slice_win     (slice_win),
       .i_offset_freeze (cfg.slice_ctrl.offset_freeze),
       .i_gain_freeze   (cfg.slice_ctrl.gain_freeze),
       .i_sd_win        (cfg.sigdet.win),
@@ -413,8 +419,12 @@ module nt_top
       .i_mov_lock   (cfg.cdr_lock.mov_lock),
       .i_mov_unlock (cfg.cdr_lock.mov_unlock),
       .i_lock_win   (cfg.cdr_lock.win),
+      .i_eye_thr    (cfg.cdr_lock.eye_thr),
+      .i_eye_lock   (cfg.cdr_lock.eye_lock),
+      .i_eye_unlock (cfg.cdr_lock.eye_unlock),
       .i_snap       (snap),
       .o_pi_code    (o_pi_code),
+      .o_loop_lock  (cdr_loop_lock),
       .o_lock       (cdr_lock),
       .o_lol        (cdr_lol),
       .o_integ      (cdr_integ),

@@ -83,9 +83,9 @@ class RegMap:
 # Access types and reset values of the register map
 # =============================================================================
 PROFILE_RESET = {
-    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x00080806,
+    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x21080806,
         "PROF_TIMEOUT": 0x80402040, "PROF_SNAP": 0x00002010},
-    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x00060804,
+    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x412A0804,
         "PROF_TIMEOUT": 0x40201020, "PROF_SNAP": 0x00001008},
 }
 
@@ -94,7 +94,7 @@ CONTROL_RESET = {
     "INT_ENABLE":   0x00000000,
     "TX_FIR":       0x00001500,
     "SIGDET":       0x00081004,
-    "CDR_LOCK0":    0x80102008,
+    "CDR_LOCK0":    0x80102010,
     "CDR_LOCK1":    0x00000004,
     "ADAPT_FREEZE": 0x00000000,
     "ADAPT_CTRL":   0x00001A00,
@@ -103,6 +103,7 @@ CONTROL_RESET = {
     "MON_CTRL":     0x00000406,
     "CHK_CTRL":     0x00000004,
     "SLICE_CTRL":   0x00000000,
+    "CDR_EYE":      0x00402028,
 }
 
 FIELD_GROUP = {"INT_ENABLE": "INT"}
