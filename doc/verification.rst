@@ -1030,8 +1030,8 @@ its reset value.
    ============================  ======  ==============================================
    ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
    ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the clock
-                                         recovery tests. With the reset 4 the lane
-                                         found no lock at 0 ppm in 40,000 cycles
+                                         recovery tests, in ``test_faults`` only.
+                                         The campaign keeps the reset 4
    ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
    ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
    ``CTRL.CHK_EN``, ``CHK_PAT``  1, 1    on-chip checker on PRBS-31, not judged

@@ -373,7 +373,8 @@ async def run_campaign(dut, run, seed):
                 for name in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS")}
 
     # cold start, with a fault during acquisition where the list asks
-    enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT)
+    enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT,
+                                   lock_window=None)
     first = rows[0]
     if not first["anchor"].startswith("acquire"):
         ready = await await_recovery(bench, bench.time, COLD_START_LIMIT)

@@ -1159,16 +1159,18 @@ class SequencerBench(ChannelBench):
 
 
 async def sequencer_start(bench, mse_limit, max_rollback=4, extra=None,
-                          reset=True):
+                          reset=True, lock_window=LOCK_WINDOW):
     """Cold start: committed reference set, fast profile, sequencer on.
 
-    Every other field keeps its reset value unless extra writes it.
+    Every other field keeps its reset value unless extra writes it, and
+    CDR_LOCK1.WIN keeps it with lock_window None.
     """
     regs = bench.regs
     if reset:
         await bench.start(RESET_CYCLES)
     await bench.commit_set(bench.committed_set())
-    await bench.write_field("CDR_LOCK1", "WIN", LOCK_WINDOW, 0)
+    if lock_window is not None:
+        await bench.write_field("CDR_LOCK1", "WIN", lock_window, 0)
     guard = regs.put("GUARD", "MSE_LIMIT", mse_limit)
     guard = regs.put("GUARD", "MIN_SPACING", 32, guard)
     await bench.write(regs.addr("GUARD"), guard)
