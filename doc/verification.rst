@@ -1187,46 +1187,46 @@ recovery is counted from the last faulted cycle.
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
-   a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
-   a2    0       stuck  held              18,924  12,119  1          0          0         1,749
-   a3    0       tap    track             35,049  2,217   3          1          1         23,030
-   a4    0       loss   commit            61,840  2,000   1          0          0         8,969
-   a5    0       loss   track             83,689  2,000   1          0          0         5,616
-   b1    0       loss   track             14,144  2,000   1          0          0         4,825
-   b2    0       loss   track             25,649  2,000   --         --         --        with b3
-   b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
-   b4    0       stuck  track             41,999  1,221   1          0          0         3,908
-   b5    0       tap    track             50,112  2,397   3          1          1         22,635
-   c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
-   c2    +90     loss   track             24,983  2,000   1          0          0         5,122
-   c3    +90     loss   track             38,063  2,000   1          0          0         5,866
-   c4    +90     stuck  track             55,169  5,061   0          0          0         14
-   c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
-   d1    -90     loss   track             12,396  2,000   1          0          0         5,101
-   d2    -90     tap    track             22,927  1,754   3          1          1         23,775
-   d3    -90     loss   track             61,739  2,000   2          0          0         5,998
-   d4    -90     stuck  track             79,339  5,887   1          0          0         814
-   d5    -90     tap    track             91,903  1,038   3          0          1         22,300
-   e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
+   a1    0       loss   acquire:STAGE0    3,844   2,000   1          0          0         11,349
+   a2    0       stuck  held              26,924  12,119  1          0          0         2,965
+   a3    0       tap    track             44,265  2,217   3          0          1         22,167
+   a4    0       loss   commit            70,193  2,000   0          1          0         6,440
+   a5    0       loss   track             89,513  2,000   1          0          0         6,064
+   b1    0       loss   track             16,448  2,000   1          0          0         5,657
+   b2    0       loss   track             28,785  2,000   --         --         --        with b3
+   b3    0       loss   rollback          31,317  2,000   1          0          0         5,892
+   b4    0       stuck  track             45,327  1,221   1          0          0         3,652
+   b5    0       tap    track             53,184  2,397   3          0          1         22,540
+   c1    +90     stuck  track             18,322  2,639   1          0          0         3,639
+   c2    +90     loss   track             28,055  2,000   1          0          0         6,338
+   c3    +90     loss   track             42,351  2,000   1          0          0         5,610
+   c4    +90     stuck  track             59,201  5,061   0          0          0         14
+   c5    +90     stuck  track             74,170  1,914   1          0          0         3,812
+   d1    -90     loss   track             13,036  2,000   1          0          0         5,997
+   d2    -90     tap    track             24,463  1,754   3          0          1         22,720
+   d3    -90     loss   track             62,220  2,000   1          0          0         7,757
+   d4    -90     stuck  track             81,579  5,887   1          0          0         2,670
+   d5    -90     tap    track             95,999  1,038   3          0          1         23,324
+   e1    +90     stuck  track             13,122  2,639   2          0          0         3,974
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
 
 All twenty injections and e1 recovered within the bound, with no slip of the
 host stream and no hang (b2 through b3, which started during its rollback).
-The four tap injections took longest, 22,300 to 23,775 cycles. In each the
+The four tap injections took longest, 22,167 to 23,324 cycles. In each the
 guard flagged the walking tap in TRACK through the MSE and the sequencer
 restored into STAGE0, but the forcing walked the tap back while the fault
 lasted. With the window MSE above ``GUARD.MSE_LIMIT`` the guard could not arm
-again, STAGE0 ended on its dwell, and STAGE1 waited for an MSE window below
-the limit until its timeout (16,384 cycles of the fast profile). The restore
-of that timeout and the rollbacks after it (a loss of lock, and in a3, b5 and
-d2 a fallback) brought the lane back. A tap that stays diverged past its first
-restore therefore recovers through the STAGE1 timeout, about 7,000 cycles
-inside the bound. Among the other kinds the worst recovery was a4 at 8,969
-cycles. While slice 20 was held stuck (a2) the sequencer restored once and held
-the lane in STAGE0 until the release. Slice 23 stuck at code 12 (c4) raised no
-rollback and the lane was error-free 14 cycles after its release. The wall
-times were 177 s (a), 152 s (b), 116 s (c), 266 s (d) and 39 s (e), two runs
-side by side.
+again, and the lane waited in the stages for an MSE window below the limit
+until an adaptation timeout (16,384 cycles of the fast profile, one counted in
+each). The restore of that timeout and the rollbacks after it brought the lane
+back. A tap that stays diverged past its first restore therefore recovers
+through the stage timeout, about 6,700 cycles inside the bound. Among the
+other kinds the worst recovery was a1 at 11,349 cycles. a4 recovered through a
+fallback with no restore counted in its own span, so the streak it found came
+from earlier injections. That rollback was not replayed against the streak
+rule here. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
+error-free 14 cycles after its release. The wall times were 185 s (a), 144 s
+(b), 146 s (c), 233 s (d) and 28 s (e), two runs side by side.
 
 .. table:: Results of the tests in test_faults
 
