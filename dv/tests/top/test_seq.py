@@ -403,10 +403,12 @@ async def loose_lock(bench):
     """No window is bad to the lock detector.
 
     The ADC phase of this bench does not follow the PI code, so the integrator
-    wanders and lock would drop at random. The faults here act through signal
-    detect and the MSE only.
+    wanders and lock would drop at random. The eye test is turned off too, so
+    that a signal loss shows as a loss of signal and not first as a closed
+    eye. The faults here act through signal detect and the MSE only.
     """
     await bench.write(bench.regs.addr("CDR_LOCK0"), 0xFFFFFFFF)
+    await bench.write_field("CDR_EYE", "THR", 0)
 
 
 def clean_period(snap_clean, windows):
@@ -921,6 +923,7 @@ async def test_seq_stage_faults(dut):
                  "LASTGOOD after the promotion", "not the committed set",
                  "the committed set")
     before = await bench.seq_status()
+    counted_from = bench.cycle
 
     # loss of signal in TRACK leads back through the stages
     bench.fault = signal_loss
@@ -976,9 +979,15 @@ async def test_seq_stage_faults(dut):
     restores = bench.pulses(RESTORE, since=track_restore)
     bench.expect(len(restores) == 4, "restores from the loss in TRACK on",
                  4, restores)
+    commands = [(cycle, STATE_NAME.get(bench.at(cycle - 1)[1]),
+                 STATE_NAME.get(bench.at(cycle)[1]))
+                for cycle in bench.pulses(RESTORE | FALLBACK,
+                                          since=counted_from)]
     for name, wanted in (("ROLLBACKS", 4), ("FALLBACKS", 0), ("TIMEOUTS", 0)):
         bench.expect(after[name] - before[name] == wanted,
-                     f"SEQ_STATUS.{name} over the four faults", wanted,
+                     f"SEQ_STATUS.{name} over the four faults (rollback "
+                     f"commands as (cycle, from, to): {commands}, states "
+                     f"{state_trace(bench)})", wanted,
                      after[name] - before[name])
     dut._log.info(f"restores at {restores}, states {state_trace(bench)}")
     await recover(bench, start, "after the loss in STAGE1")
