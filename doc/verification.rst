@@ -168,9 +168,17 @@ The test modules are listed below.
    test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
                                  random words, and the rail case with the FFE output at +511
                                  after a +3 and at -512 after a 0 decision
-   test_reset          501, 502  six resets at random cycles and of random length under traffic,
+   test_reset          501-503   six resets at random cycles and of random length under traffic,
                                  an APB access in the first cycle after each, a reset in the
-                                 cycle after a commit write, ports held in a long reset
+                                 cycle after a commit write, ports held in a long reset, and
+                                 resets across an APB write or read (setup phase before the
+                                 reset or in its first or last cycle, access phase dropped at
+                                 the end of the reset or kept until it completes) with the five
+                                 gated outputs low from the first reset cycle, ``o_prdata`` and
+                                 ``o_pslverr`` at reset from the second, a kept access phase
+                                 completing in the first cycle after reset with an error and
+                                 no write, a setup in the last reset cycle completing normally,
+                                 and the register read back after each
    test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
                                  the specification gives it, the same after three resets
    test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
@@ -227,16 +235,28 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-312   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
+   test_seq            307-314   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
                                  VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
                                  Then, probing the command and bank nets of ``nt_top``: signal
                                  loss soon after each tracking entry with every rollback
-                                 checked against the streak rule, a restart in each state from
-                                 VGA to TRACK and a reset in STAGE1, and faults inside the
-                                 clean period and just before a capture
+                                 checked against the streak rule (one settled run, then
+                                 ``SEQ_CTRL.MAX_ROLLBACK`` + 1 losses, the last a fallback), a
+                                 restart in each state from VGA to TRACK and a reset in STAGE1,
+                                 faults inside the clean period and just before a capture, and
+                                 after a promotion a forced divergence (levels 1 and 2 stepped
+                                 together through ``u_adapt.step_up`` and ``step_down``) in
+                                 STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
+                                 checked against the restore merge of the model and the
+                                 ``SEQ_STATUS`` counts. Last, the guard's level test alone
+                                 (``GUARD.MIN_SPACING`` raised above the level spacing between
+                                 two MSE window ends, restore within 16 cycles) and its clamp
+                                 test alone (``GUARD.MSE_LIMIT`` set so that every window MSE
+                                 lies above half of it and none above it, a forced to 255 in
+                                 DFE mode, restore exactly two cycles after the first window
+                                 end that finds a at 255)
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
@@ -1167,11 +1187,11 @@ that run.
    Cover points  146 of 149           all hit
    ============  ===================  ==========
 
-The three cover points not hit are the sequencer transitions STAGE0 to STAGE0
-and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS, because no top-level
-test yet drives a divergence inside the staged adaptation or a loss of signal
-in its second stage. They are listed in the known issues of the Nitre-DSP README, so the
-target reports them as KNOWN.
+The three cover points not hit in that run are the sequencer transitions
+STAGE0 to STAGE0 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS.
+``test_seq::test_seq_stage_faults``, which came after that run, hits each of
+them once in ``python dv/run.py top --coverage -k test_seq`` followed by
+``dv/cover/report.py``. The table above has not been measured again with it.
 
 Fault recovery tests
 ====================
@@ -1191,8 +1211,8 @@ its reset value.
    ============================  ======  ==============================================
    ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
    ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the clock
-                                         recovery tests. With the reset 4 the lane
-                                         found no lock at 0 ppm in 40,000 cycles
+                                         recovery tests, in ``test_faults`` only.
+                                         The campaign keeps the reset 4
    ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
    ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
    ``CTRL.CHK_EN``, ``CHK_PAT``  1, 1    on-chip checker on PRBS-31, not judged
@@ -1216,8 +1236,9 @@ at the sum of its waits, so a hang fails the run.
 Faults
 ------
 
-Faults are planted through the ADC model or on the top-level net of the live
-set, never through a register of the block. The kinds are listed below.
+Faults are planted through the ADC model or through the forced step request
+of the test access of the Lane Interface Specification, never through a
+register of the block. The kinds are listed below.
 
 .. table:: Fault kinds
 
@@ -1226,16 +1247,21 @@ set, never through a register of the block. The kinds are listed below.
    ========  ====================================================================
    loss      the ADC model drops the signal and keeps its noise
    stuck     the ADC model holds every sample of one slice at one code
-   tap       the testbench writes the drawn value into one FFE tap of the live
-             set on the ``live_bank`` net of ``nt_top`` in every cycle of the
-             fault, at the falling edge, so every unit that samples that net at
-             the next rising edge sees the diverged tap
+   tap       in every cycle of the fault in which one FFE tap of the live bank
+             differs from the drawn value, the testbench forces
+             ``u_adapt.step_valid`` and one bit of ``u_adapt.step_up`` or
+             ``step_down``, so the tap walks to the value at one LSB per cycle
+             and is held there
    ========  ====================================================================
 
-Verilator gives no force on a net that is not declared forceable, so the tap
-value is written again in every cycle. The bank register inside ``nt_adapt`` is
-not reachable from the top level and keeps adapting, so LIVE reads back
-without the forced tap.
+The forced step enters the live bank of ``nt_adapt`` like an adaptation step,
+so the divergence guard, the snapshots and LIVE all see the diverged tap. The
+engine's own request is replaced in the cycles of a forced step, and a restore
+or fallback drops the forced step of its cycle as it drops any step. The
+forcing goes on after a restore until the fault ends, so the tap walks back to
+the drawn value. No drawn value is at the clamp, so the guard flags these
+injections through its MSE test, and its level and clamp tests see the tap but
+do not fire.
 
 Campaign
 --------
@@ -1330,8 +1356,9 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` by ``make test``
-on a shared machine (``make fault-campaign`` runs the campaign modules alone). Cycles count from
+The results below were measured on the full-size ``nt_top`` by the modules of
+``make fault-campaign`` (also in ``make test``), run two at a time on a shared
+machine. Cycles count from
 the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
 the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
 recovery is counted from the last faulted cycle.
@@ -1341,37 +1368,46 @@ recovery is counted from the last faulted cycle.
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
-   a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
-   a2    0       stuck  held              18,924  12,119  1          0          0         1,749
-   a3    0       tap    track             35,049  2,217   2          0          0         5,143
-   a4    0       loss   commit            43,953  2,000   1          0          0         5,096
-   a5    0       loss   track             61,929  2,000   1          0          0         8,112
-   b1    0       loss   track             14,144  2,000   1          0          0         4,825
-   b2    0       loss   track             25,649  2,000   --         --         --        with b3
-   b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
-   b4    0       stuck  track             41,999  1,221   1          0          0         3,908
-   b5    0       tap    track             50,112  2,397   2          0          0         9,612
-   c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
-   c2    +90     loss   track             24,983  2,000   1          0          0         5,122
-   c3    +90     loss   track             38,063  2,000   1          0          0         5,866
-   c4    +90     stuck  track             55,169  5,061   0          0          0         14
-   c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
-   d1    -90     loss   track             12,396  2,000   1          0          0         5,101
-   d2    -90     tap    track             22,927  1,754   2          0          0         4,416
-   d3    -90     loss   track             42,380  2,000   1          0          0         4,877
-   d4    -90     stuck  track             58,859  5,887   1          0          0         814
-   d5    -90     tap    track             71,423  1,038   2          0          0         4,444
-   e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
+   a1    0       loss   acquire:STAGE0    3,844   2,000   1          0          0         11,349
+   a2    0       stuck  held              26,924  12,119  1          0          0         2,965
+   a3    0       tap    track             44,265  2,217   3          0          1         22,167
+   a4    0       loss   commit            70,193  2,000   0          1          0         6,440
+   a5    0       loss   track             89,513  2,000   1          0          0         6,064
+   b1    0       loss   track             16,448  2,000   1          0          0         5,657
+   b2    0       loss   track             28,785  2,000   --         --         --        with b3
+   b3    0       loss   rollback          31,317  2,000   1          0          0         5,892
+   b4    0       stuck  track             45,327  1,221   1          0          0         3,652
+   b5    0       tap    track             53,184  2,397   3          0          1         22,540
+   c1    +90     stuck  track             18,322  2,639   1          0          0         3,639
+   c2    +90     loss   track             28,055  2,000   1          0          0         6,338
+   c3    +90     loss   track             42,351  2,000   1          0          0         5,610
+   c4    +90     stuck  track             59,201  5,061   0          0          0         14
+   c5    +90     stuck  track             74,170  1,914   1          0          0         3,812
+   d1    -90     loss   track             13,036  2,000   1          0          0         5,997
+   d2    -90     tap    track             24,463  1,754   3          0          1         22,720
+   d3    -90     loss   track             62,220  2,000   1          0          0         7,757
+   d4    -90     stuck  track             81,579  5,887   1          0          0         2,670
+   d5    -90     tap    track             95,999  1,038   3          0          1         23,324
+   e1    +90     stuck  track             13,122  2,639   2          0          0         3,974
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
 
 All twenty injections and e1 recovered within the bound, with no slip of the
 host stream and no hang (b2 through b3, which started during its rollback).
-The worst recovery was b5 at 9,612 cycles, of which 5,440 cycles were spent in
-CDR acquisition after the restore at a steady PI code. While slice 20 was held
-stuck (a2) the sequencer restored once and held the lane in STAGE0 until the
-release. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
-error-free 14 cycles after its release. The wall times were 121 s (a), 102 s
-(b), 129 s (c), 197 s (d) and 49 s (e).
+The four tap injections took longest, 22,167 to 23,324 cycles. In each the
+guard flagged the walking tap in TRACK through the MSE and the sequencer
+restored into STAGE0, but the forcing walked the tap back while the fault
+lasted. With the window MSE above ``GUARD.MSE_LIMIT`` the guard could not arm
+again, and the lane waited in the stages for an MSE window below the limit
+until an adaptation timeout (16,384 cycles of the fast profile, one counted in
+each). The restore of that timeout and the rollbacks after it brought the lane
+back. A tap that stays diverged past its first restore therefore recovers
+through the stage timeout, about 6,700 cycles inside the bound. Among the
+other kinds the worst recovery was a1 at 11,349 cycles. a4 recovered through a
+fallback with no restore counted in its own span, so the streak it found came
+from earlier injections. That rollback was not replayed against the streak
+rule here. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
+error-free 14 cycles after its release. The wall times were 185 s (a), 144 s
+(b), 146 s (c), 233 s (d) and 28 s (e), two runs side by side.
 
 .. table:: Results of the tests in test_faults
 

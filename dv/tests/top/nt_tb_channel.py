@@ -1149,7 +1149,7 @@ class SequencerBench(ChannelBench):
         return await self.wait_for(reached, limit)
 
     # -------------------------------------------------------------------------
-    # Live bank upset from outside
+    # Live bank, read by the forced tap divergence
     # -------------------------------------------------------------------------
     def find_live(self, path):
         handle = self.dut
@@ -1157,26 +1157,20 @@ class SequencerBench(ChannelBench):
             handle = getattr(handle, name)
         self.live_handle = handle
 
-    def upset_tap(self, field_low, width, value):
-        """Deposit one field of the live bank register, as a state upset."""
-        handle = self.live_handle
-        word = handle.value.to_unsigned()
-        mask = ((1 << width) - 1) << field_low
-        word = (word & ~mask) | ((value & ((1 << width) - 1)) << field_low)
-        handle.value = word
-
 
 async def sequencer_start(bench, mse_limit, max_rollback=4, extra=None,
-                          reset=True):
+                          reset=True, lock_window=LOCK_WINDOW):
     """Cold start: committed reference set, fast profile, sequencer on.
 
-    Every other field keeps its reset value unless extra writes it.
+    Every other field keeps its reset value unless extra writes it, and
+    CDR_LOCK1.WIN keeps it with lock_window None.
     """
     regs = bench.regs
     if reset:
         await bench.start(RESET_CYCLES)
     await bench.commit_set(bench.committed_set())
-    await bench.write_field("CDR_LOCK1", "WIN", LOCK_WINDOW, 0)
+    if lock_window is not None:
+        await bench.write_field("CDR_LOCK1", "WIN", lock_window, 0)
     guard = regs.put("GUARD", "MSE_LIMIT", mse_limit)
     guard = regs.put("GUARD", "MIN_SPACING", 32, guard)
     await bench.write(regs.addr("GUARD"), guard)
