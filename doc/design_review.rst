@@ -324,5 +324,70 @@ Faults found by the tests after the review changed the design as listed below.
        loopback commits the loopback set first.
      - ``test_reset_preset`` (model) and ``test_apb::test_apb_reset_values``.
        The cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm come
-       up within 20,000 cycles with no host commit and fail only their host
-       SER check (listed as known issues).
+       up within 20,000 cycles with no host commit and meet the host SER
+       check.
+   * - DR-20
+     - A loop settled at a phase where the eye was closed looked locked. On a
+       15 dB channel the sequencer reached tracking with 11,183 host symbol
+       errors against 11 for the double-precision receiver, and with the
+       channel's own set committed with 35 % of the symbols wrong or six
+       slips, because the MSE gate and the lock detector could not see a
+       closed eye.
+     - high
+     - The lock detector has an eye flag beside the loop flag (share of wide
+       error samples per block, ``CDR_EYE``), and lock is both. The stages
+       watch the loop flag, tracking needs full lock and a steady MSE, and in
+       tracking a closed eye or a slip is a loss of lock.
+     - ``test_cdr`` eye cases (unit), ``test_bringup_loss``,
+       ``test_bringup_own`` and ``test_link_slip``: no link-up with wrong
+       data in any case.
+   * - DR-21
+     - With the reset lock window and the fast profile, lock at 0 ppm was not
+       reported within 12,000 cycles although the loop had settled, because
+       the noise alone gave block balances of 7 to 12 against a limit of 8.
+     - medium
+     - ``CDR_LOCK0.BAL_LOCK`` resets to 16.
+     - ``test_cold_start::test_cold_start_0ppm`` (lock at 1,554 cycles) and
+       the fault campaign modules, which now keep the reset lock window.
+   * - DR-22
+     - On 20 dB channels the lane reached tracking while adaptation was still
+       opening the eye, and made 2 and 9 host errors where the
+       double-precision receiver made none.
+     - medium
+     - Tracking is entered only when the window MSE has fallen by less than
+       an eighth from the window before.
+     - ``test_bringup_loss::test_bringup_loss_20db_0ppm`` and
+       ``test_bringup_loss::test_bringup_loss_20db_minus_90ppm``, no error.
+   * - DR-23
+     - With the fast profile the taps and the VGA code dithered in tracking,
+       and the closed-loop host SER was 1.59 (DFE) and 1.27 (MLSE) times the
+       double-precision model, and 1.34 to 1.46 times after the cold starts.
+       Part of the excess came from the slice offsets, which walked on noise
+       during acquisition because the noise of a slice mean over 2^10 words
+       (about 0.45 LSB) is far above the offset dead zone of 1/8 LSB.
+     - high
+     - Tracking gear fields (``TRK_WIN``, ``TRK_DZ``, ``TRK_SLICE``) lengthen
+       the windows and narrow the dead zone in tracking, and the fast
+       profile's slice window is 2^14 words.
+     - ``test_adapt_gear``, ``test_ser_closed`` (1.052 and 1.043) and
+       ``test_cold_start`` (0.976 to 1.128).
+   * - DR-24
+     - With the main-cursor tap adapting, no coefficient held the gain, and
+       c(m), the peak tap and the levels shrank together by about 8 % in
+       100,000 cycles.
+     - medium
+     - While ``ADAPT_CTRL.MAIN_EN`` is set the outer level L(3) is held as the
+       gain reference.
+     - ``test_tracking::test_tracking_plus_90ppm``,
+       ``test_adapt_gear::test_adapt_main_en_anchor`` and the model test
+       ``test_adapt_loops``.
+   * - DR-25
+     - An APB access phase that met the start of a reset completed in the
+       first reset cycle and its write was lost, and a read held across the
+       reset left its data on ``o_prdata`` after it.
+     - medium
+     - ``o_pready``, ``o_tx_ready``, ``o_rx_valid``, ``o_link_up`` and
+       ``o_irq`` are gated by the reset input. An access phase presented in
+       reset is abandoned and ends with an error if it is still held after
+       the reset, and the response outputs are zero until ready.
+     - ``test_reset::test_reset_apb_in_flight``.
