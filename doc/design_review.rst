@@ -161,10 +161,12 @@ The findings of the first review are listed below.
        ``test_faults::test_recurring_fault_fallback`` (four restores, then
        the fallback, last-good equal to committed, and a plain restore again
        after a clean period in tracking). ``test_seq::test_seq_streak_fallback``
-       (failing, listed as a known issue). The fault campaign
-       ``test_fault_campaign_a`` to ``test_fault_campaign_e``: twenty
-       injections and one kept case, every one recovered, worst 9,612 cycles,
-       no hang.
+       (a settled run, then one loss more than ``MAX_ROLLBACK``, ending in the
+       fallback). The fault campaign ``test_fault_campaign_a`` to
+       ``test_fault_campaign_e``: twenty injections and one kept case, the
+       forced tap divergence driven through the adaptation step request so
+       that the guard sees it, every one recovered, worst 23,324 cycles, no
+       hang.
    * - DR-10
      - Words left in the pipeline at reset release updated the DFE seed and
        the CDR accumulator, so the first words differed from the model. From X,
@@ -208,10 +210,10 @@ The findings of the first review are listed below.
        ``test_adapt::test_adapt_guard_acquire`` shows that the guard, which is
        armed only by an MSE window at or below ``GUARD.MSE_LIMIT``, stays quiet
        while an acquiring lane is above the limit and fires on a signal cut to a
-       quarter. The guard part with the sequencer running is not yet covered by
-       a committed test. The campaign's forced tap divergence reaches only the
-       top-level live-bank net, so it does not exercise the guard's level and
-       clamp checks.
+       quarter. ``test_seq::test_seq_guard_tests`` fires the level check and
+       the clamp check one at a time with the sequencer running, and the
+       fault campaign's forced tap divergence reaches the guard through the
+       step request.
    * - DR-13
      - The required runs come to about 665,000 full-size cycles, 3.5 to 12
        minutes serially before the build, and mutants and coverage at full size
