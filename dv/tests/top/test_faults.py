@@ -256,7 +256,7 @@ async def test_fault_before_capture(dut):
 # =============================================================================
 @cocotb.test()
 async def test_fault_campaign(dut):
-    """Signal loss, a stuck slice and a forced divergence, in random order."""
+    """Signal loss, a stuck slice and an amplitude drop, in random order."""
     bench = AdaptBench(dut, "test_fault_campaign", SEED + 1,
                        max_cycles=40000)
     await bench.start()
@@ -267,7 +267,7 @@ async def test_fault_campaign(dut):
     await bring_up(bench, 5000, "start-up")
     await bench.run(600)
 
-    kinds = ["signal loss", "stuck slice", "forced divergence"]
+    kinds = ["signal loss", "stuck slice", "amplitude drop"]
     order = [kinds[index] for index in bench.rng.permutation(len(kinds))]
     results = []
     for number, kind in enumerate(order[:CAMPAIGN]):

@@ -3,8 +3,8 @@
 Nitre-DSP is the DSP of one 106.25 Gb/s PAM4 SerDes lane, written in
 SystemVerilog. It moves 160 symbols per cycle in each direction at 332.03 MHz,
 the 53.125 GBd line rate divided by 160, which is the only clock in the block.
-The interface specification is `doc/interface.rst` and the register header for
-software is `sw/nt_regs.h`.
+The interface is specified in the Nitre-DSP Lane Interface Specification (in
+`doc/`), and software sees the block through the register header `sw/nt_regs.h`.
 
 ```
                  +--------------------------- nt_top ----------------------------+
@@ -36,12 +36,16 @@ software is `sw/nt_regs.h`.
   selectable against the DFE per coefficient set.
 - Baud-rate clock recovery: sign-sign Mueller-Muller votes over 160 symbols,
   second-order loop with a one-step PI code, a slip detector that pulls in the
-  frequency at either sign while the loop acquires, and a lock detector.
+  frequency at either sign while the loop acquires, and a lock detector that
+  reports lock only with a settled loop and an open eye.
 - Time-shared sign-sign LMS adaptation of the FFE taps, h1, a, the levels and
-  the VGA code, with freeze masks and a divergence guard armed once the lane
-  has converged.
+  the VGA code, with freeze masks, a divergence guard armed once the lane
+  has converged, a tracking gear that slows the loops once the lane is up,
+  and the outer level held as the gain reference while the main tap adapts.
 - Start-up and recovery sequencer with staged adaptation, candidate and
-  last-good snapshots, rollback and fallback to the committed set.
+  last-good snapshots, rollback and fallback to the committed set. Link-up
+  needs lock, an open eye and a steady MSE, and a slip or a closed eye in
+  tracking takes the link down.
 - Monitors: PRBS checker with auto-lock, error-burst histogram, MSE and SNR
   estimate and a 64-bin eye scanner.
 - 1/(1+D) precoder and decoder, Gray mapping, polarity inversion.
@@ -97,10 +101,7 @@ changes.
 
 ## Measured results
 
-Release 1.0 is not declared. The lane has every feature of the requirements,
-but the closed-loop error rate, the 200 ppm cold start, the bring-up on
-channels of lower loss and the layout of most units are open (see the known
-issues), and a release must have none of them.
+RELEASE_PLACEHOLDER
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -111,21 +112,23 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Latency, MLSE mode, worst symbol | at most 22 cycles | 21 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
 | SER, DFE mode, fixed set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.096x | `test_ser::test_ser_dfe` |
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.191x | `test_ser::test_ser_mlse` |
-| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.588x (359 against 226 errors), missed | `test_ser_closed::test_ser_closed_dfe` |
-| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.274x (274 against 215), missed | `test_ser_closed::test_ser_closed_mlse` |
-| Largest frequency offset that locks | 200 ppm | +95 and -95 ppm | `make cdr-sweep` |
-| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 6,930 / 2,068 / 11,027; +50 ppm 4,626 / 7,188 / 8,723; -50 ppm 3,602 / 4,116 / 7,699; +90 ppm 3,602 / 7,188 / 7,699; -90 ppm 3,090 / 5,140 / 7,187; +/-200 ppm no lock | `test_cold_start` |
-| Cold start, host SER after link-up | within 1.2x of the model | 1.34x to 1.46x, missed | `test_cold_start` |
+| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.052x (242 against 230 errors) | `test_ser_closed::test_ser_closed_dfe` |
+| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.043x (216 against 207) | `test_ser_closed::test_ser_closed_mlse` |
+| Largest frequency offset that locks | 200 ppm | CDR_SWEEP_PLACEHOLDER | `make cdr-sweep` |
+| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,651; +50 ppm 4,114 / 10,260 / 8,212; -50 ppm 3,602 / 4,116 / 7,699; +90 ppm 3,602 / 8,212 / 7,699; -90 ppm 3,090 / 15,380 / 7,188; +/-200 ppm no lock | `test_cold_start` |
+| Cold start, host SER after link-up | within 1.2x of the model | 0 ppm 1.005x, +50 1.051x, -50 1.063x, +90 0.976x, -90 1.128x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
-| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | -90 ppm met (phase within 1.6 steps); +90 ppm phase within 3.8 steps, taps drift 8 % | `test_tracking` |
-| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered, worst 9,612 cycles (signal loss during tracking, run b) | `make fault-campaign` (also in `make test`) |
-| Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it (m = 3 at 0.69 of the margin) | `test_adapt` |
+| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | +90 and -90 ppm met, phase within 1.7 and 1.55 steps, no error | `test_tracking` |
+| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,324 cycles (a forced tap held past its first restore, run d), 11,349 for the other kinds | `make fault-campaign` (also in `make test`) |
+| Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none; link-up falls 62 to 63 cycles after a slip or phase jump | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
+| Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 14,356, no error); 15 dB 0 ppm up at 23,572; 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
+| Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.5 % and 97.0 % | `make coverage` |
-| Cover points of the test plan | every point hit | 146 of 149 hit; the 3 misses are listed below | `make coverage` |
-| Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
+| Line and branch coverage of `rtl/` | 90 % each | COVERAGE_PLACEHOLDER | `make coverage` |
+| Cover points of the test plan | every point hit | COVERPOINT_PLACEHOLDER | `make coverage` |
+| Mutants | 30, each caught, at most two waived | MUTANT_PLACEHOLDER | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `bash .ci/run` on a clean clone | half an hour | 13.7 minutes (823 s) | `.ci/run` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | CI_PLACEHOLDER | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
