@@ -17,7 +17,12 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION    = 45
+# Units with more ports than their cells' die edge holds at two tracks apart
+# on M4 and M5 get the utilization that leaves about 15 % of the edge spare.
+UTILIZATION_nt_regs        = 10
+UTILIZATION_nt_cdr         = 27
+
+export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NICKNAME)),45)
 export PLACE_DENSITY       = 0.55
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
