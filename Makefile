@@ -158,7 +158,7 @@ netlist-x: netlist
 # -----------------------------------------------------------------------------
 # Units past about 40,000 cells at full size are laid out at the word size
 # after the colon
-PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe nt_dec nt_cdr nt_mon:32 nt_tx:32 \
+PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:32 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
              nt_lbdfe:32 nt_mlse:16 nt_ffe:16
 PNR_SIZE  ?=
 PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
