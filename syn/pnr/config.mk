@@ -18,8 +18,8 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Units with more ports than their cells' die edge holds at two tracks apart
-# on M4 and M5 get a utilization that sizes the die for the ports, with about
-# 7 % of the edge spare.
+# on M4 and M5 get a utilization that sizes the die for the ports, with 4 to
+# 7 % of the pin slots spare.
 UTILIZATION_nt_regs        = 10
 UTILIZATION_nt_cdr         = 27
 
