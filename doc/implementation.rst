@@ -118,11 +118,15 @@ added to the mapping.
 Layout
 ======
 
+Method
+------
+
 ``make pnr`` runs the stock OpenROAD flow on every unit, one at a time, from
 one configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/constraint.sdc``). The flow synthesizes the unit again with its own
-script, places it at 45 % utilization, builds the clock tree, repairs setup
-and hold at the slow (WC) and fast (BC) corners and routes it. At the end of
+script, places it at 45 % utilization (lower for the two port-limited units
+below), builds the clock tree, repairs setup and hold at the slow (WC) and
+fast (BC) corners and routes it. At the end of
 the flow ``syn/pnr/corners.tcl`` counts the routed signal nets and reports the
 worst setup and hold slack at each corner with the extracted parasitics, and
 ``make pnr-report`` prints the figures with ``syn/pnr/report.py``, which fails
@@ -130,6 +134,12 @@ on a missing report or section and on any miss of the targets below.
 
 - every signal net routed and no violation left by the detailed router;
 - no negative setup or hold slack at either corner at 3011.8 ps.
+
+The routed nets are the signal nets with two or more terminals, every one of
+which must have a wire.
+
+Constraints
+-----------
 
 The layout constraints differ from the synthesis constraints as listed below.
 
@@ -146,9 +156,27 @@ The layout constraints differ from the synthesis constraints as listed below.
    ``i_rst_n``                timed       the flow buffers the reset
    =========================  ==========  ==================================================
 
+The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
+``nt_cdr`` have more ports than the die edge of their cells holds at 45 %, and
+the pin placement stops with an error there. Both are placed at a lower
+utilization, which sizes the die for the ports and leaves 4 to 7 % of the pin
+slots spare. Their cells are not changed. The two units are listed below.
+
+.. table:: Utilization of port-limited units
+
+   ==========  =====  ================  ===========  =====  ========
+   Unit        Pins   Slots at 45 %     Utilization  Slots  Die side
+   ==========  =====  ================  ===========  =====  ========
+   nt_regs     5,401  2,768             10 %         5,756  139.6 um
+   nt_cdr      2,356  1,920             27 %         2,452  60.3 um
+   ==========  =====  ================  ===========  =====  ========
+
+Sizes
+-----
+
 A unit with more than about 40,000 cells at full size is laid out at a reduced
 word (``N_SYM``), which keeps its structure and shortens the run. The sizes are
-given below with the full-size cell counts of section Results.
+given below with the full-size cell counts of the synthesis results.
 
 .. table:: Layout sizes (``PNR_UNITS`` in the Makefile)
 
@@ -168,28 +196,65 @@ given below with the full-size cell counts of section Results.
    nt_ffe      about 1,100,000     16
    ==========  ==================  ===========
 
-At their smallest words ``nt_mlse`` and ``nt_ffe`` (16 symbols) and
-``nt_rxfe`` (32 symbols, one sample per slice) still exceed 40,000 cells.
+Results
+-------
 
-The results are listed below.
+The results are listed below (``make pnr-report UNIT=<unit>``, with
+``PNR_SIZE=32`` for the 32-symbol units). Slack is given in picoseconds at
+3011.8 ps, and each unit was laid out from the commit named.
 
-.. table:: Layout results (``make pnr-report``)
+.. table:: Layout results
 
-   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
-   Unit        Word  Routed nets  DRC  WC setup   WC hold    BC setup   BC hold    Cells   Area um2
-   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
-   nt_lbdfe    32    27,026       0    +700.6 ps  +32.0 ps   +1,622 ps  +10.7 ps   27,869  4,261
-   nt_dec      full  6,380        0    +1,708 ps  +81.7 ps   +2,054 ps  +35.0 ps   6,100   703
-   nt_tx       32    13,252       0    +1,651 ps  +74.0 ps   +1,711 ps  +30.5 ps   13,873  1,686
-   ==========  ====  ===========  ===  =========  =========  =========  =========  ======  ========
+   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   Unit        Word  Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
+   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   nt_seq      full  2ecf214  1,651        0    +1,643.6  +88.1    +1,708.3  +37.5    1,706   217
+   nt_dec      full  2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
+   nt_cdr      full  f2b5460  7,350        0    +1,292.8  +84.2    +1,889.8  +35.5    7,604   895
+   nt_mon      32    2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
+   nt_tx       32    21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
+   nt_lbdfe    32    21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-The three units meet every target. The routed nets are the signal nets with two or
-more terminals, every one of which has a wire. These layouts were made
-from the design before the sequence detector gained its stage, which changes
-none of them except the depth of the ``nt_dec`` seam history (5 to 6 cycles),
-and before the corner report joined the flow, so ``syn/pnr/corners.tcl`` was
-run on the finished layouts through the flow's ``run`` target. The other units
-have not been laid out yet.
+Every unit in the table meets the targets. The RTL of every unit is the same
+in the commits from 2ecf214 on, which differ only in layout settings and
+documents. ``nt_tx`` and ``nt_lbdfe`` were laid out
+from an earlier revision with the same RTL of both units, before the corner
+report joined the flow, so ``syn/pnr/corners.tcl`` was run on their finished
+layouts through the flow's ``run`` target. The worst setup path of ``nt_mon``
+runs from the ``i_pattern`` input to the ``o_lol`` output with no flop in the
+unit, so both port delays apply to it.
+
+The layouts of ``nt_regs`` and ``nt_adapt`` (32 symbols) were not finished
+when these figures were taken.
+
+The run time and the peak memory of each layout are listed below, for
+planning further runs.
+
+.. table:: Layout runs
+
+   ==========  =======  ==========  ===========
+   Unit        Threads  Run time    Peak memory
+   ==========  =======  ==========  ===========
+   nt_seq      4        6 min       1.8 GB
+   nt_dec      2        24 min      2.2 GB
+   nt_cdr      2        40 min      3.4 GB
+   nt_mon      4, 2     105 min     9.1 GB
+   nt_tx       4        28 min      4.9 GB
+   nt_lbdfe    4        98 min      9.3 GB
+   ==========  =======  ==========  ===========
+
+Units not laid out
+------------------
+
+``nt_rxfe``, ``nt_mlse`` and ``nt_ffe`` have not been laid out. At their
+smallest layout words they keep more cells than the machine can route: 32
+symbols for the 32 slices of ``nt_rxfe`` (73,784 cells in ``make synth``), one
+16-symbol block of ``nt_mlse`` (89,700 cells) and one 16-phase group of
+``nt_ffe`` (111,276 cells in the flow's own synthesis). ``nt_mon`` and
+``nt_lbdfe`` took 0.27 and 0.33 GB per thousand cells in detailed routing, so
+these three would need about 20 to 37 GB, against the 24 GB of a machine that
+also runs synthesis and simulation.
 
 Netlist checks
 ==============
