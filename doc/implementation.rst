@@ -225,8 +225,14 @@ layouts through the flow's ``run`` target. The worst setup path of ``nt_mon``
 runs from the ``i_pattern`` input to the ``o_lol`` output with no flop in the
 unit, so both port delays apply to it.
 
-The layouts of ``nt_regs`` and ``nt_adapt`` (32 symbols) were not finished
-when these figures were taken.
+``nt_regs`` has not been routed. At 45 % its pin placement stopped with the
+error above, and at 10 % its detailed router was stopped in the first
+iteration at 11.4 GB, when the machine ran out of memory, because the die that
+the ports need is about four times the area of a 45 % die. After global
+routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's own
+report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was still
+being routed when these figures were taken. After clock tree synthesis it had
++1,037.9 ps setup and +14.5 ps hold slack, with 37,100 cells (5,017 um2).
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
