@@ -218,10 +218,10 @@ The results are listed below (``make pnr-report UNIT=<unit>``, with
 
 Every unit in the table meets the targets. The RTL of every unit is the same
 in the commits from 2ecf214 on, which differ only in layout settings and
-documents. ``nt_tx`` and ``nt_lbdfe`` were laid out
-from an earlier revision with the same RTL of both units, before the corner
-report joined the flow, so ``syn/pnr/corners.tcl`` was run on their finished
-layouts through the flow's ``run`` target. The worst setup path of ``nt_mon``
+documents. ``nt_tx`` and ``nt_lbdfe`` were laid out from an earlier revision
+with the same RTL of both units, before the corner report joined the flow, so
+``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
+``run`` target. The worst setup path of ``nt_mon``
 runs from the ``i_pattern`` input to the ``o_lol`` output with no flop in the
 unit, so both port delays apply to it.
 
