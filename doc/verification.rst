@@ -1,3 +1,7 @@
+.. ============================================================================
+.. verification.rst : test plan and reference model
+.. ============================================================================
+
 =====================================
 Nitre-DSP Verification Plan
 =====================================
@@ -91,12 +95,15 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 85    adaptation rules
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
-                                    post-cursor of the adapted FFE
+                                    post-cursor of the adapted FFE. At m = 3 also with
+                                    ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
+                                    moved, MSE within the limit) and with the tracking
+                                    gear (64 words, dead zone 4) from cycle 1,500
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -161,9 +168,17 @@ The test modules are listed below.
    test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
                                  random words, and the rail case with the FFE output at +511
                                  after a +3 and at -512 after a 0 decision
-   test_reset          501, 502  six resets at random cycles and of random length under traffic,
+   test_reset          501-503   six resets at random cycles and of random length under traffic,
                                  an APB access in the first cycle after each, a reset in the
-                                 cycle after a commit write, ports held in a long reset
+                                 cycle after a commit write, ports held in a long reset, and
+                                 resets across an APB write or read (setup phase before the
+                                 reset or in its first or last cycle, access phase dropped at
+                                 the end of the reset or kept until it completes) with the five
+                                 gated outputs low from the first reset cycle, ``o_prdata`` and
+                                 ``o_pslverr`` at reset from the second, a kept access phase
+                                 completing in the first cycle after reset with an error and
+                                 no write, a setup in the last reset cycle completing normally,
+                                 and the register read back after each
    test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
                                  the specification gives it, the same after three resets
    test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
@@ -220,16 +235,28 @@ The loop and monitor test modules are listed below.
                                  twelve erroneous words for a loss of lock and the relock,
                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
                                  bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-312   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
+   test_seq            307-314   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
                                  registers and the shadow, committed and last-good banks
                                  unchanged, a host commit after a promotion followed by a loss
                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
                                  VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
                                  Then, probing the command and bank nets of ``nt_top``: signal
                                  loss soon after each tracking entry with every rollback
-                                 checked against the streak rule, a restart in each state from
-                                 VGA to TRACK and a reset in STAGE1, and faults inside the
-                                 clean period and just before a capture
+                                 checked against the streak rule (one settled run, then
+                                 ``SEQ_CTRL.MAX_ROLLBACK`` + 1 losses, the last a fallback), a
+                                 restart in each state from VGA to TRACK and a reset in STAGE1,
+                                 faults inside the clean period and just before a capture, and
+                                 after a promotion a forced divergence (levels 1 and 2 stepped
+                                 together through ``u_adapt.step_up`` and ``step_down``) in
+                                 STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
+                                 checked against the restore merge of the model and the
+                                 ``SEQ_STATUS`` counts. Last, the guard's level test alone
+                                 (``GUARD.MIN_SPACING`` raised above the level spacing between
+                                 two MSE window ends, restore within 16 cycles) and its clamp
+                                 test alone (``GUARD.MSE_LIMIT`` set so that every window MSE
+                                 lies above half of it and none above it, a forced to 255 in
+                                 DFE mode, restore exactly two cycles after the first window
+                                 end that finds a at 255)
    test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
                                  random traffic, host bits bit-exact against the model and
                                  SLICE and SLICE_LG read back, then slice adaptation with slice
@@ -307,6 +334,17 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
+   test_adapt_gear_window        1901   only the VGA code free, ``VGA_TARGET`` 255, so every window
+                                        steps it. With (``WIN``, ``TRK_WIN``) = (0, 2), (1, 0) and
+                                        (0, 3) in stage 2 the five gaps between VGA steps must each be
+                                        2^(min(``WIN`` + ``TRK_WIN``, 15) + 4) cycles
+   test_adapt_gear_vga_zone      1902   as above with ``WIN`` 0 and ``TRK_DZ`` 1. ``DEAD_ZONE`` 16 gives
+                                        no VGA step in 12 windows, because the VGA keeps ``DEAD_ZONE``,
+                                        and ``DEAD_ZONE`` 15 gives three steps in six windows
+   test_adapt_main_en_anchor     1903   DFE mode, m = 3, TX FIR and noise as above, ``MAIN_EN`` set,
+                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, 3,000
+                                        cycles of adaptation: L(3) unchanged, c(m) above 144 and three
+                                        256-cycle MSE windows within the limit below
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
@@ -416,7 +454,7 @@ cases are listed below. The word votes are built symbol by symbol, and a slip
 is a sequence of word votes that follows a coarse S-curve of the reference
 channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
 
-.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3112)
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3116)
 
    ============================  ==============================================================
    Test                          Case
@@ -433,6 +471,15 @@ channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
                                  (``CDR_INTEG``) to -34,359,738 and +34,359,738
    test_random_slips             random slips, gains, holds, gaps, track changes and
                                  detector fields, with steps dropped in the clamp
+   test_eye_lock_and_loss        an open eye locks, a wide share of about 1/2 clears lock with
+                                 a pulse and keeps the loop flag, 1/5 neither sets nor clears,
+                                 a saturated share and ``CDR_EYE.THR`` 0 lock
+   test_closed_eye_never_locks   balanced votes with 45 % wide errors at the track gains set
+                                 the loop flag and never lock over 40 windows
+   test_slip_closes_eye          a locked loop slipping one UI in 512 cycles, with balance
+                                 and movement unable to unlock, loses lock once by the eye
+   test_random_eye               open and closed spells with random eye thresholds, lock and
+                                 unlock shares and windows, at least 5 locks and 3 losses
    ============================  ==============================================================
 
 Accuracy test
@@ -451,9 +498,8 @@ a model count of zero fails the test.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with the commands
-``NT_BUILD=<build> python dv/run.py top -k test_cdr_loop --no-build -j 1`` and
-likewise ``-k test_ser``, and with ``make cdr-sweep``. The lock cycle is
+The results below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in each table) and by ``make cdr-sweep``. The lock cycle is
 counted from ``CTRL.CDR_EN``.
 
 .. table:: Clock recovery results (``test_cdr_loop``)
@@ -650,10 +696,9 @@ also apply.
 Results
 -------
 
-The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k <module> --no-build``, which runs every test case as
-its own simulation and writes its figures to a JSON file in the case's run
-folder. Cycles are counted from the end of reset.
+The figures below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in each table), which runs every test case as its own
+simulation and writes its figures to a JSON file in the case's run folder. Cycles are counted from the end of reset.
 
 .. table:: Cold-start results (``test_cold_start``)
 
@@ -698,6 +743,187 @@ cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
 ``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
 ``test_pi_wrap`` at 430 to 830 simulated cycles per second.
 
+
+Link-up integrity tests
+=======================
+
+These tests check that ``o_link_up`` is high only while the host receives the
+right data, on channels of lower loss than the reference and after a slip in
+tracking. They use the closed-loop testbench of the previous sections. The
+helpers are in ``nt_tb_link.py``.
+
+Link-up rule
+------------
+
+A link-up is a stretch of cycles with ``o_link_up`` high. Its host words are
+compared with the far-end PRBS-31 from the 64th cycle after its rise, as in
+the checked span of the cold start, because the words of the first cycles were
+sampled before the lane entered tracking. The specification gives no settling
+time after link-up, and the receive latency is 15 cycles in DFE mode. Each
+link-up is aligned afresh on its first compared word by the search of the
+cold start, so the far-end offset may change only while ``o_link_up`` is low.
+Over a run the rule requires:
+
+- every compared word aligned to the far-end stream, and no word that moves
+  the offset (no cycle slip);
+- host symbol errors over all compared words at most 1.2 times those of the
+  double-precision receiver of section `Double-precision receiver on the
+  lane's samples`_, run on each link-up's own ADC words, and no error where
+  the receiver has none.
+
+A run must also not hang:
+
+- ``o_rx_valid`` is high in every cycle from the first valid word;
+- the run reaches its last cycle with the background reads of SEQ_STATUS
+  still completing;
+- outside TRACK and IDLE the sequencer changes its state or one of the
+  SEQ_STATUS counts at least once in every 16,416 cycles, the longest
+  timeout of the fast-acquire profile (64 x 256 cycles) plus two read
+  periods.
+
+Cold start on lower-loss channels
+---------------------------------
+
+``test_bringup_loss`` repeats the cold start of section `Cold start`_ on the
+channel of the Channel and Receiver Models document with its loss at Nyquist
+set to 20 dB and to 15 dB. The skin-effect share, the CTLE, the noise of 0.042
+TX units and the start phase drawn from the seed are as in the cold start.
+Only the bring-up write of the long-reach class is made, so the lane starts
+from the reset set, which is the preset for 25 dB. Every run lasts 41,984
+cycles, whether or not it locks, so that a late link-up is judged as well. A
+run passes when the lock, settle, link-up and guard criteria of the cold
+start, the link-up rule and the no-hang rules all hold. The checker
+criteria of the cold start are replaced by the link-up rule. The cases are
+listed below.
+
+.. table:: Lower-loss cold-start tests (``test_bringup_loss``)
+
+   ===================================  =====  =========  ====
+   Test                                 Loss   Offset     Seed
+   ===================================  =====  =========  ====
+   test_bringup_loss_20db_0ppm          20 dB  0          1101
+   test_bringup_loss_20db_plus_90ppm    20 dB  +90 ppm    1104
+   test_bringup_loss_20db_minus_90ppm   20 dB  -90 ppm    1105
+   test_bringup_loss_15db_0ppm          15 dB  0          1101
+   test_bringup_loss_15db_plus_90ppm    15 dB  +90 ppm    1104
+   test_bringup_loss_15db_minus_90ppm   15 dB  -90 ppm    1105
+   ===================================  =====  =========  ====
+
+The seeds are those of the cold start at the same offsets.
+
+``test_bringup_own`` runs the same six cases with the bring-up writes of
+another channel (Lane Interface Specification, section Bring-up): before the
+CTRL write the host commits the channel's own quantized set of the Channel and
+Receiver Models document (section Quantized coefficient set), solved for the
+test's loss at CTLE code 8 and VGA code 32. Its cases are named
+``test_bringup_own_<loss>db_<offset>`` after those above and are judged by the
+same rules.
+
+Slip after link-up
+------------------
+
+``test_link_slip`` brings the lane up as the fault recovery tests do (section
+`Fault recovery tests`_): the 25 dB channel, noise of 0.02 TX units, so that a
+correct lane is error-free, and the register settings listed there. The lane
+must show 1,280 good cycles in a row within 24,000 cycles of ``SEQ_EN``, and
+then tracks for 1,024 more cycles before the fault. The faults are planted in
+the ADC model:
+
+.. table:: Slip tests (``test_link_slip``)
+
+   =============================  ====  ========================================================
+   Test                           Seed  Fault
+   =============================  ====  ========================================================
+   test_link_slip_freq_step       1601  far-end clock steps from 0 to +150 ppm, past the 97.7 ppm
+                                        tracking limit, for 6,000 cycles, and back to 0
+   test_link_slip_phase_jump      1602  sampling phase jumps by 0.5 UI, where the eye is closed
+   test_link_slip_phase_quarter   1603  sampling phase jumps by 0.25 UI
+   =============================  ====  ========================================================
+
+The specification bounds the time from a fault at the ADC input to its
+detection by two windows of the slowest health detector plus the pipeline
+allowance of 32 cycles (Lane Interface Specification, section Sequencer,
+clean period). With the largest window field at 6 (``MON_CTRL.MSE_WIN``) this
+is 2,080 cycles. The test adds two cycles for the sequencer's decision and its
+registered state, so the bound D is 2,082 cycles from the first ADC word of
+the fault. A run passes when the following hold:
+
+- after the frequency step ``o_link_up`` is low within D, and the lane shows
+  1,280 good cycles in a row within 30,000 cycles of the step back, the
+  recovery bound of the requirements;
+- after a phase jump ``o_link_up`` is low within D and the lane recovers as
+  above, or ``o_link_up`` stays high and every host word from D on is
+  error-free at the offset held before the jump;
+- once recovered, ``o_link_up`` stays high to the end of the run;
+- outside the D cycles after the fault, every cycle in which ``o_link_up`` has
+  been high for more than 64 cycles carries an error-free host word, and each
+  link-up keeps one far-end offset.
+
+A good cycle is defined in section `Fault recovery tests`_. The run ends
+2,048 cycles after the recovered stretch, and its cycle watchdog is the sum
+of all waits.
+
+Results
+-------
+
+The figures below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own`` and
+``-k test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
+``bringup_own.json`` or ``link_slip.json`` in its run folder. Cycles are counted from the end of reset. The host and model
+errors are those of the link-up rule.
+
+.. table:: Lower-loss cold-start results (``test_bringup_loss``)
+
+   ===================================  ======  ======  =======  ======  ============
+   Test                                 Result  Lock    Link-up  Settle  Host / model
+                                                                         errors
+   ===================================  ======  ======  =======  ======  ============
+   test_bringup_loss_20db_0ppm          pass    8,466   13,332   12,308  0 / 0
+   test_bringup_loss_20db_plus_90ppm    fail    none    none     36,884  --
+   test_bringup_loss_20db_minus_90ppm   pass    9,234   14,356   14,356  0 / 0
+   test_bringup_loss_15db_0ppm          fail    16,146  23,572   22,548  0 / 0
+   test_bringup_loss_15db_plus_90ppm    fail    none    none     none    --
+   test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
+   ===================================  ======  ======  =======  ======  ============
+
+.. table:: Own-set cold-start results (``test_bringup_own``)
+
+   ===================================  ======  ======  =======  ======  ============
+   Test                                 Result  Lock    Link-up  Settle  Host / model
+                                                                         errors
+   ===================================  ======  ======  =======  ======  ============
+   test_bringup_own_20db_0ppm           fail    24,338  28,692   27,672  0 / 0
+   test_bringup_own_20db_plus_90ppm     fail    32,530  36,884   38,936  0 / 0
+   test_bringup_own_20db_minus_90ppm    fail    none    none     1,048   --
+   test_bringup_own_15db_0ppm           fail    none    none     none    --
+   test_bringup_own_15db_plus_90ppm     fail    none    none     none    --
+   test_bringup_own_15db_minus_90ppm    fail    none    none     none    --
+   ===================================  ======  ======  =======  ======  ============
+
+No run reported link-up with wrong host data: every link-up was error-free,
+as was the double-precision receiver on the same samples, and no slip was
+seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
+without lock went through one to four timeouts and three or four rollbacks
+each, with no link-up and no hang. The own-set runs at 20 dB and 0 and +90
+ppm locked only after two and three rollbacks.
+
+.. table:: Slip results (``test_link_slip``)
+
+   =============================  ======  ==========  ===================  ==========
+   Test                           Result  Link-up     Link-up cycles with  Recovery
+                                          low after   wrong words          (cycles)
+   =============================  ======  ==========  ===================  ==========
+   test_link_slip_freq_step       pass    63          29                   5,776
+   test_link_slip_phase_jump      pass    62          48                   6,526
+   test_link_slip_phase_quarter   pass    62          48                   4,670
+   =============================  ======  ==========  ===================  ==========
+
+In every slip case ``o_link_up`` fell about 60 cycles after the fault, far
+inside D, and stayed high after the recovery. The sequencer left TRACK for
+CDR (a loss of lock) after the frequency step and the 0.25 UI jump, and for
+STAGE0 (a divergence) after the 0.5 UI jump. The slip cases took 20 to
+35 s each and the cold-start cases 70 to 130 s each at 450 to 700 simulated
+cycles per second.
 
 Monitor and register tests
 ==========================
@@ -827,9 +1053,9 @@ need. That meeting is tested with a commit held behind a restore instead.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k <module> --no-build -j 3``, which runs every test
-case as its own simulation. The seven modules simulated about 50,000 cycles in
+The results below were measured on the full-size ``nt_top`` by ``make test``
+(module and test named in the table), which runs every test case as its own
+simulation. The seven modules simulated about 50,000 cycles in
 about 2 minutes of test time, the longest case being
 ``test_eye::test_eye_full_scans`` with 5,630 cycles.
 
@@ -844,9 +1070,7 @@ about 2 minutes of test time, the longest case being
    test_irq (all twelve)                         pass    --
    test_meetings (all 22)                        pass    --
    test_snapshot::test_promote_after_commit      pass    --
-   test_snapshot::test_snapshot_readback         fail    the assertion ``a_lastgood_hold`` of
-                                                         ``nt_adapt`` stops the simulation at the
-                                                         fallback, which now loads last-good
+   test_snapshot::test_snapshot_readback         pass    --
    test_counters (all four)                      pass    --
    ============================================  ======  ===============================================
 
@@ -894,7 +1118,7 @@ return (Verilator 5.052 counts no hit on them, as a four-line function called
 wrong. The target fails on a figure below its target, a cover point not hit,
 an exclusion row that matches no point, a test case without its coverage file,
 a missing coverage report or a line of one that cannot be parsed. A cover point
-that the README's known-issues list names as ``cover:NAME``, with the reason it
+that the known issues of the Nitre-DSP README name as ``cover:NAME``, with the reason it
 is not hit, is reported as KNOWN instead, in the same way as a known failing
 test, and a listed name that matches no cover point fails the target.
 
@@ -963,11 +1187,11 @@ that run.
    Cover points  146 of 149           all hit
    ============  ===================  ==========
 
-The three cover points not hit are the sequencer transitions STAGE0 to STAGE0
-and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS, because no top-level
-test yet drives a divergence inside the staged adaptation or a loss of signal
-in its second stage. They are listed in the README's known issues, so the
-target reports them as KNOWN.
+The three cover points not hit in that run are the sequencer transitions
+STAGE0 to STAGE0 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS.
+``test_seq::test_seq_stage_faults``, which came after that run, hits each of
+them once in ``python dv/run.py top --coverage -k test_seq`` followed by
+``dv/cover/report.py``. The table above has not been measured again with it.
 
 Fault recovery tests
 ====================
@@ -987,8 +1211,8 @@ its reset value.
    ============================  ======  ==============================================
    ``CTRL.PROFILE``              1       fast-acquire profile, reset profile values
    ``CDR_LOCK1.WIN``             2       64-cycle lock windows, as in the clock
-                                         recovery tests. With the reset 4 the lane
-                                         found no lock at 0 ppm in 40,000 cycles
+                                         recovery tests, in ``test_faults`` only.
+                                         The campaign keeps the reset 4
    ``GUARD.MSE_LIMIT``           512     about 7 dB above the settled MSE of 100
    ``CTRL.TX_SRC``               3       the near-end transmitter is not looked at
    ``CTRL.CHK_EN``, ``CHK_PAT``  1, 1    on-chip checker on PRBS-31, not judged
@@ -1012,8 +1236,9 @@ at the sum of its waits, so a hang fails the run.
 Faults
 ------
 
-Faults are planted through the ADC model or on the top-level net of the live
-set, never through a register of the block. The kinds are listed below.
+Faults are planted through the ADC model or through the forced step request
+of the test access of the Lane Interface Specification, never through a
+register of the block. The kinds are listed below.
 
 .. table:: Fault kinds
 
@@ -1022,16 +1247,21 @@ set, never through a register of the block. The kinds are listed below.
    ========  ====================================================================
    loss      the ADC model drops the signal and keeps its noise
    stuck     the ADC model holds every sample of one slice at one code
-   tap       the testbench writes the drawn value into one FFE tap of the live
-             set on the ``live_bank`` net of ``nt_top`` in every cycle of the
-             fault, at the falling edge, so every unit that samples that net at
-             the next rising edge sees the diverged tap
+   tap       in every cycle of the fault in which one FFE tap of the live bank
+             differs from the drawn value, the testbench forces
+             ``u_adapt.step_valid`` and one bit of ``u_adapt.step_up`` or
+             ``step_down``, so the tap walks to the value at one LSB per cycle
+             and is held there
    ========  ====================================================================
 
-Verilator gives no force on a net that is not declared forceable, so the tap
-value is written again in every cycle. The bank register inside ``nt_adapt`` is
-not reachable from the top level and keeps adapting, so LIVE reads back
-without the forced tap.
+The forced step enters the live bank of ``nt_adapt`` like an adaptation step,
+so the divergence guard, the snapshots and LIVE all see the diverged tap. The
+engine's own request is replaced in the cycles of a forced step, and a restore
+or fallback drops the forced step of its cycle as it drops any step. The
+forcing goes on after a restore until the fault ends, so the tap walks back to
+the drawn value. No drawn value is at the clamp, so the guard flags these
+injections through its MSE test, and its level and clamp tests see the tap but
+do not fire.
 
 Campaign
 --------
@@ -1126,9 +1356,9 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_fault --no-build -j 3`` on a shared machine
-(``make fault-campaign`` runs the campaign modules alone). Cycles count from
+The results below were measured on the full-size ``nt_top`` by the modules of
+``make fault-campaign`` (also in ``make test``), run two at a time on a shared
+machine. Cycles count from
 the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
 the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
 recovery is counted from the last faulted cycle.
@@ -1138,37 +1368,46 @@ recovery is counted from the last faulted cycle.
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
    Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
-   a1    0       loss   acquire:STAGE0    2,244   2,000   1          0          0         4,949
-   a2    0       stuck  held              18,924  12,119  1          0          0         1,749
-   a3    0       tap    track             35,049  2,217   2          0          0         5,143
-   a4    0       loss   commit            43,953  2,000   1          0          0         5,096
-   a5    0       loss   track             61,929  2,000   1          0          0         8,112
-   b1    0       loss   track             14,144  2,000   1          0          0         4,825
-   b2    0       loss   track             25,649  2,000   --         --         --        with b3
-   b3    0       loss   rollback          28,245  2,000   1          0          0         5,636
-   b4    0       stuck  track             41,999  1,221   1          0          0         3,908
-   b5    0       tap    track             50,112  2,397   2          0          0         9,612
-   c1    +90     stuck  track             16,849  2,639   1          0          0         2,040
-   c2    +90     loss   track             24,983  2,000   1          0          0         5,122
-   c3    +90     loss   track             38,063  2,000   1          0          0         5,866
-   c4    +90     stuck  track             55,169  5,061   0          0          0         14
-   c5    +90     stuck  track             70,138  1,914   1          0          0         2,724
-   d1    -90     loss   track             12,396  2,000   1          0          0         5,101
-   d2    -90     tap    track             22,927  1,754   2          0          0         4,416
-   d3    -90     loss   track             42,380  2,000   1          0          0         4,877
-   d4    -90     stuck  track             58,859  5,887   1          0          0         814
-   d5    -90     tap    track             71,423  1,038   2          0          0         4,444
-   e1    +90     stuck  track             11,649  2,639   2          0          0         4,039
+   a1    0       loss   acquire:STAGE0    3,844   2,000   1          0          0         11,349
+   a2    0       stuck  held              26,924  12,119  1          0          0         2,965
+   a3    0       tap    track             44,265  2,217   3          0          1         22,167
+   a4    0       loss   commit            70,193  2,000   0          1          0         6,440
+   a5    0       loss   track             89,513  2,000   1          0          0         6,064
+   b1    0       loss   track             16,448  2,000   1          0          0         5,657
+   b2    0       loss   track             28,785  2,000   --         --         --        with b3
+   b3    0       loss   rollback          31,317  2,000   1          0          0         5,892
+   b4    0       stuck  track             45,327  1,221   1          0          0         3,652
+   b5    0       tap    track             53,184  2,397   3          0          1         22,540
+   c1    +90     stuck  track             18,322  2,639   1          0          0         3,639
+   c2    +90     loss   track             28,055  2,000   1          0          0         6,338
+   c3    +90     loss   track             42,351  2,000   1          0          0         5,610
+   c4    +90     stuck  track             59,201  5,061   0          0          0         14
+   c5    +90     stuck  track             74,170  1,914   1          0          0         3,812
+   d1    -90     loss   track             13,036  2,000   1          0          0         5,997
+   d2    -90     tap    track             24,463  1,754   3          0          1         22,720
+   d3    -90     loss   track             62,220  2,000   1          0          0         7,757
+   d4    -90     stuck  track             81,579  5,887   1          0          0         2,670
+   d5    -90     tap    track             95,999  1,038   3          0          1         23,324
+   e1    +90     stuck  track             13,122  2,639   2          0          0         3,974
    ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
 
 All twenty injections and e1 recovered within the bound, with no slip of the
 host stream and no hang (b2 through b3, which started during its rollback).
-The worst recovery was b5 at 9,612 cycles, of which 5,440 cycles were spent in
-CDR acquisition after the restore at a steady PI code. While slice 20 was held
-stuck (a2) the sequencer restored once and held the lane in STAGE0 until the
-release. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
-error-free 14 cycles after its release. The wall times were 121 s (a), 102 s
-(b), 129 s (c), 197 s (d) and 49 s (e).
+The four tap injections took longest, 22,167 to 23,324 cycles. In each the
+guard flagged the walking tap in TRACK through the MSE and the sequencer
+restored into STAGE0, but the forcing walked the tap back while the fault
+lasted. With the window MSE above ``GUARD.MSE_LIMIT`` the guard could not arm
+again, and the lane waited in the stages for an MSE window below the limit
+until an adaptation timeout (16,384 cycles of the fast profile, one counted in
+each). The restore of that timeout and the rollbacks after it brought the lane
+back. A tap that stays diverged past its first restore therefore recovers
+through the stage timeout, about 6,700 cycles inside the bound. Among the
+other kinds the worst recovery was a1 at 11,349 cycles. a4 recovered through a
+fallback with no restore counted in its own span, so the streak it found came
+from earlier injections. That rollback was not replayed against the streak
+rule here. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
+error-free 14 cycles after its release. The wall times were 185 s (a), 144 s
+(b), 146 s (c), 233 s (d) and 28 s (e), two runs side by side.
 
 .. table:: Results of the tests in test_faults
 

@@ -76,6 +76,8 @@ module nt_top
   logic          [             1:0]   seq_adapt_stage;
   logic                               seq_slice_adapt_en;
   logic                               seq_link_up;
+  logic                               host_valid;
+  logic                               irq;
   logic          [ SEQ_STATE_W-1:0]   seq_state;
   logic          [ SEQ_COUNT_W-1:0]   seq_rollbacks;
   logic          [ SEQ_COUNT_W-1:0]   seq_fallbacks;
@@ -115,6 +117,7 @@ module nt_top
 
   // Clock recovery
   logic                               cdr_lock;
+  logic                               cdr_loop_lock;
   logic                               cdr_lol;
   logic signed   [     INTEG_W-1:0]   cdr_integ;
 
@@ -132,6 +135,7 @@ module nt_top
   logic                               diverged;
   logic                               vga_settled;
   logic                               seq_vga_en;
+  logic          [             3:0]   slice_win;
 
   assign adc_word   = i_adc_data;
   assign o_dac_data = dac_word;
@@ -151,7 +155,7 @@ module nt_top
       .o_prdata          (o_prdata),
       .o_pready          (o_pready),
       .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
+      .o_irq             (irq),
       .o_cfg             (cfg),
       .o_cmd             (cmd),
       .i_sts             (sts),
@@ -192,6 +196,8 @@ module nt_top
       .i_guard       (cfg.guard),
       .i_adapt_win   (cfg.profile.adapt_win),
       .i_dead_zone   (cfg.profile.dead_zone),
+      .i_gear        (cfg.gear),
+      .i_slice_win   (cfg.profile.slice_win),
       .i_word        (rx_word),
       .i_word_valid  (rx_valid),
       .i_err         (err),
@@ -203,6 +209,7 @@ module nt_top
       .i_mse_valid   (mse_valid),
       .o_diverged    (diverged),
       .o_vga_settled (vga_settled),
+      .o_slice_win   (slice_win),
       .o_live        (live_bank),
       .o_candidate   (),
       .o_lastgood    (lastgood_bank)
@@ -227,6 +234,7 @@ module nt_top
       .i_manual_adapt   (cfg.ctrl.adapt_en),
       .i_manual_slice   (cfg.ctrl.slice_adapt_en),
       .i_sig_det        (sig_det),
+      .i_loop_lock      (cdr_loop_lock),
       .i_cdr_lock       (cdr_lock),
       .i_diverged       (diverged),
       .i_vga_settled    (vga_settled),
@@ -253,7 +261,9 @@ module nt_top
       .o_link_event     (seq_link_event)
   );
 
-  assign o_link_up = seq_link_up;
+  // The status outputs are low from the first reset cycle, ahead of their flops
+  assign o_link_up = seq_link_up && i_rst_n;
+  assign o_irq     = irq && i_rst_n;
 
   // ===========================================================================
   // Transmit path
@@ -306,7 +316,7 @@ module nt_top
       .i_snap          (snap),
       .i_adapt_en      (seq_slice_adapt_en),
       .i_adapt_hold    (seq_hold),
-      .i_slice_win     (cfg.profile.slice_win),
+      .i_slice_win     (slice_win),
       .i_offset_freeze (cfg.slice_ctrl.offset_freeze),
       .i_gain_freeze   (cfg.slice_ctrl.gain_freeze),
       .i_sd_win        (cfg.sigdet.win),
@@ -378,9 +388,11 @@ module nt_top
       .i_invert     (cfg.ctrl.rx_invert),
       .i_precode    (cfg.ctrl.rx_precode),
       .o_bits       (o_rx_data),
-      .o_valid      (o_rx_valid),
+      .o_valid      (host_valid),
       .o_seam       ()
   );
+
+  assign o_rx_valid = host_valid && i_rst_n;
 
   // ===========================================================================
   // Clock recovery
@@ -407,8 +419,12 @@ module nt_top
       .i_mov_lock   (cfg.cdr_lock.mov_lock),
       .i_mov_unlock (cfg.cdr_lock.mov_unlock),
       .i_lock_win   (cfg.cdr_lock.win),
+      .i_eye_thr    (cfg.cdr_lock.eye_thr),
+      .i_eye_lock   (cfg.cdr_lock.eye_lock),
+      .i_eye_unlock (cfg.cdr_lock.eye_unlock),
       .i_snap       (snap),
       .o_pi_code    (o_pi_code),
+      .o_loop_lock  (cdr_loop_lock),
       .o_lock       (cdr_lock),
       .o_lol        (cdr_lol),
       .o_integ      (cdr_integ),
@@ -424,7 +440,7 @@ module nt_top
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_bits      (o_rx_data),
-      .i_valid     (o_rx_valid),
+      .i_valid     (host_valid),
       .i_enable    (cfg.ctrl.chk_en),
       .i_pattern   (cfg.ctrl.chk_pat),
       .i_limit     (cfg.chk_limit),
@@ -505,7 +521,7 @@ module nt_top
 `ifndef SYNTHESIS
   // Host receive valid never rises in reset
   a_rx_valid_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_valid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_valid && !o_link_up && !o_irq);
 
   // The PI code moves at most one step per cycle
   a_pi_step :

@@ -83,9 +83,9 @@ class RegMap:
 # Access types and reset values of the register map
 # =============================================================================
 PROFILE_RESET = {
-    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x00080806,
+    0: {"PROF_CDR": 0x020A866E, "PROF_ADAPT": 0x21080806,
         "PROF_TIMEOUT": 0x80402040, "PROF_SNAP": 0x00002010},
-    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x00060804,
+    1: {"PROF_CDR": 0x040C888F, "PROF_ADAPT": 0x412A0804,
         "PROF_TIMEOUT": 0x40201020, "PROF_SNAP": 0x00001008},
 }
 
@@ -94,7 +94,7 @@ CONTROL_RESET = {
     "INT_ENABLE":   0x00000000,
     "TX_FIR":       0x00001500,
     "SIGDET":       0x00081004,
-    "CDR_LOCK0":    0x80102008,
+    "CDR_LOCK0":    0x80102010,
     "CDR_LOCK1":    0x00000004,
     "ADAPT_FREEZE": 0x00000000,
     "ADAPT_CTRL":   0x00001A00,
@@ -102,6 +102,8 @@ CONTROL_RESET = {
     "SEQ_CTRL":     0x00000004,
     "MON_CTRL":     0x00000406,
     "CHK_CTRL":     0x00000004,
+    "SLICE_CTRL":   0x00000000,
+    "CDR_EYE":      0x00402028,
 }
 
 FIELD_GROUP = {"INT_ENABLE": "INT"}
@@ -135,10 +137,7 @@ def field_union(regs, group):
 
 
 def register_table(regs=None):
-    """Every register of the map with its access, reset and field mask.
-
-    SLICE_CTRL is left out: the specification gives it no fields.
-    """
+    """Every register of the map with its access, reset and field mask."""
     from nt_ref import BANK_MASKS, RESET_SET
 
     regs = regs or RegMap()
@@ -181,6 +180,4 @@ def register_table(regs=None):
 
 def mapped_addresses(regs=None):
     regs = regs or RegMap()
-    addresses = {register.addr for register in register_table(regs)}
-    addresses.add(regs.addr("SLICE_CTRL"))
-    return addresses
+    return {register.addr for register in register_table(regs)}

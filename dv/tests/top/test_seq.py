@@ -6,9 +6,10 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, amplitude_drop, bring_up,
-                         configure_sequencer, recover, signal_loss,
-                         state_trace)
+                         configure_sequencer, guard_word, recover,
+                         signal_loss, state_trace)
 from nt_tb_loops import STATE_CODE, LoopBench
 
 SEED = 307
@@ -402,10 +403,12 @@ async def loose_lock(bench):
     """No window is bad to the lock detector.
 
     The ADC phase of this bench does not follow the PI code, so the integrator
-    wanders and lock would drop at random. The faults here act through signal
-    detect and the MSE only.
+    wanders and lock would drop at random. The eye test is turned off too, so
+    that a signal loss shows as a loss of signal and not first as a closed
+    eye. The faults here act through signal detect and the MSE only.
     """
     await bench.write(bench.regs.addr("CDR_LOCK0"), 0xFFFFFFFF)
+    await bench.write_field("CDR_EYE", "THR", 0)
 
 
 def clean_period(snap_clean, windows):
@@ -527,8 +530,11 @@ async def test_seq_streak_fallback(dut):
     await bring_up(bench, 5000, "start-up")
     period = clean_period(SNAP_CLEAN, (MSE_WIN, 0, 0))
 
-    # fault right after TRACK, except in the second round
-    for number, settle in enumerate((False, True, False, False)):
+    # Fault right after TRACK, except in the second round. The settled run
+    # clears the streak, so it takes MAX_ROLLBACK + 1 faults after it to
+    # reach the fallback.
+    rounds = (False, True) + (False,) * max_rollback
+    for number, settle in enumerate(rounds):
         if number:
             sample = await bench.watch(
                 6000, stop=lambda sample: sample[1] == STATE_CODE["TRACK"])
@@ -745,3 +751,340 @@ async def test_seq_fault_in_clean_period(dut):
         await recover(bench, start, label)
 
     check_promotions(bench, faults)
+
+
+# =============================================================================
+# Divergence and signal loss inside the staged adaptation
+# =============================================================================
+# coef_mask_t bits of nt_adapt_pkg: taps, then h1, a, the levels and the VGA
+MASK_LEVEL = N_TAPS + 2
+STAGE_WIN = 2               # PROF_ADAPT.WIN, stage dwell 8 x 64 cycles
+FORCE_LIMIT = 600           # forced steps before a rollback must have come
+BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
+               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
+
+
+def bank_set(word):
+    """CoefSet of a bank_t value, fields packed from the CTLE code upwards."""
+    fields = {}
+    for name, width, *count in BANK_FIELDS:
+        values = []
+        for _ in range(count[0] if count else 1):
+            value = word & ((1 << width) - 1)
+            word >>= width
+            if name in ("level", "h1", "ffe") and value >> (width - 1):
+                value -= 1 << width
+            values.append(value)
+        fields[name] = tuple(values) if count else values[0]
+    return CoefSet(**fields)
+
+
+class StageBench(ProbeBench):
+    """ProbeBench that also keeps the MSE window ends and can force steps."""
+
+    def __init__(self, dut, test, seed, max_cycles):
+        super().__init__(dut, test, seed, max_cycles)
+        self.windows = []
+        self.force_misses = []
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if not reset and int(self.dut.mse_valid.value) == 1:
+            self.windows.append((self.cycle, int(self.dut.mse.value)))
+
+    async def until_state(self, codes, limit, label):
+        start = self.cycle
+        while self.cycle - start < limit:
+            await self.step()
+            if self.records[-1][1] in codes:
+                return self.cycle
+        self.fail(f"{label}: one of states {sorted(codes)} within {limit} "
+                  f"cycles (states {state_trace(self)})", codes,
+                  STATE_NAME.get(self.records[-1][1]))
+
+    async def until_armed(self, since, limit, label):
+        """Run until the divergence guard is armed by the rules.
+
+        The sequencer arms PIPE_DEPTH cycles plus two MSE windows after its
+        last disarm, and nt_adapt arms on the second window end after its
+        own with an MSE at or below GUARD.MSE_LIMIT. Both are taken from
+        cycle since, and the later of the two is waited for.
+        """
+        start = self.cycle
+        while self.cycle - start < limit:
+            ends = [window for window in self.windows
+                    if window[0] > since + 32]
+            if len(ends) >= 2 and ends[-1][1] <= self.mse_limit:
+                return self.cycle
+            await self.step()
+        self.fail(f"{label}: two MSE windows at or below {self.mse_limit} "
+                  f"after cycle {since} within {limit} cycles (windows "
+                  f"{self.windows[-6:]})", "guard armed", "not armed")
+
+    async def force_steps(self, masks, label, limit=FORCE_LIMIT):
+        """Force step requests until a rollback command.
+
+        masks(bench) gives the (up, down) masks of a cycle, or None for no
+        forced request in it. Returns the cycle of the restore or fallback
+        pulse. The force of that cycle is dropped by the bank owners, and the
+        force is released before the next cycle.
+        """
+        from cocotb.handle import Force, Release
+        from cocotb.triggers import FallingEdge, ReadOnly
+        adapt = self.dut.u_adapt
+        handles = (adapt.step_valid, adapt.step_up, adapt.step_down)
+        start = self.cycle
+        seen = len(self.records)
+        rollback = None
+
+        async def driver():
+            while True:
+                await FallingEdge(self.dut.i_clk)
+                wanted = masks(self)
+                done = rollback is not None or self.cycle - start > limit
+                if done or wanted is None:
+                    for handle in handles:
+                        handle.value = Release()
+                    if done:
+                        return
+                    continue
+                values = (1,) + tuple(wanted)
+                for handle, value in zip(handles, values):
+                    handle.value = Force(value)
+                await ReadOnly()
+                for handle, value in zip(handles, values):
+                    if int(handle.value) != value:
+                        self.force_misses.append((self.cycle, value))
+
+        task = cocotb.start_soon(driver())
+        while self.cycle - start <= limit:
+            await self.step()
+            pulses = [record[0] for record in self.records[seen:]
+                      if record[2] & (RESTORE | FALLBACK)]
+            seen = len(self.records)
+            if pulses:
+                rollback = pulses[0]
+                break
+        await self.step()
+        await task
+        self.expect(not self.force_misses, f"{label}: forced step nets",
+                    "forced values seen", self.force_misses[:4])
+        self.expect(rollback is not None,
+                    f"{label}: rollback within {limit} forced cycles "
+                    f"(states {state_trace(self)})", "restore", "none")
+        return rollback
+
+    def check_restore(self, cycle, before, after, label):
+        """A restore from state before into state after, LIVE by the model."""
+        record, prior, next_record = (self.at(cycle), self.at(cycle - 1),
+                                      self.at(cycle + 1))
+        self.expect(record[2] == RESTORE, f"{label}: command in cycle {cycle}",
+                    "restore", record[2])
+        self.expect(prior[1] == STATE_CODE[before],
+                    f"{label}: state in cycle {cycle - 1}", before,
+                    STATE_NAME.get(prior[1]))
+        self.expect(record[1] == STATE_CODE[after],
+                    f"{label}: state in cycle {cycle}", after,
+                    STATE_NAME.get(record[1]))
+        committed, lastgood = bank_set(record[6]), bank_set(record[5])
+        wanted = restore_merge(committed, lastgood, 0, {"VGA": 1})
+        seen = bank_set(next_record[4])
+        self.expect(seen == wanted, f"{label}: LIVE after the restore in "
+                    f"cycle {cycle}", wanted, seen)
+        self.expect(next_record[5] == record[5],
+                    f"{label}: LASTGOOD after the restore", "unchanged",
+                    bank_set(next_record[5]))
+
+
+@cocotb.test()
+async def test_seq_stage_faults(dut):
+    """Divergence in STAGE0 and STAGE1 and signal loss in STAGE1."""
+    bench = StageBench(dut, "test_seq_stage_faults", SEED + 6,
+                       max_cycles=20000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT, adapt_win=STAGE_WIN,
+                              max_rollback=8)
+    await loose_lock(bench)
+    committed = CoefSet(level=START_LEVELS)
+    await bench.commit(committed)
+    await bench.run(2)
+    bench.expect(bank_set(bench.records[-1][6]) == committed,
+                 "committed bank net read as a set", committed,
+                 bank_set(bench.records[-1][6]))
+    await bring_up(bench, 6000, "start-up")
+
+    # a promotion, so that last-good differs from the committed set
+    await bench.until_pulse(PROMOTE, 6000, "promotion in TRACK")
+    await bench.run(2)
+    bench.expect(bench.records[-1][5] != bench.records[-1][6],
+                 "LASTGOOD after the promotion", "not the committed set",
+                 "the committed set")
+    before = await bench.seq_status()
+    counted_from = bench.cycle
+
+    # loss of signal in TRACK leads back through the stages
+    bench.fault = signal_loss
+    await bench.run(120)
+    bench.fault = None
+    track_restore = await bench.until_pulse(RESTORE | FALLBACK, 3000,
+                                            "restore after the loss")
+    await bench.run(1)
+    bench.check_restore(track_restore, "LOS", "VGA", "loss in TRACK")
+
+    # levels pushed together in STAGE0: restore into STAGE0
+    stage0 = await bench.until_state({STATE_CODE["STAGE0"]}, 3000,
+                                     "STAGE0 after the loss")
+    await bench.until_armed(stage0, 400, "STAGE0")
+    inner = (1 << (MASK_LEVEL + 1), 1 << (MASK_LEVEL + 2))
+    rollback = await bench.force_steps(lambda bench: inner,
+                                       "STAGE0 divergence")
+    bench.check_restore(rollback, "STAGE0", "STAGE0", "STAGE0 divergence")
+
+    # the same in STAGE1: restore into STAGE0
+    stage1 = await bench.until_state({STATE_CODE["STAGE1"]}, 3000,
+                                     "STAGE1 after the restore")
+    await bench.until_armed(rollback, 400, "STAGE1")
+    await bench.run(8)
+    bench.expect(bench.records[-1][1] == STATE_CODE["STAGE1"],
+                 f"state {bench.cycle - stage1} cycles into STAGE1", "STAGE1",
+                 STATE_NAME.get(bench.records[-1][1]))
+    rollback = await bench.force_steps(lambda bench: inner,
+                                       "STAGE1 divergence")
+    bench.check_restore(rollback, "STAGE1", "STAGE0", "STAGE1 divergence")
+
+    # loss of signal in STAGE1: LOS, then a restore into VGA
+    stage1 = await bench.until_state({STATE_CODE["STAGE1"]}, 3000,
+                                     "STAGE1 after the second restore")
+    await bench.run(16)
+    start = bench.cycle + 1
+    bench.fault = signal_loss
+    await bench.run(120)
+    bench.fault = None
+    los = [record for record in bench.records if record[0] >= start
+           and record[1] != STATE_CODE["STAGE1"]]
+    bench.expect(los and los[0][1] == STATE_CODE["LOS"] and los[0][2] == 0,
+                 f"first state after STAGE1 (entered at {stage1}) under the "
+                 f"loss from cycle {start}", "LOS with no command",
+                 los[0][1:3] if los else "STAGE1 throughout")
+    rollback = await bench.until_pulse(RESTORE | FALLBACK, 3000,
+                                       "restore after the loss in STAGE1")
+    await bench.run(1)
+    bench.check_restore(rollback, "LOS", "VGA", "loss in STAGE1")
+
+    # four restores and nothing else, then the lane back
+    after = await bench.seq_status()
+    restores = bench.pulses(RESTORE, since=track_restore)
+    bench.expect(len(restores) == 4, "restores from the loss in TRACK on",
+                 4, restores)
+    commands = [(cycle, STATE_NAME.get(bench.at(cycle - 1)[1]),
+                 STATE_NAME.get(bench.at(cycle)[1]))
+                for cycle in bench.pulses(RESTORE | FALLBACK,
+                                          since=counted_from)]
+    for name, wanted in (("ROLLBACKS", 4), ("FALLBACKS", 0), ("TIMEOUTS", 0)):
+        bench.expect(after[name] - before[name] == wanted,
+                     f"SEQ_STATUS.{name} over the four faults (rollback "
+                     f"commands as (cycle, from, to): {commands}, states "
+                     f"{state_trace(bench)})", wanted,
+                     after[name] - before[name])
+    dut._log.info(f"restores at {restores}, states {state_trace(bench)}")
+    await recover(bench, start, "after the loss in STAGE1")
+
+
+# =============================================================================
+# Level and clamp tests of the divergence guard, each alone
+# =============================================================================
+MASK_A = N_TAPS + 1
+A_MAX = 255
+LEVEL_MSE_WIN = 6           # 1,024-cycle MSE windows around the level test
+LEVEL_DECISION = 16         # cycles from the GUARD write to the restore
+
+
+@cocotb.test()
+async def test_seq_guard_tests(dut):
+    """A level spacing below GUARD.MIN_SPACING and a at its clamp in TRACK."""
+    bench = StageBench(dut, "test_seq_guard_tests", SEED + 7,
+                       max_cycles=24000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    await configure_sequencer(bench, SNAP_INTERVAL, SNAP_CLEAN, MSE_WIN,
+                              MSE_LIMIT, max_rollback=8)
+    await loose_lock(bench)
+    await bench.commit(CoefSet(level=START_LEVELS))
+    await bring_up(bench, 6000, "start-up")
+    await bench.run(256)
+
+    # level test between two window ends, so the MSE and clamp tests are idle
+    await bench.write(regs.addr("MON_CTRL"), LEVEL_MSE_WIN | 4 << 8)
+    mark = bench.cycle
+    while not [end for end, _ in bench.windows if end > mark]:
+        await bench.step()
+    await bench.run(64)
+    live = bank_set(bench.records[-1][4])
+    spacing = min(high - low for low, high in zip(live.level, live.level[1:]))
+    before = await bench.seq_status()
+    write = await bench.write(regs.addr("GUARD"),
+                              guard_word(regs, MSE_LIMIT, spacing + 8))
+    rollback = await bench.until_pulse(RESTORE | FALLBACK, LEVEL_DECISION,
+                                       "level test")
+    await bench.run(1)
+    ends = [end for end, _ in bench.windows
+            if write.access_cycle <= end <= rollback]
+    bench.expect(not ends, f"MSE window ends from the GUARD write in cycle "
+                 f"{write.access_cycle} to the restore in cycle {rollback}",
+                 "none", ends)
+    bench.check_restore(rollback, "TRACK", "STAGE0", "level test")
+    level_delay = rollback - write.access_cycle
+    await bench.write(regs.addr("GUARD"), guard_word(regs, MSE_LIMIT))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    after = await bench.seq_status()
+    bench.expect(after["ROLLBACKS"] - before["ROLLBACKS"] == 1,
+                 "SEQ_STATUS.ROLLBACKS over the level test", 1,
+                 after["ROLLBACKS"] - before["ROLLBACKS"])
+    await recover(bench, rollback, "after the level test")
+
+    # clamp test: every window MSE above half the limit and none above it
+    await bench.run(8 * 64)
+    values = [value for _, value in bench.windows[-8:]]
+    limit = 2 * min(values) - 1
+    bench.expect(min(values) > 0 and max(values) <= limit,
+                 f"window MSE in TRACK {values} inside (limit / 2, limit] "
+                 f"for a limit", f"largest at most {limit}", max(values))
+    await bench.write(regs.addr("GUARD"), guard_word(regs, limit))
+    control = bench.cycle
+    await bench.run(6 * 64)
+    bench.expect(not bench.pulses(RESTORE | FALLBACK, since=control),
+                 f"rollback with GUARD.MSE_LIMIT {limit} and a unforced",
+                 "none", bench.pulses(RESTORE | FALLBACK, since=control))
+    before = await bench.seq_status()
+
+    def raise_a(bench):
+        if bank_set(bench.records[-1][4]).a < A_MAX:
+            return 1 << MASK_A, 0
+        return None
+
+    rollback = await bench.force_steps(raise_a, "clamp test", limit=1500)
+    ends = [(end, value) for end, value in bench.windows
+            if control <= end <= rollback]
+    bench.expect(all(value <= limit for _, value in ends),
+                 f"window MSE from cycle {control} to the restore",
+                 f"at most {limit}", ends)
+    flagged = [end for end, value in ends if value > limit // 2
+               and bank_set(bench.at(end - 1)[4]).a == A_MAX]
+    bench.expect(flagged and rollback == flagged[0] + 2,
+                 f"restore after the first window end above {limit // 2} "
+                 f"with a at {A_MAX} in the cycle before (window ends "
+                 f"{flagged[:3]})", "two cycles after it", rollback)
+    bench.check_restore(rollback, "TRACK", "STAGE0", "clamp test")
+    await bench.write(regs.addr("GUARD"), guard_word(regs, MSE_LIMIT))
+    after = await bench.seq_status()
+    bench.expect(after["ROLLBACKS"] - before["ROLLBACKS"] == 1,
+                 "SEQ_STATUS.ROLLBACKS over the clamp test", 1,
+                 after["ROLLBACKS"] - before["ROLLBACKS"])
+    dut._log.info(f"level test: spacing {spacing}, restore {level_delay} "
+                  f"cycles after the GUARD write; clamp test: limit {limit}, "
+                  f"windows {values}, restore in cycle {rollback}")
+    await recover(bench, rollback, "after the clamp test")
