@@ -208,7 +208,7 @@ The results are listed below (``make pnr-report UNIT=<unit>``, with
    ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
    Unit        Word  Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
    ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full  2ecf214  1,651        0    +1,643.6  +88.1    +1,708.3  +37.5    1,706   217
+   nt_seq      full  286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
    nt_dec      full  2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
    nt_cdr      full  f2b5460  7,350        0    +1,292.8  +84.2    +1,889.8  +35.5    7,604   895
    nt_mon      32    2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
@@ -216,10 +216,11 @@ The results are listed below (``make pnr-report UNIT=<unit>``, with
    nt_lbdfe    32    21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
    ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-Every unit in the table meets the targets. The RTL of every unit is the same
-in the commits from 2ecf214 on, which differ only in layout settings and
-documents. ``nt_tx`` and ``nt_lbdfe`` were laid out from an earlier revision
-with the same RTL of both units, before the corner report joined the flow, so
+Every unit in the table meets the targets. The RTL of ``nt_dec``, ``nt_mon``,
+``nt_tx`` and ``nt_lbdfe`` is the same in 286d2a3 as in the commits they were
+laid out from. ``nt_cdr`` was laid out before its lock detector gained the eye
+qualifier (``nt_cdr_eye``), so its figures are of the earlier RTL. ``nt_tx``
+and ``nt_lbdfe`` were laid out before the corner report joined the flow, so
 ``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
 ``run`` target. The worst setup path of ``nt_mon``
 runs from the ``i_pattern`` input to the ``o_lol`` output with no flop in the
@@ -231,7 +232,8 @@ iteration at 11.4 GB, when the machine ran out of memory, because the die that
 the ports need is about four times the area of a 45 % die. After global
 routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's own
 report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was still
-being routed when these figures were taken. After clock tree synthesis it had
+being routed when these figures were taken, from the RTL of 2ecf214, before its
+tracking gear. After clock tree synthesis it had
 +1,037.9 ps setup and +14.5 ps hold slack, with 37,100 cells (5,017 um2).
 
 The run time and the peak memory of each layout are listed below, for
@@ -242,7 +244,7 @@ planning further runs.
    ==========  =======  ==========  ===========
    Unit        Threads  Run time    Peak memory
    ==========  =======  ==========  ===========
-   nt_seq      4        6 min       1.8 GB
+   nt_seq      2        7 min       1.8 GB
    nt_dec      2        24 min      2.2 GB
    nt_cdr      2        40 min      3.4 GB
    nt_mon      4, 2     105 min     9.1 GB
