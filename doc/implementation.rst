@@ -222,19 +222,19 @@ laid out from. ``nt_cdr`` was laid out before its lock detector gained the eye
 qualifier (``nt_cdr_eye``), so its figures are of the earlier RTL. ``nt_tx``
 and ``nt_lbdfe`` were laid out before the corner report joined the flow, so
 ``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
-``run`` target. The worst setup path of ``nt_mon``
-runs from the ``i_pattern`` input to the ``o_lol`` output with no flop in the
-unit, so both port delays apply to it.
+``run`` target. The worst setup path of ``nt_mon`` runs from the ``i_pattern``
+input to the ``o_lol`` output with no flop in the unit, so both port delays
+apply to it.
 
-``nt_regs`` has not been routed. At 45 % its pin placement stopped with the
-error above, and at 10 % its detailed router was stopped in the first
-iteration at 11.4 GB, when the machine ran out of memory, because the die that
-the ports need is about four times the area of a 45 % die. After global
-routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's own
-report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was still
-being routed when these figures were taken, from the RTL of 2ecf214, before its
-tracking gear. After clock tree synthesis it had
-+1,037.9 ps setup and +14.5 ps hold slack, with 37,100 cells (5,017 um2).
+``nt_regs`` has not been routed (RTL of 2ecf214). At 45 % its pin placement
+stopped with the error above, and at 10 % its detailed router was stopped in
+the first iteration at 11.4 GB, when the machine ran out of memory, because
+the die that the ports need is about four times the area of a 45 % die. After
+global routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's
+own report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was
+still being routed when these figures were taken, from the RTL of 2ecf214,
+before its tracking gear. After clock tree synthesis it had +1,037.9 ps setup
+and +14.5 ps hold slack, with 37,100 cells (5,017 um2).
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -244,7 +244,7 @@ planning further runs.
    ==========  =======  ==========  ===========
    Unit        Threads  Run time    Peak memory
    ==========  =======  ==========  ===========
-   nt_seq      2        7 min       1.8 GB
+   nt_seq      2        6 min       1.3 GB
    nt_dec      2        24 min      2.2 GB
    nt_cdr      2        40 min      3.4 GB
    nt_mon      4, 2     105 min     9.1 GB
