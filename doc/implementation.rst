@@ -233,8 +233,8 @@ the die that the ports need is about four times the area of a 45 % die. After
 global routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's
 own report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was
 still being routed when these figures were taken, from the RTL of 2ecf214,
-before its tracking gear. After clock tree synthesis it had +1,037.9 ps setup
-and +14.5 ps hold slack, with 37,100 cells (5,017 um2).
+before its tracking gear. After global routing it had +926.5 ps setup and
++20.0 ps hold slack in the flow's own report, with 37,100 cells (5,017 um2).
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
