@@ -225,7 +225,7 @@ cdr-sweep:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py cdrsweep -j $(JOBS)
 	@for sign in plus minus; do \
 	  $(PYTHON) -c "import json, sys; print('cdr-sweep: largest offset held, ' + sys.argv[2] + ': %+d ppm' % json.load(open(sys.argv[1]))['largest_offset_ppm'])" \
-	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/cdr_sweep_$$sign.json $$sign || exit 1; \
+	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/all/cdr_sweep_$$sign.json $$sign || exit 1; \
 	done
 
 # Twenty fault injections, four runs side by side (also in CI)

@@ -81,6 +81,8 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/sweep",
         "build": "top",
+        # The figure case reads the outcome of the point cases before it
+        "whole_module": True,
     },
     # Reduced word that the synthesized netlist is checked at, outside CI
     "top32": {
@@ -216,7 +218,7 @@ def test_cases(name, module):
 def run_case(name, module, case, seed, coverage=False):
     config = CONFIGS[name]
     build_dir = build_dir_of(name, coverage)
-    test_dir = build_dir / "run" / module / case
+    test_dir = build_dir / "run" / module / (case or "all")
     shutil.rmtree(test_dir, ignore_errors=True)
     test_dir.mkdir(parents=True)
     results = test_dir / "results.xml"
@@ -252,7 +254,7 @@ def run_case(name, module, case, seed, coverage=False):
             pass
         finally:
             sys.stdout, sys.stderr = stdout, stderr
-    return parse_results(f"{module}::{case}", module, results)
+    return parse_results(f"{module}::{case or '*'}", module, results)
 
 
 def parse_results(label, module, results):
@@ -315,7 +317,10 @@ def main():
             if not cases:
                 print(f"run.py: no test cases found in {module}")
                 return 1
-            work += [(name, module, case) for case in cases]
+            if CONFIGS[name].get("whole_module"):
+                work.append((name, module, None))
+            else:
+                work += [(name, module, case) for case in cases]
 
     # Configurations build side by side, each with its share of the jobs
     if builds and not args.no_build:

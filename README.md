@@ -114,7 +114,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.191x | `test_ser::test_ser_mlse` |
 | SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.052x (242 against 230 errors) | `test_ser_closed::test_ser_closed_dfe` |
 | SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.043x (216 against 207) | `test_ser_closed::test_ser_closed_mlse` |
-| Largest frequency offset that locks | 200 ppm | CDR_SWEEP_PLACEHOLDER | `make cdr-sweep` |
+| Largest frequency offset that locks | 200 ppm | +90 and -95 ppm | `make cdr-sweep` |
 | Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,651; +50 ppm 4,114 / 10,260 / 8,212; -50 ppm 3,602 / 4,116 / 7,699; +90 ppm 3,602 / 8,212 / 7,699; -90 ppm 3,090 / 15,380 / 7,188; +/-200 ppm no lock | `test_cold_start` |
 | Cold start, host SER after link-up | within 1.2x of the model | 0 ppm 1.005x, +50 1.051x, -50 1.063x, +90 0.976x, -90 1.128x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
