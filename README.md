@@ -101,7 +101,10 @@ changes.
 
 ## Measured results
 
-RELEASE_PLACEHOLDER
+Release 1.0 is not declared. The lane has every feature of the requirements,
+and no test shows data corruption or a hang, but `make pnr` has not passed on
+every unit and the 200 ppm cold start conflicts with the one-step limit of
+the PI code (see the known issues). A release must have neither open.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -165,13 +168,21 @@ symbols, as that document explains.
 | `nt_top` | 32 symbols, flattened | 570,817 | 78,218 | +349.1 ps |
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
-corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`).
+corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). The word
+column gives the size each unit was laid out at, and the Implementation
+document gives the revision of each run.
 
 | Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
 |---|---|---|---|---|---|---|---|---|
-| `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622 ps | +10.7 ps | 27,869 |
-| `nt_dec` | full | 6,380 | 0 | +1,708 ps | +81.7 ps | +2,054 ps | +35.0 ps | 6,100 |
-| `nt_tx` | 32 | 13,252 | 0 | +1,651 ps | +74.0 ps | +1,711 ps | +30.5 ps | 13,873 |
+| `nt_seq` | full | 1,858 | 0 | +1,645.8 ps | +85.8 ps | +1,708.9 ps | +36.0 ps | 1,913 |
+| `nt_dec` | full | 6,377 | 0 | +1,626.0 ps | +77.1 ps | +2,000.2 ps | +32.4 ps | 6,098 |
+| `nt_cdr` | full, before the eye flag | 7,350 | 0 | +1,292.8 ps | +84.2 ps | +1,889.8 ps | +35.5 ps | 7,604 |
+| `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
+| `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
+| `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
+
+`nt_regs`, `nt_adapt`, `nt_rxfe`, `nt_mlse` and `nt_ffe` have no finished
+layout (see the known issues).
 
 The synthesized 32-symbol top level passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
@@ -189,9 +200,9 @@ full-size top.
 ## Known issues
 
 The list below holds every failing test, missed target, cover point not hit
-and feature not complete, one line each with its reason. Tests named here in
-the form `module::test` and cover points in the form cover:NAME run in CI and
-do not fail it.
+and feature not complete, one line each with its reason. Tests named at the
+head of an item in the form `module::test` run in CI and do not fail it, and
+cover points in the form cover:NAME are reported as known.
 
 Failing tests:
 
@@ -201,76 +212,76 @@ Failing tests:
   limit of the PI code caps tracking at 97.7 ppm, below the 200 ppm of the
   cold-start requirement. The two requirements conflict, and the one-step
   limit is kept until the customer rules. The integrator reaches its
-  +/-200 ppm values (`test_cdr::test_integrator_200ppm`).
-- `test_cold_start::test_cold_start_0ppm`, `test_cold_start::test_cold_start_plus_50ppm`,
-  `test_cold_start::test_cold_start_minus_50ppm`, `test_cold_start::test_cold_start_plus_90ppm`
-  and `test_cold_start::test_cold_start_minus_90ppm`: lock, MSE settling and
-  link-up are inside 20,000 cycles with no rollback, slip or checker loss of
-  lock, but the host SER after link-up is 1.34 to 1.46 times the
-  double-precision model on the same samples, against 1.2. With the normal
-  profile the same starts measured 1.11 and 1.20, so the fast profile's
-  adaptation noise is the likely cause.
-- `test_ser_closed::test_ser_closed_dfe` (1.588x) and
-  `test_ser_closed::test_ser_closed_mlse` (1.274x): the first use case with its
-  loops closed misses 1.2x. A model check at the lane's own phase and VGA code
-  gives 1.24x for the adapted set alone, and one PI step or one VGA code off
-  the optimum gives 1.5x to 3.6x.
-- `test_tracking::test_tracking_plus_90ppm`: with the main-cursor tap released
-  (`ADAPT_CTRL.MAIN_EN`) no coefficient holds the gain, so c(m), the peak tap
-  and the levels shrink together by about 8 % in 100,000 cycles and leave the
-  test plan's tap bound. The phase stays within 3.8 steps and no symbol error
-  occurs.
-- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`
-  (the latter passes or fails with the cycle alignment): the MSE is at 0.69 of the margin, but
-  the check of h1 against the MMSE first post-cursor fails (30 against
-  19.5 +/- 2.8) because c(m+1) and h1 trade the first post-cursor at almost
-  no MSE cost on the test channel (0.045 dB), so the split has no unique
-  solution.
-- `test_seq::test_seq_streak_fallback`: on the merged design four restores
-  occur without the expected fallback. It passed before the reset preset,
-  whose loopback-set commit moves the run by about 60 cycles in a bench whose
-  ADC phase ignores the PI code. Not yet analysed.
-
-Cover points not hit (`make coverage`):
-
-- `cover:c_trans_stage0_div`, `cover:c_trans_stage1_div` and
-  `cover:c_trans_stage1_los`: no top-level test yet drives a divergence inside
-  the staged adaptation or a loss of signal in its second stage. The sequencer progress proof and its random simulation
-  (`seqprog`) drive these transitions at the unit.
+  +/-200 ppm values (the unit test test_integrator_200ppm passes).
+- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`:
+  the MSE is within the margin, but the check of h1 against the MMSE first
+  post-cursor fails (30 against 19.5 +/- 2.8 at m = 3) because c(m+1) and h1
+  trade the first post-cursor at almost no MSE cost on the test channel
+  (0.045 dB), so the split has no unique solution. Holding c(m+1) would not
+  give the MMSE split either, and on the long-reach preset c(m+1) is the peak
+  tap.
+- `test_bringup_loss::test_bringup_loss_20db_plus_90ppm`,
+  `test_bringup_loss::test_bringup_loss_15db_plus_90ppm` and
+  `test_bringup_loss::test_bringup_loss_15db_minus_90ppm`: from the reset set
+  (the 25 dB class preset) frequency acquisition does not pull in on these
+  channels, so the lane retries and never reports link-up (no hang, no wrong
+  data). A slip threshold of 2 or 3 did not help.
+- `test_bringup_loss::test_bringup_loss_15db_0ppm`: link-up at 23,572 cycles
+  with no error, but the MSE settles at 22,548 cycles, past the 20,000 of the
+  cold-start requirement.
+- `test_bringup_own::test_bringup_own_20db_0ppm` and
+  `test_bringup_own::test_bringup_own_20db_plus_90ppm`: with the channel's own
+  set committed, lock comes at 24,338 and 32,530 cycles, past 20,000. The
+  first passed with the eye flag alone and fails since the tracking gear and
+  the longer fast-profile slice window joined it; not analysed.
+- `test_bringup_own::test_bringup_own_20db_minus_90ppm`,
+  `test_bringup_own::test_bringup_own_15db_0ppm`,
+  `test_bringup_own::test_bringup_own_15db_plus_90ppm` and
+  `test_bringup_own::test_bringup_own_15db_minus_90ppm`: with the channel's own
+  set committed, as the Bring-up section of the specification tells the host,
+  lock is not held and the lane never reports link-up (no hang, no wrong
+  data).
 
 Missed targets and open items:
 
-- Release 1.0 is not declared, for the items of this list.
-- On channels of 15 and 20 dB loss the reset preset does not come up at every
-  offset (+90 ppm at 20 dB, both +/-90 ppm at 15 dB), and on a 15 dB channel
-  the sequencer reached tracking with mostly wrong host data, because the MSE
-  gate cannot see cycle slips. The lock detector cannot tell a closed eye from
-  a locked loop.
-- The fault campaign writes `CDR_LOCK1.WIN` 2: with the reset window and the
-  fast profile, lock at 0 ppm was not reported within 12,000 cycles in the
-  campaign's start although the loop had settled. The campaign commits the
-  accuracy set rather than relying on the reset preset, and its forced tap
-  divergence reaches only the top-level live-bank net, so the guard's level
-  and clamp checks are not exercised by it.
+- Release 1.0 is not declared, because `make pnr` has not passed on every
+  unit (below) and the 200 ppm cold start waits for the customer's ruling.
+- Layout: `nt_regs` missed after two attempts. With 5,401 ports it needs a
+  die far larger than its logic at 45 % utilization, the first run stopped in
+  pin placement and the second (10 %) was stopped in detailed routing at
+  11.4 GB. Best figures after global routing: +873.4 ps setup, +43.3 ps hold.
+  Pins on two layers each way would allow a smaller die.
+- Layout: `nt_adapt` at 32 symbols was stopped in detailed routing on the
+  revision before the tracking gear. After global routing: +926.5 ps setup,
+  +20.0 ps hold, 37,100 cells.
+- Layout: `nt_rxfe`, `nt_mlse` and `nt_ffe` were not laid out. At their
+  smallest layout words (32, 16 and 16 symbols) they have about 73,800, 89,700
+  and 111,300 cells, which would need about 20 to 37 GB in detailed routing on
+  this 24 GB machine. Smaller forms that keep every stage (nt_mlse at 4
+  symbols, about 24,500 cells; nt_rxfe at 16 slices) or a parameter for the
+  nt_ffe phase group are the next step.
+- `nt_cdr` was laid out before its eye flag joined it.
+- `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
+  flop (+745.6 ps at 32 symbols after layout with both port delays).
+- Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
+  also needed an open eye.
+- The specification gives no bound for the fall of `o_link_up` after a slip in
+  tracking. The test plan uses 2,082 cycles, and the lane takes 62 to 63.
+- The eye threshold of the lock detector is an absolute 40 LSB, set for the
+  levels of the reset set, so a committed set with very different level
+  spacing changes how strict the eye test is.
+- A forced tap that stays diverged past its first restore recovers only
+  through the adaptation timeout, 23,324 cycles in the campaign, against the
+  30,000-cycle bound.
+- Slice writes under traffic are not compared with the model, because the
+  specification gives no cycle in which a SLICE write reaches the samples.
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
-- Full-size synthesis of `nt_mlse` and `nt_ffe` (about 960,000 and 1,100,000
-  cells) did not fit beside a layout in this machine's 24 GB; both were
-  synthesized at 32 symbols. `nt_rxfe` has +369.5 ps before placement on its
-  slice gain update path, the least margin of the design and the first
-  candidate for a pipeline stage.
-- Layout was run on `nt_lbdfe` (32 symbols), `nt_dec` and `nt_tx` (32
-  symbols), which meet every target. A run of `nt_ffe` at 16 symbols was
-  stopped in placement unfinished, and the other seven units have not been
-  laid out.
-- The gate-level checks ran on a netlist of an earlier revision.
+SYNTH_ISSUES_PLACEHOLDER
 - The full-size top simulates at 170 to 830 cycles per second per test case,
   so closed-loop runs take minutes. About half of each cycle is the Python
   model and scoreboard.
-- `nt_mon_chk` now reports a loss of lock in the cycle of the word that causes
-  it, which adds a path from the host word to the `INT_STATUS` flop that has
-  not been timed at full size.
 - Two meetings of the specification (a promote and a capture in one cycle,
   a fallback with a capture or promote) arise only when commands are forced
   from outside, because the sequencer issues one command per cycle; they are
