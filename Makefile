@@ -195,7 +195,7 @@ netlist-x: netlist
 # -----------------------------------------------------------------------------
 # Units past about 40,000 cells at full size are laid out at the word size
 # after the colon
-PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe nt_dec nt_cdr nt_mon:32 nt_tx:32 \
+PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:32 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
              nt_lbdfe:32 nt_mlse:16 nt_ffe:16
 PNR_SIZE  ?=
 PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
@@ -262,7 +262,7 @@ cdr-sweep:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py cdrsweep -j $(JOBS)
 	@for sign in plus minus; do \
 	  $(PYTHON) -c "import json, sys; print('cdr-sweep: largest offset held, ' + sys.argv[2] + ': %+d ppm' % json.load(open(sys.argv[1]))['largest_offset_ppm'])" \
-	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/cdr_sweep_$$sign.json $$sign || exit 1; \
+	    $(BUILD)/sim/top/run/test_cdr_sweep_$$sign/all/cdr_sweep_$$sign.json $$sign || exit 1; \
 	done
 
 # Twenty fault injections, four runs side by side (also in CI)

@@ -39,6 +39,7 @@
 #define NT_CHK_ERR_BITS         0x090u
 #define NT_CHK_ERR_WORDS        0x094u
 #define NT_CHK_CTRL             0x098u
+#define NT_CDR_EYE              0x0A4u
 
 #define NT_BANK_SHADOW          0x100u
 #define NT_BANK_LIVE            0x180u
@@ -159,6 +160,12 @@
 #define NT_PROF_ADAPT_DEAD_ZONE_MASK  0x0000FF00u
 #define NT_PROF_ADAPT_SLICE_WIN_SHIFT 16
 #define NT_PROF_ADAPT_SLICE_WIN_MASK  0x000F0000u
+#define NT_PROF_ADAPT_TRK_WIN_SHIFT   20
+#define NT_PROF_ADAPT_TRK_WIN_MASK    0x00700000u
+#define NT_PROF_ADAPT_TRK_DZ_SHIFT    24
+#define NT_PROF_ADAPT_TRK_DZ_MASK     0x07000000u
+#define NT_PROF_ADAPT_TRK_SLICE_SHIFT 28
+#define NT_PROF_ADAPT_TRK_SLICE_MASK  0x70000000u
 #define NT_PROF_TIMEOUT_SD_SHIFT      0
 #define NT_PROF_TIMEOUT_SD_MASK       0x000000FFu
 #define NT_PROF_TIMEOUT_VGA_SHIFT     8
@@ -215,6 +222,12 @@
 #define NT_CHK_STATUS_LOCK_MASK       0x00000001u
 #define NT_CHK_CTRL_LIMIT_SHIFT       0
 #define NT_CHK_CTRL_LIMIT_MASK        0x0000000Fu
+#define NT_CDR_EYE_THR_SHIFT          0
+#define NT_CDR_EYE_THR_MASK           0x000000FFu
+#define NT_CDR_EYE_LOCK_SHIFT         8
+#define NT_CDR_EYE_LOCK_MASK          0x0000FF00u
+#define NT_CDR_EYE_UNLOCK_SHIFT       16
+#define NT_CDR_EYE_UNLOCK_MASK        0x00FF0000u
 
 #define NT_BANK_TAP_MASK              0x000003FFu
 #define NT_BANK_A_MASK                0x000000FFu

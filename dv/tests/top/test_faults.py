@@ -5,6 +5,7 @@
 import cocotb
 
 from nt_ref import RESET_SET
+from nt_regmap import PROFILE_RESET
 from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, COLD_START_LIMIT, LATE_WAIT,
                          RECOVERY_BOUND, STATE_NAME, AdaptBench, amplitude_drop,
                          await_recovery, bring_up, configure_sequencer,
@@ -180,7 +181,13 @@ async def test_fault_before_capture(dut):
     bench = SequencerBench(dut, "test_fault_before_capture", SEED,
                            max_cycles=150000)
     regs = bench.regs
-    await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=snap_registers(regs))
+    # the tracking gear off, so that the live set keeps moving between
+    # captures and a wrong promotion shows in LASTGOOD
+    adapt = PROFILE_RESET[1]["PROF_ADAPT"]
+    for field in ("TRK_WIN", "TRK_DZ", "TRK_SLICE"):
+        adapt = regs.put("PROF_ADAPT", field, 0, adapt)
+    extra = snap_registers(regs) + [(regs.addr("PROF_ADAPT", 1), adapt)]
+    await sequencer_start(bench, CAMPAIGN_MSE_LIMIT, extra=extra)
     interval, clean = snap_timing()
     start = await wait_link(bench, COLD_START_LIMIT, "cold start")
     promoted = await first_promotion(bench, start, interval, clean)
@@ -249,7 +256,7 @@ async def test_fault_before_capture(dut):
 # =============================================================================
 @cocotb.test()
 async def test_fault_campaign(dut):
-    """Signal loss, a stuck slice and a forced divergence, in random order."""
+    """Signal loss, a stuck slice and an amplitude drop, in random order."""
     bench = AdaptBench(dut, "test_fault_campaign", SEED + 1,
                        max_cycles=40000)
     await bench.start()
@@ -260,7 +267,7 @@ async def test_fault_campaign(dut):
     await bring_up(bench, 5000, "start-up")
     await bench.run(600)
 
-    kinds = ["signal loss", "stuck slice", "forced divergence"]
+    kinds = ["signal loss", "stuck slice", "amplitude drop"]
     order = [kinds[index] for index in bench.rng.permutation(len(kinds))]
     results = []
     for number, kind in enumerate(order[:CAMPAIGN]):
