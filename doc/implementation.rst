@@ -86,13 +86,13 @@ in one run. The results are listed below.
    ==========  ==================  ===========  =========  =============  =======
    Unit        Run                 Cells        Area um2   Worst slack    Memory
    ==========  ==================  ===========  =========  =============  =======
-   nt_regs     full                10,172       1,361      +1,980.6 ps    0.2 GB
-   nt_seq      full                1,236        172        +1,824.1 ps    0.2 GB
-   nt_adapt    full                62,633       9,060      +1,295.4 ps    0.4 GB
+   nt_regs     full                10,246       1,381      +1,980.6 ps    0.2 GB
+   nt_seq      full                1,392        194        +1,872.6 ps    0.2 GB
+   nt_adapt    full                63,311       9,108      +1,123.1 ps    0.4 GB
    nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
    nt_dec      full                3,781        502        +2,104.4 ps    0.2 GB
-   nt_cdr      full                4,972        653        +1,347.9 ps    0.2 GB
+   nt_cdr      full                6,549        851        +1,355.4 ps    0.2 GB
    nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
    nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
    nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
@@ -103,7 +103,9 @@ in one run. The results are listed below.
    ==========  ==================  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The worst path of ``nt_mlse`` runs from the coefficient input
+that of OpenSTA. The two top-level rows and the loss-of-lock figures below were
+made before the last changes to ``nt_adapt``, ``nt_cdr``, ``nt_regs`` and
+``nt_seq``, whose own rows are from the current source. The worst path of ``nt_mlse`` runs from the coefficient input
 through the arithmetic of the expected levels to a flop. The worst path of
 ``nt_ffe`` starts at a register whose fanout ABC buffers as a chain of twelve
 buffers, which placement replaces with a tree.
@@ -353,5 +355,6 @@ From X, every control output was known after the first reset edge and stayed
 known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
 was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
 The gate-level simulation runs at about 0.3 cycles per second. The netlist
-was synthesized from the current source, with the status outputs held low
-from the first reset cycle.
+was synthesized with the status outputs held low from the first reset cycle,
+but before the last changes to ``nt_adapt``, ``nt_cdr``, ``nt_regs`` and
+``nt_seq``.
