@@ -140,12 +140,12 @@ The results are listed below.
 
 .. table:: Checker loss of lock to ``INT_STATUS`` at full size
 
-   ==========================================================  =============
-   Path                                                        Slack
-   ==========================================================  =============
-   host word flop in ``nt_dec`` to the ``CHK_LOL`` status flop +2,012.9 ps
-   pattern select flop in ``nt_regs`` to the same flop         +1,682.5 ps
-   ==========================================================  =============
+   ============================================================  =============
+   Path                                                          Slack
+   ============================================================  =============
+   host word flop in ``nt_dec`` to the ``CHK_LOL`` status flop   +2,012.9 ps
+   pattern select flop in ``nt_regs`` to the same flop           +1,682.5 ps
+   ============================================================  =============
 
 The slower path runs from the pattern select through the expected word, the
 comparison with the host word, the reduction of the 320 mismatch bits and the
