@@ -148,24 +148,33 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 
 Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
 and OpenSTA at 3011.8 ps before placement (`make synth`, method and
-constraints in the Implementation document). `nt_mlse` and `nt_ffe` did not
-fit at full size beside a layout on this 24 GB machine and were run at 32
-symbols, as that document explains.
+constraints in the Implementation document). Every unit was synthesized at
+full size. `nt_mlse` was split into its ten modules, each elaborated with the
+whole unit and timed together, because its branch-metric module alone peaks
+at 5.2 GB beside a layout on this 24 GB machine. The full-size linked top
+level (`make synth-link`) times every path between units from the unit
+netlists, except the paths into and out of `nt_rxfe`, whose run on this
+revision did not finish in time.
 
-| Unit | Word | Cells | Area (um2) | Worst setup slack |
+| Unit | Run | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|
-| `nt_regs` | full | 10,224 | 1,365 | +1,980.6 ps |
-| `nt_seq` | full | 1,236 | 172 | +1,824.1 ps |
-| `nt_adapt` | full | 62,633 | 9,060 | +1,295.4 ps |
+| `nt_regs` | full | 10,246 | 1,381 | +1,980.6 ps |
+| `nt_seq` | full | 1,392 | 194 | +1,872.6 ps |
+| `nt_adapt` | full | 63,311 | 9,108 | +1,123.1 ps |
 | `nt_tx` | full | 50,591 | 5,760 | +727.7 ps |
 | `nt_rxfe` | full | 183,805 | 24,416 | +369.5 ps |
 | `nt_dec` | full | 3,781 | 502 | +2,104.4 ps |
-| `nt_cdr` | full | 4,972 | 653 | +1,347.9 ps |
+| `nt_cdr` | full | 6,549 | 851 | +1,355.4 ps |
 | `nt_mon` | full | 67,149 | 9,487 | +1,140.9 ps |
 | `nt_lbdfe` | full | 102,455 | 15,236 | +994.5 ps |
-| `nt_mlse` | 32 symbols | 191,777 | 26,594 | +1,289.0 ps |
-| `nt_ffe` | 32 symbols | 220,547 | 29,569 | +1,720.3 ps |
-| `nt_top` | 32 symbols, flattened | 570,817 | 78,218 | +349.1 ps |
+| `nt_mlse` | full, split into its 10 modules | 1,027,742 | 141,225 | +1,350.1 ps |
+| `nt_ffe` | full | 1,084,470 | 143,041 | +1,625.2 ps |
+| `nt_top` | own logic | 22 | 1 | no path |
+| `nt_top` | full, linked, without `nt_rxfe` | 2,415,223 | 326,500 | +727.7 ps |
+| `nt_top` | 32 symbols, flattened | 571,487 | 78,286 | +336.9 ps |
+
+The path from a host word through the PRBS checker's loss of lock to
+`INT_STATUS` has +2,012.9 ps at full size.
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
 corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). The word
@@ -187,8 +196,8 @@ layout (see the known issues).
 The synthesized 32-symbol top level passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
 netlist-test`) and, started from X, leaves reset with every control output
-known (`make netlist-x`). Both ran on a netlist of an earlier revision, before
-the reset preset and the last `nt_seq` and `nt_adapt` changes.
+known (`make netlist-x`). Both ran on the revision before the eye flag of the
+lock detector and the tracking gear (see the known issues).
 
 `bash .ci/run` on a clean clone of main on this 8-core machine took 823 s.
 Lint (47 s), elab (239 s), the tests with the coverage report (807 s),
@@ -278,7 +287,19 @@ Missed targets and open items:
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
-SYNTH_ISSUES_PLACEHOLDER
+- The gate-level checks (`make netlist-test`, `make netlist-x`) passed on the
+  revision before the eye flag of the lock detector, the tracking gear and the
+  reset gating of the status outputs, and were not run on the final one,
+  because a 32-symbol synthesis takes 40 to 70 minutes on this machine.
+- The full-size linked top level leaves out `nt_rxfe`, and the linked run and
+  the loss-of-lock path figure came from the revision before the eye flag and
+  the tracking gear. Paths into and out of `nt_rxfe` are timed in the
+  flattened 32-symbol top level only.
+- `nt_rxfe` has +369.5 ps before placement on its slice gain path, the least
+  margin of the design, just above the 300 ps at which a unit is pipelined.
+- `nt_mlse` is synthesized split, so logic is not optimized across its module
+  boundaries. ABC buffers large fanouts as chains (twelve buffers on the
+  worst `nt_ffe` path), which placement must rebuild as trees.
 - The full-size top simulates at 170 to 830 cycles per second per test case,
   so closed-loop runs take minutes. About half of each cycle is the Python
   model and scoreboard.
