@@ -15,9 +15,10 @@ The lane is implemented in the ASAP7 PDK at 332.03 MHz (3011.8 ps), its only
 clock. Every unit is synthesized and timed on its own at full size, and the
 full-size top level is timed by linking the unit netlists with the netlist of
 its own logic. A flattened top level at a reduced word of 32 symbols is
-synthesized for the netlist checks. Every unit is laid out on its own
+synthesized for the netlist checks. Each unit is to be laid out on its own
 with the stock OpenROAD flow, at full size where it has fewer than about
-40,000 cells and at a reduced word otherwise.
+40,000 cells and at a reduced word otherwise. Section Layout lists the units
+laid out so far and those that are not.
 
 The clock is never relaxed. A path that fails is fixed in the RTL, and the
 only timing exceptions are those listed in the constraint files, each with its
