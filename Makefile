@@ -198,6 +198,8 @@ netlist-x: netlist
 PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:32 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
              nt_lbdfe:32 nt_mlse:16 nt_ffe:16
 PNR_SIZE  ?=
+# Further top parameters of a reduced form, for example BLK 4 of nt_mlse
+PNR_PARAMS ?=
 PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
 
 .PHONY: pnr-report
@@ -218,7 +220,7 @@ else
 pnr:
 	@mkdir -p $(BUILD)/pnr
 	cd $(BUILD)/pnr && make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(if $(PNR_SIZE),N_SYM $(PNR_SIZE))" \
+	  NT_ROOT=$(abspath .) NT_UNIT=$(UNIT) NT_PARAMS="$(if $(PNR_SIZE),N_SYM $(PNR_SIZE)) $(PNR_PARAMS)" \
 	  NT_TAG=$(PNR_TAG) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(BUILD))/pnr
 	$(MAKE) --no-print-directory pnr-report
 
