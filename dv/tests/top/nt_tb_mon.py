@@ -345,6 +345,8 @@ async def sc_lol(bench):
     regs = bench.regs
     bench.check_loops = False
     small_words(bench)
+    # the eye test off, so that the lock follows the loop thresholds alone
+    await bench.write(regs.addr("CDR_EYE"), 0)
     await bench.write(regs.addr("CDR_LOCK1"), 0)
     await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
     await bench.set_ctrl(cdr_en=1)
@@ -408,6 +410,7 @@ async def track_setup(bench):
     regs = bench.regs
     bench.adc_source = bench.loop_word
     await sequencer_setup(bench, 0x10080808, source=bench.loop_word)
+    await bench.write(regs.addr("CDR_EYE"), 0)
     await bench.write(regs.addr("CDR_LOCK1"), 0)
     await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
     await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
