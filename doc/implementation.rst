@@ -267,7 +267,7 @@ The results are listed below (``make pnr-report UNIT=<unit>``, with
    ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
    nt_seq      full  286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
    nt_dec      full  2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
-   nt_cdr      full  f2b5460  7,350        0    +1,292.8  +84.2    +1,889.8  +35.5    7,604   895
+   nt_cdr      full  7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
    nt_mon      32    2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
    nt_tx       32    21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32    21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
@@ -275,8 +275,8 @@ The results are listed below (``make pnr-report UNIT=<unit>``, with
 
 Every unit in the table meets the targets. The RTL of ``nt_dec``, ``nt_mon``,
 ``nt_tx`` and ``nt_lbdfe`` is the same in 286d2a3 as in the commits they were
-laid out from. ``nt_cdr`` was laid out before its lock detector gained the eye
-qualifier (``nt_cdr_eye``), so its figures are of the earlier RTL. ``nt_tx``
+laid out from. ``nt_cdr`` was laid out again with the eye qualifier of its lock
+detector (``nt_cdr_eye``) at 3 threads in 21 minutes. ``nt_tx``
 and ``nt_lbdfe`` were laid out before the corner report joined the flow, so
 ``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
 ``run`` target. The worst setup path of ``nt_mon`` runs from the ``i_pattern``

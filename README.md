@@ -185,7 +185,7 @@ document gives the revision of each run.
 |---|---|---|---|---|---|---|---|---|
 | `nt_seq` | full | 1,858 | 0 | +1,645.8 ps | +85.8 ps | +1,708.9 ps | +36.0 ps | 1,913 |
 | `nt_dec` | full | 6,377 | 0 | +1,626.0 ps | +77.1 ps | +2,000.2 ps | +32.4 ps | 6,098 |
-| `nt_cdr` | full, before the eye flag | 7,350 | 0 | +1,292.8 ps | +84.2 ps | +1,889.8 ps | +35.5 ps | 7,604 |
+| `nt_cdr` | full | 9,133 | 0 | +1,396.2 ps | +88.2 ps | +1,933.0 ps | +39.1 ps | 9,060 |
 | `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
 | `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
 | `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
@@ -269,7 +269,6 @@ Missed targets and open items:
   this 24 GB machine. Smaller forms that keep every stage (nt_mlse at 4
   symbols, about 24,500 cells; nt_rxfe at 16 slices) or a parameter for the
   nt_ffe phase group are the next step.
-- `nt_cdr` was laid out before its eye flag joined it.
 - `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
   flop (+745.6 ps at 32 symbols after layout with both port delays).
 - Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
