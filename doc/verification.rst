@@ -1171,7 +1171,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a ``bash .ci/run`` of
-a clean clone, over the 161 test cases of the top-level and unit tests and the
+a clean clone, over the 187 test cases of the top-level and unit tests and the
 proof harness simulations. The figures before exclusions were not recorded in
 that run.
 
@@ -1180,18 +1180,12 @@ that run.
    ============  ===================  ==========
    Measure       After exclusions     Target
    ============  ===================  ==========
-   Line          2,303 of 2,314       90 %
-                 (99.5 %)
-   Branch        1,142 of 1,177       90 %
-                 (97.0 %)
-   Cover points  146 of 149           all hit
+   Line          2,366 of 2,375       90 %
+                 (99.6 %)
+   Branch        1,195 of 1,228       90 %
+                 (97.3 %)
+   Cover points  149 of 149           all hit
    ============  ===================  ==========
-
-The three cover points not hit in that run are the sequencer transitions
-STAGE0 to STAGE0 and STAGE1 to STAGE0 on a divergence and STAGE1 to LOS.
-``test_seq::test_seq_stage_faults``, which came after that run, hits each of
-them once in ``python dv/run.py top --coverage -k test_seq`` followed by
-``dv/cover/report.py``. The table above has not been measured again with it.
 
 Fault recovery tests
 ====================

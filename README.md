@@ -127,11 +127,11 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 14,356, no error); 15 dB 0 ppm up at 23,572; 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | COVERAGE_PLACEHOLDER | `make coverage` |
-| Cover points of the test plan | every point hit | COVERPOINT_PLACEHOLDER | `make coverage` |
-| Mutants | 30, each caught, at most two waived | MUTANT_PLACEHOLDER | `make mutants` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.6 % and 97.3 % | `make coverage` |
+| Cover points of the test plan | every point hit | 149 of 149 hit | `make coverage` |
+| Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | CI_PLACEHOLDER | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 17.6 minutes (1,057 s) | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -199,12 +199,12 @@ netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`). Both ran on the revision before the eye flag of the
 lock detector and the tracking gear (see the known issues).
 
-`bash .ci/run` on a clean clone of main on this 8-core machine took 823 s.
-Lint (47 s), elab (239 s), the tests with the coverage report (807 s),
-formal (261 s) and the mutants (634 s) run side by side, and
+`bash .ci/run` on a clean clone of main on this 8-core machine took 1,057 s.
+Lint (35 s), elab (213 s), the tests with the coverage report (1,042 s),
+formal (237 s) and the mutants (706 s) run side by side, and
 `build/ci-times.txt` holds each step's wall time. The tests cost most, bound
-by the longest closed-loop cases (the 100,000-cycle tracking runs) on the
-full-size top.
+by the longest closed-loop cases (the 100,000-cycle tracking runs and the
+42,000-cycle bring-up cases) on the full-size top.
 
 ## Known issues
 
