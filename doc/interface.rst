@@ -1361,9 +1361,11 @@ Slice registers
 (s10.2, reset 0) and its gain in bits 25:16 (u10.9, reset 512). A write loads the
 offset if byte lane 0 or 1 is strobed and the gain if lane 2 or 3 is strobed.
 Unstrobed bits of a written field keep the live value, and a field that is not
-written keeps its hardware update of that cycle. In reduced configurations the
-SLICE registers at index N_SLICE and above are unmapped. ``SLICE_LG[s]`` (0x480 + 4s, RO) holds the last-good copy in the
-same layout.
+written keeps its hardware update of that cycle. A write whose access phase is
+in cycle t corrects the ADC words presented on ``i_adc_data`` from cycle t on,
+and the background adaptation continues from the written value. In reduced
+configurations the SLICE registers at index N_SLICE and above are unmapped.
+``SLICE_LG[s]`` (0x480 + 4s, RO) holds the last-good copy in the same layout.
 
 Tables
 ------
