@@ -1107,8 +1107,10 @@ C register header ``sw/nt_regs.h`` gives every address and field.
    0x020            ADC_SAT_CNT       RO      ADC rail samples
    0x024            TX_UNDERRUN_CNT   RO      host words missing
    0x028            SLICE_CTRL        RW      slice adaptation
-   0x030 - 0x03C    PROF0_*           RW      normal profile
-   0x040 - 0x04C    PROF1_*           RW      fast-acquire profile
+   0x030 + 0x10 p   PROF_CDR[p]       RW      loop gains and slip detector of profile p
+   0x034 + 0x10 p   PROF_ADAPT[p]     RW      adaptation windows of profile p
+   0x038 + 0x10 p   PROF_TIMEOUT[p]   RW      sequencer timeouts of profile p
+   0x03C + 0x10 p   PROF_SNAP[p]      RW      snapshot timing of profile p
    0x050            CDR_LOCK0         RW      lock thresholds
    0x054            CDR_LOCK1         RW      lock window
    0x058            CDR_STATUS        RO      PI code and lock
@@ -1248,32 +1250,33 @@ gain adaptation.
 Clock recovery registers
 ------------------------
 
-Each profile has four registers, PROFn_CDR, PROFn_ADAPT, PROFn_TIMEOUT and
-PROFn_SNAP, at 0x030 + 0x10 n. Their fields are listed below.
+Profile p (0 normal, 1 fast-acquire) has four registers, PROF_CDR[p],
+PROF_ADAPT[p], PROF_TIMEOUT[p] and PROF_SNAP[p], in that order from
+0x030 + 0x10 p. Their fields are listed below.
 
 .. table:: Profile registers
 
    ===============  =====  ==============  =====================  ================================
    Register         Bits   Field           Reset (normal, fast)   Function
    ===============  =====  ==============  =====================  ================================
-   PROFn_CDR        4:0    KP_ACQ          14, 15                 acquire proportional gain
-   PROFn_CDR        7:5    FD_STEP         3, 4                   slip step 2^(17+n), 0 off
-   PROFn_CDR        12:8   KI_ACQ          6, 8                   acquire integral gain
-   PROFn_CDR        15:13  FD_THR          4, 4                   slip threshold 8 n
-   PROFn_CDR        20:16  KP_TRK          10, 12                 track proportional gain
-   PROFn_CDR        28:24  KI_TRK          2, 4                   track integral gain
-   PROFn_ADAPT      3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
-   PROFn_ADAPT      15:8   DEAD_ZONE       8, 8                   correlation dead zone
-   PROFn_ADAPT      19:16  SLICE_WIN       8, 10                  slice window 2^(SLICE_WIN+4)
-   PROFn_ADAPT      22:20  TRK_WIN         0, 2                   tracking window added to WIN
-   PROFn_ADAPT      26:24  TRK_DZ          1, 1                   tracking dead zone shift
-   PROFn_ADAPT      30:28  TRK_SLICE       2, 4                   tracking slice window added to SLICE_WIN
-   PROFn_TIMEOUT    7:0    SD              64, 32                 signal detect, x 256 cycles
-   PROFn_TIMEOUT    15:8   VGA             32, 16                 VGA, x 256 cycles
-   PROFn_TIMEOUT    23:16  CDR             64, 32                 CDR acquisition, x 256 cycles
-   PROFn_TIMEOUT    31:24  ADAPT           128, 64                staged adaptation, x 256 cycles
-   PROFn_SNAP       7:0    INTERVAL        16, 8                  candidate interval, x 256 cycles
-   PROFn_SNAP       15:8   CLEAN           32, 16                 clean period, x 256 cycles
+   PROF_CDR[p]      4:0    KP_ACQ          14, 15                 acquire proportional gain
+   PROF_CDR[p]      7:5    FD_STEP         3, 4                   slip step 2^(17+n), 0 off
+   PROF_CDR[p]      12:8   KI_ACQ          6, 8                   acquire integral gain
+   PROF_CDR[p]      15:13  FD_THR          4, 4                   slip threshold 8 n
+   PROF_CDR[p]      20:16  KP_TRK          10, 12                 track proportional gain
+   PROF_CDR[p]      28:24  KI_TRK          2, 4                   track integral gain
+   PROF_ADAPT[p]    3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
+   PROF_ADAPT[p]    15:8   DEAD_ZONE       8, 8                   correlation dead zone
+   PROF_ADAPT[p]    19:16  SLICE_WIN       8, 10                  slice window 2^(SLICE_WIN+4)
+   PROF_ADAPT[p]    22:20  TRK_WIN         0, 2                   tracking window added to WIN
+   PROF_ADAPT[p]    26:24  TRK_DZ          1, 1                   tracking dead zone shift
+   PROF_ADAPT[p]    30:28  TRK_SLICE       2, 4                   tracking slice window added to SLICE_WIN
+   PROF_TIMEOUT[p]  7:0    SD              64, 32                 signal detect, x 256 cycles
+   PROF_TIMEOUT[p]  15:8   VGA             32, 16                 VGA, x 256 cycles
+   PROF_TIMEOUT[p]  23:16  CDR             64, 32                 CDR acquisition, x 256 cycles
+   PROF_TIMEOUT[p]  31:24  ADAPT           128, 64                staged adaptation, x 256 cycles
+   PROF_SNAP[p]     7:0    INTERVAL        16, 8                  candidate interval, x 256 cycles
+   PROF_SNAP[p]     15:8   CLEAN           32, 16                 clean period, x 256 cycles
    ===============  =====  ==============  =====================  ================================
 
 The lock detector thresholds are listed below.
@@ -1336,23 +1339,23 @@ Coefficient banks
 -----------------
 
 The four coefficient banks share one layout of 32 registers at their base
-address. SHADOW is RW. LIVE, COMMITTED and LASTGOOD are RO. A read of the
-LIVE bank is not atomic across registers while adaptation runs.
+address, listed below. SHADOW is RW. LIVE, COMMITTED and LASTGOOD are RO. A
+read of the LIVE bank is not atomic across registers while adaptation runs.
 
 .. table:: Bank layout (offset from the bank base)
 
-   ===============  =====  ==============  =========================================
-   Offset           Bits   Field           Format
-   ===============  =====  ==============  =========================================
-   0x00 + 4k        9:0    FFE_TAP[k]      s10.7, k = 0 .. 23
-   0x60             9:0    H1              s10
-   0x64             7:0    A               u8.8
-   0x68 + 4q        9:0    LEVEL[q]        s10, q = 0 .. 3
-   0x78             5:0    VGA             u6
-   0x78             11:8   CTLE            u4
-   0x7C             2:0    MAIN_POS        0 .. 7
-   0x7C             8      MODE            0 DFE, 1 MLSE
-   ===============  =====  ==============  =========================================
+   ===============  ===========  =====  ==============  ==================================
+   Offset           Register     Bits   Field           Format
+   ===============  ===========  =====  ==============  ==================================
+   0x00 + 4k        FFE_TAP[k]   9:0    FFE_TAP[k]      s10.7, k = 0 .. 23
+   0x60             H1           9:0    H1              s10
+   0x64             A            7:0    A               u8.8
+   0x68 + 4q        LEVEL[q]     9:0    LEVEL[q]        s10, q = 0 .. 3
+   0x78             ANALOG       5:0    VGA             u6
+   0x78             ANALOG       11:8   CTLE            u4
+   0x7C             CFG          2:0    MAIN_POS        0 .. 7
+   0x7C             CFG          8      MODE            0 DFE, 1 MLSE
+   ===============  ===========  =====  ==============  ==================================
 
 Slice registers
 ---------------
