@@ -9,6 +9,7 @@ from functools import lru_cache
 import numpy as np
 
 from nt_ref_mlse import MlseDetector
+from nt_ref_slice import IDLE_CONTROL, SliceBanks
 
 # =============================================================================
 # Sizes, latencies and codes
@@ -494,8 +495,8 @@ class Lane:
         self.reset()
 
     def reset(self):
-        self.offsets = np.zeros(N_SLICE, dtype=np.int64)
-        self.gains = np.full(N_SLICE, 512, dtype=np.int64)
+        self.slices = SliceBanks(N_SYM)
+        self.front = {}
         self.cycle = 0
         self.tx = Transmitter()
         self.dac_schedule = {}
@@ -513,10 +514,20 @@ class Lane:
         self.records = {}
         self.adc_saturated = 0
 
+    @property
+    def offsets(self):
+        return self.slices.offset
+
+    @property
+    def gains(self):
+        return self.slices.gain
+
     # -------------------------------------------------------------------------
     # One cycle
     # -------------------------------------------------------------------------
-    def step(self, adc=None, tx_bits=None, ctrl=None, live=None):
+    def step(self, adc=None, tx_bits=None, ctrl=None, live=None,
+             slice_control=IDLE_CONTROL, slice_write=None):
+        """slice_write is a SLICE write whose access phase is this cycle."""
         ctrl = ctrl or Ctrl()
         live = live or RESET_SET
         cycle = self.cycle
@@ -542,6 +553,11 @@ class Lane:
             samples = np.zeros(N_SYM, dtype=np.int64)
         else:
             samples = np.asarray(adc, dtype=np.int64)
+
+        # slice updates at the end of this cycle correct this cycle's word
+        front = self.front.pop(cycle - LAT_RXFE, None)
+        self.slices.cycle(cycle, front, front is not None, slice_control,
+                          slice_write)
         self.receive(cycle, samples, live)
 
         # Decoder output registered from the previous cycle
@@ -557,6 +573,7 @@ class Lane:
         self.adc_saturated += int(np.count_nonzero((samples == -128)
                                                    | (samples == 127)))
         corrected = rxfe_correct(samples, self.offsets, self.gains)
+        self.front[index] = corrected
         y, self.tail = ffe_word(corrected, self.tail, coef.ffe)
         seed = self.seed
         decisions, errors = dfe_serial(y, coef, seed)

@@ -10,10 +10,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SYM,
-                    RESET_SET, Banks, Ctrl, Lane, pack, pack_bits, unpack,
-                    unpack_bits)
-from nt_regmap import RegMap, mapped_addresses, register_table
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SLICE,
+                    N_SYM, RESET_SET, Banks, Ctrl, Lane, pack, pack_bits,
+                    unpack, unpack_bits)
+from nt_ref_slice import SliceControl, SliceWrite, slice_window
+from nt_regmap import PROFILE_RESET, RegMap, mapped_addresses, register_table
 
 # =============================================================================
 # Constants
@@ -145,6 +146,8 @@ class Bench:
         self.banks = Banks()
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
+        self.slice_ctrl_word = 0
+        self.prof_adapt = {p: PROFILE_RESET[p]["PROF_ADAPT"] for p in (0, 1)}
         self.int_enable = 0
         self.int_enable_from = 0
         self.resets = 0
@@ -234,6 +237,8 @@ class Bench:
         self.banks.reset()
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
+        self.slice_ctrl_word = 0
+        self.prof_adapt = {p: PROFILE_RESET[p]["PROF_ADAPT"] for p in (0, 1)}
         self.int_enable = 0
         self.int_enable_from = 0
         self.in_reset = False
@@ -346,9 +351,42 @@ class Bench:
         elif regs.bank("SHADOW") <= addr < regs.bank("SHADOW") + 0x80:
             index = (addr - regs.bank("SHADOW")) // 4
             self.banks.write_shadow(index, transfer.data, transfer.strobe)
-        elif regs.addr("SLICE", 0) <= addr <= regs.addr("SLICE", 31):
-            # slice writes reach the datapath at a time the model leaves open
-            self.check_rx = False
+        elif addr == regs.addr("SLICE_CTRL"):
+            self.slice_ctrl_word = merge(self.slice_ctrl_word, transfer.data,
+                                         transfer.strobe, register.mask)
+        elif addr in (regs.addr("PROF_ADAPT", 0), regs.addr("PROF_ADAPT", 1)):
+            profile = int(addr == regs.addr("PROF_ADAPT", 1))
+            self.prof_adapt[profile] = merge(self.prof_adapt[profile],
+                                             transfer.data, transfer.strobe,
+                                             register.mask)
+
+    def slice_write(self, transfer):
+        """SLICE write of this access phase, for the model's front end."""
+        if transfer is None or not transfer.write or transfer.error:
+            return None
+        index = (transfer.addr - self.regs.addr("SLICE", 0)) >> 2
+        if not 0 <= index < N_SLICE:
+            return None
+        return SliceWrite(index, transfer.data, transfer.strobe)
+
+    def slice_control(self):
+        """Slice adaptation controls of the sequencer's IDLE state.
+
+        With CTRL.SEQ_EN set the sequencer drives them, which the lane model
+        does not follow, so the model then leaves the slices alone.
+        """
+        regs = self.regs
+        ctrl = self.ctrl_word
+        if regs.get("CTRL", "SEQ_EN", ctrl):
+            return SliceControl()
+        profile = self.prof_adapt[regs.get("CTRL", "PROFILE", ctrl)]
+        return SliceControl(
+            enable=regs.get("CTRL", "SLICE_ADAPT_EN", ctrl),
+            win=slice_window(regs.get("PROF_ADAPT", "SLICE_WIN", profile),
+                             regs.get("PROF_ADAPT", "TRK_SLICE", profile),
+                             tracking=True),
+            offset_freeze=self.slice_ctrl_word & 1,
+            gain_freeze=self.slice_ctrl_word >> 1 & 1)
 
     # -------------------------------------------------------------------------
     # Coefficient sets
@@ -446,7 +484,9 @@ class Bench:
         transfer = self.sample_apb()
         ctrl = Ctrl.from_words(self.ctrl_word, self.fir_word)
         live = self.banks.live_at(self.cycle)
-        out = self.lane.step(adc=adc, tx_bits=tx, ctrl=ctrl, live=live)
+        out = self.lane.step(adc=adc, tx_bits=tx, ctrl=ctrl, live=live,
+                             slice_control=self.slice_control(),
+                             slice_write=self.slice_write(transfer))
         if out.tx_ready and tx is not None:
             self.tx_taken[self.cycle] = tx
         self.compare(out, live)

@@ -29,7 +29,7 @@ def sensitive_set(rng, main_pos):
 
 
 class SliceMirror:
-    """Written slice registers, applied to the lane model in the access cycle."""
+    """Written slice registers, for the read-back after the writes."""
 
     def __init__(self, bench):
         self.bench = bench
@@ -44,9 +44,6 @@ class SliceMirror:
         word = merge(self.words[index], transfer.data, transfer.strobe,
                      SLICE_MASK)
         self.words[index] = word
-        offset, gain = slice_fields(word)
-        self.bench.lane.offsets[index] = offset
-        self.bench.lane.gains[index] = gain
         self.writes += 1
 
 
