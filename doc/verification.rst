@@ -29,6 +29,8 @@ The model is organised as follows.
                        correction, FFE, serial DFE, decoder, cycle-stepped lane
    ``nt_ref_mlse``     branch metrics, (min, +) block tree, windows and trace-back
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
+   ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
+                       slice adaptation windows, steps, clamps and gain re-centering
    ``nt_regmap``       register addresses and fields read from the C register header
    ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
                        delay and window restart of the Adaptation Unit document, and
@@ -92,6 +94,13 @@ seed given below.
                                     slips each way at 0.1 to 2 steps a cycle, no step
                                     from noise at the lock point, slip step dropped in
                                     the clamp, the +/-200 ppm integrator values
+   test_ref_slice                   a SLICE write correcting the word of its access        --          slice registers,
+                                    cycle, strobes merged with the live value into every               slice adaptation
+                                    copy, an offset step four cycles after the window
+                                    closes, gain steps and re-centering one cycle later,
+                                    a gain write in a step cycle replacing that field
+                                    only, a window discarded by a low enable after it
+                                    closed, and both freeze bits
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -118,9 +127,11 @@ Testbench
 
 The shared testbench drives inputs at the falling edge and samples outputs
 after the design has settled, so cycle numbers match the specification. It
-holds the lane model and a mirror of CTRL, TX_FIR, INT_ENABLE and the shadow
-bank, which is updated by every completed APB write from the cycle after its
-access phase. In every cycle after reset it compares the following ports with
+holds the lane model and a mirror of CTRL, TX_FIR, INT_ENABLE, SLICE_CTRL,
+both PROF_ADAPT registers and the shadow bank, which is updated by every
+completed APB write from the cycle after its access phase. A SLICE write is
+applied to the model's slice banks in its access phase, so it corrects the ADC
+word of that cycle (Lane Interface Specification, section Slice registers). In every cycle after reset it compares the following ports with
 the model:
 
 - ``o_tx_ready``, ``o_dac_data`` and ``o_rx_valid`` in every cycle;
@@ -137,9 +148,13 @@ reset ends. Every failure names the test, the seed, the cycle, the
 expected value and the value seen, with the first mismatching word and symbol.
 A cycle watchdog ends every test that runs past its budget.
 
-Slice register writes reach the datapath at a time that the specification does
-not give, so the testbench stops comparing ``o_rx_data`` after the first slice
-write. The read-back test also writes random CTRL values, which start the loops
+While ``CTRL.SEQ_EN`` is clear the model also runs the slice adaptation with the
+controls of the sequencer's idle state: the enable is ``CTRL.SLICE_ADAPT_EN``
+from the cycle after its access phase, no hold, the window exponent of the
+tracking gear of the profile selected by ``CTRL.PROFILE``, and the freeze bits
+of SLICE_CTRL. So ``o_rx_data`` is compared through slice writes and slice
+steps alike. With ``CTRL.SEQ_EN`` set the model leaves the slices alone, and
+the tests that run the sequencer do not compare ``o_rx_data``. The read-back test also writes random CTRL values, which start the loops
 and the sequencer, so it compares neither ``o_rx_data`` nor the loop outputs.
 
 The reset set is the long-reach preset, which does not fit the loopback. A test
@@ -267,6 +282,18 @@ The loop and monitor test modules are listed below.
                                  other cycle for three windows, twice with the two cycle
                                  parities. Each pass must read back the written gain and show
                                  three offset steps (one either way for the window phase)
+   test_slice_traffic  451, 452  random SLICE writes under traffic on a committed random set,
+                                 words of a per-slice offset and gain mismatch, every PSTRB
+                                 pattern including none, values outside the clamps, single and
+                                 back to back. First with 16-word slice windows running and
+                                 both SLICE_CTRL freeze bits set, then with the adaptation off
+                                 and on again. Then with the steps and re-centering running,
+                                 40 writes placed on the step or re-centering cycle that the
+                                 model predicts, and rounds with only the offsets, only the
+                                 gains and nothing frozen. Every host word and every SLICE
+                                 read is compared with the model, at least 1,500 host words
+                                 after the first write, and the model must have stepped at
+                                 least 40 windows and re-centered 20
    ==================  ========  =============================================================
 
 Limits chosen by the tests
@@ -278,9 +305,7 @@ of the 32 gains within one code of 512, which follows from the removal of the
 mean deviation after every gain update. It also requires the stuck slice to
 have moved, so that a slice adaptation that never runs cannot pass.
 
-A slice write is taken to apply to the ADC word presented in its access phase,
-as the Receive Front End Microarchitecture document gives it (section
-Pipeline). A SEQ_STATUS read is taken to show the sequencer state of the cycle
+A SEQ_STATUS read is taken to show the sequencer state of the cycle
 of its setup phase.
 
 Each sequencer dwell is checked between the two polls that bracket its start
