@@ -6,7 +6,8 @@ module nt_ffe
   import nt_pkg::*;
   import nt_ffe_pkg::*;
 #(
-    parameter int N_SYM = NT_SYMS
+    parameter int N_SYM       = NT_SYMS,
+    parameter int PHASE_GROUP = GROUP
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -18,7 +19,7 @@ module nt_ffe
     output coef_t                o_coef_next
 );
 
-  localparam int GROUPS = N_SYM / GROUP;
+  localparam int GROUPS = N_SYM / PHASE_GROUP;
   localparam int LATENCY = 6;
   localparam int EXT = N_SYM + TAIL;
   localparam int LEVELS_FIRST = 6;
@@ -116,7 +117,7 @@ module nt_ffe
   // lane boundary, so no bit ever crosses from one symbol into the next.
   localparam int LANES_W = N_SYM * SUM_W;
   localparam int EXT_W = EXT * SUM_W;
-  localparam int GROUP_W = GROUP * SUM_W;
+  localparam int GROUP_W = PHASE_GROUP * SUM_W;
   localparam int BASE_W = $clog2(EXT_W);
 
   typedef logic [LANES_W-1:0] lanes_t;
@@ -176,9 +177,9 @@ module nt_ffe
         times1 = MULT_W'(mult_r[group][k].c);
         times3 = mult_r[group][k].c3;
         minus1 = MULT_W'(mult_r[group][k].cn);
-        times1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times1)}};
-        times3_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times3)}};
-        minus1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(minus1)}};
+        times1_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(times1)}};
+        times3_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(times3)}};
+        minus1_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(minus1)}};
       end
     end
 
@@ -320,8 +321,8 @@ module nt_ffe
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % GROUP == 0)
-    else $fatal(1, "nt_ffe: N_SYM must be a multiple of %0d", GROUP);
+    assert (PHASE_GROUP > 0 && N_SYM % PHASE_GROUP == 0)
+    else $fatal(1, "nt_ffe: N_SYM must be a multiple of PHASE_GROUP (%0d)", PHASE_GROUP);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

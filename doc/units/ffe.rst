@@ -28,8 +28,27 @@ later work phase by phase.
 Ports
 =====
 
-The ports are those of the specification and are listed below. ``N_SYM``
-must be a multiple of the phase group of 16, so 16, 32 and 160 are legal.
+The parameters are listed below. ``N_SYM`` must be a multiple of
+``PHASE_GROUP``, which is checked by an assertion at elaboration.
+
+.. table:: Parameters
+
+   ===============  =======  ===================================================
+   Name             Default  Description
+   ===============  =======  ===================================================
+   ``N_SYM``        160      symbols per word
+   ``PHASE_GROUP``  16       phases sharing one registered copy of the tap
+                             multiples
+   ===============  =======  ===================================================
+
+The lane keeps the default group of 16, so 16, 32 and 160 are its legal word
+sizes. A smaller group changes only the number of multiple copies and the
+fan-out of each copy. Every stage, the compressor tree of 24 taps and the
+rounding are the same for every group size, so a reduced form such as
+``N_SYM`` = 4 with ``PHASE_GROUP`` = 4 can be synthesized and laid out as a
+sample of the full unit.
+
+The ports are those of the specification and are listed below.
 
 .. table:: Ports
 
@@ -84,9 +103,9 @@ Tap multiples
 -------------
 
 For every tap c the unit forms c (10 bits), 3c = 2c + c (12 bits) and -c (11
-bits) in stage 1. 2c, 4c and -2c are wiring. Every group of 16 phases has its
-own registered copy of the 72 multiples, which cuts the fan-out of a tap to the
-16 phases of its group. The copies carry the ``keep`` attribute, because they
+bits) in stage 1. 2c, 4c and -2c are wiring. Every group of ``PHASE_GROUP``
+phases (16 in the lane) has its own registered copy of the 72 multiples, which
+cuts the fan-out of a tap to the phases of its group. The copies carry the ``keep`` attribute, because they
 are identical and synthesis would otherwise merge them.
 
 Partial-product rows
