@@ -889,6 +889,17 @@ holds the lane in the second stage, where it keeps adapting until its timeout,
 but never lets it reach tracking. In tracking a closed eye or a slip clears
 lock, and the lane rolls back as for any loss of lock.
 
+``o_link_up`` is low from the fourth cycle after the last counted cycle of a
+lock window that is bad for either flag in tracking. The flags change in the
+third cycle (section Lock detector) and the sequencer takes one more. With a
+valid word in every cycle, the error samples of the ADC word presented on
+``i_adc_data`` in cycle s are counted in cycle s + 16, or s + 17 for the last m
+symbols of the word. A phase jump, frequency step or closed eye of the channel
+that begins with the ADC word of cycle s therefore takes ``o_link_up`` low by
+cycle s + 2^(n+1) + 20, where n = ``CDR_LOCK1.WIN`` + 4, whenever one of the
+first two lock windows that count its words is bad. At the reset window
+(n = 8) this is s + 532.
+
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256
 cycles while lock holds and the MSE is below its limit. It is promoted to
 last-good only after a clean period longer than the worst-case detection time of
