@@ -865,22 +865,22 @@ the ADC model:
    test_link_slip_phase_quarter   1603  sampling phase jumps by 0.25 UI
    =============================  ====  ========================================================
 
-The specification bounds the time from a fault at the ADC input to its
-detection by two windows of the slowest health detector plus the pipeline
-allowance of 32 cycles (Lane Interface Specification, section Sequencer,
-clean period). With the largest window field at 6 (``MON_CTRL.MSE_WIN``) this
-is 2,080 cycles. The test adds two cycles for the sequencer's decision and its
-registered state, so the bound D is 2,082 cycles from the first ADC word of
-the fault. A run passes when the following hold:
+The Lane Interface Specification (section Sequencer) takes ``o_link_up`` low
+by cycle s + 2^(n+1) + 20, with n = ``CDR_LOCK1.WIN`` + 4, after a phase
+jump, frequency step or closed eye that begins with the ADC word of cycle s,
+whenever one of the first two lock windows that count its words is bad. The
+tests run with ``CDR_LOCK1.WIN`` = 2, so the bound F is 148 cycles. Each fault
+of the table keeps the eye closed, or the word votes far from balance, for
+more than one 16-cycle block of those two windows (the loop moves the phase by
+at most one step a cycle, and the jumps are 16 and 32 steps), so the bound
+applies to every case. A run passes when the following hold:
 
-- after the frequency step ``o_link_up`` is low within D, and the lane shows
-  1,280 good cycles in a row within 30,000 cycles of the step back, the
-  recovery bound of the requirements;
-- after a phase jump ``o_link_up`` is low within D and the lane recovers as
-  above, or ``o_link_up`` stays high and every host word from D on is
-  error-free at the offset held before the jump;
+- ``o_link_up`` is low by cycle s + F;
+- the lane shows 1,280 good cycles in a row within 30,000 cycles of the end
+  of the fault (the step back to 0 ppm, or the jump), the recovery bound of
+  the requirements;
 - once recovered, ``o_link_up`` stays high to the end of the run;
-- outside the D cycles after the fault, every cycle in which ``o_link_up`` has
+- outside the F cycles after the fault, every cycle in which ``o_link_up`` has
   been high for more than 64 cycles carries an error-free host word, and each
   link-up keeps one far-end offset.
 
@@ -943,8 +943,8 @@ ppm locked only after two and three rollbacks.
    test_link_slip_phase_quarter   pass    62          48                   4,670
    =============================  ======  ==========  ===================  ==========
 
-In every slip case ``o_link_up`` fell about 60 cycles after the fault, far
-inside D, and stayed high after the recovery. The sequencer left TRACK for
+In every slip case ``o_link_up`` fell 62 or 63 cycles after the fault, inside
+F (148 cycles), and stayed high after the recovery. The sequencer left TRACK for
 CDR (a loss of lock) after the frequency step and the 0.25 UI jump, and for
 STAGE0 (a divergence) after the 0.5 UI jump. The slip cases took 20 to
 35 s each and the cold-start cases 70 to 130 s each at 450 to 700 simulated

@@ -7,12 +7,14 @@ import cocotb
 from nt_tb_adapt import (CAMPAIGN_MSE_LIMIT, RECOVERY_BOUND, SETTLE_CYCLES,
                          await_recovery, state_trace)
 from nt_tb_channel import CLEAN_WORDS, LOCK_WINDOW, record, sequencer_start
-from nt_tb_link import LINK_ALLOWANCE, SlipBench, detection_bound
+from nt_tb_link import LINK_ALLOWANCE, SlipBench
 
 RESULTS = "link_slip.json"
-MSE_WIN = 6                 # reset MON_CTRL.MSE_WIN
-SIGDET_WIN = 4              # reset SIGDET.WIN
-BOUND = detection_bound(MSE_WIN, LOCK_WINDOW, SIGDET_WIN)
+# o_link_up low by s + 2^(n+1) + 20 once one of the first two lock windows
+# that count the fault's words is bad, n = CDR_LOCK1.WIN + 4. Every fault
+# below closes the eye or saturates the votes for longer than a 16-cycle
+# block inside those two windows, so the bound applies to each of them.
+FALL_BOUND = 2 ** (LOCK_WINDOW + 4 + 1) + 20
 UP_LIMIT = 24000            # cycles from SEQ_EN to a clean link-up
 TRACK_BEFORE = 1024         # clean tracking before the fault
 STEP_PPM = 150.0            # past the one-step limit of 97.7 ppm
@@ -87,36 +89,32 @@ async def slip_run(dut, name, seed, fault):
         bench.adc.phase += JUMP_UI[fault]
         end = start
 
-    # link down within the bound, or kept with clean words from the bound on
-    await bench.wait_for(lambda bench: bench.time >= start + BOUND, BOUND + 1)
+    # link down within the bound of the specification
+    await bench.wait_for(lambda bench: bench.time >= start + FALL_BOUND,
+                         FALL_BOUND + 1)
     fall = next((when for when, link in zip(bench.times, bench.links)
                  if when >= start and not link), None)
-    dropped = fall is not None and fall <= start + BOUND
-    recovered = None
-    if dropped or fault == "step":
-        recovered = await await_recovery(bench, end, RECOVERY_BOUND)
-        if recovered is not None:
-            await bench.wait_for(
-                lambda bench: bench.time >= recovered + NEEDED + HOLD_AFTER,
-                NEEDED + HOLD_AFTER + 1)
-    else:
+    dropped = fall is not None and fall <= start + FALL_BOUND
+    recovered = await await_recovery(bench, end, RECOVERY_BOUND)
+    if recovered is not None:
         await bench.wait_for(
-            lambda bench: bench.time >= start + BOUND + NEEDED + HOLD_AFTER,
+            lambda bench: bench.time >= recovered + NEEDED + HOLD_AFTER,
             NEEDED + HOLD_AFTER + 1)
 
     # invariant outside the detection allowance of the fault
-    exempt = (start, start + BOUND)
+    exempt = (start, start + FALL_BOUND)
     bad = bench.bad_link_cycles(exempt=[exempt])
     moved = offset_changes(bench, exempt)
     during = [when for when in bench.bad_link_cycles(allowance=0)
-              if start <= when <= start + BOUND]
+              if start <= when <= start + FALL_BOUND]
     kept = [when for when, link in zip(bench.times, bench.links)
             if recovered is not None and when >= recovered and not link]
     failures = []
-    if fault == "step" and not dropped:
-        failures.append(f"o_link_up low within {BOUND} cycles of the step to "
-                        f"{STEP_PPM:+g} ppm at {start}: first low at {fall}")
-    if recovered is None and (dropped or fault == "step"):
+    if not dropped:
+        failures.append(f"o_link_up low by s + 2^(n+1) + 20 = {start} + "
+                        f"{FALL_BOUND} (n = {LOCK_WINDOW + 4}) after the {fault} "
+                        f"at s = {start}: first low at {fall}")
+    if recovered is None:
         failures.append(f"o_link_up with {NEEDED} error-free cycles within "
                         f"{RECOVERY_BOUND} cycles of the fault's end at {end}: none")
     if kept:
@@ -131,7 +129,7 @@ async def slip_run(dut, name, seed, fault):
                         f"(time, old, new) {moved[:4]}")
 
     figures = {"seed": seed, "fault": fault, "start": start, "end": end,
-               "bound": BOUND, "up": up, "fall": fall, "dropped": dropped,
+               "bound": FALL_BOUND, "up": up, "fall": fall, "dropped": dropped,
                "recovered": recovered,
                "recovery": None if recovered is None else recovered - end,
                "link_spans": str(spans(bench, up)[:12]),
