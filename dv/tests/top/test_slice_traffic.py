@@ -25,7 +25,6 @@ class SliceBench(LoopBench):
     def __init__(self, dut, test, seed, max_cycles):
         super().__init__(dut, test, seed, max_cycles)
         self.held = {}
-        self.slice_reads = []
 
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
@@ -96,7 +95,6 @@ async def read_slices(bench):
                      f"SLICE[{index}] read with setup in cycle "
                      f"{transfer.setup_cycle} (offset, gain)",
                      slice_fields(wanted), slice_fields(transfer.rdata))
-    bench.slice_reads.append(len(reads))
 
 
 async def random_writes(bench, count, targeted):
@@ -104,9 +102,8 @@ async def random_writes(bench, count, targeted):
     timed = 0
     for number in range(count):
         if targeted and timed < targeted and number % 3 == 0:
-            await bench.idle_apb()
-        if targeted and timed < targeted and number % 3 == 0:
             # the step cycle, or the re-centering cycle after it
+            await bench.idle_apb()
             await write_at(bench, next_step(bench)
                            + int(bench.rng.integers(0, 2)))
             timed += 1
