@@ -25,24 +25,12 @@ from nt_tb_loops import STATE_CODE
 # =============================================================================
 LINK_ALLOWANCE = CHECK_DELAY    # cycles of link-up before its words count
 SER_RATIO_LIMIT = 1.2
-PIPE_DEPTH = 32                 # detection allowance of the sequencer
 FAST_TIMEOUTS = {"SD": 32, "VGA": 16, "CDR": 32, "ADAPT": 64}
 LONGEST_WAIT = 256 * max(FAST_TIMEOUTS.values())
 STATUS_POLL = 16                # SEQ_STATUS read period of LaneWatch
 COLD_SEEDS = {0.0: 1101, 90.0: 1104, -90.0: 1105}
 TRACK = STATE_CODE["TRACK"]
 IDLE = STATE_CODE["IDLE"]
-
-
-def detection_bound(mse_win, lock_win, sd_win):
-    """Cycles from a fault at the ADC input to o_link_up low.
-
-    Two windows of the slowest detector plus the pipeline allowance, as the
-    clean period of the sequencer, and two cycles for the decision and the
-    registered state.
-    """
-    slowest = max(mse_win, lock_win, sd_win)
-    return 2 ** (slowest + 5) + PIPE_DEPTH + 2
 
 
 def channel_at(bench, loss_db, noise):
