@@ -840,7 +840,12 @@ The seeds are those of the cold start at the same offsets.
 another channel (Lane Interface Specification, section Bring-up): before the
 CTRL write the host commits the channel's own quantized set of the Channel and
 Receiver Models document (section Quantized coefficient set), solved for the
-test's loss at CTLE code 8 and VGA code 32. Its cases are named
+test's loss at CTLE code 8 and VGA code 32, and then writes
+``ADAPT_CTRL.VGA_TARGET`` with the mean ADC magnitude of the channel at those
+codes, rounded to a whole LSB. The magnitude is taken from a separate ADC
+model on the same channel at the set's sampling phase, over 60 words of
+PRBS-31 after the first 10, and comes to 33 LSB at 20 dB and 45 LSB at 15 dB.
+Its cases are named
 ``test_bringup_own_<loss>db_<offset>`` after those above and are judged by the
 same rules.
 
@@ -917,20 +922,21 @@ errors are those of the link-up rule.
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
-   test_bringup_own_20db_0ppm           fail    24,338  28,692   27,672  0 / 0
-   test_bringup_own_20db_plus_90ppm     fail    32,530  36,884   38,936  0 / 0
-   test_bringup_own_20db_minus_90ppm    fail    none    none     1,048   --
-   test_bringup_own_15db_0ppm           fail    none    none     none    --
-   test_bringup_own_15db_plus_90ppm     fail    none    none     none    --
-   test_bringup_own_15db_minus_90ppm    fail    none    none     none    --
+   test_bringup_own_20db_0ppm           pass    1,044   5,140    2,074   0 / 0
+   test_bringup_own_20db_plus_90ppm     pass    3,604   7,699    5,146   0 / 0
+   test_bringup_own_20db_minus_90ppm    pass    11,796  15,891   13,338  0 / 0
+   test_bringup_own_15db_0ppm           pass    1,554   5,651    2,076   0 / 0
+   test_bringup_own_15db_plus_90ppm     pass    3,602   7,699    5,148   0 / 0
+   test_bringup_own_15db_minus_90ppm    pass    3,858   7,955    5,148   0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 No run reported link-up with wrong host data: every link-up was error-free,
 as was the double-precision receiver on the same samples, and no slip was
 seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
 without lock went through one to four timeouts and three or four rollbacks
-each, with no link-up and no hang. The own-set runs at 20 dB and 0 and +90
-ppm locked only after two and three rollbacks.
+each, with no link-up and no hang. The own-set runs, with the VGA target of
+their channel, all locked and came up error-free without a timeout, the
+20 dB -90 ppm run after one rollback and the others with none.
 
 .. table:: Slip results (``test_link_slip``)
 

@@ -8,8 +8,10 @@ import numpy as np
 
 from nt_channel import Channel
 from nt_adc import Adc
+from nt_fartx import FarTx
 from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
 from nt_ref import N_SYM
+from nt_regmap import CONTROL_RESET
 from nt_tb import uint
 from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY,
                            COLD_START_CYCLES, COLD_START_RUN, PI_STEPS,
@@ -31,6 +33,8 @@ STATUS_POLL = 16                # SEQ_STATUS read period of LaneWatch
 COLD_SEEDS = {0.0: 1101, 90.0: 1104, -90.0: 1105}
 TRACK = STATE_CODE["TRACK"]
 IDLE = STATE_CODE["IDLE"]
+TARGET_SKIP = 10                # ADC words before the magnitude is taken
+TARGET_WORDS = 60
 
 
 def channel_at(bench, loss_db, noise):
@@ -176,6 +180,21 @@ def new_loss_watch(dut, test, seed, ppm, loss_db, max_cycles, noise=None):
 # =============================================================================
 # Cold start on a channel of chosen loss
 # =============================================================================
+def vga_target(bench, coef):
+    """Mean ADC magnitude of the bench channel at the set's VGA and CTLE codes.
+
+    The host knows its channel, so the magnitude comes from a separate ADC on
+    the same channel at the set's sampling phase, with its own far-end PRBS
+    and noise, and the bench's ADC and generators are left as they are.
+    """
+    tx = FarTx(source="prbs31", seed=bench.seed + 0x7A)
+    adc = Adc(bench.channel, tx, phase=bench.setting["phase"], pi_code=0,
+              vga_code=coef.vga, ctle_code=coef.ctle, seed=bench.seed + 0x7B)
+    words = [adc.step(0) for _ in range(TARGET_SKIP + TARGET_WORDS)]
+    magnitude = float(np.mean(np.abs(words[TARGET_SKIP:])))
+    return int(np.floor(magnitude + 0.5))
+
+
 async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
     """Cold start judged by the cold-start, link-up and no-hang rules.
 
@@ -188,7 +207,12 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
     regs = bench.regs
     await bench.start(RESET_CYCLES)
     if own_set:
-        await bench.commit_set(bench.committed_set())
+        coef = bench.committed_set()
+        await bench.commit_set(coef)
+        result.vga_target = vga_target(bench, coef)
+        await bench.write(regs.addr("ADAPT_CTRL"),
+                          regs.put("ADAPT_CTRL", "VGA_TARGET", result.vga_target,
+                                   CONTROL_RESET["ADAPT_CTRL"]))
     await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
 
     # the whole run, lock or not, so that a late link-up is judged too
