@@ -963,11 +963,23 @@ The host writes at bring-up are listed below in order.
    ====================  ============================================================
    long-reach class      ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
    other channel         shadow bank with a set for the channel, ``CMD.COMMIT``,
-                         then ``CTRL`` as for the long-reach class
+                         ``ADAPT_CTRL`` with ``VGA_TARGET`` for the set, then
+                         ``CTRL`` as for the long-reach class
    near-end loopback     shadow bank with the loopback set (section Banks),
                          ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
                          source and decoder fields
    ====================  ============================================================
+
+The VGA loop holds the mean magnitude of the corrected ADC samples at
+``ADAPT_CTRL.VGA_TARGET``, whatever VGA code the committed set carries. A set
+for a channel fits the signal only at the amplitude it was computed for, so the
+host writes ``VGA_TARGET`` as the mean ADC magnitude of that channel at the
+set's VGA and CTLE codes, rounded to a whole LSB, before it sets
+``CTRL.SEQ_EN``. The reset target of 26 LSB is that magnitude for the
+long-reach class at VGA code 32 and CTLE code 8. Left at 26 on a 15 dB channel,
+where the magnitude at code 32 is about 45 LSB, the loop lowers the VGA code to
+about 19 and shrinks the signal by 40 %, so the outer symbols fall inside the
+slicer thresholds of the set and the lane does not hold lock.
 
 A lane on a channel of lower loss than the long-reach class can be started with
 the reset set alone. The sequencer then reaches tracking only once the eye is
