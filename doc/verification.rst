@@ -148,14 +148,16 @@ reset ends. Every failure names the test, the seed, the cycle, the
 expected value and the value seen, with the first mismatching word and symbol.
 A cycle watchdog ends every test that runs past its budget.
 
-While ``CTRL.SEQ_EN`` is clear the model also runs the slice adaptation with the
-controls of the sequencer's idle state: the enable is ``CTRL.SLICE_ADAPT_EN``
-from the cycle after its access phase, no hold, the window exponent of the
-tracking gear of the profile selected by ``CTRL.PROFILE``, and the freeze bits
-of SLICE_CTRL. So ``o_rx_data`` is compared through slice writes and slice
-steps alike. With ``CTRL.SEQ_EN`` set the model leaves the slices alone, and
-the tests that run the sequencer do not compare ``o_rx_data``. The read-back test also writes random CTRL values, which start the loops
-and the sequencer, so it compares neither ``o_rx_data`` nor the loop outputs.
+While ``CTRL.SEQ_EN`` is clear the model also runs the slice adaptation with
+the controls of the sequencer's idle state: the enable is
+``CTRL.SLICE_ADAPT_EN`` from the cycle after its access phase, no hold, the
+window exponent of the tracking gear of the profile selected by
+``CTRL.PROFILE``, and the freeze bits of SLICE_CTRL. So ``o_rx_data`` is
+compared through slice writes and slice steps alike, in the slice adaptation
+tests as well. With ``CTRL.SEQ_EN`` set the model leaves the slices alone, and
+the tests that run the sequencer do not compare ``o_rx_data``. The read-back
+test also writes random CTRL values, which start the loops and the sequencer,
+so it compares neither ``o_rx_data`` nor the loop outputs.
 
 The reset set is the long-reach preset, which does not fit the loopback. A test
 that checks the loopback stream against the sent bits, or runs the sequencer or

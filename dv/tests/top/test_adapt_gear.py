@@ -163,7 +163,6 @@ async def test_adapt_main_en_anchor(dut):
 async def test_adapt_gear_slice_window(dut):
     """Stage 2 runs slice windows of 2^(min(SLICE_WIN + TRK_SLICE, 15) + 4)."""
     bench = LoopBench(dut, "test_adapt_gear_slice_window", SEED + 3, max_cycles=3000)
-    bench.check_rx = False
     bench.check_loops = False
     bench.adc_source = DcSource(bench.rng)
     await bench.start()

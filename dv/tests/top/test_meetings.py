@@ -177,7 +177,6 @@ async def sc_slice_steps(bench):
     """Slice 5 offset by 40 LSB, slice adaptation on, 16-word windows."""
     regs = bench.regs
     bench.check_loops = False
-    bench.check_rx = False
 
     def words(cycle):
         samples = bench.random_adc(-80, 80)

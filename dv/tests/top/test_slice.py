@@ -147,7 +147,6 @@ def check_gains(bench, when, gains):
 async def test_slice_stuck(dut):
     """A stuck slice leaves the healthy gains near unity."""
     bench = LoopBench(dut, "test_slice_stuck", SEED + 1, max_cycles=9000)
-    bench.check_rx = False
     bench.check_loops = False
     bench.adc_source = stuck_word(bench)
     await bench.start()

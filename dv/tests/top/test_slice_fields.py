@@ -22,7 +22,6 @@ async def test_slice_gain_write_keeps_offset_step(dut):
     """A gain-only SLICE write never drops the offset step of its cycle."""
     bench = LoopBench(dut, "test_slice_gain_write_keeps_offset_step",
                       SEED + 10, max_cycles=1500)
-    bench.check_rx = False
     bench.check_loops = False
     bench.adc_source = DcSource(bench.rng)
     await bench.start()

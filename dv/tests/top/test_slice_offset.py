@@ -129,7 +129,6 @@ def check_settled(bench, offsets, gains, dc, what):
 async def test_slice_offset_dc(dut):
     """Offsets settle to 4 x DC, one code per window, and step back."""
     bench = LoopBench(dut, "test_slice_offset_dc", SEED, max_cycles=4500)
-    bench.check_rx = False
     bench.check_loops = False
     source = DcSource(bench.rng)
     bench.adc_source = source
