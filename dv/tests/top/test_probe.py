@@ -1,0 +1,697 @@
+# =============================================================================
+# test_probe.py : features that meet under traffic
+# =============================================================================
+
+from collections import defaultdict
+from dataclasses import replace
+
+import cocotb
+import numpy as np
+
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, SEAM_D, CoefSet,
+                    Lane)
+from nt_regmap import register_table
+from nt_tb import TABLE, Bench, merge, uint
+
+SEED = 2101
+
+BANK_WORDS = 32
+CFG_INDEX = 31
+MODE_BIT = 1 << 8
+RAIL_CODES = (-128, 127)
+
+
+# =============================================================================
+# Decoder with every validity rule of a mode change
+# =============================================================================
+class SeamLane(Lane):
+    """Lane whose decoder keeps all rules of a detector mode change.
+
+    A decoded word is valid only if the cycle before decoded a word from the
+    same path, or if it is the first word decoded after reset, and a word
+    from the MLSE path is not valid within D cycles of a decoded DFE word.
+    The rules hold for mode changes at any spacing.
+    """
+
+    def reset(self):
+        super().reset()
+        self.last_path = None
+        self.dfe_decoded = None
+        self.decoded_any = False
+
+    def decode(self, cycle, ctrl):
+        dfe = self.dfe_line.pop(cycle, None)
+        mlse = self.mlse_line.pop(cycle, None)
+        dfe_mode = MODE_DFE if dfe is None else dfe.mode
+        mlse_mode = MODE_DFE if mlse is None else mlse.mode
+        previous, self.last_path = self.last_path, None
+
+        # seam cycle or no valid word
+        if dfe_mode != mlse_mode:
+            return (0, None, None)
+        chosen = dfe if dfe_mode == MODE_DFE else mlse
+        if chosen is None:
+            return (0, None, None)
+
+        bits = self.decoder.decode(chosen.decisions, ctrl.rx_invert,
+                                   ctrl.rx_precode)
+        valid = previous == dfe_mode or not self.decoded_any
+        if (dfe_mode == MODE_MLSE and self.dfe_decoded is not None
+                and cycle - self.dfe_decoded <= SEAM_D):
+            valid = False
+        self.decoded_any = True
+        self.last_path = dfe_mode
+        if dfe_mode == MODE_DFE:
+            self.dfe_decoded = cycle
+        if not valid:
+            return (0, None, None)
+        return (1, bits, chosen.index)
+
+
+def valid_indices(bench):
+    return [entry.model.rx_index for entry in bench.log if entry.rx_valid]
+
+
+# =============================================================================
+# Mode changes closer than the seam
+# =============================================================================
+@cocotb.test()
+async def test_probe_mode_seams(dut):
+    """Mode changes 4 to 24 cycles apart, with set and decoder changes."""
+    bench = Bench.deferring(dut, "test_probe_mode_seams", SEED, 4000)
+    bench.lane = SeamLane()
+    bench.adc_source = lambda cycle: bench.random_adc(-64, 63)
+    await bench.start()
+    regs = bench.regs
+    cfg = regs.bank("SHADOW") + 4 * CFG_INDEX
+    h1 = regs.bank("SHADOW", "H1")
+    gaps = (4, 4, 5, 5, 6, 7, 8, 10, 12, 13, 24)
+
+    switches = []
+    for group in range(8):
+        base = CoefSet.random(bench.rng, mode=MODE_DFE,
+                              main_pos=int(bench.rng.integers(0, 8)),
+                              tap_scale=12)
+        await bench.commit(base)
+        await bench.run(int(bench.rng.integers(20, 40)))
+
+        mode = MODE_DFE
+        for _ in range(int(bench.rng.integers(4, 9))):
+            mode ^= 1
+            # mode bit alone, or with a new h1 in the same commit
+            bench.post(cfg, (mode << 8) | base.main_pos, strobe=0b0010)
+            if bench.rng.random() < 0.3:
+                bench.post(h1, int(bench.rng.integers(-200, 200)) & 0x3FF)
+            commit = await bench.wait(bench.post_commit())
+            switches.append(commit.access_cycle + 2)
+            if bench.rng.random() < 0.25:
+                await bench.set_ctrl(rx_precode=int(bench.rng.integers(0, 2)),
+                                     rx_invert=int(bench.rng.integers(0, 2)))
+            spacing = int(bench.rng.choice(gaps))
+            await bench.run(max(0, spacing - 4))
+        await bench.run(30)
+
+    # every change spacing of interest was met
+    spacings = set(np.diff(switches).tolist())
+    for wanted in (4, 5, 6, 7):
+        bench.expect(wanted in spacings, f"mode changes {wanted} words apart",
+                     "present", sorted(spacings))
+    indices = valid_indices(bench)
+    bench.expect(indices == sorted(set(indices)), "valid words in order and "
+                 "never repeated", "increasing", indices[:20])
+    bench.finish()
+
+
+# =============================================================================
+# Random APB traffic under traffic
+# =============================================================================
+class MirrorBench(Bench):
+    """Bench that predicts every register read and o_irq in every cycle.
+
+    Values visible in cycle c are those after the end of cycle c - 1. The
+    loops, the sequencer, the checker and the eye scanner stay off.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.lane = SeamLane()
+        self.table = register_table(self.regs)
+        self.rw = {}
+        self.status = 0
+        self.under_count = 0
+        self.rail_count = 0
+        self.sets = defaultdict(int)
+        self.rail_adds = defaultdict(int)
+        self.visible = {}
+        self.access_w1c = 0
+        self.access_clear = False
+        self.reads_checked = 0
+        self.irq_checked = 0
+        self.quiet = False
+        self.sig_det_close = 3 + 2 ** (4 + 4) - 1
+        self.predict = True
+        self.link_log = {}
+        self.reset_mirror()
+
+    def reset_mirror(self):
+        self.rw = {register.addr: register.reset for register in self.table
+                   if register.access == "RW"
+                   and register.name not in ("CTRL", "TX_FIR", "INT_ENABLE")
+                   and not register.name.startswith("SHADOW")}
+        self.status = 0
+        self.under_count = 0
+        self.rail_count = 0
+        self.sets.clear()
+        self.rail_adds.clear()
+        self.visible = {}
+
+    async def reset(self, cycles=3):
+        await super().reset(cycles)
+        self.reset_mirror()
+        self.predict = True
+
+    # -------------------------------------------------------------------------
+    # Writes
+    # -------------------------------------------------------------------------
+    def apply_write(self, transfer):
+        super().apply_write(transfer)
+        if not transfer.write or transfer.error:
+            return
+        regs = self.regs
+        addr = transfer.addr
+        lanes = merge(0, 0xFFFFFFFF, transfer.strobe)
+        if addr in self.rw:
+            self.rw[addr] = merge(self.rw[addr], transfer.data,
+                                  transfer.strobe, TABLE[addr].mask)
+        elif addr == regs.addr("INT_STATUS"):
+            self.access_w1c = transfer.data & lanes
+        elif addr == regs.addr("CMD"):
+            command = transfer.data & lanes
+            if command & regs.const("CMD_COMMIT_MASK"):
+                self.sets[transfer.access_cycle + 1] |= regs.const(
+                    "INT_COMMIT_DONE_MASK")
+            if command & regs.const("CMD_CLR_CNT_MASK"):
+                self.access_clear = True
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        if reset or not self.predict:
+            await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+            if not reset:
+                self.link_log[self.cycle] = uint(self.dut.o_link_up)
+            return
+        cycle = self.cycle
+        self.visible[cycle] = (self.status, self.int_enable,
+                               self.under_count, self.rail_count)
+        self.access_w1c = 0
+        self.access_clear = False
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        regs = self.regs
+        entry = self.log[-1]
+        self.link_log[cycle] = uint(self.dut.o_link_up)
+
+        # o_irq follows status and enable of the cycle before
+        if cycle >= 2:
+            status, enable = self.visible[cycle - 1][:2]
+            wanted = int(status & enable != 0)
+            self.expect(entry.irq == wanted, f"o_irq (INT_STATUS 0x{status:03x}"
+                        f", INT_ENABLE 0x{enable:03x} in cycle {cycle - 1})",
+                        wanted, entry.irq)
+            self.irq_checked += 1
+
+        # events of this cycle
+        if entry.model.underrun:
+            self.sets[cycle + 1] |= regs.const("INT_TX_UNDERRUN_MASK")
+        record = self.lane.records.get(cycle)
+        rails = 0 if record is None else int(np.isin(record.samples,
+                                                     RAIL_CODES).sum())
+        if rails:
+            self.rail_adds[cycle + 2] += rails
+            self.sets[cycle + 3] |= regs.const("INT_ADC_SAT_MASK")
+
+        # state at the end of this cycle
+        added_rails = self.rail_adds.pop(cycle, 0)
+        if self.access_clear:
+            self.under_count = 0
+            self.rail_count = 0
+        else:
+            self.under_count += entry.model.underrun
+            self.rail_count += added_rails
+        self.status = (self.status & ~self.access_w1c) | self.sets.pop(cycle, 0)
+
+    # -------------------------------------------------------------------------
+    # Reads
+    # -------------------------------------------------------------------------
+    def sample_apb(self):
+        transfer = super().sample_apb()
+        if (self.predict and transfer is not None and not transfer.write
+                and not transfer.error):
+            wanted = self.expected(transfer.addr, transfer.setup_cycle)
+            if wanted is not None:
+                name = TABLE[transfer.addr].name
+                self.expect(transfer.rdata == wanted, f"read of {name} "
+                            f"(0x{transfer.addr:03x}) with setup in cycle "
+                            f"{transfer.setup_cycle}", f"0x{wanted:08x}",
+                            f"0x{transfer.rdata:08x}")
+                self.reads_checked += 1
+        return transfer
+
+    def expected(self, addr, setup):
+        """Register value in the setup cycle, None where not predicted."""
+        regs = self.regs
+        status, enable, under_count, rail_count = self.visible[setup]
+        name = TABLE[addr].name
+        bank = name.split("[")[0]
+        if addr in self.rw:
+            return self.rw[addr]
+        if name == "CTRL":
+            return self.ctrl_word
+        if name == "TX_FIR":
+            return self.fir_word
+        if name == "INT_ENABLE":
+            return enable
+        if name == "INT_STATUS":
+            return status
+        if name == "TX_UNDERRUN_CNT":
+            return under_count
+        if name == "ADC_SAT_CNT":
+            return rail_count
+        if name in ("ID", "CMD"):
+            return TABLE[addr].reset
+        if bank == "SHADOW":
+            return self.banks.shadow[(addr - regs.bank("SHADOW")) // 4]
+        if bank in ("LIVE", "COMMITTED", "LASTGOOD"):
+            index = (addr - regs.bank(bank)) // 4
+            return self.banks.live_at(setup).bank_words()[index]
+        if bank == "SLICE_LG":
+            return TABLE[addr].reset
+        if name == "STATUS":
+            # signal detect rises within 4 cycles of the first window end
+            if self.sig_det_close <= setup <= self.sig_det_close + 5:
+                return None
+            return int(setup > self.sig_det_close)
+        if name in ("MSE", "SNR"):
+            return None
+        # loops, sequencer, checker, histograms and eye scanner are idle
+        return 0
+
+
+def rail_word(bench, low=-100, high=100):
+    samples = bench.random_adc(low, high)
+    if not bench.quiet and bench.rng.random() < 0.04:
+        places = bench.rng.integers(0, N_SYM, int(bench.rng.integers(1, 4)))
+        samples[places] = bench.rng.choice(RAIL_CODES, len(places))
+    return samples
+
+
+def gappy_host(bench):
+    if not bench.quiet and bench.rng.random() < 0.05:
+        return None
+    return bench.random_host()
+
+
+def fir_word(rng):
+    """TX FIR whose DAC codes never saturate, so loopback gives no rails."""
+    main = int(rng.integers(12, 19))
+    rest = rng.integers(-1, 2, 3) * rng.integers(0, 2, 3)
+    word = (int(rest[0]) & 0x3F) | (main & 0x3F) << 8
+    return word | (int(rest[1]) & 0x3F) << 16 | (int(rest[2]) & 0x3F) << 24
+
+
+def ctrl_word(regs, rng):
+    """Datapath fields at random, loops, sequencer and monitors off."""
+    word = 0
+    for field, top in (("LOOPBACK", 1), ("RX_PRECODE", 1), ("RX_INVERT", 1),
+                       ("TX_PRECODE", 1), ("TX_SRC", 3), ("CHK_PAT", 1),
+                       ("PROFILE", 1), ("CDR_TRACK", 1)):
+        word = regs.put("CTRL", field, int(rng.integers(0, top + 1)), word)
+    return word
+
+
+QUIET_RW = ("SLICE_CTRL", "CDR_LOCK0", "CDR_LOCK1", "ADAPT_FREEZE",
+            "ADAPT_CTRL", "GUARD", "SEQ_CTRL", "MON_CTRL", "CHK_CTRL",
+            "CDR_EYE")
+
+
+async def apb_operation(bench, kind):
+    regs = bench.regs
+    rng = bench.rng
+    cmd = regs.addr("CMD")
+    if kind == "read":
+        addr = int(rng.choice(sorted(TABLE)))
+        await bench.read(addr)
+    elif kind == "shadow":
+        index = int(rng.integers(0, BANK_WORDS))
+        addr = regs.bank("SHADOW") + 4 * index
+        await bench.write(addr, int(rng.integers(0, 1 << 32)),
+                          int(rng.integers(0, 16)))
+        await bench.read(addr)
+    elif kind == "commit":
+        await bench.wait(bench.post_commit())
+    elif kind == "ctrl":
+        await bench.write(regs.addr("CTRL"), ctrl_word(regs, rng))
+    elif kind == "fir":
+        await bench.write(regs.addr("TX_FIR"), fir_word(rng))
+    elif kind == "enable":
+        await bench.write(regs.addr("INT_ENABLE"), int(rng.integers(0, 1 << 11)),
+                          int(rng.integers(0, 16)))
+    elif kind == "w1c":
+        await bench.write(regs.addr("INT_STATUS"),
+                          int(rng.integers(0, 1 << 11)), int(rng.integers(0, 16)))
+    elif kind == "clear":
+        # no rail or host gap meets the clear, so each event is counted once
+        bench.quiet = True
+        await bench.run(4)
+        extra = int(rng.choice([0, regs.const("CMD_CHK_RESEED_MASK"),
+                                regs.const("CMD_COMMIT_MASK")]))
+        await bench.write(cmd, regs.const("CMD_CLR_CNT_MASK") | extra)
+        await bench.run(2)
+        bench.quiet = False
+    elif kind == "restart":
+        # CTRL.SEQ_EN is clear, so the restart leaves the sequencer in IDLE
+        await bench.write(cmd, regs.const("CMD_SEQ_RESTART_MASK"))
+        for _ in range(3):
+            await bench.read(regs.addr("SEQ_STATUS"))
+    elif kind == "quiet_rw":
+        name = str(rng.choice(QUIET_RW))
+        await bench.write(regs.addr(name), int(rng.integers(0, 1 << 32)),
+                          int(rng.integers(0, 16)))
+        await bench.read(regs.addr(name))
+    elif kind == "profile":
+        name = str(rng.choice(("PROF_CDR", "PROF_ADAPT", "PROF_TIMEOUT",
+                               "PROF_SNAP")))
+        addr = regs.addr(name, int(rng.integers(0, 2)))
+        await bench.write(addr, int(rng.integers(0, 1 << 32)))
+        await bench.read(addr)
+    elif kind == "burst":
+        # datapath writes back to back, one every two cycles
+        for _ in range(int(rng.integers(3, 7))):
+            if rng.random() < 0.5:
+                bench.post(regs.addr("CTRL"), ctrl_word(regs, rng))
+            else:
+                bench.post(regs.addr("TX_FIR"), fir_word(rng))
+        await bench.idle_apb()
+    elif kind == "bad":
+        addr = int(rng.integers(0, 1 << 12))
+        if rng.random() < 0.5:
+            await bench.read(addr)
+        else:
+            # RO or unmapped, so it must change nothing
+            await bench.write(addr | 3 if addr in TABLE and TABLE[addr].access
+                              != "RO" else addr, int(rng.integers(0, 1 << 32)))
+
+
+OPERATIONS = {"read": 30, "shadow": 14, "commit": 6, "ctrl": 6, "fir": 4,
+              "enable": 4, "w1c": 6, "clear": 2, "restart": 1, "quiet_rw": 5,
+              "profile": 3, "burst": 2, "bad": 4}
+
+
+@cocotb.test()
+async def test_probe_apb_traffic(dut):
+    """Random register traffic under data, every read and o_irq predicted."""
+    bench = MirrorBench.deferring(dut, "test_probe_apb_traffic", SEED + 1,
+                                  8000)
+    bench.adc_source = lambda cycle: rail_word(bench)
+    bench.tx_source = lambda cycle: gappy_host(bench)
+    await bench.start()
+    kinds = list(OPERATIONS)
+    weights = np.array([OPERATIONS[kind] for kind in kinds], dtype=float)
+    weights /= weights.sum()
+
+    # first commit of a random set, then mixed traffic
+    await bench.commit(CoefSet.random(bench.rng, tap_scale=16))
+    await bench.write(bench.regs.addr("TX_FIR"), fir_word(bench.rng))
+    for _ in range(1400):
+        await apb_operation(bench, str(bench.rng.choice(kinds, p=weights)))
+        if bench.rng.random() < 0.3:
+            await bench.run(int(bench.rng.integers(1, 4)))
+    await bench.run(20)
+
+    # the whole map once more, back to back
+    for addr in sorted(TABLE):
+        bench.post(addr)
+    await bench.idle_apb()
+    bench.expect(bench.reads_checked > 600, "reads checked", "> 600",
+                 bench.reads_checked)
+    status = bench.visible[bench.cycle][0]
+    bench.expect(len(bench.commits) > 20, "commits", "> 20",
+                 len(bench.commits))
+    dut._log.info(f"{bench.reads_checked} reads and {bench.irq_checked} "
+                  f"o_irq cycles checked, {len(bench.commits)} commits, "
+                  f"INT_STATUS 0x{status:03x} at the end")
+    bench.finish()
+
+
+# =============================================================================
+# Sequencer running in near-end loopback
+# =============================================================================
+FAST = 1
+START_LEVELS = (-480, -160, 160, 480)
+STATE = {"IDLE": 0, "RESET": 1, "SIGDET": 2, "VGA": 3, "CDR": 4,
+         "STAGE0": 5, "STAGE1": 6, "TRACK": 7, "LOS": 8}
+STATE_NAME = {code: name for name, code in STATE.items()}
+DRAIN = 16
+
+
+async def start_sequencer(bench):
+    """Fast profile with short windows, every monitor on, all interrupts."""
+    regs = bench.regs
+    adapt = regs.put("PROF_ADAPT", "DEAD_ZONE", 8)
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt)
+    await bench.write(regs.addr("PROF_TIMEOUT", FAST),
+                      8 | 8 << 8 | 16 << 16 | 32 << 24)
+    await bench.write(regs.addr("PROF_SNAP", FAST), 4 | 1 << 8)
+    await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
+    await bench.write(regs.addr("CDR_LOCK1"), 0)
+    await bench.write(regs.addr("MON_CTRL"), 2)
+    await bench.write(regs.addr("GUARD"), regs.put("GUARD", "MSE_LIMIT", 1024,
+                                                   0x00200000))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      regs.put("ADAPT_FREEZE", "VGA", 1))
+    await bench.write(regs.addr("INT_ENABLE"), 0x7FF)
+    await bench.set_ctrl(loopback=1, tx_src=2, chk_pat=1, chk_en=1,
+                         profile=FAST, eye_en=1)
+    await bench.commit(replace(CoefSet(), level=START_LEVELS))
+    await bench.set_ctrl(seq_en=1)
+
+
+async def wait_state(bench, codes, limit, what):
+    start = bench.cycle
+    seen = []
+    while bench.cycle - start < limit:
+        state = bench.regs.get("SEQ_STATUS", "STATE", await bench.read(
+            bench.regs.addr("SEQ_STATUS")))
+        if not seen or seen[-1][1] != STATE_NAME.get(state, state):
+            seen.append((bench.cycle, STATE_NAME.get(state, state)))
+        if state in codes:
+            return state
+    bench.fail(f"{what}: sequencer state within {limit} cycles (states as "
+               f"(cycle, state): {seen})",
+               [STATE_NAME[code] for code in codes], seen[-1:])
+
+
+def loop_bench(dut, name, seed, max_cycles):
+    bench = MirrorBench.deferring(dut, name, seed, max_cycles)
+    bench.tx_source = lambda cycle: bench.random_host()
+    return bench
+
+
+def loops_running(bench):
+    """The lane model no longer follows the live set or the loop outputs."""
+    bench.predict = False
+    bench.check_rx = False
+    bench.check_loops = False
+
+
+# =============================================================================
+# Reset while every loop runs
+# =============================================================================
+@cocotb.test()
+async def test_probe_reset_loops(dut):
+    """Reset in each sequencer stage, then a commit and the whole map."""
+    bench = loop_bench(dut, "test_probe_reset_loops", SEED + 2, 40000)
+    regs = bench.regs
+    await bench.start()
+    targets = (("CDR",), ("STAGE0", "STAGE1"), ("TRACK",), ("CDR", "STAGE0"))
+    for number, target in enumerate(targets):
+        loops_running(bench)
+        bench.adc_source = None
+        await start_sequencer(bench)
+
+        # dirty state the reset must clear
+        await bench.write(regs.addr("SLICE", 3), 0x01F0_0017)
+        await bench.write(regs.addr("PROF_CDR", 0), 0x0123_4567)
+        bench.post_set(CoefSet.random(bench.rng, mode=MODE_MLSE))
+        await bench.idle_apb()
+        await wait_state(bench, {STATE[name] for name in target}, 12000,
+                         f"round {number}")
+        await bench.run(int(bench.rng.integers(0, 60)))
+        before = await bench.read(regs.addr("INT_STATUS"))
+        await bench.run(2)
+        bench.expect(bench.log[-1].irq == 1, f"round {number}: o_irq before "
+                     f"the reset (INT_STATUS 0x{before:03x})", 1,
+                     bench.log[-1].irq)
+
+        # reset under traffic, commit and reads in the first cycles after it
+        bench.adc_source = lambda cycle: rail_word(bench)
+        await bench.reset(int(bench.rng.integers(1, 6)))
+        bench.check_rx = True
+        bench.check_loops = True
+        new = CoefSet.random(bench.rng, mode=int(number % 2),
+                             tap_scale=16)
+        if number % 2:
+            first = bench.post_commit()
+            bench.post_set(new)
+            last = bench.post_commit()
+        else:
+            first = bench.post(regs.bank("SHADOW", "H1"), new.h1 & 0x3FF)
+            bench.post_set(new)
+            last = bench.post_commit()
+        probes = [bench.post(regs.addr(name)) for name in
+                  ("INT_STATUS", "STATUS", "SEQ_STATUS", "CDR_STATUS",
+                   "CDR_INTEG", "CHK_STATUS")]
+        await bench.idle_apb()
+        bench.expect(first.access_cycle == 1, f"round {number}: access of "
+                     "the first transfer after reset", 1, first.access_cycle)
+        bench.expect(all(probe.rdata is not None for probe in probes),
+                     f"round {number}: status reads", "done", probes)
+        for addr in sorted(TABLE):
+            bench.post(addr)
+        await bench.idle_apb()
+        live = bench.banks.live_at(bench.cycle)
+        bench.expect(live == CoefSet.from_bank_words(new.bank_words()),
+                     f"round {number}: live set after the commit "
+                     f"in cycle {last.access_cycle}", new, live)
+        await bench.run(40)
+        dut._log.info(f"round {number}: reset in {target}, "
+                      f"{bench.reads_checked} reads checked so far")
+    bench.finish()
+
+
+# =============================================================================
+# Sequencer restart meeting host bank writes and commits
+# =============================================================================
+ADAPTING = {STATE["STAGE0"], STATE["STAGE1"], STATE["TRACK"]}
+AFTER_DRAIN = {STATE["SIGDET"], STATE["VGA"], STATE["CDR"]}
+
+
+def fixed_fields(index, word):
+    """Bank word without the VGA code, which may move before STAGE0."""
+    return word & 0xF00 if index == 30 else word
+
+
+async def restart_reads(bench, restart, committed, label):
+    """SEQ_STATUS through the drain, then LIVE words bracketed by state."""
+    regs = bench.regs
+    polls = [bench.post(regs.addr("SEQ_STATUS")) for _ in range(10)]
+    await bench.idle_apb()
+    for poll in polls:
+        state = regs.get("SEQ_STATUS", "STATE", poll.rdata)
+        offset = poll.setup_cycle - restart
+        if offset <= DRAIN:
+            wanted = {STATE["RESET"]}
+        elif offset == DRAIN + 1:
+            wanted = {STATE["SIGDET"]}
+        else:
+            wanted = AFTER_DRAIN
+        bench.expect(state in wanted, f"{label}: SEQ_STATUS.STATE with setup "
+                     f"{offset} cycles after the restart access",
+                     sorted(STATE_NAME[code] for code in wanted),
+                     STATE_NAME.get(state, state))
+    links = [bench.link_log[cycle] for cycle in
+             range(restart + 1, restart + DRAIN + 1)]
+    bench.expect(not any(links), f"{label}: o_link_up in the drain", "low",
+                 links)
+
+    # LIVE words read between two states that adapt no coefficient
+    words = committed.bank_words()
+    moved = []
+    checked = 0
+    for index in range(BANK_WORDS):
+        before = bench.post(regs.addr("SEQ_STATUS"))
+        word = bench.post(regs.bank("LIVE") + 4 * index)
+        after = bench.post(regs.addr("SEQ_STATUS"))
+        await bench.idle_apb()
+        states = {regs.get("SEQ_STATUS", "STATE", read.rdata)
+                  for read in (before, after)}
+        if states & ADAPTING:
+            break
+        checked += 1
+        if fixed_fields(index, word.rdata) != fixed_fields(index, words[index]):
+            moved.append((index, hex(words[index]), hex(word.rdata)))
+    bench.expect(not moved, f"{label}: LIVE words (index, committed, read) "
+                 "before adaptation resumes", "none moved", moved)
+    bench.expect(checked >= 8, f"{label}: LIVE words read before STAGE0",
+                 ">= 8", checked)
+    return checked
+
+
+@cocotb.test()
+async def test_probe_restart_commit(dut):
+    """CMD.SEQ_RESTART with a commit in one write and inside the drain."""
+    bench = loop_bench(dut, "test_probe_restart_commit", SEED + 3, 40000)
+    regs = bench.regs
+    cmd = regs.addr("CMD")
+    commit = regs.const("CMD_COMMIT_MASK")
+    restart = regs.const("CMD_SEQ_RESTART_MASK")
+    await bench.start()
+    loops_running(bench)
+    await start_sequencer(bench)
+
+    for number, target in enumerate(("STAGE0", "STAGE1", "TRACK", "TRACK")):
+        await wait_state(bench, {STATE[target]}, 12000, f"case {number}")
+        await bench.write(regs.addr("INT_STATUS"), 0x7FF)
+
+        # the host rewrites the shadow bank while the lane adapts, with a
+        # set that has no ISI term, so that the timing loop still locks
+        rng = bench.rng
+        taps = [int(rng.integers(124, 133))] + [0] * 22 + [
+            int(rng.integers(-1, 2))]
+        level = tuple(int(value) + int(rng.integers(-8, 9))
+                      for value in START_LEVELS)
+        new = replace(CoefSet(), ffe=tuple(taps), a=int(rng.integers(0, 64)),
+                      level=level, ctle=number)
+        watched = [regs.bank("COMMITTED", "LEVEL", 0),
+                   regs.bank("COMMITTED", "ANALOG")]
+        committed = [await bench.read(addr) for addr in watched]
+        bench.post_set(new)
+        await bench.idle_apb()
+        seen = [await bench.read(addr) for addr in watched]
+        bench.expect(seen == committed, f"case {number}: COMMITTED LEVEL[0] "
+                     "and ANALOG after SHADOW writes", committed, seen)
+
+        if number % 2 == 0:
+            # commit and restart in one CMD write
+            at = (await bench.write(cmd, commit | restart)).access_cycle
+            label = f"case {number}: COMMIT and SEQ_RESTART at {at} in {target}"
+        else:
+            # restart, then the commit inside the drain
+            at = (await bench.write(cmd, restart)).access_cycle
+            await bench.run(2)
+            late = await bench.write(cmd, commit)
+            label = (f"case {number}: SEQ_RESTART at {at} in {target}, COMMIT "
+                     f"at {late.access_cycle}")
+        checked = await restart_reads(bench, at, new, label)
+
+        # banks, events and pending commit
+        for bank in ("COMMITTED", "LASTGOOD"):
+            reads = [bench.post(regs.bank(bank) + 4 * index)
+                     for index in range(BANK_WORDS)]
+            await bench.idle_apb()
+            words = [read.rdata for read in reads]
+            bench.expect(words == new.bank_words(), f"{label}: {bank} bank",
+                         [hex(word) for word in new.bank_words()],
+                         [hex(word) for word in words])
+        events = await bench.read(regs.addr("INT_STATUS"))
+        status = await bench.read(regs.addr("STATUS"))
+        for name, wanted in (("COMMIT_DONE", 1), ("ROLLBACK", 0),
+                             ("FALLBACK", 0)):
+            bench.expect(regs.get("INT_STATUS", name, events) == wanted,
+                         f"{label}: INT_STATUS.{name} (0x{events:03x})",
+                         wanted, regs.get("INT_STATUS", name, events))
+        bench.expect(regs.get("STATUS", "COMMIT_PEND", status) == 0,
+                     f"{label}: STATUS.COMMIT_PEND", 0, status)
+        dut._log.info(f"{label}: {checked} LIVE words read before STAGE0")
+    bench.finish()
