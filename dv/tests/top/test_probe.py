@@ -8,8 +8,9 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, SEAM_D, CoefSet,
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, SEAM_D, CoefSet,
                     Lane)
+from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
 
@@ -455,7 +456,7 @@ STATE_NAME = {code: name for name, code in STATE.items()}
 DRAIN = 16
 
 
-async def start_sequencer(bench):
+async def start_sequencer(bench, lock_win=0):
     """Fast profile with short windows, every monitor on, all interrupts."""
     regs = bench.regs
     adapt = regs.put("PROF_ADAPT", "DEAD_ZONE", 8)
@@ -464,7 +465,7 @@ async def start_sequencer(bench):
                       8 | 8 << 8 | 16 << 16 | 32 << 24)
     await bench.write(regs.addr("PROF_SNAP", FAST), 4 | 1 << 8)
     await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
-    await bench.write(regs.addr("CDR_LOCK1"), 0)
+    await bench.write(regs.addr("CDR_LOCK1"), lock_win)
     await bench.write(regs.addr("MON_CTRL"), 2)
     await bench.write(regs.addr("GUARD"), regs.put("GUARD", "MSE_LIMIT", 1024,
                                                    0x00200000))
@@ -605,26 +606,30 @@ async def restart_reads(bench, restart, committed, label):
     bench.expect(not any(links), f"{label}: o_link_up in the drain", "low",
                  links)
 
-    # LIVE words read between two states that adapt no coefficient
+    # LIVE words, each read between two states that adapt no coefficient
     words = committed.bank_words()
+    order = [26, 27, 28, 29, 31, 30, 24, 25] + list(range(24))
+    reads = [bench.post(regs.addr("SEQ_STATUS"))]
+    for index in order:
+        reads.append(bench.post(regs.bank("LIVE") + 4 * index))
+        reads.append(bench.post(regs.addr("SEQ_STATUS")))
+    await bench.idle_apb()
     moved = []
     checked = 0
-    for index in range(BANK_WORDS):
-        before = bench.post(regs.addr("SEQ_STATUS"))
-        word = bench.post(regs.bank("LIVE") + 4 * index)
-        after = bench.post(regs.addr("SEQ_STATUS"))
-        await bench.idle_apb()
-        states = {regs.get("SEQ_STATUS", "STATE", read.rdata)
-                  for read in (before, after)}
+    for number, index in enumerate(order):
+        polls = (reads[2 * number], reads[2 * number + 2])
+        states = {regs.get("SEQ_STATUS", "STATE", poll.rdata)
+                  for poll in polls}
         if states & ADAPTING:
             break
         checked += 1
-        if fixed_fields(index, word.rdata) != fixed_fields(index, words[index]):
-            moved.append((index, hex(words[index]), hex(word.rdata)))
+        word = reads[2 * number + 1].rdata
+        if fixed_fields(index, word) != fixed_fields(index, words[index]):
+            moved.append((index, hex(words[index]), hex(word)))
     bench.expect(not moved, f"{label}: LIVE words (index, committed, read) "
                  "before adaptation resumes", "none moved", moved)
     bench.expect(checked >= 8, f"{label}: LIVE words read before STAGE0",
-                 ">= 8", checked)
+                 "at least the levels, CFG, ANALOG, H1 and A", checked)
     return checked
 
 
@@ -638,7 +643,9 @@ async def test_probe_restart_commit(dut):
     restart = regs.const("CMD_SEQ_RESTART_MASK")
     await bench.start()
     loops_running(bench)
-    await start_sequencer(bench)
+    # 128-cycle lock windows keep the lane in CDR for long enough to read
+    # most of LIVE after each restart
+    await start_sequencer(bench, lock_win=3)
 
     for number, target in enumerate(("STAGE0", "STAGE1", "TRACK", "TRACK")):
         await wait_state(bench, {STATE[target]}, 12000, f"case {number}")
@@ -694,4 +701,169 @@ async def test_probe_restart_commit(dut):
         bench.expect(regs.get("STATUS", "COMMIT_PEND", status) == 0,
                      f"{label}: STATUS.COMMIT_PEND", 0, status)
         dut._log.info(f"{label}: {checked} LIVE words read before STAGE0")
+    bench.finish()
+
+
+# =============================================================================
+# PRBS checker and burst histogram across seams and source changes
+# =============================================================================
+class CheckerBench(Bench):
+    """Bench that keeps every transfer for the checker replay."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.lane = SeamLane()
+        self.transfers = []
+
+    def post(self, addr, data=None, strobe=0xF, prot=None):
+        transfer = super().post(addr, data, strobe, prot)
+        self.transfers.append(transfer)
+        return transfer
+
+
+def checker_controls(bench):
+    """(enable, reseed, pattern, limit, clear, lol_clear) by cycle."""
+    regs = bench.regs
+    ctrl_changes = [(0, 0)]
+    limit_changes = [(0, 4)]
+    reseeds, clears, lol_clears = set(), set(), set()
+    for transfer in bench.transfers:
+        if not transfer.done or not transfer.write or transfer.error:
+            continue
+        cycle = transfer.access_cycle
+        data = transfer.data & merge(0, 0xFFFFFFFF, transfer.strobe)
+        if transfer.addr == regs.addr("CTRL"):
+            ctrl_changes.append((cycle + 1, transfer.data))
+        elif transfer.addr == regs.addr("CHK_CTRL"):
+            limit_changes.append((cycle + 1,
+                                  regs.get("CHK_CTRL", "LIMIT", transfer.data)))
+        elif transfer.addr == regs.addr("CMD"):
+            if data & regs.const("CMD_CHK_RESEED_MASK"):
+                reseeds.add(cycle)
+            if data & regs.const("CMD_CLR_CNT_MASK"):
+                clears.add(cycle)
+        elif transfer.addr == regs.addr("INT_STATUS"):
+            if data & regs.const("INT_CHK_LOL_MASK"):
+                lol_clears.add(cycle)
+
+    def latest(changes, cycle):
+        return [word for start, word in changes if start <= cycle][-1]
+
+    def controls(cycle):
+        ctrl = latest(ctrl_changes, cycle)
+        return (regs.get("CTRL", "CHK_EN", ctrl), cycle in reseeds,
+                regs.get("CTRL", "CHK_PAT", ctrl), latest(limit_changes, cycle),
+                cycle in clears, cycle in lol_clears)
+    return controls, clears
+
+
+MLSE_LOOPBACK = replace(CoefSet(), mode=MODE_MLSE)
+
+
+@cocotb.test()
+async def test_probe_checker_seams(dut):
+    """Checker, bursts and counters across mode seams and source changes."""
+    bench = CheckerBench.deferring(dut, "test_probe_checker_seams",
+                                   SEED + 4, 6000)
+    regs = bench.regs
+    await bench.start()
+    await bench.commit_loopback_set()
+    await bench.write(regs.addr("CHK_CTRL"), 4)
+    await bench.set_ctrl(loopback=1, tx_src=2, chk_pat=1, chk_en=1)
+    rng = bench.rng
+
+    polled = ["STATUS", "CHK_STATUS", "CHK_ERR_BITS", "CHK_ERR_WORDS",
+              "INT_STATUS"]
+    for step in range(120):
+        choice = rng.random()
+        if choice < 0.25:
+            # detector mode change, alone or two a few words apart
+            for _ in range(int(rng.integers(1, 3))):
+                coef = (MLSE_LOOPBACK if bench.banks.committed.mode == MODE_DFE
+                        else CoefSet())
+                bench.post_set(coef)
+                await bench.wait(bench.post_commit())
+        elif choice < 0.35:
+            await bench.set_ctrl(tx_src=int(rng.choice([1, 2, 2, 2])),
+                                 chk_pat=int(rng.choice([0, 1, 1, 1])))
+        elif choice < 0.43:
+            precode = int(rng.integers(0, 2))
+            await bench.set_ctrl(tx_precode=precode, rx_precode=precode)
+        elif choice < 0.50:
+            await bench.write(regs.addr("CMD"), int(rng.choice(
+                [regs.const("CMD_CLR_CNT_MASK"),
+                 regs.const("CMD_CHK_RESEED_MASK"),
+                 regs.const("CMD_CLR_CNT_MASK")
+                 | regs.const("CMD_CHK_RESEED_MASK")])))
+        elif choice < 0.55:
+            await bench.write(regs.addr("INT_STATUS"),
+                              regs.const("INT_CHK_LOL_MASK"))
+        elif choice < 0.58:
+            await bench.write(regs.addr("CHK_CTRL"), int(rng.integers(0, 16)))
+        elif choice < 0.60:
+            await bench.set_ctrl(chk_en=int(rng.integers(0, 2)) | int(step < 100))
+
+        # back-to-back polls, BURST bins among them
+        for _ in range(int(rng.integers(4, 16))):
+            if rng.random() < 0.3:
+                bench.post(regs.addr("BURST", int(rng.integers(0, 16))))
+            else:
+                bench.post(regs.addr(str(rng.choice(polled))))
+        await bench.idle_apb()
+    await bench.set_ctrl(chk_en=1)
+    await bench.run(60)
+    for _ in range(3):
+        for name in polled:
+            bench.post(regs.addr(name))
+    for index in range(16):
+        bench.post(regs.addr("BURST", index))
+    await bench.idle_apb()
+
+    # replay of the checker and the histogram over the model's host words
+    words = {entry.cycle: (entry.model.rx_bits if entry.model.rx_valid
+                           else None) for entry in bench.log}
+    controls, clears = checker_controls(bench)
+    trace = replay(words, controls)
+    bursts = burst_replay(words, trace, clears)
+    checked = 0
+    lock_words = 0
+    for transfer in bench.transfers:
+        if transfer.write or not transfer.done:
+            continue
+        setup = transfer.setup_cycle
+        addr = transfer.addr
+        if addr == regs.addr("STATUS"):
+            what, seen = "STATUS.CHK_LOCK", regs.get("STATUS", "CHK_LOCK",
+                                                     transfer.rdata)
+            wanted = trace.lock_at(setup)
+            lock_words += wanted
+        elif addr == regs.addr("CHK_STATUS"):
+            what, seen = "CHK_STATUS", transfer.rdata
+            wanted = trace.lock_at(setup)
+        elif addr == regs.addr("CHK_ERR_BITS"):
+            what, seen = "CHK_ERR_BITS", transfer.rdata
+            wanted = trace.counts_at(setup)[0]
+        elif addr == regs.addr("CHK_ERR_WORDS"):
+            what, seen = "CHK_ERR_WORDS", transfer.rdata
+            wanted = trace.counts_at(setup)[1]
+        elif addr == regs.addr("INT_STATUS"):
+            what, seen = "INT_STATUS.CHK_LOL", regs.get(
+                "INT_STATUS", "CHK_LOL", transfer.rdata)
+            wanted = trace.lol_at(setup)
+        elif regs.addr("BURST", 0) <= addr <= regs.addr("BURST", 15):
+            index = (addr - regs.addr("BURST", 0)) // 4
+            what, seen = f"BURST[{index}]", transfer.rdata
+            wanted = bursts.counts_at(setup)[index]
+        else:
+            continue
+        bench.expect(seen == wanted, f"{what} read with setup in cycle "
+                     f"{setup}", wanted, seen)
+        checked += 1
+
+    # the run must have locked, lost lock and counted bursts
+    bench.expect(lock_words > 20 and len(trace.lol) >= 3, "checker locks "
+                 "and losses of lock in the model", "> 20 locked reads, >= 3 "
+                 "losses", (lock_words, len(trace.lol)))
+    dut._log.info(f"{checked} checker reads, {len(trace.lol)} losses of lock, "
+                  f"{len(bursts.recorded)} words ending bursts")
     bench.finish()
