@@ -89,7 +89,7 @@ async def test_probe_mode_seams(dut):
     gaps = (4, 4, 5, 5, 6, 7, 8, 10, 12, 13, 24)
 
     switches = []
-    for group in range(8):
+    for group in range(12):
         base = CoefSet.random(bench.rng, mode=MODE_DFE,
                               main_pos=int(bench.rng.integers(0, 8)),
                               tap_scale=12)
@@ -99,10 +99,18 @@ async def test_probe_mode_seams(dut):
         mode = MODE_DFE
         for _ in range(int(bench.rng.integers(4, 9))):
             mode ^= 1
-            # mode bit alone, or with a new h1 in the same commit
-            bench.post(cfg, (mode << 8) | base.main_pos, strobe=0b0010)
+            # mode bit alone, or with a new m, h1 or tap in the same commit
+            if bench.rng.random() < 0.3:
+                bench.post(cfg, (mode << 8) | int(bench.rng.integers(0, 8)),
+                           strobe=0b0011)
+            else:
+                bench.post(cfg, mode << 8, strobe=0b0010)
             if bench.rng.random() < 0.3:
                 bench.post(h1, int(bench.rng.integers(-200, 200)) & 0x3FF)
+            if bench.rng.random() < 0.2:
+                tap = int(bench.rng.integers(0, 24))
+                bench.post(regs.bank("SHADOW", "FFE_TAP", tap),
+                           int(bench.rng.integers(-40, 40)) & 0x3FF)
             commit = await bench.wait(bench.post_commit())
             switches.append(commit.access_cycle + 2)
             if bench.rng.random() < 0.25:
@@ -149,6 +157,7 @@ class MirrorBench(Bench):
         self.reads_checked = 0
         self.irq_checked = 0
         self.quiet = False
+        self.accessed = False
         self.sig_det_close = 3 + 2 ** (4 + 4) - 1
         self.predict = True
         self.link_log = {}
@@ -208,10 +217,18 @@ class MirrorBench(Bench):
                                self.under_count, self.rail_count)
         self.access_w1c = 0
         self.access_clear = False
+        self.accessed = False
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         regs = self.regs
         entry = self.log[-1]
         self.link_log[cycle] = uint(self.dut.o_link_up)
+
+        # read data and error are zero outside access phases
+        if not self.accessed:
+            for name in ("o_prdata", "o_pslverr"):
+                seen = uint(getattr(self.dut, name))
+                self.expect(seen == 0, f"{name} outside an access phase", 0,
+                            hex(seen))
 
         # o_irq follows status and enable of the cycle before
         if cycle >= 2:
@@ -247,6 +264,7 @@ class MirrorBench(Bench):
     # -------------------------------------------------------------------------
     def sample_apb(self):
         transfer = super().sample_apb()
+        self.accessed = transfer is not None
         if (self.predict and transfer is not None and not transfer.write
                 and not transfer.error):
             wanted = self.expected(transfer.addr, transfer.setup_cycle)
@@ -350,7 +368,8 @@ async def apb_operation(bench, kind):
                           int(rng.integers(0, 16)))
         await bench.read(addr)
     elif kind == "commit":
-        await bench.wait(bench.post_commit())
+        strobe = 0xF if rng.random() < 0.8 else int(rng.integers(0, 16))
+        await bench.write(cmd, regs.const("CMD_COMMIT_MASK"), strobe)
     elif kind == "ctrl":
         await bench.write(regs.addr("CTRL"), ctrl_word(regs, rng))
     elif kind == "fir":
@@ -367,7 +386,8 @@ async def apb_operation(bench, kind):
         await bench.run(4)
         extra = int(rng.choice([0, regs.const("CMD_CHK_RESEED_MASK"),
                                 regs.const("CMD_COMMIT_MASK")]))
-        await bench.write(cmd, regs.const("CMD_CLR_CNT_MASK") | extra)
+        strobe = 0xF if rng.random() < 0.8 else int(rng.integers(0, 16))
+        await bench.write(cmd, regs.const("CMD_CLR_CNT_MASK") | extra, strobe)
         await bench.run(2)
         bench.quiet = False
     elif kind == "restart":
@@ -413,7 +433,7 @@ OPERATIONS = {"read": 30, "shadow": 14, "commit": 6, "ctrl": 6, "fir": 4,
 async def test_probe_apb_traffic(dut):
     """Random register traffic under data, every read and o_irq predicted."""
     bench = MirrorBench.deferring(dut, "test_probe_apb_traffic", SEED + 1,
-                                  8000)
+                                  16000)
     bench.adc_source = lambda cycle: rail_word(bench)
     bench.tx_source = lambda cycle: gappy_host(bench)
     await bench.start()
@@ -424,7 +444,7 @@ async def test_probe_apb_traffic(dut):
     # first commit of a random set, then mixed traffic
     await bench.commit(CoefSet.random(bench.rng, tap_scale=16))
     await bench.write(bench.regs.addr("TX_FIR"), fir_word(bench.rng))
-    for _ in range(1400):
+    for _ in range(3000):
         await apb_operation(bench, str(bench.rng.choice(kinds, p=weights)))
         if bench.rng.random() < 0.3:
             await bench.run(int(bench.rng.integers(1, 4)))
@@ -434,10 +454,10 @@ async def test_probe_apb_traffic(dut):
     for addr in sorted(TABLE):
         bench.post(addr)
     await bench.idle_apb()
-    bench.expect(bench.reads_checked > 600, "reads checked", "> 600",
+    bench.expect(bench.reads_checked > 1500, "reads checked", "> 1500",
                  bench.reads_checked)
     status = bench.visible[bench.cycle][0]
-    bench.expect(len(bench.commits) > 20, "commits", "> 20",
+    bench.expect(len(bench.commits) > 100, "commits", "> 100",
                  len(bench.commits))
     dut._log.info(f"{bench.reads_checked} reads and {bench.irq_checked} "
                   f"o_irq cycles checked, {len(bench.commits)} commits, "
@@ -453,6 +473,7 @@ START_LEVELS = (-480, -160, 160, 480)
 STATE = {"IDLE": 0, "RESET": 1, "SIGDET": 2, "VGA": 3, "CDR": 4,
          "STAGE0": 5, "STAGE1": 6, "TRACK": 7, "LOS": 8}
 STATE_NAME = {code: name for name, code in STATE.items()}
+ADAPTING = {STATE["STAGE0"], STATE["STAGE1"], STATE["TRACK"]}
 DRAIN = 16
 
 
@@ -515,7 +536,8 @@ async def test_probe_reset_loops(dut):
     bench = loop_bench(dut, "test_probe_reset_loops", SEED + 2, 40000)
     regs = bench.regs
     await bench.start()
-    targets = (("CDR",), ("STAGE0", "STAGE1"), ("TRACK",), ("CDR", "STAGE0"))
+    targets = (("CDR",), ("STAGE0", "STAGE1"), ("TRACK",), ("LOS",),
+               ("CDR", "STAGE0"))
     for number, target in enumerate(targets):
         loops_running(bench)
         bench.adc_source = None
@@ -526,6 +548,10 @@ async def test_probe_reset_loops(dut):
         await bench.write(regs.addr("PROF_CDR", 0), 0x0123_4567)
         bench.post_set(CoefSet.random(bench.rng, mode=MODE_MLSE))
         await bench.idle_apb()
+        if target == ("LOS",):
+            # a zero TX FIR takes the signal away from the loopback
+            await wait_state(bench, ADAPTING, 12000, f"round {number}")
+            await bench.write(regs.addr("TX_FIR"), 0)
         await wait_state(bench, {STATE[name] for name in target}, 12000,
                          f"round {number}")
         await bench.run(int(bench.rng.integers(0, 60)))
@@ -574,7 +600,6 @@ async def test_probe_reset_loops(dut):
 # =============================================================================
 # Sequencer restart meeting host bank writes and commits
 # =============================================================================
-ADAPTING = {STATE["STAGE0"], STATE["STAGE1"], STATE["TRACK"]}
 AFTER_DRAIN = {STATE["SIGDET"], STATE["VGA"], STATE["CDR"]}
 
 
