@@ -39,6 +39,8 @@ class SeamLane(Lane):
         self.last_path = None
         self.dfe_decoded = None
         self.decoded_any = False
+        self.seam_before = False
+        self.differences = []
 
     def decode(self, cycle, ctrl):
         dfe = self.dfe_line.pop(cycle, None)
@@ -49,6 +51,7 @@ class SeamLane(Lane):
 
         # seam cycle or no valid word
         if dfe_mode != mlse_mode:
+            self.seam_before = True
             return (0, None, None)
         chosen = dfe if dfe_mode == MODE_DFE else mlse
         if chosen is None:
@@ -60,6 +63,10 @@ class SeamLane(Lane):
         if (dfe_mode == MODE_MLSE and self.dfe_decoded is not None
                 and cycle - self.dfe_decoded <= SEAM_D):
             valid = False
+        # words where the rule of a single seam alone decides otherwise
+        if valid == self.seam_before:
+            self.differences.append((cycle, chosen.index))
+        self.seam_before = False
         self.decoded_any = True
         self.last_path = dfe_mode
         if dfe_mode == MODE_DFE:
@@ -88,7 +95,18 @@ async def test_probe_mode_seams(dut):
     h1 = regs.bank("SHADOW", "H1")
     gaps = (4, 4, 5, 5, 6, 7, 8, 10, 12, 13, 24)
 
+    # DFE, MLSE, DFE, MLSE 4 words apart, so that MLSE words older than
+    # decoded DFE words reach the decoder
     switches = []
+    await bench.commit(CoefSet.random(bench.rng, mode=MODE_DFE, main_pos=2,
+                                      tap_scale=12))
+    await bench.run(30)
+    for mode in (MODE_MLSE, MODE_DFE, MODE_MLSE, MODE_DFE):
+        bench.post(cfg, mode << 8, strobe=0b0010)
+        switches.append((await bench.wait(bench.post_commit())).access_cycle
+                        + 2)
+    await bench.run(30)
+
     for group in range(12):
         base = CoefSet.random(bench.rng, mode=MODE_DFE,
                               main_pos=int(bench.rng.integers(0, 8)),
@@ -128,6 +146,13 @@ async def test_probe_mode_seams(dut):
     indices = valid_indices(bench)
     bench.expect(indices == sorted(set(indices)), "valid words in order and "
                  "never repeated", "increasing", indices[:20])
+
+    # MLSE words dropped because newer DFE words were decoded before them
+    dropped = bench.lane.differences
+    bench.expect(len(dropped) >= 1, "words dropped by the D-cycle rule alone",
+                 "at least one", dropped)
+    dut._log.info(f"{len(switches)} mode changes, words dropped by the "
+                  f"D-cycle rule alone (cycle, word): {dropped}")
     bench.finish()
 
 
@@ -891,4 +916,113 @@ async def test_probe_checker_seams(dut):
                  "losses", (lock_words, len(trace.lol)))
     dut._log.info(f"{checked} checker reads, {len(trace.lol)} losses of lock, "
                   f"{len(bursts.recorded)} words ending bursts")
+    bench.finish()
+
+
+# =============================================================================
+# Sequencer disabled in tracking and enabled again
+# =============================================================================
+@cocotb.test()
+async def test_probe_seq_disable(dut):
+    """CTRL.SEQ_EN cleared in TRACK: IDLE, loops off, no loss-of-lock event."""
+    bench = loop_bench(dut, "test_probe_seq_disable", SEED + 5, 30000)
+    regs = bench.regs
+    await bench.start()
+    loops_running(bench)
+    await start_sequencer(bench, lock_win=3)
+    events = ("LOS", "LOL", "DIVERGE", "ROLLBACK", "FALLBACK", "TIMEOUT",
+              "LINK_UP")
+
+    for number in range(3):
+        label = f"disable {number}"
+        await wait_state(bench, {STATE["TRACK"]}, 12000, label)
+        await bench.run(int(bench.rng.integers(50, 400)))
+        status = await bench.read(regs.addr("STATUS"))
+        bench.expect(regs.get("STATUS", "CDR_LOCK", status) == 1,
+                     f"{label}: CDR lock in TRACK", 1, hex(status))
+        live = [bench.post(regs.bank("LIVE") + 4 * index)
+                for index in range(BANK_WORDS)]
+        await bench.idle_apb()
+
+        # clear the events and SEQ_EN, then poll state and events
+        await bench.write(regs.addr("INT_STATUS"), 0x7FF)
+        off = (await bench.set_ctrl(seq_en=0)).access_cycle
+        polls = [bench.post(regs.addr(name)) for name in
+                 ("SEQ_STATUS", "STATUS", "INT_STATUS") * 12]
+        await bench.idle_apb()
+        for poll in polls:
+            offset = poll.setup_cycle - off
+            if poll.addr == regs.addr("SEQ_STATUS"):
+                # the sequencer sees SEQ_EN low from t + 1 and is IDLE from
+                # t + 2
+                state = regs.get("SEQ_STATUS", "STATE", poll.rdata)
+                wanted = "TRACK" if offset < 2 else "IDLE"
+                bench.expect(STATE_NAME.get(state) == wanted, f"{label}: "
+                             f"SEQ_STATUS.STATE with setup {offset} cycles "
+                             "after the CTRL write access", wanted,
+                             STATE_NAME.get(state))
+            elif poll.addr == regs.addr("INT_STATUS"):
+                bench.expect(poll.rdata == 0, f"{label}: INT_STATUS {offset} "
+                             "cycles after the CTRL write", 0, hex(poll.rdata))
+        links = [bench.link_log[cycle] for cycle in
+                 range(off + 2, bench.cycle + 1)]
+        bench.expect(not any(links), f"{label}: o_link_up from 2 cycles after "
+                     "the CTRL write", "low", links[:8])
+
+        # loops off: lock cleared, code, integrator, LIVE and slices still
+        await bench.run(64)
+        code = uint(dut.o_pi_code)
+        first = {name: await bench.read(regs.addr(name))
+                 for name in ("CDR_STATUS", "CDR_INTEG")}
+        slices = [await bench.read(regs.addr("SLICE", index))
+                  for index in range(0, 32, 5)]
+        await bench.run(200)
+        bench.expect(uint(dut.o_pi_code) == code, f"{label}: o_pi_code with "
+                     "the loop off", code, uint(dut.o_pi_code))
+        for name, value in first.items():
+            seen = await bench.read(regs.addr(name))
+            bench.expect(seen == value, f"{label}: {name} with the loops off",
+                         hex(value), hex(seen))
+        bench.expect(regs.get("CDR_STATUS", "LOCK", first["CDR_STATUS"]) == 0,
+                     f"{label}: CDR_STATUS lock with the loop off", 0,
+                     hex(first["CDR_STATUS"]))
+        seen = [await bench.read(regs.addr("SLICE", index))
+                for index in range(0, 32, 5)]
+        bench.expect(seen == slices, f"{label}: SLICE with the slice loop off",
+                     slices, seen)
+        later = [bench.post(regs.bank("LIVE") + 4 * index)
+                 for index in range(BANK_WORDS)]
+        await bench.idle_apb()
+        # the live set changed only by adaptation before the disable landed
+        moved = [(index, hex(before.rdata), hex(after.rdata))
+                 for index, (before, after) in enumerate(zip(live, later))
+                 if before.rdata != after.rdata]
+        late = [bench.post(regs.bank("LIVE") + 4 * index)
+                for index in range(BANK_WORDS)]
+        await bench.idle_apb()
+        still = [(index, hex(a.rdata), hex(b.rdata))
+                 for index, (a, b) in enumerate(zip(later, late))
+                 if a.rdata != b.rdata]
+        bench.expect(not still, f"{label}: LIVE with adaptation off (index, "
+                     "first, second)", "unchanged", still)
+        word = await bench.read(regs.addr("INT_STATUS"))
+        bench.expect(all(regs.get("INT_STATUS", name, word) == 0
+                         for name in events), f"{label}: INT_STATUS with the "
+                     f"loops off ({', '.join(events)} must stay clear)", 0,
+                     hex(word))
+
+        # enable again: through RESET and back up
+        on = (await bench.set_ctrl(seq_en=1)).access_cycle
+        polls = [bench.post(regs.addr("SEQ_STATUS")) for _ in range(12)]
+        await bench.idle_apb()
+        trace = [(poll.setup_cycle - on, STATE_NAME.get(regs.get(
+            "SEQ_STATUS", "STATE", poll.rdata))) for poll in polls]
+        inside = [name for offset, name in trace if 3 <= offset <= DRAIN]
+        after = [name for offset, name in trace if offset >= DRAIN + 3]
+        bench.expect(set(inside) == {"RESET"} and after and "RESET" not in
+                     after, f"{label}: states after SEQ_EN set again "
+                     "(offset, state)", f"RESET through offset {DRAIN}, then "
+                     f"no RESET from offset {DRAIN + 3}", trace)
+        dut._log.info(f"{label}: LIVE words that moved between the read in "
+                      f"TRACK and the first read after the disable: {moved}")
     bench.finish()
