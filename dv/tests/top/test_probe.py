@@ -13,6 +13,7 @@ from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, SEAM_D, CoefSet,
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
+from nt_tb_mon import SNAP_BITS, force_for_cycle, force_handle
 
 SEED = 2101
 
@@ -1025,4 +1026,74 @@ async def test_probe_seq_disable(dut):
                      f"no RESET from offset {DRAIN + 3}", trace)
         dut._log.info(f"{label}: LIVE words that moved between the read in "
                       f"TRACK and the first read after the disable: {moved}")
+    bench.finish()
+
+
+# =============================================================================
+# Held commits, SHADOW writes and mode changes 3 words apart
+# =============================================================================
+@cocotb.test()
+async def test_probe_held_commit_seams(dut):
+    """Commits held by forced restores or fallbacks, with mode changes."""
+    bench = CheckerBench.deferring(dut, "test_probe_held_commit_seams",
+                                   SEED + 6, 3000)
+    bench.force_misses = []
+    bench.adc_source = lambda cycle: bench.random_adc(-64, 63)
+    regs = bench.regs
+    cfg = regs.bank("SHADOW") + 4 * CFG_INDEX
+    analog = regs.bank("SHADOW", "ANALOG")
+    snap = force_handle(bench, "snap")
+    await bench.start()
+
+    held = []
+    for number in range(10):
+        base = CoefSet.random(bench.rng, mode=MODE_DFE,
+                              main_pos=int(bench.rng.integers(0, 8)),
+                              tap_scale=12)
+        await bench.commit(base)
+        await bench.run(int(bench.rng.integers(20, 30)))
+        await bench.idle_apb()
+
+        # MLSE commit held by a restore or fallback in the cycle after its
+        # access, a SHADOW write in the cycle that applies it, then two
+        # more mode changes
+        kind = "restore" if number % 2 == 0 else "fallback"
+        vga = int(bench.rng.integers(0, 64))
+        start = bench.cycle
+        bench.post(cfg, MODE_MLSE << 8, strobe=0b0010)
+        bench.post(analog, vga | int(bench.rng.integers(0, 16)) << 8)
+        first = bench.post_commit()
+        access = start + 6
+        cocotb.start_soon(force_for_cycle(bench, snap, SNAP_BITS[kind],
+                                          access + 1))
+        bench.post(cfg, MODE_DFE << 8, strobe=0b0010)
+        second = bench.post_commit()
+        bench.post(cfg, MODE_MLSE << 8, strobe=0b0010)
+        third = bench.post_commit()
+        await bench.wait(first)
+        bench.expect(first.access_cycle == access, f"{kind} {number}: commit "
+                     "access cycle", access, first.access_cycle)
+
+        # the held commit changes the banks one cycle later
+        start_cycle, coef = bench.banks.changes[-1]
+        bench.banks.changes[-1] = (start_cycle + 1, coef)
+        held.append((kind, access, coef.mode))
+        await bench.wait(third)
+        bench.expect(second.access_cycle == access + 4 and
+                     third.access_cycle == access + 8, f"{kind} {number}: "
+                     "later commit access cycles", (access + 4, access + 8),
+                     (second.access_cycle, third.access_cycle))
+        await bench.run(int(bench.rng.integers(25, 40)))
+
+    bench.expect(not bench.force_misses, "forced snapshot commands seen on "
+                 "the net (cycle, forced, seen)", "every one",
+                 bench.force_misses)
+    bench.expect(all(mode == MODE_MLSE for _, _, mode in held),
+                 "held commits carry the shadow bank of their access phase",
+                 "MLSE", held)
+    dropped = bench.lane.differences
+    bench.expect(len(dropped) >= 1, "words dropped by the D-cycle rule alone",
+                 "at least one", dropped)
+    dut._log.info(f"held commits {held}, words dropped by the D-cycle rule "
+                  f"alone (cycle, word): {dropped}")
     bench.finish()
