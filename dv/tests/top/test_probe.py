@@ -948,6 +948,9 @@ async def test_probe_seq_disable(dut):
         # clear the events and SEQ_EN, then poll state and events
         await bench.write(regs.addr("INT_STATUS"), 0x7FF)
         off = (await bench.set_ctrl(seq_en=0)).access_cycle
+        if number % 2:
+            # the first poll in the other cycle parity
+            await bench.step()
         polls = [bench.post(regs.addr(name)) for name in
                  ("SEQ_STATUS", "STATUS", "INT_STATUS") * 12]
         await bench.idle_apb()
@@ -966,9 +969,10 @@ async def test_probe_seq_disable(dut):
                 bench.expect(poll.rdata == 0, f"{label}: INT_STATUS {offset} "
                              "cycles after the CTRL write", 0, hex(poll.rdata))
         links = [bench.link_log[cycle] for cycle in
-                 range(off + 2, bench.cycle + 1)]
-        bench.expect(not any(links), f"{label}: o_link_up from 2 cycles after "
-                     "the CTRL write", "low", links[:8])
+                 range(off + 1, bench.cycle + 1)]
+        bench.expect(links[0] == 1 and not any(links[1:]), f"{label}: "
+                     "o_link_up from the cycle after the CTRL write access",
+                     "high, then low from the second", links[:8])
 
         # loops off: lock cleared, code, integrator, LIVE and slices still
         await bench.run(64)
