@@ -10,6 +10,7 @@ import numpy as np
 
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, SEAM_D, CoefSet,
                     Lane)
+from nt_ref_cdr import LoopFilter, word_vote
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
@@ -1100,4 +1101,143 @@ async def test_probe_held_commit_seams(dut):
                  "at least one", dropped)
     dut._log.info(f"held commits {held}, words dropped by the D-cycle rule "
                   f"alone (cycle, word): {dropped}")
+    bench.finish()
+
+
+# =============================================================================
+# Manual timing loop under commits and control changes
+# =============================================================================
+ERROR_DEPTH = 14        # ADC word of cycle w enters nt_cdr in cycle w + 14
+CODE_DELAY = 3          # vote word of cycle t is in the PI code of t + 3
+
+
+class CdrBench(CheckerBench):
+    """Bench with an open-loop CDR model fed by the lane model's words.
+
+    The gains and the acquire or track choice of the vote word entering in
+    cycle t are those in force in t + 1, and the enable that of t + 2, so a
+    word is applied to the loop at the end of cycle t + 1.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.profiles = {0: 0x020A866E, 1: 0x040C888F}
+        self.loop = LoopFilter()
+        self.carry = (0, 0)
+        self.pending = None
+        self.codes = {}
+        self.updates = 0
+        self.code_checks = 0
+
+    def apply_write(self, transfer):
+        super().apply_write(transfer)
+        regs = self.regs
+        for profile in (0, 1):
+            if (transfer.write and not transfer.error
+                    and transfer.addr == regs.addr("PROF_CDR", profile)):
+                self.profiles[profile] = merge(
+                    self.profiles[profile], transfer.data, transfer.strobe,
+                    TABLE[transfer.addr].mask)
+
+    def gains(self):
+        regs = self.regs
+        word = self.profiles[regs.get("CTRL", "PROFILE", self.ctrl_word)]
+        gear = "TRK" if regs.get("CTRL", "CDR_TRACK", self.ctrl_word) else "ACQ"
+        return (regs.get("PROF_CDR", f"KP_{gear}", word),
+                regs.get("PROF_CDR", f"KI_{gear}", word))
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+        if reset:
+            return
+        cycle = self.cycle
+        regs = self.regs
+
+        # word that entered in cycle - 1, enable as of this cycle's writes
+        if self.pending is not None:
+            enter, vote, gains = self.pending
+            if regs.get("CTRL", "CDR_EN", self.ctrl_word):
+                self.loop.update(vote, *gains)
+                self.updates += 1
+            self.codes[enter + CODE_DELAY] = self.loop.code
+            self.pending = None
+
+        # word entering now, with the gains in force next cycle
+        record = self.lane.records.get(cycle - ERROR_DEPTH)
+        if record is not None:
+            vote, self.carry = word_vote(record.errors, record.dfe, self.carry)
+            self.pending = (cycle, vote, self.gains())
+
+        known = [start for start in self.codes if start <= cycle]
+        wanted = self.codes[max(known)] if known else 0
+        seen = uint(self.dut.o_pi_code)
+        self.expect(seen == wanted, f"o_pi_code ({self.updates} loop updates)",
+                    wanted, seen)
+        self.code_checks += 1
+
+
+def cdr_profile(regs, rng):
+    """Random gains with the slip step off, so F stays zero."""
+    word = 0
+    for field, top in (("KP_ACQ", 20), ("KI_ACQ", 16), ("KP_TRK", 20),
+                       ("KI_TRK", 16), ("FD_THR", 7)):
+        word = regs.put("PROF_CDR", field, int(rng.integers(0, top + 1)), word)
+    return regs.put("PROF_CDR", "FD_STEP", 0, word)
+
+
+@cocotb.test()
+async def test_probe_cdr_manual(dut):
+    """Manual CDR against the model while sets, gears and gains change."""
+    bench = CdrBench.deferring(dut, "test_probe_cdr_manual", SEED + 7, 5000)
+    bench.check_loops = False
+    bench.adc_source = lambda cycle: bench.random_adc(-64, 63)
+    regs = bench.regs
+    rng = bench.rng
+    await bench.start()
+    for profile in (0, 1):
+        await bench.write(regs.addr("PROF_CDR", profile),
+                          cdr_profile(regs, rng))
+    await bench.set_ctrl(cdr_en=1)
+
+    frozen = []
+    for step in range(160):
+        choice = rng.random()
+        if choice < 0.2:
+            mode = int(rng.integers(0, 2))
+            await bench.commit(CoefSet.random(bench.rng, mode=mode,
+                                              tap_scale=12))
+        elif choice < 0.4:
+            await bench.set_ctrl(cdr_track=int(rng.integers(0, 2)),
+                                 profile=int(rng.integers(0, 2)))
+        elif choice < 0.5:
+            await bench.write(regs.addr("PROF_CDR", int(rng.integers(0, 2))),
+                              cdr_profile(regs, rng))
+        elif choice < 0.6:
+            await bench.set_ctrl(loopback=int(rng.integers(0, 2)),
+                                 tx_src=int(rng.integers(0, 3)))
+        elif choice < 0.7:
+            # loop off: code and integrator hold and read back
+            await bench.set_ctrl(cdr_en=0)
+            await bench.run(6)
+            integ = await bench.read(regs.addr("CDR_INTEG"))
+            status = await bench.read(regs.addr("CDR_STATUS"))
+            wanted = bench.loop.integ & 0xFFFFFFFF
+            bench.expect(integ == wanted, "CDR_INTEG with the loop off",
+                         hex(wanted), hex(integ))
+            code = regs.get("CDR_STATUS", "PI_CODE", status)
+            bench.expect(code == bench.loop.code, "CDR_STATUS.PI_CODE with "
+                         "the loop off", bench.loop.code, code)
+            frozen.append((bench.cycle, bench.loop.integ, code))
+            await bench.run(int(rng.integers(0, 4)))
+            await bench.set_ctrl(cdr_en=1)
+        await bench.run(int(rng.integers(0, 12)))
+    await bench.run(20)
+
+    codes = set(bench.codes.values())
+    bench.expect(len(codes) > 32 and len(frozen) > 5, "PI codes seen and "
+                 "frozen reads", "> 32 codes, > 5 reads",
+                 (len(codes), len(frozen)))
+    dut._log.info(f"{bench.code_checks} cycles of o_pi_code checked, "
+                  f"{bench.updates} loop updates, {len(codes)} codes, "
+                  f"integrator at the frozen reads {frozen[:6]}")
     bench.finish()
