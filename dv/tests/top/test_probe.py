@@ -10,7 +10,7 @@ import numpy as np
 
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, SEAM_D, CoefSet,
                     Lane)
-from nt_ref_cdr import LoopFilter, word_vote
+from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
@@ -1109,6 +1109,8 @@ async def test_probe_held_commit_seams(dut):
 # =============================================================================
 ERROR_DEPTH = 14        # ADC word of cycle w enters nt_cdr in cycle w + 14
 CODE_DELAY = 3          # vote word of cycle t is in the PI code of t + 3
+LOCK_DELAY = 3          # flags change 3 cycles after the last counted cycle
+LOCK_MARGIN = 3         # reads this close to a flag change are not compared
 
 
 class CdrBench(CheckerBench):
@@ -1128,6 +1130,10 @@ class CdrBench(CheckerBench):
         self.codes = {}
         self.updates = 0
         self.code_checks = 0
+        self.lock = None
+        self.eye_threshold = 0
+        self.lock_changes = [(0, False)]
+        self.lol = []
 
     def apply_write(self, transfer):
         super().apply_write(transfer)
@@ -1138,6 +1144,26 @@ class CdrBench(CheckerBench):
                 self.profiles[profile] = merge(
                     self.profiles[profile], transfer.data, transfer.strobe,
                     TABLE[transfer.addr].mask)
+
+    def judge(self, enter, vote, before):
+        """Lock detector step of the counted cycle enter + 2."""
+        record = self.lane.records[enter - ERROR_DEPTH]
+        eye = eye_count(record.errors, self.eye_threshold)
+        if self.lock.update(vote, before, self.loop.integ, eye):
+            self.lol.append(enter + 2 + LOCK_DELAY)
+        self.mark(enter)
+
+    def mark(self, enter):
+        if self.lock.locked != self.lock_changes[-1][1]:
+            self.lock_changes.append((enter + 2 + LOCK_DELAY,
+                                      self.lock.locked))
+
+    def lock_at(self, setup, margin=LOCK_MARGIN):
+        """Lock flag at a read, None within margin cycles of a change."""
+        if any(abs(cycle - setup) <= margin for cycle, _ in self.lock_changes):
+            return None
+        return [locked for cycle, locked in self.lock_changes
+                if cycle <= setup][-1]
 
     def gains(self):
         regs = self.regs
@@ -1157,8 +1183,14 @@ class CdrBench(CheckerBench):
         if self.pending is not None:
             enter, vote, gains = self.pending
             if regs.get("CTRL", "CDR_EN", self.ctrl_word):
+                before = self.loop.integ
                 self.loop.update(vote, *gains)
                 self.updates += 1
+                if self.lock is not None:
+                    self.judge(enter, vote, before)
+            elif self.lock is not None:
+                self.lock.disable()
+                self.mark(enter)
             self.codes[enter + CODE_DELAY] = self.loop.code
             self.pending = None
 
@@ -1240,4 +1272,136 @@ async def test_probe_cdr_manual(dut):
     dut._log.info(f"{bench.code_checks} cycles of o_pi_code checked, "
                   f"{bench.updates} loop updates, {len(codes)} codes, "
                   f"integrator at the frozen reads {frozen[:6]}")
+    bench.finish()
+
+
+def lol_at(bench, setup, clears, margin=LOCK_MARGIN):
+    """INT_STATUS.LOL at a read, None near an event or its clear."""
+    cleared = [cycle for cycle in clears if cycle < setup]
+    since = max(cleared) if cleared else -1
+    near = [event for event in bench.lol
+            if abs(event - setup) <= margin or abs(event - since) <= margin]
+    if near:
+        return None
+    return int(any(since < event < setup for event in bench.lol))
+
+
+@cocotb.test()
+async def test_probe_cdr_lock(dut):
+    """Manual CDR lock and loss of lock as commits open and close the eye."""
+    bench = CdrBench.deferring(dut, "test_probe_cdr_lock", SEED + 8, 8000)
+    bench.check_loops = False
+    regs = bench.regs
+    rng = bench.rng
+    noise_rng = np.random.default_rng(SEED + 8 + 0x0DD)
+    sigma = {"value": 0.0}
+
+    def adc(cycle):
+        # random words, or the DAC word with noise near the eye threshold
+        if not sigma["value"]:
+            return bench.random_adc(-64, 63)
+        dac = bench.lane.dac_schedule.get(bench.lane.cycle)
+        samples = 2.0 * (np.zeros(N_SYM) if dac is None else dac)
+        samples += noise_rng.normal(0.0, sigma["value"], N_SYM)
+        return np.clip(np.rint(samples), -128, 127).astype(np.int64)
+    bench.adc_source = adc
+
+    # detector thresholds at random around their reset values
+    bal_lock = int(rng.integers(4, 24))
+    bal_unlock = bal_lock + int(rng.integers(4, 24))
+    mov_lock = int(rng.integers(8, 32))
+    mov_unlock = mov_lock + int(rng.integers(16, 128))
+    threshold = int(rng.integers(20, 60))
+    eye_lock = int(rng.integers(16, 48))
+    eye_unlock = eye_lock + int(rng.integers(8, 48))
+    win = int(rng.integers(0, 2))
+    bench.lock = LockDetector(win=win, bal_lock=bal_lock,
+                              bal_unlock=bal_unlock, mov_lock=mov_lock,
+                              mov_unlock=mov_unlock, eye_on=True,
+                              eye_lock=eye_lock, eye_unlock=eye_unlock)
+    bench.eye_threshold = threshold
+    await bench.start()
+    await bench.write(regs.addr("CDR_LOCK0"), bal_lock | bal_unlock << 8
+                      | mov_lock << 16 | mov_unlock << 24)
+    await bench.write(regs.addr("CDR_LOCK1"), win)
+    await bench.write(regs.addr("CDR_EYE"), threshold | eye_lock << 8
+                      | eye_unlock << 16)
+    profile = regs.put("PROF_CDR", "KP_TRK", 6, regs.put("PROF_CDR",
+                                                         "KI_TRK", 1))
+    await bench.write(regs.addr("PROF_CDR", 0), profile)
+    await bench.commit_loopback_set()
+    await bench.set_ctrl(loopback=1, tx_src=2, cdr_en=1, cdr_track=1)
+
+    # open eye, closed eye, random words and the loop off, in random order
+    half = replace(CoefSet(), level=(-252, -84, 84, 252))
+    clears = []
+    phases = []
+    order = ["open", "closed", "open", "random", "open", "noisy", "open",
+             "off", "open", "closed", "noisy", "off", "open", "random",
+             "noisy", "closed", "open"]
+    for phase in order:
+        phases.append(phase)
+        if phase == "open":
+            await bench.set_ctrl(loopback=1)
+            await bench.commit(CoefSet())
+        elif phase == "closed":
+            await bench.set_ctrl(loopback=1)
+            await bench.commit(half)
+        elif phase == "random":
+            sigma["value"] = 0.0
+            await bench.set_ctrl(loopback=0)
+        elif phase == "noisy":
+            # errors of about the eye threshold, 4 FFE LSB per ADC LSB
+            sigma["value"] = threshold / 4.0 * float(rng.uniform(0.5, 1.2))
+            await bench.commit(CoefSet())
+            await bench.set_ctrl(loopback=0)
+        else:
+            await bench.set_ctrl(cdr_en=0)
+        end = bench.cycle + int(rng.integers(150, 300))
+        while bench.cycle < end:
+            for name in ("STATUS", "CDR_STATUS", "INT_STATUS"):
+                bench.post(regs.addr(name))
+            if rng.random() < 0.1:
+                clears.append(bench.post(regs.addr("INT_STATUS"),
+                                         regs.const("INT_LOL_MASK")))
+            await bench.idle_apb()
+            await bench.run(int(rng.integers(0, 3)))
+        if phase == "off":
+            await bench.set_ctrl(cdr_en=1)
+
+    # every read against the lock model
+    clear_cycles = [transfer.access_cycle for transfer in clears]
+    checked = 0
+    for transfer in bench.transfers:
+        if transfer.write or not transfer.done:
+            continue
+        setup = transfer.setup_cycle
+        if transfer.addr == regs.addr("STATUS"):
+            what, seen = "STATUS.CDR_LOCK", regs.get("STATUS", "CDR_LOCK",
+                                                     transfer.rdata)
+            wanted = bench.lock_at(setup)
+        elif transfer.addr == regs.addr("CDR_STATUS"):
+            what, seen = "CDR_STATUS.LOCK", regs.get("CDR_STATUS", "LOCK",
+                                                     transfer.rdata)
+            wanted = bench.lock_at(setup)
+        elif transfer.addr == regs.addr("INT_STATUS"):
+            what, seen = "INT_STATUS.LOL", regs.get("INT_STATUS", "LOL",
+                                                    transfer.rdata)
+            wanted = lol_at(bench, setup, clear_cycles)
+        else:
+            continue
+        if wanted is None:
+            continue
+        bench.expect(seen == int(wanted), f"{what} read with setup in cycle "
+                     f"{setup} (lock changes "
+                     f"{[c for c in bench.lock_changes if abs(c[0] - setup) < 80]},"
+                     f" loss-of-lock events {bench.lol[-4:]})", int(wanted),
+                     seen)
+        checked += 1
+
+    locks = sum(1 for _, locked in bench.lock_changes if locked)
+    bench.expect(locks >= 3 and len(bench.lol) >= 2, "locks and losses of "
+                 "lock in the model", ">= 3 and >= 2", (locks, len(bench.lol)))
+    dut._log.info(f"phases {phases}, {checked} lock reads compared, {locks} "
+                  f"locks, {len(bench.lol)} losses of lock")
     bench.finish()
