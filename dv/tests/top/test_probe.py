@@ -1018,17 +1018,27 @@ async def test_probe_seq_disable(dut):
                      hex(word))
 
         # enable again: through RESET and back up
+        # SEQ_EN acts from t + 1, where IDLE moves to RESET, so RESET holds
+        # from t + 2 for the 16 drain cycles
         on = (await bench.set_ctrl(seq_en=1)).access_cycle
+        if number % 2 == 0:
+            await bench.step()
         polls = [bench.post(regs.addr("SEQ_STATUS")) for _ in range(12)]
         await bench.idle_apb()
         trace = [(poll.setup_cycle - on, STATE_NAME.get(regs.get(
             "SEQ_STATUS", "STATE", poll.rdata))) for poll in polls]
-        inside = [name for offset, name in trace if 3 <= offset <= DRAIN]
-        after = [name for offset, name in trace if offset >= DRAIN + 3]
-        bench.expect(set(inside) == {"RESET"} and after and "RESET" not in
-                     after, f"{label}: states after SEQ_EN set again "
-                     "(offset, state)", f"RESET through offset {DRAIN}, then "
-                     f"no RESET from offset {DRAIN + 3}", trace)
+        for offset, name in trace:
+            if offset < 2:
+                wanted = {"IDLE"}
+            elif offset <= DRAIN + 1:
+                wanted = {"RESET"}
+            elif offset == DRAIN + 2:
+                wanted = {"SIGDET"}
+            else:
+                wanted = {"SIGDET", "VGA", "CDR"}
+            bench.expect(name in wanted, f"{label}: state with setup {offset} "
+                         "cycles after SEQ_EN set again (offset, state: "
+                         f"{trace})", sorted(wanted), name)
         dut._log.info(f"{label}: LIVE words that moved between the read in "
                       f"TRACK and the first read after the disable: {moved}")
     bench.finish()
