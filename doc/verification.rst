@@ -1075,6 +1075,221 @@ about 2 minutes of test time, the longest case being
    ============================================  ======  ===============================================
 
 
+Feature combination tests
+=========================
+
+The tests of ``test_probe`` run several features of the lane at once on the
+full-size ``nt_top``, where the tests above take one feature, or one meeting
+of two requests, at a time. Each test draws its stimulus from one seeded
+NumPy generator. Expected values come from the models of ``nt_ref``,
+``nt_ref_cdr`` and ``nt_ref_mon`` and from the register map, extended where
+stated below.
+
+Decoder model for close mode changes
+------------------------------------
+
+The decoder of the ``nt_ref`` lane model drops the first word decoded after a
+seam cycle and nothing else. The tests replace its path selection with one
+that applies every validity rule of the Lane Interface Specification (section
+Detector mode change) at any spacing. A decoded word is valid only after a
+word decoded from the same path in the cycle before, or as the first word
+decoded after reset, and an MLSE word is never valid within D cycles of a
+decoded DFE word. The two differ on the last MLSE word before a change when
+the mode changes twice 4 words apart (DFE, MLSE, DFE, MLSE) or 3 and 4 words
+apart, and the tests count these words. The decisions still come from
+``nt_ref``.
+
+Register mirror
+---------------
+
+``test_probe_apb_traffic`` and ``test_probe_reset_loops`` predict every
+register read at the setup cycle of the read, where the values visible in
+cycle c are those after the end of cycle c - 1. The events are placed as
+follows.
+
+.. table:: Event timing of the register mirror
+
+   ==============================  ================================================
+   Event                           Effect
+   ==============================  ================================================
+   ``CMD.COMMIT`` access in t      banks change and ``COMMIT_DONE`` is set at the
+                                   end of t + 1
+   host gap in u, host source      ``TX_UNDERRUN_CNT`` rises at the end of u,
+                                   ``TX_UNDERRUN`` is set at the end of u + 1
+   rail sample in the word of t    ``ADC_SAT_CNT`` rises at the end of t + 2,
+                                   ``ADC_SAT`` is set at the end of t + 3
+   ``CMD.CLR_CNT`` access in c     counters cleared at the end of c
+   W1C access in a                 strobed bits cleared at the end of a, unless set
+                                   in a
+   ``INT_ENABLE`` access in a      mask in force from a + 1
+   ==============================  ================================================
+
+``o_irq`` in cycle c must be high exactly when ``INT_STATUS`` and
+``INT_ENABLE`` visible in cycle c - 1 share a set bit. ``STATUS.SIG_DET`` must
+read 0 up to the end of the first 256-cycle signal-detect window and 1 from 6
+cycles after it. Reads in between are not compared, because the specification
+allows up to 4 cycles. A ``CMD.CLR_CNT`` is written only after 4 cycles
+without rail samples or host gaps, and none follow it for 2 cycles, so no
+count meets the clear (that meeting is in ``test_meetings``). The TX FIR taps
+are drawn so that the DAC codes never saturate, so the near-end loopback gives
+no rail sample. MSE and SNR are not predicted. After a reset the EYE, BURST
+and counter registers must read zero.
+
+Timing loop model
+-----------------
+
+``test_probe_cdr_manual`` and ``test_probe_cdr_lock`` run the CDR with the
+sequencer off and ``CTRL.CDR_EN`` set, and feed the loop filter and lock
+detector of ``nt_ref_cdr`` with the error and decision words of the lane
+model. The error word of the ADC word presented in cycle w enters ``nt_cdr``
+in cycle w + 14. Its gains and gear are those in force in the next cycle, its
+enable that of the cycle after, and its update shows on ``o_pi_code`` from
+the third cycle after it entered, as the specification gives them (section
+Loop filter). The slip step is off (``FD_STEP`` 0 in both profiles), so the
+frequency step F is always zero. The lock flags change 3 cycles after the
+last counted cycle of a window. Because a status registered in ``nt_regs``
+can show one cycle later than the unit's own output, lock and ``LOL`` reads
+within 3 cycles of a change in the model are not compared.
+
+Tests
+-----
+
+The tests are listed below.
+
+.. table:: Feature combination tests (``test_probe``)
+
+   ==============================  ====  ===============================================================
+   Test                            Seed  Stimulus and checks
+   ==============================  ====  ===============================================================
+   test_probe_mode_seams           2101  random ADC words in -64 .. 63. First DFE, MLSE, DFE, MLSE
+                                         committed 4 words apart, then twelve random DFE sets at random
+                                         m, each with four to eight mode changes 4 to 24 words apart,
+                                         committed with the MODE bit alone (PSTRB 0b0010) or with a new
+                                         m, h1 or FFE tap, and ``RX_PRECODE`` and ``RX_INVERT`` changed
+                                         between some of them. ``o_rx_valid`` in every cycle and every
+                                         host word against the lane model with the decoder above,
+                                         valid words in order and never repeated, changes 4 to 7 words
+                                         apart all present and at least one word dropped by the
+                                         D-cycle rule alone
+   test_probe_apb_traffic          2102  3,000 random APB operations under traffic: reads of any
+                                         mapped address, SHADOW writes with random strobes read back,
+                                         commits, ``CTRL`` datapath fields and ``TX_FIR`` (also back to
+                                         back), ``INT_ENABLE`` and W1C of ``INT_STATUS`` with random
+                                         strobes, ``CMD`` writes with random strobes, ``CMD.CLR_CNT``
+                                         alone or with ``CHK_RESEED`` or ``COMMIT``,
+                                         ``CMD.SEQ_RESTART`` with ``SEQ_EN`` clear (the sequencer stays
+                                         in IDLE), profile and other RW registers, RO writes and
+                                         unmapped or unaligned accesses, on ADC words with rail samples
+                                         and host words with gaps. Every read against the register
+                                         mirror, ``o_irq`` in every cycle, ``o_prdata`` and
+                                         ``o_pslverr`` zero outside access phases, and the DAC word,
+                                         ``o_rx_valid`` and host words against the model
+   test_probe_reset_loops          2103  the sequencer in near-end loopback on the fast profile with the
+                                         checker, the eye scanner and every interrupt enabled, a SLICE
+                                         and a ``PROF0_CDR`` write and an MLSE set in the shadow bank.
+                                         Resets of 1 to 5 cycles in CDR, in STAGE0 or STAGE1, in
+                                         TRACK, in LOS (``TX_FIR`` zeroed) and in CDR or STAGE0, with
+                                         ``o_irq`` high before each. After each the first transfer
+                                         completes in cycle 1 (a commit of the reset shadow bank or a
+                                         SHADOW write), a random set in either mode is committed, the
+                                         status registers and then the whole map are read back against
+                                         the reset values and the mirror, and the host words,
+                                         ``o_irq`` and the loop outputs are checked from cycle 0
+   test_probe_restart_commit       2104  the sequencer as above with 128-cycle lock windows. In STAGE0,
+                                         STAGE1 and twice in TRACK the host rewrites the shadow bank
+                                         while the lane adapts (COMMITTED unchanged), then writes
+                                         ``CMD.COMMIT`` and ``CMD.SEQ_RESTART`` in one ``CMD`` write, or
+                                         the restart and the commit 4 cycles later, inside the drain.
+                                         ``SEQ_STATUS.STATE`` is RESET in the 16 cycles after the
+                                         restart and SIGDET in the 17th, ``o_link_up`` is low in the
+                                         drain, every LIVE word read between two polls that show no
+                                         adapting state equals the committed set (VGA code excepted),
+                                         COMMITTED and LASTGOOD equal it, ``COMMIT_DONE`` is set, no
+                                         ``ROLLBACK`` or ``FALLBACK``, and ``COMMIT_PEND`` is low
+   test_probe_checker_seams        2105  PRBS-31 in near-end loopback with the checker on. 120 steps of
+                                         mode changes (one, or two 4 words apart), ``TX_SRC`` and
+                                         ``CHK_PAT`` changes, precoding on and off, ``CMD.CLR_CNT`` and
+                                         ``CMD.CHK_RESEED`` alone and together, W1C of ``CHK_LOL``,
+                                         ``CHK_CTRL.LIMIT`` changes and checker disables, each followed
+                                         by back-to-back reads. ``STATUS.CHK_LOCK``, ``CHK_STATUS``,
+                                         ``CHK_ERR_BITS``, ``CHK_ERR_WORDS``, ``INT_STATUS.CHK_LOL`` and
+                                         ``BURST`` against the checker and burst models replayed over
+                                         the model's host words
+   test_probe_seq_disable          2106  the sequencer as above, three times: in TRACK with lock,
+                                         ``CTRL.SEQ_EN`` cleared with the loop controls clear.
+                                         ``SEQ_STATUS.STATE`` is TRACK at setup t + 1 and IDLE from
+                                         t + 2, ``o_link_up`` falls at t + 2, no ``INT_STATUS`` event
+                                         (no ``LOL`` from the disabled loop), ``CDR_STATUS`` lock clear,
+                                         ``o_pi_code``, ``CDR_INTEG`` and SLICE unchanged over 200
+                                         cycles, and LIVE unchanged between two reads of the bank.
+                                         ``SEQ_EN`` set again at u: IDLE at u + 1, RESET from u + 2 to
+                                         u + 17 and SIGDET at u + 18, in both read parities, and the
+                                         lane back in TRACK
+   test_probe_held_commit_seams    2107  random ADC words, ten rounds: a SHADOW write of MODE = MLSE and
+                                         new VGA and CTLE codes, a commit in t with a forced restore or
+                                         fallback in t + 1 (the commit held to t + 2), a SHADOW write of
+                                         MODE = DFE in t + 2 that the held commit must not take, and
+                                         commits of DFE and MLSE in t + 4 and t + 8, so the mode changes
+                                         3 and 4 words apart. Host words, ``o_rx_valid``,
+                                         ``o_vga_code`` and ``o_ctle_code`` against the model with the
+                                         held commit one cycle late, every forced command seen on the
+                                         net, and words dropped by the D-cycle rule alone
+   test_probe_cdr_manual           2108  random ADC words, the CDR on. 160 steps of random commits in
+                                         both modes, ``CDR_TRACK`` and ``PROFILE`` changes, random gains
+                                         in ``PROF0_CDR`` and ``PROF1_CDR``, loopback and source
+                                         changes, and the loop turned off and on. ``o_pi_code`` in
+                                         every cycle against the model, and ``CDR_INTEG`` and
+                                         ``CDR_STATUS.PI_CODE`` read while the loop is off
+   test_probe_cdr_lock             2109  random lock thresholds, window and eye test, track gains. In a
+                                         fixed order, the loopback set (eye open), a set with halved
+                                         levels (eye closed), random words, the loopback word with
+                                         noise near the eye threshold on the ADC port, and the loop
+                                         off. ``STATUS.CDR_LOCK``, ``CDR_STATUS.LOCK`` and
+                                         ``INT_STATUS.LOL`` polled against the lock detector model,
+                                         with W1C of ``LOL`` at random, ``o_pi_code`` in every cycle
+   ==============================  ====  ===============================================================
+
+The sensitivity of the checks was tried on copies of the test module with
+one expectation moved: ``COMMIT_DONE`` and ``ADC_SAT`` one cycle late, the
+first-word-after-a-seam rule dropped from the decoder, the held commit on time,
+the IDLE state one cycle late, the gains of a vote word one cycle late or its
+enable one cycle early, the lock window doubled and the eye threshold raised
+by 30. Each copy
+failed its test.
+
+Results
+-------
+
+The results below were measured on the full-size ``nt_top`` with
+``python dv/run.py top -k test_probe``, two cases at a time on a shared
+machine. The cycles are those that ``run.py`` reports for each case.
+
+.. table:: Feature combination results
+
+   ==============================  ======  =======  =============================================
+   Test                            Result  Cycles   Figures
+   ==============================  ======  =======  =============================================
+   test_probe_mode_seams           pass    2,380    80 mode changes, one word dropped by the
+                                                    D-cycle rule alone
+   test_probe_apb_traffic          pass    11,189   2,198 reads and 11,185 ``o_irq`` cycles
+                                                    checked, 232 commits
+   test_probe_reset_loops          pass    5,066    five resets, 1,560 reads checked
+   test_probe_restart_commit       pass    2,462    all 32 LIVE words read before STAGE0 in each
+                                                    of the four cases
+   test_probe_checker_seams        pass    2,692    1,134 checker reads, 38 losses of lock, 249
+                                                    words ending bursts
+   test_probe_seq_disable          pass    4,162    three disables in TRACK
+   test_probe_held_commit_seams    pass    1,339    ten held commits, ten words dropped by the
+                                                    D-cycle rule alone
+   test_probe_cdr_manual           pass    3,497    3,261 loop updates, all 128 codes
+   test_probe_cdr_lock             pass    4,241    1,666 lock reads compared, 8 locks and 6
+                                                    losses of lock in the model
+   ==============================  ======  =======  =============================================
+
+The nine cases took 187 s of test time together, the longest being
+``test_probe_apb_traffic`` with 60 s.
+
+
 Coverage
 ========
 
