@@ -1286,8 +1286,8 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     losses of lock in the model
    ==============================  ======  =======  =============================================
 
-The nine cases took 187 s of test time together, the longest being
-``test_probe_apb_traffic`` with 60 s.
+The nine cases took 112 s of test time together, the longest being
+``test_probe_apb_traffic`` with 38 s.
 
 
 Coverage
