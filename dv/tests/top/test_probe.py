@@ -8,7 +8,8 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, SEAM_D, CoefSet,
+from nt_adapt_loops import LoopSet, run
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, SEAM_D, CoefSet,
                     Lane)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
 from nt_ref_mon import burst_replay, replay
@@ -1414,4 +1415,139 @@ async def test_probe_cdr_lock(dut):
                  "lock in the model", ">= 3 and >= 2", (locks, len(bench.lol)))
     dut._log.info(f"phases {phases}, {checked} lock reads compared, {locks} "
                   f"locks, {len(bench.lol)} losses of lock")
+    bench.finish()
+
+
+# =============================================================================
+# Manual adaptation against the cycle-level loop model
+# =============================================================================
+def register_table_reset(regs, name):
+    return next(register.reset for register in register_table(regs)
+                if register.name == name)
+
+
+def loop_set(coef):
+    return LoopSet(np.array(coef.ffe, dtype=np.int64), coef.h1, coef.a,
+                   np.array(coef.level, dtype=np.int64))
+
+
+def bank_of(live):
+    """LIVE words 0 to 29 of a model set."""
+    words = [int(tap) & 0x3FF for tap in live.taps]
+    words += [live.h1 & 0x3FF, live.a & 0xFF]
+    return words + [int(level) & 0x3FF for level in live.level]
+
+
+def model_changes(samples, start, window, zone, field, end):
+    """Cycles from which a read sees each new value of one LIVE word.
+
+    Found by bisection over prefixes of the run, because the loop model
+    returns only its final set.
+    """
+    def value(count):
+        return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
+                           window, zone)[0])[field]
+    changes = []
+    low = 1
+    last = value(low)
+    while low < end:
+        if value(end) == last:
+            break
+        high = end
+        while high - low > 1:
+            middle = (low + high) // 2
+            if value(middle) == last:
+                low = middle
+            else:
+                high = middle
+        last = value(high)
+        changes.append((high - 1, last))
+        low = high
+    return changes
+
+
+@cocotb.test()
+async def test_probe_adapt_exact(dut):
+    """Manual adaptation from the reset set, LIVE against the loop model."""
+    bench = Bench.deferring(dut, "test_probe_adapt_exact", SEED + 9, 5000)
+    bench.check_loops = False
+    bench.check_rx = False
+    regs = bench.regs
+    noise = np.random.default_rng(SEED + 9 + 0x0DD)
+
+    def channel(cycle):
+        dac = bench.lane.dac_schedule.get(bench.lane.cycle)
+        samples = 2.0 * (np.zeros(N_SYM) if dac is None else dac)
+        samples += noise.normal(0.0, 2.0, N_SYM)
+        return np.clip(np.rint(samples), -128, 127).astype(np.int64)
+    bench.adc_source = channel
+    await bench.start()
+
+    # window and freeze first, adaptation on before the first word's terms
+    # arrive (cycle 17)
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      regs.put("ADAPT_FREEZE", "VGA", 1))
+    adapt = regs.put("PROF_ADAPT", "WIN", 4,
+                     register_table_reset(regs, "PROF_ADAPT0"))
+    await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
+    await bench.set_ctrl(tx_src=2, adapt_en=1)
+    await bench.set_fir(-1, 14, 3, 1)
+    window = 2 ** (4 + 4)
+    zone = 8 >> 1
+
+    # L(3), which steps in every window here, polled every third cycle
+    polls = []
+    while bench.cycle < 1000:
+        polls.append(bench.post(regs.bank("LIVE") + 4 * 29))
+        await bench.idle_apb()
+        await bench.step()
+
+    # then the whole LIVE bank every 200 cycles
+    blocks = []
+    for _ in range(10):
+        await bench.run(200)
+        reads = [bench.post(regs.bank("LIVE") + 4 * index)
+                 for index in range(30)]
+        await bench.idle_apb()
+        blocks.append(reads)
+
+    # words as presented, through the model from the reset set
+    samples = np.array([bench.lane.records[cycle].samples
+                        for cycle in range(bench.cycle + 1)])
+    start = loop_set(RESET_SET)
+    wanted_steps = model_changes(samples, start, window, zone, 29, 1000)
+    seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
+                  zip(polls, polls[1:]) if poll.rdata != previous.rdata]
+    timeline = [(0, bank_of(start)[29])] + wanted_steps
+    late = [(poll.setup_cycle, hex([value for cycle, value in timeline
+                                    if cycle <= poll.setup_cycle][-1]),
+             hex(poll.rdata)) for poll in polls
+            if poll.rdata != [value for cycle, value in timeline
+                              if cycle <= poll.setup_cycle][-1]]
+
+    compared = 0
+    wrong = []
+    for reads in blocks:
+        first, last = reads[0].setup_cycle, reads[-1].setup_cycle
+        before = bank_of(run(samples[:first + 1], start, False,
+                             RESET_SET.main_pos, window, zone)[0])
+        after = bank_of(run(samples[:last + 1], start, False,
+                            RESET_SET.main_pos, window, zone)[0])
+        for index, read in enumerate(reads):
+            if before[index] != after[index]:
+                continue
+            compared += 1
+            if read.rdata != before[index]:
+                wrong.append((index, read.setup_cycle, hex(before[index]),
+                              hex(read.rdata)))
+    dut._log.info(f"L(3) steps (first cycle read new, value): model "
+                  f"{wanted_steps}, first poll seeing it {seen_steps}; "
+                  f"{compared} LIVE reads compared")
+    bench.expect(not late and not wrong, "LIVE.LEVEL[3] polls against the "
+                 f"model (setup, model, read) {late[:6]} and LIVE words "
+                 "(index, setup, model, read)", "none", wrong[:6])
+    moved = sum(a != b for a, b in zip(bank_of(start), after))
+    bench.expect(moved > 4 and compared > 250 and len(wanted_steps) >= 3,
+                 "fields moved, reads compared, L(3) steps",
+                 "> 4, > 250, >= 3", (moved, compared, len(wanted_steps)))
     bench.finish()
