@@ -1151,6 +1151,19 @@ last counted cycle of a window. Because a status registered in ``nt_regs``
 can show one cycle later than the unit's own output, lock and ``LOL`` reads
 within 3 cycles of a change in the model are not compared.
 
+Adaptation loop model
+---------------------
+
+``test_probe_adapt_exact`` compares the LIVE bank during manual adaptation with
+``nt_adapt_loops.run``, which returns the set after a given number of words.
+A LIVE read with its setup in cycle s is compared with the model run over the
+words presented up to cycle s, and the model places the first word that uses
+a step of the window closing in cycle C in cycle C + 10. A word of a bank read
+is compared only if the model gives it the same value at the first and the
+last read of the bank. The window sums of the model were also recomputed from
+the word records of ``nt_ref`` and the term table of the Adaptation Unit
+document, and agree.
+
 Tests
 -----
 
@@ -1247,6 +1260,13 @@ The tests are listed below.
                                          off. ``STATUS.CDR_LOCK``, ``CDR_STATUS.LOCK`` and
                                          ``INT_STATUS.LOL`` polled against the lock detector model,
                                          with W1C of ``LOL`` at random, ``o_pi_code`` in every cycle
+   test_probe_adapt_exact          2110  the reset set on the looped-back DAC word of a (-1, 14, 3, 1)
+                                         TX FIR with 2 LSB of noise on the ADC port, ``ADAPT_EN`` set
+                                         with the sequencer off (tracking gear), ``WIN`` 4 (256-word
+                                         windows), dead zone 8 / 2, VGA frozen. ``LIVE.LEVEL[3]``, which
+                                         steps in every window, polled every third cycle for 1,000
+                                         cycles, then the LIVE bank read every 200 cycles, all against
+                                         the loop model
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
@@ -1284,10 +1304,31 @@ machine. The cycles are those that ``run.py`` reports for each case.
    test_probe_cdr_manual           pass    3,497    3,261 loop updates, all 128 codes
    test_probe_cdr_lock             pass    4,241    1,666 lock reads compared, 8 locks and 6
                                                     losses of lock in the model
+   test_probe_adapt_exact          fail    3,600    L(3) steps first read at 283 or 284, 565
+                                                    or 566 and 849 or 850 against 282, 564 and
+                                                    846 in the model, so each window takes one
+                                                    cycle more. FFE tap 14 reads -1 where the
+                                                    model steps it to -2 from the fourth window
    ==============================  ======  =======  =============================================
 
-The nine cases took 112 s of test time together, the longest being
-``test_probe_apb_traffic`` with 38 s.
+The first nine cases took 112 s of test time together, the longest being
+``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
+
+In ``test_probe_adapt_exact`` the steps of L(3) land one cycle later per window
+than the model gives: 282 cycles apart in the model and 283 in the design,
+with the first window already one cycle late. The first read of each new
+value was located to within one cycle from polls every second and every third
+cycle. The model follows the Adaptation Unit document (section Window and
+section Update engine): visits in the eight cycles after the close, each
+request applied at the end of the next cycle, and the first word of the
+stepped set reaching the sums 17 cycles after the step lands. The windows of
+the design therefore drift by one word per window against the document. In
+the fourth window the model's sum for FFE tap 14 is -1,078 against a
+threshold of 1,024, and the same window moved by three words, as the drift
+implies there, gives -954, so the design leaves the tap at -1 where the model
+steps it. The design's sums are not visible at the ports, so this is inferred
+from the model. The test stays in the suite and is listed with the known
+issues.
 
 
 Coverage
