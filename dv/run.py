@@ -223,10 +223,9 @@ def run_case(name, module, case, seed, coverage=False):
     test_dir.mkdir(parents=True)
     results = test_dir / "results.xml"
     log = test_dir / "log.txt"
-    python_path = os.pathsep.join(
-        [str(ROOT / config["tests"]), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests" / "top")]
-    )
-    for path in (ROOT / "dv" / "tests" / "top", ROOT / "dv" / "model", ROOT / config["tests"]):
+    shared = [ROOT / "dv" / "model", ROOT / "dv" / "tests" / "top", ROOT / "dv" / "tests" / "unit"]
+    python_path = os.pathsep.join(str(path) for path in [ROOT / config["tests"]] + shared)
+    for path in reversed([ROOT / config["tests"]] + shared):
         if str(path) in sys.path:
             sys.path.remove(str(path))
         sys.path.insert(0, str(path))

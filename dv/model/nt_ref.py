@@ -243,6 +243,25 @@ RESET_SET = CoefSet(
     h1=51, a=172, level=(-230, -77, 77, 230), vga=32, ctle=8)
 LOOPBACK_SET = CoefSet()
 
+# coef_t bit positions, element 0 of every array in the low bits
+COEF_LEVEL_LSB = 0
+COEF_A_LSB = 40
+COEF_H1_LSB = 48
+COEF_FFE_LSB = 58
+COEF_MAIN_LSB = 298
+COEF_MODE_LSB = 301
+
+
+def pack_coef(coef):
+    """A set as the coef_t word of a unit port."""
+    word = pack(coef.level, 10) << COEF_LEVEL_LSB
+    word |= (coef.a & 0xFF) << COEF_A_LSB
+    word |= (coef.h1 & 0x3FF) << COEF_H1_LSB
+    word |= pack(coef.ffe, 10) << COEF_FFE_LSB
+    word |= (coef.main_pos & 0x7) << COEF_MAIN_LSB
+    word |= (coef.mode & 1) << COEF_MODE_LSB
+    return word
+
 
 @lru_cache(maxsize=4096)
 def feedback(coef):

@@ -6,16 +6,14 @@ from dataclasses import dataclass, field
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
 from nt_ref import N_SYM, pack
 from nt_ref_cdr import EYE_SYMS, LockDetector, LoopFilter, SlipDetector, eye_count, word_vote
+from nt_unit_bench import UnitBench
 
 # =============================================================================
 # Constants
 # =============================================================================
-CLOCK_NS = 4
 LOCK_DELAY = 3          # last counted cycle of a window to the lock flag
 PIPELINE = 3            # word in to its update shown on o_integ
 ERR_MAX = 2047
@@ -25,10 +23,6 @@ CAPTURE = 1 << 3
 PROMOTE = 1 << 2
 RESTORE = 1 << 1
 FALLBACK = 1 << 0
-
-
-class CaseFailure(AssertionError):
-    pass
 
 
 def to_signed(value, bits):
@@ -157,7 +151,7 @@ class Expected:
     notes: list = field(default_factory=list)
 
 
-class Bench:
+class Bench(UnitBench):
     """Cycle model of nt_cdr built from the model's parts.
 
     A word presented in cycle t forms its vote in t, takes its gains in
@@ -168,12 +162,7 @@ class Bench:
     """
 
     def __init__(self, dut, test, seed, max_cycles):
-        self.dut = dut
-        self.test = test
-        self.seed = seed
-        self.rng = np.random.default_rng(seed)
-        self.max_cycles = max_cycles
-        self.cycle = -1
+        super().__init__(dut, test, seed, max_cycles)
         self.ctrl = Controls()
         self.model_reset()
         self.locks = 0
@@ -200,18 +189,9 @@ class Bench:
         self.lol = 0
         self.events = {}
 
-    def fail(self, what, expected, seen):
-        raise CaseFailure(f"{self.test} seed {self.seed} cycle {self.cycle}: "
-                          f"{what}: expected {expected}, seen {seen}")
-
-    async def start(self, reset_cycles=3):
-        dut = self.dut
-        dut.i_rst_n.value = 0
+    def drive_idle(self):
         self.drive(np.zeros(N_SYM, dtype=np.int64),
                    np.zeros(N_SYM, dtype=np.int64), 0, 0)
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
-        for _ in range(reset_cycles):
-            await self.step(reset=True)
 
     def drive(self, errors, decisions, valid, snap):
         dut = self.dut
@@ -338,12 +318,8 @@ class Bench:
     # One cycle
     # -------------------------------------------------------------------------
     async def step(self, word=None, valid=True, snap=0, reset=False):
-        self.cycle += 1
-        if self.cycle > self.max_cycles:
-            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
-                      self.cycle)
+        await self.next_cycle()
         dut = self.dut
-        await FallingEdge(dut.i_clk)
         if word is None:
             word = random_word(self.rng)
         errors, decisions = word

@@ -6,48 +6,24 @@ from dataclasses import dataclass, replace
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, CoefSet,
-                    dfe_serial, feedback, pack, unpack)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, CoefSet, dfe_serial, feedback,
+                    pack, pack_coef, unpack)
+from nt_unit_bench import WordBench
 
 # =============================================================================
 # Constants
 # =============================================================================
-CLOCK_NS = 4
 DEC_LATENCY = 4
 ERR_LATENCY = 5
 Y_MIN = -512
 Y_MAX = 511
 TIMEOUT_MS = 600
 
-# coef_t bit positions, element 0 of every array in the low bits
-LEVEL_LSB = 0
-A_LSB = 40
-H1_LSB = 48
-FFE_LSB = 58
-MAIN_LSB = 298
-MODE_LSB = 301
-
-
-class CaseFailure(AssertionError):
-    pass
-
 
 # =============================================================================
-# Set packing
+# Set reports
 # =============================================================================
-def pack_coef(coef):
-    word = pack(coef.level, 10) << LEVEL_LSB
-    word |= (coef.a & 0xFF) << A_LSB
-    word |= (coef.h1 & 0x3FF) << H1_LSB
-    word |= pack(coef.ffe, 10) << FFE_LSB
-    word |= (coef.main_pos & 0x7) << MAIN_LSB
-    word |= (coef.mode & 1) << MODE_LSB
-    return word
-
-
 def describe_set(coef):
     mode = "MLSE" if coef.mode == MODE_MLSE else "DFE"
     return (f"{mode} h1 {coef.h1} a {coef.a} levels {list(coef.level)} "
@@ -153,7 +129,7 @@ class Entry:
     err: np.ndarray = None
 
 
-class Bench:
+class Bench(WordBench):
     """Drives nt_lbdfe_tb one cycle at a time and scores every output.
 
     The set of a word is chosen one step ahead, because the design takes it
@@ -161,61 +137,20 @@ class Bench:
     """
 
     def __init__(self, dut, test, seed, max_cycles):
-        self.dut = dut
-        self.test = test
-        self.seed = seed
-        self.rng = np.random.default_rng(seed)
-        self.max_cycles = max_cycles
-        self.cycle = -1
-        self.history = {}
+        super().__init__(dut, test, seed, max_cycles)
         self.model_seed = 0
-        self.coef = CoefSet()
         self.words = 0
 
-    # -------------------------------------------------------------------------
-    # Failure reports
-    # -------------------------------------------------------------------------
-    def fail(self, what, expected, seen, entry=None):
-        text = f"{self.test} seed {self.seed} cycle {self.cycle}: {what}"
-        if entry is not None:
-            text += (f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)},"
-                     f" seed {entry.seed})")
-        raise CaseFailure(f"{text}: expected {expected}, seen {seen}; "
-                          f"cycles {self.cycle - 12}..{self.cycle - 1} "
-                          f"{self.pattern()} (R reset, V valid, - invalid)")
-
-    def pattern(self):
-        marks = []
-        for cycle in range(self.cycle - 12, self.cycle):
-            entry = self.history.get(cycle)
-            marks.append("?" if entry is None else
-                         "R" if entry.reset else "V" if entry.valid else "-")
-        return "".join(marks)
-
-    # -------------------------------------------------------------------------
-    # Start
-    # -------------------------------------------------------------------------
-    async def start(self, reset_cycles=3):
-        dut = self.dut
-        dut.i_rst_n.value = 0
-        dut.i_valid.value = 0
-        dut.i_y.value = 0
-        dut.i_coef_next.value = pack_coef(CoefSet())
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
-        for _ in range(reset_cycles):
-            await self.step(reset=True)
+    def word_text(self, entry):
+        return (f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)},"
+                f" seed {entry.seed})")
 
     # -------------------------------------------------------------------------
     # One cycle
     # -------------------------------------------------------------------------
     async def step(self, y=None, valid=True, reset=False, next_coef=None):
         """Drive one word. y may be a function of (seed, set)."""
-        self.cycle += 1
-        if self.cycle > self.max_cycles:
-            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
-                      self.cycle)
-        dut = self.dut
-        await FallingEdge(dut.i_clk)
+        await self.next_cycle()
         if self.cycle > 0:
             self.check_outputs()
 
@@ -233,15 +168,11 @@ class Bench:
             entry.dec, entry.err = dfe_serial(y, coef, self.model_seed)
             self.model_seed = int(entry.dec[-1])
             self.words += 1
-        self.history[self.cycle] = entry
-        self.history.pop(self.cycle - 16, None)
+        self.remember(entry)
 
         if next_coef is not None:
             self.coef = next_coef
-        dut.i_rst_n.value = int(not reset)
-        dut.i_valid.value = int(bool(valid))
-        dut.i_y.value = pack(y, 10)
-        dut.i_coef_next.value = pack_coef(self.coef)
+        self.drive_word(y, valid, reset)
 
     async def run(self, count, y=None, valid_prob=1.0, sets=None):
         """count words; sets is a function giving the next set, or None."""
@@ -257,14 +188,6 @@ class Bench:
     # -------------------------------------------------------------------------
     # Scoreboard
     # -------------------------------------------------------------------------
-    def word_out(self, latency):
-        """The word expected at the output, or None when none is valid."""
-        cycles = range(self.cycle - latency, self.cycle)
-        entries = [self.history.get(cycle) for cycle in cycles]
-        if any(entry is None or entry.reset for entry in entries):
-            return None
-        return entries[0] if entries[0].valid else None
-
     def compare_word(self, name, seen_word, expected, width, entry,
                      signed=False):
         wanted = pack(expected, width)

@@ -6,16 +6,14 @@ from dataclasses import dataclass, replace
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
 from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack, unpack
 from nt_ref_mlse import MlseDetector
+from nt_unit_bench import WordBench
 
 # =============================================================================
 # Constants
 # =============================================================================
-CLOCK_NS = 4
 LATENCY = 10
 BLOCK = 16
 BLOCKS = N_SYM // BLOCK
@@ -27,28 +25,6 @@ TIMEOUT_MS = 900
 METRIC_SHIFT = 3
 METRIC_MAX = 2 ** 8 - 1
 METRIC_ROUND = 2 ** (METRIC_SHIFT - 1)
-
-# coef_t bit positions, element 0 of every array in the low bits
-LEVEL_LSB = 0
-A_LSB = 40
-H1_LSB = 48
-FFE_LSB = 58
-MAIN_LSB = 298
-MODE_LSB = 301
-
-
-class CaseFailure(AssertionError):
-    pass
-
-
-def pack_coef(coef):
-    word = pack(coef.level, 10) << LEVEL_LSB
-    word |= (coef.a & 0xFF) << A_LSB
-    word |= (coef.h1 & 0x3FF) << H1_LSB
-    word |= pack(coef.ffe, 10) << FFE_LSB
-    word |= (coef.main_pos & 0x7) << MAIN_LSB
-    word |= (coef.mode & 1) << MODE_LSB
-    return word
 
 
 def describe_set(coef):
@@ -149,7 +125,7 @@ class Entry:
     dec: np.ndarray = None
 
 
-class Bench:
+class Bench(WordBench):
     """Drives nt_mlse one word a cycle and scores every output word.
 
     The set of a word is chosen one step ahead, because the design takes it
@@ -157,14 +133,7 @@ class Bench:
     """
 
     def __init__(self, dut, test, seed, max_cycles):
-        self.dut = dut
-        self.test = test
-        self.seed = seed
-        self.rng = np.random.default_rng(seed)
-        self.max_cycles = max_cycles
-        self.cycle = -1
-        self.history = {}
-        self.coef = CoefSet()
+        super().__init__(dut, test, seed, max_cycles)
         self.detector = MlseDetector(BLOCK)
         self.stream = []
         self.pending = None
@@ -173,31 +142,8 @@ class Bench:
         self.windows = 0
         self.tied = 0
 
-    def fail(self, what, expected, seen, entry=None):
-        text = f"{self.test} seed {self.seed} cycle {self.cycle}: {what}"
-        if entry is not None:
-            text += f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)})"
-        raise CaseFailure(f"{text}: expected {expected}, seen {seen}; "
-                          f"cycles {self.cycle - 12}..{self.cycle - 1} "
-                          f"{self.pattern()} (R reset, V valid, - invalid)")
-
-    def pattern(self):
-        marks = []
-        for cycle in range(self.cycle - 12, self.cycle):
-            entry = self.history.get(cycle)
-            marks.append("?" if entry is None else
-                         "R" if entry.reset else "V" if entry.valid else "-")
-        return "".join(marks)
-
-    async def start(self, reset_cycles=3):
-        dut = self.dut
-        dut.i_rst_n.value = 0
-        dut.i_valid.value = 0
-        dut.i_y.value = 0
-        dut.i_coef_next.value = pack_coef(CoefSet())
-        cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
-        for _ in range(reset_cycles):
-            await self.step(reset=True)
+    def word_text(self, entry):
+        return f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)})"
 
     # -------------------------------------------------------------------------
     # Model side
@@ -247,12 +193,7 @@ class Bench:
     # One cycle
     # -------------------------------------------------------------------------
     async def step(self, y=None, valid=True, reset=False, next_coef=None):
-        self.cycle += 1
-        if self.cycle > self.max_cycles:
-            self.fail("cycle watchdog", f"at most {self.max_cycles} cycles",
-                      self.cycle)
-        dut = self.dut
-        await FallingEdge(dut.i_clk)
+        await self.next_cycle()
 
         coef = self.coef
         if callable(y):
@@ -266,18 +207,14 @@ class Bench:
         elif entry.valid:
             self.model_word(entry)
             self.words += 1
-        self.history[self.cycle] = entry
-        self.history.pop(self.cycle - 16, None)
+        self.remember(entry)
 
         if self.cycle > 0:
             self.check_outputs()
 
         if next_coef is not None:
             self.coef = next_coef
-        dut.i_rst_n.value = int(not reset)
-        dut.i_valid.value = int(bool(valid))
-        dut.i_y.value = pack(y, 10)
-        dut.i_coef_next.value = pack_coef(self.coef)
+        self.drive_word(y, valid, reset)
 
     async def run(self, count, y=None, sets=None):
         for _ in range(count):
@@ -296,16 +233,9 @@ class Bench:
     # -------------------------------------------------------------------------
     # Scoreboard
     # -------------------------------------------------------------------------
-    def word_out(self):
-        cycles = range(self.cycle - LATENCY, self.cycle)
-        entries = [self.history.get(cycle) for cycle in cycles]
-        if any(entry is None or entry.reset for entry in entries):
-            return None
-        return entries[0] if entries[0].valid else None
-
     def check_outputs(self):
         dut = self.dut
-        word = self.word_out()
+        word = self.word_out(LATENCY)
         valid = int(dut.o_valid.value)
         if valid != int(word is not None):
             self.fail(f"o_valid {LATENCY} cycles after the word",
