@@ -206,7 +206,9 @@ def build(name, coverage=False):
 # -----------------------------------------------------------------------------
 # Each test case runs as its own simulation, so the long cases of one module
 # spread over the jobs instead of running in turn.
-TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@.*\n)*async def (\w+)", re.M | re.S)
+# Further decorators match one line each, or under re.S one would run on
+# into the next test and hide the tests between.
+TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@[^\n]*\n)*async def (\w+)", re.M | re.S)
 CLOCK_NS = 4
 
 

@@ -113,23 +113,36 @@ def ffe(samples, taps):
     return np.convolve(samples, taps)[:len(samples)]
 
 
+def select_chain(equalized, candidates, first=0, chunk=1 << 16):
+    """Serial decisions from per-symbol candidates, one per previous decision.
+
+    candidates(block) gives an array of shape (len(block), 4) whose column p
+    is the decision of each symbol after a previous decision p. first is the
+    decision before the first symbol.
+    """
+    out = np.empty(len(equalized), dtype=np.int8)
+    last = first
+    for start in range(0, len(equalized), chunk):
+        block = equalized[start:start + chunk]
+        decided = []
+        for row in candidates(block).tolist():
+            last = row[last]
+            decided.append(last)
+        out[start:start + len(block)] = decided
+    return out
+
+
 def dfe(equalized, main_gain, post, first=0, chunk=1 << 16):
     """Serial one-tap DFE on the unit levels scaled by main_gain."""
     levels = main_gain * LEVELS
     thresholds = 0.5 * (levels[1:] + levels[:-1])
     feedback = post * LEVELS
-    out = np.empty(len(equalized), dtype=np.int8)
-    last = first
-    for start in range(0, len(equalized), chunk):
-        block = equalized[start:start + chunk]
-        candidates = np.stack(
+
+    def candidates(block):
+        return np.stack(
             [np.searchsorted(thresholds, block - feedback[p]) for p in range(4)], axis=1)
-        decided = []
-        for row in candidates.tolist():
-            last = row[last]
-            decided.append(last)
-        out[start:start + len(block)] = decided
-    return out
+
+    return select_chain(equalized, candidates, first, chunk)
 
 
 def viterbi(equalized, expected, chunk=1 << 16):

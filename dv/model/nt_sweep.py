@@ -18,7 +18,7 @@ from nt_adc import SYMS, capture                                  # noqa: E402
 from nt_channel import Channel                                     # noqa: E402
 from nt_fartx import FarTx                                         # noqa: E402
 from nt_floatrx import (CTLE_CODE, NOISE, PEAK, VGA_CODE, FloatRx,  # noqa: E402
-                        operating_point, quantize, round_half_away)
+                        operating_point, quantize, round_half_away, select_chain)
 
 BLOCK = 16
 LEVEL_COUNT = 4
@@ -61,19 +61,13 @@ def dfe_fixed(equalized, levels, h1, first=0, chunk=1 << 16):
     levels = np.asarray(levels, np.int64)
     doubled = levels[1:] + levels[:-1]
     feedback = h1 * np.array([-3, -1, 1, 3])
-    out = np.empty(len(equalized), dtype=np.int8)
-    last = first
-    for start in range(0, len(equalized), chunk):
-        block = equalized[start:start + chunk]
-        candidates = np.stack(
+
+    def candidates(block):
+        return np.stack(
             [np.searchsorted(doubled, 2 * (block - feedback[p]), side="right")
              for p in range(LEVEL_COUNT)], axis=1)
-        decided = []
-        for row in candidates.tolist():
-            last = row[last]
-            decided.append(last)
-        out[start:start + len(block)] = decided
-    return out
+
+    return select_chain(equalized, candidates, first, chunk)
 
 
 # -----------------------------------------------------------------------------

@@ -378,6 +378,17 @@ class Bench:
         """Commit the near-end loopback set in place of the reset preset."""
         return await self.commit(LOOPBACK_SET)
 
+    async def read_bank(self, bank):
+        base = self.regs.bank(bank)
+        transfers = [self.post(base + 4 * index) for index in range(32)]
+        for transfer in transfers:
+            await self.wait(transfer)
+        return [transfer.rdata for transfer in transfers]
+
+    async def command(self, name):
+        return await self.write(self.regs.addr("CMD"),
+                                self.regs.const(f"CMD_{name}_MASK"))
+
     async def set_ctrl(self, **fields):
         word = self.ctrl_word
         for name, value in fields.items():

@@ -61,6 +61,23 @@ def record(name, key, value):
 # =============================================================================
 # Sent stream and receive alignment
 # =============================================================================
+def best_offset(sent, base, symbols, index, centre, span):
+    """Offset with the fewest mismatches near centre, and its count.
+
+    sent holds the far-end symbols from index base on. The offset places
+    host symbol index at far-end index + offset.
+    """
+    low = max(base - index, centre - span)
+    high = min(base + len(sent) - len(symbols) - index, centre + span)
+    if high < low:
+        return None, len(symbols)
+    window = np.lib.stride_tricks.sliding_window_view(sent, len(symbols))
+    starts = np.arange(low, high + 1) + index - base
+    counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
+    best = int(np.argmin(counts))
+    return int(low + best), int(counts[best])
+
+
 class PrbsReference:
     """Far-end symbols against host receive words, with slip detection."""
 
@@ -83,17 +100,8 @@ class PrbsReference:
         return self._sent
 
     def search(self, symbols, index, centre, span):
-        """Offset with the fewest mismatches near centre, and its count."""
         sent = self.sent(index + centre + span + len(symbols))
-        low = max(-index, centre - span)
-        high = min(len(sent) - len(symbols) - index, centre + span)
-        if high < low:
-            return None, len(symbols)
-        starts = np.arange(low, high + 1) + index
-        window = np.lib.stride_tricks.sliding_window_view(sent, len(symbols))
-        counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
-        best = int(np.argmin(counts))
-        return int(low + best), int(counts[best])
+        return best_offset(sent, 0, symbols, index, centre, span)
 
     def align(self, symbols, index, centre=0, span=SLIP_SEARCH):
         offset, count = self.search(symbols, index, centre, span)
@@ -455,16 +463,8 @@ class StreamCheck:
             self._base = keep_from
 
     def _search(self, symbols, index, centre, span):
-        low = max(self._base - index, centre - span)
         self._load(index + centre + span + len(symbols))
-        high = min(self._base + len(self._sent) - len(symbols) - index, centre + span)
-        if high < low:
-            return None, len(symbols)
-        window = np.lib.stride_tricks.sliding_window_view(self._sent, len(symbols))
-        starts = np.arange(low, high + 1) + index - self._base
-        counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
-        best = int(np.argmin(counts))
-        return int(low + best), int(counts[best])
+        return best_offset(self._sent, self._base, symbols, index, centre, span)
 
     def add(self, cycle, index, symbols, centre):
         """One host word; the first word aligns the stream near centre."""
@@ -711,6 +711,20 @@ def model_errors(bench, mode, first, last):
             "main": int(setting["main"]), "snr_db": round(float(setting["snr_db"]), 2),
             "symbols": len(span)}
     return errors, info
+
+
+def record_with_model(bench, result, mode, results, name):
+    """Model errors and SER ratio over the checked span, then the record."""
+    stream = bench.stream
+    if result.errors is not None and stream.first is not None:
+        errors, info = model_errors(bench, mode, stream.first[1], stream.last[1])
+        result.model_errors = errors
+        result.model = str(info)
+        if errors:
+            result.ratio = round(result.errors / errors, 3)
+    summary = result.summary()
+    record(results, name, summary)
+    bench.dut._log.info(f"{name}: {summary}")
 
 
 # =============================================================================
@@ -973,15 +987,7 @@ class RecoveryStream:
         return int(np.count_nonzero(self.sent[local:local + len(symbols)] != symbols))
 
     def search(self, symbols, index, centre, span):
-        low = max(self.base - index, centre - span)
-        high = min(self.base + len(self.sent) - len(symbols) - index, centre + span)
-        if high < low:
-            return None, len(symbols)
-        window = np.lib.stride_tricks.sliding_window_view(self.sent, len(symbols))
-        starts = np.arange(low, high + 1) + index - self.base
-        counts = np.count_nonzero(window[starts] != symbols[None, :], axis=1)
-        best = int(np.argmin(counts))
-        return int(low + best), int(counts[best])
+        return best_offset(self.sent, self.base, symbols, index, centre, span)
 
     def check(self, cycle, index, symbols):
         self.pull()
@@ -1092,22 +1098,11 @@ class SequencerBench(ChannelBench):
     # -------------------------------------------------------------------------
     # Register shorthands
     # -------------------------------------------------------------------------
-    async def read_bank(self, bank):
-        base = self.regs.bank(bank)
-        transfers = [self.post(base + 4 * index) for index in range(32)]
-        for transfer in transfers:
-            await self.wait(transfer)
-        return [transfer.rdata for transfer in transfers]
-
     async def seq_status(self):
         regs = self.regs
         word = await self.read(regs.addr("SEQ_STATUS"))
         return {name: regs.get("SEQ_STATUS", name, word)
                 for name in ("STATE", "ROLLBACKS", "FALLBACKS", "TIMEOUTS")}
-
-    async def command(self, name):
-        return await self.write(self.regs.addr("CMD"),
-                                self.regs.const(f"CMD_{name}_MASK"))
 
     def state_at(self, when):
         """Last polled state at or before a time."""

@@ -2,6 +2,7 @@
 # nt_tb_link.py : link-up checks on channels of any loss
 # =============================================================================
 
+import functools
 from types import SimpleNamespace
 
 import numpy as np
@@ -225,6 +226,21 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
                    f"{ppm:+g} ppm, noise {result.noise} TX units, start phase "
                    f"{result.start_phase:.3f} UI", "every criterion",
                    "; ".join(failures))
+
+
+def cold_start_case(results, loss_db, ppm, own_set=False):
+    """Decorator that makes a test function one loss_cold_start() case.
+
+    The body of the decorated function is not run. The case is recorded
+    under the function's name.
+    """
+    def decorate(function):
+        @functools.wraps(function)
+        async def case(dut):
+            await loss_cold_start(dut, function.__name__, loss_db, ppm, results,
+                                  own_set=own_set)
+        return case
+    return decorate
 
 
 # =============================================================================

@@ -82,16 +82,14 @@ class LoopBench(Bench):
         word = await self.read(addr)
         return await self.write(addr, self.regs.put(reg, name, value, word))
 
-    async def command(self, name):
-        return await self.write(self.regs.addr("CMD"),
-                                self.regs.const(f"CMD_{name}_MASK"))
-
-    async def read_bank(self, bank):
-        base = self.regs.bank(bank)
-        transfers = [self.post(base + 4 * index) for index in range(32)]
-        for transfer in transfers:
+    async def read_slices(self):
+        """Offset and gain lists of every SLICE register."""
+        regs = self.regs
+        reads = [self.post(regs.addr("SLICE", index)) for index in range(N_SLICE)]
+        for transfer in reads:
             await self.wait(transfer)
-        return [transfer.rdata for transfer in transfers]
+        fields = [slice_fields(transfer.rdata) for transfer in reads]
+        return [field[0] for field in fields], [field[1] for field in fields]
 
     async def seq_state(self):
         return await self.field("SEQ_STATUS", "STATE")

@@ -4,40 +4,42 @@
 
 import cocotb
 
-from nt_tb_link import loss_cold_start
+from nt_tb_link import cold_start_case
 
 RESULTS = "bringup_loss.json"
 
 
-async def bringup_loss(dut, name, loss_db, ppm):
-    await loss_cold_start(dut, name, loss_db, ppm, RESULTS)
-
-
 @cocotb.test()
+@cold_start_case(RESULTS, 20.0, 0.0)
 async def test_bringup_loss_20db_0ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_20db_0ppm", 20.0, 0.0)
+    ...
 
 
 @cocotb.test()
+@cold_start_case(RESULTS, 20.0, 90.0)
 async def test_bringup_loss_20db_plus_90ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_20db_plus_90ppm", 20.0, 90.0)
+    ...
 
 
 @cocotb.test()
+@cold_start_case(RESULTS, 20.0, -90.0)
 async def test_bringup_loss_20db_minus_90ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_20db_minus_90ppm", 20.0, -90.0)
+    ...
 
 
 @cocotb.test()
+@cold_start_case(RESULTS, 15.0, 0.0)
 async def test_bringup_loss_15db_0ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_15db_0ppm", 15.0, 0.0)
+    ...
 
 
 @cocotb.test()
+@cold_start_case(RESULTS, 15.0, 90.0)
 async def test_bringup_loss_15db_plus_90ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_15db_plus_90ppm", 15.0, 90.0)
+    ...
 
 
 @cocotb.test()
+@cold_start_case(RESULTS, 15.0, -90.0)
 async def test_bringup_loss_15db_minus_90ppm(dut):
-    await bringup_loss(dut, "test_bringup_loss_15db_minus_90ppm", 15.0, -90.0)
+    ...

@@ -6,7 +6,7 @@ import cocotb
 
 from nt_tb_channel import (COLD_START_CYCLES, COLD_START_RUN, bring_up,
                            checker_failures, cold_start_failures,
-                           finish_figures, model_errors, new_watch, record,
+                           finish_figures, new_watch, record_with_model,
                            watch_until)
 
 RESULTS = "cold_start.json"
@@ -29,17 +29,7 @@ async def cold_start(dut, name, seed, ppm):
     finish_figures(bench, result)
 
     # double-precision receiver on the samples of the checked span
-    if result.errors is not None and bench.stream.first is not None:
-        first = bench.stream.first[1]
-        last = bench.stream.last[1]
-        errors, info = model_errors(bench, "dfe", first, last)
-        result.model_errors = errors
-        result.model = str(info)
-        if errors:
-            result.ratio = round(result.errors / errors, 3)
-    summary = result.summary()
-    record(RESULTS, name, summary)
-    dut._log.info(f"{name}: {summary}")
+    record_with_model(bench, result, "dfe", RESULTS, name)
 
     failures = cold_start_failures(result)
     failures += checker_failures(result, literal=False)

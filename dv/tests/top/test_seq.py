@@ -7,8 +7,8 @@ import numpy as np
 
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_ref_mon import restore_merge
-from nt_tb_adapt import (AdaptBench, amplitude_drop, bring_up,
-                         configure_sequencer, guard_word, recover,
+from nt_tb_adapt import (AdaptBench, adapt_word, amplitude_drop, bring_up,
+                         configure_sequencer, freeze_word, guard_word, recover,
                          signal_loss, state_trace)
 from nt_tb_loops import STATE_CODE, LoopBench
 
@@ -16,6 +16,7 @@ SEED = 307
 FAST = 1
 TIMER_UNIT = 256
 DRAIN_CYCLES = 16
+DEAD_ZONE = 8
 
 CONFIG_REGS = ("CTRL", "SIGDET", "CDR_LOCK0", "CDR_LOCK1", "ADAPT_FREEZE",
                "ADAPT_CTRL", "GUARD", "SEQ_CTRL", "MON_CTRL", "CHK_CTRL",
@@ -29,20 +30,6 @@ STATE_NAME = {code: name for name, code in STATE_CODE.items()}
 # =============================================================================
 # Set-up
 # =============================================================================
-def freeze_word(regs, taps=(), h1=False, a=False, levels=False, vga=False):
-    word = sum(1 << tap for tap in taps)
-    for name, on in (("H1", h1), ("A", a), ("LEVELS", levels), ("VGA", vga)):
-        if on:
-            word = regs.put("ADAPT_FREEZE", name, 1, word)
-    return word
-
-
-def adapt_word(regs, win, dead_zone=8, slice_win=0):
-    word = regs.put("PROF_ADAPT", "WIN", win)
-    word = regs.put("PROF_ADAPT", "DEAD_ZONE", dead_zone, word)
-    return regs.put("PROF_ADAPT", "SLICE_WIN", slice_win, word)
-
-
 def timeout_word(sd, vga, cdr, adapt):
     return sd | vga << 8 | cdr << 16 | adapt << 24
 
@@ -51,7 +38,8 @@ async def configure(bench, adapt_win, timeouts, freeze, snap=(1, 1),
                     max_rollback=4, lock_win=0, mse_win=0):
     """Fast-acquire profile with short windows, lane in loopback."""
     regs = bench.regs
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, adapt_win))
+    await bench.write(regs.addr("PROF_ADAPT", FAST),
+                      adapt_word(regs, adapt_win, DEAD_ZONE))
     await bench.write(regs.addr("PROF_TIMEOUT", FAST), timeout_word(*timeouts))
     await bench.write(regs.addr("PROF_SNAP", FAST), snap[0] | snap[1] << 8)
     await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
@@ -336,7 +324,7 @@ async def test_seq_timeouts(dut):
     await bench.watch(700)
 
     # VGA that cannot settle within its timeout
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5))
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5, DEAD_ZONE))
     await bench.write(regs.addr("ADAPT_FREEZE"), 0)
     await bench.write(regs.addr("ADAPT_CTRL"), 255 << 8)
     bench.adc_source = bench.loop_word
@@ -344,21 +332,21 @@ async def test_seq_timeouts(dut):
 
     # CDR with a lock window far longer than its timeout
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze_vga)
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 0))
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 0, DEAD_ZONE))
     await bench.write(regs.addr("CDR_LOCK1"), 12)
     await bench.watch(800)
 
     # STAGE0 with a stage dwell of 4096 cycles
     await bench.write(regs.addr("PROF_TIMEOUT", FAST), timeout_word(1, 4, 1, 1))
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5))
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5, DEAD_ZONE))
     await bench.write(regs.addr("CDR_LOCK1"), 0)
     await bench.watch(1800)
 
     # STAGE1 entered with a short dwell that then grows past its timeout
     await bench.write(regs.addr("PROF_TIMEOUT", FAST), timeout_word(1, 4, 1, 2))
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 0))
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 0, DEAD_ZONE))
     await bench.watch(2500, stop=lambda sample: sample[1] == STATE_CODE["STAGE1"])
-    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5))
+    await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5, DEAD_ZONE))
     await bench.watch(1400)
 
     seen = check_dwells(bench, bench.samples)

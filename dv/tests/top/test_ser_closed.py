@@ -8,8 +8,8 @@ import cocotb
 
 from nt_ref import MODE_MLSE, N_SYM
 from nt_tb_channel import (COLD_START_CYCLES, COLD_START_RUN, bring_up,
-                           checker_failures, finish_figures, model_errors,
-                           new_watch, record, watch_until)
+                           checker_failures, finish_figures, new_watch, record,
+                           record_with_model, watch_until)
 
 RESULTS = "ser_closed.json"
 SEED = 1301
@@ -49,16 +49,7 @@ async def closed_run(dut, name, seed, mode):
     finish_figures(bench, result)
 
     # double-precision receiver with the same tap counts on the same samples
-    if bench.stream.first is not None:
-        errors, info = model_errors(bench, mode, bench.stream.first[1],
-                                    bench.stream.last[1])
-        result.model_errors = errors
-        result.model = str(info)
-        if errors:
-            result.ratio = round(result.errors / errors, 3)
-    summary = result.summary()
-    record(RESULTS, name, summary)
-    dut._log.info(f"{name}: {summary}")
+    record_with_model(bench, result, mode, RESULTS, name)
 
     failures = checker_failures(result, literal=False)
     if result.symbols < SYMBOLS:

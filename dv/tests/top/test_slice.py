@@ -122,16 +122,6 @@ def stuck_word(bench):
     return source
 
 
-async def read_slices(bench):
-    regs = bench.regs
-    reads = [bench.post(regs.addr("SLICE", index)) for index in range(N_SLICE)]
-    for transfer in reads:
-        await bench.wait(transfer)
-    fields = [slice_fields(transfer.rdata) for transfer in reads]
-    return (np.array([field[0] for field in fields]),
-            np.array([field[1] for field in fields]))
-
-
 def check_gains(bench, when, gains):
     healthy = np.delete(gains, STUCK_SLICE)
     worst = int(np.argmax(np.abs(healthy - GAIN_ONE)))
@@ -165,7 +155,7 @@ async def test_slice_stuck(dut):
     history = []
     for checkpoint in range(4):
         await bench.run(1500)
-        offsets, gains = await read_slices(bench)
+        offsets, gains = map(np.array, await bench.read_slices())
         history.append((bench.cycle, int(gains[STUCK_SLICE]),
                         int(offsets[STUCK_SLICE])))
         check_gains(bench, f"cycle {bench.cycle}", gains)

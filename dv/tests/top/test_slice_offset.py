@@ -62,15 +62,6 @@ class DcSource:
 # =============================================================================
 # Register access
 # =============================================================================
-async def read_slices(bench):
-    regs = bench.regs
-    reads = [bench.post(regs.addr("SLICE", index)) for index in range(N_SLICE)]
-    for transfer in reads:
-        await bench.wait(transfer)
-    fields = [slice_fields(transfer.rdata) for transfer in reads]
-    return ([field[0] for field in fields], [field[1] for field in fields])
-
-
 async def poll_slice(bench, index, cycles):
     """Back-to-back reads of SLICE[index]: (access cycle, offset)."""
     addr = bench.regs.addr("SLICE", index)
@@ -151,7 +142,7 @@ async def test_slice_offset_dc(dut):
 
     # settled offsets
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await read_slices(bench)
+    offsets, gains = await bench.read_slices()
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     for index, value in DC.items():
         bench.expect(np.sign(offsets[index]) == np.sign(value),
@@ -166,6 +157,6 @@ async def test_slice_offset_dc(dut):
     bench.dut._log.info(f"slice 2 steps back: {steps}")
 
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await read_slices(bench)
+    offsets, gains = await bench.read_slices()
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     check_settled(bench, offsets, gains, source.dc, "DC removed")
