@@ -82,14 +82,13 @@ class LoopBench(Bench):
         word = await self.read(addr)
         return await self.write(addr, self.regs.put(reg, name, value, word))
 
-    async def read_slices(self):
-        """Offset and gain lists of every SLICE register."""
+    async def read_slices(self, name="SLICE"):
+        """(offset, gain) of every slice in the SLICE or SLICE_LG array."""
         regs = self.regs
-        reads = [self.post(regs.addr("SLICE", index)) for index in range(N_SLICE)]
+        reads = [self.post(regs.addr(name, index)) for index in range(N_SLICE)]
         for transfer in reads:
             await self.wait(transfer)
-        fields = [slice_fields(transfer.rdata) for transfer in reads]
-        return [field[0] for field in fields], [field[1] for field in fields]
+        return [slice_fields(transfer.rdata) for transfer in reads]
 
     async def seq_state(self):
         return await self.field("SEQ_STATUS", "STATE")

@@ -155,7 +155,7 @@ async def test_slice_stuck(dut):
     history = []
     for checkpoint in range(4):
         await bench.run(1500)
-        offsets, gains = map(np.array, await bench.read_slices())
+        offsets, gains = np.array(await bench.read_slices()).T
         history.append((bench.cycle, int(gains[STUCK_SLICE]),
                         int(offsets[STUCK_SLICE])))
         check_gains(bench, f"cycle {bench.cycle}", gains)

@@ -142,7 +142,7 @@ async def test_slice_offset_dc(dut):
 
     # settled offsets
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await bench.read_slices()
+    offsets, gains = map(list, zip(*await bench.read_slices()))
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     for index, value in DC.items():
         bench.expect(np.sign(offsets[index]) == np.sign(value),
@@ -157,6 +157,6 @@ async def test_slice_offset_dc(dut):
     bench.dut._log.info(f"slice 2 steps back: {steps}")
 
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await bench.read_slices()
+    offsets, gains = map(list, zip(*await bench.read_slices()))
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     check_settled(bench, offsets, gains, source.dc, "DC removed")

@@ -7,7 +7,7 @@ import numpy as np
 
 from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_ref_mon import restore_merge
-from nt_tb_loops import STATE_CODE, slice_fields, slice_word
+from nt_tb_loops import STATE_CODE, slice_word
 from nt_tb_mon import ALL_FROZEN, LOCK_ALWAYS, MonBench
 
 SEED = 1301
@@ -60,13 +60,6 @@ async def freeze(bench, levels, slices):
     await bench.write(regs.addr("SLICE_CTRL"), 3 if slices else 0)
 
 
-async def read_slices(bench, name):
-    transfers = [bench.post(bench.regs.addr(name, s)) for s in range(N_SLICE)]
-    for transfer in transfers:
-        await bench.wait(transfer)
-    return [slice_fields(t.rdata) for t in transfers]
-
-
 async def read_levels(bench, bank):
     regs = bench.regs
     transfers = [bench.post(regs.bank(bank, "LEVEL", q)) for q in range(4)]
@@ -108,7 +101,7 @@ async def test_snapshot_readback(dut):
     await freeze(bench, levels=True, slices=True)
     await bench.run(1400)
     live = await bank(bench, "LIVE")
-    slices = await read_slices(bench, "SLICE")
+    slices = await bench.read_slices("SLICE")
     lastgood = await bank(bench, "LASTGOOD")
     bench.expect(live.level != COMMITTED.level, "levels adapted in TRACK",
                  f"other than {COMMITTED.level}", live.level)
@@ -116,7 +109,7 @@ async def test_snapshot_readback(dut):
                  lastgood)
     bench.expect(await bank(bench, "COMMITTED") == COMMITTED,
                  "COMMITTED after the promotion", COMMITTED, "other")
-    slices_lg = await read_slices(bench, "SLICE_LG")
+    slices_lg = await bench.read_slices("SLICE_LG")
     bench.expect(slices_lg == slices, "SLICE_LG after the promotion", slices,
                  slices_lg)
     bench.expect(slices[SHIFTED_SLICE] != HOST_SLICE, "slice 5 adapted",
@@ -140,7 +133,7 @@ async def test_snapshot_readback(dut):
                            FREEZE_FIELDS)
     bench.expect(restored == wanted.level, "LIVE levels after a restore with "
                  "the levels free", wanted.level, restored)
-    restored_slices = await read_slices(bench, "SLICE")
+    restored_slices = await bench.read_slices("SLICE")
     bench.expect(restored_slices == slices_lg, "SLICE after the restore",
                  slices_lg, restored_slices)
     full = await bank(bench, "LIVE")
@@ -171,13 +164,13 @@ async def test_snapshot_readback(dut):
     lastgood = await bank(bench, "LASTGOOD")
     bench.note(lastgood == COMMITTED, "LASTGOOD after the fallback",
                COMMITTED, lastgood)
-    fallen = await read_slices(bench, "SLICE")
+    fallen = await bench.read_slices("SLICE")
     bench.note(fallen[SHIFTED_SLICE] == HOST_SLICE
                and all(value == (0, 512) for index, value in enumerate(fallen)
                        if index != SHIFTED_SLICE),
                "SLICE after the fallback (host copies)",
                f"{HOST_SLICE} for slice 5, (0, 512) elsewhere", fallen)
-    after_lg = await read_slices(bench, "SLICE_LG")
+    after_lg = await bench.read_slices("SLICE_LG")
     bench.note(after_lg == slices_lg, "SLICE_LG after the fallback",
                slices_lg, after_lg)
     status = await bench.read(regs.addr("SEQ_STATUS"))
