@@ -2,20 +2,51 @@
 # nt_unit_bench.py : clock, reset and reports of the unit benches
 # =============================================================================
 
+from dataclasses import dataclass, replace
+
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-from nt_ref import CoefSet, pack, pack_coef
+from nt_ref import N_SYM, CoefSet, pack, pack_coef
 
 CLOCK_NS = 4
 PATTERN_CYCLES = 12
 HISTORY_CYCLES = 16
+Y_MIN = -512
+Y_MAX = 511
 
 
 class CaseFailure(AssertionError):
     pass
+
+
+# =============================================================================
+# Word stimulus
+# =============================================================================
+def random_set(rng, mode=None, ordered=True):
+    if mode is None:
+        mode = int(rng.integers(0, 2))
+    spread = None if ordered else "wide"
+    coef = CoefSet.random(rng, mode=mode, level_spread=spread)
+    # CoefSet.random can place an outer level up to 8 past the s10 range
+    level = tuple(int(np.clip(value, Y_MIN, Y_MAX)) for value in coef.level)
+    return replace(coef, level=level)
+
+
+def uniform_y(rng):
+    return rng.integers(Y_MIN, Y_MAX + 1, N_SYM)
+
+
+@dataclass
+class WordEntry:
+    cycle: int
+    reset: bool
+    valid: bool
+    y: np.ndarray
+    coef: CoefSet
+    dec: np.ndarray = None
 
 
 # =============================================================================
@@ -73,10 +104,7 @@ class UnitBench:
 
 
 class WordBench(UnitBench):
-    """Unit bench that takes one word of y and the next set every cycle.
-
-    History entries need the fields cycle, reset and valid.
-    """
+    """Unit bench that takes one word of y and the next set every cycle."""
 
     def __init__(self, dut, test, seed, max_cycles):
         super().__init__(dut, test, seed, max_cycles)

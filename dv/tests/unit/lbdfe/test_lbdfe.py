@@ -9,15 +9,13 @@ import numpy as np
 
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, CoefSet, dfe_serial, feedback,
                     pack, pack_coef, unpack)
-from nt_unit_bench import WordBench
+from nt_unit_bench import Y_MAX, Y_MIN, WordBench, WordEntry, random_set, uniform_y
 
 # =============================================================================
 # Constants
 # =============================================================================
 DEC_LATENCY = 4
 ERR_LATENCY = 5
-Y_MIN = -512
-Y_MAX = 511
 TIMEOUT_MS = 600
 
 
@@ -39,27 +37,11 @@ def thresholds(coef):
 # =============================================================================
 # Stimulus
 # =============================================================================
-def random_set(rng, mode=None, ordered=True):
-    if mode is None:
-        mode = int(rng.integers(0, 2))
-    if ordered:
-        coef = CoefSet.random(rng, mode=mode)
-    else:
-        coef = CoefSet.random(rng, mode=mode, level_spread="wide")
-    # CoefSet.random can place an outer level up to 8 past the s10 range
-    level = tuple(int(np.clip(value, Y_MIN, Y_MAX)) for value in coef.level)
-    return replace(coef, level=level)
-
-
 def reachable_set(rng, mode):
     """Ordered set with small feedback, so every level can be decided."""
     coef = random_set(rng, mode=mode)
     return replace(coef, h1=int(rng.integers(-100, 101)),
                    a=int(rng.integers(0, 65)))
-
-
-def uniform_y(rng):
-    return rng.integers(Y_MIN, Y_MAX + 1, N_SYM)
 
 
 def channel_y(rng, coef, seed, noise=40):
@@ -118,14 +100,8 @@ def ending_in(rng, coef, seed, last):
 # Bench
 # =============================================================================
 @dataclass
-class Entry:
-    cycle: int
-    reset: bool
-    valid: bool
-    y: np.ndarray
-    coef: CoefSet
+class Entry(WordEntry):
     seed: int = 0
-    dec: np.ndarray = None
     err: np.ndarray = None
 
 

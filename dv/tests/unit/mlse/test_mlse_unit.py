@@ -2,14 +2,14 @@
 # test_mlse_unit.py : nt_mlse against the model and a serial Viterbi
 # =============================================================================
 
-from dataclasses import dataclass, replace
+from dataclasses import replace
 
 import cocotb
 import numpy as np
 
-from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack, unpack
+from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, pack, unpack
 from nt_ref_mlse import MlseDetector
-from nt_unit_bench import WordBench
+from nt_unit_bench import Y_MAX, Y_MIN, WordBench, WordEntry, random_set, uniform_y
 
 # =============================================================================
 # Constants
@@ -17,8 +17,6 @@ from nt_unit_bench import WordBench
 LATENCY = 10
 BLOCK = 16
 BLOCKS = N_SYM // BLOCK
-Y_MIN = -512
-Y_MAX = 511
 TIMEOUT_MS = 900
 
 # Branch metric of the specification
@@ -87,18 +85,6 @@ def serial_window(metrics, first, count):
 # =============================================================================
 # Stimulus
 # =============================================================================
-def clip_levels(coef):
-    level = tuple(int(np.clip(value, Y_MIN, Y_MAX)) for value in coef.level)
-    return replace(coef, level=level)
-
-
-def random_set(rng, mode=None, ordered=True):
-    if mode is None:
-        mode = int(rng.integers(0, 2))
-    spread = None if ordered else "wide"
-    return clip_levels(CoefSet.random(rng, mode=mode, level_spread=spread))
-
-
 def channel_y(rng, coef, noise):
     """Symbols through the 1+aD target of the set, with uniform noise."""
     symbols = rng.integers(0, 4, N_SYM + 1)
@@ -108,23 +94,9 @@ def channel_y(rng, coef, noise):
     return np.clip(noisy, Y_MIN, Y_MAX)
 
 
-def uniform_y(rng):
-    return rng.integers(Y_MIN, Y_MAX + 1, N_SYM)
-
-
 # =============================================================================
 # Bench
 # =============================================================================
-@dataclass
-class Entry:
-    cycle: int
-    reset: bool
-    valid: bool
-    y: np.ndarray
-    coef: CoefSet
-    dec: np.ndarray = None
-
-
 class Bench(WordBench):
     """Drives nt_mlse one word a cycle and scores every output word.
 
@@ -201,7 +173,7 @@ class Bench(WordBench):
         if y is None:
             y = uniform_y(self.rng)
         y = np.asarray(y, dtype=np.int64)
-        entry = Entry(self.cycle, reset, bool(valid) and not reset, y, coef)
+        entry = WordEntry(self.cycle, reset, bool(valid) and not reset, y, coef)
         if reset:
             self.model_reset()
         elif entry.valid:
