@@ -130,15 +130,7 @@ class LockDetector:
         self.eye_lock = eye_lock
         self.eye_unlock = eye_unlock
         self.eye_shift = eye_syms.bit_length() - 1 - LOCK_SHIFT
-        self.loop_locked = False
-        self.eye_open = False
-        self.loop_run = 0
-        self.eye_run = 0
-        self.count = 0
-        self.balance = 0
-        self.wide = 0
-        self.peak = 0
-        self.eye_peak = 0
+        self.disable()
         self.integ_start = None
 
     @property

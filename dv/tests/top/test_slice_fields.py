@@ -5,10 +5,9 @@
 import cocotb
 
 from nt_tb_loops import LoopBench, slice_fields, slice_word
-from test_slice_offset import SEED, SLICE_WIN, WINDOW, DcSource
+from test_slice_offset import SEED, WINDOW, start_walk
 
 SLICE = 2                   # DC +3 LSB, offset walks up one code per window
-GAIN_FREEZE = 0x2           # SLICE_CTRL bit 1
 GAIN_LANES = 0b1100
 OFFSET_JUNK = 0x155         # offset bits of the data, not strobed
 PASS_WINDOWS = 3
@@ -22,19 +21,9 @@ async def test_slice_gain_write_keeps_offset_step(dut):
     """A gain-only SLICE write never drops the offset step of its cycle."""
     bench = LoopBench(dut, "test_slice_gain_write_keeps_offset_step",
                       SEED + 10, max_cycles=1500)
-    bench.check_rx = False
-    bench.check_loops = False
-    bench.adc_source = DcSource(bench.rng)
-    await bench.start()
+    await start_walk(bench)
     regs = bench.regs
     addr = regs.addr("SLICE", SLICE)
-
-    profile = regs.put("PROF_ADAPT", "WIN", 6)
-    profile = regs.put("PROF_ADAPT", "DEAD_ZONE", 8, profile)
-    profile = regs.put("PROF_ADAPT", "SLICE_WIN", SLICE_WIN, profile)
-    await bench.write(regs.addr("PROF_ADAPT", 0), profile)
-    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
-    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
 
     # Writes take two cycles, so one pass meets every step cycle of its
     # parity. Passes are shifted by one cycle until both parities are done.

@@ -60,8 +60,26 @@ class DcSource:
 
 
 # =============================================================================
-# Register access
+# Set-up and register access
 # =============================================================================
+async def start_walk(bench):
+    """DC source from reset, then offset adaptation alone on profile 0."""
+    bench.check_rx = False
+    bench.check_loops = False
+    source = DcSource(bench.rng)
+    bench.adc_source = source
+    await bench.start()
+    regs = bench.regs
+
+    profile = regs.put("PROF_ADAPT", "WIN", 6)
+    profile = regs.put("PROF_ADAPT", "DEAD_ZONE", 8, profile)
+    profile = regs.put("PROF_ADAPT", "SLICE_WIN", SLICE_WIN, profile)
+    await bench.write(regs.addr("PROF_ADAPT", 0), profile)
+    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
+    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
+    return source
+
+
 async def poll_slice(bench, index, cycles):
     """Back-to-back reads of SLICE[index]: (access cycle, offset)."""
     addr = bench.regs.addr("SLICE", index)
@@ -120,19 +138,7 @@ def check_settled(bench, offsets, gains, dc, what):
 async def test_slice_offset_dc(dut):
     """Offsets settle to 4 x DC, one code per window, and step back."""
     bench = LoopBench(dut, "test_slice_offset_dc", SEED, max_cycles=4500)
-    bench.check_rx = False
-    bench.check_loops = False
-    source = DcSource(bench.rng)
-    bench.adc_source = source
-    await bench.start()
-    regs = bench.regs
-
-    profile = regs.put("PROF_ADAPT", "WIN", 6)
-    profile = regs.put("PROF_ADAPT", "DEAD_ZONE", 8, profile)
-    profile = regs.put("PROF_ADAPT", "SLICE_WIN", SLICE_WIN, profile)
-    await bench.write(regs.addr("PROF_ADAPT", 0), profile)
-    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
-    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
+    source = await start_walk(bench)
     enabled = bench.cycle
 
     # walk of slice 2: 0 up to 11 with DC +3, every window a step of +1
