@@ -16,35 +16,18 @@ module nt_mlse_compose
 );
 
   // ===========================================================================
-  // Lowest candidate
-  // ===========================================================================
-  // Pairs are compared first and the lower pair wins a tie, so equal minima
-  // resolve to the lowest index. The result is the index above the value.
-  function automatic logic [SYM_W+OUT_W-1:0] lowest(input logic [STATES-1:0][OUT_W-1:0] cand);
-    logic             low_pick;
-    logic             high_pick;
-    logic             upper;
-    logic [OUT_W-1:0] low;
-    logic [OUT_W-1:0] high;
-    low_pick  = cand[1] < cand[0];
-    low       = low_pick ? cand[1] : cand[0];
-    high_pick = cand[3] < cand[2];
-    high      = high_pick ? cand[3] : cand[2];
-    upper     = high < low;
-    return upper ? {upper, high_pick, high} : {upper, low_pick, low};
-  endfunction
-
-  // ===========================================================================
   // Product over the middle state
   // ===========================================================================
   // Node j is the product of operands 2j and 2j+1, in symbol order. The four
   // middle states are written out rather than looped over, because the slang
   // front end of Yosys unrolls at most 4,000 loop iterations per process and
   // level 1 of the full-size word would exceed it.
-  logic [STATES-1:0][OUT_W-1:0] path;
+  logic    [STATES-1:0][OUT_W-1:0] path;
+  lowest_t                         best;
 
   always_comb begin
     path = '0;
+    best = '0;
     /* verilator unroll_disable */
     for (int j = 0; j < NODES; j++) begin
       /* verilator unroll_disable */
@@ -55,7 +38,9 @@ module nt_mlse_compose
           path[1] = OUT_W'(i_operand[2*j][p][1]) + OUT_W'(i_operand[2*j+1][1][q]);
           path[2] = OUT_W'(i_operand[2*j][p][2]) + OUT_W'(i_operand[2*j+1][2][q]);
           path[3] = OUT_W'(i_operand[2*j][p][3]) + OUT_W'(i_operand[2*j+1][3][q]);
-          {o_arg[j][p][q], o_value[j][p][q]} = lowest(path);
+          best = lowest({CAND_W'(path[3]), CAND_W'(path[2]), CAND_W'(path[1]), CAND_W'(path[0])});
+          o_arg[j][p][q] = best.arg;
+          o_value[j][p][q] = OUT_W'(best.value);
         end
       end
     end
@@ -94,6 +79,11 @@ module nt_mlse_compose
     a_product :
     assert (product_ok)
     else $error("product is not the lowest-index minimum");
+  end
+
+  initial begin
+    assert (OUT_W <= CAND_W)
+    else $fatal(1, "nt_mlse_compose: values wider than CAND_W");
   end
 `endif
 

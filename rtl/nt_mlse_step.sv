@@ -18,31 +18,14 @@ module nt_mlse_step
 );
 
   // ===========================================================================
-  // Lowest candidate
-  // ===========================================================================
-  // Pairs are compared first and the lower pair wins a tie, so equal minima
-  // resolve to the lowest index. The result is the index above the value.
-  function automatic logic [SYM_W+OUT_W-1:0] lowest(input logic [STATES-1:0][OUT_W-1:0] cand);
-    logic             low_pick;
-    logic             high_pick;
-    logic             upper;
-    logic [OUT_W-1:0] low;
-    logic [OUT_W-1:0] high;
-    low_pick  = cand[1] < cand[0];
-    low       = low_pick ? cand[1] : cand[0];
-    high_pick = cand[3] < cand[2];
-    high      = high_pick ? cand[3] : cand[2];
-    upper     = high < low;
-    return upper ? {upper, high_pick, high} : {upper, low_pick, low};
-  endfunction
-
-  // ===========================================================================
   // Add and select
   // ===========================================================================
-  logic [STATES-1:0][OUT_W-1:0] path;
+  logic    [STATES-1:0][OUT_W-1:0] path;
+  lowest_t                         best;
 
   always_comb begin
     path = '0;
+    best = '0;
     /* verilator unroll_disable */
     for (int b = 0; b < BLOCKS; b++) begin
       /* verilator unroll_disable */
@@ -50,7 +33,9 @@ module nt_mlse_step
         for (int p = 0; p < STATES; p++) begin
           path[p] = OUT_W'(i_metric[b][p]) + OUT_W'(i_block[b][p][q]);
         end
-        {o_arg[b][q], o_metric[b][q]} = lowest(path);
+        best = lowest({CAND_W'(path[3]), CAND_W'(path[2]), CAND_W'(path[1]), CAND_W'(path[0])});
+        o_arg[b][q] = best.arg;
+        o_metric[b][q] = OUT_W'(best.value);
       end
     end
   end
@@ -84,6 +69,11 @@ module nt_mlse_step
     a_step :
     assert (step_ok)
     else $error("step is not the lowest-index minimum");
+  end
+
+  initial begin
+    assert (OUT_W <= CAND_W)
+    else $fatal(1, "nt_mlse_step: metrics wider than CAND_W");
   end
 `endif
 

@@ -36,7 +36,8 @@ block.
    ``nt_mlse_compose``   (min, +) products of one tree level, with argmins
    ``nt_mlse_step``      vector steps of every block through its matrix
    ``nt_mlse_trace``     expansion of every block through the stored argmins
-   ``nt_mlse_pkg``       sizes and matrix types of the unit
+   ``nt_mlse_pkg``       sizes and matrix types of the unit, lowest-candidate
+                         function
    ====================  =======================================================
 
 Ports
@@ -122,7 +123,11 @@ No metric is normalised, because a window is at most 48 metrics long.
 Every minimum is formed as a two-level tree. States 0 and 1 are compared, then
 states 2 and 3, and the two winners last. Each comparison keeps the lower
 index unless the higher index is strictly smaller, so equal values resolve to
-the lowest state index as the specification requires.
+the lowest state index as the specification requires. The composition and the
+vector step take this minimum from one function of ``nt_mlse_pkg``
+(``lowest``). It works on candidates zero-extended to ``CAND_W`` = 32 bits,
+which synthesis trims back to the metric width, and an elaboration assertion
+keeps every metric within ``CAND_W``.
 
 Timing and area
 ===============
