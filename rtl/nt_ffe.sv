@@ -130,6 +130,35 @@ module nt_ffe
   localparam lanes_t LANE_LSB = {N_SYM{row_t'(1)}};
   localparam lanes_t LANE_CONST = {N_SYM{CONST_ROW}};
 
+  typedef lanes_t rows_t[PP_ROWS];
+
+  // 3:2 levels first .. last-1 held in place, carries masked at the lane
+  // boundary. The function stays in the module rather than in the package,
+  // because the row width follows N_SYM, and the slang front end of Yosys
+  // fails on a parameterized class that would carry it.
+  function automatic rows_t compress(input rows_t rows_in, input int first, input int last);
+    rows_t rows;
+    rows = rows_in;
+    for (int level = first; level < last; level++) begin
+      int count;
+      int triples;
+      count   = csa_rows(PP_ROWS, level);
+      triples = count / 3;
+      for (int triple = 0; triple < triples; triple++) begin
+        lanes_t a;
+        lanes_t b;
+        lanes_t c;
+        a                = rows[3*triple];
+        b                = rows[3*triple+1];
+        c                = rows[3*triple+2];
+        rows[2*triple]   = a ^ b ^ c;
+        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
+      end
+      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
+    end
+    return rows;
+  endfunction
+
   // ===========================================================================
   // Stage 2: partial products and first compressor levels
   // ===========================================================================
@@ -219,24 +248,8 @@ module nt_ffe
     end
     rows[PP_ROWS-1] = LANE_CONST;
 
-    // 3:2 levels held in place, carries masked at the lane boundary
-    for (int level = 0; level < LEVELS_FIRST; level++) begin
-      int count;
-      int triples;
-      count   = csa_rows(PP_ROWS, level);
-      triples = count / 3;
-      for (int triple = 0; triple < triples; triple++) begin
-        lanes_t a;
-        lanes_t b;
-        lanes_t c;
-        a                = rows[3*triple];
-        b                = rows[3*triple+1];
-        c                = rows[3*triple+2];
-        rows[2*triple]   = a ^ b ^ c;
-        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
-      end
-      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
-    end
+    // First 3:2 levels
+    rows = compress(rows, 0, LEVELS_FIRST);
 
     for (int r = 0; r < ROWS_MID; r++) mid_r[r] <= rows[r];
   end
@@ -251,23 +264,7 @@ module nt_ffe
     rows = '{default: '0};
     for (int r = 0; r < ROWS_MID; r++) rows[r] = mid_r[r];
 
-    for (int level = LEVELS_FIRST; level < LEVELS_ALL; level++) begin
-      int count;
-      int triples;
-      count   = csa_rows(PP_ROWS, level);
-      triples = count / 3;
-      for (int triple = 0; triple < triples; triple++) begin
-        lanes_t a;
-        lanes_t b;
-        lanes_t c;
-        a                = rows[3*triple];
-        b                = rows[3*triple+1];
-        c                = rows[3*triple+2];
-        rows[2*triple]   = a ^ b ^ c;
-        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
-      end
-      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
-    end
+    rows = compress(rows, LEVELS_FIRST, LEVELS_ALL);
 
     pair_r[0] <= rows[0];
     pair_r[1] <= rows[1];

@@ -22,8 +22,9 @@ The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline and
 ``nt_ffe_pkg.sv`` contains the digit and multiple types, the Booth encoders and
 the compressor level counts. Stages 2 and 3 hold every compressor row of the
 word as one vector of ``N_SYM`` lanes of 23 bits, with phase j in lane j, so a
-3:2 level is one XOR and one majority per row across all phases. Stage 4 and
-later work phase by phase.
+3:2 level is one XOR and one majority per row across all phases. Both stages
+run their levels through one function of ``nt_ffe`` (``compress``). Stage 4
+and later work phase by phase.
 
 Ports
 =====
