@@ -56,6 +56,22 @@ module nt_cdr_loop
   localparam logic [PHASE_W-1:0] PHASE_STEP = PHASE_W'(1) <<< PHASE_FRAC;
 
   // ===========================================================================
+  // Saturation
+  // ===========================================================================
+  // Every saturated term is sign-extended to the shifted width, the widest
+  // of them, and cut back to its own width after the clip.
+  function automatic logic signed [SHIFT_W-1:0] clip(input logic signed [SHIFT_W-1:0] value,
+                                                     input logic signed [SHIFT_W-1:0] low,
+                                                     input logic signed [SHIFT_W-1:0] high);
+    if (value > high) begin
+      return high;
+    end else if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
+
+  // ===========================================================================
   // Sum stage
   // ===========================================================================
   logic signed [  SUM_W-1:0] vote_sum;
@@ -80,15 +96,7 @@ module nt_cdr_loop
     end
   end
 
-  always_comb begin
-    if (vote_sum > VOTE_MAX) begin
-      vote_nxt = VOTE_W'(VOTE_MAX);
-    end else if (vote_sum < VOTE_MIN) begin
-      vote_nxt = VOTE_W'(VOTE_MIN);
-    end else begin
-      vote_nxt = VOTE_W'(vote_sum);
-    end
-  end
+  assign vote_nxt    = VOTE_W'(clip(SHIFT_W'(vote_sum), SHIFT_W'(VOTE_MIN), SHIFT_W'(VOTE_MAX)));
 
   // Gain shifts
   assign kp          = i_track ? i_kp_trk : i_kp_acq;
@@ -96,23 +104,8 @@ module nt_cdr_loop
   assign prop_wide   = SHIFT_W'(vote_nxt) <<< kp;
   assign dinteg_wide = SHIFT_W'(vote_nxt) <<< ki;
 
-  always_comb begin
-    if (prop_wide > PROP_MAX) begin
-      prop_nxt = PROP_W'(PROP_MAX);
-    end else if (prop_wide < PROP_MIN) begin
-      prop_nxt = PROP_W'(PROP_MIN);
-    end else begin
-      prop_nxt = PROP_W'(prop_wide);
-    end
-
-    if (dinteg_wide > DINT_MAX) begin
-      dinteg_nxt = DINT_W'(DINT_MAX);
-    end else if (dinteg_wide < DINT_MIN) begin
-      dinteg_nxt = DINT_W'(DINT_MIN);
-    end else begin
-      dinteg_nxt = DINT_W'(dinteg_wide);
-    end
-  end
+  assign prop_nxt    = PROP_W'(clip(prop_wide, PROP_MIN, PROP_MAX));
+  assign dinteg_nxt  = DINT_W'(clip(dinteg_wide, DINT_MIN, DINT_MAX));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -201,12 +194,7 @@ module nt_cdr_loop
   assign sum_fstep   = (DINT_W + 1)'(integ_r) + (DINT_W + 1)'(fstep);
 
   function automatic logic signed [DINT_W:0] integ_clip(input logic signed [DINT_W:0] value);
-    if (value > INTEG_MAX) begin
-      return INTEG_MAX;
-    end else if (value < INTEG_MIN) begin
-      return INTEG_MIN;
-    end
-    return value;
+    return (DINT_W + 1)'(clip(SHIFT_W'(value), SHIFT_W'(INTEG_MIN), SHIFT_W'(INTEG_MAX)));
   endfunction
 
   always_comb begin
