@@ -179,9 +179,35 @@ module nt_regs
     seq_status_word[24+:SEQ_COUNT_W] = i_sts.timeouts;
   end
 
+  // Read-only addresses
+  logic rd_fixed_hit;
+  logic rd_fixed_ro;
+  logic rd_bank_hit;
+  logic rd_bank_ro;
+
+  assign rd_fixed_ro = rd_addr inside {
+      WA_ID,
+      WA_STATUS,
+      WA_ADC_SAT_CNT,
+      WA_TX_UNDERRUN_CNT,
+      WA_CDR_STATUS,
+      WA_CDR_INTEG,
+      WA_SEQ_STATUS,
+      WA_MSE,
+      WA_SNR,
+      WA_CHK_STATUS,
+      WA_CHK_ERR_BITS,
+      WA_CHK_ERR_WORDS
+  };
+  assign rd_fixed_hit = rd_fixed_ro || (rd_addr inside {WA_CMD, WA_INT_STATUS});
+  assign rd_bank_ro = (bank_region inside {RG_LIVE, RG_COMMITTED, RG_LASTGOOD}) ||
+                      (bank_region == RG_SLICE_LG && slice_mapped);
+  assign rd_bank_hit = rd_bank_ro || (bank_region == RG_SHADOW) ||
+                       (bank_region == RG_SLICE && slice_mapped);
+
   always_comb begin
-    rd_hit  = 1'b0;
-    rd_ro   = 1'b0;
+    rd_hit  = rd_fixed_hit || rd_bank_hit || in_eye || in_burst;
+    rd_ro   = rd_fixed_ro || rd_bank_ro || in_eye || in_burst;
     rd_data = '0;
 
     // Control and status
@@ -193,109 +219,37 @@ module nt_regs
     end
 
     case (rd_addr)
-      WA_ID: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = ID_VALUE;
-      end
-      WA_CMD: begin
-        rd_hit = 1'b1;
-      end
-      WA_STATUS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = status_word;
-      end
-      WA_INT_STATUS: begin
-        rd_hit  = 1'b1;
-        rd_data = word_t'(int_status_r);
-      end
-      WA_ADC_SAT_CNT: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = i_sts.adc_sat_cnt;
-      end
-      WA_TX_UNDERRUN_CNT: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = i_sts.tx_underrun_cnt;
-      end
-      WA_CDR_STATUS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = cdr_status_word;
-      end
-      WA_CDR_INTEG: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = word_t'(signed'(i_sts.cdr_integ));
-      end
-      WA_SEQ_STATUS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = seq_status_word;
-      end
-      WA_MSE: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = word_t'(i_sts.mse);
-      end
-      WA_SNR: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = word_t'(i_sts.snr);
-      end
-      WA_CHK_STATUS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = word_t'(i_sts.chk_lock);
-      end
-      WA_CHK_ERR_BITS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = i_sts.chk_err_bits;
-      end
-      WA_CHK_ERR_WORDS: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = i_sts.chk_err_words;
-      end
+      WA_ID:              rd_data = ID_VALUE;
+      WA_STATUS:          rd_data = status_word;
+      WA_INT_STATUS:      rd_data = word_t'(int_status_r);
+      WA_ADC_SAT_CNT:     rd_data = i_sts.adc_sat_cnt;
+      WA_TX_UNDERRUN_CNT: rd_data = i_sts.tx_underrun_cnt;
+      WA_CDR_STATUS:      rd_data = cdr_status_word;
+      WA_CDR_INTEG:       rd_data = word_t'(signed'(i_sts.cdr_integ));
+      WA_SEQ_STATUS:      rd_data = seq_status_word;
+      WA_MSE:             rd_data = word_t'(i_sts.mse);
+      WA_SNR:             rd_data = word_t'(i_sts.snr);
+      WA_CHK_STATUS:      rd_data = word_t'(i_sts.chk_lock);
+      WA_CHK_ERR_BITS:    rd_data = i_sts.chk_err_bits;
+      WA_CHK_ERR_WORDS:   rd_data = i_sts.chk_err_words;
       default: begin
       end
     endcase
 
     // Banks and slices
     case (bank_region)
-      RG_SHADOW: begin
-        rd_hit  = 1'b1;
-        rd_data = bank_read(shadow, bank_index);
-      end
-      RG_LIVE: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = bank_read(i_live, bank_index);
-      end
-      RG_COMMITTED: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = bank_read(committed, bank_index);
-      end
-      RG_LASTGOOD: begin
-        rd_hit  = 1'b1;
-        rd_ro   = 1'b1;
-        rd_data = bank_read(i_lastgood, bank_index);
-      end
+      RG_SHADOW:    rd_data = bank_read(shadow, bank_index);
+      RG_LIVE:      rd_data = bank_read(i_live, bank_index);
+      RG_COMMITTED: rd_data = bank_read(committed, bank_index);
+      RG_LASTGOOD:  rd_data = bank_read(i_lastgood, bank_index);
       RG_SLICE: begin
         if (slice_mapped) begin
-          rd_hit = 1'b1;
           rd_data[OFS_W-1:0] = unsigned'(i_slice_offset[bank_index[SLICE_IDX_W-1:0]]);
           rd_data[SLICE_GAIN_LSB+:GAIN_W] = i_slice_gain[bank_index[SLICE_IDX_W-1:0]];
         end
       end
       RG_SLICE_LG: begin
         if (slice_mapped) begin
-          rd_hit = 1'b1;
-          rd_ro = 1'b1;
           rd_data[OFS_W-1:0] = unsigned'(i_slice_lg_offset[bank_index[SLICE_IDX_W-1:0]]);
           rd_data[SLICE_GAIN_LSB+:GAIN_W] = i_slice_lg_gain[bank_index[SLICE_IDX_W-1:0]];
         end
@@ -306,13 +260,9 @@ module nt_regs
 
     // Monitor tables
     if (in_eye) begin
-      rd_hit  = 1'b1;
-      rd_ro   = 1'b1;
       rd_data = i_eye[rd_addr[EYE_IDX_W-1:0]];
     end
     if (in_burst) begin
-      rd_hit  = 1'b1;
-      rd_ro   = 1'b1;
       rd_data = i_burst[rd_addr[BURST_IDX_W-1:0]];
     end
   end
