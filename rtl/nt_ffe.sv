@@ -136,9 +136,7 @@ module nt_ffe
   // boundary. The function stays in the module rather than in the package,
   // because the row width follows N_SYM, and the slang front end of Yosys
   // fails on a parameterized class that would carry it.
-  function automatic rows_t compress(input rows_t rows_in, input int first, input int last);
-    rows_t rows;
-    rows = rows_in;
+  function automatic rows_t compress(input rows_t rows, input int first, input int last);
     for (int level = first; level < last; level++) begin
       int count;
       int triples;
