@@ -206,7 +206,9 @@ def build(name, coverage=False):
 # -----------------------------------------------------------------------------
 # Each test case runs as its own simulation, so the long cases of one module
 # spread over the jobs instead of running in turn.
-TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@.*\n)*async def (\w+)", re.M | re.S)
+# Further decorators match one line each, or under re.S one would run on
+# into the next test and hide the tests between.
+TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@[^\n]*\n)*async def (\w+)", re.M | re.S)
 CLOCK_NS = 4
 
 
@@ -223,10 +225,9 @@ def run_case(name, module, case, seed, coverage=False):
     test_dir.mkdir(parents=True)
     results = test_dir / "results.xml"
     log = test_dir / "log.txt"
-    python_path = os.pathsep.join(
-        [str(ROOT / config["tests"]), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "tests" / "top")]
-    )
-    for path in (ROOT / "dv" / "tests" / "top", ROOT / "dv" / "model", ROOT / config["tests"]):
+    shared = [ROOT / "dv" / "model", ROOT / "dv" / "tests" / "top", ROOT / "dv" / "tests" / "unit"]
+    python_path = os.pathsep.join(str(path) for path in [ROOT / config["tests"]] + shared)
+    for path in reversed([ROOT / config["tests"]] + shared):
         if str(path) in sys.path:
             sys.path.remove(str(path))
         sys.path.insert(0, str(path))
