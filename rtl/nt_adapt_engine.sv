@@ -74,8 +74,12 @@ module nt_adapt_engine
   // ===========================================================================
   // Group visits
   // ===========================================================================
+  // Group 0 is visited in the cycle the closed sums arrive, and the
+  // registers carry groups 1 to 7.
   logic               visiting_r;
   logic [GROUP_W-1:0] group_r;
+  logic               visiting;
+  logic [GROUP_W-1:0] group;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -83,12 +87,15 @@ module nt_adapt_engine
       group_r    <= '0;
     end else if (i_sums_valid) begin
       visiting_r <= 1'b1;
-      group_r    <= '0;
+      group_r    <= GROUP_W'(1);
     end else if (visiting_r) begin
       visiting_r <= group_r != GROUP_W'(N_GROUPS - 1);
       group_r    <= group_r + 1'b1;
     end
   end
+
+  assign visiting = i_sums_valid || visiting_r;
+  assign group    = i_sums_valid ? '0 : group_r;
 
   // ===========================================================================
   // Dead zone compare, one group per cycle
@@ -107,8 +114,8 @@ module nt_adapt_engine
 
   always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
-      picked[i]   = i_sums[{group_r, 2'(i)}];
-      limit[i]    = (group_r == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
+      picked[i]   = i_sums[{group, 2'(i)}];
+      limit[i]    = (group == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
       due_up[i]   = picked[i] > limit[i];
       due_down[i] = picked[i] < -limit[i];
     end
@@ -118,8 +125,8 @@ module nt_adapt_engine
     up   = '0;
     down = '0;
     for (int i = 0; i < GROUP_SIZE; i++) begin
-      up[{group_r, 2'(i)}]   = visiting_r && due_up[i];
-      down[{group_r, 2'(i)}] = visiting_r && due_down[i];
+      up[{group, 2'(i)}]   = visiting && due_up[i];
+      down[{group, 2'(i)}] = visiting && due_down[i];
     end
     up   = up & allowed;
     down = down & allowed;
@@ -161,7 +168,7 @@ module nt_adapt_engine
   logic vga_visit;
   logic vga_blocked;
 
-  assign vga_visit = visiting_r && group_r == GROUP_W'(VGA_GROUP);
+  assign vga_visit = visiting && group == GROUP_W'(VGA_GROUP);
   assign vga_blocked = i_freeze.vga || (due_up[VGA_SLOT] && i_vga == VGA_MAX)
       || (due_down[VGA_SLOT] && i_vga == '0);
 
