@@ -293,12 +293,10 @@ words of the stepped set. A step request that moves none of these, because
 each coefficient it names is frozen, at the end of its range or the VGA code,
 leaves the window running. The VGA code is left out so that the VGA stage of
 the sequencer keeps one step per window. The restart is needed because
-the update loop is longer than the shortest window. The last step of a visit
-lands up to ten cycles after the window closes, and the first word of the
-stepped set reaches the sums 17 cycles later. Without the restart the next window would be
-made almost entirely of words of the old set, each coefficient would be
-stepped twice for one error, and the taps with a weak correlation would wander
-by several LSB.
+the update loop, whose cycles are given in section Loop timing, is longer than
+the shortest window. Without the restart the next window would be made almost
+entirely of words of the old set, each coefficient would be stepped twice for
+one error, and the taps with a weak correlation would wander by several LSB.
 
 Update engine
 -------------
@@ -340,6 +338,39 @@ Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
 the levels and the main tap, and stages 1 and 2 allow the same coefficients.
 Both h1 and a are allowed in both detector modes.
+
+Loop timing
+-----------
+
+The term of an error word is added to the sums three cycles after the word
+leaves the error stage, and the VGA term of a corrected word two cycles after
+the word is at ``i_word``. The terms of a word are added 17 cycles after the
+cycle in which the word takes its set from the live bank. The first word of a set that the bank takes at
+the end of cycle c therefore leaves the error stage in cycle c + 15 and adds
+its terms in cycle c + 18.
+
+The cycles of one pass of the update loop are listed below for a window whose
+closing term is added in cycle C, with g the group (0 to 7) in visit order.
+
+.. table:: Update loop cycles for a window that closes in cycle C
+
+   ==============================================  ============================
+   Event                                           Cycle
+   ==============================================  ============================
+   closing term added, sums handed to the engine   C
+   group g visited                                 C + 1 + g
+   request of group g at the bank core             C + 2 + g, acts at its end
+   set stepped by group g is the live bank         from C + 3 + g
+   last visit (levels 2 and 3, VGA code)           C + 8
+   last step acts                                  end of C + 9
+   first term kept after a restart by group g      C + 20 + g
+   ==============================================  ============================
+
+When the last step that restarts the window comes from group g and every word
+after it is valid, the next window closes in cycle C + 19 + g + 2^(E+4). A
+loop that steps a level of the last group in every window therefore closes its
+windows 2^(E+4) + 26 cycles apart (282 cycles for 256-word windows). Windows
+that no step restarts close every 2^(E+4) valid words.
 
 Gain reference
 --------------
