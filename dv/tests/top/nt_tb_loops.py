@@ -82,16 +82,13 @@ class LoopBench(Bench):
         word = await self.read(addr)
         return await self.write(addr, self.regs.put(reg, name, value, word))
 
-    async def command(self, name):
-        return await self.write(self.regs.addr("CMD"),
-                                self.regs.const(f"CMD_{name}_MASK"))
-
-    async def read_bank(self, bank):
-        base = self.regs.bank(bank)
-        transfers = [self.post(base + 4 * index) for index in range(32)]
-        for transfer in transfers:
+    async def read_slices(self, name="SLICE"):
+        """(offset, gain) of every slice in the SLICE or SLICE_LG array."""
+        regs = self.regs
+        reads = [self.post(regs.addr(name, index)) for index in range(N_SLICE)]
+        for transfer in reads:
             await self.wait(transfer)
-        return [transfer.rdata for transfer in transfers]
+        return [slice_fields(transfer.rdata) for transfer in reads]
 
     async def seq_state(self):
         return await self.field("SEQ_STATUS", "STATE")

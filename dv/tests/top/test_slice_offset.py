@@ -60,15 +60,24 @@ class DcSource:
 
 
 # =============================================================================
-# Register access
+# Set-up and register access
 # =============================================================================
-async def read_slices(bench):
+async def start_walk(bench):
+    """DC source from reset, then offset adaptation alone on profile 0."""
+    bench.check_rx = False
+    bench.check_loops = False
+    source = DcSource(bench.rng)
+    bench.adc_source = source
+    await bench.start()
     regs = bench.regs
-    reads = [bench.post(regs.addr("SLICE", index)) for index in range(N_SLICE)]
-    for transfer in reads:
-        await bench.wait(transfer)
-    fields = [slice_fields(transfer.rdata) for transfer in reads]
-    return ([field[0] for field in fields], [field[1] for field in fields])
+
+    profile = regs.put("PROF_ADAPT", "WIN", 6)
+    profile = regs.put("PROF_ADAPT", "DEAD_ZONE", 8, profile)
+    profile = regs.put("PROF_ADAPT", "SLICE_WIN", SLICE_WIN, profile)
+    await bench.write(regs.addr("PROF_ADAPT", 0), profile)
+    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
+    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
+    return source
 
 
 async def poll_slice(bench, index, cycles):
@@ -129,19 +138,7 @@ def check_settled(bench, offsets, gains, dc, what):
 async def test_slice_offset_dc(dut):
     """Offsets settle to 4 x DC, one code per window, and step back."""
     bench = LoopBench(dut, "test_slice_offset_dc", SEED, max_cycles=4500)
-    bench.check_rx = False
-    bench.check_loops = False
-    source = DcSource(bench.rng)
-    bench.adc_source = source
-    await bench.start()
-    regs = bench.regs
-
-    profile = regs.put("PROF_ADAPT", "WIN", 6)
-    profile = regs.put("PROF_ADAPT", "DEAD_ZONE", 8, profile)
-    profile = regs.put("PROF_ADAPT", "SLICE_WIN", SLICE_WIN, profile)
-    await bench.write(regs.addr("PROF_ADAPT", 0), profile)
-    await bench.write(regs.addr("SLICE_CTRL"), GAIN_FREEZE)
-    await bench.set_ctrl(profile=0, seq_en=0, slice_adapt_en=1)
+    source = await start_walk(bench)
     enabled = bench.cycle
 
     # walk of slice 2: 0 up to 11 with DC +3, every window a step of +1
@@ -151,7 +148,7 @@ async def test_slice_offset_dc(dut):
 
     # settled offsets
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await read_slices(bench)
+    offsets, gains = map(list, zip(*await bench.read_slices()))
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     for index, value in DC.items():
         bench.expect(np.sign(offsets[index]) == np.sign(value),
@@ -166,6 +163,6 @@ async def test_slice_offset_dc(dut):
     bench.dut._log.info(f"slice 2 steps back: {steps}")
 
     await bench.run(SETTLE_WINDOWS * WINDOW)
-    offsets, gains = await read_slices(bench)
+    offsets, gains = map(list, zip(*await bench.read_slices()))
     bench.dut._log.info(f"cycle {bench.cycle} offsets {offsets}")
     check_settled(bench, offsets, gains, source.dc, "DC removed")
