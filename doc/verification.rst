@@ -946,13 +946,13 @@ their channel, all locked and came up error-free without a timeout, the
    Test                           Result  Link-up     Link-up cycles with  Recovery
                                           low after   wrong words          (cycles)
    =============================  ======  ==========  ===================  ==========
-   test_link_slip_freq_step       pass    63          29                   5,776
-   test_link_slip_phase_jump      pass    62          48                   6,526
-   test_link_slip_phase_quarter   pass    62          48                   4,670
+   test_link_slip_freq_step       pass    63          29                   5,711
+   test_link_slip_phase_jump      pass    63          49                   6,527
+   test_link_slip_phase_quarter   pass    63          49                   4,671
    =============================  ======  ==========  ===================  ==========
 
-In every slip case ``o_link_up`` fell 62 or 63 cycles after the fault, inside
-F (148 cycles), and stayed high after the recovery. The sequencer left TRACK for
+In every slip case ``o_link_up`` fell 63 cycles after the fault, inside F
+(148 cycles), and stayed high after the recovery. The sequencer left TRACK for
 CDR (a loss of lock) after the frequency step and the 0.25 UI jump, and for
 STAGE0 (a divergence) after the 0.5 UI jump. The slip cases took 20 to
 35 s each and the cold-start cases 70 to 130 s each at 450 to 700 simulated
