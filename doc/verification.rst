@@ -924,12 +924,12 @@ errors are those of the link-up rule.
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
-   test_bringup_own_20db_0ppm           pass    1,044   5,140    2,074   0 / 0
-   test_bringup_own_20db_plus_90ppm     pass    3,604   7,699    5,146   0 / 0
-   test_bringup_own_20db_minus_90ppm    pass    11,796  15,891   13,338  0 / 0
-   test_bringup_own_15db_0ppm           pass    1,554   5,651    2,076   0 / 0
-   test_bringup_own_15db_plus_90ppm     pass    3,602   7,699    5,148   0 / 0
-   test_bringup_own_15db_minus_90ppm    pass    3,858   7,955    5,148   0 / 0
+   test_bringup_own_20db_0ppm           pass    1,044   5,138    2,074   0 / 0
+   test_bringup_own_20db_plus_90ppm     pass    3,092   7,186    5,146   0 / 0
+   test_bringup_own_20db_minus_90ppm    pass    3,604   7,698    5,146   0 / 0
+   test_bringup_own_15db_0ppm           pass    1,554   5,650    2,076   0 / 0
+   test_bringup_own_15db_plus_90ppm     pass    4,114   8,210    6,172   0 / 0
+   test_bringup_own_15db_minus_90ppm    pass    3,602   7,698    5,148   0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 No run reported link-up with wrong host data: every link-up was error-free,
@@ -937,8 +937,8 @@ as was the double-precision receiver on the same samples, and no slip was
 seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
 without lock went through one to four timeouts and three or four rollbacks
 each, with no link-up and no hang. The own-set runs, with the VGA target of
-their channel, all locked and came up error-free without a timeout, the
-20 dB -90 ppm run after one rollback and the others with none.
+their channel, all locked and came up error-free without a timeout or a
+rollback.
 
 .. table:: Slip results (``test_link_slip``)
 
