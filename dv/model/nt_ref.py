@@ -458,6 +458,11 @@ class DetectorWord:
     decisions: np.ndarray
 
 
+def word_mode(word):
+    """A missing or invalid detector word counts as DFE mode."""
+    return MODE_DFE if word is None else word.mode
+
+
 @dataclass
 class LaneOutput:
     cycle: int
@@ -508,7 +513,9 @@ class Lane:
         self.dfe_line = {}
         self.mlse_line = {}
         self.decoder = Decoder()
-        self.after_seam = False
+        self.last_path = None
+        self.dfe_decoded = None
+        self.decoded_any = False
         self.pending_out = (0, None, None)
         self.records = {}
         self.adc_saturated = 0
@@ -579,20 +586,29 @@ class Lane:
     def decode(self, cycle, ctrl):
         dfe = self.dfe_line.pop(cycle, None)
         mlse = self.mlse_line.pop(cycle, None)
-        dfe_mode = dfe.mode if dfe is not None else MODE_DFE
-        mlse_mode = mlse.mode if mlse is not None else MODE_DFE
+        dfe_mode = word_mode(dfe)
+        mlse_mode = word_mode(mlse)
+        previous, self.last_path = self.last_path, None
 
+        # seam cycle or no word
         if dfe_mode != mlse_mode:
-            self.after_seam = True
             return (0, None, None)
-
         chosen = dfe if dfe_mode == MODE_DFE else mlse
         if chosen is None:
             return (0, None, None)
         bits = self.decoder.decode(chosen.decisions, ctrl.rx_invert,
                                    ctrl.rx_precode)
-        if self.after_seam:
-            self.after_seam = False
+
+        # carry from the same path, no DFE word within D cycles
+        valid = previous == dfe_mode or not self.decoded_any
+        if (dfe_mode == MODE_MLSE and self.dfe_decoded is not None
+                and cycle - self.dfe_decoded <= SEAM_D):
+            valid = False
+        self.decoded_any = True
+        self.last_path = dfe_mode
+        if dfe_mode == MODE_DFE:
+            self.dfe_decoded = cycle
+        if not valid:
             return (0, None, None)
         return (1, bits, chosen.index)
 

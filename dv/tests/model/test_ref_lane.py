@@ -119,6 +119,33 @@ def test_mode_switch_seams(precode_on):
                 assert out.rx_bits.tolist() == sent.tolist(), out.rx_index
 
 
+@pytest.mark.parametrize("precode_on", [0, 1])
+def test_mode_changes_four_words_apart(precode_on):
+    # MLSE from word s, DFE from s + 4, MLSE from s + 8. Word s + 3 leaves
+    # the MLSE path after DFE words s + 4 and s + 5 were decoded, so it is
+    # dropped with the rest of s to s + 8 except s + 5.
+    start = 30
+    lane = Lane()
+    ctrl = Ctrl(loopback=1, tx_src=SRC_PRBS31, tx_precode=precode_on,
+                rx_precode=precode_on)
+
+    def live_of(cycle):
+        if start <= cycle < start + 4 or cycle >= start + 8:
+            return CoefSet(mode=MODE_MLSE)
+        return CoefSet()
+    outputs = run(lane, 80, ctrl, live_of=live_of)
+    indices = [o.rx_index for o in outputs if o.rx_valid]
+    kept = [index for index in indices if start - 2 <= index <= start + 10]
+    assert kept == [start - 2, start - 1, start + 5, start + 9, start + 10]
+    assert indices == list(range(indices[0], start)) + [start + 5] \
+        + list(range(start + 9, indices[-1] + 1))
+
+    for out in outputs:
+        if out.rx_valid and out.rx_index >= TX_TO_RX + 1:
+            sent = lane.tx_words[out.rx_index - TX_TO_RX]
+            assert out.rx_bits.tolist() == sent.tolist(), out.rx_index
+
+
 def isi_sets():
     """Sets that equalize a main 18, post 3 transmit FIR in loopback."""
     full = CoefSet(h1=24, level=(-432, -144, 144, 432))

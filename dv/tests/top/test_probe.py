@@ -9,8 +9,8 @@ import cocotb
 import numpy as np
 
 from nt_adapt_loops import LoopSet, run
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, SEAM_D, CoefSet,
-                    Lane)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, CoefSet, Lane,
+                    word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
@@ -26,57 +26,33 @@ RAIL_CODES = (-128, 127)
 
 
 # =============================================================================
-# Decoder with every validity rule of a mode change
+# Words dropped by the D-cycle rule alone
 # =============================================================================
 class SeamLane(Lane):
-    """Lane whose decoder keeps all rules of a detector mode change.
+    """Lane that lists the words the D-cycle rule alone decides.
 
-    A decoded word is valid only if the cycle before decoded a word from the
-    same path, or if it is the first word decoded after reset, and a word
-    from the MLSE path is not valid within D cycles of a decoded DFE word.
-    The rules hold for mode changes at any spacing.
+    A word is listed where the rule of a single seam (valid unless the cycle
+    before was a seam cycle) would give a different valid bit.
     """
 
     def reset(self):
         super().reset()
-        self.last_path = None
-        self.dfe_decoded = None
-        self.decoded_any = False
         self.seam_before = False
         self.differences = []
 
     def decode(self, cycle, ctrl):
-        dfe = self.dfe_line.pop(cycle, None)
-        mlse = self.mlse_line.pop(cycle, None)
-        dfe_mode = MODE_DFE if dfe is None else dfe.mode
-        mlse_mode = MODE_DFE if mlse is None else mlse.mode
-        previous, self.last_path = self.last_path, None
+        dfe = self.dfe_line.get(cycle)
+        mlse = self.mlse_line.get(cycle)
+        output = super().decode(cycle, ctrl)
 
-        # seam cycle or no valid word
-        if dfe_mode != mlse_mode:
+        if word_mode(dfe) != word_mode(mlse):
             self.seam_before = True
-            return (0, None, None)
-        chosen = dfe if dfe_mode == MODE_DFE else mlse
-        if chosen is None:
-            return (0, None, None)
-
-        bits = self.decoder.decode(chosen.decisions, ctrl.rx_invert,
-                                   ctrl.rx_precode)
-        valid = previous == dfe_mode or not self.decoded_any
-        if (dfe_mode == MODE_MLSE and self.dfe_decoded is not None
-                and cycle - self.dfe_decoded <= SEAM_D):
-            valid = False
-        # words where the rule of a single seam alone decides otherwise
-        if valid == self.seam_before:
-            self.differences.append((cycle, chosen.index))
-        self.seam_before = False
-        self.decoded_any = True
-        self.last_path = dfe_mode
-        if dfe_mode == MODE_DFE:
-            self.dfe_decoded = cycle
-        if not valid:
-            return (0, None, None)
-        return (1, bits, chosen.index)
+        elif self.last_path is not None:
+            chosen = dfe if self.last_path == MODE_DFE else mlse
+            if output[0] == self.seam_before:
+                self.differences.append((cycle, chosen.index))
+            self.seam_before = False
+        return output
 
 
 def valid_indices(bench):
