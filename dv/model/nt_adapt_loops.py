@@ -153,7 +153,7 @@ def gear_dead_zone(dead_zone, track_dead_zone):
 
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
-        restart=True, main_en=False, track=None):
+        restart=True, main_en=False, track=None, closes=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -161,8 +161,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     as well and holds L(3) as the gain reference. track is (cycle, window,
     dead zone) of the tracking gear, which applies to the windows that
     close from that cycle on. restart applies the window restart after a
-    step. Returns the final set and the MSE of every word (first 128
-    errors, clipped at 255).
+    step. closes, if given, collects the cycles in which windows close.
+    Returns the final set and the MSE of every word (first 128 errors,
+    clipped at 255).
     """
     live = start.copy()
     tail = np.zeros(N_TAPS - 1, dtype=np.int64)
@@ -175,9 +176,14 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     mse = []
 
     for cycle, word in enumerate(samples):
+        # A step that moves the set restarts the window at the end of the
+        # cycle before it is live. Clamped and frozen steps leave it running.
         for landing in [item for item in pending if item[0] <= cycle]:
             _, group, steps = landing
-            apply_group(live, group, steps)
+            if apply_group(live, group, steps) and restart:
+                sums = np.zeros(N_TAPS + 6)
+                count = 0
+                discard_until = cycle + TERM_DELAY
         pending = [item for item in pending if item[0] > cycle]
 
         now = live.copy()
@@ -224,6 +230,8 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
                 length, zone = track[1], track[2]
             if count < length:
                 continue
+            if closes is not None:
+                closes.append(arrival)
             threshold = zone * length
             steps = np.where(sums > threshold, 1,
                              np.where(sums < -threshold, -1, 0))
@@ -233,16 +241,17 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
                 steps[main_pos] = 0
             for group in range(GROUPS):
                 pending.append((arrival + VISIT_DELAY + group, group, steps))
-            if restart and steps.any():
-                discard_until = (arrival + VISIT_DELAY + GROUPS - 1
-                                 + TERM_DELAY)
             sums = np.zeros(N_TAPS + 6)
             count = 0
     return live, np.array(mse)
 
 
 def apply_group(live, group, steps):
-    """Steps of one visit group: four taps, or h1, a and levels."""
+    """Steps of one visit group: four taps, or h1, a and levels.
+
+    Returns whether any coefficient of the set moved.
+    """
+    before = (live.taps.copy(), live.h1, live.a, live.level.copy())
     if group < N_TAPS // 4:
         for k in range(4 * group, 4 * group + 4):
             live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
@@ -256,3 +265,5 @@ def apply_group(live, group, steps):
         for q in (2, 3):
             live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
                                     *TAP_RANGE)
+    return (not np.array_equal(before[0], live.taps) or before[1] != live.h1
+            or before[2] != live.a or not np.array_equal(before[3], live.level))

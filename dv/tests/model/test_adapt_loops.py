@@ -5,8 +5,8 @@
 import numpy as np
 import pytest
 
-from nt_adapt_loops import (N_SYM, N_TAPS, TAP_TOLERANCE, LoopSet, fir_channel,
-                            gear_dead_zone, gear_window, level_unit,
+from nt_adapt_loops import (N_SYM, N_TAPS, TAP_TOLERANCE, LoopSet, apply_group,
+                            fir_channel, gear_dead_zone, gear_window, level_unit,
                             mmse_reference, mse_limit, post_cursor, run)
 
 FIR = (-1, 14, 3, 1)
@@ -86,3 +86,58 @@ def test_tracking_gear_within_margin():
     assert mse[-TAIL:].mean() <= limit
     post = post_cursor(live.taps, response, main_pos) / unit
     assert abs(live.h1 / unit - post) <= TAP_TOLERANCE
+
+
+# Zero input gives y = 0 and one decision in every symbol, so the set of
+# coefficients that step is known. A window of 16 words closes first in
+# cycle 32, when the term of word 15 is added.
+RESTART_CYCLES = 200
+FIRST_CLOSE = 32
+
+
+def restart_closes(start, main_en):
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    closes = []
+    live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
+                  main_en=main_en, closes=closes)
+    return live, closes
+
+
+def test_restart_by_last_moving_group():
+    """Taps clamped at -512, so only group 6 (h1 and L(1)) moves."""
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    live, closes = restart_closes(start, main_en=False)
+    assert (live.taps == start.taps).all() and live.a == 0
+    assert live.level[1] > start.level[1] and live.h1 < 0
+    assert (live.level[2:] == start.level[2:]).all()
+
+    # C + 19 + g + 2^(E+4) with g = 6
+    expected = [FIRST_CLOSE + k * (16 + 19 + 6) for k in range(4)]
+    assert closes[:4] == expected
+
+
+def test_windows_without_steps_run_on():
+    """A dead zone above every sum, so no window restarts."""
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    start = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64))
+    closes = []
+    live, _ = run(samples, start, False, 3, window=16, dead_zone=1000,
+                  closes=closes)
+    assert (live.taps == start.taps).all()
+    assert closes[:6] == [FIRST_CLOSE + 16 * k for k in range(6)]
+
+
+def test_clamped_step_is_no_move():
+    steps = np.zeros(N_TAPS + 6, dtype=np.int64)
+    steps[:4] = (-1, 1, -1, 1)
+    steps[N_TAPS:N_TAPS + 4] = (1, -1, 1, -1)
+    at_ends = LoopSet(taps=np.tile([-512, 511], N_TAPS // 2), h1=511, a=0,
+                      level=np.array([511, -512, 0, 0], dtype=np.int64))
+    assert not apply_group(at_ends, 0, steps)
+    assert not apply_group(at_ends, 6, steps)
+    assert not apply_group(at_ends, 1, steps)
+
+    inside = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64), h1=0, a=8)
+    assert apply_group(inside, 0, steps) and inside.taps[1] == 1
+    assert apply_group(inside, 6, steps) and inside.a == 7
