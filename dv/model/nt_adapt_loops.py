@@ -251,7 +251,7 @@ def apply_group(live, group, steps):
 
     Returns whether any coefficient of the set moved.
     """
-    before = (live.taps.copy(), live.h1, live.a, live.level.copy())
+    taps, h1, a, level = live.taps.copy(), live.h1, live.a, live.level.copy()
     if group < N_TAPS // 4:
         for k in range(4 * group, 4 * group + 4):
             live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
@@ -265,5 +265,6 @@ def apply_group(live, group, steps):
         for q in (2, 3):
             live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
                                     *TAP_RANGE)
-    return (not np.array_equal(before[0], live.taps) or before[1] != live.h1
-            or before[2] != live.a or not np.array_equal(before[3], live.level))
+    return (h1 != live.h1 or a != live.a
+            or not np.array_equal(taps, live.taps)
+            or not np.array_equal(level, live.level))

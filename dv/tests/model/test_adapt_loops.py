@@ -5,9 +5,10 @@
 import numpy as np
 import pytest
 
-from nt_adapt_loops import (N_SYM, N_TAPS, TAP_TOLERANCE, LoopSet, apply_group,
-                            fir_channel, gear_dead_zone, gear_window, level_unit,
-                            mmse_reference, mse_limit, post_cursor, run)
+from nt_adapt_loops import (N_SYM, N_TAPS, TAP_TOLERANCE, LoopSet,
+                            apply_group, fir_channel, gear_dead_zone,
+                            gear_window, level_unit, mmse_reference,
+                            mse_limit, post_cursor, run)
 
 FIR = (-1, 14, 3, 1)
 SIGMA = 2.0
