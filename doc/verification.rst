@@ -82,7 +82,10 @@ seed given below.
                                     warm-up on the first word, windows across two sets
    test_ref_lane                    transmitter through loopback to host bits for host,    61, 62      build order, DR-10,
                                     PRBS-15 and PRBS-31 with precoding and polarity on                 DR-11, commit under
-                                    and off, mode switch seams in both directions,                     traffic, latency
+                                    and off, mode switch seams in both directions,                     traffic, latency,
+                                    mode changes 4 words apart (MLSE from word s, DFE                  mode change
+                                    from s + 4, MLSE from s + 8: valid words up to
+                                    s - 1, s + 5, and from s + 9 on),
                                     commits under traffic in both modes, reset, and
                                     per-symbol latency at m = 0 and 7
    test_ref_cdr                     votes against the per-symbol formula, code step of     71 to 74    DR-4, DR-5, one-step
@@ -103,7 +106,11 @@ seed given below.
                                     post-cursor of the adapted FFE. At m = 3 also with
                                     ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
                                     moved, MSE within the limit) and with the tracking
-                                    gear (64 words, dead zone 4) from cycle 1,500
+                                    gear (64 words, dead zone 4) from cycle 1,500.
+                                    On zero input, 16-word windows close every 16
+                                    words when nothing steps and every 16 + 25 words
+                                    when group 6 is the last to move the set (taps
+                                    clamped), and a clamped step moves nothing
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -1088,16 +1095,15 @@ stated below.
 Decoder model for close mode changes
 ------------------------------------
 
-The decoder of the ``nt_ref`` lane model drops the first word decoded after a
-seam cycle and nothing else. The tests replace its path selection with one
-that applies every validity rule of the Lane Interface Specification (section
-Detector mode change) at any spacing. A decoded word is valid only after a
-word decoded from the same path in the cycle before, or as the first word
-decoded after reset, and an MLSE word is never valid within D cycles of a
-decoded DFE word. The two differ on the last MLSE word before a change when
-the mode changes twice 4 words apart (DFE, MLSE, DFE, MLSE) or 3 and 4 words
-apart, and the tests count these words. The decisions still come from
-``nt_ref``.
+The decoder of the ``nt_ref`` lane model applies every validity rule of the
+Lane Interface Specification (section Detector mode change) at any spacing. A
+decoded word is valid only after a word decoded from the same path in the
+cycle before, or as the first word decoded after reset, and an MLSE word is
+never valid within D cycles of a decoded DFE word. The tests also list the
+words on which the rule of a single seam, which drops only the first word
+decoded after a seam cycle, would give another valid bit. The two differ on
+the last MLSE word before a change when the mode changes twice 4 words apart
+(DFE, MLSE, DFE, MLSE) or 3 and 4 words apart.
 
 Register mirror
 ---------------
