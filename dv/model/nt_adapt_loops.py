@@ -153,7 +153,8 @@ def gear_dead_zone(dead_zone, track_dead_zone):
 
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
-        restart=True, main_en=False, track=None, closes=None):
+        restart=True, main_en=False, track=None, closes=None,
+        frozen=()):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -161,7 +162,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     as well and holds L(3) as the gain reference. track is (cycle, window,
     dead zone) of the tracking gear, which applies to the windows that
     close from that cycle on. restart applies the window restart after a
-    step. closes, if given, collects the cycles in which windows close.
+    step. frozen lists coefficients (taps 0 to 23, then h1, a and the
+    four levels) that never step. closes, if given, collects the cycles in
+    which windows close.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
@@ -239,6 +242,7 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
                 steps[N_TAPS + 2 + 3] = 0
             else:
                 steps[main_pos] = 0
+            steps[list(frozen)] = 0
             for group in range(GROUPS):
                 pending.append((arrival + VISIT_DELAY + group, group, steps))
             sums = np.zeros(N_TAPS + 6)

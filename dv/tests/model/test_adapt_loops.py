@@ -142,3 +142,15 @@ def test_clamped_step_is_no_move():
     inside = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64), h1=0, a=8)
     assert apply_group(inside, 0, steps) and inside.taps[1] == 1
     assert apply_group(inside, 6, steps) and inside.a == 7
+
+
+def test_frozen_steps_leave_window_running():
+    """As above with h1 and L(1) frozen, so group 6 moves nothing either."""
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    closes = []
+    live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
+                  closes=closes, frozen=(N_TAPS, N_TAPS + 3))
+    assert live.h1 == 0 and (live.level == start.level).all()
+    assert closes[:6] == [FIRST_CLOSE + 16 * k for k in range(6)]

@@ -23,6 +23,9 @@ BANK_WORDS = 32
 CFG_INDEX = 31
 MODE_BIT = 1 << 8
 RAIL_CODES = (-128, 127)
+A_WORD = 25
+LEVEL_WORDS = (26, 27, 28, 29)
+ADAPT_WINDOW = 2 ** (4 + 4)
 
 
 # =============================================================================
@@ -1414,7 +1417,7 @@ def bank_of(live):
     return words + [int(level) & 0x3FF for level in live.level]
 
 
-def model_changes(samples, start, window, zone, field, end):
+def model_changes(samples, start, window, zone, frozen, field, end):
     """Cycles from which a read sees each new value of one LIVE word.
 
     Found by bisection over prefixes of the run, because the loop model
@@ -1422,7 +1425,7 @@ def model_changes(samples, start, window, zone, field, end):
     """
     def value(count):
         return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
-                           window, zone)[0])[field]
+                           window, zone, frozen=frozen)[0])[field]
     changes = []
     low = 1
     last = value(low)
@@ -1442,14 +1445,18 @@ def model_changes(samples, start, window, zone, field, end):
     return changes
 
 
-@cocotb.test()
-async def test_probe_adapt_exact(dut):
-    """Manual adaptation from the reset set, LIVE against the loop model."""
-    bench = Bench.deferring(dut, "test_probe_adapt_exact", SEED + 9, 5000)
+async def adapt_exact(dut, name, seed, freeze, frozen, field):
+    """Manual adaptation from the reset set, LIVE against the loop model.
+
+    freeze names the ADAPT_FREEZE fields set besides VGA, and frozen the
+    same coefficients in the model. LIVE word field is polled every third
+    cycle up to cycle 1,000.
+    """
+    bench = Bench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
     bench.check_rx = False
     regs = bench.regs
-    noise = np.random.default_rng(SEED + 9 + 0x0DD)
+    noise = np.random.default_rng(seed + 0x0DD)
 
     def channel(cycle):
         dac = bench.lane.dac_schedule.get(bench.lane.cycle)
@@ -1461,20 +1468,22 @@ async def test_probe_adapt_exact(dut):
 
     # window and freeze first, adaptation on before the first word's terms
     # arrive (cycle 17)
-    await bench.write(regs.addr("ADAPT_FREEZE"),
-                      regs.put("ADAPT_FREEZE", "VGA", 1))
+    freeze_word = regs.put("ADAPT_FREEZE", "VGA", 1)
+    for bit in freeze:
+        freeze_word = regs.put("ADAPT_FREEZE", bit, 1, freeze_word)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word)
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
     await bench.set_fir(-1, 14, 3, 1)
-    window = 2 ** (4 + 4)
+    window = ADAPT_WINDOW
     zone = 8 >> 1
 
-    # L(3), which steps in every window here, polled every third cycle
+    # the polled word every third cycle
     polls = []
     while bench.cycle < 1000:
-        polls.append(bench.post(regs.bank("LIVE") + 4 * 29))
+        polls.append(bench.post(regs.bank("LIVE") + 4 * field))
         await bench.idle_apb()
         await bench.step()
 
@@ -1491,10 +1500,11 @@ async def test_probe_adapt_exact(dut):
     samples = np.array([bench.lane.records[cycle].samples
                         for cycle in range(bench.cycle + 1)])
     start = loop_set(RESET_SET)
-    wanted_steps = model_changes(samples, start, window, zone, 29, 1000)
+    wanted_steps = model_changes(samples, start, window, zone, frozen,
+                                 field, 1000)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
                   zip(polls, polls[1:]) if poll.rdata != previous.rdata]
-    timeline = [(0, bank_of(start)[29])] + wanted_steps
+    timeline = [(0, bank_of(start)[field])] + wanted_steps
     late = [(poll.setup_cycle, hex([value for cycle, value in timeline
                                     if cycle <= poll.setup_cycle][-1]),
              hex(poll.rdata)) for poll in polls
@@ -1506,9 +1516,11 @@ async def test_probe_adapt_exact(dut):
     for reads in blocks:
         first, last = reads[0].setup_cycle, reads[-1].setup_cycle
         before = bank_of(run(samples[:first + 1], start, False,
-                             RESET_SET.main_pos, window, zone)[0])
+                             RESET_SET.main_pos, window, zone,
+                             frozen=frozen)[0])
         after = bank_of(run(samples[:last + 1], start, False,
-                            RESET_SET.main_pos, window, zone)[0])
+                            RESET_SET.main_pos, window, zone,
+                            frozen=frozen)[0])
         for index, read in enumerate(reads):
             if before[index] != after[index]:
                 continue
@@ -1516,14 +1528,38 @@ async def test_probe_adapt_exact(dut):
             if read.rdata != before[index]:
                 wrong.append((index, read.setup_cycle, hex(before[index]),
                               hex(read.rdata)))
-    dut._log.info(f"L(3) steps (first cycle read new, value): model "
-                  f"{wanted_steps}, first poll seeing it {seen_steps}; "
-                  f"{compared} LIVE reads compared")
-    bench.expect(not late and not wrong, "LIVE.LEVEL[3] polls against the "
-                 f"model (setup, model, read) {late[:6]} and LIVE words "
+    closes = []
+    run(samples, start, False, RESET_SET.main_pos, window, zone,
+        frozen=frozen, closes=closes)
+    dut._log.info(f"LIVE word {field} steps (first cycle read new, value): "
+                  f"model {wanted_steps}, first poll seeing it {seen_steps}; "
+                  f"{compared} LIVE reads compared; model windows close in "
+                  f"{closes}")
+    bench.expect(not late and not wrong, f"LIVE word {field} polls against "
+                 f"the model (setup, model, read) {late[:6]} and LIVE words "
                  "(index, setup, model, read)", "none", wrong[:6])
     moved = sum(a != b for a, b in zip(bank_of(start), after))
     bench.expect(moved > 4 and compared > 250 and len(wanted_steps) >= 3,
-                 "fields moved, reads compared, L(3) steps",
+                 f"fields moved, reads compared, steps of word {field}",
                  "> 4, > 250, >= 3", (moved, compared, len(wanted_steps)))
+    return closes, bench
+
+
+@cocotb.test()
+async def test_probe_adapt_exact(dut):
+    """Manual adaptation with L(3), which steps in every window."""
+    _, bench = await adapt_exact(dut, "test_probe_adapt_exact", SEED + 9,
+                                 (), (), LEVEL_WORDS[3])
+    bench.finish()
+
+
+@cocotb.test()
+async def test_probe_adapt_frozen_levels(dut):
+    """Levels frozen, so windows restart from group 6 or earlier."""
+    closes, bench = await adapt_exact(dut, "test_probe_adapt_frozen_levels",
+                                      SEED + 10, ("LEVELS",), LEVEL_WORDS,
+                                      A_WORD)
+    short = [gap for gap in np.diff(closes) if gap < ADAPT_WINDOW + 26]
+    bench.expect(len(short) >= 3, "windows closed before the period of a "
+                 "restart by group 7", ">= 3", np.diff(closes).tolist())
     bench.finish()
