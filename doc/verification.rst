@@ -1170,6 +1170,11 @@ last read of the bank. The window sums of the model were also recomputed from
 the word records of ``nt_ref`` and the term table of the Adaptation Unit
 document, and agree.
 
+``test_probe_adapt_frozen_levels`` freezes the four levels, so the last group
+that moves the set is group 6 (h1 and a) or an earlier one. The window period
+then depends on that group, as in section Loop timing of the Adaptation Unit
+document, which the loop model follows.
+
 Tests
 -----
 
@@ -1273,6 +1278,11 @@ The tests are listed below.
                                          steps in every window, polled every third cycle for 1,000
                                          cycles, then the LIVE bank read every 200 cycles, all against
                                          the loop model
+   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` also
+                                         set, so that no window is restarted by group 7. ``LIVE.A``
+                                         polled, the LIVE bank against the loop model with the levels
+                                         frozen, and at least three windows closing sooner than
+                                         2^8 + 26 cycles after the one before
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
