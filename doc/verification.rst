@@ -1280,9 +1280,9 @@ The tests are listed below.
                                          the loop model
    test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` also
                                          set, so that no window is restarted by group 7. ``LIVE.A``
-                                         polled, the LIVE bank against the loop model with the levels
-                                         frozen, and at least three windows closing sooner than
-                                         2^8 + 26 cycles after the one before
+                                         polled for 1,400 cycles, then the LIVE bank, all against the
+                                         loop model with the levels frozen, and at least three windows
+                                         closing sooner than 2^8 + 26 cycles after the one before
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with

@@ -1445,12 +1445,12 @@ def model_changes(samples, start, window, zone, frozen, field, end):
     return changes
 
 
-async def adapt_exact(dut, name, seed, freeze, frozen, field):
+async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
     freeze names the ADAPT_FREEZE fields set besides VGA, and frozen the
     same coefficients in the model. LIVE word field is polled every third
-    cycle up to cycle 1,000.
+    cycle up to cycle poll_end.
     """
     bench = Bench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
@@ -1482,7 +1482,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field):
 
     # the polled word every third cycle
     polls = []
-    while bench.cycle < 1000:
+    while bench.cycle < poll_end:
         polls.append(bench.post(regs.bank("LIVE") + 4 * field))
         await bench.idle_apb()
         await bench.step()
@@ -1501,7 +1501,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field):
                         for cycle in range(bench.cycle + 1)])
     start = loop_set(RESET_SET)
     wanted_steps = model_changes(samples, start, window, zone, frozen,
-                                 field, 1000)
+                                 field, poll_end)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
                   zip(polls, polls[1:]) if poll.rdata != previous.rdata]
     timeline = [(0, bank_of(start)[field])] + wanted_steps
@@ -1549,7 +1549,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field):
 async def test_probe_adapt_exact(dut):
     """Manual adaptation with L(3), which steps in every window."""
     _, bench = await adapt_exact(dut, "test_probe_adapt_exact", SEED + 9,
-                                 (), (), LEVEL_WORDS[3])
+                                 (), (), LEVEL_WORDS[3], 1000)
     bench.finish()
 
 
@@ -1558,7 +1558,7 @@ async def test_probe_adapt_frozen_levels(dut):
     """Levels frozen, so windows restart from group 6 or earlier."""
     closes, bench = await adapt_exact(dut, "test_probe_adapt_frozen_levels",
                                       SEED + 10, ("LEVELS",), LEVEL_WORDS,
-                                      A_WORD)
+                                      A_WORD, 1400)
     short = [gap for gap in np.diff(closes) if gap < ADAPT_WINDOW + 26]
     bench.expect(len(short) >= 3, "windows closed before the period of a "
                  "restart by group 7", ">= 3", np.diff(closes).tolist())
