@@ -1501,7 +1501,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
                         for cycle in range(bench.cycle + 1)])
     start = loop_set(RESET_SET)
     wanted_steps = model_changes(samples, start, window, zone, frozen,
-                                 field, poll_end)
+                                 field, polls[-1].setup_cycle + 1)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
                   zip(polls, polls[1:]) if poll.rdata != previous.rdata]
     timeline = [(0, bank_of(start)[field])] + wanted_steps
