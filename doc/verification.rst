@@ -1325,6 +1325,11 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     846 in the model, so each window takes one
                                                     cycle more. FFE tap 14 reads -1 where the
                                                     model steps it to -2 from the fourth window
+   test_probe_adapt_frozen_levels  pass    4,005    ``LIVE.A`` steps first read at 557, 839,
+                                                    1,121 and 1,400 against 557, 838, 1,119 and
+                                                    1,400 in the model (polls every third
+                                                    cycle), 300 LIVE reads compared, model
+                                                    windows 276 then 281 cycles apart
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
