@@ -84,7 +84,10 @@ seed given below.
                                     warm-up on the first word, windows across two sets
    test_ref_lane                    transmitter through loopback to host bits for host,    61, 62      build order, DR-10,
                                     PRBS-15 and PRBS-31 with precoding and polarity on                 DR-11, commit under
-                                    and off, mode switch seams in both directions,                     traffic, latency
+                                    and off, mode switch seams in both directions,                     traffic, latency,
+                                    mode changes 4 words apart (MLSE from word s, DFE                  mode change
+                                    from s + 4, MLSE from s + 8: valid words up to
+                                    s - 1, s + 5, and from s + 9 on),
                                     commits under traffic in both modes, reset, and
                                     per-symbol latency at m = 0 and 7
    test_ref_cdr                     votes against the per-symbol formula, code step of     71 to 74    DR-4, DR-5, one-step
@@ -112,7 +115,11 @@ seed given below.
                                     post-cursor of the adapted FFE. At m = 3 also with
                                     ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
                                     moved, MSE within the limit) and with the tracking
-                                    gear (64 words, dead zone 4) from cycle 1,500
+                                    gear (64 words, dead zone 4) from cycle 1,500.
+                                    On zero input, 16-word windows close every 16
+                                    words when nothing steps and every 16 + 25 words
+                                    when group 6 is the last to move the set (taps
+                                    clamped), and a clamped step moves nothing
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -1121,16 +1128,15 @@ stated below.
 Decoder model for close mode changes
 ------------------------------------
 
-The decoder of the ``nt_ref`` lane model drops the first word decoded after a
-seam cycle and nothing else. The tests replace its path selection with one
-that applies every validity rule of the Lane Interface Specification (section
-Detector mode change) at any spacing. A decoded word is valid only after a
-word decoded from the same path in the cycle before, or as the first word
-decoded after reset, and an MLSE word is never valid within D cycles of a
-decoded DFE word. The two differ on the last MLSE word before a change when
-the mode changes twice 4 words apart (DFE, MLSE, DFE, MLSE) or 3 and 4 words
-apart, and the tests count these words. The decisions still come from
-``nt_ref``.
+The decoder of the ``nt_ref`` lane model applies every validity rule of the
+Lane Interface Specification (section Detector mode change) at any spacing. A
+decoded word is valid only after a word decoded from the same path in the
+cycle before, or as the first word decoded after reset, and an MLSE word is
+never valid within D cycles of a decoded DFE word. The tests also list the
+words on which the rule of a single seam, which drops only the first word
+decoded after a seam cycle, would give another valid bit. The two differ on
+the last MLSE word before a change when the mode changes twice 4 words apart
+(DFE, MLSE, DFE, MLSE) or 3 and 4 words apart.
 
 Register mirror
 ---------------
@@ -1196,6 +1202,11 @@ is compared only if the model gives it the same value at the first and the
 last read of the bank. The window sums of the model were also recomputed from
 the word records of ``nt_ref`` and the term table of the Adaptation Unit
 document, and agree.
+
+``test_probe_adapt_frozen_levels`` freezes the four levels, so the last group
+that moves the set is group 6 (h1 and a) or an earlier one. The window period
+then depends on that group, as in section Loop timing of the Adaptation Unit
+document, which the loop model follows.
 
 Tests
 -----
@@ -1300,6 +1311,11 @@ The tests are listed below.
                                          steps in every window, polled every third cycle for 1,000
                                          cycles, then the LIVE bank read every 200 cycles, all against
                                          the loop model
+   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` also
+                                         set, so that no window is restarted by group 7. ``LIVE.A``
+                                         polled for 1,400 cycles, then the LIVE bank, all against the
+                                         loop model with the levels frozen, and at least three windows
+                                         closing sooner than 2^8 + 26 cycles after the one before
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
@@ -1342,6 +1358,11 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     846 in the model, so each window takes one
                                                     cycle more. FFE tap 14 reads -1 where the
                                                     model steps it to -2 from the fourth window
+   test_probe_adapt_frozen_levels  pass    4,005    ``LIVE.A`` steps first read at 557, 839,
+                                                    1,121 and 1,400 against 557, 838, 1,119 and
+                                                    1,400 in the model (polls every third
+                                                    cycle), 300 LIVE reads compared, model
+                                                    windows 276 then 281 cycles apart
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
