@@ -236,8 +236,9 @@ Gain re-centering
 -----------------
 
 Re-centering is applied at the end of cycle t + 5 when the gain steps of the
-window were applied in cycle t + 4 (whether or not any gain moved), the
-adaptation is active in cycle t + 5 and ``i_gain_freeze`` is low. With g(s) the
+window were applied in cycle t + 4, that is when the adaptation was active and
+``i_gain_freeze`` low in that cycle (whether or not any gain moved), and the
+adaptation is active and ``i_gain_freeze`` is low in cycle t + 5. With g(s) the
 live gains held in cycle t + 5,
 
    E = sum over s of (g(s) - 512)
