@@ -1243,7 +1243,7 @@ The tests are listed below.
                                          ``o_rx_valid`` and host words against the model
    test_probe_reset_loops          2103  the sequencer in near-end loopback on the fast profile with the
                                          checker, the eye scanner and every interrupt enabled, a SLICE
-                                         and a ``PROF0_CDR`` write and an MLSE set in the shadow bank.
+                                         and a ``PROF_CDR[0]`` write and an MLSE set in the shadow bank.
                                          Resets of 1 to 5 cycles in CDR, in STAGE0 or STAGE1, in
                                          TRACK, in LOS (``TX_FIR`` zeroed) and in CDR or STAGE0, with
                                          ``o_irq`` high before each. After each the first transfer
@@ -1293,7 +1293,7 @@ The tests are listed below.
                                          net, and words dropped by the D-cycle rule alone
    test_probe_cdr_manual           2108  random ADC words, the CDR on. 160 steps of random commits in
                                          both modes, ``CDR_TRACK`` and ``PROFILE`` changes, random gains
-                                         in ``PROF0_CDR`` and ``PROF1_CDR``, loopback and source
+                                         in ``PROF_CDR[0]`` and ``PROF_CDR[1]``, loopback and source
                                          changes, and the loop turned off and on. ``o_pi_code`` in
                                          every cycle against the model, and ``CDR_INTEG`` and
                                          ``CDR_STATUS.PI_CODE`` read while the loop is off

@@ -55,10 +55,10 @@ The ports of ``nt_adapt`` are listed below.
    ``i_freeze``         in   ``freeze_t``        fields of ``ADAPT_FREEZE``
    ``i_adapt_ctrl``     in   ``adapt_ctrl_t``    fields of ``ADAPT_CTRL``
    ``i_guard``          in   ``guard_t``         fields of ``GUARD``
-   ``i_adapt_win``      in   logic [3:0]         ``PROFn_ADAPT.WIN`` of the active profile
-   ``i_dead_zone``      in   logic [7:0]         ``PROFn_ADAPT.DEAD_ZONE`` of the active profile
-   ``i_gear``           in   ``gear_t``          ``PROFn_ADAPT.TRK_WIN``, ``TRK_DZ`` and ``TRK_SLICE`` of the active profile
-   ``i_slice_win``      in   logic [3:0]         ``PROFn_ADAPT.SLICE_WIN`` of the active profile
+   ``i_adapt_win``      in   logic [3:0]         ``PROF_ADAPT[p].WIN`` of the active profile
+   ``i_dead_zone``      in   logic [7:0]         ``PROF_ADAPT[p].DEAD_ZONE`` of the active profile
+   ``i_gear``           in   ``gear_t``          ``PROF_ADAPT[p].TRK_WIN``, ``TRK_DZ`` and ``TRK_SLICE`` of the active profile
+   ``i_slice_win``      in   logic [3:0]         ``PROF_ADAPT[p].SLICE_WIN`` of the active profile
    ``i_word``           in   ``sample_t`` x N    ``nt_rxfe`` ``o_word``
    ``i_word_valid``     in   logic               ``nt_rxfe`` ``o_valid``
    ``i_err``            in   ``err_t`` x N       ``nt_lbdfe`` ``o_err``
