@@ -1353,11 +1353,9 @@ machine. The cycles are those that ``run.py`` reports for each case.
    test_probe_cdr_manual           pass    3,497    3,261 loop updates, all 128 codes
    test_probe_cdr_lock             pass    4,241    1,666 lock reads compared, 8 locks and 6
                                                     losses of lock in the model
-   test_probe_adapt_exact          fail    3,600    L(3) steps first read at 283 or 284, 565
-                                                    or 566 and 849 or 850 against 282, 564 and
-                                                    846 in the model, so each window takes one
-                                                    cycle more. FFE tap 14 reads -1 where the
-                                                    model steps it to -2 from the fourth window
+   test_probe_adapt_exact          pass    3,603    L(3) steps first read at 284, 566 and 848
+                                                    against 282, 564 and 846 in the model
+                                                    (polls every second and third cycle)
    test_probe_adapt_frozen_levels  pass    4,005    ``LIVE.A`` steps first read at 557, 839,
                                                     1,121 and 1,400 against 557, 838, 1,119 and
                                                     1,400 in the model (polls every third
@@ -1368,21 +1366,12 @@ machine. The cycles are those that ``run.py`` reports for each case.
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
 
-In ``test_probe_adapt_exact`` the steps of L(3) land one cycle later per window
-than the model gives: 282 cycles apart in the model and 283 in the design,
-with the first window already one cycle late. The first read of each new
-value was located to within one cycle from polls every second and every third
-cycle. The model follows the Adaptation Unit document (section Window and
-section Update engine): visits in the eight cycles after the close, each
-request applied at the end of the next cycle, and the first word of the
-stepped set reaching the sums 17 cycles after the step lands. The windows of
-the design therefore drift by one word per window against the document. In
-the fourth window the model's sum for FFE tap 14 is -1,078 against a
-threshold of 1,024, and the same window moved by three words, as the drift
-implies there, gives -954, so the design leaves the tap at -1 where the model
-steps it. The design's sums are not visible at the ports, so this is inferred
-from the model. The test stays in the suite and is listed with the known
-issues.
+``test_probe_adapt_exact`` found that the windows of the design ran 283
+cycles apart against 282 in the Adaptation Unit document (sections Window and
+Update engine), because the closed-sums strobe was registered twice before the
+first group visit. The design was corrected to visit the first group in the
+cycle in which the closed sums arrive, and the document gives the loop timing
+as numbers (section Loop timing). The test passes since.
 
 
 Coverage
