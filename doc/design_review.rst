@@ -393,3 +393,42 @@ Faults found by the tests after the review changed the design as listed below.
        reset is abandoned and ends with an error if it is still held after
        the reset, and the response outputs are zero until ready.
      - ``test_reset::test_reset_apb_in_flight``.
+   * - DR-26
+     - With the channel's own set committed on a 15 or 20 dB channel, the VGA
+       loop drove the mean ADC magnitude to the reset target of 26 LSB, which
+       suits only the long-reach class. At 15 dB it lowered the VGA code from
+       32 to about 19, the set's levels sat 40 % above the signal, and lock
+       was not held. At 20 dB acquisition slipped for two CDR timeouts.
+     - high
+     - The Bring-up section gives the host a write of ``ADAPT_CTRL.VGA_TARGET``
+       for a set committed for another channel, equal to the channel's mean
+       ADC magnitude at the set's VGA and CTLE codes.
+     - ``test_bringup_own`` (all six cases).
+   * - DR-27
+     - The specification gave no bound for the fall of ``o_link_up`` after a
+       slip or a closed eye in tracking, so a lane that stayed up on wrong data
+       for thousands of cycles could not fail a test.
+     - low
+     - The Sequencer section bounds it at s + 2^(n+1) + 20 cycles from the
+       first ADC word of the fault, n = ``CDR_LOCK1.WIN`` + 4.
+     - ``test_link_slip`` (three cases, bound 148 cycles, 63 measured).
+   * - DR-28
+     - The adaptation windows ran 283 cycles apart against 282 in the
+       Adaptation Unit document, because the closed-sums strobe was registered
+       twice before the first group visit, so the windows drifted one word
+       each against their document.
+     - low
+     - The update engine visits the first group in the cycle in which the
+       closed sums arrive, and the document gives the loop timing as numbers.
+     - ``test_probe::test_probe_adapt_exact`` and
+       ``test_probe::test_probe_adapt_frozen_levels`` against the
+       cycle-level adaptation model.
+   * - DR-29
+     - The specification gave no cycle in which a SLICE write reaches the
+       corrected samples, so host words were not compared with the model after
+       the first slice write.
+     - low
+     - The Slice registers section gives it (the ADC word of the access-phase
+       cycle), and the model applies SLICE writes and the slice adaptation.
+     - ``test_slice_traffic::test_slice_traffic_frozen`` and
+       ``test_slice_traffic::test_slice_traffic_adapting``.
