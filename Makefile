@@ -193,10 +193,10 @@ netlist-x: netlist
 #   make pnr UNIT=nt_lbdfe PNR_SIZE=32
 #   make pnr-report UNIT=nt_lbdfe PNR_SIZE=32
 # -----------------------------------------------------------------------------
-# Units past about 40,000 cells at full size are laid out at the word size
-# after the colon
-PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:32 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
-             nt_lbdfe:32 nt_mlse:16 nt_ffe:16
+# Units past about 40,000 cells at full size are laid out in a reduced form,
+# unit:N_SYM followed by any further top parameters as :NAME=value
+PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:20:N_SLICE=4 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
+             nt_lbdfe:32 nt_mlse:4:BLK=4 nt_ffe:16
 PNR_SIZE  ?=
 # Further top parameters of a reduced form, for example BLK 4 of nt_mlse
 PNR_PARAMS ?=
@@ -204,18 +204,22 @@ PNR_TAG    = $(if $(PNR_SIZE),_$(PNR_SIZE))
 
 .PHONY: pnr-report
 
+# Every entry of PNR_UNITS in turn, a failed one not stopping the rest
+define pnr_each
+	@status=0; for entry in $(PNR_UNITS); do \
+	  unit=$$(echo $$entry | cut -d: -f1); \
+	  size=$$(echo $$entry | cut -s -d: -f2); \
+	  params=$$(echo $$entry | cut -s -d: -f3- | tr ':=' '  '); \
+	  $(MAKE) --no-print-directory $(1) UNIT=$$unit PNR_SIZE=$$size PNR_PARAMS="$$params" || status=1; \
+	done; exit $$status
+endef
+
 ifeq ($(UNIT),)
 pnr:
-	@status=0; for entry in $(PNR_UNITS); do \
-	  size=$$(echo $$entry | sed -n 's/.*://p'); \
-	  $(MAKE) --no-print-directory pnr UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
-	done; exit $$status
+	$(call pnr_each,pnr)
 
 pnr-report:
-	@status=0; for entry in $(PNR_UNITS); do \
-	  size=$$(echo $$entry | sed -n 's/.*://p'); \
-	  $(MAKE) --no-print-directory pnr-report UNIT=$${entry%%:*} PNR_SIZE=$$size || status=1; \
-	done; exit $$status
+	$(call pnr_each,pnr-report)
 else
 pnr:
 	@mkdir -p $(BUILD)/pnr

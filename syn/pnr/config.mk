@@ -20,10 +20,19 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units with more ports than their cells' die edge holds at two tracks apart
 # on M4 and M5 get a utilization that sizes the die for the ports, with 4 to
 # 7 % of the pin slots spare.
-UTILIZATION_nt_regs        = 10
+UTILIZATION_nt_regs        = 31
 UTILIZATION_nt_cdr         = 27
 
+# nt_regs has 5,401 ports. On one layer each way they need a die of about
+# four times its cell area, whose detailed routing ran out of memory, so its
+# pins also use M6 and M7. That gives 1.75 times the slots per micron of edge,
+# and 31 % utilization keeps the 7 % spare slots of the one-layer die at 10 %.
+IO_PLACER_H_nt_regs        = M4 M6
+IO_PLACER_V_nt_regs        = M5 M7
+
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NICKNAME)),45)
+export IO_PLACER_H         = $(or $(IO_PLACER_H_$(DESIGN_NICKNAME)),M4)
+export IO_PLACER_V         = $(or $(IO_PLACER_V_$(DESIGN_NICKNAME)),M5)
 export PLACE_DENSITY       = 0.55
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
