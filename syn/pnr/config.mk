@@ -20,13 +20,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Units with more ports than their cells' die edge holds at two tracks apart
 # on M4 and M5 get a utilization that sizes the die for the ports, with 4 to
 # 7 % of the pin slots spare.
-UTILIZATION_nt_regs        = 31
+UTILIZATION_nt_regs        = 32
 UTILIZATION_nt_cdr         = 27
 
-# nt_regs has 5,401 ports. On one layer each way they need a die of about
-# four times its cell area, whose detailed routing ran out of memory, so its
-# pins also use M6 and M7. That gives 1.75 times the slots per micron of edge,
-# and 31 % utilization keeps the 7 % spare slots of the one-layer die at 10 %.
+# nt_regs has 5,434 ports. On M4 and M5 alone they need a die of about ten
+# times its cell area, whose detailed routing ran out of memory, so its pins
+# also use M6 and M7. That gives 1.75 times the slots per micron of edge, and
+# at 32 % the die holds 5,788 slots, 6 % spare as on the one-layer die at 10 %.
 IO_PLACER_H_nt_regs        = M4 M6
 IO_PLACER_V_nt_regs        = M5 M7
 
