@@ -191,6 +191,7 @@ netlist-x: netlist
 # Pnr: OpenROAD flow on every unit from one config and SDC, outside CI
 #   make pnr
 #   make pnr UNIT=nt_lbdfe PNR_SIZE=32
+#   make pnr UNIT=nt_rxfe PNR_SIZE=20 PNR_PARAMS="N_SLICE 4"
 #   make pnr-report UNIT=nt_lbdfe PNR_SIZE=32
 # -----------------------------------------------------------------------------
 # Units past about 40,000 cells at full size are laid out in a reduced form,

@@ -214,44 +214,72 @@ The layout constraints differ from the synthesis constraints as listed below.
    =========================  ==========  ==================================================
 
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
-``nt_cdr`` have more ports than the die edge of their cells holds at 45 %, and
-the pin placement stops with an error there. Both are placed at a lower
-utilization, which sizes the die for the ports and leaves 4 to 7 % of the pin
-slots spare. Their cells are not changed. The two units are listed below.
+``nt_cdr`` have more ports than the die edge of their cells holds at 45 %
+(2,768 and 1,920 slots), and the pin placement stops with an error there.
+``nt_cdr`` is placed at a lower utilization, which sizes the die for its
+ports. A die sized in the same way for the ports of ``nt_regs`` (10 %, a side
+of 139.6 um) ran out of memory in detailed routing, so its pins are placed on
+M4 and M6 at the left and right edges and on M5 and M7 at the top and bottom.
+The two upper layers add 0.75 times the slots per micron of edge, which lets
+the die shrink to a third of the area with the same share of spare slots.
+Their cells are not changed. The two units are listed below.
 
-.. table:: Utilization of port-limited units
+.. table:: Pin placement of port-limited units
 
-   ==========  =====  ================  ===========  =====  ========
-   Unit        Pins   Slots at 45 %     Utilization  Slots  Die side
-   ==========  =====  ================  ===========  =====  ========
-   nt_regs     5,401  2,768             10 %         5,756  139.6 um
-   nt_cdr      2,356  1,920             27 %         2,452  60.3 um
-   ==========  =====  ================  ===========  =====  ========
+   ==========  =====  ==========  ===========  =====  ========
+   Unit        Pins   Layers      Utilization  Slots  Die side
+   ==========  =====  ==========  ===========  =====  ========
+   nt_regs     5,434  M4 to M7    32 %         5,788  81.1 um
+   nt_cdr      2,356  M4, M5      27 %         2,452  60.3 um
+   ==========  =====  ==========  ===========  =====  ========
 
-Sizes
+Forms
 -----
 
-A unit with more than about 40,000 cells at full size is laid out at a reduced
-word (``N_SYM``), which keeps its structure and shortens the run. The sizes are
-given below with the full-size cell counts of the synthesis results.
+A unit with more than about 40,000 cells at full size is laid out in a
+reduced form, which keeps every stage of the unit and shortens the run. The
+form is set by ``N_SYM`` and, where the structure needs it, by a further
+parameter (``PNR_UNITS`` in the Makefile lists both). The forms are given
+below with the full-size cell counts of the synthesis results.
 
-.. table:: Layout sizes (``PNR_UNITS`` in the Makefile)
+.. table:: Layout forms
 
-   ==========  ==================  ===========
-   Unit        Cells at full size  Layout word
-   ==========  ==================  ===========
+   ==========  ==================  ==========================================
+   Unit        Cells at full size  Layout form
+   ==========  ==================  ==========================================
    nt_regs     10,224              full
    nt_seq      1,236               full
-   nt_adapt    62,633              32
-   nt_rxfe     183,805             32
+   nt_adapt    62,633              32 symbols
+   nt_rxfe     183,805             20 symbols in 4 slices (``N_SLICE`` 4)
    nt_dec      3,781               full
    nt_cdr      4,972               full
-   nt_mon      67,149              32
-   nt_tx       50,591              32
-   nt_lbdfe    102,455             32
-   nt_mlse     about 960,000       16
-   nt_ffe      about 1,100,000     16
-   ==========  ==================  ===========
+   nt_mon      67,149              32 symbols
+   nt_tx       50,591              32 symbols
+   nt_lbdfe    102,455             32 symbols
+   nt_mlse     about 960,000       4 symbols in one block (``BLK`` 4)
+   nt_ffe      about 1,100,000     16 symbols
+   ==========  ==================  ==========================================
+
+``nt_rxfe`` keeps five symbols per slice, as at full size, and every stage.
+Its 32 slices cannot be kept, because each slice costs about 1,370 cells, so
+32 slices at one symbol each are 73,784 cells. The least-margin path of the
+unit runs from the gain register of one slice through the sum of the gain
+deviations of all slices to the re-centred gain of another slice, so its
+length follows the number of slices and not the symbols per slice. The table
+below gives its slack before placement (``make synth UNIT=nt_rxfe``). The
+layout of the 4-slice form therefore does not time this path at its full
+length, which is timed before placement only.
+
+.. table:: Slice gain path of ``nt_rxfe`` before placement
+
+   =======  ========  ========  ===========
+   Symbols  Slices    Cells     Worst slack
+   =======  ========  ========  ===========
+   160      32        183,805   +369.5 ps
+   32       32        73,784    +346.0 ps
+   16       16        37,903    +639.9 ps
+   20       4         25,063    +1,353.9 ps
+   =======  ========  ========  ===========
 
 Results
 -------
