@@ -88,12 +88,12 @@ in one run. The results are listed below.
    Unit        Run                 Cells        Area um2   Worst slack    Memory
    ==========  ==================  ===========  =========  =============  =======
    nt_regs     full                10,246       1,381      +1,980.6 ps    0.2 GB
-   nt_seq      full                1,392        194        +1,872.6 ps    0.2 GB
+   nt_seq      full                    1,392        194        +1,872.6 ps    0.2 GB
    nt_adapt    full                63,311       9,108      +1,123.1 ps    0.4 GB
    nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
-   nt_dec      full                3,781        502        +2,104.4 ps    0.2 GB
-   nt_cdr      full                6,549        851        +1,355.4 ps    0.2 GB
+   nt_dec      full                    3,781        502        +2,104.4 ps    0.2 GB
+   nt_cdr      full                    6,549        851        +1,355.4 ps    0.2 GB
    nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
    nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
    nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
@@ -285,21 +285,23 @@ Results
 -------
 
 The results are listed below (``make pnr-report UNIT=<unit>``, with
-``PNR_SIZE=32`` for the 32-symbol units). Slack is given in picoseconds at
-3011.8 ps, and each unit was laid out from the commit named.
+``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced form, for example
+``PNR_SIZE=4 PNR_PARAMS="BLK 4"`` for ``nt_mlse``). Slack is given in
+picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
 
 .. table:: Layout results
 
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   Unit        Word  Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full  286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
-   nt_dec      full  2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
-   nt_cdr      full  7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
-   nt_mon      32    2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
-   nt_tx       32    21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
-   nt_lbdfe    32    21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   Unit        Form      Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
+   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   nt_seq      full      286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
+   nt_dec      full      2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
+   nt_cdr      full      7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
+   nt_mon      32        2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
+   nt_tx       32        21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
+   nt_lbdfe    32        21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   nt_mlse     4, BLK 4  6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
+   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
 Every unit in the table meets the targets. The RTL of ``nt_dec``, ``nt_mon``,
 ``nt_tx`` and ``nt_lbdfe`` is the same in 286d2a3 as in the commits they were
@@ -335,6 +337,7 @@ planning further runs.
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
+   nt_mlse     3        73 min      8.8 GB
    ==========  =======  ==========  ===========
 
 Units not laid out
