@@ -6,7 +6,8 @@ module nt_ffe
   import nt_pkg::*;
   import nt_ffe_pkg::*;
 #(
-    parameter int N_SYM = NT_SYMS
+    parameter int N_SYM       = NT_SYMS,
+    parameter int PHASE_GROUP = GROUP
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -18,7 +19,7 @@ module nt_ffe
     output coef_t                o_coef_next
 );
 
-  localparam int GROUPS = N_SYM / GROUP;
+  localparam int GROUPS = N_SYM / PHASE_GROUP;
   localparam int LATENCY = 6;
   localparam int EXT = N_SYM + TAIL;
   localparam int LEVELS_FIRST = 6;
@@ -116,7 +117,7 @@ module nt_ffe
   // lane boundary, so no bit ever crosses from one symbol into the next.
   localparam int LANES_W = N_SYM * SUM_W;
   localparam int EXT_W = EXT * SUM_W;
-  localparam int GROUP_W = GROUP * SUM_W;
+  localparam int GROUP_W = PHASE_GROUP * SUM_W;
   localparam int BASE_W = $clog2(EXT_W);
 
   typedef logic [LANES_W-1:0] lanes_t;
@@ -128,6 +129,33 @@ module nt_ffe
   localparam lanes_t LANE_MSB = {N_SYM{FIELD_MSB}};
   localparam lanes_t LANE_LSB = {N_SYM{row_t'(1)}};
   localparam lanes_t LANE_CONST = {N_SYM{CONST_ROW}};
+
+  typedef lanes_t rows_t[PP_ROWS];
+
+  // 3:2 levels first .. last-1 held in place, carries masked at the lane
+  // boundary. The function stays in the module rather than in the package,
+  // because the row width follows N_SYM, and the slang front end of Yosys
+  // fails on a parameterized class that would carry it.
+  function automatic rows_t compress(input rows_t rows, input int first, input int last);
+    for (int level = first; level < last; level++) begin
+      int count;
+      int triples;
+      count   = csa_rows(PP_ROWS, level);
+      triples = count / 3;
+      for (int triple = 0; triple < triples; triple++) begin
+        lanes_t a;
+        lanes_t b;
+        lanes_t c;
+        a                = rows[3*triple];
+        b                = rows[3*triple+1];
+        c                = rows[3*triple+2];
+        rows[2*triple]   = a ^ b ^ c;
+        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
+      end
+      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
+    end
+    return rows;
+  endfunction
 
   // ===========================================================================
   // Stage 2: partial products and first compressor levels
@@ -176,9 +204,9 @@ module nt_ffe
         times1 = MULT_W'(mult_r[group][k].c);
         times3 = mult_r[group][k].c3;
         minus1 = MULT_W'(mult_r[group][k].cn);
-        times1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times1)}};
-        times3_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(times3)}};
-        minus1_lanes[k][group*GROUP_W+:GROUP_W] = {GROUP{row_t'(minus1)}};
+        times1_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(times1)}};
+        times3_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(times3)}};
+        minus1_lanes[k][group*GROUP_W+:GROUP_W] = {PHASE_GROUP{row_t'(minus1)}};
       end
     end
 
@@ -218,24 +246,8 @@ module nt_ffe
     end
     rows[PP_ROWS-1] = LANE_CONST;
 
-    // 3:2 levels held in place, carries masked at the lane boundary
-    for (int level = 0; level < LEVELS_FIRST; level++) begin
-      int count;
-      int triples;
-      count   = csa_rows(PP_ROWS, level);
-      triples = count / 3;
-      for (int triple = 0; triple < triples; triple++) begin
-        lanes_t a;
-        lanes_t b;
-        lanes_t c;
-        a                = rows[3*triple];
-        b                = rows[3*triple+1];
-        c                = rows[3*triple+2];
-        rows[2*triple]   = a ^ b ^ c;
-        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
-      end
-      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
-    end
+    // First 3:2 levels
+    rows = compress(rows, 0, LEVELS_FIRST);
 
     for (int r = 0; r < ROWS_MID; r++) mid_r[r] <= rows[r];
   end
@@ -250,23 +262,7 @@ module nt_ffe
     rows = '{default: '0};
     for (int r = 0; r < ROWS_MID; r++) rows[r] = mid_r[r];
 
-    for (int level = LEVELS_FIRST; level < LEVELS_ALL; level++) begin
-      int count;
-      int triples;
-      count   = csa_rows(PP_ROWS, level);
-      triples = count / 3;
-      for (int triple = 0; triple < triples; triple++) begin
-        lanes_t a;
-        lanes_t b;
-        lanes_t c;
-        a                = rows[3*triple];
-        b                = rows[3*triple+1];
-        c                = rows[3*triple+2];
-        rows[2*triple]   = a ^ b ^ c;
-        rows[2*triple+1] = (((a & b) | (a & c) | (b & c)) << 1) & ~LANE_LSB;
-      end
-      for (int rest = 3 * triples; rest < count; rest++) rows[rest-triples] = rows[rest];
-    end
+    rows = compress(rows, LEVELS_FIRST, LEVELS_ALL);
 
     pair_r[0] <= rows[0];
     pair_r[1] <= rows[1];
@@ -320,8 +316,8 @@ module nt_ffe
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % GROUP == 0)
-    else $fatal(1, "nt_ffe: N_SYM must be a multiple of %0d", GROUP);
+    assert (PHASE_GROUP > 0 && N_SYM % PHASE_GROUP == 0)
+    else $fatal(1, "nt_ffe: N_SYM must be a multiple of PHASE_GROUP (%0d)", PHASE_GROUP);
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));

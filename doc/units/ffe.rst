@@ -22,14 +22,34 @@ The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline and
 ``nt_ffe_pkg.sv`` contains the digit and multiple types, the Booth encoders and
 the compressor level counts. Stages 2 and 3 hold every compressor row of the
 word as one vector of ``N_SYM`` lanes of 23 bits, with phase j in lane j, so a
-3:2 level is one XOR and one majority per row across all phases. Stage 4 and
-later work phase by phase.
+3:2 level is one XOR and one majority per row across all phases. Both stages
+run their levels through one function of ``nt_ffe`` (``compress``). Stage 4
+and later work phase by phase.
 
 Ports
 =====
 
-The ports are those of the specification and are listed below. ``N_SYM``
-must be a multiple of the phase group of 16, so 16, 32 and 160 are legal.
+The parameters are listed below. ``N_SYM`` must be a multiple of
+``PHASE_GROUP``, which is checked by an assertion at elaboration.
+
+.. table:: Parameters
+
+   ===============  =======  ===================================================
+   Name             Default  Description
+   ===============  =======  ===================================================
+   ``N_SYM``        160      symbols per word
+   ``PHASE_GROUP``  16       phases sharing one registered copy of the tap
+                             multiples
+   ===============  =======  ===================================================
+
+The lane keeps the default group of 16, so 16, 32 and 160 are its legal word
+sizes. A smaller group changes only the number of multiple copies and the
+fan-out of each copy. Every stage, the compressor tree of 24 taps and the
+rounding are the same for every group size, so a reduced form such as
+``N_SYM`` = 4 with ``PHASE_GROUP`` = 4 can be synthesized and laid out as a
+sample of the full unit.
+
+The ports are those of the specification and are listed below.
 
 .. table:: Ports
 
@@ -84,9 +104,9 @@ Tap multiples
 -------------
 
 For every tap c the unit forms c (10 bits), 3c = 2c + c (12 bits) and -c (11
-bits) in stage 1. 2c, 4c and -2c are wiring. Every group of 16 phases has its
-own registered copy of the 72 multiples, which cuts the fan-out of a tap to the
-16 phases of its group. The copies carry the ``keep`` attribute, because they
+bits) in stage 1. 2c, 4c and -2c are wiring. Every group of ``PHASE_GROUP``
+phases (16 in the lane) has its own registered copy of the 72 multiples, which
+cuts the fan-out of a tap to the phases of its group. The copies carry the ``keep`` attribute, because they
 are identical and synthesis would otherwise merge them.
 
 Partial-product rows
