@@ -257,7 +257,7 @@ below with the full-size cell counts of the synthesis results.
    nt_tx       50,591              32 symbols
    nt_lbdfe    102,455             32 symbols
    nt_mlse     about 960,000       4 symbols in one block (``BLK`` 4)
-   nt_ffe      about 1,100,000     16 symbols
+   nt_ffe      about 1,100,000     4 symbols in one group (``PHASE_GROUP`` 4)
    ==========  ==================  ==========================================
 
 ``nt_rxfe`` keeps five symbols per slice, as at full size, and every stage.
