@@ -300,6 +300,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_mon      32        2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
    nt_tx       32        21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32        21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   nt_adapt    32        6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
    nt_mlse     4, BLK 4  6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
@@ -318,10 +319,7 @@ stopped with the error above, and at 10 % its detailed router was stopped in
 the first iteration at 11.4 GB, when the machine ran out of memory, because
 the die that the ports need is about four times the area of a 45 % die. After
 global routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's
-own report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was
-still being routed when these figures were taken, from the RTL of 2ecf214,
-before its tracking gear. After global routing it had +926.5 ps setup and
-+20.0 ps hold slack in the flow's own report, with 37,100 cells (5,017 um2).
+own report, with 24,326 cells (2,269 um2).
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -337,6 +335,7 @@ planning further runs.
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
+   nt_adapt    3        92 min      11.1 GB
    nt_mlse     3        73 min      8.8 GB
    ==========  =======  ==========  ===========
 
