@@ -301,6 +301,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_tx       32        21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32        21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
    nt_adapt    32        6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
+   nt_rxfe     20, 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
    nt_mlse     4, BLK 4  6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
@@ -336,6 +337,7 @@ planning further runs.
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
    nt_adapt    3        92 min      11.1 GB
+   nt_rxfe     3        52 min      9.5 GB
    nt_mlse     3        73 min      8.8 GB
    ==========  =======  ==========  ===========
 
