@@ -229,7 +229,7 @@ Their cells are not changed. The two units are listed below.
    ==========  =====  ==========  ===========  =====  ========
    Unit        Pins   Layers      Utilization  Slots  Die side
    ==========  =====  ==========  ===========  =====  ========
-   nt_regs     5,434  M4 to M7    32 %         5,788  81.1 um
+   nt_regs     5,434  M4 to M7    32 %         5,776  80.9 um
    nt_cdr      2,356  M4, M5      27 %         2,452  60.3 um
    ==========  =====  ==========  ===========  =====  ========
 

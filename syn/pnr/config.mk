@@ -26,7 +26,7 @@ UTILIZATION_nt_cdr         = 27
 # nt_regs has 5,434 ports. On M4 and M5 alone they need a die of about ten
 # times its cell area, whose detailed routing ran out of memory, so its pins
 # also use M6 and M7. That gives 1.75 times the slots per micron of edge, and
-# at 32 % the die holds 5,788 slots, 6 % spare as on the one-layer die at 10 %.
+# at 32 % the die holds 5,776 slots, 6 % spare as on the one-layer die at 10 %.
 IO_PLACER_H_nt_regs        = M4 M6
 IO_PLACER_V_nt_regs        = M5 M7
 
