@@ -291,36 +291,53 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
 
 .. table:: Layout results
 
-   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   Unit        Form      Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
-   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full      286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
-   nt_dec      full      2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
-   nt_cdr      full      7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
-   nt_mon      32        2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
-   nt_tx       32        21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
-   nt_lbdfe    32        21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
-   nt_adapt    32        6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
-   nt_rxfe     20, 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
-   nt_mlse     4, BLK 4  6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
-   ==========  ========  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   Unit        Form              Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   nt_seq      full              286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
+   nt_dec      full              2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
+   nt_cdr      full              7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
+   nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
+   nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
+   nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
+   nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
+   nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-Every unit in the table meets the targets. The RTL of ``nt_dec``, ``nt_mon``,
-``nt_tx`` and ``nt_lbdfe`` is the same in 286d2a3 as in the commits they were
-laid out from. ``nt_cdr`` was laid out again with the eye qualifier of its lock
-detector (``nt_cdr_eye``) at 3 threads in 21 minutes. ``nt_tx``
-and ``nt_lbdfe`` were laid out before the corner report joined the flow, so
-``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
-``run`` target. The worst setup path of ``nt_mon`` runs from the ``i_pattern``
-input to the ``o_lol`` output with no flop in the unit, so both port delays
-apply to it.
+Every unit in the table meets the targets. The RTL of ``nt_seq``, ``nt_dec``
+and ``nt_rxfe`` is the same in the final revision as in the commit it was laid
+out from. In the others, later changes left the following files
+different: ``nt_cdr_loop.sv`` (one saturation function), ``nt_adapt_engine.sv``
+(the first group visited in the cycle the closed sums arrive), the ``nt_mlse``
+compose and step modules with their package (one lowest-candidate function),
+``nt_pkg.sv`` (reset set and detector depth) for ``nt_tx`` and ``nt_lbdfe``,
+and ``nt_regs_pkg.sv`` for ``nt_mon``. These units were not laid out again.
+``nt_cdr`` was laid out again with the eye qualifier of its lock detector
+(``nt_cdr_eye``) at 3 threads in 21 minutes.
+``nt_tx`` and ``nt_lbdfe`` were laid out before the corner report joined the
+flow, so ``syn/pnr/corners.tcl`` was run on their finished layouts through the
+flow's ``run`` target.
 
-``nt_regs`` has not been routed (RTL of 2ecf214). At 45 % its pin placement
-stopped with the error above, and at 10 % its detailed router was stopped in
-the first iteration at 11.4 GB, when the machine ran out of memory, because
-the die that the ports need is about four times the area of a 45 % die. After
-global routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's
-own report, with 24,326 cells (2,269 um2).
+The worst setup path of ``nt_mon`` runs from the ``i_pattern`` input to the
+``o_lol`` output with no flop in the unit, so both port delays apply to it.
+The worst setup path of ``nt_rxfe`` ends at the offset and gain product of a
+symbol, and that of ``nt_mlse`` at the expected levels.
+
+``nt_ffe`` in one 4-symbol phase group was laid out from 521cb14, whose
+``nt_ffe`` RTL is the final one, and was still in detailed routing when these
+figures were taken. After global routing it had +1,874.1 ps setup and +7.7 ps
+hold slack in the flow's own report, with 32,027 cells (4,970 um2).
+
+``nt_regs`` has not been routed. At 45 % its pin placement stopped with the
+error above, and at 10 % (RTL of 2ecf214) its detailed router was stopped in
+the first iteration at 11.4 GB, when the machine ran out of memory. The third
+layout, with the pins on M4 to M7 at 32 %, was taken from 39eba6d, whose
+``nt_regs`` RTL is the final one, to global routing, which left no overflow
+on any layer and gave +884.5 ps setup and +29.3 ps hold slack in the flow's
+own report, with 23,046 cells (2,230 um2). Its detailed routing was not
+started, because while ``nt_ffe`` was being routed the machine did not have
+the memory for a second router with margin.
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -344,14 +361,14 @@ planning further runs.
 Units not laid out
 ------------------
 
-``nt_rxfe``, ``nt_mlse`` and ``nt_ffe`` have not been laid out. At their
-smallest layout words they keep more cells than the machine can route: 32
-symbols for the 32 slices of ``nt_rxfe`` (73,784 cells in ``make synth``), one
-16-symbol block of ``nt_mlse`` (89,700 cells) and one 16-phase group of
-``nt_ffe`` (111,276 cells in the flow's own synthesis). ``nt_mon`` and
-``nt_lbdfe`` took 0.27 and 0.33 GB per thousand cells in detailed routing, so
-these three would need about 20 to 37 GB, against the 24 GB of a machine that
-also runs synthesis and simulation.
+``nt_regs`` and ``nt_ffe`` have no finished layout, for the reasons given
+above. The smallest forms that keep the full word of a slice, block or phase
+group are larger than the forms laid out: 32 symbols for the 32 slices of
+``nt_rxfe`` (73,784 cells in ``make synth``), one 16-symbol block of
+``nt_mlse`` (89,700 cells) and one 16-phase group of ``nt_ffe`` (111,276 cells
+in the flow's own synthesis). At the 0.3 GB per thousand cells that detailed
+routing took here, they would need about 22 to 33 GB, against the 24 GB of a
+machine that also runs synthesis and simulation.
 
 Netlist checks
 ==============
