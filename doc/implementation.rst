@@ -309,15 +309,15 @@ Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
 the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
 minutes. The RTL of ``nt_seq``, ``nt_dec`` and ``nt_rxfe`` is the same in the
 final revision as in the commit it was laid out from. In the others, later
-changes left the following files different: ``nt_cdr_loop.sv`` (one saturation function), ``nt_adapt_engine.sv``
-(the first group visited in the cycle the closed sums arrive), the ``nt_mlse``
-compose and step modules with their package (one lowest-candidate function),
-``nt_pkg.sv`` (reset set and detector depth) for ``nt_tx`` and ``nt_lbdfe``,
-and ``nt_regs_pkg.sv`` for ``nt_mon``. These units were not laid out again
-after those changes.
-``nt_tx`` and ``nt_lbdfe`` were laid out before the corner report joined the
-flow, so ``syn/pnr/corners.tcl`` was run on their finished layouts through the
-flow's ``run`` target.
+changes left the following files different: ``nt_cdr_loop.sv`` (one saturation
+function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
+closed sums arrive), the ``nt_mlse`` compose and step modules with their
+package (one lowest-candidate function), ``nt_pkg.sv`` (reset set and detector
+depth) for ``nt_tx`` and ``nt_lbdfe``, and ``nt_regs_pkg.sv`` for ``nt_mon``.
+These units were not laid out again after those changes. ``nt_tx`` and
+``nt_lbdfe`` were laid out before the corner report joined the flow, so
+``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
+``run`` target.
 
 The worst setup path of ``nt_mon`` runs from the ``i_pattern`` input to the
 ``o_lol`` output with no flop in the unit, so both port delays apply to it.
