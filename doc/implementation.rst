@@ -336,8 +336,8 @@ layout, with the pins on M4 to M7 at 32 %, was taken from 39eba6d, whose
 ``nt_regs`` RTL is the final one, to global routing, which left no overflow
 on any layer and gave +884.5 ps setup and +29.3 ps hold slack in the flow's
 own report, with 23,046 cells (2,230 um2). Its detailed routing was not
-started, because while ``nt_ffe`` was being routed the machine did not have
-the memory for a second router with margin.
+started, because beside the router of ``nt_ffe`` the machine had neither the
+memory for a second router with margin nor the time to finish it.
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
