@@ -88,12 +88,12 @@ in one run. The results are listed below.
    Unit        Run                 Cells        Area um2   Worst slack    Memory
    ==========  ==================  ===========  =========  =============  =======
    nt_regs     full                10,246       1,381      +1,980.6 ps    0.2 GB
-   nt_seq      full                1,392        194        +1,872.6 ps    0.2 GB
+   nt_seq      full                    1,392        194        +1,872.6 ps    0.2 GB
    nt_adapt    full                63,311       9,108      +1,123.1 ps    0.4 GB
    nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
-   nt_dec      full                3,781        502        +2,104.4 ps    0.2 GB
-   nt_cdr      full                6,549        851        +1,355.4 ps    0.2 GB
+   nt_dec      full                    3,781        502        +2,104.4 ps    0.2 GB
+   nt_cdr      full                    6,549        851        +1,355.4 ps    0.2 GB
    nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
    nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
    nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
@@ -214,84 +214,130 @@ The layout constraints differ from the synthesis constraints as listed below.
    =========================  ==========  ==================================================
 
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
-``nt_cdr`` have more ports than the die edge of their cells holds at 45 %, and
-the pin placement stops with an error there. Both are placed at a lower
-utilization, which sizes the die for the ports and leaves 4 to 7 % of the pin
-slots spare. Their cells are not changed. The two units are listed below.
+``nt_cdr`` have more ports than the die edge of their cells holds at 45 %
+(2,768 and 1,920 slots), and the pin placement stops with an error there.
+``nt_cdr`` is placed at a lower utilization, which sizes the die for its
+ports. A die sized in the same way for the ports of ``nt_regs`` (10 %, a side
+of 139.6 um) ran out of memory in detailed routing, so its pins are placed on
+M4 and M6 at the left and right edges and on M5 and M7 at the top and bottom.
+The two upper layers add 0.75 times the slots per micron of edge, which lets
+the die shrink to a third of the area with the same share of spare slots.
+Their cells are not changed. The two units are listed below.
 
-.. table:: Utilization of port-limited units
+.. table:: Pin placement of port-limited units
 
-   ==========  =====  ================  ===========  =====  ========
-   Unit        Pins   Slots at 45 %     Utilization  Slots  Die side
-   ==========  =====  ================  ===========  =====  ========
-   nt_regs     5,401  2,768             10 %         5,756  139.6 um
-   nt_cdr      2,356  1,920             27 %         2,452  60.3 um
-   ==========  =====  ================  ===========  =====  ========
+   ==========  =====  ==========  ===========  =====  ========
+   Unit        Pins   Layers      Utilization  Slots  Die side
+   ==========  =====  ==========  ===========  =====  ========
+   nt_regs     5,434  M4 to M7    32 %         5,776  80.9 um
+   nt_cdr      2,356  M4, M5      27 %         2,452  60.3 um
+   ==========  =====  ==========  ===========  =====  ========
 
-Sizes
+Forms
 -----
 
-A unit with more than about 40,000 cells at full size is laid out at a reduced
-word (``N_SYM``), which keeps its structure and shortens the run. The sizes are
-given below with the full-size cell counts of the synthesis results.
+A unit with more than about 40,000 cells at full size is laid out in a
+reduced form, which keeps every stage of the unit and shortens the run. The
+form is set by ``N_SYM`` and, where the structure needs it, by a further
+parameter (``PNR_UNITS`` in the Makefile lists both). The forms are given
+below with the full-size cell counts of the synthesis results.
 
-.. table:: Layout sizes (``PNR_UNITS`` in the Makefile)
+.. table:: Layout forms
 
-   ==========  ==================  ===========
-   Unit        Cells at full size  Layout word
-   ==========  ==================  ===========
+   ==========  ==================  ==========================================
+   Unit        Cells at full size  Layout form
+   ==========  ==================  ==========================================
    nt_regs     10,224              full
    nt_seq      1,236               full
-   nt_adapt    62,633              32
-   nt_rxfe     183,805             32
+   nt_adapt    62,633              32 symbols
+   nt_rxfe     183,805             20 symbols in 4 slices (``N_SLICE`` 4)
    nt_dec      3,781               full
    nt_cdr      4,972               full
-   nt_mon      67,149              32
-   nt_tx       50,591              32
-   nt_lbdfe    102,455             32
-   nt_mlse     about 960,000       16
-   nt_ffe      about 1,100,000     16
-   ==========  ==================  ===========
+   nt_mon      67,149              32 symbols
+   nt_tx       50,591              32 symbols
+   nt_lbdfe    102,455             32 symbols
+   nt_mlse     about 960,000       4 symbols in one block (``BLK`` 4)
+   nt_ffe      about 1,100,000     4 symbols in one group (``PHASE_GROUP`` 4)
+   ==========  ==================  ==========================================
+
+``nt_rxfe`` keeps five symbols per slice, as at full size, and every stage.
+Its 32 slices cannot be kept, because each slice costs about 1,370 cells, so
+32 slices at one symbol each are 73,784 cells. The least-margin path of the
+unit runs from the gain register of one slice through the sum of the gain
+deviations of all slices to the re-centred gain of another slice, so its
+length follows the number of slices and not the symbols per slice. The table
+below gives its slack before placement (``make synth UNIT=nt_rxfe``). The
+layout of the 4-slice form therefore does not time this path at its full
+length, which is timed before placement only.
+
+.. table:: Slice gain path of ``nt_rxfe`` before placement
+
+   =======  ========  ========  ===========
+   Symbols  Slices    Cells     Worst slack
+   =======  ========  ========  ===========
+   160      32        183,805   +369.5 ps
+   32       32        73,784    +346.0 ps
+   16       16        37,903    +639.9 ps
+   20       4         25,063    +1,353.9 ps
+   =======  ========  ========  ===========
 
 Results
 -------
 
 The results are listed below (``make pnr-report UNIT=<unit>``, with
-``PNR_SIZE=32`` for the 32-symbol units). Slack is given in picoseconds at
-3011.8 ps, and each unit was laid out from the commit named.
+``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced form, for example
+``PNR_SIZE=4 PNR_PARAMS="BLK 4"`` for ``nt_mlse``). Slack is given in
+picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
 
 .. table:: Layout results
 
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   Unit        Word  Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full  286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
-   nt_dec      full  2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
-   nt_cdr      full  7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
-   nt_mon      32    2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
-   nt_tx       32    21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
-   nt_lbdfe    32    21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
-   ==========  ====  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   Unit        Form              Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   nt_seq      full              286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
+   nt_dec      full              2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
+   nt_cdr      full              7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
+   nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
+   nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
+   nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
+   nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
+   nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-Every unit in the table meets the targets. The RTL of ``nt_dec``, ``nt_mon``,
-``nt_tx`` and ``nt_lbdfe`` is the same in 286d2a3 as in the commits they were
-laid out from. ``nt_cdr`` was laid out again with the eye qualifier of its lock
-detector (``nt_cdr_eye``) at 3 threads in 21 minutes. ``nt_tx``
-and ``nt_lbdfe`` were laid out before the corner report joined the flow, so
+Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
+the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
+minutes. The RTL of ``nt_seq``, ``nt_dec`` and ``nt_rxfe`` is the same in the
+final revision as in the commit it was laid out from. In the others, later
+changes left the following files different: ``nt_cdr_loop.sv`` (one saturation
+function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
+closed sums arrive), the ``nt_mlse`` compose and step modules with their
+package (one lowest-candidate function), ``nt_pkg.sv`` (reset set and detector
+depth) for ``nt_tx`` and ``nt_lbdfe``, and ``nt_regs_pkg.sv`` for ``nt_mon``.
+These units were not laid out again after those changes. ``nt_tx`` and
+``nt_lbdfe`` were laid out before the corner report joined the flow, so
 ``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
-``run`` target. The worst setup path of ``nt_mon`` runs from the ``i_pattern``
-input to the ``o_lol`` output with no flop in the unit, so both port delays
-apply to it.
+``run`` target.
 
-``nt_regs`` has not been routed (RTL of 2ecf214). At 45 % its pin placement
-stopped with the error above, and at 10 % its detailed router was stopped in
-the first iteration at 11.4 GB, when the machine ran out of memory, because
-the die that the ports need is about four times the area of a 45 % die. After
-global routing it had +873.4 ps setup and +43.3 ps hold slack in the flow's
-own report, with 24,326 cells (2,269 um2). ``nt_adapt`` at 32 symbols was
-still being routed when these figures were taken, from the RTL of 2ecf214,
-before its tracking gear. After global routing it had +926.5 ps setup and
-+20.0 ps hold slack in the flow's own report, with 37,100 cells (5,017 um2).
+The worst setup path of ``nt_mon`` runs from the ``i_pattern`` input to the
+``o_lol`` output with no flop in the unit, so both port delays apply to it.
+The worst setup path of ``nt_rxfe`` ends at the offset and gain product of a
+symbol, and that of ``nt_mlse`` at the expected levels.
+
+``nt_ffe`` in one 4-symbol phase group was laid out from 521cb14, whose
+``nt_ffe`` RTL is the final one, and was still in detailed routing when these
+figures were taken. After global routing it had +1,874.1 ps setup and +7.7 ps
+hold slack in the flow's own report, with 32,027 cells (4,970 um2).
+
+``nt_regs`` has not been routed. At 45 % its pin placement stopped with the
+error above, and at 10 % (RTL of 2ecf214) its detailed router was stopped in
+the first iteration at 11.4 GB, when the machine ran out of memory. The third
+layout, with the pins on M4 to M7 at 32 %, was taken from 39eba6d, whose
+``nt_regs`` RTL is the final one, to global routing, which left no overflow
+on any layer and gave +884.5 ps setup and +29.3 ps hold slack in the flow's
+own report, with 23,046 cells (2,230 um2). Its detailed routing was not
+started, because beside the router of ``nt_ffe`` the machine had neither the
+memory for a second router with margin nor the time to finish it.
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -307,19 +353,22 @@ planning further runs.
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
+   nt_adapt    3        92 min      11.1 GB
+   nt_rxfe     3        52 min      9.5 GB
+   nt_mlse     3        73 min      8.8 GB
    ==========  =======  ==========  ===========
 
 Units not laid out
 ------------------
 
-``nt_rxfe``, ``nt_mlse`` and ``nt_ffe`` have not been laid out. At their
-smallest layout words they keep more cells than the machine can route: 32
-symbols for the 32 slices of ``nt_rxfe`` (73,784 cells in ``make synth``), one
-16-symbol block of ``nt_mlse`` (89,700 cells) and one 16-phase group of
-``nt_ffe`` (111,276 cells in the flow's own synthesis). ``nt_mon`` and
-``nt_lbdfe`` took 0.27 and 0.33 GB per thousand cells in detailed routing, so
-these three would need about 20 to 37 GB, against the 24 GB of a machine that
-also runs synthesis and simulation.
+``nt_regs`` and ``nt_ffe`` have no finished layout, for the reasons given
+above. The smallest forms that keep the full word of a slice, block or phase
+group are larger than the forms laid out: 32 symbols for the 32 slices of
+``nt_rxfe`` (73,784 cells in ``make synth``), one 16-symbol block of
+``nt_mlse`` (89,700 cells) and one 16-phase group of ``nt_ffe`` (111,276 cells
+in the flow's own synthesis). At the 0.3 GB per thousand cells that detailed
+routing took here, they would need about 22 to 33 GB, against the 24 GB of a
+machine that also runs synthesis and simulation.
 
 Netlist checks
 ==============
