@@ -76,82 +76,97 @@ nets sized for a BUFx2 driver and a 2 fF load.
 Results
 -------
 
-Every unit was synthesized and timed at full size by ``make synth``, or by
-``make synth UNIT=<unit>`` for one unit. ``nt_mlse`` was split into its ten
-modules, because its branch metric module alone took 5.2 GB, and in one run
-it had passed 8.4 GB before mapping. ``nt_ffe`` is one module and was mapped
-in one run. The results are listed below.
+Every unit was synthesized and timed at full size by ``make synth
+UNIT=<unit>``. ``nt_mlse`` was split into its ten modules, because its branch
+metric module alone took 5.2 GB, and in one run it had passed 8.4 GB before
+mapping. ``nt_ffe`` is one module and was mapped in one run. The results are
+listed below, each with the commit whose RTL it was made from.
 
 .. table:: Synthesis results at the slow corner before placement
 
-   ==========  ==================  ===========  =========  =============  =======
-   Unit        Run                 Cells        Area um2   Worst slack    Memory
-   ==========  ==================  ===========  =========  =============  =======
-   nt_regs     full                10,246       1,381      +1,980.6 ps    0.2 GB
-   nt_seq      full                1,392        194        +1,872.6 ps    0.2 GB
-   nt_adapt    full                63,311       9,108      +1,123.1 ps    0.4 GB
-   nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
-   nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
-   nt_dec      full                3,781        502        +2,104.4 ps    0.2 GB
-   nt_cdr      full                6,549        851        +1,355.4 ps    0.2 GB
-   nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
-   nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
-   nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
-   nt_ffe      full                1,084,470    143,041    +1,625.2 ps    4.8 GB
-   nt_top      own logic           22           1          no path        0.2 GB
-   nt_top      full, linked        2,415,223    326,500    +727.7 ps      6.7 GB
-   nt_top      32 symbols, flat    571,487      78,286     +336.9 ps      4.7 GB
-   ==========  ==================  ===========  =========  =============  =======
+   ==========  ==================  =======  ===========  =========  =============  =======
+   Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
+   ==========  ==================  =======  ===========  =========  =============  =======
+   nt_regs     full                a0b8c50  10,328       1,386      +1,980.6 ps    0.2 GB
+   nt_seq      full                a0b8c50  1,392        194        +1,872.6 ps    0.2 GB
+   nt_adapt    full                a0b8c50  63,198       9,109      +977.3 ps      0.4 GB
+   nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
+   nt_rxfe     full                3259d5d  183,805      24,416     +369.5 ps      1.3 GB
+   nt_dec      full                a0b8c50  3,781        502        +2,104.4 ps    0.2 GB
+   nt_cdr      full                a0b8c50  6,541        850        +1,386.0 ps    0.2 GB
+   nt_mon      full                a0b8c50  67,149       9,487      +1,140.9 ps    0.6 GB
+   nt_lbdfe    full                a0b8c50  102,455      15,236     +994.5 ps      1.3 GB
+   nt_mlse     full, 10 modules    2ecf214  1,027,742    141,225    +1,350.1 ps    5.2 GB
+   nt_ffe      full                2ecf214  1,084,470    143,041    +1,625.2 ps    4.8 GB
+   nt_top      own logic           a0b8c50  22           1          no path        0.2 GB
+   nt_top      full, linked        mixed    2,601,474    351,209    +374.3 ps      7.5 GB
+   nt_top      32 symbols, flat    a0b8c50  573,989      78,509     +305.4 ps      4.8 GB
+   ==========  ==================  =======  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The two top-level rows and the loss-of-lock figures below were
-made before the last changes to ``nt_adapt``, ``nt_cdr``, ``nt_regs`` and
-``nt_seq``, whose own rows are from the current source. The worst path of ``nt_mlse`` runs from the coefficient input
-through the arithmetic of the expected levels to a flop. The worst path of
-``nt_ffe`` starts at a register whose fanout ABC buffers as a chain of twelve
-buffers, which placement replaces with a tree.
+that of OpenSTA. The 32-symbol top level took 35 minutes in Yosys and the
+linked timing 4 minutes.
+
+Three netlists are older than a0b8c50, because their runs take 40 to 88
+minutes, and their RTL has since changed only in form. In ``nt_ffe`` the
+phase group became the parameter ``PHASE_GROUP``, whose default is the former
+constant 16, and the 3:2 compressor levels of stages 2 and 3 became calls of
+one function with the same logic. In ``nt_mlse`` the lowest-candidate function
+of the compose and step modules moved into the package, where it compares the
+candidates zero-extended to 32 bits, which selects the same candidate. The
+``nt_rxfe`` files are the same in 3259d5d as in a0b8c50, and the package
+differs only in the constants of the reset set, which ``nt_rxfe`` does not
+use. The mapping script of these runs differs from the current one only in
+the split option.
+
+The worst path of ``nt_mlse`` runs from the coefficient input through the
+arithmetic of the expected levels to a flop. The worst path of ``nt_ffe``
+starts at a register whose fanout ABC buffers as a chain of twelve buffers,
+which placement replaces with a tree. The worst path of ``nt_adapt`` runs from
+the window input ``i_adapt_win`` to a flop of the engine, which now visits the
+first group in the cycle in which the closed sums arrive.
 
 The top level's own logic is 22 cells between unit pins, the edge-detect flops
 and the gates that hold status outputs low in reset, so with the units as
-black boxes it has no timed path. The linked top level holds every unit except
-``nt_rxfe``, whose full-size run on this revision had not finished when the
-table was made, so the paths into and out of ``nt_rxfe`` are timed only in the
-32-symbol top level. The ``nt_rxfe`` row is from a run on the same ``nt_rxfe``
-source. The worst path of the linked top level is the one inside ``nt_tx``,
-and the worst path between units runs from an output flop of ``nt_ffe``
-through the slicer arithmetic of ``nt_lbdfe`` with +1,195.0 ps. The worst
-path of the 32-symbol top level, +336.9 ps, runs inside ``nt_rxfe``, from a
-slice gain register through an XOR and carry chain whose result fans out
-through a buffer tree to the gain register of another slice. The same path
-limits ``nt_rxfe`` itself, the unit with the least margin.
+black boxes it has no timed path. The linked top level holds every unit, so
+every path between units is timed from flop to flop. Its worst path is the
+slice gain path inside ``nt_rxfe``, with +374.3 ps against the +369.5 ps of
+the unit with its port constraints. The worst path between units has
++963.4 ps and runs from a register of ``nt_regs`` into ``nt_adapt``, to the
+same flop as the worst path of ``nt_adapt`` itself. The worst path of the
+32-symbol top level, +305.4 ps, has the same cells as the ``nt_rxfe`` slice
+gain path: an XOR and carry chain from a slice gain register whose result
+fans out through a buffer tree to the gain register of another slice.
 
 The loss of lock of the PRBS checker is flagged in the cycle of the word that
 causes it, so the host word reaches the ``INT_STATUS`` register through
 ``nt_mon`` in one cycle. That path was timed at full size in a top level that
 holds only ``nt_dec``, ``nt_mon``, ``nt_regs`` and ``nt_seq``, split at its
-module boundaries so that the unit pins keep their names. It has 83,429 cells
-and a worst slack of +1,379.6 ps and was run as below.
+module boundaries so that the unit pins keep their names. It has 84,016 cells
+and a worst slack of +1,379.0 ps and was run as below.
 
 .. code-block:: sh
 
    make synth UNIT=nt_top SPLIT=split THROUGH=u_mon/o_lol SYN_OUT=build/syn/nt_top_status \
      BOXES="nt_adapt nt_tx nt_rxfe nt_ffe nt_lbdfe nt_mlse nt_cdr"
 
-The results are listed below.
+The worst paths through ``u_mon/o_lol`` from each unit are listed below. They
+all end at the ``CHK_LOL`` status flop.
 
-.. table:: Checker loss of lock to ``INT_STATUS`` at full size
+.. table:: Checker loss of lock to ``INT_STATUS`` at full size (a0b8c50)
 
    ============================================================  =============
    Path                                                          Slack
    ============================================================  =============
-   host word flop in ``nt_dec`` to the ``CHK_LOL`` status flop   +2,012.9 ps
-   pattern select flop in ``nt_regs`` to the same flop           +1,682.5 ps
+   from a host word flop of ``nt_dec``                           +2,072.8 ps
+   from a register of ``nt_regs``                                +1,781.0 ps
+   from a flop of the checker in ``nt_mon``                      +1,725.1 ps
    ============================================================  =============
 
-The slower path runs from the pattern select through the expected word, the
+The slowest path runs from the checker through the expected word, the
 comparison with the host word, the reduction of the 320 mismatch bits and the
 error count limit. In the linked top level, with ``nt_mon`` mapped in one run,
-the worst path through the loss of lock has +1,603.8 ps.
+the worst path through the loss of lock has +1,603.9 ps.
 
 Pipelining for timing
 ---------------------
@@ -170,7 +185,7 @@ added to the mapping.
 
 No other unit is below the limit. The least slack of a unit at full size is
 the +369.5 ps of ``nt_rxfe``, and the least in the 32-symbol top level is
-+336.9 ps on the same path.
++305.4 ps on the same path, 5.4 ps above the limit.
 
 Layout
 ======
