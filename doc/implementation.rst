@@ -158,7 +158,7 @@ all end at the ``CHK_LOL`` status flop.
    ============================================================  =============
    Path                                                          Slack
    ============================================================  =============
-   from a host word flop of ``nt_dec``                           +2,072.8 ps
+   from a flop of ``nt_dec``                                     +2,072.8 ps
    from a register of ``nt_regs``                                +1,781.0 ps
    from a flop of the checker in ``nt_mon``                      +1,725.1 ps
    ============================================================  =============
@@ -358,19 +358,19 @@ host words and checks the control outputs in every cycle and the host words
 whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
 reads ``CTRL`` over APB. The results are listed below.
 
-.. table:: Netlist results (Icarus, 32-symbol top level, 571,487 cells)
+.. table:: Netlist results (Icarus, 32-symbol top level of a0b8c50, 573,989 cells)
 
    ===================================================  ======  =================================
    Test                                                 Result  Run
    ===================================================  ======  =================================
-   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 240 s
-   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 1,199 s
+   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 202 s
+   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 911 s
    ===================================================  ======  =================================
 
 From X, every control output was known after the first reset edge and stayed
 known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
 was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
-The gate-level simulation runs at about 0.3 cycles per second. The netlist
-was synthesized with the status outputs held low from the first reset cycle,
-but before the last changes to ``nt_adapt``, ``nt_cdr``, ``nt_regs`` and
-``nt_seq``.
+The gate-level simulation runs at about 0.3 to 0.4 cycles per second. The
+netlist was synthesized from the RTL of a0b8c50. Both targets share one
+Icarus build in ``build/netlist``, whose compilation took about a minute and
+6.3 GB, so the second target is started once the first has built it.
