@@ -93,7 +93,8 @@ PARAMS    ?=
 BOXES     ?=
 SPLIT     ?=
 THROUGH   ?=
-SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst =,,$(subst -G ,_,$(PARAMS)))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))
+SPACE     := $(subst ,, )
+SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst $(SPACE),,$(subst =,,$(subst -G ,_,$(PARAMS))))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))
 SYN_ENV    = NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" \
              NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)"
 SYN_TIME   = /usr/bin/time -f "%M kB peak, %e s" -o
