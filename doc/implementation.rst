@@ -104,8 +104,9 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The 32-symbol top level took 35 minutes in Yosys and the
-linked timing 4 minutes.
+that of OpenSTA. The linked top level joins the netlists of the rows above it,
+each from its own commit. The 32-symbol top level took 35 minutes in Yosys and
+the linked timing 4 minutes.
 
 Three netlists are older than a0b8c50, because their runs take 40 to 88
 minutes, and their RTL has since changed only in form. In ``nt_ffe`` the
