@@ -222,34 +222,31 @@ Failing tests:
   cold-start requirement. The two requirements conflict, and the one-step
   limit is kept until the customer rules. The integrator reaches its
   +/-200 ppm values (the unit test test_integrator_200ppm passes).
-- `test_adapt::test_adapt_converge_m3` and `test_adapt::test_adapt_converge_mlse`:
-  the MSE is within the margin, but the check of h1 against the MMSE first
-  post-cursor fails (30 against 19.5 +/- 2.8 at m = 3) because c(m+1) and h1
-  trade the first post-cursor at almost no MSE cost on the test channel
-  (0.045 dB), so the split has no unique solution. Holding c(m+1) would not
-  give the MMSE split either, and on the long-reach preset c(m+1) is the peak
-  tap.
+- `test_adapt::test_adapt_converge_m3`: the MSE is within the margin, but the
+  check of h1 against the MMSE first post-cursor fails (31 against
+  19.4 +/- 2.8) because c(m+1) and h1 trade the first post-cursor at almost no
+  MSE cost on the test channel (0.045 dB), so the split has no unique
+  solution. Holding c(m+1) would not give the MMSE split either, and on the
+  long-reach preset c(m+1) is the peak tap. The MLSE case of the same check
+  passes by 0.1 LSB (h1 17 against a lower bound of 16.9) for the same reason.
 - `test_bringup_loss::test_bringup_loss_20db_plus_90ppm`,
   `test_bringup_loss::test_bringup_loss_15db_plus_90ppm` and
-  `test_bringup_loss::test_bringup_loss_15db_minus_90ppm`: from the reset set
-  (the 25 dB class preset) frequency acquisition does not pull in on these
-  channels, so the lane retries and never reports link-up (no hang, no wrong
-  data). A slip threshold of 2 or 3 did not help.
-- `test_bringup_loss::test_bringup_loss_15db_0ppm`: link-up at 23,572 cycles
-  with no error, but the MSE settles at 22,548 cycles, past the 20,000 of the
-  cold-start requirement.
-- `test_bringup_own::test_bringup_own_20db_0ppm` and
-  `test_bringup_own::test_bringup_own_20db_plus_90ppm`: with the channel's own
-  set committed, lock comes at 24,338 and 32,530 cycles, past 20,000. The
-  first passed with the eye flag alone and fails since the tracking gear and
-  the longer fast-profile slice window joined it; not analysed.
-- `test_bringup_own::test_bringup_own_20db_minus_90ppm`,
-  `test_bringup_own::test_bringup_own_15db_0ppm`,
-  `test_bringup_own::test_bringup_own_15db_plus_90ppm` and
-  `test_bringup_own::test_bringup_own_15db_minus_90ppm`: with the channel's own
-  set committed, as the Bring-up section of the specification tells the host,
-  lock is not held and the lane never reports link-up (no hang, no wrong
-  data).
+  `test_bringup_loss::test_bringup_loss_15db_minus_90ppm`: the reset set is
+  the long-reach preset, and the Bring-up section of the specification has
+  the host commit a set for any other channel (with it, every such case
+  passes in `test_bringup_own`). From the reset set the eye stays closed at
+  every sampling phase during acquisition on these channels (wide share 133 to
+  190 of 256 against an unlock level of 64), so the slip detector gets no
+  direction and the integrator drifts with the mean vote of the slipping
+  loop, which points the same way at either sign of offset. The lane retries
+  and never reports link-up (no hang, no wrong data). A frequency search
+  across the CDR retries would be the next step.
+- `test_bringup_loss::test_bringup_loss_15db_0ppm`: link-up with no error, but
+  the MSE settles past the 20,000 cycles of the cold-start requirement
+  (22,548 cycles), because adaptation from the long-reach preset is slow on
+  this channel. The VGA takes 3,600 cycles to step from 32 to 19, and the
+  second adaptation stage about 15,400 cycles while the preset's FFE taps walk
+  to the channel's one LSB per window.
 
 Missed targets and open items:
 
@@ -273,16 +270,16 @@ Missed targets and open items:
   flop (+745.6 ps at 32 symbols after layout with both port delays).
 - Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
   also needed an open eye.
-- The specification gives no bound for the fall of `o_link_up` after a slip in
-  tracking. The test plan uses 2,082 cycles, and the lane takes 62 to 63.
-- The eye threshold of the lock detector is an absolute 40 LSB, set for the
-  levels of the reset set, so a committed set with very different level
-  spacing changes how strict the eye test is.
+- The eye threshold of the lock detector is an absolute 40 LSB. Sets scaled
+  like the reset set have a level spacing of 153 to 178 LSB on the 15 to 25 dB
+  channels once `ADAPT_CTRL.VGA_TARGET` matches the set, but a committed set
+  with a very different spacing changes how strict the eye test is.
 - A forced tap that stays diverged past its first restore recovers only
   through the adaptation timeout, 23,324 cycles in the campaign, against the
   30,000-cycle bound.
-- Slice writes under traffic are not compared with the model, because the
-  specification gives no cycle in which a SLICE write reaches the samples.
+- The model follows the slice adaptation only while the sequencer is idle,
+  so the tests with the sequencer running do not compare host words with the
+  model (they check them against the sent PRBS stream instead).
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
