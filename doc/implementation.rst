@@ -84,24 +84,6 @@ listed below, each with the commit whose RTL it was made from.
 
 .. table:: Synthesis results at the slow corner before placement
 
-   Unit        Run                 Cells        Area um2   Worst slack    Memory
-   ==========  ==================  ===========  =========  =============  =======
-   nt_regs     full                10,246       1,381      +1,980.6 ps    0.2 GB
-   nt_seq      full                    1,392        194        +1,872.6 ps    0.2 GB
-   nt_adapt    full                63,311       9,108      +1,123.1 ps    0.4 GB
-   nt_tx       full                50,591       5,760      +727.7 ps      0.4 GB
-   nt_rxfe     full                183,805      24,416     +369.5 ps      1.3 GB
-   nt_dec      full                    3,781        502        +2,104.4 ps    0.2 GB
-   nt_cdr      full                    6,549        851        +1,355.4 ps    0.2 GB
-   nt_mon      full                67,149       9,487      +1,140.9 ps    0.6 GB
-   nt_lbdfe    full                102,455      15,236     +994.5 ps      1.3 GB
-   nt_mlse     full, 10 modules    1,027,742    141,225    +1,350.1 ps    5.2 GB
-   nt_ffe      full                1,084,470    143,041    +1,625.2 ps    4.8 GB
-   nt_top      own logic           22           1          no path        0.2 GB
-   nt_top      full, linked        2,415,223    326,500    +727.7 ps      6.7 GB
-   nt_top      32 symbols, flat    571,487      78,286     +336.9 ps      4.7 GB
-   ==========  ==================  ===========  =========  =============  =======
-=======
    ==========  ==================  =======  ===========  =========  =============  =======
    Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
    ==========  ==================  =======  ===========  =========  =============  =======
