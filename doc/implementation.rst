@@ -91,7 +91,7 @@ listed below, each with the commit whose RTL it was made from.
    nt_seq      full                a0b8c50  1,392        194        +1,872.6 ps    0.2 GB
    nt_adapt    full                a0b8c50  63,198       9,109      +977.3 ps      0.4 GB
    nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
-   nt_rxfe     full                3259d5d  183,805      24,416     +369.5 ps      1.3 GB
+   nt_rxfe     full                a0b8c50  183,805      24,416     +369.5 ps      1.3 GB
    nt_dec      full                a0b8c50  3,781        502        +2,104.4 ps    0.2 GB
    nt_cdr      full                a0b8c50  6,541        850        +1,386.0 ps    0.2 GB
    nt_mon      full                a0b8c50  67,149       9,487      +1,140.9 ps    0.6 GB
@@ -105,20 +105,20 @@ listed below, each with the commit whose RTL it was made from.
 
 The memory is the peak of the largest Yosys run, and for the linked top level
 that of OpenSTA. The linked top level joins the netlists of the rows above it,
-each from its own commit. The 32-symbol top level took 35 minutes in Yosys and
-the linked timing 4 minutes.
+each from its own commit. The 32-symbol top level took 35 minutes in Yosys,
+``nt_rxfe`` 82 minutes and the linked timing 4 minutes.
 
-Three netlists are older than a0b8c50, because their runs take 40 to 88
+Two netlists are older than a0b8c50, because their runs take 40 and 88
 minutes, and their RTL has since changed only in form. In ``nt_ffe`` the
 phase group became the parameter ``PHASE_GROUP``, whose default is the former
 constant 16, and the 3:2 compressor levels of stages 2 and 3 became calls of
 one function with the same logic. In ``nt_mlse`` the lowest-candidate function
 of the compose and step modules moved into the package, where it compares the
 candidates zero-extended to 32 bits, which selects the same candidate. The
-``nt_rxfe`` files are the same in 3259d5d as in a0b8c50, and the package
-differs only in the constants of the reset set, which ``nt_rxfe`` does not
-use. The mapping script of these runs differs from the current one only in
-the split option.
+mapping script of these runs differs from the current one only in the split
+option. The linked top level was timed while the ``nt_rxfe`` run of a0b8c50
+was still mapping, with the ``nt_rxfe`` netlist of 3259d5d, and the two
+netlists are identical byte for byte.
 
 The worst path of ``nt_mlse`` runs from the coefficient input through the
 arithmetic of the expected levels to a flop. The worst path of ``nt_ffe``
