@@ -116,16 +116,15 @@ one function with the same logic. In ``nt_mlse`` the lowest-candidate function
 of the compose and step modules moved into the package, where it compares the
 candidates zero-extended to 32 bits, which selects the same candidate. The
 mapping script of these runs differs from the current one only in the split
-option. The linked top level was timed while the ``nt_rxfe`` run of a0b8c50
-was still mapping, with the ``nt_rxfe`` netlist of 3259d5d, and the two
-netlists are identical byte for byte.
+option. The linked top level read the ``nt_rxfe`` netlist of 3259d5d, which
+is identical byte for byte to that of a0b8c50.
 
 The worst path of ``nt_mlse`` runs from the coefficient input through the
 arithmetic of the expected levels to a flop. The worst path of ``nt_ffe``
 starts at a register whose fanout ABC buffers as a chain of twelve buffers,
 which placement replaces with a tree. The worst path of ``nt_adapt`` runs from
-the window input ``i_adapt_win`` to a flop of the engine, which now visits the
-first group in the cycle in which the closed sums arrive.
+the window input ``i_adapt_win`` to a flop of the engine, whose first group
+is visited in the cycle in which the closed sums arrive.
 
 The top level's own logic is 22 cells between unit pins, the edge-detect flops
 and the gates that hold status outputs low in reset, so with the units as
