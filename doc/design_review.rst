@@ -175,7 +175,7 @@ The findings of the first review are listed below.
      - A valid bit travels with every word, and every loop state holds its
        reset value until its input word is valid.
      - ``test_reset::test_reset_mid_traffic``, bit-exact, and the unit tests'
-       reset cases. ``make netlist-x``: the synthesized 32-symbol top level,
+       reset cases. ``make netlist-x``: the synthesized 32-symbol top level of a0b8c50,
        started from X in Icarus, has every control output known from the
        first reset edge and no unknown host or DAC word in 60 cycles of
        traffic.

@@ -151,30 +151,34 @@ and OpenSTA at 3011.8 ps before placement (`make synth`, method and
 constraints in the Implementation document). Every unit was synthesized at
 full size. `nt_mlse` was split into its ten modules, each elaborated with the
 whole unit and timed together, because its branch-metric module alone peaks
-at 5.2 GB beside a layout on this 24 GB machine. The full-size linked top
-level (`make synth-link`) times every path between units from the unit
-netlists, except the paths into and out of `nt_rxfe`, whose run on this
-revision did not finish in time.
+at 5.2 GB. The full-size linked top level (`make synth-link`) joins the
+full-size netlists of every unit and times every path between units. The RTL
+column gives the commit each netlist was made from. The `nt_mlse` and `nt_ffe`
+netlists are older than the final RTL, whose changes in those units are only
+in form (a function shared by two modules, a parameter whose default is the
+former constant), and the Implementation document lists them.
 
-| Unit | Run | Cells | Area (um2) | Worst setup slack |
-|---|---|---|---|---|
-| `nt_regs` | full | 10,246 | 1,381 | +1,980.6 ps |
-| `nt_seq` | full | 1,392 | 194 | +1,872.6 ps |
-| `nt_adapt` | full | 63,311 | 9,108 | +1,123.1 ps |
-| `nt_tx` | full | 50,591 | 5,760 | +727.7 ps |
-| `nt_rxfe` | full | 183,805 | 24,416 | +369.5 ps |
-| `nt_dec` | full | 3,781 | 502 | +2,104.4 ps |
-| `nt_cdr` | full | 6,549 | 851 | +1,355.4 ps |
-| `nt_mon` | full | 67,149 | 9,487 | +1,140.9 ps |
-| `nt_lbdfe` | full | 102,455 | 15,236 | +994.5 ps |
-| `nt_mlse` | full, split into its 10 modules | 1,027,742 | 141,225 | +1,350.1 ps |
-| `nt_ffe` | full | 1,084,470 | 143,041 | +1,625.2 ps |
-| `nt_top` | own logic | 22 | 1 | no path |
-| `nt_top` | full, linked, without `nt_rxfe` | 2,415,223 | 326,500 | +727.7 ps |
-| `nt_top` | 32 symbols, flattened | 571,487 | 78,286 | +336.9 ps |
+| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|
+| `nt_regs` | full | a0b8c50 | 10,328 | 1,386 | +1,980.6 ps |
+| `nt_seq` | full | a0b8c50 | 1,392 | 194 | +1,872.6 ps |
+| `nt_adapt` | full | a0b8c50 | 63,198 | 9,109 | +977.3 ps |
+| `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
+| `nt_rxfe` | full | 3259d5d (same files) | 183,805 | 24,416 | +369.5 ps |
+| `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
+| `nt_cdr` | full | a0b8c50 | 6,541 | 850 | +1,386.0 ps |
+| `nt_mon` | full | a0b8c50 | 67,149 | 9,487 | +1,140.9 ps |
+| `nt_lbdfe` | full | a0b8c50 | 102,455 | 15,236 | +994.5 ps |
+| `nt_mlse` | full, split into its 10 modules | 2ecf214 | 1,027,742 | 141,225 | +1,350.1 ps |
+| `nt_ffe` | full | 2ecf214 | 1,084,470 | 143,041 | +1,625.2 ps |
+| `nt_top` | own logic | a0b8c50 | 22 | 1 | no path |
+| `nt_top` | full, linked, every unit | the rows above | 2,601,474 | 351,209 | +374.3 ps |
+| `nt_top` | 32 symbols, flattened | a0b8c50 | 573,989 | 78,509 | +305.4 ps |
 
-The path from a host word through the PRBS checker's loss of lock to
-`INT_STATUS` has +2,012.9 ps at full size.
+The worst path of the linked top level is the slice gain path inside
+`nt_rxfe`, and the worst path between units has +963.4 ps (from `nt_regs`
+into `nt_adapt`). The path from a host word through the PRBS checker's loss
+of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
 corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). The word
@@ -193,11 +197,10 @@ document gives the revision of each run.
 `nt_regs`, `nt_adapt`, `nt_rxfe`, `nt_mlse` and `nt_ffe` have no finished
 layout (see the known issues).
 
-The synthesized 32-symbol top level passes
+The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
 netlist-test`) and, started from X, leaves reset with every control output
-known (`make netlist-x`). Both ran on the revision before the eye flag of the
-lock detector and the tracking gear (see the known issues).
+known (`make netlist-x`).
 
 `bash .ci/run` on a clean clone of main on this 8-core machine took 1,057 s.
 Lint (35 s), elab (213 s), the tests with the coverage report (1,042 s),
@@ -283,16 +286,16 @@ Missed targets and open items:
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
-- The gate-level checks (`make netlist-test`, `make netlist-x`) passed on the
-  revision before the eye flag of the lock detector, the tracking gear and the
-  reset gating of the status outputs, and were not run on the final one,
-  because a 32-symbol synthesis takes 40 to 70 minutes on this machine.
-- The full-size linked top level leaves out `nt_rxfe`, and the linked run and
-  the loss-of-lock path figure came from the revision before the eye flag and
-  the tracking gear. Paths into and out of `nt_rxfe` are timed in the
-  flattened 32-symbol top level only.
-- `nt_rxfe` has +369.5 ps before placement on its slice gain path, the least
-  margin of the design, just above the 300 ps at which a unit is pipelined.
+- The slice gain path of `nt_rxfe` (gain re-centering, from one slice's gain
+  through the sum over all slices to another slice's gain) has the least
+  margin of the design before placement: +369.5 ps in the unit, +374.3 ps in
+  the linked top level and +305.4 ps in the flattened 32-symbol top level,
+  just above the 300 ps at which a unit is pipelined. Its length follows the
+  number of slices, so the 4-slice layout form does not time it at full
+  length.
+- The full-size `nt_ffe` and `nt_mlse` netlists (88 and 40 minutes of
+  synthesis) are from 2ecf214, older than the final RTL, whose changes in
+  those units are only in form.
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
