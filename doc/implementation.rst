@@ -318,6 +318,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
    nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
+   nt_regs     full              39eba6d  26,746       0    +872.8    +89.8    +1,330.4  +32.2    23,046  2,230
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
 Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
@@ -344,15 +345,12 @@ symbol, and that of ``nt_mlse`` at the expected levels.
 figures were taken. After global routing it had +1,874.1 ps setup and +7.7 ps
 hold slack in the flow's own report, with 32,027 cells (4,970 um2).
 
-``nt_regs`` has not been routed. At 45 % its pin placement stopped with the
-error above, and at 10 % (RTL of 2ecf214) its detailed router was stopped in
-the first iteration at 11.4 GB, when the machine ran out of memory. The third
-layout, with the pins on M4 to M7 at 32 %, was taken from 39eba6d, whose
-``nt_regs`` RTL is the final one, to global routing, which left no overflow
-on any layer and gave +884.5 ps setup and +29.3 ps hold slack in the flow's
-own report, with 23,046 cells (2,230 um2). Its detailed routing was not
-started, because beside the router of ``nt_ffe`` the machine had neither the
-memory for a second router with margin nor the time to finish it.
+``nt_regs`` was laid out in its third attempt, with the pins on M4 to M7 at
+32 %, from 39eba6d, whose ``nt_regs`` RTL is the final one. The first attempt
+(45 %) stopped in pin placement with the error above, and the detailed router
+of the second (10 %, RTL of 2ecf214) was stopped in its first iteration at
+11.4 GB, when the machine ran out of memory. Its worst setup paths end at the
+committed-bank outputs, so both port delays apply to them.
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -371,6 +369,7 @@ planning further runs.
    nt_adapt    3        92 min      11.1 GB
    nt_rxfe     3        52 min      9.5 GB
    nt_mlse     3        73 min      8.8 GB
+   nt_regs     3        73 min      7.3 GB
    ==========  =======  ==========  ===========
 
 Units not laid out

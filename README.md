@@ -102,9 +102,11 @@ changes.
 ## Measured results
 
 Release 1.0 is not declared. The lane has every feature of the requirements,
-and no test shows data corruption or a hang, but `make pnr` has not passed on
-every unit and the 200 ppm cold start conflicts with the one-step limit of
-the PI code (see the known issues). A release must have neither open.
+no test shows data corruption or a hang, the full-size design is synthesized
+and timed, and the gate-level checks pass on the final RTL, but `make pnr` has
+not finished on `nt_ffe`. The 200 ppm cold start conflicts with the one-step
+limit of the PI code and stays listed as a missed figure (see the known
+issues).
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -113,25 +115,29 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 |---|---|---|---|
 | Latency, DFE mode, worst symbol, m = 0 and 7 | at most 16 cycles | 15 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
 | Latency, MLSE mode, worst symbol | at most 22 cycles | 21 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
-| SER, DFE mode, fixed set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.096x | `test_ser::test_ser_dfe` |
-| SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.191x | `test_ser::test_ser_mlse` |
-| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.052x (242 against 230 errors) | `test_ser_closed::test_ser_closed_dfe` |
-| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.043x (216 against 207) | `test_ser_closed::test_ser_closed_mlse` |
+| SER, DFE mode, fixed set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.093x | `test_ser::test_ser_dfe` |
+| SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.186x | `test_ser::test_ser_mlse` |
+| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.061x (242 against 228 errors) | `test_ser_closed::test_ser_closed_dfe` |
+| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.000x (206 against 206) | `test_ser_closed::test_ser_closed_mlse` |
 | Largest frequency offset that locks | 200 ppm | +90 and -95 ppm | `make cdr-sweep` |
-| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,651; +50 ppm 4,114 / 10,260 / 8,212; -50 ppm 3,602 / 4,116 / 7,699; +90 ppm 3,602 / 8,212 / 7,699; -90 ppm 3,090 / 15,380 / 7,188; +/-200 ppm no lock | `test_cold_start` |
-| Cold start, host SER after link-up | within 1.2x of the model | 0 ppm 1.005x, +50 1.051x, -50 1.063x, +90 0.976x, -90 1.128x | `test_cold_start` |
+| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 11,284 / 5,650; +50 ppm 3,602 / 7,188 / 7,698; -50 ppm 3,602 / 13,332 / 7,698; +90 ppm 4,114 / 9,236 / 8,210; -90 ppm 3,090 / 8,212 / 7,186; +/-200 ppm no lock | `test_cold_start` |
+| Cold start, host SER after link-up | within 1.2x of the model | 0 ppm 1.123x, +50 0.982x, -50 1.046x, +90 1.068x, -90 1.069x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
-| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | +90 and -90 ppm met, phase within 1.7 and 1.55 steps, no error | `test_tracking` |
-| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,324 cycles (a forced tap held past its first restore, run d), 11,349 for the other kinds | `make fault-campaign` (also in `make test`) |
-| Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none; link-up falls 62 to 63 cycles after a slip or phase jump | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
-| Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 14,356, no error); 15 dB 0 ppm up at 23,572; 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
+| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | +90 and -90 ppm met, phase within 1.57 and 1.69 steps, no error | `test_tracking` |
+| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,291 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
+| Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
+| Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
+| Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 15,380, no error); 15 dB 0 ppm up at 23,572 (MSE settled at 22,548); 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
+| Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
+| SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,703 words, no mismatch | `test_slice_traffic` |
+| Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.6 % and 97.3 % | `make coverage` |
 | Cover points of the test plan | every point hit | 149 of 149 hit | `make coverage` |
 | Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 17.6 minutes (1,057 s) | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 50.5 minutes (3,030 s) beside two layouts in detailed routing; 17.6 minutes (1,057 s) on an unloaded machine at the revision before | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -181,9 +187,12 @@ into `nt_adapt`). The path from a host word through the PRBS checker's loss
 of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
-corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). The word
-column gives the size each unit was laid out at, and the Implementation
-document gives the revision of each run.
+corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). Units past
+about 40,000 cells are laid out in a reduced form that keeps every stage
+(`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon`, `nt_tx` and `nt_lbdfe` at
+32 symbols, `nt_rxfe` at 20 symbols in 4 slices (five symbols per slice, as
+at full size), `nt_mlse` as one 4-symbol block and `nt_ffe` as one 4-symbol
+phase group. The Implementation document gives the revision of each run.
 
 | Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
 |---|---|---|---|---|---|---|---|---|
@@ -193,9 +202,12 @@ document gives the revision of each run.
 | `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
 | `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
 | `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
+| `nt_adapt` | 32 | 36,659 | 0 | +863.0 ps | +42.7 ps | +1,600.2 ps | +13.3 ps | 37,509 |
+| `nt_rxfe` | 20, 4 slices | 31,935 | 0 | +1,024.2 ps | +47.1 ps | +1,949.4 ps | +18.0 ps | 32,621 |
+| `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
+| `nt_regs` | full | 26,746 | 0 | +872.8 ps | +89.8 ps | +1,330.4 ps | +32.2 ps | 23,046 |
 
-`nt_regs`, `nt_adapt`, `nt_rxfe`, `nt_mlse` and `nt_ffe` have no finished
-layout (see the known issues).
+`nt_ffe` has no finished layout (see the known issues).
 
 The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
@@ -253,22 +265,22 @@ Failing tests:
 
 Missed targets and open items:
 
-- Release 1.0 is not declared, because `make pnr` has not passed on every
-  unit (below) and the 200 ppm cold start waits for the customer's ruling.
-- Layout: `nt_regs` missed after two attempts. With 5,401 ports it needs a
-  die far larger than its logic at 45 % utilization, the first run stopped in
-  pin placement and the second (10 %) was stopped in detailed routing at
-  11.4 GB. Best figures after global routing: +873.4 ps setup, +43.3 ps hold.
-  Pins on two layers each way would allow a smaller die.
-- Layout: `nt_adapt` at 32 symbols was stopped in detailed routing on the
-  revision before the tracking gear. After global routing: +926.5 ps setup,
-  +20.0 ps hold, 37,100 cells.
-- Layout: `nt_rxfe`, `nt_mlse` and `nt_ffe` were not laid out. At their
-  smallest layout words (32, 16 and 16 symbols) they have about 73,800, 89,700
-  and 111,300 cells, which would need about 20 to 37 GB in detailed routing on
-  this 24 GB machine. Smaller forms that keep every stage (nt_mlse at 4
-  symbols, about 24,500 cells; nt_rxfe at 16 slices) or a parameter for the
-  nt_ffe phase group are the next step.
+- Release 1.0 is not declared, because `make pnr` has not passed on
+  `nt_ffe` (below). The 200 ppm cold start is a missed figure that waits for
+  the customer's ruling on the conflict with the one-step PI limit.
+- Layout: `nt_ffe` (one 4-symbol phase group, 32,027 cells) has no finished
+  layout. Its first detailed routing was stopped in its second iteration, and
+  the second was still in detailed routing
+  (iteration 4, about 2,600 violations, 11 GB on 3 threads) when these
+  figures were taken. After global routing: +1,874.1 ps setup, +7.7 ps hold.
+- Layout on older RTL: `nt_adapt` was laid out before the adaptation engine
+  visited its first group one cycle earlier (one more 2:1 mux in front of the
+  dead-zone compare, full-size synthesis slack +977.3 ps against +1,123.1 ps
+  before), and `nt_cdr`, `nt_mlse`, `nt_tx`, `nt_lbdfe` and `nt_mon` before
+  changes of form only (a shared function, package constants). These units
+  were not laid out again on the final RTL.
+- The `nt_rxfe` layout form has 4 slices, so the full-length slice gain path
+  (32 slices) is timed before placement only.
 - `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
   flop (+745.6 ps at 32 symbols after layout with both port delays).
 - Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
