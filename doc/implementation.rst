@@ -341,9 +341,11 @@ The worst setup path of ``nt_rxfe`` ends at the offset and gain product of a
 symbol, and that of ``nt_mlse`` at the expected levels.
 
 ``nt_ffe`` in one 4-symbol phase group was laid out from 521cb14, whose
-``nt_ffe`` RTL is the final one, and was still in detailed routing when these
-figures were taken. After global routing it had +1,874.1 ps setup and +7.7 ps
-hold slack in the flow's own report, with 32,027 cells (4,970 um2).
+``nt_ffe`` RTL is the final one. Its first detailed routing was stopped in
+its second iteration, and the second run was still in detailed routing, in
+its fourth iteration with about 2,600 violations at 11 GB on 3 threads, when
+these figures were taken. After global routing it had +1,874.1 ps setup and
++7.7 ps hold slack in the flow's own report, with 32,027 cells (4,970 um2).
 
 ``nt_regs`` was laid out in its third attempt, with the pins on M4 to M7 at
 32 %, from 39eba6d, whose ``nt_regs`` RTL is the final one. The first attempt
@@ -375,8 +377,8 @@ planning further runs.
 Units not laid out
 ------------------
 
-``nt_regs`` and ``nt_ffe`` have no finished layout, for the reasons given
-above. The smallest forms that keep the full word of a slice, block or phase
+``nt_ffe`` has no finished layout, for the reason given above. The smallest
+forms that keep the full word of a slice, block or phase
 group are larger than the forms laid out: 32 symbols for the 32 slices of
 ``nt_rxfe`` (73,784 cells in ``make synth``), one 16-symbol block of
 ``nt_mlse`` (89,700 cells) and one 16-phase group of ``nt_ffe`` (111,276 cells
