@@ -740,20 +740,21 @@ simulation and writes its figures to a JSON file in the case's run folder. Cycle
    Test                              Result  Lock    Settle  Link-up  Final MSE   SER
                                                                                   ratio
    ================================  ======  ======  ======  =======  ==========  =====
-   test_cold_start_0ppm              fail    6,930   2,068   11,027   351         1.357
-   test_cold_start_plus_50ppm        fail    4,626   7,188   8,723    360         1.464
-   test_cold_start_minus_50ppm       fail    3,602   4,116   7,699    331         1.361
-   test_cold_start_plus_90ppm        fail    3,602   7,188   7,699    350         1.343
-   test_cold_start_minus_90ppm       fail    3,090   5,140   7,187    368         1.393
+   test_cold_start_0ppm              pass    1,554   11,284  5,650    303         1.123
+   test_cold_start_plus_50ppm        pass    3,602   7,188   7,698    329         0.982
+   test_cold_start_minus_50ppm       pass    3,602   13,332  7,698    305         1.046
+   test_cold_start_plus_90ppm        pass    4,114   9,236   8,210    328         1.068
+   test_cold_start_minus_90ppm       pass    3,090   8,212   7,186    328         1.069
    test_cold_start_plus_200ppm       fail    none    --      none     --          --
    test_cold_start_minus_200ppm      fail    none    --      none     --          --
    ================================  ======  ======  ======  =======  ==========  =====
 
-Every run from 0 to +/-90 ppm locked, settled and reached link-up inside the
-20,000-cycle budget with the guard quiet, no rollback, no slip and the checker
-locked, and fails only on the SER ratio against the limit of 1.2. At +/-200
-ppm no lock came within 20,000 cycles (integrator at -19,670,784 and
-+19,687,168 of the +/-34,359,738 needed, two CDR timeouts each).
+The figures are those of the ``bash .ci/run`` of the final revision. Every
+run from 0 to +/-90 ppm locked, settled and reached link-up inside the
+20,000-cycle budget with the guard quiet, no slip and the checker locked, and
+its host SER is within 1.2 times the model's. At +/-200 ppm no lock came
+within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
++/-34,359,738 needed).
 
 .. table:: Wrap, tracking and closed-loop results
 
@@ -762,17 +763,14 @@ ppm no lock came within 20,000 cycles (integrator at -19,670,784 and
    ================================  ======  ================================================
    test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
    test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          fail    L(3) from 237 to 220 (bound 16 codes), phase
-                                             within 3.8 steps, 16,000,320 symbols, no error
-   test_tracking_minus_90ppm         pass    phase within 1.6 steps, 16,000,320 symbols,
-                                             no error, no rollback
-   test_ser_closed_dfe               fail    359 against 226 model errors, ratio 1.588
-   test_ser_closed_mlse              fail    274 against 215 model errors, ratio 1.274
+   test_tracking_plus_90ppm          pass    phase within 1.57 steps, no error, no rollback
+   test_tracking_minus_90ppm         pass    phase within 1.69 steps, no error, no rollback
+   test_ser_closed_dfe               pass    242 against 228 model errors, ratio 1.061
+   test_ser_closed_mlse              pass    206 against 206 model errors, ratio 1.000
    ================================  ======  ================================================
 
-In the tracking run at +90 ppm c(m), the peak tap c(2) and every level shrink
-together (c(2) from 214 to 197 and L(3) from 237 to 220 in 100,000 cycles),
-because with ``ADAPT_CTRL.MAIN_EN`` set no coefficient holds the gain. The
+The gain drift that an earlier revision showed in tracking (DR-24) is gone, because
+the outer level holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The
 cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
 ``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
 ``test_pi_wrap`` at 430 to 830 simulated cycles per second.
@@ -1470,7 +1468,7 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a ``bash .ci/run`` of
-a clean clone, over the 187 test cases of the top-level and unit tests and the
+a clean clone, over the 200 test cases of the top-level and unit tests and the
 proof harness simulations. The figures before exclusions were not recorded in
 that run.
 

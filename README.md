@@ -214,12 +214,14 @@ The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`).
 
-`bash .ci/run` on a clean clone of main on this 8-core machine took 1,057 s.
-Lint (35 s), elab (213 s), the tests with the coverage report (1,042 s),
-formal (237 s) and the mutants (706 s) run side by side, and
-`build/ci-times.txt` holds each step's wall time. The tests cost most, bound
-by the longest closed-loop cases (the 100,000-cycle tracking runs and the
-42,000-cycle bring-up cases) on the full-size top.
+`bash .ci/run` on a clean clone of main (9d56f92) on this 8-core machine took
+3,030 s while two layouts ran in detailed routing on 6 threads beside it:
+lint 130 s, elab 799 s, the 200 test cases with the coverage report 3,009 s,
+formal 837 s and the mutants 2,136 s, side by side, each step's wall time in
+`build/ci-times.txt`. On an unloaded machine the previous revision took
+1,057 s. The tests cost most, bound by the longest closed-loop cases (the
+100,000-cycle tracking runs and the 42,000-cycle bring-up cases) on the
+full-size top.
 
 ## Known issues
 
