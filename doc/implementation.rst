@@ -342,9 +342,9 @@ symbol, and that of ``nt_mlse`` at the expected levels.
 
 ``nt_ffe`` in one 4-symbol phase group was laid out from 521cb14, whose
 ``nt_ffe`` RTL is the final one. Its first detailed routing was stopped in
-its second iteration, and the second run was still in detailed routing, in
-its fourth iteration with about 2,600 violations at 11 GB on 3 threads, when
-these figures were taken. After global routing it had +1,874.1 ps setup and
+its second iteration, and the second run was still in detailed routing, with
+2,328 violations after its fourth iteration at 11 GB on 3 threads, when it
+was stopped for time. After global routing it had +1,874.1 ps setup and
 +7.7 ps hold slack in the flow's own report, with 32,027 cells (4,970 um2).
 
 ``nt_regs`` was laid out in its third attempt, with the pins on M4 to M7 at

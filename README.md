@@ -271,10 +271,10 @@ Missed targets and open items:
   `nt_ffe` (below). The 200 ppm cold start is a missed figure that waits for
   the customer's ruling on the conflict with the one-step PI limit.
 - Layout: `nt_ffe` (one 4-symbol phase group, 32,027 cells) has no finished
-  layout. Its first detailed routing was stopped in its second iteration, and
-  the second was still in detailed routing
-  (iteration 4, about 2,600 violations, 11 GB on 3 threads) when these
-  figures were taken. After global routing: +1,874.1 ps setup, +7.7 ps hold.
+  layout. Its first detailed routing was stopped in its second iteration,
+  and the second was stopped for time with 2,328 violations after its fourth
+  iteration (11 GB on 3 threads). After global routing: +1,874.1 ps setup,
+  +7.7 ps hold.
 - Layout on older RTL: `nt_adapt` was laid out before the adaptation engine
   visited its first group one cycle earlier (one more 2:1 mux in front of the
   dead-zone compare, full-size synthesis slack +977.3 ps against +1,123.1 ps
