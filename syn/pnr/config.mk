@@ -23,6 +23,11 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 UTILIZATION_nt_regs        = 32
 UTILIZATION_nt_cdr         = 27
 
+# The 4-symbol phase group of nt_ffe is a dense multiplier array whose
+# detailed routing did not converge at 45 %; its die is sized for routing.
+UTILIZATION_nt_ffe_4       = 30
+PLACE_DENSITY_nt_ffe_4     = 0.36
+
 # nt_regs has 5,434 ports. On M4 and M5 alone they need a die of about ten
 # times its cell area, whose detailed routing ran out of memory, so its pins
 # also use M6 and M7. That gives 1.75 times the slots per micron of edge, and
@@ -33,7 +38,7 @@ IO_PLACER_V_nt_regs        = M5 M7
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NICKNAME)),45)
 export IO_PLACER_H         = $(or $(IO_PLACER_H_$(DESIGN_NICKNAME)),M4)
 export IO_PLACER_V         = $(or $(IO_PLACER_V_$(DESIGN_NICKNAME)),M5)
-export PLACE_DENSITY       = 0.55
+export PLACE_DENSITY       = $(or $(PLACE_DENSITY_$(DESIGN_NICKNAME)),0.55)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 
