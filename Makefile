@@ -5,8 +5,11 @@
 PYTHON     ?= python3
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
-TEST_JOBS  ?= 4
-MUT_JOBS   ?= 4
+# The test cases take all but two cores from six cores up and every core
+# below. The mutants run two rows at a time from four cores up and one row
+# below.
+TEST_JOBS  ?= $(shell echo $$(( $(JOBS) >= 6 ? $(JOBS) - 2 : $(JOBS) )))
+MUT_JOBS   ?= $(shell echo $$(( $(JOBS) >= 4 ? 4 : 2 )))
 TOP_F      := rtl/nt_top.f
 LINT_VLT   := rtl/nt_lint.vlt
 PERIOD_PS  := 3011.8

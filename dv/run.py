@@ -194,9 +194,13 @@ def build(name, coverage=False):
         env["CCACHE_BASEDIR"] = str(ROOT)
         env["CCACHE_NOHASHDIR"] = "1"
         cache = ["OBJCACHE=ccache"]
+    # The coverage build runs every test case, so its run time outweighs the
+    # longer compile at -O2 (about a fifth less time per cycle). Other builds,
+    # the mutant copies among them, run a few cases and stay at -O1.
+    fast = "-O2" if coverage else "-O1"
     subprocess.run(
         ["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
-         "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
+         f"OPT_FAST={fast}", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,
         check=True, env=env,
     )
 
@@ -210,6 +214,15 @@ def build(name, coverage=False):
 # into the next test and hide the tests between.
 TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@[^\n]*\n)*async def (\w+)", re.M | re.S)
 CLOCK_NS = 4
+
+# Modules of the closed-loop benches, tens of thousands of cycles a case, in
+# the order they start when the build has no timings yet (a clean clone)
+LONG_MODULES = [
+    "test_tracking", "test_faults", "test_fault_campaign_a", "test_fault_campaign_b",
+    "test_fault_campaign_c", "test_fault_campaign_d", "test_fault_campaign_e",
+    "test_bringup_own", "test_bringup_loss", "test_cold_start", "test_pi_wrap",
+    "test_ser_closed", "test_seq", "test_link_slip", "test_probe", "test_cdr_loop",
+]
 
 
 def test_cases(name, module):
@@ -344,10 +357,20 @@ def main():
         timings = json.loads(source.read_text())
     except (OSError, ValueError):
         timings = {}
+    def known(item):
+        return timings.get(f"{item[1]}::{item[2]}")
+
+    def rank(item):
+        # without timings the long modules lead, then the rest in order
+        module = item[1]
+        return LONG_MODULES.index(module) if module in LONG_MODULES else len(LONG_MODULES)
+
     if args.first_fail:
-        work.sort(key=lambda item: timings.get(f"{item[1]}::{item[2]}", float("inf")))
+        work.sort(key=lambda item: (known(item) is None, known(item) or 0.0))
+    elif any(known(item) is not None for item in work):
+        work.sort(key=lambda item: -(known(item) if known(item) is not None else float("inf")))
     else:
-        work.sort(key=lambda item: -timings.get(f"{item[1]}::{item[2]}", float("inf")))
+        work.sort(key=rank)
 
     expected = known_failures()
     outcome = []

@@ -358,6 +358,38 @@ def dfe_serial(y, coef, seed):
 
 
 # =============================================================================
+# DFE (word at a time)
+# =============================================================================
+def dfe_word(y, coef, seed):
+    """dfe_serial of one word, with the comparisons done for the whole word.
+
+    Every symbol is decided for each of the four previous decisions at once,
+    so only a table lookup per symbol is left in the chain.
+    """
+    y = np.asarray(y, dtype=np.int64)
+    fb = np.array(feedback(coef), dtype=np.int64)
+    level = np.array(coef.level, dtype=np.int64)
+    thresholds = level[:-1] + level[1:]
+    offsets = y[:, None] - fb[None, :]
+    doubled = 2 * offsets
+    chosen = ((doubled >= thresholds[0]).astype(np.int64)
+              + (doubled >= thresholds[1]) + (doubled >= thresholds[2]))
+
+    # chain of table lookups
+    chain = []
+    decision = seed
+    for row in chosen.tolist():
+        decision = row[decision]
+        chain.append(decision)
+    decisions = np.array(chain, dtype=np.int64)
+
+    previous = np.concatenate(([seed], decisions[:-1]))
+    picked = offsets[np.arange(len(y)), previous]
+    errors = np.clip(picked - level[decisions], -2048, 2047)
+    return decisions, errors
+
+
+# =============================================================================
 # Decoder
 # =============================================================================
 class Decoder:
@@ -602,12 +634,14 @@ class Lane:
         self.front[index] = corrected
         y, self.tail = ffe_word(corrected, self.tail, coef.ffe)
         seed = self.seed
-        decisions, errors = dfe_serial(y, coef, seed)
+        decisions, errors = dfe_word(y, coef, seed)
         self.seed = int(decisions[-1])
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
                                                         decisions)
-        late = self.mlse.push(y, coef)
-        if late is not None and self.previous_index is not None:
+        # a DFE-mode word is never taken from the MLSE line, so it is not decided
+        decide = self.previous_index is not None and self.previous_mode == MODE_MLSE
+        late = self.mlse.push(y, coef, decide)
+        if self.previous_index is not None:
             previous = self.previous_index
             self.mlse_line[previous + MLSE_DEPTH] = DetectorWord(
                 previous, self.previous_mode, late)

@@ -96,20 +96,49 @@ def decide_word(word, previous_last, next_first, block):
     return decisions.reshape(-1)
 
 
+class WordTree:
+    """Branch metrics of one word, reduced to block matrices on demand."""
+
+    def __init__(self, y, coef, block):
+        self.y = y
+        self.coef = coef
+        self.block = block
+        self._tree = None
+
+    def tree(self):
+        if self._tree is None:
+            self._tree = block_tree(branch_metrics(self.y, self.coef), self.block)
+        return self._tree
+
+    def edge(self, index):
+        """Matrix of the first (0) or last (-1) block alone."""
+        if self._tree is not None:
+            return self._tree.matrices[index]
+        part = self.y[:self.block] if index == 0 else self.y[-self.block:]
+        return block_tree(branch_metrics(part, self.coef), self.block).matrices[0]
+
+
 class MlseDetector:
-    """Word-level detector. push() returns the previous word's decisions."""
+    """Word-level detector. push() returns the previous word's decisions.
+
+    With decide false the previous word is not decided and push() returns
+    None, which saves the trace-back of words that no output uses.
+    """
 
     def __init__(self, block=16):
         self.block = block
         self.previous = None
-        self.previous_last = np.zeros((4, 4), dtype=np.int64)
+        self.before = None
 
-    def push(self, y, coef):
-        current = block_tree(branch_metrics(y, coef), self.block)
+    def push(self, y, coef, decide=True):
+        current = WordTree(np.asarray(y, dtype=np.int64), coef, self.block)
         out = None
         if self.previous is not None:
-            out = decide_word(self.previous, self.previous_last,
-                              current.matrices[0], self.block)
-            self.previous_last = self.previous.matrices[-1]
+            if decide:
+                previous_last = (np.zeros((4, 4), dtype=np.int64) if self.before is None
+                                 else self.before.edge(-1))
+                out = decide_word(self.previous.tree(), previous_last,
+                                  current.edge(0), self.block)
+            self.before = self.previous
         self.previous = current
         return out

@@ -7,7 +7,7 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, dfe_serial
+from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, dfe_serial, dfe_word
 from test_ref_arith import round_away
 
 SYMBOL_VALUE = np.array([-3, -1, 1, 3])
@@ -151,3 +151,17 @@ def test_errors_saturate_at_twelve_bits():
     coef = CoefSet(h1=511, level=(-512, -512, -512, -512))
     decisions, errors = dfe_serial(np.full(160, 511), coef, 0)
     assert decisions[0] == 3 and errors[0] == 2047
+
+
+@pytest.mark.parametrize("size", [160, 16])
+@pytest.mark.parametrize("mode", [MODE_DFE, MODE_MLSE])
+def test_word_equals_serial(size, mode):
+    rng = np.random.default_rng(47 + 2 * (size == 16) + mode)
+    for _ in range(300):
+        coef = random_set(rng, mode)
+        y = random_word(rng, size)
+        seed = int(rng.integers(0, 4))
+        serial, serial_err = dfe_serial(y, coef, seed)
+        word, word_err = dfe_word(y, coef, seed)
+        assert serial.tolist() == word.tolist()
+        assert serial_err.tolist() == word_err.tolist()

@@ -158,3 +158,23 @@ def test_straddling_window_uses_both_sets():
     # scoring every word with the first set errs
     wrong = run_detector(words, [first] * 3)
     assert wrong[1].tolist() != symbols[WORD:2 * WORD].tolist()
+
+
+def test_skipped_words_leave_decisions_alone():
+    # words pushed without a decision still give their edge blocks to the
+    # words either side, so every decided word matches the full detector
+    rng = np.random.default_rng(63)
+    words = [rng.integers(-512, 512, WORD) for _ in range(40)]
+    coefs = [CoefSet(mode=MODE_MLSE, a=int(rng.integers(0, 256)),
+                     level=tuple(sorted(int(v) for v in rng.integers(-400, 400, 4))))
+             for _ in range(40)]
+    decide = rng.integers(0, 2, 40).astype(bool)
+    full = MlseDetector()
+    lazy = MlseDetector()
+    for y, coef, wanted in zip(words, coefs, decide):
+        reference = full.push(y, coef)
+        out = lazy.push(y, coef, bool(wanted))
+        if reference is None or not wanted:
+            assert out is None
+        else:
+            assert out.tolist() == reference.tolist()

@@ -29,6 +29,8 @@ REGS = RegMap()
 TABLE = {register.addr: register for register in register_table(REGS)}
 MAPPED = mapped_addresses(REGS)
 CLOCK_TASK = {}
+APB_INPUTS = ("i_psel", "i_penable", "i_pwrite", "i_paddr", "i_pwdata",
+              "i_pstrb", "i_pprot")
 
 
 class CaseFailure(AssertionError):
@@ -166,6 +168,7 @@ class Bench:
         self.commits = []
         self.tx_taken = {}
         self.apb_idle = False
+        self.driven = {}
 
     # -------------------------------------------------------------------------
     # Failure reports
@@ -245,19 +248,27 @@ class Bench:
         self.cycle = -1
         self.tx_taken = {}
 
+    def drive(self, name, value):
+        """Write an input port unless it already holds value."""
+        # Every write is a round trip through cocotb and VPI, and most
+        # inputs keep their value from one cycle to the next.
+        held = self.driven.get(name)
+        if held is None:
+            handle = getattr(self.dut, name)
+        elif held[1] == value:
+            return
+        else:
+            handle = held[0]
+        handle.value = value
+        self.driven[name] = (handle, value)
+
     def drive_apb_idle(self):
         # idle inputs are written once, not in every idle cycle
         if self.apb_idle:
             return
         self.apb_idle = True
-        dut = self.dut
-        dut.i_psel.value = 0
-        dut.i_penable.value = 0
-        dut.i_pwrite.value = 0
-        dut.i_paddr.value = 0
-        dut.i_pwdata.value = 0
-        dut.i_pstrb.value = 0
-        dut.i_pprot.value = 0
+        for name in APB_INPUTS:
+            self.drive(name, 0)
 
     # -------------------------------------------------------------------------
     # APB
@@ -300,13 +311,13 @@ class Bench:
             self.drive_apb_idle()
             return
         self.apb_idle = False
-        dut.i_psel.value = 1
-        dut.i_penable.value = int(transfer.phase == "access")
-        dut.i_pwrite.value = int(transfer.write)
-        dut.i_paddr.value = transfer.addr
-        dut.i_pwdata.value = transfer.data if transfer.write else 0
-        dut.i_pstrb.value = transfer.strobe if transfer.write else 0
-        dut.i_pprot.value = transfer.prot
+        self.drive("i_psel", 1)
+        self.drive("i_penable", int(transfer.phase == "access"))
+        self.drive("i_pwrite", int(transfer.write))
+        self.drive("i_paddr", transfer.addr)
+        self.drive("i_pwdata", transfer.data if transfer.write else 0)
+        self.drive("i_pstrb", transfer.strobe if transfer.write else 0)
+        self.drive("i_pprot", transfer.prot)
 
     def sample_apb(self):
         transfer = self.current
@@ -473,12 +484,12 @@ class Bench:
         dut = self.dut
 
         await FallingEdge(dut.i_clk)
-        dut.i_rst_n.value = int(not reset)
+        self.drive("i_rst_n", int(not reset))
         if adc is None:
             adc = self.random_adc()
-        dut.i_adc_data.value = pack_samples(adc)
-        dut.i_tx_valid.value = int(tx is not None)
-        dut.i_tx_data.value = pack_bits(tx) if tx is not None else 0
+        self.drive("i_adc_data", pack_samples(adc))
+        self.drive("i_tx_valid", int(tx is not None))
+        self.drive("i_tx_data", pack_bits(tx) if tx is not None else 0)
         if reset:
             self.drive_apb_idle()
         else:

@@ -185,10 +185,10 @@ class ChannelBench(Bench):
         pi_code = uint(dut.o_pi_code)
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
         word = self.adc.step(drive_pi, uint(dut.o_vga_code), uint(dut.o_ctle_code))
-        dut.i_rst_n.value = int(not reset)
-        dut.i_adc_data.value = pack_samples(word)
-        dut.i_tx_valid.value = 0
-        dut.i_tx_data.value = 0
+        self.drive("i_rst_n", int(not reset))
+        self.drive("i_adc_data", pack_samples(word))
+        self.drive("i_tx_valid", 0)
+        self.drive("i_tx_data", 0)
         if reset:
             self.drive_apb_idle()
         else:

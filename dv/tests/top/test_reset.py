@@ -137,15 +137,14 @@ class HeldBench(Bench):
 
     def drive_held(self):
         addr, data = self.held
-        dut = self.dut
         self.apb_idle = False
-        dut.i_psel.value = 1
-        dut.i_penable.value = int(self.held_cycles > 0)
-        dut.i_pwrite.value = int(data is not None)
-        dut.i_paddr.value = addr
-        dut.i_pwdata.value = data or 0
-        dut.i_pstrb.value = 0xF if data is not None else 0
-        dut.i_pprot.value = 0
+        self.drive("i_psel", 1)
+        self.drive("i_penable", int(self.held_cycles > 0))
+        self.drive("i_pwrite", int(data is not None))
+        self.drive("i_paddr", addr)
+        self.drive("i_pwdata", data or 0)
+        self.drive("i_pstrb", 0xF if data is not None else 0)
+        self.drive("i_pprot", 0)
         self.held_cycles += 1
 
     def apb_outputs(self):
