@@ -1380,9 +1380,9 @@ points below over one run of every top-level and unit test. ``make test`` runs
 the tests on coverage builds (Verilator ``--coverage-line`` and
 ``--coverage-user``), so the suite runs once in CI and ``make coverage`` only
 merges and checks. Each test case runs as its own simulation and leaves its
-own coverage file. The coverage build simulated within the run-to-run spread
-of the plain build on a loaded machine, while a second run of the suite would
-double the test time.
+own coverage file. The coverage counters slow the simulation at the -O1 of
+the plain build, so the coverage build is compiled at -O2, which wins that
+time back, while a second run of the suite would double the test time.
 
 Measures
 --------

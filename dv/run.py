@@ -127,6 +127,9 @@ VERILATOR_ARGS = [
     # Loops over 160 symbols stay loops; unrolling them made 130 MB of C++
     "--unroll-stmts", "100",
 ]
+# No --threads: CI runs one simulation per core, and the worker threads of a
+# threaded model spin while they wait, which on a busy machine made the
+# full-size top twice as slow per cycle at two threads.
 
 
 def read_filelist(path):
@@ -198,6 +201,14 @@ def build(name, coverage=False):
     # longer compile at -O2 (about a fifth less time per cycle). Other builds,
     # the mutant copies among them, run a few cases and stay at -O1.
     fast = "-O2" if coverage else "-O1"
+    # make does not see a change of flags, and a header precompiled with the
+    # old ones fails the build, so the objects of other flags are removed
+    stamp = build_dir / "opt_fast.txt"
+    if stamp.is_file() and stamp.read_text() != fast:
+        for pattern in ("*.gch", "*.o", "*.a", config["top"]):
+            for path in build_dir.glob(pattern):
+                path.unlink()
+    stamp.write_text(fast)
     subprocess.run(
         ["make", "-s", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
          f"OPT_FAST={fast}", "OPT_SLOW=-O0", "VM_TRACE=0"] + cache,

@@ -94,6 +94,13 @@ Test command: `make ci`
 | `make cdr-acq` | frequency acquisition on the channel and float models (outside CI) |
 | `make sweep` | sequence-detector metric sweep (outside CI, about 20 minutes) |
 
+`make test` runs its cases on all but two cores from six cores up and on
+every core below, and `make mutants` runs two rows at a time from four cores
+up and one row below (`TEST_JOBS` and `MUT_JOBS` override the counts). The
+coverage build is compiled at `-O2`, because it runs every test case, and the
+other builds at `-O1`. Where no earlier run has left its case times, as on a
+clean clone, the modules of the closed-loop testbenches start first.
+
 `.ci/run` installs what it uses (ccache from Debian, cocotb, NumPy, SciPy and
 pytest into `build/venv`) and runs the test command above. Every simulation
 build goes through ccache, so the mutant builds recompile only what a fault
