@@ -115,6 +115,11 @@ class Adc:
         # one UI-spaced convolution per grid offset in use, then linear
         # interpolation between neighbouring offsets
         row = base - low
+        if fine_base.min() == fine_base.max():
+            offset = int(fine_base[0])
+            early = np.convolve(levels, pulse[offset::OVERSAMPLE][:span], mode="valid")
+            late = np.convolve(levels, pulse[offset + 1::OVERSAMPLE][:span], mode="valid")
+            return (1.0 - weight) * early[row] + weight * late[row]
         signal = np.zeros(len(instants))
         for offset in np.unique(fine_base):
             pick = fine_base == offset
