@@ -207,9 +207,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         error_sign = sign(error)
         prev_sign = np.where(previous >= 2, 1, -1)
         term = np.zeros(N_TAPS + 6)
-        for k in range(N_TAPS):
-            regressor = extended[N_TAPS - 1 - k:N_TAPS - 1 - k + N_SYM]
-            term[k] = -np.sum(error_sign * sign(regressor))
+        # row k holds the regressor of tap k, extended[N_TAPS - 1 - k:][:N_SYM]
+        regressors = np.lib.stride_tricks.sliding_window_view(extended, N_SYM)[::-1]
+        term[:N_TAPS] = -(sign(regressors) @ error_sign)
         picked = np.arange(DECIMATION - 1, N_SYM, DECIMATION)
         other_error = (y[picked] - other[previous[picked]]
                        - now.level[decisions[picked]])
