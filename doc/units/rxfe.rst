@@ -156,7 +156,7 @@ Slice adaptation drives the mean of the corrected samples of every slice to
 zero with its offset, and the mean magnitude of every slice to the all-slice
 mean magnitude with its gain. It works on the words on ``o_word``. Each slice
 keeps two sums over a window, and at the end of the window every offset and
-every gain moves by at most one code. In the cycle after each gain step the
+every gain moves by at most one code. Two cycles after each gain step the
 gains are re-centered so that their mean stays at 1.0. A stuck slice therefore
 ends at a clamp alone, and the common gain cannot drift.
 
@@ -212,9 +212,9 @@ applied at the end of cycle t + 4. The window is discarded if ``i_adapt_en``
 is low, or a restore or fallback is issued, in any cycle from t + 1 to t + 3.
 Its step is dropped if the adaptation is not active in cycle t + 4.
 ``i_offset_freeze`` in cycle t + 4 drops the offset steps and
-``i_gain_freeze`` drops the gain steps. The step cycle of one window never
-meets the step or re-centering cycle of another, because every window is at
-least 16 words long.
+``i_gain_freeze`` drops the gain steps. The cycles t + 4 to t + 6 of one
+window (step, mean and re-centering) never meet those of another, because
+every window is at least 16 words long.
 
 A step never moves a value further out of its clamp range, which is listed
 below. A value written outside the range by the host can only move back toward
@@ -235,24 +235,36 @@ A gain moves up only if it is below 576 and down only if it is above 448.
 Gain re-centering
 -----------------
 
-Re-centering is applied at the end of cycle t + 5 when the gain steps of the
-window were applied in cycle t + 4, that is when the adaptation was active and
-``i_gain_freeze`` low in that cycle (whether or not any gain moved), and the
-adaptation is active and ``i_gain_freeze`` is low in cycle t + 5. With g(s) the
-live gains held in cycle t + 5,
+Re-centering takes two cycles. The mean deviation of the gains is registered
+at the end of cycle t + 5 (the mean cycle), and every gain is moved by it at
+the end of cycle t + 6 (the re-centering cycle). With g(s) the live gains held
+in cycle t + 5, the mean deviation is
 
    E = sum over s of (g(s) - 512)
 
    r = rnd(E / N_SLICE)
 
 where rnd() is the rounding of the interface specification (half away from
-zero) and N_SLICE is a power of two, so the division is a shift. Every gain is
-then replaced by
+zero) and N_SLICE is a power of two, so the division is a shift.
+
+Re-centering is applied at the end of cycle t + 6 when the gain steps of the
+window were applied in cycle t + 4, that is when the adaptation was active and
+``i_gain_freeze`` low in that cycle (whether or not any gain moved), and the
+adaptation is active and ``i_gain_freeze`` is low in both cycle t + 5 and
+cycle t + 6. With g(s) the live gains held in cycle t + 6, every gain is then
+replaced by
 
    g'(s) = min( max( g(s) - r, min(g(s), 448) ), max(g(s), 576) )
 
 so a gain inside the clamps stays inside them, and a gain outside them never
-moves further out. Without a clamp the sum of the deviations is left within
+moves further out.
+
+A restore or fallback in the mean cycle leaves the adaptation inactive, and no
+step falls in that cycle, so the gains held in cycle t + 6 differ from those
+of cycle t + 5 only by a host write of a gain in cycle t + 5. A gain written in
+the mean cycle is moved by r from its written value in the re-centering cycle,
+and r is the mean deviation of the gains held before the write. Without such a
+write and without a clamp, the sum of the deviations is left within
 +/-N_SLICE/2, which is a mean within half a code of 512.
 
 A slice stuck at a constant inside the offset range has its offset driven to
@@ -267,6 +279,6 @@ Snapshots and host writes
 Capture, promote, restore, fallback and host writes act on the banks as
 described in section Slice banks, and the adaptation changes only the live
 copies. A host write of a field of slice s in a step or re-centering cycle
-replaces the update of that field of slice s. The other slices are updated as
-usual, and a re-centering in that cycle uses the gain of slice s held before
-the write.
+replaces the update of that field of slice s, and the other slices are updated
+as usual. A host write of a gain in the mean cycle is described in section
+Gain re-centering.
