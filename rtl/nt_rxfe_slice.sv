@@ -221,30 +221,38 @@ module nt_rxfe_slice
   end
 
   // ===========================================================================
-  // Stage 5: steps, then re-centering in the next cycle
+  // Stage 5: steps, mean deviation one cycle later, re-centering the next
   // ===========================================================================
   logic               offset_go;
   logic               gain_go;
-  logic               recenter_r;
+  logic               mean_due_r;
+  logic               recenter_due_r;
   logic [N_SLICE-1:0] offset_up;
   logic [N_SLICE-1:0] offset_down;
   logic [N_SLICE-1:0] gain_up;
   logic [N_SLICE-1:0] gain_down;
+  logic               mean_take;
   logic               recenter;
 
   assign offset_go = step_r && active && !i_offset_freeze;
   assign gain_go   = step_r && active && !i_gain_freeze;
+  assign mean_take = mean_due_r && active && !i_gain_freeze;
+  assign recenter  = recenter_due_r && active && !i_gain_freeze;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) recenter_r <= 1'b0;
-    else recenter_r <= gain_go;
+    if (!i_rst_n) begin
+      mean_due_r     <= 1'b0;
+      recenter_due_r <= 1'b0;
+    end else begin
+      mean_due_r     <= gain_go;
+      recenter_due_r <= mean_take;
+    end
   end
 
   assign offset_up   = offset_go ? offset_up_r : '0;
   assign offset_down = offset_go ? offset_down_r : '0;
   assign gain_up     = gain_go ? gain_up_r : '0;
   assign gain_down   = gain_go ? gain_down_r : '0;
-  assign recenter    = recenter_r && active && !i_gain_freeze;
 
   slice_t      [  N_SLICE-1:0] live_r;
   slice_t      [  N_SLICE-1:0] host_r;
@@ -254,11 +262,14 @@ module nt_rxfe_slice
   // ===========================================================================
   // Gain re-centering
   // ===========================================================================
-  // Every gain is moved by r = rnd(D / N_SLICE), with D the sum of the gain
-  // deviations from 1.0, so the mean of the gains returns to within half a
-  // code of 1.0 unless a clamp stops a slice.
+  // The mean deviation r = rnd(D / N_SLICE), with D the sum of the gain
+  // deviations from 1.0, is registered in the cycle after the gain steps and
+  // taken from every gain in the cycle after that, so the sum over all slices
+  // and the move of every slice fall in separate cycles. A gain written in
+  // between is moved by r from its written value.
   logic signed [    DEV_W-1:0] deviation;
-  logic signed [SHIFTED_W-1:0] recenter_step;
+  logic signed [SHIFTED_W-1:0] mean_nxt;
+  logic signed [SHIFTED_W-1:0] mean_r;
   gain_t       [  N_SLICE-1:0] recentered;
 
   always_comb begin
@@ -268,7 +279,11 @@ module nt_rxfe_slice
     end
   end
 
-  assign recenter_step = SHIFTED_W'(round_shift(64'(deviation), SLICE_SHIFT));
+  assign mean_nxt = SHIFTED_W'(round_shift(64'(deviation), SLICE_SHIFT));
+
+  always_ff @(posedge i_clk) begin
+    mean_r <= mean_nxt;
+  end
 
   // A gain never moves further outside the clamps than it already is, so a
   // written gain outside them can only come back toward them.
@@ -279,7 +294,7 @@ module nt_rxfe_slice
       logic signed [SHIFTED_W-1:0] high;
       logic signed [SHIFTED_W-1:0] gain;
       gain  = SHIFTED_W'({1'b0, live_r[s].gain});
-      moved = gain - recenter_step;
+      moved = gain - mean_r;
       low   = (live_r[s].gain < GAIN_MIN) ? gain : SHIFTED_W'({1'b0, GAIN_MIN});
       high  = (live_r[s].gain > GAIN_MAX) ? gain : SHIFTED_W'({1'b0, GAIN_MAX});
       if (moved < low) recentered[s] = gain_t'(low);
@@ -393,20 +408,41 @@ module nt_rxfe_slice
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (gain_up & gain_down) == '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r |-> !recenter_r);
+  // Step, mean and re-centering cycles of one window never meet those of another
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r |-> !mean_due_r && !recenter_due_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r |-> !step_r && !recenter_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mean_due_r |-> !recenter_due_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      closed_r |-> !step_r && !mean_due_r && !recenter_due_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_we_ofs, i_we_gain, i_snap, i_enable, i_hold}
   ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recenter |-> ((gain_up | gain_down) == '0));
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) recenter |-> $past(mean_take));
+
+  logic [N_SLICE-1:0] gain_written;
+
+  always_comb begin
+    for (int s = 0; s < N_SLICE; s++) gain_written[s] = i_we_gain && 32'(i_idx) == s;
+  end
+
   // A slice left alone by the host and the sequencer keeps inside its clamps
   for (genvar s = 0; s < N_SLICE; s++) begin : g_clamp_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_we_gain && !i_snap.fallback && !i_snap.restore && live_r[s].gain >= GAIN_MIN
         && live_r[s].gain <= GAIN_MAX |=> live_r[s].gain >= GAIN_MIN && live_r[s].gain <= GAIN_MAX);
+
+    // The registered mean applies to the gains it was taken from, except a
+    // gain the host wrote in between
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) recenter && !$past(
+        gain_written[s]
+    ) |-> $stable(
+        live_r[s].gain
+    ));
   end
 `endif
 
