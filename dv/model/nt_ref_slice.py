@@ -13,9 +13,11 @@ GAIN_RANGE = (448, 576)
 WIN_BASE = 4
 WIN_MAX = 15
 
-# window close (word on o_word in cycle t) to the step and the re-centering
+# window close (word on o_word in cycle t) to the step, the registered mean
+# deviation and the re-centering
 STEP_DELAY = 4
-RECENTER_DELAY = 5
+MEAN_DELAY = 5
+RECENTER_DELAY = 6
 
 OFFSET_LANES = 0x3
 GAIN_LANES = 0xC
@@ -105,9 +107,12 @@ class SliceBanks:
                        for name in ("host", "candidate", "lastgood")}
         self.clear_window()
         self.decisions = {}
+        self.mean_at = None
         self.recenter_at = None
+        self.shift = 0
         self.steps = 0
         self.recenters = 0
+        self.recenter_log = []
 
     def clear_window(self):
         self.sums = np.zeros(N_SLICE, dtype=np.int64)
@@ -174,18 +179,29 @@ class SliceBanks:
                     ((gain_step > 0) & (gain < GAIN_RANGE[1]))
                     | ((gain_step < 0) & (gain > GAIN_RANGE[0])),
                     gain + gain_step, gain)
-                self.recenter_at = cycle + 1
+                self.mean_at = cycle + MEAN_DELAY - STEP_DELAY
             self.steps += 1
+
+        # mean deviation of the gains held in the mean cycle
+        if self.mean_at == cycle:
+            self.mean_at = None
+            if control.active and not control.gain_freeze:
+                error = int((self.gain - GAIN_ONE).sum())
+                self.shift = rnd(error, N_SLICE.bit_length() - 1)
+                self.recenter_at = cycle + RECENTER_DELAY - MEAN_DELAY
+
+        # a gain written in the mean cycle moves from its written value
         if self.recenter_at == cycle:
             self.recenter_at = None
             if control.active and not control.gain_freeze:
-                error = int((self.gain - GAIN_ONE).sum())
-                shift = rnd(error, N_SLICE.bit_length() - 1)
-                gain = np.minimum(np.maximum(self.gain - shift,
+                moved = self.gain - self.shift
+                gain = np.minimum(np.maximum(moved,
                                              np.minimum(self.gain,
                                                         GAIN_RANGE[0])),
                                   np.maximum(self.gain, GAIN_RANGE[1]))
                 self.recenters += 1
+                self.recenter_log.append(
+                    (cycle, self.shift, int(np.count_nonzero(gain != moved))))
 
         # snapshot commands read the copies held before the edge
         candidate = self.copies["candidate"]
