@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import N_SLICE, N_SYM
-from nt_ref_slice import STEP_DELAY, WIN_BASE
+from nt_ref_slice import RECENTER_DELAY, STEP_DELAY, WIN_BASE
 from nt_tb_loops import LoopBench, slice_fields, slice_word
 from test_slice import sensitive_set
 
@@ -19,20 +19,27 @@ MIN_COMPARED = 1500
 ROUNDS = 2
 
 
+def slice_words(offsets, gains):
+    return ((np.asarray(offsets) & 0x3FF)
+            | (np.asarray(gains) & 0x3FF) << 16).tolist()
+
+
 class SliceBench(LoopBench):
-    """Keeps the model's live slices of every cycle for the SLICE reads."""
+    """Keeps the model's live and last-good slices of every cycle."""
 
     def __init__(self, dut, test, seed, max_cycles):
         super().__init__(dut, test, seed, max_cycles)
         self.held = {}
+        self.held_last_good = {}
 
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         if not reset:
             slices = self.lane.slices
-            self.held[self.cycle + 1] = [slice_word(offset, gain) for
-                                         offset, gain in zip(slices.offset,
-                                                             slices.gain)]
+            self.held[self.cycle + 1] = slice_words(slices.offset,
+                                                    slices.gain)
+            self.held_last_good[self.cycle + 1] = slice_words(
+                *slices.copies["lastgood"])
 
 
 def mismatched_adc(rng):
@@ -73,11 +80,17 @@ def next_step(bench):
     return bench.cycle + window - slices.count + STEP_DELAY
 
 
-async def write_at(bench, access):
-    """One SLICE write with its access phase in the given cycle."""
+async def write_at(bench, access, index=None, data=0, strobe=0xF):
+    """One SLICE write with its access phase in the given cycle.
+
+    Without an index the slice, value and strobes are drawn at random.
+    """
     while bench.cycle < access - 2:
         await bench.step()
-    transfer = post_slice(bench)
+    if index is None:
+        transfer = post_slice(bench)
+    else:
+        transfer = bench.post(bench.regs.addr("SLICE", index), data, strobe)
     await bench.wait(transfer)
     bench.expect(transfer.access_cycle == access, "access cycle of a timed "
                  "SLICE write", access, transfer.access_cycle)
@@ -102,10 +115,10 @@ async def random_writes(bench, count, targeted):
     timed = 0
     for number in range(count):
         if targeted and timed < targeted and number % 3 == 0:
-            # the step cycle, or the re-centering cycle after it
+            # the step, mean or re-centering cycle
             await bench.idle_apb()
-            await write_at(bench, next_step(bench)
-                           + int(bench.rng.integers(0, 2)))
+            await write_at(bench, next_step(bench) + int(bench.rng.integers(
+                0, RECENTER_DELAY - STEP_DELAY + 1)))
             timed += 1
             continue
         post_slice(bench)
@@ -193,8 +206,8 @@ async def test_slice_traffic_adapting(dut):
         await read_slices(bench)
 
     slices = bench.lane.slices
-    bench.expect(timed >= TARGETED, "SLICE writes on step or re-centering "
-                 "cycles", f"at least {TARGETED}", timed)
+    bench.expect(timed >= TARGETED, "SLICE writes on step, mean or "
+                 "re-centering cycles", f"at least {TARGETED}", timed)
     bench.expect(slices.steps >= 40 and slices.recenters >= 20,
                  "slice windows that stepped and re-centered",
                  "at least 40 and 20", (slices.steps, slices.recenters))
