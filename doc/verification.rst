@@ -100,10 +100,17 @@ seed given below.
    test_ref_slice                   a SLICE write correcting the word of its access        --          slice registers,
                                     cycle, strobes merged with the live value into every               slice adaptation
                                     copy, an offset step four cycles after the window
-                                    closes, gain steps and re-centering one cycle later,
-                                    a gain write in a step cycle replacing that field
-                                    only, a window discarded by a low enable after it
-                                    closed, and both freeze bits
+                                    closes, gain steps with the mean deviation taken one
+                                    cycle and re-centering two cycles later, a gain write
+                                    in a step cycle replacing that field only, a gain
+                                    written in the mean cycle moved by the mean of the
+                                    gains before the write, a write in the re-centering
+                                    cycle winning, a restore, fallback, hold, gain freeze
+                                    or low enable in either cycle dropping the
+                                    re-centering, a capture in the re-centering cycle
+                                    taking the gains before it, gains held at and outside
+                                    their clamps, a window discarded by a low enable
+                                    after it closed, and both freeze bits
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -248,62 +255,81 @@ The loop and monitor test modules are listed below.
 
 .. table:: Loop and monitor tests
 
-   ==================  ========  =============================================================
-   Module              Seeds     Content
-   ==================  ========  =============================================================
-   test_prbs_checker   211, 212  PRBS-15 and PRBS-31 in loopback, lock polled in both cycle
-                                 parities after an enable and a reseed, planted errors of 1 to
-                                 4 symbols per word counted against the planted bit count,
-                                 errors in the words either side of ``CMD.CLR_CNT``, five
-                                 erroneous words across a window boundary in both alignments,
-                                 twelve erroneous words for a loss of lock and the relock,
-                                 ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
-                                 bits while unlocked, limit 15, the other pattern, disable
-   test_seq            307-314   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
-                                 registers and the shadow, committed and last-good banks
-                                 unchanged, a host commit after a promotion followed by a loss
-                                 of signal and rollback, and a timeout in each of SIGDET, LOS,
-                                 VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
-                                 Then, probing the command and bank nets of ``nt_top``: signal
-                                 loss soon after each tracking entry with every rollback
-                                 checked against the streak rule (one settled run, then
-                                 ``SEQ_CTRL.MAX_ROLLBACK`` + 1 losses, the last a fallback), a
-                                 restart in each state from VGA to TRACK and a reset in STAGE1,
-                                 faults inside the clean period and just before a capture, and
-                                 after a promotion a forced divergence (levels 1 and 2 stepped
-                                 together through ``u_adapt.step_up`` and ``step_down``) in
-                                 STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
-                                 checked against the restore merge of the model and the
-                                 ``SEQ_STATUS`` counts. Last, the guard's level test alone
-                                 (``GUARD.MIN_SPACING`` raised above the level spacing between
-                                 two MSE window ends, restore within 16 cycles) and its clamp
-                                 test alone (``GUARD.MSE_LIMIT`` set so that every window MSE
-                                 lies above half of it and none above it, a forced to 255 in
-                                 DFE mode, restore exactly two cycles after the first window
-                                 end that finds a at 255)
-   test_slice          401, 402  random SLICE offsets and gains with every strobe pattern under
-                                 random traffic, host bits bit-exact against the model and
-                                 SLICE and SLICE_LG read back, then slice adaptation with slice
-                                 5 stuck at -3 and a SLICE write read back in the next cycle at
-                                 every window phase
-   test_slice_fields   441       slice 2 offset walking up one code per 16-cycle window under a
-                                 DC of +3 LSB, gain-only SLICE writes (PSTRB 0b1100) in every
-                                 other cycle for three windows, twice with the two cycle
-                                 parities. Each pass must read back the written gain and show
-                                 three offset steps (one either way for the window phase)
-   test_slice_traffic  451, 452  random SLICE writes under traffic on a committed random set,
-                                 words of a per-slice offset and gain mismatch, every PSTRB
-                                 pattern including none, values outside the clamps, single and
-                                 back to back. First with 16-word slice windows running and
-                                 both SLICE_CTRL freeze bits set, then with the adaptation off
-                                 and on again. Then with the steps and re-centering running,
-                                 40 writes placed on the step or re-centering cycle that the
-                                 model predicts, and rounds with only the offsets, only the
-                                 gains and nothing frozen. Every host word and every SLICE
-                                 read is compared with the model, at least 1,500 host words
-                                 after the first write, and the model must have stepped at
-                                 least 40 windows and re-centered 20
-   ==================  ========  =============================================================
+   ===================  ========  =============================================================
+   Module               Seeds     Content
+   ===================  ========  =============================================================
+   test_prbs_checker    211, 212  PRBS-15 and PRBS-31 in loopback, lock polled in both cycle
+                                  parities after an enable and a reseed, planted errors of 1 to
+                                  4 symbols per word counted against the planted bit count,
+                                  errors in the words either side of ``CMD.CLR_CNT``, five
+                                  erroneous words across a window boundary in both alignments,
+                                  twelve erroneous words for a loss of lock and the relock,
+                                  ``INT_STATUS.CHK_LOL`` set and cleared, errors in the seeding
+                                  bits while unlocked, limit 15, the other pattern, disable
+   test_seq             307-314   ``CMD.SEQ_RESTART`` in STAGE0 with reads through RESET,
+                                  registers and the shadow, committed and last-good banks
+                                  unchanged, a host commit after a promotion followed by a loss
+                                  of signal and rollback, and a timeout in each of SIGDET, LOS,
+                                  VGA, CDR, STAGE0 and STAGE1 timed against its profile field.
+                                  Then, probing the command and bank nets of ``nt_top``: signal
+                                  loss soon after each tracking entry with every rollback
+                                  checked against the streak rule (one settled run, then
+                                  ``SEQ_CTRL.MAX_ROLLBACK`` + 1 losses, the last a fallback), a
+                                  restart in each state from VGA to TRACK and a reset in STAGE1,
+                                  faults inside the clean period and just before a capture, and
+                                  after a promotion a forced divergence (levels 1 and 2 stepped
+                                  together through ``u_adapt.step_up`` and ``step_down``) in
+                                  STAGE0 and in STAGE1 and a signal loss in STAGE1, each restore
+                                  checked against the restore merge of the model and the
+                                  ``SEQ_STATUS`` counts. Last, the guard's level test alone
+                                  (``GUARD.MIN_SPACING`` raised above the level spacing between
+                                  two MSE window ends, restore within 16 cycles) and its clamp
+                                  test alone (``GUARD.MSE_LIMIT`` set so that every window MSE
+                                  lies above half of it and none above it, a forced to 255 in
+                                  DFE mode, restore exactly two cycles after the first window
+                                  end that finds a at 255)
+   test_slice           401, 402  random SLICE offsets and gains with every strobe pattern under
+                                  random traffic, host bits bit-exact against the model and
+                                  SLICE and SLICE_LG read back, then slice adaptation with slice
+                                  5 stuck at -3 and a SLICE write read back in the next cycle at
+                                  every window phase
+   test_slice_fields    441       slice 2 offset walking up one code per 16-cycle window under a
+                                  DC of +3 LSB, gain-only SLICE writes (PSTRB 0b1100) in every
+                                  other cycle for three windows, twice with the two cycle
+                                  parities. Each pass must read back the written gain and show
+                                  three offset steps (one either way for the window phase)
+   test_slice_traffic   451, 452  random SLICE writes under traffic on a committed random set,
+                                  words of a per-slice offset and gain mismatch, every PSTRB
+                                  pattern including none, values outside the clamps, single and
+                                  back to back. First with 16-word slice windows running and
+                                  both SLICE_CTRL freeze bits set, then with the adaptation off
+                                  and on again. Then with the steps and re-centering running,
+                                  40 writes placed on the step, mean or re-centering cycle that
+                                  the model predicts, and rounds with only the offsets, only the
+                                  gains and nothing frozen. Every host word and every SLICE
+                                  read is compared with the model, at least 1,500 host words
+                                  after the first write, and the model must have stepped at
+                                  least 40 windows and re-centered 20
+   test_slice_recenter  461-464   16-word slice windows on the traffic of test_slice_traffic,
+                                  with each request placed by the step cycle s of a window that
+                                  the model predicts, in every cycle from s - 1 to s + 3 (step
+                                  s, mean s + 1, re-centering s + 2). Three SLICE writes in each
+                                  of these cycles, after a gain written to a clamp at s - 4 so
+                                  that the shift is not zero. Two forced captures (each followed
+                                  by a promote and a SLICE_LG read), restores and fallbacks in
+                                  each cycle, also applied to the model's slice controls, with
+                                  the copy that a restore or fallback loads apart from the live
+                                  one. GAIN_FREEZE, OFFSET_FREEZE and a low
+                                  ``CTRL.SLICE_ADAPT_EN`` for two cycles, starting in each
+                                  cycle from s to s + 4, three times each. Last, slice 11 held
+                                  at code 5 with its gain at the upper clamp, slices 20 and 27
+                                  written above and below the clamps, and timed writes of
+                                  clamp values. Every host word and the 32 SLICE reads after
+                                  each request are compared with the model. Each case requires
+                                  its requests to meet re-centerings as the model predicts, and
+                                  the clamp case at least 10 re-centerings with the stuck slice
+                                  held at 576 against a negative shift
+   ===================  ========  =============================================================
 
 Limits chosen by the tests
 --------------------------
