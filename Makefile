@@ -235,6 +235,28 @@ pnr-report:
 endif
 
 # -----------------------------------------------------------------------------
+# Eqy: a unit at an older commit against the working tree, at the size and
+# parameters of a layout form (outside CI)
+#   make eqy UNIT=nt_cdr REV=7db54ca
+#   make eqy UNIT=nt_mlse REV=6e55dde PNR_SIZE=4 PNR_PARAMS="BLK 4"
+# -----------------------------------------------------------------------------
+REV        ?=
+EQY_JOBS   ?= 2
+EQY_OUT     = $(BUILD)/eqy/$(UNIT)$(PNR_TAG)_$(REV)
+EQY_PARAMS  = $(shell echo "$(if $(PNR_SIZE),N_SYM $(PNR_SIZE)) $(PNR_PARAMS)" | \
+                sed 's/\([^ ][^ ]*\) \([^ ][^ ]*\)/-G \1=\2/g')
+
+.PHONY: eqy
+
+eqy:
+	@test -n "$(UNIT)" -a -n "$(REV)" || { echo "eqy: UNIT and REV must be given"; exit 1; }
+	@rm -rf $(EQY_OUT) && mkdir -p $(EQY_OUT)/gold
+	git archive $(REV) rtl | tar -x -C $(EQY_OUT)/gold
+	sed -e 's|@GOLD@|$(abspath $(EQY_OUT))/gold/rtl|' -e 's|@GATE@|$(abspath rtl)|' \
+	  -e 's|@UNIT@|$(UNIT)|g' -e 's|@PARAMS@|$(EQY_PARAMS)|' syn/eqy.eqy > $(EQY_OUT)/$(UNIT).eqy
+	$(SYN_TIME) $(EQY_OUT)/usage.txt eqy -f -j $(EQY_JOBS) -d $(EQY_OUT)/run $(EQY_OUT)/$(UNIT).eqy
+
+# -----------------------------------------------------------------------------
 # Formal: SymbiYosys proofs
 # -----------------------------------------------------------------------------
 SBY_FILES := $(wildcard dv/formal/*/*.sby)
