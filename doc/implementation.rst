@@ -78,7 +78,7 @@ Results
 
 Every unit was synthesized and timed at full size by ``make synth
 UNIT=<unit>``. ``nt_mlse`` was split into its ten modules, because its branch
-metric module alone took 5.2 GB, and in one run it had passed 8.4 GB before
+metric module alone took 5.1 GB, and in one run it had passed 8.4 GB before
 mapping. ``nt_ffe`` is one module and was mapped in one run. The results are
 listed below, each with the commit whose RTL it was made from.
 
@@ -96,7 +96,7 @@ listed below, each with the commit whose RTL it was made from.
    nt_cdr      full                a0b8c50  6,541        850        +1,386.0 ps    0.2 GB
    nt_mon      full                a0b8c50  67,149       9,487      +1,140.9 ps    0.6 GB
    nt_lbdfe    full                a0b8c50  102,455      15,236     +994.5 ps      1.3 GB
-   nt_mlse     full, 10 modules    2ecf214  1,027,742    141,225    +1,350.1 ps    5.2 GB
+   nt_mlse     full, 10 modules    414e728  1,026,735    141,119    +1,350.1 ps    5.1 GB
    nt_ffe      full                2ecf214  1,084,470    143,041    +1,625.2 ps    4.8 GB
    nt_top      own logic           a0b8c50  22           1          no path        0.2 GB
    nt_top      full, linked        mixed    2,601,474    351,209    +374.3 ps      7.5 GB
@@ -104,20 +104,27 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The linked top level joins the netlists of the rows above it,
-each from its own commit. The 32-symbol top level took 35 minutes in Yosys,
-``nt_rxfe`` 82 minutes and the linked timing 4 minutes.
+that of OpenSTA. The 32-symbol top level took 35 minutes in Yosys,
+``nt_rxfe`` 82 minutes, ``nt_mlse`` 45 minutes and the linked timing
+4 minutes.
 
-Two netlists are older than a0b8c50, because their runs take 40 and 88
-minutes, and their RTL has since changed only in form. In ``nt_ffe`` the
-phase group became the parameter ``PHASE_GROUP``, whose default is the former
-constant 16, and the 3:2 compressor levels of stages 2 and 3 became calls of
-one function with the same logic. In ``nt_mlse`` the lowest-candidate function
-of the compose and step modules moved into the package, where it compares the
-candidates zero-extended to 32 bits, which selects the same candidate. The
-mapping script of these runs differs from the current one only in the split
-option. The linked top level read the ``nt_rxfe`` netlist of 3259d5d, which
-is identical byte for byte to that of a0b8c50.
+``nt_mlse`` was synthesized from 414e728, whose RTL is that of a0b8c50, by
+``make synth UNIT=nt_mlse SPLIT=split``. Its earlier netlist of 2ecf214, made
+before the lowest-candidate function of the compose and step modules moved
+into the package, had 1,027,742 cells (141,225 um2) and the same worst path
+and slack.
+
+The ``nt_ffe`` netlist is older than a0b8c50, because its run takes
+88 minutes, and its RTL has since changed only in form. The phase group became
+the parameter ``PHASE_GROUP``, whose default is the former constant 16, and the
+3:2 compressor levels of stages 2 and 3 became calls of one function with the
+same logic. The mapping script of that run differs from the current one only
+in the split option.
+
+The linked top level was timed before the ``nt_mlse`` run above and was not
+linked again. It joined the ``nt_mlse`` and ``nt_ffe`` netlists of 2ecf214,
+the ``nt_rxfe`` netlist of 3259d5d, which is identical byte for byte to that
+of a0b8c50, and the netlists of a0b8c50 for the other units.
 
 The worst path of ``nt_mlse`` runs from the coefficient input through the
 arithmetic of the expected levels to a flop. The worst path of ``nt_ffe``

@@ -88,6 +88,7 @@ Test command: `make ci`
 | `make synth UNIT=<unit> PARAMS=...` | Yosys to ASAP7 and OpenSTA at the slow corner (outside CI) |
 | `make pnr UNIT=<unit>` | OpenROAD flow on one unit, or on every unit without `UNIT`, at the sizes of `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
 | `make pnr-report UNIT=<unit>` | layout figures of a finished unit; fails on a missing report or a missed target |
+| `make eqy UNIT=<unit> REV=<commit>` | eqy between the unit's RTL at the commit and in the working tree, at the `PNR_SIZE` and `PNR_PARAMS` of a layout form (outside CI) |
 | `make netlist-test`, `make netlist-x` | the synthesized 32-symbol top level in Icarus: one top-level test, and reset from X (outside CI) |
 | `make fault-campaign` | the five fault campaign modules alone (they also run in `make test`) |
 | `make cdr-sweep` | closed-loop offset sweep at both signs (outside CI, about 10 minutes) |
@@ -157,12 +158,14 @@ and OpenSTA at 3011.8 ps before placement (`make synth`, method and
 constraints in the Implementation document). Every unit was synthesized at
 full size. `nt_mlse` was split into its ten modules, each elaborated with the
 whole unit and timed together, because its branch-metric module alone peaks
-at 5.2 GB. The full-size linked top level (`make synth-link`) joins the
+at 5.1 GB. The full-size linked top level (`make synth-link`) joins the
 full-size netlists of every unit and times every path between units. The RTL
-column gives the commit each netlist was made from. The `nt_mlse` and `nt_ffe`
-netlists are older than the final RTL, whose changes in those units are only
-in form (a function shared by two modules, a parameter whose default is the
-former constant), and the Implementation document lists them.
+column gives the commit each netlist was made from, and the RTL of 414e728 is
+that of a0b8c50. The `nt_ffe` netlist is older than the final RTL, whose
+changes in that unit are only in form (a function shared by two stages, a
+parameter whose default is the former constant), and the Implementation
+document lists them. The linked top level was timed before the `nt_mlse` run
+of 414e728.
 
 | Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|
@@ -175,10 +178,10 @@ former constant), and the Implementation document lists them.
 | `nt_cdr` | full | a0b8c50 | 6,541 | 850 | +1,386.0 ps |
 | `nt_mon` | full | a0b8c50 | 67,149 | 9,487 | +1,140.9 ps |
 | `nt_lbdfe` | full | a0b8c50 | 102,455 | 15,236 | +994.5 ps |
-| `nt_mlse` | full, split into its 10 modules | 2ecf214 | 1,027,742 | 141,225 | +1,350.1 ps |
+| `nt_mlse` | full, split into its 10 modules | 414e728 | 1,026,735 | 141,119 | +1,350.1 ps |
 | `nt_ffe` | full | 2ecf214 | 1,084,470 | 143,041 | +1,625.2 ps |
 | `nt_top` | own logic | a0b8c50 | 22 | 1 | no path |
-| `nt_top` | full, linked, every unit | the rows above | 2,601,474 | 351,209 | +374.3 ps |
+| `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
 | `nt_top` | 32 symbols, flattened | a0b8c50 | 573,989 | 78,509 | +305.4 ps |
 
 The worst path of the linked top level is the slice gain path inside
@@ -307,9 +310,8 @@ Missed targets and open items:
   just above the 300 ps at which a unit is pipelined. Its length follows the
   number of slices, so the 4-slice layout form does not time it at full
   length.
-- The full-size `nt_ffe` and `nt_mlse` netlists (88 and 40 minutes of
-  synthesis) are from 2ecf214, older than the final RTL, whose changes in
-  those units are only in form.
+- The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
+  older than the final RTL, whose changes in that unit are only in form.
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
