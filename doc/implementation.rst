@@ -337,7 +337,9 @@ function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
 closed sums arrive), the ``nt_mlse`` compose and step modules with their
 package (one lowest-candidate function), ``nt_pkg.sv`` (reset set and detector
 depth) for ``nt_tx`` and ``nt_lbdfe``, and ``nt_regs_pkg.sv`` for ``nt_mon``.
-These units were not laid out again after those changes. ``nt_tx`` and
+These units were not laid out again after those changes, and Section
+Equivalence of layout revisions compares their RTL at the two commits.
+``nt_tx`` and
 ``nt_lbdfe`` were laid out before the corner report joined the flow, so
 ``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
 ``run`` target.
@@ -380,6 +382,67 @@ planning further runs.
    nt_mlse     3        73 min      8.8 GB
    nt_regs     3        73 min      7.3 GB
    ==========  =======  ==========  ===========
+
+Equivalence of layout revisions
+-------------------------------
+
+A layout made from an older commit stands for the final RTL when the RTL of
+the unit at that commit is equivalent to the final RTL at the size and
+parameters of the layout form. ``make eqy`` checks this with eqy, for example
+as below.
+
+.. code-block:: sh
+
+   make eqy UNIT=nt_mlse REV=6e55dde PNR_SIZE=4 PNR_PARAMS="BLK 4"
+
+The target extracts ``rtl/`` of the commit with ``git archive`` into
+``build/eqy`` and reads that revision and the working tree with the slang
+front end of Yosys, without assertions (``syn/eqy.eqy``). Only the ports and
+the flop outputs keep their names, so eqy matches the two designs at their
+ports and state and proves each partition of logic between them. A partition
+is tried by SAT induction to depth 5 with a limit of 600 s and then by
+SymbiYosys (smtbmc with bitwuzla, depth 5, 1,800 s). A partition that neither
+strategy proves fails the check, and so does a run that stops on an error.
+The runs used 2 threads beside two layouts in detailed routing.
+
+The results are listed below, against the RTL of 414e728, which is that of
+a0b8c50. In every run each port and flop of one revision matched one of the
+other, and the SAT strategy proved every partition. The run time is the wall
+time of eqy.
+
+.. table:: Layout revisions against the final RTL (``make eqy``)
+
+   ==========  ==========  =============  ==========  ======  ========
+   Unit        Form        Layout commit  Partitions  Result  Run time
+   ==========  ==========  =============  ==========  ======  ========
+   nt_dec      full        2ecf214        329         pass    24 s
+   nt_cdr      full        7db54ca        88          pass    46 s
+   nt_mon      32          2ecf214        2,931       pass    781 s
+   nt_tx       32          21034e3        354         pass    222 s
+   nt_lbdfe    32          21034e3        1,056       pass    89 s
+   nt_mlse     4, BLK 4    6e55dde        463         pass    62 s
+   ==========  ==========  =============  ==========  ======  ========
+
+The layouts of these six units therefore stand for the final RTL. The files of
+``nt_dec`` are the same at both commits. A result holds for the RTL it was run
+on, so a unit is checked again after any later change to a file in its list,
+such as ``nt_regs_pkg.sv`` for ``nt_mon``.
+
+A first run that kept the names of every wire failed 37 partitions of
+``nt_mlse``. The add-and-select loop of the step module assigns its candidate
+sums again for every block and state, and eqy matched that variable at its last value
+and cut the partitions that read an earlier one. A copy of the final RTL with
+one comparison of the lowest-candidate function changed, so that a tie selects
+the higher index, failed the ``nt_mlse`` check in 56 partitions.
+
+``nt_adapt`` was laid out from 6e55dde, before the adaptation engine visited
+its first group in the cycle in which the closed sums arrive. Its check at
+32 symbols against the final RTL failed in 5 of 1,302 partitions (the group
+and step registers of the engine) in 619 s, so its layout does not stand for
+the final RTL and the unit needs a new layout. The same check run between
+414e728 and itself (``make eqy UNIT=nt_adapt REV=414e728 PNR_SIZE=32``) passed
+in 1,302 partitions in 854 s. A later layout of ``nt_adapt`` is checked in the
+same way, with its own commit as ``REV``.
 
 Units not laid out
 ------------------

@@ -195,7 +195,9 @@ about 40,000 cells are laid out in a reduced form that keeps every stage
 (`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon`, `nt_tx` and `nt_lbdfe` at
 32 symbols, `nt_rxfe` at 20 symbols in 4 slices (five symbols per slice, as
 at full size), `nt_mlse` as one 4-symbol block and `nt_ffe` as one 4-symbol
-phase group. The Implementation document gives the revision of each run.
+phase group. The Implementation document gives the revision of each run and
+the eqy check (`make eqy`) of each layout made from an older commit against
+the final RTL.
 
 | Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
 |---|---|---|---|---|---|---|---|---|
@@ -283,7 +285,11 @@ Missed targets and open items:
   dead-zone compare, full-size synthesis slack +977.3 ps against +1,123.1 ps
   before), and `nt_cdr`, `nt_mlse`, `nt_tx`, `nt_lbdfe` and `nt_mon` before
   changes of form only (a shared function, package constants). These units
-  were not laid out again on the final RTL.
+  were not laid out again on the final RTL. `make eqy` proves the RTL of the
+  `nt_cdr`, `nt_mlse`, `nt_tx`, `nt_lbdfe` and `nt_mon` layouts equivalent to
+  the final RTL at their layout forms, and fails on `nt_adapt` (5 of 1,302
+  partitions, the engine's group and step registers), which needs a new
+  layout.
 - The `nt_rxfe` layout form has 4 slices, so the full-length slice gain path
   (32 slices) is timed before placement only.
 - `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
