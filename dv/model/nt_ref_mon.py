@@ -6,6 +6,8 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+from nt_ref import PRESET_TARGETS, PRESETS, next_preset
+
 STATE_BITS = 31
 WINDOW = 16
 LOCK_CLEAN = 4
@@ -418,6 +420,8 @@ class BankState:
     lastgood: object
     candidate_valid: bool = False
     held_commit: object = None
+    preset_flag: bool = True
+    preset_index: int = 0
 
 
 def restore_merge(committed, lastgood, freeze_taps, freeze):
@@ -442,15 +446,15 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
 
 def bank_cycle(state, commit=None, restore=False, fallback=False,
                capture=False, promote=False, step=None, freeze_taps=0,
-               freeze=None):
+               freeze=None, load=False):
     """One cycle of bank requests by the live-bank arbitration.
 
-    commit is the shadow set of a CMD.COMMIT in this cycle or None, and
-    step the live set that an adaptation step would give. Returns the
-    new state and a dict of what was applied.
+    commit is the shadow set of a CMD.COMMIT in this cycle or None, step the
+    live set that an adaptation step would give and load a preset load
+    request. Returns the new state and a dict of what was applied.
     """
     freeze = freeze or {}
-    applied = {"commit": False, "step": False, "held": False}
+    applied = {"commit": False, "step": False, "held": False, "load": False}
     pending = state.held_commit
     if commit is not None and pending is None:
         pending = commit
@@ -459,7 +463,12 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
     candidate = state.candidate
     lastgood = state.lastgood
     valid = state.candidate_valid
+    flag = state.preset_flag
+    index = state.preset_index
     held = None
+
+    # a host commit, applied or held, and a restore both drop the load
+    loading = load and flag and pending is None and not restore
 
     if fallback:
         live = committed
@@ -474,12 +483,24 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
         live = pending
         lastgood = pending
         valid = False
+        flag = False
         applied["commit"] = True
+    elif loading:
+        pass
     elif step is not None:
         live = step
         applied["step"] = True
 
-    if pending is None or fallback or restore:
+    # the load takes every coefficient bank, also beside a fallback
+    if loading:
+        index = next_preset(index)
+        committed = PRESETS[index]
+        live = committed
+        lastgood = committed
+        valid = False
+        applied["load"] = True
+
+    if (pending is None or fallback or restore) and not loading:
         # a commit in this cycle wins over a capture or promote
         if promote and valid:
             lastgood = state.candidate
@@ -488,4 +509,11 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
             valid = True
     applied["held"] = held is not None
     return BankState(committed, live, candidate, lastgood, valid,
-                     held), applied
+                     held, flag, index), applied
+
+
+def vga_target_in_force(state, host_target):
+    """VGA target of the preset while the flag is set, else ADAPT_CTRL's."""
+    if state.preset_flag:
+        return PRESET_TARGETS[state.preset_index]
+    return host_target

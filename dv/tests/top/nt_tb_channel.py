@@ -892,21 +892,30 @@ def finish_figures(bench, result):
     return windows
 
 
-def cold_start_failures(result, budget=COLD_START_CYCLES):
-    """Failure lines of the cold-start criteria."""
+def cold_start_failures(result, budget=COLD_START_CYCLES, settle_budget=None,
+                        link_budget=None):
+    """Failure lines of the cold-start criteria.
+
+    The MSE settles within settle_budget, by default the lock budget, and
+    link-up has a bound only where link_budget is given.
+    """
     failures = []
+    settle_budget = budget if settle_budget is None else settle_budget
     if result.lock_cycle is None or result.lock_cycle > budget:
         failures.append(f"STATUS.CDR_LOCK set from a cycle within {budget} cycles of "
                         f"reset and held to the end: lock of the final run from "
                         f"{result.lock_cycle}, first lock {result.lock_first}")
-    if result.settle_cycle is None or result.settle_cycle > budget:
+    if result.settle_cycle is None or result.settle_cycle > settle_budget:
         failures.append(f"MSE windows within {SETTLE_DB} dB of the final "
-                        f"{result.final_mse} from a cycle within {budget}: settled "
-                        f"from {result.settle_cycle} (window offsets in dB "
+                        f"{result.final_mse} from a cycle within {settle_budget}: "
+                        f"settled from {result.settle_cycle} (window offsets in dB "
                         f"{getattr(result, 'mse_offsets_db', [])[:24]})")
     if result.link_cycle is None or result.link_rises != 1:
         failures.append(f"o_link_up rises once and stays high: link-up at "
                         f"{result.link_cycle}, {result.link_rises} rises")
+    elif link_budget is not None and result.link_cycle > link_budget:
+        failures.append(f"o_link_up high from a cycle within {link_budget} cycles "
+                        f"of reset: link-up at {result.link_cycle}")
     if result.diverged:
         failures.append(f"divergence guard quiet (STATUS.DIVERGED, INT_STATUS.DIVERGE): "
                         f"set at {result.diverge_cycles}")

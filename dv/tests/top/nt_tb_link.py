@@ -196,13 +196,16 @@ def vga_target(bench, coef):
     return int(np.floor(magnitude + 0.5))
 
 
-async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
+async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False,
+                          bounds=None, end=COLD_START_RUN, extra=None):
     """Cold start judged by the cold-start, link-up and no-hang rules.
 
     With own_set the host commits the channel's own quantized set before
     the bring-up write, as for a channel outside the long-reach class.
+    bounds gives (lock, settle, link-up) cycles in place of the cold-start
+    budget, a link-up bound of None meaning none. extra(bench, result)
+    adds figures to the result and returns failure lines of its own.
     """
-    end = COLD_START_RUN
     bench = new_loss_watch(dut, name, COLD_SEEDS[ppm], ppm, loss_db, end + 4000)
     result = ColdStart(ppm, bench.channel.noise_rms, bench.phase)
     regs = bench.regs
@@ -219,10 +222,13 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
     # the whole run, lock or not, so that a late link-up is judged too
     await watch_until(bench, result, end, check_delay=None)
     finish_figures(bench, result)
-    failures = cold_start_failures(result, COLD_START_CYCLES)
+    lock, settle, link = bounds or (COLD_START_CYCLES, COLD_START_CYCLES, None)
+    failures = cold_start_failures(result, lock, settle, link)
     invariant, lane, model = link_failures(bench, bench.stream)
     failures += invariant
     failures += hang_failures(bench, end)
+    if extra is not None:
+        failures += extra(bench, result)
 
     result.loss_db = loss_db
     result.own_set = str(bench.committed_set()) if own_set else None
@@ -240,17 +246,17 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False):
                    "; ".join(failures))
 
 
-def cold_start_case(results, loss_db, ppm, own_set=False):
+def cold_start_case(results, loss_db, ppm, own_set=False, **options):
     """Decorator that makes a test function one loss_cold_start() case.
 
     The body of the decorated function is not run. The case is recorded
-    under the function's name.
+    under the function's name, and options go to loss_cold_start().
     """
     def decorate(function):
         @functools.wraps(function)
         async def case(dut):
             await loss_cold_start(dut, function.__name__, loss_db, ppm, results,
-                                  own_set=own_set)
+                                  own_set=own_set, **options)
         return case
     return decorate
 

@@ -511,6 +511,7 @@ FORCE_NETS = {
     "burst": "u_mon.u_burst.count_r",       # 16 x 32 bits, BURST[l] at 32 l
     "adc_sat_cnt": "u_rxfe.sat_cnt_r",
     "tx_underrun_cnt": "u_tx.underrun_cnt_r",
+    "preset_load": "preset_load",           # logic
 }
 SNAP_BITS = {"capture": 8, "promote": 4, "restore": 2, "fallback": 1}
 

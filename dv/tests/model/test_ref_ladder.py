@@ -1,0 +1,220 @@
+# =============================================================================
+# test_ref_ladder.py : presets, preset loads and the preset search
+# =============================================================================
+
+import numpy as np
+import pytest
+
+from nt_adc import Adc
+from nt_channel import Channel
+from nt_fartx import FarTx
+from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, best_setting, quantize
+from nt_ref import (MODE_DFE, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS,
+                    RESET_SET, CoefSet)
+from nt_ref_ladder import PresetSearch
+from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
+from nt_regmap import RegMap, register_table
+
+TARGET_SEED = 0x1AD
+TARGET_SKIP = 10
+TARGET_WORDS = 2000
+HOST_SET = CoefSet(h1=-7, a=20, vga=12, ctle=3)
+
+
+# =============================================================================
+# Preset table against its derivation
+# =============================================================================
+def solved_preset(loss_db, ctle_codes):
+    channel = Channel(loss_db=loss_db, noise_rms=NOISE["dfe"])
+    settings = [(ctle, best_setting(channel, ctle, VGA_CODE)) for ctle in ctle_codes]
+    ctle, setting = max(settings, key=lambda item: item[1]["snr_db"])
+    codes = quantize(setting)
+    coef = CoefSet(mode=MODE_DFE, main_pos=codes["main"],
+                   ffe=tuple(int(tap) for tap in codes["ffe"]),
+                   h1=int(codes["h1"]), a=int(codes["a"]),
+                   level=tuple(int(level) for level in codes["levels"]),
+                   vga=VGA_CODE, ctle=ctle)
+    tx = FarTx(source="prbs31", seed=TARGET_SEED)
+    adc = Adc(channel, tx, phase=setting["phase"], pi_code=0, vga_code=VGA_CODE,
+              ctle_code=ctle, seed=TARGET_SEED + 1)
+    words = [adc.step(0) for _ in range(TARGET_SKIP + TARGET_WORDS)]
+    magnitude = float(np.mean(np.abs(words[TARGET_SKIP:])))
+    return coef, magnitude
+
+
+def test_preset_zero_is_reset_set():
+    assert PRESETS[0] == RESET_SET and PRESET_TARGETS[0] == 26
+    assert len(PRESETS) == len(PRESET_TARGETS) == len(PRESET_LOSS_DB) == 3
+
+
+@pytest.mark.parametrize("index", [0, 1, 2])
+def test_preset_is_rounded_mmse_of_its_class(index):
+    codes = (CTLE_CODE,) if index == 0 else range(Channel.CTLE_CODES)
+    coef, magnitude = solved_preset(PRESET_LOSS_DB[index], codes)
+    assert PRESETS[index] == coef
+    # a target is a whole LSB, and the mean must not sit near a rounding edge
+    assert PRESET_TARGETS[index] == int(np.floor(magnitude + 0.5))
+    assert abs(magnitude - np.floor(magnitude) - 0.5) > 0.05
+
+
+# =============================================================================
+# Register fields
+# =============================================================================
+def test_search_fields_in_header():
+    regs = RegMap()
+    assert regs.field("SEQ_CTRL", "MAX_ROLLBACK") == (0, 0x00F)
+    assert regs.field("SEQ_CTRL", "SEARCH_EN") == (4, 0x010)
+    assert regs.field("SEQ_CTRL", "SEARCH_TRIES") == (8, 0x300)
+    assert regs.field("SEQ_STATUS", "STATE") == (0, 0x0F)
+    assert regs.field("SEQ_STATUS", "PRESET") == (4, 0x30)
+    assert regs.field("SEQ_STATUS", "SEARCH") == (6, 0x40)
+    assert regs.field("SEQ_STATUS", "PRESET_FLAG") == (7, 0x80)
+    table = {register.name: register for register in register_table(regs)}
+    assert table["SEQ_CTRL"].reset == 0x114 and table["SEQ_CTRL"].mask == 0x31F
+    assert table["SEQ_STATUS"].reset == 0x80
+
+
+# =============================================================================
+# Preset loads on the banks
+# =============================================================================
+def fresh():
+    return BankState(RESET_SET, RESET_SET, RESET_SET, RESET_SET)
+
+
+def test_load_alone_steps_every_bank():
+    state = fresh()
+    adapted = CoefSet(h1=40, vga=30)
+    state = BankState(RESET_SET, adapted, adapted, RESET_SET, True)
+    state, applied = bank_cycle(state, load=True)
+    assert applied["load"] and not applied["commit"]
+    assert state.committed == state.live == state.lastgood == PRESETS[1]
+    assert not state.candidate_valid
+    assert state.preset_flag and state.preset_index == 1
+    for index in (2, 0, 1):
+        state, _ = bank_cycle(state, load=True)
+        assert state.preset_index == index and state.committed == PRESETS[index]
+
+
+def test_load_with_host_commit():
+    # load and commit in one cycle: commit applied, load dropped, flag cleared
+    state, applied = bank_cycle(fresh(), commit=HOST_SET, load=True)
+    assert applied["commit"] and not applied["load"]
+    assert state.committed == state.live == HOST_SET
+    assert not state.preset_flag and state.preset_index == 0
+
+    # a load after the commit finds the flag clear and is dropped
+    state, applied = bank_cycle(state, load=True)
+    assert not applied["load"] and state.committed == HOST_SET
+
+    # load the cycle before the commit: both act in turn
+    state, _ = bank_cycle(fresh(), load=True)
+    state, _ = bank_cycle(state, commit=HOST_SET)
+    assert state.committed == HOST_SET and state.preset_index == 1
+    assert not state.preset_flag
+
+
+def test_load_with_held_commit_and_restore():
+    # restore and commit: the commit is held, the load dropped
+    state, applied = bank_cycle(fresh(), commit=HOST_SET, restore=True, load=True)
+    assert applied["held"] and not applied["load"]
+    assert state.committed == RESET_SET and state.preset_flag
+    # the held commit meets a load in the next cycle: same as a host commit
+    state, applied = bank_cycle(state, load=True)
+    assert applied["commit"] and not applied["load"]
+    assert state.committed == HOST_SET and not state.preset_flag
+    assert state.preset_index == 0
+
+    # restore alone drops the load
+    state, applied = bank_cycle(fresh(), restore=True, load=True)
+    assert not applied["load"] and state.committed == RESET_SET
+    assert state.preset_index == 0
+
+
+def test_load_with_fallback_step_and_snapshots():
+    adapted = CoefSet(h1=40, vga=30)
+    state = BankState(RESET_SET, adapted, adapted, RESET_SET, True)
+    state, applied = bank_cycle(state, fallback=True, load=True)
+    assert applied["load"]
+    assert state.committed == state.live == state.lastgood == PRESETS[1]
+    assert not state.candidate_valid
+
+    state, applied = bank_cycle(fresh(), step=adapted, load=True)
+    assert applied["load"] and not applied["step"]
+    assert state.live == PRESETS[1]
+
+    state = BankState(RESET_SET, adapted, adapted, RESET_SET, True)
+    state, _ = bank_cycle(state, promote=True, load=True)
+    assert state.lastgood == PRESETS[1] and not state.candidate_valid
+    state, _ = bank_cycle(state, capture=True, load=True)
+    assert not state.candidate_valid and state.preset_index == 2
+
+    # fallback with a commit holds the commit and drops the load
+    state, applied = bank_cycle(fresh(), commit=HOST_SET, fallback=True,
+                                load=True)
+    assert applied["held"] and not applied["load"]
+    assert state.committed == RESET_SET
+
+
+def test_vga_target_in_force():
+    state = fresh()
+    assert vga_target_in_force(state, 40) == 26
+    state, _ = bank_cycle(state, load=True)
+    assert vga_target_in_force(state, 40) == 33
+    state, _ = bank_cycle(state, load=True)
+    assert vga_target_in_force(state, 40) == 47
+    state, _ = bank_cycle(state, commit=HOST_SET)
+    assert vga_target_in_force(state, 40) == 40
+
+
+# =============================================================================
+# Preset search decisions
+# =============================================================================
+def test_search_one_try_per_preset():
+    search = PresetSearch()
+    assert search.status(state=0) == 0x80
+    assert search.status(state=4) == 0xC4
+    decisions = [search.cdr_timeout() for _ in range(4)]
+    assert decisions == ["load"] * 4
+    assert search.preset_index == 1 and search.loads == 4
+    assert (search.rollbacks, search.fallbacks, search.timeouts) == (0, 0, 4)
+
+
+def test_search_tries_and_fallback_load():
+    # three tries, one restore allowed: restore, then fallback with a load
+    search = PresetSearch(max_rollback=1, search_tries=3)
+    assert search.cdr_timeout() == "restore"
+    assert search.cdr_timeout() == "fallback and load"
+    assert search.preset_index == 1 and search.tries == 0
+    assert (search.rollbacks, search.fallbacks, search.timeouts) == (1, 1, 2)
+    assert search.cdr_timeout() == "restore"
+    assert search.cdr_timeout() == "fallback and load"
+    assert search.preset_index == 2
+
+    # two tries with room for restores
+    search = PresetSearch(max_rollback=4, search_tries=2)
+    assert [search.cdr_timeout() for _ in range(4)] == ["restore", "load"] * 2
+    assert search.rollbacks == 2 and search.streak == 0
+
+    # zero tries act as one
+    search = PresetSearch(search_tries=0)
+    assert search.cdr_timeout() == "load"
+
+
+def test_search_ends():
+    search = PresetSearch(search_en=False)
+    assert [search.cdr_timeout() for _ in range(5)] == ["restore"] * 4 + ["fallback"]
+    assert search.preset_index == 0 and search.status(4) & 0x40 == 0
+
+    search = PresetSearch()
+    search.cdr_timeout()
+    search.host_commit()
+    assert search.cdr_timeout() == "restore" and search.preset_index == 1
+    assert search.status(4) & 0xF0 == 0x10
+
+    search = PresetSearch()
+    search.cdr_timeout()
+    search.settle()
+    assert not search.active and search.cdr_timeout() == "restore"
+    search.restart()
+    assert search.active and search.cdr_timeout() == "load"
+    assert search.preset_index == 2

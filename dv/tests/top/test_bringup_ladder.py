@@ -1,0 +1,612 @@
+# =============================================================================
+# test_bringup_ladder.py : preset search from a cold start, preset loads
+# =============================================================================
+
+from dataclasses import replace
+
+import cocotb
+import numpy as np
+
+from nt_ref import N_SYM, PRESET_TARGETS, PRESETS, RESET_SET, CoefSet
+from nt_ref_ladder import PresetSearch
+from nt_ref_mon import BankState, bank_cycle
+from nt_tb_adapt import adapt_word, freeze_word
+from nt_tb_channel import MSE_WINDOW_CYCLES
+from nt_tb_link import cold_start_case
+from nt_tb_loops import STATE_CODE
+from nt_tb_mon import (LOCK_NEVER, SNAP_BITS, IrqBench, force_for_cycle,
+                       force_handle)
+
+RESULTS = "bringup_ladder.json"
+SEED = 1701
+FAST = 1
+
+# Cold-start bound per channel class: lock, MSE settled, link-up
+BOUND_25DB = (20000, 20000, None)
+BOUND_20DB = (16404, 18462, 20500)
+BOUND_15DB = (28694, 30752, 32790)
+
+# a run lasts more than twice the latest bound of its class
+RUN_25DB = 41 * MSE_WINDOW_CYCLES
+RUN_20DB = 41 * MSE_WINDOW_CYCLES
+RUN_15DB = 65 * MSE_WINDOW_CYCLES
+
+IDLE = STATE_CODE["IDLE"]
+HOST_SET = replace(RESET_SET, h1=30, a=90, vga=40, ctle=5)
+PLAIN_SET = CoefSet(a=77, vga=10, ctle=5)
+SIGNAL = 30                     # ADC magnitude between the targets 26 and 33
+HOST_TARGET = 20
+
+
+# =============================================================================
+# Figures of the preset search in a cold start
+# =============================================================================
+def ladder_figures(bench, result):
+    """Preset found and ladder steps from the SEQ_STATUS polls.
+
+    Returns the failure lines of the search rules that a cold start shows:
+    the search is active until link-up, no load follows link-up, and once
+    the lane has settled the search is off with the preset flag set.
+    """
+    regs = bench.regs
+    reads = [(cycle, word) for cycle, word in bench.polls["SEQ_STATUS"]]
+    failures = []
+    if not reads:
+        return ["SEQ_STATUS polled during the run: no read"]
+
+    def field(word, name):
+        return regs.get("SEQ_STATUS", name, word)
+
+    trace = []
+    for cycle, word in reads:
+        preset = field(word, "PRESET")
+        if not trace or trace[-1][1] != preset:
+            trace.append((cycle, preset))
+    result.ladder_steps = len(trace) - 1
+    result.preset_trace = str(trace[:16])
+    result.preset_found = field(reads[-1][1], "PRESET")
+    link = result.link_cycle
+    result.preset_at_link = None
+    if link is not None:
+        before = [word for cycle, word in reads if cycle <= link]
+        result.preset_at_link = field(before[-1], "PRESET") if before else None
+    searching = [cycle for cycle, word in reads if field(word, "SEARCH")]
+    result.search_last = searching[-1] if searching else None
+
+    bad_step = [(trace[number - 1], trace[number]) for number in range(1, len(trace))
+                if trace[number][1] != (trace[number - 1][1] + 1) % len(PRESETS)]
+    if bad_step:
+        failures.append(f"SEQ_STATUS.PRESET steps by one modulo 3 at each load: "
+                        f"{bad_step[:4]}")
+    limit = link if link is not None else reads[-1][0]
+    idle_off = [cycle for cycle, word in reads
+                if cycle < limit and field(word, "STATE") != IDLE
+                and not field(word, "SEARCH")]
+    if idle_off:
+        failures.append(f"SEQ_STATUS.SEARCH set in every read out of IDLE before "
+                        f"link-up: clear at {idle_off[:4]}")
+    if link is not None:
+        late = [(cycle, field(word, "PRESET")) for cycle, word in reads
+                if cycle > link and field(word, "PRESET") != result.preset_at_link]
+        if late:
+            failures.append(f"no preset load after link-up at {link} (preset "
+                            f"{result.preset_at_link}): {late[:4]}")
+    last = reads[-1][1]
+    if field(last, "SEARCH") or not field(last, "PRESET_FLAG"):
+        failures.append(f"once the lane has settled, SEQ_STATUS.SEARCH clear and "
+                        f"PRESET_FLAG set: last read 0x{last:08x} at {reads[-1][0]}")
+    return failures
+
+
+# =============================================================================
+# Cold start with only the bring-up write, 25 dB channel
+# =============================================================================
+@cocotb.test()
+@cold_start_case(RESULTS, 25.0, 0.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+async def test_bringup_ladder_25db_0ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 25.0, 90.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+async def test_bringup_ladder_25db_plus_90ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 25.0, -90.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+async def test_bringup_ladder_25db_minus_90ppm(dut):
+    ...
+
+
+# =============================================================================
+# 20 dB channel
+# =============================================================================
+@cocotb.test()
+@cold_start_case(RESULTS, 20.0, 0.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+async def test_bringup_ladder_20db_0ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 20.0, 90.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+async def test_bringup_ladder_20db_plus_90ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 20.0, -90.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+async def test_bringup_ladder_20db_minus_90ppm(dut):
+    ...
+
+
+# =============================================================================
+# 15 dB channel
+# =============================================================================
+@cocotb.test()
+@cold_start_case(RESULTS, 15.0, 0.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+async def test_bringup_ladder_15db_0ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 15.0, 90.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+async def test_bringup_ladder_15db_plus_90ppm(dut):
+    ...
+
+
+@cocotb.test()
+@cold_start_case(RESULTS, 15.0, -90.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+async def test_bringup_ladder_15db_minus_90ppm(dut):
+    ...
+
+
+# =============================================================================
+# Register-level bench
+# =============================================================================
+def open_bench(dut, name, seed, cycles):
+    bench = IrqBench(dut, name, seed, cycles)
+    bench.deferred = False
+    return bench
+
+
+def signal_words(bench, magnitude=SIGNAL):
+    """ADC words of one magnitude and random signs, which no loop can lock to."""
+    rng = np.random.default_rng(bench.seed + 0x1AD)
+    bench.adc_source = lambda cycle: magnitude * (2 * rng.integers(0, 2, N_SYM) - 1)
+
+
+async def fresh_run(bench, seed):
+    await bench.rerun(seed)
+    bench.timed = {}
+    bench.timed_done = []
+    # preset loads move the live set, which the lane model follows only on commits
+    bench.check_loops = False
+    bench.check_rx = False
+
+
+async def bank_sets(bench):
+    return {bank: CoefSet.from_bank_words(await bench.read_bank(bank))
+            for bank in ("COMMITTED", "LIVE", "LASTGOOD")}
+
+
+def timeout_word(sd, vga, cdr, adapt):
+    return sd | vga << 8 | cdr << 16 | adapt << 24
+
+
+def seq_ctrl_word(regs, max_rollback=4, search_en=1, tries=1):
+    word = regs.put("SEQ_CTRL", "MAX_ROLLBACK", max_rollback)
+    word = regs.put("SEQ_CTRL", "SEARCH_EN", search_en, word)
+    return regs.put("SEQ_CTRL", "SEARCH_TRIES", tries, word)
+
+
+async def start_search(bench, seq_ctrl, vga_timeout=4, cdr_timeout=1,
+                       freeze_vga=True, adapt_win=None, host_target=None):
+    """Sequencer on a signal that never locks, so every CDR stay times out."""
+    regs = bench.regs
+    signal_words(bench)
+    await bench.write(regs.addr("PROF_TIMEOUT", FAST),
+                      timeout_word(64, vga_timeout, cdr_timeout, 64))
+    if adapt_win is not None:
+        word = await bench.read(regs.addr("PROF_ADAPT", FAST))
+        await bench.write(regs.addr("PROF_ADAPT", FAST),
+                          regs.put("PROF_ADAPT", "WIN", adapt_win, word))
+    await bench.write(regs.addr("CDR_LOCK0"), LOCK_NEVER)
+    if seq_ctrl is not None:
+        await bench.write(regs.addr("SEQ_CTRL"), seq_ctrl)
+    if freeze_vga:
+        await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    if host_target is not None:
+        word = await bench.read(regs.addr("ADAPT_CTRL"))
+        await bench.write(regs.addr("ADAPT_CTRL"),
+                          regs.put("ADAPT_CTRL", "VGA_TARGET", host_target, word))
+    await bench.set_ctrl(profile=FAST, seq_en=1)
+
+
+class SearchWatch:
+    """Back-to-back SEQ_STATUS and CDR_INTEG reads, banks read at each load."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.status = []            # (setup cycle, word)
+        self.integ = []             # (setup cycle, signed value)
+        self.loads = []             # (first read with the new index, index, banks, integ)
+
+    def preset(self, word):
+        return self.bench.regs.get("SEQ_STATUS", "PRESET", word)
+
+    async def read_status(self):
+        transfer = await self.bench.wait(self.bench.post(self.bench.regs.addr("SEQ_STATUS")))
+        self.status.append((transfer.setup_cycle, transfer.rdata))
+        return transfer.rdata
+
+    async def read_integ(self):
+        transfer = await self.bench.wait(self.bench.post(self.bench.regs.addr("CDR_INTEG")))
+        value = transfer.rdata - (1 << 32) if transfer.rdata >> 31 else transfer.rdata
+        self.integ.append((transfer.setup_cycle, value))
+        return value
+
+    async def run(self, until, loads=None, stop=None):
+        """Read until cycle until, or until loads loads or stop(word)."""
+        bench = self.bench
+        while bench.cycle < until:
+            word = await self.read_status()
+            await self.read_integ()
+            if len(self.status) > 1 and self.preset(word) != self.preset(self.status[-2][1]):
+                integ = await self.read_integ()
+                banks = await bank_sets(bench)
+                self.loads.append((self.status[-1][0], self.preset(word), banks, integ))
+                if loads is not None and len(self.loads) >= loads:
+                    return True
+            if stop is not None and stop(word):
+                return True
+        return False
+
+    def integ_before(self, cycle):
+        values = [value for setup, value in self.integ if setup < cycle]
+        return values[-1] if values else None
+
+
+def check_load_banks(bench, watch):
+    """Every bank read after a load against the model's preset."""
+    for cycle, index, banks, integ in watch.loads:
+        wanted = PRESETS[index]
+        for name, seen in banks.items():
+            bench.expect(seen == wanted, f"{name} bank read after the load to preset "
+                         f"{index} seen from cycle {cycle}", wanted, seen)
+        bench.expect(integ == 0, f"CDR_INTEG read in SIGDET or VGA after the load to "
+                     f"preset {index} (read before it: {watch.integ_before(cycle)})",
+                     0, integ)
+
+
+def check_against_search(bench, watch, search, what):
+    """SEQ_STATUS after each CDR timeout against the search model.
+
+    Every timeout of the run must be a CDR timeout. The last read before
+    the next timeout is compared, so that every field has settled.
+    """
+    regs = bench.regs
+    groups = {}
+    for cycle, word in watch.status:
+        groups[regs.get("SEQ_STATUS", "TIMEOUTS", word)] = (cycle, word)
+    for count in sorted(groups):
+        cycle, word = groups[count]
+        while search.timeouts < count:
+            search.cdr_timeout()
+        state = regs.get("SEQ_STATUS", "STATE", word)
+        wanted = search.status(state)
+        bench.expect(word == wanted, f"{what}: SEQ_STATUS read at {cycle} after "
+                     f"{count} CDR timeouts against the search model "
+                     f"(SEARCH_TRIES {search.search_tries}, MAX_ROLLBACK "
+                     f"{search.max_rollback}, SEARCH_EN {int(search.search_en)})",
+                     f"0x{wanted:08x}", f"0x{word:08x}")
+    return groups
+
+
+# =============================================================================
+# Reset values
+# =============================================================================
+@cocotb.test()
+async def test_ladder_reset_values(dut):
+    """Reset values of the search fields, the banks and the preset flag."""
+    bench = open_bench(dut, "test_ladder_reset_values", SEED, 1500)
+    await bench.start()
+    await fresh_run(bench, SEED)
+    regs = bench.regs
+    for name, wanted in (("SEQ_CTRL", 0x114), ("SEQ_STATUS", 0x80), ("ADAPT_CTRL", 0x1A00)):
+        seen = await bench.read(regs.addr(name))
+        bench.expect(seen == wanted, f"{name} after reset", hex(wanted), hex(seen))
+    for name, seen in (await bank_sets(bench)).items():
+        bench.expect(seen == PRESETS[0], f"{name} bank after reset", PRESETS[0], seen)
+
+    # fields and their mask, and SEQ_STATUS is left alone by the writes
+    for data in (0xFFFFFFFF, 0, 0x114):
+        await bench.write(regs.addr("SEQ_CTRL"), data)
+        seen = await bench.read(regs.addr("SEQ_CTRL"))
+        bench.expect(seen == data & 0x31F, f"SEQ_CTRL after writing 0x{data:08x}",
+                     hex(data & 0x31F), hex(seen))
+    seen = await bench.read(regs.addr("SEQ_STATUS"))
+    bench.expect(seen == 0x80, "SEQ_STATUS after SEQ_CTRL writes", "0x80", hex(seen))
+
+
+# =============================================================================
+# Ladder steps on CDR timeouts
+# =============================================================================
+@cocotb.test()
+async def test_ladder_steps(dut):
+    """One try per preset: four loads P1, P2, P0, P1, banks read after each."""
+    bench = open_bench(dut, "test_ladder_steps", SEED + 1, 6000)
+    await bench.start()
+    await fresh_run(bench, SEED + 1)
+    await start_search(bench, None)
+    watch = SearchWatch(bench)
+    done = await watch.run(5500, loads=4)
+    indices = [index for _, index, _, _ in watch.loads]
+    bench.expect(done and indices == [1, 2, 0, 1],
+                 "SEQ_STATUS.PRESET after each CDR timeout", [1, 2, 0, 1], indices)
+    check_load_banks(bench, watch)
+    check_against_search(bench, watch, PresetSearch(), "one try per preset")
+
+    # o_ctle_code carries the CTLE code of the preset in force
+    for cycle, index, _, _ in watch.loads:
+        seen = bench.ctle_log[cycle]
+        bench.expect(seen == PRESETS[index].ctle, f"o_ctle_code in cycle {cycle} with "
+                     f"preset {index}", PRESETS[index].ctle, seen)
+
+
+@cocotb.test()
+async def test_ladder_tries(dut):
+    """SEARCH_TRIES 3 with one restore allowed, then SEARCH_TRIES 2."""
+    bench = open_bench(dut, "test_ladder_tries", SEED + 2, 14000)
+    await bench.start()
+    regs = bench.regs
+    for max_rollback, tries in ((1, 3), (4, 2)):
+        await fresh_run(bench, SEED + 2)
+        await start_search(bench, seq_ctrl_word(regs, max_rollback, 1, tries))
+        watch = SearchWatch(bench)
+        done = await watch.run(bench.cycle + 6000, loads=3)
+        indices = [index for _, index, _, _ in watch.loads]
+        bench.expect(done and indices == [1, 2, 0],
+                     f"SEQ_STATUS.PRESET after each load with SEARCH_TRIES {tries}, "
+                     f"MAX_ROLLBACK {max_rollback}", [1, 2, 0], indices)
+        check_load_banks(bench, watch)
+        check_against_search(bench, watch, PresetSearch(max_rollback=max_rollback,
+                                                        search_tries=tries),
+                             f"SEARCH_TRIES {tries}")
+
+
+@cocotb.test()
+async def test_ladder_search_off(dut):
+    """SEARCH_EN clear: P0 stays, CDR timeouts restore and fall back."""
+    bench = open_bench(dut, "test_ladder_search_off", SEED + 3, 6000)
+    await bench.start()
+    await fresh_run(bench, SEED + 3)
+    regs = bench.regs
+    await start_search(bench, seq_ctrl_word(regs, 4, 0, 1))
+    watch = SearchWatch(bench)
+
+    def fell_back(word):
+        return regs.get("SEQ_STATUS", "FALLBACKS", word) >= 1
+
+    done = await watch.run(5000, stop=fell_back)
+    bench.expect(done, "a fallback within 5,000 cycles with SEARCH_EN clear",
+                 "FALLBACKS 1", f"0x{watch.status[-1][1]:08x}")
+    bench.expect(not watch.loads, "SEQ_STATUS.PRESET with SEARCH_EN clear", "0 throughout",
+                 [(cycle, index) for cycle, index, _, _ in watch.loads])
+    check_against_search(bench, watch, PresetSearch(search_en=False), "SEARCH_EN clear")
+    await bench.run(40)
+    for name, seen in (await bank_sets(bench)).items():
+        bench.expect(seen == PRESETS[0], f"{name} bank after the fallback", PRESETS[0], seen)
+
+
+# =============================================================================
+# Host commit during the search, and the VGA target in force
+# =============================================================================
+def vga_steps(bench, first, last):
+    """(cycle, +1 or -1) of every one-code move of o_vga_code in a span."""
+    steps = []
+    for cycle in range(first + 1, last + 1):
+        if cycle in bench.vga_log and cycle - 1 in bench.vga_log:
+            move = bench.vga_log[cycle] - bench.vga_log[cycle - 1]
+            if abs(move) == 1:
+                steps.append((cycle, move))
+    return steps
+
+
+@cocotb.test()
+async def test_ladder_host_commit(dut):
+    """VGA target of each preset, then a host commit that ends the search.
+
+    The ADC magnitude of 30 lies below the targets of P1 and P2 and above
+    that of P0 and the host target of 20, so the direction of every VGA step
+    tells which target is in force.
+    """
+    bench = open_bench(dut, "test_ladder_host_commit", SEED + 4, 9000)
+    await bench.start()
+    await fresh_run(bench, SEED + 4)
+    regs = bench.regs
+    await start_search(bench, None, vga_timeout=2, freeze_vga=False, adapt_win=2,
+                       host_target=HOST_TARGET)
+    watch = SearchWatch(bench)
+    done = await watch.run(4000, loads=2)
+    bench.expect(done, "two loads before the host commit", 2, len(watch.loads))
+
+    # host commit in the search, with preset 2 in force
+    bench.post_set(HOST_SET)
+    commit = await bench.wait(bench.post_commit())
+    applied = commit.access_cycle + 1
+    rollbacks = regs.get("SEQ_STATUS", "ROLLBACKS", watch.status[-1][1])
+
+    def two_restores(word):
+        return regs.get("SEQ_STATUS", "ROLLBACKS", word) >= rollbacks + 2
+
+    done = await watch.run(bench.cycle + 3000, stop=two_restores)
+    bench.expect(done, "CDR timeouts restore after the host commit", "two restores",
+                 f"0x{watch.status[-1][1]:08x}")
+    after = [word for cycle, word in watch.status if cycle > applied + 2]
+    wanted = regs.put("SEQ_STATUS", "PRESET", 2)
+    for word in after:
+        seen = word & 0xF0
+        bench.expect(seen == wanted, f"SEQ_STATUS bits 7:4 after the host commit applied "
+                     f"in cycle {applied} (PRESET 2, SEARCH 0, PRESET_FLAG 0)",
+                     hex(wanted), hex(seen))
+    bench.expect(len(watch.loads) == 2, "preset loads after the host commit", "none",
+                 [(cycle, index) for cycle, index, _, _ in watch.loads[2:]])
+    await bench.set_ctrl(seq_en=0)
+    for name, seen in (await bank_sets(bench)).items():
+        if name == "LIVE":
+            seen = replace(seen, vga=HOST_SET.vga)
+        bench.expect(seen == HOST_SET, f"{name} bank after the host commit and its "
+                     f"restores (LIVE without its VGA code)", HOST_SET, seen)
+
+    # every VGA step against the target in force, away from bank changes
+    changes = [cycle for cycle, _, _, _ in watch.loads] + [applied]
+    restores = []
+    for (first, word_a), (_, word_b) in zip(watch.status, watch.status[1:]):
+        if regs.get("SEQ_STATUS", "ROLLBACKS", word_b) != regs.get("SEQ_STATUS", "ROLLBACKS", word_a):
+            restores.append(first)
+    quiet = 64 * 2 + 40        # one VGA window of 2^(WIN+4) words and the pipeline
+    counts = {}
+    for cycle, move in vga_steps(bench, 0, applied + 2400):
+        if any(change - 8 <= cycle <= change + quiet for change in changes + restores):
+            continue
+        if cycle < applied:
+            index = 0
+            for start, number, _, _ in watch.loads:
+                if cycle >= start:
+                    index = number
+            target = PRESET_TARGETS[index]
+        else:
+            target = HOST_TARGET
+        wanted = 1 if target > SIGNAL else -1
+        counts[target] = counts.get(target, 0) + 1
+        bench.expect(move == wanted, f"o_vga_code step in cycle {cycle}, VGA target in "
+                     f"force {target} against an ADC magnitude of {SIGNAL}",
+                     wanted, move)
+    for target in (PRESET_TARGETS[0], PRESET_TARGETS[1], PRESET_TARGETS[2], HOST_TARGET):
+        bench.expect(counts.get(target, 0) >= 2, f"VGA steps seen with target {target} in "
+                     "force", "at least 2", counts.get(target, 0))
+
+
+# =============================================================================
+# Forced preset loads against the other bank requests
+# =============================================================================
+async def forced_meeting(dut, name, seed, events):
+    """Forced loads, snapshot commands and commits at chosen cycles.
+
+    events maps a cycle offset to the requests that meet there, among
+    load, commit, restore, fallback, capture and promote. A commit is
+    requested in the cycle after its CMD.COMMIT access phase. The banks,
+    SEQ_STATUS and COMMIT_DONE are then compared with the bank model.
+    """
+    bench = open_bench(dut, name, seed, 2000)
+    await bench.start()
+    await fresh_run(bench, seed)
+    regs = bench.regs
+    load_net = force_handle(bench, "preset_load")
+    snap_net = force_handle(bench, "snap")
+    bench.post_set(PLAIN_SET)
+    await bench.idle_apb()
+    base = bench.cycle + 12
+    timed = {}
+    for offset, names in events.items():
+        cycle = base + offset
+        if "load" in names:
+            cocotb.start_soon(force_for_cycle(bench, load_net, 1, cycle))
+        snap = sum(SNAP_BITS[name] for name in names if name in SNAP_BITS)
+        if snap:
+            cocotb.start_soon(force_for_cycle(bench, snap_net, snap, cycle))
+        if "commit" in names:
+            timed[cycle - 2] = (regs.addr("CMD"), regs.const("CMD_COMMIT_MASK"), 0xF)
+    bench.timed = timed
+    last = base + max(events) + 4
+    await bench.run(last - bench.cycle)
+    bench.expect(not bench.force_misses, "forced requests seen on their nets "
+                 "(cycle, forced, seen)", "every one", bench.force_misses)
+    commits = [transfer.access_cycle + 1 for transfer in bench.timed_done]
+    bench.expect(commits == [base + offset for offset, names in sorted(events.items())
+                             if "commit" in names],
+                 "cycles of the commit requests", "as planned", commits)
+
+    state = BankState(RESET_SET, RESET_SET, RESET_SET, RESET_SET)
+    committed_any = False
+    ctle = {}
+    for cycle in range(base - 2, last):
+        names = events.get(cycle - base, ())
+        state, applied = bank_cycle(state, commit=PLAIN_SET if "commit" in names else None,
+                                    restore="restore" in names, fallback="fallback" in names,
+                                    capture="capture" in names, promote="promote" in names,
+                                    load="load" in names)
+        committed_any |= applied["commit"]
+        ctle[cycle + 1] = state.live.ctle
+
+    # o_ctle_code shows the live code from the cycle after each change
+    for cycle, wanted in sorted(ctle.items()):
+        seen = bench.ctle_log.get(cycle)
+        bench.expect(seen == wanted, f"o_ctle_code in cycle {cycle} (requests from "
+                     f"cycle {base}: {events})", wanted, seen)
+    status = await bench.read(regs.addr("SEQ_STATUS"))
+    wanted = regs.put("SEQ_STATUS", "PRESET", state.preset_index)
+    wanted = regs.put("SEQ_STATUS", "PRESET_FLAG", int(state.preset_flag), wanted)
+    bench.expect(status == wanted, f"SEQ_STATUS after {events}", hex(wanted), hex(status))
+    int_status = await bench.read(regs.addr("INT_STATUS"))
+    done = regs.get("INT_STATUS", "COMMIT_DONE", int_status)
+    bench.expect(done == int(committed_any), f"INT_STATUS.COMMIT_DONE after {events}",
+                 int(committed_any), done)
+    banks = await bank_sets(bench)
+    for bank, model in (("COMMITTED", state.committed), ("LIVE", state.live),
+                        ("LASTGOOD", state.lastgood)):
+        bench.expect(banks[bank] == model, f"{bank} bank after {events}", model, banks[bank])
+    return bench
+
+
+@cocotb.test()
+async def test_ladder_load_alone(dut):
+    """Two forced loads: P1, then P2 with its CTLE code from the next cycle."""
+    await forced_meeting(dut, "test_ladder_load_alone", SEED + 10,
+                         {0: ("load",), 5: ("load",)})
+
+
+@cocotb.test()
+async def test_ladder_load_and_commit(dut):
+    """A load in the cycle of a host commit: commit applied, load dropped."""
+    await forced_meeting(dut, "test_ladder_load_and_commit", SEED + 11,
+                         {0: ("load", "commit"), 4: ("load",)})
+
+
+@cocotb.test()
+async def test_ladder_load_around_commit(dut):
+    """A load one cycle before a host commit, and one cycle after another."""
+    await forced_meeting(dut, "test_ladder_load_before_commit", SEED + 12,
+                         {0: ("load",), 1: ("commit",)})
+    await forced_meeting(dut, "test_ladder_load_after_commit", SEED + 13,
+                         {0: ("commit",), 1: ("load",)})
+
+
+@cocotb.test()
+async def test_ladder_load_and_held_commit(dut):
+    """A load in the cycle that applies a commit held behind a restore."""
+    await forced_meeting(dut, "test_ladder_load_and_held_commit", SEED + 14,
+                         {0: ("load",), 4: ("restore", "commit"), 5: ("load",)})
+
+
+@cocotb.test()
+async def test_ladder_load_and_restore(dut):
+    """A load with a restore: restore applied, load dropped."""
+    await forced_meeting(dut, "test_ladder_load_and_restore", SEED + 15,
+                         {0: ("load",), 4: ("load", "restore")})
+
+
+@cocotb.test()
+async def test_ladder_load_and_fallback(dut):
+    """A load with a fallback: both applied, every bank takes the next preset."""
+    await forced_meeting(dut, "test_ladder_load_and_fallback", SEED + 16,
+                         {0: ("load", "fallback"), 4: ("load", "fallback")})
+
+
+@cocotb.test()
+async def test_ladder_load_and_snapshots(dut):
+    """A load with a promote, then with a capture: the load takes the banks."""
+    await forced_meeting(dut, "test_ladder_load_and_snapshots", SEED + 17,
+                         {0: ("capture",), 2: ("load", "promote"), 4: ("load", "capture"),
+                          6: ("promote",)})
