@@ -327,6 +327,96 @@ read whose setup phase is in cycle t + 2 or later returns it set and
 Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 ``nt_cdr``, and each owner keeps its own candidate and last-good copies.
 
+Presets
+-------
+
+``nt_regs`` holds three channel-class presets in a constant table, so that a
+lane can come up without a host commit on channels of lower loss than the
+long-reach class. P0 is the reset set. P1 is for the 20 dB class and P2 for
+the 15 dB class, smooth copper of the same kind (40 % of the loss at Nyquist
+from skin effect) with the same input noise. Each preset is a whole bank plus
+a VGA target. P1 and P2 were solved as the reset set was: the double-precision
+MMSE solution at VGA code 32 on the testbench channel of the class, at the
+sampling phase and main-cursor position of highest unbiased SNR, scaled and
+rounded to the bank formats in the same way. Their CTLE code is the code from
+0 to 15 with the highest unbiased SNR. The SNR varies by less than 0.2 dB
+across the codes on both channels, and P0 keeps code 8. The VGA target of a
+preset is the mean ADC magnitude on its channel at the preset's VGA and CTLE
+codes and sampling phase, over 2,000 words of PRBS-31, rounded to a whole LSB.
+The script that solves them (``dv/tests/cases/solve_presets.py``) also gives
+P0 and its target of 26 again. The scalar fields of the presets are listed
+below.
+
+.. table:: Presets
+
+   ===========  ======================  ======================  ======================
+   Field        P0, 25 dB (reset set)   P1, 20 dB               P2, 15 dB
+   ===========  ======================  ======================  ======================
+   MODE         DFE                     DFE                     DFE
+   MAIN_POS     1                       1                       0
+   H1           51                      46                      39
+   A            172                     146                     114
+   LEVEL        -230, -77, +77, +230    -243, -81, +81, +243    -265, -88, +88, +265
+   VGA          32                      32                      32
+   CTLE         8                       8                       7
+   VGA target   26                      33                      47
+   SNR          19.26 dB                22.66 dB                26.00 dB
+   ===========  ======================  ======================  ======================
+
+The FFE taps of the presets are listed below.
+
+.. table:: Preset FFE taps
+
+   =====  ====  ====  ====
+   Tap    P0    P1    P2
+   =====  ====  ====  ====
+   0      2     1     -5
+   1      -25   -13   121
+   2      215   162   36
+   3      47    46    -9
+   4      -57   -25   -4
+   5      -2    -5    -4
+   6      -11   -7    -3
+   7      -5    -5    -2
+   8      -4    -3    -2
+   9      -3    -3    -1
+   10     -3    -2    -1
+   11     -2    -2    -1
+   12     -2    -1    -1
+   13     -1    -1    -1
+   14     -1    -1    -1
+   15     -1    -1    0
+   16     -1    -1    0
+   17     -1    -1    0
+   18     -1    -1    0
+   19     -1    -1    0
+   20     -1    -1    0
+   21     -1    0     0
+   22     0     0     0
+   23     -1    -1    0
+   =====  ====  ====  ====
+
+``nt_regs`` keeps a preset flag, which says that the committed bank holds a
+preset, and a preset index i. Reset sets the flag and sets i to 0. A host
+commit clears the flag at the end of the cycle in which it is applied, and
+the committed bank then holds the host's set. While the flag is set, the VGA
+target in force is the target of preset i, and ``ADAPT_CTRL.VGA_TARGET`` is
+ignored. While it is clear, the target in force is ``ADAPT_CTRL.VGA_TARGET``.
+The flag and i are registers, so a change at the end of cycle t is in force
+from cycle t + 1.
+
+A preset load is issued only by the preset search of the sequencer (section
+`Preset search`_). A load applied in cycle t loads preset P((i + 1) mod 3)
+into the committed bank and, exactly as a commit does, into the live and
+last-good banks, and discards the candidate, all at the end of cycle t. It
+sets i to (i + 1) mod 3 and zeroes the frequency integrator as a fallback
+does, also at the end of cycle t. The ADC word presented in cycle t + 1 is the
+first with the new set, and ``o_vga_code`` and ``o_ctle_code`` show its codes
+from cycle t + 1. A load changes neither the slice offsets and gains nor the
+integrator's candidate and last-good copies, and it does not set
+``INT_STATUS.COMMIT_DONE``. A load that arrives while the flag is clear is
+dropped and has no effect.
+
 Requests that meet
 ------------------
 
@@ -389,6 +479,34 @@ Other meetings on one resource:
   applied and the restart follows (section `Sequencer`_);
 - several command bits in one ``CMD`` write: each acts as if written alone.
 
+A preset load meets the other requests in the cycle in which ``nt_regs``
+would apply it. The outcome is fixed:
+
+.. table:: Preset load arbitration
+
+   ===================================  ======================================================
+   Requests in one cycle                Outcome
+   ===================================  ======================================================
+   load and host commit                 commit applied (or held, as above), load dropped,
+                                        and the search ends because the flag is cleared
+   load and a held host commit          the same as load and host commit
+   load and fallback                    both applied: the committed bank takes the next
+                                        preset and the fallback loads the live and
+                                        last-good banks from it
+   load and restore                     restore applied, load dropped
+   load and adaptation step             load applied, step dropped
+   load and capture or promote          load wins for the coefficient banks, the slice and
+                                        integrator copies take the capture or promote
+   ===================================  ======================================================
+
+The sequencer issues a load together with a fallback when a fallback steps the
+ladder, and never with a restore, capture or promote, so the last two rows
+arise only when requests are forced from outside (section `Test access`_).
+A ``CMD.SEQ_RESTART`` or a fall of ``CTRL.SEQ_EN`` in the cycle in which the
+sequencer decides a load takes priority, and no load is issued. In the cycle
+in which a load is applied, a restart or a fall of ``CTRL.SEQ_EN`` leaves it
+applied, as for a snapshot command, and the restart or disable follows.
+
 Test access
 -----------
 
@@ -414,6 +532,7 @@ These are simulation handles only and no register or port controls them.
    ``u_mon.u_burst.count_r``            16 x 32 bits         deposit  ``BURST[l]`` in bits 32 l + 31 to 32 l
    ``u_rxfe.sat_cnt_r``                 32 bits              deposit  ``ADC_SAT_CNT``
    ``u_tx.underrun_cnt_r``              32 bits              deposit  ``TX_UNDERRUN_CNT``
+   ``preset_load``                      logic                force    preset load request to ``nt_regs``
    ===================================  ===================  =======  ===============================================
 
 A forced ``snap`` reaches ``nt_adapt``, ``nt_cdr``, ``nt_rxfe`` and
@@ -425,7 +544,9 @@ Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
 ``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
 VGA code), and ``step_up`` and ``step_down`` must not both be set for one
 coefficient. A step request in a cycle with a commit, restore or fallback is
-dropped. A deposited counter saturates at 2^32 - 1 as stated for it.
+dropped. A deposited counter saturates at 2^32 - 1 as stated for it. A forced
+``preset_load`` reaches ``nt_regs`` as if the sequencer had issued it, and the
+sequencer does not see it.
 
 
 Receive datapath
@@ -728,9 +849,9 @@ The lobes exist only where the eye at the DFE error stage is open. With the
 loopback set on the reference channel (unity main tap, CTLE code 0) the word
 vote stays within about +/-8 at every phase and has no zero crossing at the
 optimum, so acquisition needs a coefficient set for the channel in the live
-bank before the loop or the sequencer is enabled. The reset set is such a set
-for the long-reach class, and on other channels the host commits one (section
-Bring-up).
+bank before the loop or the sequencer is enabled. The presets are such sets
+for the 25, 20 and 15 dB classes, and on other channels the host commits one
+(section Bring-up).
 
 Lock detector
 -------------
@@ -915,7 +1036,9 @@ returns, and the CDR, VGA and adaptation are held while the lane waits. Loss of
 lock reacquires from CDR acquisition and divergence from staged adaptation.
 After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without settling in
 tracking, the next rollback falls back to the committed bank with a zeroed
-integrator, counts the event and starts again from signal detect. The lane
+integrator, counts the event and starts again from signal detect. While the
+preset search is active, a CDR timeout can load the next preset instead, and a
+fallback also loads it (section `Preset search`_). The lane
 settles when it has been in tracking for one clean period in a row with no MSE
 window above ``GUARD.MSE_LIMIT``. Reaching tracking alone does not end the
 run of rollbacks, so a fault that recurs soon after every recovery ends in a
@@ -944,50 +1067,118 @@ With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 ``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
 
+Preset search
+-------------
+
+While the preset search is active, the sequencer steps the committed bank
+through the presets in the order P0, P1, P2, P0 and so on, until the lane
+settles in tracking. The search is active in a cycle in which the sequencer is
+not idle, ``SEQ_CTRL.SEARCH_EN`` is set, the preset flag is set and the lane
+has not settled in tracking (section `Sequencer`_) since the last reset,
+``CMD.SEQ_RESTART`` or rise of ``CTRL.SEQ_EN``. ``SEQ_STATUS.SEARCH`` shows it.
+
+Each CDR acquisition timeout while the search is active is a try at the preset
+in the committed bank. The timeout that brings the count of tries to
+``SEQ_CTRL.SEARCH_TRIES`` issues a preset load in place of its rollback, and
+``SEARCH_TRIES`` = 0 acts as 1. Other timeouts roll back as usual. A fallback
+decided while the search is active issues a preset load in the same cycle, so
+the fallback loads the live bank with the next preset. After either kind of
+load the lane starts again from signal detect, with the rollback streak
+cleared and the divergence guard disarmed as after a fallback. The count of
+tries is cleared by every load and in every cycle in which the search is not
+active.
+
+The sequencer decides a load in cycle d, and ``nt_regs`` applies it in cycle
+d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
+restore or fallback, the sequencer takes no decision in cycle d + 1, so with
+signal detect high the lane is in VGA from cycle d + 3. With the fast-acquire
+profile and ``SEARCH_TRIES`` = 1, a preset whose CDR acquisition fails holds
+the lane for at most 12,290 cycles from its first VGA cycle to the first VGA
+cycle of the next preset: 4,096 cycles in VGA, 8,192 in CDR acquisition and 2
+in SIGDET.
+
+A load counts as neither a rollback nor a timeout of its own. The CDR timeout
+that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS`` and
+``INT_STATUS.TIMEOUT``), and a fallback that steps the ladder counts as a
+fallback (``SEQ_STATUS.FALLBACKS`` and ``INT_STATUS.FALLBACK``). A load sets
+neither ``INT_STATUS.ROLLBACK`` nor ``INT_STATUS.COMMIT_DONE``.
+
+Once the lane has settled, the search stays off and the preset found stays in
+the committed bank, so later faults restore and fall back to it as to any
+committed set. A restart or a rise of ``CTRL.SEQ_EN`` starts the search again
+from the preset in the committed bank, because neither changes the preset
+index. A host commit ends the search until the next reset, and
+``SEARCH_EN`` clear holds it off.
+
 Bring-up
 --------
 
-The reset values bring a lane up on a channel of the long-reach class with one
-host write to ``CTRL``: ``SEQ_EN`` set and ``PROFILE`` selecting the profile for
-acquisition. ``CHK_EN`` and ``CHK_PAT`` may be set in the same write to start the
-receive PRBS checker, which only observes the lane. The sequencer then runs
-from signal detect to tracking with the reset set as its committed set, and no
-other register needs a write. On another channel, or in near-end loopback, the
-host commits a set that fits before it enables the sequencer or the loopback.
-The host writes at bring-up are listed below in order.
+The reset values bring a lane up on a channel of the 25, 20 or 15 dB class
+with one host write to ``CTRL``: ``SEQ_EN`` set and ``PROFILE`` selecting the
+profile for acquisition. ``CHK_EN`` and ``CHK_PAT`` may be set in the same
+write to start the receive PRBS checker, which only observes the lane. The
+sequencer then runs from signal detect to tracking and the preset search finds
+a preset that fits the channel, so no other register needs a write. On another
+channel, or in near-end loopback, the host commits a set that fits before it
+enables the sequencer or the loopback. The host writes at bring-up are listed
+below in order.
 
 .. table:: Host writes at bring-up
 
-   ====================  ============================================================
-   Channel               Writes
-   ====================  ============================================================
-   long-reach class      ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
-   other channel         shadow bank with a set for the channel, ``CMD.COMMIT``,
-                         ``ADAPT_CTRL`` with ``VGA_TARGET`` for the set, then
-                         ``CTRL`` as for the long-reach class
-   near-end loopback     shadow bank with the loopback set (section Banks),
-                         ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
-                         source and decoder fields
-   ====================  ============================================================
+   ======================  ============================================================
+   Channel                 Writes
+   ======================  ============================================================
+   15 to 25 dB classes     ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
+   other channel           shadow bank with a set for the channel, ``CMD.COMMIT``,
+                           ``ADAPT_CTRL`` with ``VGA_TARGET`` for the set, then
+                           ``CTRL`` as for the 15 to 25 dB classes
+   near-end loopback       shadow bank with the loopback set (section Banks),
+                           ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
+                           source and decoder fields
+   ======================  ============================================================
 
-The VGA loop holds the mean magnitude of the corrected ADC samples at
-``ADAPT_CTRL.VGA_TARGET``, whatever VGA code the committed set carries. A set
-for a channel fits the signal only at the amplitude it was computed for, so the
-host writes ``VGA_TARGET`` as the mean ADC magnitude of that channel at the
-set's VGA and CTLE codes, rounded to a whole LSB, before it sets
-``CTRL.SEQ_EN``. The reset target of 26 LSB is that magnitude for the
-long-reach class at VGA code 32 and CTLE code 8. Left at 26 on a 15 dB channel,
-where the magnitude at code 32 is about 45 LSB, the loop lowers the VGA code to
-about 19 and shrinks the signal by 40 %, so the outer symbols fall inside the
-slicer thresholds of the set and the lane does not hold lock.
+The VGA loop holds the mean magnitude of the corrected ADC samples at the VGA
+target in force, whatever VGA code the committed set carries. A set for a
+channel fits the signal only at the amplitude it was computed for, so each
+preset carries its own target, and a host that commits its own set writes
+``VGA_TARGET`` as the mean ADC magnitude of that channel at the set's VGA and
+CTLE codes, rounded to a whole LSB, before it sets ``CTRL.SEQ_EN``. Left at 26
+on a 15 dB channel, where the magnitude at code 32 is about 45 LSB, the loop
+would lower the VGA code to about 19 and shrink the signal by 40 %, so the
+outer symbols would fall inside the slicer thresholds of the set and the lane
+would not hold lock.
 
-A lane on a channel of lower loss than the long-reach class can be started with
-the reset set alone. The sequencer then reaches tracking only once the eye is
-open and the window MSE has stopped falling, so such a lane either comes up
-with its adaptation settled or stays in acquisition and retries, and it never
-reports link-up while its eye is closed. Where the slip detector cannot pull a
-frequency offset in with the reset set, the lane keeps retrying acquisition,
-and the host commits a set for the channel to bring it up.
+A preset that does not fit the channel can still bring the lane up. The
+sequencer reaches tracking only once the eye is open and the window MSE has
+stopped falling, so such a lane either comes up with its adaptation settled or
+stays in acquisition and retries, and it never reports link-up while its eye
+is closed. Where the slip detector cannot pull a frequency offset in with a
+preset, its CDR acquisition times out and the search moves on to the next.
+
+The time to bring a lane up depends on the place of its class in the ladder.
+A class is bounded by 12,290 cycles (section `Preset search`_) for every
+preset ahead of its own, plus the longest bring-up with the channel's own set
+committed on the 15 and 20 dB testbench channels at 0, +90 and -90 ppm with
+the fast-acquire profile, measured by ``make test``
+(``test_bringup_own``): lock 4,114, MSE settled 6,172 and link-up 8,210
+cycles from reset. The bounds below hold on the testbench channels at 0, +90
+and -90 ppm with the fast-acquire profile and the reset values, in cycles
+from reset.
+
+.. table:: Cold-start bound per channel class
+
+   =====  =====  =============  ======  ===========  =======
+   Class  Order  Presets ahead  Lock    MSE settled  Link-up
+   =====  =====  =============  ======  ===========  =======
+   25 dB  P0     none           20,000  20,000       --
+   20 dB  P1     P0             16,404  18,462       20,500
+   15 dB  P2     P0, P1         28,694  30,752       32,790
+   =====  =====  =============  ======  ===========  =======
+
+The 25 dB class keeps the cold-start figure of the requirements, because P0
+is tried first and nothing changes for it. A lane that comes up on a preset
+ahead of its own class, for instance a 15 dB channel at 0 ppm on P0, is held
+to the bound of its own class.
 
 Monitors
 --------
@@ -1339,11 +1530,16 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
-   ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target mean magnitude, ADC LSB
+   ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target, ADC LSB, with the preset flag clear
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit
    GUARD           25:16  MIN_SPACING     32       smallest adjacent level spacing
    SEQ_CTRL        3:0    MAX_ROLLBACK    4        rollbacks before fallback
+   SEQ_CTRL        4      SEARCH_EN       1        preset search enable
+   SEQ_CTRL        9:8    SEARCH_TRIES    1        CDR acquisition timeouts per preset, 0 as 1
    SEQ_STATUS      3:0    STATE           0        sequencer state
+   SEQ_STATUS      5:4    PRESET          0        preset index i
+   SEQ_STATUS      6      SEARCH          0        preset search active
+   SEQ_STATUS      7      PRESET_FLAG     1        committed bank holds preset i
    SEQ_STATUS      15:8   ROLLBACKS       0        rollback count, saturating
    SEQ_STATUS      23:16  FALLBACKS       0        fallback count, saturating
    SEQ_STATUS      31:24  TIMEOUTS        0        timeout count, saturating

@@ -23,13 +23,15 @@ The unit is built from three modules:
 1. ``nt_regs_apb`` runs the handshake. It captures the read data and the error
    response at the end of the setup phase, checks the address, and merges the
    write data with the current register value by byte strobe.
-2. ``nt_regs_bank`` holds the shadow and committed banks and the commit hold.
+2. ``nt_regs_bank`` holds the shadow and committed banks, the commit hold, and
+   the preset flag and index with the preset load.
 3. ``nt_regs`` decodes the map. The RW registers are kept as a table of 32-bit
    words with a reset value and a write mask each, so unlisted bits are never
    stored and read as zero. The fields reach the units through ``cfg_t``.
 
 The register field types, the word addresses and the table of RW registers are
-in the package ``nt_regs_pkg``.
+in the package ``nt_regs_pkg``. The preset table is in the package
+``nt_preset_pkg``.
 
 Ports
 =====
@@ -59,7 +61,11 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
    ``i_sts``                in   ``sts_t``                    status, counters and event pulses
    ``i_restore``            in   logic                        restore request of the sequencer
    ``i_fallback``           in   logic                        fallback request of the sequencer
-   ``o_commit``             out  logic                        commit applied to the live bank
+   ``o_commit``             out  logic                        commit or preset load applied to the live bank
+   ``i_preset_load``        in   logic                        preset load of the sequencer
+   ``i_search``             in   logic                        preset search active, for ``SEQ_STATUS``
+   ``o_preset``             out  logic                        preset flag
+   ``o_preset_applied``     out  logic                        preset load applied, zeroes the integrator
    ``o_commit_bank``        out  ``bank_t``                   committed bank at the end of the cycle
    ``i_live``               in   ``bank_t``                   live bank of ``nt_adapt``
    ``i_lastgood``           in   ``bank_t``                   last-good bank of ``nt_adapt``
@@ -76,9 +82,10 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
    ``i_burst``              in   ``word_t [15:0]``            burst histogram counts
    =======================  ===  ===========================  ==============================================
 
-``cfg_t`` carries the active profile only, selected by ``CTRL.PROFILE``. The
-INT_STATUS bits ROLLBACK and FALLBACK are set from ``i_restore`` and
-``i_fallback``, and COMMIT_DONE from ``o_commit``. The other bits are set by the
+``cfg_t`` carries the active profile only, selected by ``CTRL.PROFILE``, and
+the VGA target in force in ``adapt_ctrl.vga_target``. The INT_STATUS bits
+ROLLBACK and FALLBACK are set from ``i_restore`` and ``i_fallback``, and
+COMMIT_DONE from a host commit applied, never from a preset load. The other bits are set by the
 pulses in ``i_sts.events``. Every pulse sets its bit at the end of its cycle.
 
 Access timing
@@ -148,10 +155,41 @@ listed below.
    =====  =========  ============  ===========  ===================
 
 ``o_commit_bank`` is the committed bank as it stands at the end of the cycle,
-so it is the shadow bank while ``o_commit`` is high and the committed bank
-otherwise. ``nt_adapt`` reads it for a commit, a restore and a fallback alike.
+so it is the shadow bank while a host commit is applied, the next preset while
+a preset load is applied and the committed bank otherwise. ``nt_adapt`` reads it for a commit, a restore and a fallback alike.
 INT_STATUS.COMMIT_DONE is set at the end of the cycle in which ``o_commit`` is
 high.
+
+Preset load
+===========
+
+The preset flag, the preset index i and the load follow the Nitre-DSP Lane
+Interface Specification, sections Presets and Requests that meet. A load
+request on ``i_preset_load`` in cycle t is applied in that cycle, without a
+register stage, because the sequencer drives it from a flop. It is applied
+when the flag is set, no host commit is applied or held in cycle t and
+``i_restore`` is low, and dropped otherwise. An applied load drives
+``o_commit_bank`` with preset P((i + 1) mod 3), loads the committed bank and
+i at the end of cycle t, and raises ``o_preset_applied``, which ``nt_top``
+adds to the fallback bit of the snapshot command of ``nt_cdr`` so that the
+integrator is zeroed. ``o_commit`` is high with an applied load unless
+``i_fallback`` is high, because a fallback already loads the live and
+last-good banks from ``o_commit_bank``.
+
+A host commit applied in cycle t clears the flag at the end of cycle t. The
+flag and i select the VGA target in force, and they appear in ``SEQ_STATUS``
+with ``i_search``. The cycles of a load that ends the last try are listed
+below (load decided by the sequencer in cycle d).
+
+.. table:: Preset load after the last try (decision in cycle d)
+
+   =====  =========  ============  ==============  ====================
+   Cycle  Sequencer  ``o_commit``  Preset index    Live bank at end
+   =====  =========  ============  ==============  ====================
+   d      CDR        0             i               adapting
+   d + 1  SIGDET     1             i               P((i + 1) mod 3)
+   d + 2  SIGDET     0             (i + 1) mod 3   P((i + 1) mod 3)
+   =====  =========  ============  ==============  ====================
 
 Slices
 ======
@@ -192,6 +230,11 @@ The unit implements the register map with the details below.
    10    ``STATUS.CDR_LOCK`` and ``CDR_STATUS`` bit 8 show the same input, as
          do ``STATUS.CHK_LOCK`` and ``CHK_STATUS`` bit 0, and
          ``STATUS.SEQ_STATE`` and ``SEQ_STATUS.STATE``.
+   11    The VGA target in force reaches ``nt_adapt`` through
+         ``cfg_t``. ``ADAPT_CTRL`` reads back the value written, whatever
+         target is in force.
+   12    SEQ_CTRL has MAX_ROLLBACK in bits 3:0, SEARCH_EN in bit 4 and
+         SEARCH_TRIES in bits 9:8, reset 0x0000_0114.
    ====  ======================================================================
 
 Assertions
@@ -217,8 +260,14 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle unless a new request follows
    ``a_commit_not_busy``     nt_regs_bank  no commit with a restore or fallback
    ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a commit
-   ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit
+   ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit or load
    ``a_held_applied``        nt_regs_bank  a held commit is applied in the next cycle
+   ``a_load_copy``           nt_regs_bank  committed bank equals the next preset after a load
+   ``a_load_index``          nt_regs_bank  the index steps modulo 3 only on an applied load
+   ``a_load_not_host``       nt_regs_bank  no load applied with a host commit applied or held
+   ``a_load_needs_flag``     nt_regs_bank  no load applied with the flag clear
+   ``a_flag_commit``         nt_regs_bank  the flag clears after every host commit and only then
+   ``a_preset_zero``         nt_regs_bank  preset 0 equals the reset set
    ``a_cmd_in_access``       nt_regs       command pulses only in a write access phase
    ``a_slice_in_access``     nt_regs       slice writes only in a write access phase
    ``a_ro_never_written``    nt_regs       no write to a read-only address

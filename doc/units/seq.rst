@@ -14,7 +14,9 @@ Design
 ``nt_seq`` brings the lane up from signal detect to tracking and brings it back
 after a loss of signal, a loss of lock or a divergence. It drives the enables
 of the CDR, the VGA, the slice adaptation and the coefficient adaptation, and
-it issues the snapshot commands that every bank owner obeys. The sequencer
+it issues the snapshot commands that every bank owner obeys. While the lane
+has not yet settled on a preset, it also runs the preset search, which steps
+the committed bank through the channel-class presets. The sequencer
 rules of the Nitre-DSP Lane Interface Specification, section Loops and
 sequencer, apply. This document gives the structure and the exact rules.
 
@@ -24,12 +26,12 @@ The unit is one module with three parts:
    timer with its profile timeout, and every recovery goes through one
    rollback decision that chooses a restore or a fallback.
 2. The candidate logic of the tracking state, with an interval counter and a
-   clean-period counter.
+   clean-period counter, and the preset search with its count of tries.
 3. Limit registers that form the clean period, the stage dwell and the MSE
    health flags from the profile and the programmed window sizes. They depend
    on registers only and are registered before the state logic uses them.
 
-The snapshot commands, the timeout and link events and the counts are
+The snapshot commands, the preset load, the timeout and link events and the counts are
 registered. The state, ``o_link_up`` and the loop controls are decoded from the
 state register. Every input is used in the cycle in which it is presented.
 
@@ -52,6 +54,9 @@ the first top-level instance.
    ``i_clear``             in   logic             ``CMD.CLR_CNT`` pulse
    ``i_profile``           in   ``profile_t``     active profile
    ``i_max_rollback``      in   4 bits            ``SEQ_CTRL.MAX_ROLLBACK``
+   ``i_search_en``         in   logic             ``SEQ_CTRL.SEARCH_EN``
+   ``i_search_tries``      in   2 bits            ``SEQ_CTRL.SEARCH_TRIES``
+   ``i_preset``            in   logic             preset flag of ``nt_regs``
    ``i_manual_cdr_en``     in   logic             ``CTRL.CDR_EN``
    ``i_manual_track``      in   logic             ``CTRL.CDR_TRACK``
    ``i_manual_adapt``      in   logic             ``CTRL.ADAPT_EN``
@@ -75,6 +80,8 @@ the first top-level instance.
    ``o_vga_en``            out  logic             VGA adaptation enable
    ``o_slice_adapt_en``    out  logic             slice adaptation enable
    ``o_snap``              out  ``snap_cmd_t``    capture, promote, restore and fallback pulses
+   ``o_preset_load``       out  logic             one-cycle preset load pulse
+   ``o_search``            out  logic             preset search active, ``SEQ_STATUS.SEARCH``
    ``o_link_up``           out  logic             state is TRACK
    ``o_state``             out  4 bits            state, ``SEQ_STATUS.STATE``
    ``o_rollbacks``         out  8 bits            restores, saturating
@@ -171,10 +178,10 @@ Each cycle applies the first rule that matches:
 
 1. ``i_enable`` low: the next state is IDLE.
 2. ``i_restart`` high, or the state is IDLE: the next state is RESET.
-3. ``o_snap.restore`` or ``o_snap.fallback`` high in this cycle: the state is
-   kept and no decision is taken. This keeps restores and fallbacks at least
-   two cycles apart, so a commit that ``nt_regs`` holds behind one is always
-   applied in the next cycle.
+3. ``o_snap.restore``, ``o_snap.fallback`` or ``o_preset_load`` high in this
+   cycle: the state is kept and no decision is taken. This keeps restores,
+   fallbacks and loads at least two cycles apart, so a commit that ``nt_regs``
+   holds behind one is always applied in the next cycle.
 4. The rule of the current state, below.
 
 Rules 1 and 2 issue no command. A restart leaves the banks, the datapath, the
@@ -203,6 +210,8 @@ state is described under Rollback.
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
    CDR         ``i_loop_lock``                     STAGE0
+   CDR         timer >= ``to_cdr`` x 256, last     timeout, preset load, SIGDET
+               try of the search
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
    STAGE0/1    LOS                                 LOS
    STAGE0/1    LOOP                                rollback to CDR
@@ -258,7 +267,9 @@ the lane last settled in TRACK:
 - streak at or above ``i_max_rollback``: a fallback, ``o_fallbacks`` plus one,
   the streak cleared, and the next state is SIGDET.
 
-With ``i_max_rollback`` zero every rollback is a fallback. After a loss of
+With ``i_max_rollback`` zero every rollback is a fallback. A fallback decided
+while the search is active also issues a preset load (section
+`Preset search rules`_). After a loss of
 signal the rollback is taken when signal detect returns, so the restore is
 applied with the signal present and the lane starts again from VGA. The streak
 saturates at 15.
@@ -272,8 +283,8 @@ and no LOS, LOL, DIV or MSE fault, so with no fault it is cleared at the end of
 the P-th TRACK cycle. A fault that recurs before then counts toward the
 fallback, so a fault that returns after every recovery ends in a fallback to
 the committed set after at most ``i_max_rollback`` restores. The streak is
-also cleared by a fallback and in every cycle whose next state is IDLE or
-RESET.
+also cleared by a fallback, by a preset load and in every cycle whose next
+state is IDLE or RESET.
 
 Counts
 ------
@@ -306,8 +317,8 @@ Guard arming
 ------------
 
 ``i_diverged`` can still describe the bank from before a restore, so the
-guard is disarmed by every restore and fallback decision and while the next
-state is IDLE or RESET. After a disarm the sequencer waits ``PIPE_DEPTH``
+guard is disarmed by every restore, fallback and preset load decision and
+while the next state is IDLE or RESET. After a disarm the sequencer waits ``PIPE_DEPTH``
 cycles, then counts ``i_mse_valid`` pulses, and the guard is armed from the
 cycle after the second counted pulse. A disarmed guard makes DIV false and
 also keeps the stages from finishing, so a divergence that persists after a
@@ -366,6 +377,35 @@ restores the committed set. The rules use the unit's own command register, so
 a command forced on the shared net in simulation reaches the bank owners and
 leaves the sequencer's decisions alone.
 
+Preset search rules
+-------------------
+
+The search is active in a cycle when the state is not IDLE, ``i_search_en``
+and ``i_preset`` are high and the found flag is clear. ``o_search`` is this
+condition in the same cycle. The found flag is set at the end of every cycle
+that clears the streak by settling in TRACK (section `Rollback`_), and it is
+cleared at the end of every cycle whose next state is IDLE or RESET, so a
+restart or a rise of ``i_enable`` starts the search again.
+
+The try count T counts CDR timeouts at the preset in the committed bank. In a
+CDR cycle that times out while the search is active, with N =
+max(``i_search_tries``, 1):
+
+- T + 1 >= N: the decision is a timeout and a preset load, with no restore or
+  fallback. The next state is SIGDET, the streak is cleared and the guard is
+  disarmed;
+- otherwise: T rises by one, and the timeout rolls back to CDR as usual.
+
+A fallback decided while the search is active, in any state, is issued
+together with a preset load in the same cycle. T is cleared at the end of
+every cycle with a load decision and of every cycle in which the search is not
+active. ``o_preset_load`` is high in the cycle after the decision, together
+with the new state and any fallback, and it is never high together with a
+restore, capture or promote. A load decision increments neither
+``o_rollbacks`` nor ``o_fallbacks``. A load that ends the last try raises
+``o_timeout_event`` and ``o_timeouts`` as its timeout, and a load with a
+fallback raises ``o_fallbacks`` as its fallback.
+
 Restart
 -------
 
@@ -375,8 +415,10 @@ restart at the default). A restart in RESET starts the count again. In RESET
 every loop control is low and no command is issued, and the state that follows
 is SIGDET.
 
-A command on ``o_snap`` in cycle t was decided in cycle t - 1 and is applied
-at the end of cycle t, together with the restart. No command is issued in
+A command on ``o_snap`` or a load on ``o_preset_load`` in cycle t was decided
+in cycle t - 1 and is applied at the end of cycle t, together with the
+restart. A restart in the cycle of a load decision takes priority, and no load
+is issued. No command is issued in
 cycle t + 1, and a capture or promote after the restart needs a new capture
 decision in TRACK, because the restart drops the pending candidate. A promote
 therefore never moves a candidate captured before the restart to last-good.
@@ -424,6 +466,12 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_link_needs_lock``      TRACK is entered only with lock, the MSE flag and the steady flag
    ``a_hold_only_los``        ``o_hold`` only in LOS
    ``a_outputs_known``        commands, state and controls never unknown out of reset
+   ``a_load_alone``           no preset load with a restore, capture or promote
+   ``a_load_searching``       a load follows a cycle with the search active
+   ``a_load_to_sigdet``       the state is SIGDET in the cycle of a load
+   ``a_load_gap``             no restore, fallback or load in the cycle after a load
+   ``a_found_no_load``        no load while the found flag is set
+   ``a_fallback_loads``       a fallback decided while searching comes with a load
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level.
