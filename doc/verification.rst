@@ -31,6 +31,8 @@ The model is organised as follows.
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
                        slice adaptation windows, steps, clamps and gain re-centering
+   ``nt_ref_ladder``   decisions of the preset search on CDR timeouts and rollbacks:
+                       count of tries, streak, loads, SEQ_STATUS fields and counts
    ``nt_regmap``       register addresses and fields read from the C register header
    ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
                        delay and window restart of the Adaptation Unit document, and
@@ -107,6 +109,15 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
+   test_ref_ladder                  the preset table against its derivation (MMSE set at   --          presets, preset load,
+                                    the CTLE code of best SNR, VGA target from 2,000                   preset search
+                                    PRBS-31 words of a separate ADC model), the search
+                                    fields in the header, preset loads on the banks
+                                    alone and with a commit, a held commit, a restore,
+                                    a fallback, a step and the snapshot commands, the
+                                    VGA target in force, and the search decisions for
+                                    1 to 3 tries, with the search off, after a host
+                                    commit, after settling and after a restart
    test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
@@ -855,6 +866,65 @@ PRBS-31 after the first 10, and comes to 33 LSB at 20 dB and 45 LSB at 15 dB.
 Its cases are named
 ``test_bringup_own_<loss>db_<offset>`` after those above and are judged by the
 same rules.
+
+Preset ladder
+-------------
+
+``test_bringup_ladder`` repeats the cold start of section `Cold start on
+lower-loss channels`_ with only the bring-up write on the 25, 20 and 15 dB
+channels at 0, +90 and -90 ppm, with the seeds of the cold start at the same
+offsets. The reset values start the preset search (Lane Interface
+Specification, section Preset search), so the lane must find a preset alone.
+Each case is judged by the lock, settle, link-up and guard criteria, the
+link-up rule and the no-hang rules as above, against the cold-start bound of
+its class from the Lane Interface Specification (section Bring-up), and in
+addition by the search rules below, read from the SEQ_STATUS polls:
+
+- SEQ_STATUS.PRESET steps by one modulo 3 at each change;
+- SEQ_STATUS.SEARCH is set in every read out of IDLE before link-up;
+- SEQ_STATUS.PRESET does not change after link-up;
+- the last read of the run shows SEARCH clear and PRESET_FLAG set.
+
+A run lasts 41 MSE windows (41,984 cycles) on the 25 and 20 dB channels and
+65 windows (66,560 cycles) on the 15 dB channel, so that it lasts more than
+twice the latest bound of its class. The preset found is SEQ_STATUS.PRESET in
+the last read, and the ladder steps are the changes of SEQ_STATUS.PRESET over
+the run. The case names are ``test_bringup_ladder_<loss>db_<offset>``.
+
+The short cases of the same module run on the loop testbench with ADC words
+of magnitude 30 and random signs, which no timing loop can lock to, and with
+``CDR_LOCK0`` at zero, so that every CDR acquisition times out. The
+fast-acquire profile has a CDR timeout of 256 cycles. The model parts are
+``nt_ref_ladder`` for the decisions and ``bank_cycle`` of ``nt_ref_mon`` for
+the banks.
+
+.. table:: Preset search and preset load tests (``test_bringup_ladder``)
+
+   ===================================  ===========================================================
+   Test                                 Stimulus and checks
+   ===================================  ===========================================================
+   test_ladder_reset_values             SEQ_CTRL 0x114, SEQ_STATUS 0x80, ADAPT_CTRL 0x1A00 and the
+                                        banks at P0 after reset, SEQ_CTRL write mask 0x31F
+   test_ladder_steps                    four loads with one try per preset: PRESET 1, 2, 0, 1,
+                                        COMMITTED, LIVE and LASTGOOD equal to the preset after each
+                                        (VGA frozen), CDR_INTEG zero after each, o_ctle_code of
+                                        the preset, SEQ_STATUS after every timeout against the model
+   test_ladder_tries                    SEARCH_TRIES 3 with MAX_ROLLBACK 1 (a restore, then a
+                                        fallback with a load), and SEARCH_TRIES 2 with MAX_ROLLBACK
+                                        4 (a restore, then a load), three loads each, as above
+   test_ladder_search_off               SEARCH_EN clear: four restores and a fallback, PRESET 0
+                                        and SEARCH clear throughout, banks at P0
+   test_ladder_host_commit              VGA_TARGET 20 written before SEQ_EN and VGA adapting: every
+                                        VGA step against the target of the preset in force (26, 33,
+                                        47), then a host commit with P2 in force: SEQ_STATUS bits
+                                        7:4 at 0x20, no further load, CDR timeouts restore, banks
+                                        at the host set, VGA steps against the host target
+   test_ladder_load_*                   forced ``preset_load`` with the sequencer idle: alone,
+                                        with a host commit in the same cycle, one cycle before and
+                                        after it, with a held commit, a restore, a fallback, and a
+                                        capture or promote, banks, SEQ_STATUS, COMMIT_DONE and
+                                        o_ctle_code per cycle against ``bank_cycle``
+   ===================================  ===========================================================
 
 Slip after link-up
 ------------------

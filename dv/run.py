@@ -103,6 +103,7 @@ COVER_FILELIST = "dv/cover/cover.f"
 # in the interface specification, section Test access
 TEST_ACCESS = [
     'forceable -module "nt_top" -var "snap"\n',
+    'forceable -module "nt_top" -var "preset_load"\n',
     'forceable -module "nt_adapt" -var "step_valid"\n',
     'public_flat_rw -module "nt_adapt" -var "step_valid"\n',
     'forceable -module "nt_adapt" -var "step_up"\n',
