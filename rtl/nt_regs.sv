@@ -5,6 +5,7 @@
 module nt_regs
   import nt_pkg::*;
   import nt_regs_pkg::*;
+  import nt_preset_pkg::*;
 #(
     parameter  int N_SLICE     = NT_SLICES,
     localparam int SLICE_IDX_W = $clog2(N_SLICE)
@@ -34,6 +35,11 @@ module nt_regs
     output bank_t                   o_commit_bank,
     input  bank_t                   i_live,
     input  bank_t                   i_lastgood,
+    // Presets
+    input  logic                    i_preset_load,
+    input  logic                    i_search,
+    output logic                    o_preset,
+    output logic                    o_preset_applied,
     // Slices
     output logic                    o_slice_wr_offset,
     output logic                    o_slice_wr_gain,
@@ -115,41 +121,55 @@ module nt_regs
   // ===========================================================================
   // Registers and banks
   // ===========================================================================
-  word_t [ N_RW-1:0] rw_r;
-  word_t [ N_RW-1:0] rw_nxt;
+  word_t       [ N_RW-1:0] rw_r;
+  word_t       [ N_RW-1:0] rw_nxt;
 
-  logic  [N_INT-1:0] int_status_r;
-  logic  [N_INT-1:0] int_status_nxt;
-  logic  [N_INT-1:0] int_set;
-  logic  [N_INT-1:0] int_clear;
-  logic  [N_INT-1:0] int_enable;
-  logic              irq_r;
+  logic        [N_INT-1:0] int_status_r;
+  logic        [N_INT-1:0] int_status_nxt;
+  logic        [N_INT-1:0] int_set;
+  logic        [N_INT-1:0] int_clear;
+  logic        [N_INT-1:0] int_enable;
+  logic                    irq_r;
 
-  logic              wr_cmd;
-  logic              wr_int_status;
-  logic              wr_shadow;
-  logic              wr_slice;
-  logic              commit_req;
-  logic              commit_req_r;
-  logic              commit_pend;
-  bank_t             shadow;
-  bank_t             committed;
+  logic                    wr_cmd;
+  logic                    wr_int_status;
+  logic                    wr_shadow;
+  logic                    wr_slice;
+  logic                    commit_req;
+  logic                    commit_req_r;
+  logic                    commit_pend;
+  logic                    host_commit;
+  bank_t                   shadow;
+  bank_t                   committed;
+  logic                    preset;
+  logic                    preset_applied;
+  preset_idx_t             preset_index;
 
   nt_regs_bank u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr         (wr_shadow),
-      .i_wr_index   (wr_index),
-      .i_wr_word    (wr_merged),
-      .i_commit_req (commit_req_r),
-      .i_restore    (i_restore),
-      .i_fallback   (i_fallback),
-      .o_shadow     (shadow),
-      .o_committed  (committed),
-      .o_commit     (o_commit),
-      .o_commit_bank(o_commit_bank),
-      .o_commit_pend(commit_pend)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr            (wr_shadow),
+      .i_wr_index      (wr_index),
+      .i_wr_word       (wr_merged),
+      .i_commit_req    (commit_req_r),
+      .i_preset_load   (i_preset_load),
+      .i_restore       (i_restore),
+      .i_fallback      (i_fallback),
+      .o_shadow        (shadow),
+      .o_committed     (committed),
+      .o_commit        (host_commit),
+      .o_preset_applied(preset_applied),
+      .o_commit_bank   (o_commit_bank),
+      .o_commit_pend   (commit_pend),
+      .o_preset        (preset),
+      .o_preset_index  (preset_index)
   );
+
+  // A load reaches nt_adapt as a commit, except beside a fallback, which
+  // already takes the live and last-good banks from o_commit_bank.
+  assign o_commit = host_commit || (preset_applied && !i_fallback);
+  assign o_preset = preset;
+  assign o_preset_applied = preset_applied;
 
   // ===========================================================================
   // Read decode
@@ -174,6 +194,9 @@ module nt_regs
 
     seq_status_word = '0;
     seq_status_word[SEQ_STATE_W-1:0] = i_sts.seq_state;
+    seq_status_word[SEQ_PRESET_LSB+:PRESET_IDX_W] = preset_index;
+    seq_status_word[SEQ_SEARCH_BIT] = i_search;
+    seq_status_word[SEQ_PRESET_FLAG_BIT] = preset;
     seq_status_word[8+:SEQ_COUNT_W] = i_sts.rollbacks;
     seq_status_word[16+:SEQ_COUNT_W] = i_sts.fallbacks;
     seq_status_word[24+:SEQ_COUNT_W] = i_sts.timeouts;
@@ -339,7 +362,7 @@ module nt_regs
   // ===========================================================================
   always_comb begin
     int_set = '0;
-    int_set[INT_COMMIT_DONE] = o_commit;
+    int_set[INT_COMMIT_DONE] = host_commit;
     int_set[INT_LOS] = i_sts.events.los;
     int_set[INT_LOL] = i_sts.events.lol;
     int_set[INT_DIVERGE] = i_sts.events.diverge;
@@ -392,9 +415,12 @@ module nt_regs
     });
     o_cfg.freeze = freeze_t'(rw_r[RW_ADAPT_FREEZE][$bits(freeze_t)-1:0]);
     o_cfg.adapt_ctrl = adapt_ctrl_view(rw_r[RW_ADAPT_CTRL]);
+    if (preset) o_cfg.adapt_ctrl.vga_target = preset_vga_target(preset_index);
     o_cfg.gear = gear_view(o_cfg.ctrl.profile ? rw_r[RW_PROF1_ADAPT] : rw_r[RW_PROF0_ADAPT]);
     o_cfg.guard = guard_view(rw_r[RW_GUARD]);
     o_cfg.max_rollback = rw_r[RW_SEQ_CTRL][3:0];
+    o_cfg.search_en = rw_r[RW_SEQ_CTRL][SEQ_SEARCH_EN_BIT];
+    o_cfg.search_tries = rw_r[RW_SEQ_CTRL][SEQ_SEARCH_TRIES_LSB+:SEARCH_TRIES_W];
     o_cfg.mon_ctrl = mon_ctrl_view(rw_r[RW_MON_CTRL]);
     o_cfg.chk_limit = rw_r[RW_CHK_CTRL][3:0];
   end
@@ -441,7 +467,21 @@ module nt_regs
 
   a_commit_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_commit |=> int_status_r[INT_COMMIT_DONE]);
+    host_commit |=> int_status_r[INT_COMMIT_DONE]);
+
+  // A preset load never sets COMMIT_DONE
+  a_load_no_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    preset_applied && !int_status_r[INT_COMMIT_DONE] && !host_commit |=> !int_status_r[INT_COMMIT_DONE]);
+
+  a_load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !i_restore && !i_fallback);
+
+  a_target_in_force :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg.adapt_ctrl.vga_target == (preset ? preset_vga_target(
+      preset_index
+  ) : rw_r[RW_ADAPT_CTRL][15:8]));
 `endif
 
 endmodule

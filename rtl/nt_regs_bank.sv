@@ -5,20 +5,25 @@
 module nt_regs_bank
   import nt_pkg::*;
   import nt_regs_pkg::*;
+  import nt_preset_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_wr,
-    input  bank_idx_t i_wr_index,
-    input  word_t     i_wr_word,
-    input  logic      i_commit_req,
-    input  logic      i_restore,
-    input  logic      i_fallback,
-    output bank_t     o_shadow,
-    output bank_t     o_committed,
-    output logic      o_commit,
-    output bank_t     o_commit_bank,
-    output logic      o_commit_pend
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_wr,
+    input  bank_idx_t   i_wr_index,
+    input  word_t       i_wr_word,
+    input  logic        i_commit_req,
+    input  logic        i_preset_load,
+    input  logic        i_restore,
+    input  logic        i_fallback,
+    output bank_t       o_shadow,
+    output bank_t       o_committed,
+    output logic        o_commit,
+    output logic        o_preset_applied,
+    output bank_t       o_commit_bank,
+    output logic        o_commit_pend,
+    output logic        o_preset,
+    output preset_idx_t o_preset_index
 );
 
   // ===========================================================================
@@ -49,32 +54,59 @@ module nt_regs_bank
   // meets one waits a cycle. The committed bank loads together with the live
   // bank, and o_commit_bank is the committed bank as it stands at the end of
   // the cycle, which is what a restore or fallback must read.
-  logic  commit_want;
-  logic  held_r;
-  logic  held_nxt;
-  logic  bank_busy;
+  logic        commit_want;
+  logic        held_r;
+  logic        held_nxt;
+  logic        bank_busy;
 
-  bank_t committed_r;
+  bank_t       committed_r;
+
+  // Preset flag and index
+  logic        preset_r;
+  preset_idx_t index_r;
+  preset_idx_t index_next;
+  logic        load;
 
   assign bank_busy = i_restore || i_fallback;
   assign commit_want = i_commit_req || held_r;
   assign o_commit = commit_want && !bank_busy;
   assign held_nxt = commit_want && bank_busy;
-  assign o_commit_bank = o_commit ? shadow_r : committed_r;
+
+  // A host commit wins over a preset load, and a restore drops it. A load
+  // that meets a fallback is still applied, and the fallback takes the
+  // preset from o_commit_bank.
+  assign index_next = preset_next(index_r);
+  assign load = i_preset_load && preset_r && !commit_want && !i_restore;
+
+  always_comb begin
+    o_commit_bank = committed_r;
+    if (o_commit) begin
+      o_commit_bank = shadow_r;
+    end else if (load) begin
+      o_commit_bank = preset_bank(index_next);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r      <= 1'b0;
       committed_r <= reset_bank();
+      preset_r    <= 1'b1;
+      index_r     <= PRESET_FIRST;
     end else begin
       held_r      <= held_nxt;
       committed_r <= o_commit_bank;
+      if (o_commit) preset_r <= 1'b0;
+      if (load) index_r <= index_next;
     end
   end
 
   assign o_shadow = shadow_r;
   assign o_committed = committed_r;
   assign o_commit_pend = held_r;
+  assign o_preset_applied = load;
+  assign o_preset = preset_r;
+  assign o_preset_index = index_r;
 
   // ===========================================================================
   // Assertions
@@ -101,10 +133,42 @@ module nt_regs_bank
   ));
 
   a_committed_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(o_committed));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit && !load |=> $stable(
+      o_committed
+  ));
 
   a_held_applied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> o_commit);
+
+  a_load_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_committed == preset_bank(
+      index_r
+  ) && index_r == $past(
+      index_next
+  ));
+
+  a_load_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(index_r));
+
+  a_load_not_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !commit_want);
+
+  a_load_needs_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> preset_r);
+
+  a_flag_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !preset_r);
+
+  a_flag_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(preset_r));
+
+  a_index_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(index_r) < N_PRESETS);
+
+  a_preset_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_bank(
+      PRESET_FIRST
+  ) == reset_bank());
 `endif
 
 endmodule

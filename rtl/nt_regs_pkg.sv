@@ -20,6 +20,7 @@ package nt_regs_pkg;
   localparam int BANK_IDX_W = $clog2(N_BANK_REGS);
   localparam int SEQ_STATE_W = 4;
   localparam int SEQ_COUNT_W = 8;
+  localparam int SEARCH_TRIES_W = 2;
   localparam int MSE_W = 16;
   localparam int SNR_W = 16;
 
@@ -156,7 +157,7 @@ package nt_regs_pkg;
       32'h0FFF_FFFF,  // ADAPT_FREEZE
       32'h0000_FF01,  // ADAPT_CTRL
       32'h03FF_FFFF,  // GUARD
-      32'h0000_000F,  // SEQ_CTRL
+      32'h0000_031F,  // SEQ_CTRL
       32'h0000_0F0F,  // MON_CTRL
       32'h0000_000F,  // CHK_CTRL
       32'h00FF_FFFF  // CDR_EYE
@@ -181,11 +182,20 @@ package nt_regs_pkg;
       32'h0000_0000,  // ADAPT_FREEZE
       32'h0000_1A00,  // ADAPT_CTRL    VGA_TARGET 26
       32'h0020_1000,  // GUARD         MSE_LIMIT 4096, MIN_SPACING 32
-      32'h0000_0004,  // SEQ_CTRL      MAX_ROLLBACK 4
+      32'h0000_0114,  // SEQ_CTRL      MAX_ROLLBACK 4, SEARCH_EN 1, SEARCH_TRIES 1
       32'h0000_0406,  // MON_CTRL      MSE_WIN 6, EYE_DWELL 4
       32'h0000_0004,  // CHK_CTRL      LIMIT 4
       32'h0040_2028  // CDR_EYE       THR 40, LOCK 32, UNLOCK 64
   };
+
+  // ===========================================================================
+  // Sequencer fields
+  // ===========================================================================
+  localparam int SEQ_SEARCH_EN_BIT = 4;  // SEQ_CTRL
+  localparam int SEQ_SEARCH_TRIES_LSB = 8;  // SEQ_CTRL
+  localparam int SEQ_PRESET_LSB = 4;  // SEQ_STATUS
+  localparam int SEQ_SEARCH_BIT = 6;  // SEQ_STATUS
+  localparam int SEQ_PRESET_FLAG_BIT = 7;  // SEQ_STATUS
 
   // ===========================================================================
   // Command bits
@@ -302,6 +312,8 @@ package nt_regs_pkg;
     gear_t       gear;          // selected by ctrl.profile
     guard_t      guard;
     logic [3:0]  max_rollback;
+    logic        search_en;
+    logic [1:0]  search_tries;
     mon_ctrl_t   mon_ctrl;
     logic [3:0]  chk_limit;
   } cfg_t;

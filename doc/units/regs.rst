@@ -266,7 +266,9 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_load_index``          nt_regs_bank  the index steps modulo 3 only on an applied load
    ``a_load_not_host``       nt_regs_bank  no load applied with a host commit applied or held
    ``a_load_needs_flag``     nt_regs_bank  no load applied with the flag clear
-   ``a_flag_commit``         nt_regs_bank  the flag clears after every host commit and only then
+   ``a_flag_commit``         nt_regs_bank  the flag is clear after every host commit
+   ``a_flag_hold``           nt_regs_bank  the flag changes only on a host commit
+   ``a_index_legal``         nt_regs_bank  the index is below 3
    ``a_preset_zero``         nt_regs_bank  preset 0 equals the reset set
    ``a_cmd_in_access``       nt_regs       command pulses only in a write access phase
    ``a_slice_in_access``     nt_regs       slice writes only in a write access phase

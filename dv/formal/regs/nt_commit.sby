@@ -10,11 +10,12 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang nt_pkg.sv nt_regs_pkg.sv nt_regs_bank.sv nt_commit_fv.sv --top nt_commit_fv
+read_slang nt_pkg.sv nt_regs_pkg.sv nt_preset_pkg.sv nt_regs_bank.sv nt_commit_fv.sv --top nt_commit_fv
 prep -top nt_commit_fv
 
 [files]
 rtl/nt_pkg.sv
 rtl/nt_regs_pkg.sv
+rtl/nt_preset_pkg.sv
 rtl/nt_regs_bank.sv
 dv/formal/regs/nt_commit_fv.sv

@@ -5,6 +5,7 @@
 module nt_commit_fv
   import nt_pkg::*;
   import nt_regs_pkg::*;
+  import nt_preset_pkg::*;
 (
     input logic      i_clk,
     input logic      i_rst_n,
@@ -12,6 +13,7 @@ module nt_commit_fv
     input bank_idx_t i_wr_index,
     input word_t     i_wr_word,
     input logic      i_commit_req,
+    input logic      i_preset_load,
     input logic      i_restore,
     input logic      i_fallback
 );
@@ -21,21 +23,28 @@ module nt_commit_fv
   bank_t commit_bank;
   logic  commit;
   logic  commit_pend;
+  logic  load;
+  logic  preset;
+  preset_idx_t index;
 
   nt_regs_bank u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr         (i_wr),
-      .i_wr_index   (i_wr_index),
-      .i_wr_word    (i_wr_word),
-      .i_commit_req (i_commit_req),
-      .i_restore    (i_restore),
-      .i_fallback   (i_fallback),
-      .o_shadow     (shadow),
-      .o_committed  (committed),
-      .o_commit     (commit),
-      .o_commit_bank(commit_bank),
-      .o_commit_pend(commit_pend)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wr            (i_wr),
+      .i_wr_index      (i_wr_index),
+      .i_wr_word       (i_wr_word),
+      .i_commit_req    (i_commit_req),
+      .i_preset_load   (i_preset_load),
+      .i_restore       (i_restore),
+      .i_fallback      (i_fallback),
+      .o_shadow        (shadow),
+      .o_committed     (committed),
+      .o_commit        (commit),
+      .o_preset_applied(load),
+      .o_commit_bank   (commit_bank),
+      .o_commit_pend   (commit_pend),
+      .o_preset        (preset),
+      .o_preset_index  (index)
   );
 
   // ===========================================================================
@@ -101,11 +110,13 @@ module nt_commit_fv
   bank_t shadow_r;
   bank_t committed_r;
   logic  commit_r;
+  logic  load_r;
 
   always_ff @(posedge i_clk) begin
     shadow_r    <= shadow;
     committed_r <= committed;
     commit_r    <= check && commit;
+    load_r      <= check && load;
   end
 
   a_applied_once :
@@ -125,9 +136,25 @@ module nt_commit_fv
 
   a_no_other_change :
   assert property (@(posedge i_clk)
-      !(check && checking_r && !commit_r && $past(check)) || committed == committed_r);
+      !(check && checking_r && !commit_r && !load_r && $past(check)) || committed == committed_r);
 
   a_commit_bank :
-  assert property (@(posedge i_clk) !check || commit_bank == (commit ? shadow : committed));
+  assert property (@(posedge i_clk) !check || commit_bank == (commit ? shadow :
+      load ? preset_bank(preset_next(index)) : committed));
+
+  // A preset load is applied only with the flag set, no commit outstanding
+  // and no restore, and it loads the whole next preset
+  a_load_arbitration :
+  assert property (@(posedge i_clk)
+      !check || load == (i_preset_load && preset && outstanding == '0 && !i_restore));
+
+  a_load_whole :
+  assert property (@(posedge i_clk) !(check && load_r) || committed == preset_bank(index));
+
+  a_flag_cleared :
+  assert property (@(posedge i_clk) !(check && commit_r) || !preset);
+
+  a_index_legal :
+  assert property (@(posedge i_clk) !check || int'(index) < N_PRESETS);
 
 endmodule
