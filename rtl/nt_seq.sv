@@ -7,48 +7,54 @@ module nt_seq
   import nt_regs_pkg::SEQ_STATE_W;
   import nt_regs_pkg::SEQ_COUNT_W;
   import nt_regs_pkg::MSE_W;
+  import nt_regs_pkg::SEARCH_TRIES_W;
 #(
     parameter int STAGE_WINDOWS = 8,
     parameter int PIPE_DEPTH    = 32,
     parameter int DRAIN_CYCLES  = 16
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_enable,
-    input  logic                        i_restart,
-    input  logic                        i_clear,
-    input  profile_t                    i_profile,
-    input  logic      [            3:0] i_max_rollback,
-    input  logic                        i_manual_cdr_en,
-    input  logic                        i_manual_track,
-    input  logic                        i_manual_adapt,
-    input  logic                        i_manual_slice,
-    input  logic                        i_sig_det,
-    input  logic                        i_loop_lock,
-    input  logic                        i_cdr_lock,
-    input  logic                        i_diverged,
-    input  logic                        i_vga_settled,
-    input  logic      [      MSE_W-1:0] i_mse,
-    input  logic                        i_mse_valid,
-    input  logic      [      MSE_W-1:0] i_mse_limit,
-    input  logic      [            3:0] i_mse_win,
-    input  logic      [            3:0] i_lock_win,
-    input  logic      [            3:0] i_sd_win,
-    output logic                        o_cdr_en,
-    output logic                        o_cdr_track,
-    output logic                        o_hold,
-    output logic                        o_adapt_en,
-    output logic      [            1:0] o_adapt_stage,
-    output logic                        o_vga_en,
-    output logic                        o_slice_adapt_en,
-    output snap_cmd_t                   o_snap,
-    output logic                        o_link_up,
-    output logic      [SEQ_STATE_W-1:0] o_state,
-    output logic      [SEQ_COUNT_W-1:0] o_rollbacks,
-    output logic      [SEQ_COUNT_W-1:0] o_fallbacks,
-    output logic      [SEQ_COUNT_W-1:0] o_timeouts,
-    output logic                        o_timeout_event,
-    output logic                        o_link_event
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_enable,
+    input  logic                           i_restart,
+    input  logic                           i_clear,
+    input  profile_t                       i_profile,
+    input  logic      [               3:0] i_max_rollback,
+    input  logic                           i_search_en,
+    input  logic      [SEARCH_TRIES_W-1:0] i_search_tries,
+    input  logic                           i_preset,
+    input  logic                           i_manual_cdr_en,
+    input  logic                           i_manual_track,
+    input  logic                           i_manual_adapt,
+    input  logic                           i_manual_slice,
+    input  logic                           i_sig_det,
+    input  logic                           i_loop_lock,
+    input  logic                           i_cdr_lock,
+    input  logic                           i_diverged,
+    input  logic                           i_vga_settled,
+    input  logic      [         MSE_W-1:0] i_mse,
+    input  logic                           i_mse_valid,
+    input  logic      [         MSE_W-1:0] i_mse_limit,
+    input  logic      [               3:0] i_mse_win,
+    input  logic      [               3:0] i_lock_win,
+    input  logic      [               3:0] i_sd_win,
+    output logic                           o_cdr_en,
+    output logic                           o_cdr_track,
+    output logic                           o_hold,
+    output logic                           o_adapt_en,
+    output logic      [               1:0] o_adapt_stage,
+    output logic                           o_vga_en,
+    output logic                           o_slice_adapt_en,
+    output snap_cmd_t                      o_snap,
+    output logic                           o_preset_load,
+    output logic                           o_search,
+    output logic                           o_link_up,
+    output logic      [   SEQ_STATE_W-1:0] o_state,
+    output logic      [   SEQ_COUNT_W-1:0] o_rollbacks,
+    output logic      [   SEQ_COUNT_W-1:0] o_fallbacks,
+    output logic      [   SEQ_COUNT_W-1:0] o_timeouts,
+    output logic                           o_timeout_event,
+    output logic                           o_link_event
 );
 
   // ===========================================================================
@@ -255,9 +261,29 @@ module nt_seq
   assign clean_due      = clean_r >= period_r;
 
   // ===========================================================================
+  // Preset search
+  // ===========================================================================
+  // The search runs until the lane first settles in TRACK after a reset,
+  // restart or enable. The try count never passes the last try, because
+  // that try loads the next preset and clears it.
+  localparam int TRIES_W = SEARCH_TRIES_W + 1;
+
+  logic                      found_r;
+  logic [SEARCH_TRIES_W-1:0] tries_r;
+  logic [       TRIES_W-1:0] tries_limit;
+  logic                      searching;
+  logic                      last_try;
+
+  assign searching   = state_r != ST_IDLE && i_search_en && i_preset && !found_r;
+  assign tries_limit = (i_search_tries == '0) ? TRIES_W'(1) : TRIES_W'(i_search_tries);
+  assign last_try    = TRIES_W'(tries_r) + 1'b1 >= tries_limit;
+
+  // ===========================================================================
   // Next state
   // ===========================================================================
   snap_cmd_t                snap_r;
+  logic                     load_r;
+  logic                     load;
   logic                     snap_busy;
   logic                     los;
   logic                     lol;
@@ -274,7 +300,7 @@ module nt_seq
   logic                     entering;
   logic      [STREAK_W-1:0] streak_r;
 
-  assign snap_busy = snap_r.restore || snap_r.fallback;
+  assign snap_busy = snap_r.restore || snap_r.fallback || load_r;
   assign los       = !i_sig_det;
   assign lol       = !i_cdr_lock;
   assign loop_lost = !i_loop_lock;
@@ -288,6 +314,7 @@ module nt_seq
     capture     = 1'b0;
     promote     = 1'b0;
     discard     = 1'b0;
+    load        = 1'b0;
 
     if (!i_enable) begin
       state_nxt = ST_IDLE;
@@ -324,6 +351,10 @@ module nt_seq
             state_nxt = ST_LOS;
           end else if (i_loop_lock) begin
             state_nxt = ST_STAGE0;
+          end else if (time_up && searching && last_try) begin
+            timeout   = 1'b1;
+            load      = 1'b1;
+            state_nxt = ST_SIGDET;
           end else if (time_up) begin
             timeout     = 1'b1;
             rollback    = 1'b1;
@@ -388,12 +419,16 @@ module nt_seq
     fallback = rollback && (streak_r >= i_max_rollback);
     if (restore) state_nxt = rollback_to;
     if (fallback) state_nxt = ST_SIGDET;
+
+    // A fallback while searching also steps the ladder
+    if (fallback && searching) load = 1'b1;
   end
 
-  assign entering      = state_nxt != state_r;
-  assign restart_timer = entering || timeout || restore || fallback || (i_enable && i_restart);
-  assign clear_mse     = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
-  assign disarm        = restore || fallback || state_nxt inside {ST_IDLE, ST_RESET};
+  assign entering = state_nxt != state_r;
+  assign restart_timer = entering || timeout || restore || fallback || load
+      || (i_enable && i_restart);
+  assign clear_mse = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
+  assign disarm = restore || fallback || load || state_nxt inside {ST_IDLE, ST_RESET};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -450,10 +485,26 @@ module nt_seq
   assign settled = state_r == ST_TRACK && track_next && !mse_high_r && run_r >= period_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || fallback || settled || state_nxt inside {ST_IDLE, ST_RESET}) begin
+    if (!i_rst_n || fallback || load || settled || state_nxt inside {ST_IDLE, ST_RESET}) begin
       streak_r <= '0;
     end else if (restore && streak_r != STREAK_MAX) begin
       streak_r <= streak_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_nxt inside {ST_IDLE, ST_RESET}) begin
+      found_r <= 1'b0;
+    end else if (settled) begin
+      found_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || load || !searching) begin
+      tries_r <= '0;
+    end else if (timeout && state_r == ST_CDR) begin
+      tries_r <= tries_r + 1'b1;
     end
   end
 
@@ -478,10 +529,12 @@ module nt_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       snap_r          <= '0;
+      load_r          <= 1'b0;
       timeout_event_r <= 1'b0;
       link_event_r    <= 1'b0;
     end else begin
       snap_r          <= snap_nxt;
+      load_r          <= load;
       timeout_event_r <= timeout;
       link_event_r    <= track_next && state_r != ST_TRACK;
     end
@@ -555,9 +608,11 @@ module nt_seq
     endcase
   end
 
-  // The sequencer decides on its own commands only, so a command that a
-  // testbench forces on the shared net reaches the owners and not this unit.
+  // The rules read the command registers of this unit, never the command
+  // net that the bank owners share.
   assign o_snap          = snap_r;
+  assign o_preset_load   = load_r;
+  assign o_search        = searching;
   assign o_link_up       = state_r == ST_TRACK;
   assign o_state         = state_r;
   assign o_rollbacks     = rollbacks_r;
@@ -647,8 +702,28 @@ module nt_seq
 
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {snap_r, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
+      {snap_r, load_r, o_search, o_state, o_link_up, o_cdr_en, o_adapt_en, o_hold}
   ));
+
+  a_load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_r |-> !snap_r.restore && !snap_r.capture && !snap_r.promote);
+
+  a_load_searching :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> searching);
+
+  a_load_to_sigdet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_r |-> state_r == ST_SIGDET);
+
+  a_load_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load_r |=> !snap_r.restore && !snap_r.fallback && !load_r);
+
+  a_found_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) found_r |-> !load);
+
+  a_fallback_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fallback && searching |-> load);
 `endif
 
 endmodule

@@ -16,6 +16,9 @@ module nt_seq_progress_fv
     input profile_t         i_profile,
     input logic [      3:0] i_small_timeouts,
     input logic [      3:0] i_max_rollback,
+    input logic             i_search_en,
+    input logic [      1:0] i_search_tries,
+    input logic             i_preset,
     input logic             i_manual_cdr_en,
     input logic             i_manual_track,
     input logic             i_manual_adapt,
@@ -36,6 +39,7 @@ module nt_seq_progress_fv
   // Encodings of the States table of the sequencer document
   localparam logic [SEQ_STATE_W-1:0] S_IDLE = 'd0;
   localparam logic [SEQ_STATE_W-1:0] S_RESET = 'd1;
+  localparam logic [SEQ_STATE_W-1:0] S_SIGDET = 'd2;
   localparam logic [SEQ_STATE_W-1:0] S_TRACK = 'd7;
   localparam logic [SEQ_STATE_W-1:0] S_LOS = 'd8;
   localparam int DRAIN_CYCLES = 16;
@@ -58,6 +62,7 @@ module nt_seq_progress_fv
   end
 
   snap_cmd_t              snap;
+  logic                   load;
   logic [SEQ_STATE_W-1:0] state;
   logic                   timeout_event;
 
@@ -69,6 +74,9 @@ module nt_seq_progress_fv
       .i_clear         (i_clear),
       .i_profile       (profile),
       .i_max_rollback  (i_max_rollback),
+      .i_search_en     (i_search_en),
+      .i_search_tries  (i_search_tries),
+      .i_preset        (i_preset),
       .i_manual_cdr_en (i_manual_cdr_en),
       .i_manual_track  (i_manual_track),
       .i_manual_adapt  (i_manual_adapt),
@@ -92,6 +100,8 @@ module nt_seq_progress_fv
       .o_vga_en        (),
       .o_slice_adapt_en(),
       .o_snap          (snap),
+      .o_preset_load   (load),
+      .o_search        (),
       .o_link_up       (),
       .o_state         (state),
       .o_rollbacks     (),
@@ -104,8 +114,8 @@ module nt_seq_progress_fv
   // ===========================================================================
   // Time in one visit of a state
   // ===========================================================================
-  // A visit ends at a change of state, a timeout, a restore or fallback (each
-  // re-enters its state) and a host restart. The count is the number of
+  // A visit ends at a change of state, a timeout, a restore, fallback or
+  // preset load (each re-enters its state) and a host restart. The count is the number of
   // cycles since the visit began.
   logic [SEQ_STATE_W-1:0] state_r;
   logic [    COUNT_W-1:0] stay_r;
@@ -114,7 +124,7 @@ module nt_seq_progress_fv
   logic                   visit_ends;
 
   assign visit_ends = state != state_r || timeout_event || snap.restore || snap.fallback
-      || i_restart;
+      || load || i_restart;
 
   assign stay = (visit_ends || state == S_IDLE) ? '0 : stay_r;
 
@@ -164,5 +174,9 @@ module nt_seq_progress_fv
 
   a_track_leaves_on_loss :
   assert property (@(posedge i_clk) !check || los_r <= 2'd1);
+
+  // A preset load restarts the lane at signal detect
+  a_load_restarts :
+  assert property (@(posedge i_clk) !(check && load) || state == S_SIGDET);
 
 endmodule

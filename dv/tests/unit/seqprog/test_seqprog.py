@@ -42,12 +42,15 @@ async def test_random_status(dut):
         "i_diverged": Flag(rng, 0.1, 50),
         "i_vga_settled": Flag(rng, 0.5, 100),
         "i_mse_valid": Flag(rng, 0.2, 2),
+        "i_preset": Flag(rng, 0.8, 6000),
+        "i_search_en": Flag(rng, 0.8, 6000),
     }
     for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
                  "i_manual_adapt", "i_manual_slice"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_max_rollback.value = 3
+    dut.i_search_tries.value = 1
     dut.i_mse.value = 0
     dut.i_mse_limit.value = 4096
     dut.i_mse_win.value = 0
@@ -67,4 +70,5 @@ async def test_random_status(dut):
             dut.i_small_timeouts.value = int(rng.integers(0, 16))
             dut.i_profile.value = int(rng.integers(0, 1 << 63))
             dut.i_max_rollback.value = int(rng.integers(0, 5))
+            dut.i_search_tries.value = int(rng.integers(0, 4))
     await RisingEdge(dut.i_clk)
