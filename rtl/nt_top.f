@@ -1,6 +1,7 @@
 // nt_top.f : full design
 nt_pkg.sv
 nt_regs_pkg.sv
+nt_preset_pkg.sv
 nt_adapt_pkg.sv
 nt_ffe_pkg.sv
 nt_mlse_pkg.sv

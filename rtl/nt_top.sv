@@ -69,6 +69,11 @@ module nt_top
 
   // Sequencer controls
   snap_cmd_t                          snap;
+  snap_cmd_t                          cdr_snap;
+  logic                               preset_load;
+  logic                               preset_applied;
+  logic                               preset_flag;
+  logic                               seq_search;
   logic                               seq_cdr_en;
   logic                               seq_cdr_track;
   logic                               seq_hold;
@@ -165,6 +170,10 @@ module nt_top
       .o_commit_bank     (commit_bank),
       .i_live            (live_bank),
       .i_lastgood        (lastgood_bank),
+      .i_preset_load     (preset_load),
+      .i_search          (seq_search),
+      .o_preset          (preset_flag),
+      .o_preset_applied  (preset_applied),
       .o_slice_wr_offset (slice_wr_offset),
       .o_slice_wr_gain   (slice_wr_gain),
       .o_slice_index     (slice_index),
@@ -229,6 +238,9 @@ module nt_top
       .i_clear          (cmd.clr_cnt),
       .i_profile        (cfg.profile),
       .i_max_rollback   (cfg.max_rollback),
+      .i_search_en      (cfg.search_en),
+      .i_search_tries   (cfg.search_tries),
+      .i_preset         (preset_flag),
       .i_manual_cdr_en  (cfg.ctrl.cdr_en),
       .i_manual_track   (cfg.ctrl.cdr_track),
       .i_manual_adapt   (cfg.ctrl.adapt_en),
@@ -252,6 +264,8 @@ module nt_top
       .o_vga_en         (seq_vga_en),
       .o_slice_adapt_en (seq_slice_adapt_en),
       .o_snap           (snap),
+      .o_preset_load    (preset_load),
+      .o_search         (seq_search),
       .o_link_up        (seq_link_up),
       .o_state          (seq_state),
       .o_rollbacks      (seq_rollbacks),
@@ -260,6 +274,12 @@ module nt_top
       .o_timeout_event  (seq_timeout_event),
       .o_link_event     (seq_link_event)
   );
+
+  // A preset load zeroes the integrator the way a fallback does
+  always_comb begin
+    cdr_snap          = snap;
+    cdr_snap.fallback = snap.fallback || preset_applied;
+  end
 
   // The status outputs are low from the first reset cycle, ahead of their flops
   assign o_link_up = seq_link_up && i_rst_n;
@@ -422,7 +442,7 @@ module nt_top
       .i_eye_thr    (cfg.cdr_lock.eye_thr),
       .i_eye_lock   (cfg.cdr_lock.eye_lock),
       .i_eye_unlock (cfg.cdr_lock.eye_unlock),
-      .i_snap       (snap),
+      .i_snap       (cdr_snap),
       .o_pi_code    (o_pi_code),
       .o_loop_lock  (cdr_loop_lock),
       .o_lock       (cdr_lock),
