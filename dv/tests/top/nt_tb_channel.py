@@ -741,6 +741,7 @@ class ColdStart:
         self.lock_cycle = None
         self.link_cycle = None
         self.link_rises = 0
+        self.link_fall = None
         self.check_from = None
         self.settle_cycle = None
         self.final_mse = None
@@ -833,6 +834,9 @@ def finish_figures(bench, result):
     result.lock_cycle = bench.first_of_final_run("STATUS", "CDR_LOCK")
     rises = bench.link_rises()
     result.link_rises = len(rises)
+    link = np.asarray(bench.link)
+    falls = np.flatnonzero((link[1:] == 0) & (link[:-1] == 1)) + 1
+    result.link_fall = int(falls[0]) if len(falls) else None
 
     windows = bench.mse_windows()
     result.windows = len(windows)
@@ -910,9 +914,10 @@ def cold_start_failures(result, budget=COLD_START_CYCLES, settle_budget=None,
                         f"{result.final_mse} from a cycle within {settle_budget}: "
                         f"settled from {result.settle_cycle} (window offsets in dB "
                         f"{getattr(result, 'mse_offsets_db', [])[:24]})")
-    if result.link_cycle is None or result.link_rises != 1:
+    if result.link_cycle is None or result.link_rises != 1 or result.link_fall is not None:
         failures.append(f"o_link_up rises once and stays high: link-up at "
-                        f"{result.link_cycle}, {result.link_rises} rises")
+                        f"{result.link_cycle}, {result.link_rises} rises, first fall "
+                        f"at {result.link_fall}")
     elif link_budget is not None and result.link_cycle > link_budget:
         failures.append(f"o_link_up high from a cycle within {link_budget} cycles "
                         f"of reset: link-up at {result.link_cycle}")

@@ -431,7 +431,8 @@ async def test_ladder_host_commit(dut):
     done = await watch.run(4000, loads=2)
     bench.expect(done, "two loads before the host commit", 2, len(watch.loads))
 
-    # host commit in the search, with preset 2 in force
+    # host commit in the search, once P2 has had its own VGA steps
+    await watch.run(watch.loads[-1][0] + 450)
     bench.post_set(HOST_SET)
     commit = await bench.wait(bench.post_commit())
     applied = commit.access_cycle + 1
