@@ -12,7 +12,7 @@ from nt_ref_ladder import PresetSearch
 from nt_ref_mon import BankState, bank_cycle
 from nt_tb_adapt import adapt_word, freeze_word
 from nt_tb_channel import MSE_WINDOW_CYCLES
-from nt_tb_link import cold_start_case
+from nt_tb_link import STATUS_POLL, cold_start_case
 from nt_tb_loops import STATE_CODE
 from nt_tb_mon import (LOCK_NEVER, SNAP_BITS, IrqBench, force_for_cycle,
                        force_handle)
@@ -32,10 +32,14 @@ RUN_20DB = 41 * MSE_WINDOW_CYCLES
 RUN_15DB = 65 * MSE_WINDOW_CYCLES
 
 IDLE = STATE_CODE["IDLE"]
+VGA = STATE_CODE["VGA"]
+ACQUIRING = {STATE_CODE["SIGDET"], STATE_CODE["VGA"], STATE_CODE["CDR"]}
+PRESET_HOLD = 12290             # VGA, CDR and SIGDET at the fast-acquire timeouts
 HOST_SET = replace(RESET_SET, h1=30, a=90, vga=40, ctle=5)
 PLAIN_SET = CoefSet(a=77, vga=10, ctle=5)
 SIGNAL = 30                     # ADC magnitude between the targets 26 and 33
 HOST_TARGET = 20
+VGA_STEP = 1 << 30              # VGA code bit of coef_mask_t
 
 
 # =============================================================================
@@ -91,6 +95,23 @@ def ladder_figures(bench, result):
         if late:
             failures.append(f"no preset load after link-up at {link} (preset "
                             f"{result.preset_at_link}): {late[:4]}")
+    # a preset whose acquisition only times out holds the lane a bounded time
+    holds = []
+    vga_starts = []
+    for cycle, word in reads:
+        preset = field(word, "PRESET")
+        if field(word, "STATE") == VGA and (not vga_starts or vga_starts[-1][1] != preset):
+            vga_starts.append((cycle, preset))
+    for (start, preset), (end, _) in zip(vga_starts, vga_starts[1:]):
+        states = {field(word, "STATE") for cycle, word in reads if start <= cycle < end}
+        if states <= ACQUIRING:
+            holds.append(end - start)
+            if end - start > PRESET_HOLD + 2 * STATUS_POLL:
+                failures.append(f"first VGA read of preset {preset} at {start} to the "
+                                f"first of the next within {PRESET_HOLD} cycles (reads "
+                                f"every {STATUS_POLL}): {end - start}")
+    result.preset_holds = str(holds)
+
     last = reads[-1][1]
     if field(last, "SEARCH") or not field(last, "PRESET_FLAG"):
         failures.append(f"once the lane has settled, SEQ_STATUS.SEARCH clear and "
@@ -506,6 +527,7 @@ async def forced_meeting(dut, name, seed, events):
     regs = bench.regs
     load_net = force_handle(bench, "preset_load")
     snap_net = force_handle(bench, "snap")
+    adapt = bench.dut.u_adapt
     bench.post_set(PLAIN_SET)
     await bench.idle_apb()
     base = bench.cycle + 12
@@ -517,6 +539,9 @@ async def forced_meeting(dut, name, seed, events):
         snap = sum(SNAP_BITS[name] for name in names if name in SNAP_BITS)
         if snap:
             cocotb.start_soon(force_for_cycle(bench, snap_net, snap, cycle))
+        if "step" in names:
+            cocotb.start_soon(force_for_cycle(bench, adapt.step_valid, 1, cycle))
+            cocotb.start_soon(force_for_cycle(bench, adapt.step_up, VGA_STEP, cycle))
         if "commit" in names:
             timed[cycle - 2] = (regs.addr("CMD"), regs.const("CMD_COMMIT_MASK"), 0xF)
     bench.timed = timed
@@ -531,21 +556,22 @@ async def forced_meeting(dut, name, seed, events):
 
     state = BankState(RESET_SET, RESET_SET, RESET_SET, RESET_SET)
     committed_any = False
-    ctle = {}
+    codes = {}
     for cycle in range(base - 2, last):
         names = events.get(cycle - base, ())
+        step = replace(state.live, vga=state.live.vga + 1) if "step" in names else None
         state, applied = bank_cycle(state, commit=PLAIN_SET if "commit" in names else None,
                                     restore="restore" in names, fallback="fallback" in names,
                                     capture="capture" in names, promote="promote" in names,
-                                    load="load" in names)
+                                    step=step, load="load" in names)
         committed_any |= applied["commit"]
-        ctle[cycle + 1] = state.live.ctle
+        codes[cycle + 1] = (state.live.vga, state.live.ctle)
 
-    # o_ctle_code shows the live code from the cycle after each change
-    for cycle, wanted in sorted(ctle.items()):
-        seen = bench.ctle_log.get(cycle)
-        bench.expect(seen == wanted, f"o_ctle_code in cycle {cycle} (requests from "
-                     f"cycle {base}: {events})", wanted, seen)
+    # o_vga_code and o_ctle_code show the live codes from the cycle after each change
+    for cycle, wanted in sorted(codes.items()):
+        seen = (bench.vga_log.get(cycle), bench.ctle_log.get(cycle))
+        bench.expect(seen == wanted, f"(o_vga_code, o_ctle_code) in cycle {cycle} "
+                     f"(requests from cycle {base}: {events})", wanted, seen)
     status = await bench.read(regs.addr("SEQ_STATUS"))
     wanted = regs.put("SEQ_STATUS", "PRESET", state.preset_index)
     wanted = regs.put("SEQ_STATUS", "PRESET_FLAG", int(state.preset_flag), wanted)
@@ -603,6 +629,13 @@ async def test_ladder_load_and_fallback(dut):
     """A load with a fallback: both applied, every bank takes the next preset."""
     await forced_meeting(dut, "test_ladder_load_and_fallback", SEED + 16,
                          {0: ("load", "fallback"), 4: ("load", "fallback")})
+
+
+@cocotb.test()
+async def test_ladder_load_and_step(dut):
+    """A forced VGA step alone, then with a load: load applied, step dropped."""
+    await forced_meeting(dut, "test_ladder_load_and_step", SEED + 18,
+                         {0: ("step",), 3: ("load", "step"), 6: ("step",)})
 
 
 @cocotb.test()
