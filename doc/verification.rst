@@ -883,7 +883,10 @@ addition by the search rules below, read from the SEQ_STATUS polls:
 - SEQ_STATUS.PRESET steps by one modulo 3 at each change;
 - SEQ_STATUS.SEARCH is set in every read out of IDLE before link-up;
 - SEQ_STATUS.PRESET does not change after link-up;
-- the last read of the run shows SEARCH clear and PRESET_FLAG set.
+- the last read of the run shows SEARCH clear and PRESET_FLAG set;
+- where a preset only went through SIGDET, VGA and CDR, its first read in VGA
+  is at most 12,290 cycles, plus two read periods, before the first read in
+  VGA of the next preset.
 
 A run lasts 41 MSE windows (41,984 cycles) on the 25 and 20 dB channels and
 65 windows (66,560 cycles) on the 15 dB channel, so that it lasts more than
@@ -921,9 +924,10 @@ the banks.
                                         at the host set, VGA steps against the host target
    test_ladder_load_*                   forced ``preset_load`` with the sequencer idle: alone,
                                         with a host commit in the same cycle, one cycle before and
-                                        after it, with a held commit, a restore, a fallback, and a
-                                        capture or promote, banks, SEQ_STATUS, COMMIT_DONE and
-                                        o_ctle_code per cycle against ``bank_cycle``
+                                        after it, with a held commit, a restore, a fallback, a
+                                        forced VGA step, and a capture or promote, banks,
+                                        SEQ_STATUS, COMMIT_DONE, o_vga_code and o_ctle_code per
+                                        cycle against ``bank_cycle``
    ===================================  ===========================================================
 
 Slip after link-up

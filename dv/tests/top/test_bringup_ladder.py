@@ -644,3 +644,56 @@ async def test_ladder_load_and_snapshots(dut):
     await forced_meeting(dut, "test_ladder_load_and_snapshots", SEED + 17,
                          {0: ("capture",), 2: ("load", "promote"), 4: ("load", "capture"),
                           6: ("promote",)})
+
+
+# =============================================================================
+# Restart and disable against a load decision
+# =============================================================================
+async def load_run(bench, seed, timed=None, cycles=1800):
+    """Search with one try per preset; returns the first cycle with CTLE 7."""
+    await fresh_run(bench, seed)
+    bench.timed = dict(timed or {})
+    await start_search(bench, None)
+    await bench.run(cycles - bench.cycle)
+    return next((cycle for cycle in sorted(bench.ctle_log)
+                 if bench.ctle_log[cycle] == PRESETS[2].ctle), None)
+
+
+@cocotb.test()
+async def test_ladder_restart_and_load(dut):
+    """CMD.SEQ_RESTART and a fall of SEQ_EN in the load decision cycle and after.
+
+    The load to P2 is the first to change o_ctle_code, from the cycle after
+    the one that applies it, so a reference run gives the decision cycle d.
+    """
+    bench = open_bench(dut, "test_ladder_restart_and_load", SEED + 5, 9000)
+    await bench.start()
+    regs = bench.regs
+    seed = SEED + 5
+    seen = await load_run(bench, seed)
+    bench.expect(seen is not None, "o_ctle_code of P2 in the reference run", "7", "never")
+    decision = seen - 2
+    restart = (regs.addr("CMD"), regs.const("CMD_SEQ_RESTART_MASK"), 0xF)
+    ctrl = regs.put("CTRL", "PROFILE", FAST)
+    disable = (regs.addr("CTRL"), ctrl, 0xF)
+
+    # the access phase of each write: the restart pulse acts in its own cycle,
+    # and SEQ_EN from the cycle after the access phase
+    cases = (("CMD.SEQ_RESTART in the decision cycle", {decision - 1: restart}, False,
+              STATE_CODE["RESET"]),
+             ("CMD.SEQ_RESTART in the cycle that applies the load", {decision: restart},
+              True, STATE_CODE["RESET"]),
+             ("CTRL.SEQ_EN low in the decision cycle", {decision - 2: disable}, False,
+              IDLE))
+    for what, timed, loaded, state in cases:
+        await load_run(bench, seed, timed, cycles=decision + 12)
+        word = await bench.read(regs.addr("SEQ_STATUS"))
+        first = next((cycle for cycle in sorted(bench.ctle_log)
+                      if bench.ctle_log[cycle] == PRESETS[2].ctle), None)
+        wanted = seen if loaded else None
+        bench.expect(first == wanted, f"{what} (load decided in cycle {decision}): first "
+                     f"cycle of o_ctle_code 7", wanted, first)
+        wanted = (state, 2 if loaded else 1)
+        fields = (regs.get("SEQ_STATUS", "STATE", word), regs.get("SEQ_STATUS", "PRESET", word))
+        bench.expect(fields == wanted, f"{what}: SEQ_STATUS (STATE, PRESET) read in cycle "
+                     f"{decision + 13}", wanted, fields)
