@@ -978,10 +978,13 @@ Results
 -------
 
 The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own`` and
-``-k test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
-``bringup_own.json`` or ``link_slip.json`` in its run folder. Cycles are counted from the end of reset. The host and model
-errors are those of the link-up rule.
+``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own``,
+``-k test_bringup_ladder`` and ``-k test_link_slip``. Each case writes its
+figures to ``bringup_loss.json``, ``bringup_own.json``,
+``bringup_ladder.json`` or ``link_slip.json`` in its run folder. Cycles are
+counted from the end of reset. The host and model errors are those of the
+link-up rule. The ``test_bringup_loss`` figures are those of the lane with the
+preset search, which starts from the reset values.
 
 .. table:: Lower-loss cold-start results (``test_bringup_loss``)
 
@@ -990,11 +993,11 @@ errors are those of the link-up rule.
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
    test_bringup_loss_20db_0ppm          pass    8,466   13,332   12,308  0 / 0
-   test_bringup_loss_20db_plus_90ppm    fail    none    none     36,884  --
-   test_bringup_loss_20db_minus_90ppm   pass    9,234   14,356   14,356  0 / 0
+   test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   14,356  0 / 0
+   test_bringup_loss_20db_minus_90ppm   pass    10,002  15,380   14,356  0 / 0
    test_bringup_loss_15db_0ppm          fail    16,146  23,572   22,548  0 / 0
-   test_bringup_loss_15db_plus_90ppm    fail    none    none     none    --
-   test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
+   test_bringup_loss_15db_plus_90ppm    fail    23,342  28,692   27,668  0 / 0
+   test_bringup_loss_15db_minus_90ppm   fail    19,246  24,596   23,572  0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 .. table:: Own-set cold-start results (``test_bringup_own``)
@@ -1013,11 +1016,44 @@ errors are those of the link-up rule.
 
 No run reported link-up with wrong host data: every link-up was error-free,
 as was the double-precision receiver on the same samples, and no slip was
-seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
-without lock went through one to four timeouts and three or four rollbacks
-each, with no link-up and no hang. The own-set runs, with the VGA target of
-their channel, all locked and came up error-free without a timeout or a
-rollback.
+seen. In ``test_bringup_loss`` the 20 dB run at +90 ppm and both 15 dB runs at
++/-90 ppm timed out once on P0 and came up on P1. The 15 dB runs fail the
+20,000 cycles of the cold-start budget that this module keeps (the 0 and
+-90 ppm runs on their settle time alone). The own-set runs, with the VGA
+target of their channel, all locked and came up error-free without a timeout
+or a rollback.
+
+.. table:: Preset ladder results (``test_bringup_ladder``)
+
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   Test                                  Result  Lock    Link-up  Settle  Preset  Steps  Host / model
+                                                                                         errors
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   test_bringup_ladder_25db_0ppm         pass    1,554   5,650    11,284  P0      0      620 / 553
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   8,210    9,236   P0      0      625 / 585
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   7,186    8,212   P0      0      554 / 519
+   test_bringup_ladder_20db_0ppm         pass    8,466   13,332   12,308  P0      0      0 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102  17,197   14,356  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    10,002  15,380   14,356  P0      0      0 / 0
+   test_bringup_ladder_15db_0ppm         fail    66,066  23,572   22,548  P0      0      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    23,342  28,692   27,668  P1      1      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    19,246  24,596   23,572  P1      1      0 / 0
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
+
+The lock column is the start of the last unbroken run of lock. The 15 dB run
+at 0 ppm came up on P0 (first lock 16,146, link-up 23,572, no error) and
+settled there, so the search ended. At cycle 64,786 the lane lost lock and
+rolled back to CDR acquisition, ``o_link_up`` fell, and lock returned at
+66,066, so the run fails the lock criterion and the rule that ``o_link_up``
+stays high. With P0 in force the VGA target is 26, and the VGA code fell from
+32 to about 19 on this channel, whose magnitude is about 45 LSB at code 32. Each preset that
+timed out held the lane 9,488 to 10,768 cycles from its first VGA read to the
+first VGA read of the next preset, inside the 12,290 cycles of the
+specification. The 25 dB runs carry the channel's own errors at this noise,
+within 1.2 times the double-precision receiver. Every short case of the module
+passed: the reset values, the steps with one to three tries, the search held
+off, the host commit with the VGA target of every preset, every forced meeting
+of a load and the restart and disable against a load decision.
 
 .. table:: Slip results (``test_link_slip``)
 
