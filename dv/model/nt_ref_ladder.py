@@ -41,27 +41,35 @@ class PresetSearch:
     # Decisions
     # -------------------------------------------------------------------------
     def cdr_timeout(self):
-        """CDR acquisition timeout; returns the decision taken."""
+        """CDR acquisition timeout, a try; returns the decision taken."""
         self.timeouts = min(self.timeouts + 1, COUNT_MAX)
-        if self.active and self.tries + 1 >= max(self.search_tries, 1):
-            self._load()
-            return "load"
-        if self.active:
-            self.tries += 1
         return self.rollback()
 
-    def rollback(self):
-        """Rollback of any cause: restore, fallback, or fallback with a load."""
-        if self.streak < self.max_rollback:
-            self.rollbacks = min(self.rollbacks + 1, COUNT_MAX)
-            self.streak = min(self.streak + 1, STREAK_MAX)
-            return "restore"
-        self.fallbacks = min(self.fallbacks + 1, COUNT_MAX)
-        self.streak = 0
-        if self.active:
+    def stage_timeout(self):
+        """STAGE0 or STAGE1 timeout, a try."""
+        self.timeouts = min(self.timeouts + 1, COUNT_MAX)
+        return self.rollback()
+
+    def rollback(self, attempt=True):
+        """Rollback of any cause; attempt is false after a loss of signal.
+
+        Returns restore, load, fallback, or fallback and load.
+        """
+        if self.streak >= self.max_rollback:
+            self.fallbacks = min(self.fallbacks + 1, COUNT_MAX)
+            self.streak = 0
+            if self.active:
+                self._load()
+                return "fallback and load"
+            return "fallback"
+        if self.active and attempt and self.tries + 1 >= max(self.search_tries, 1):
             self._load()
-            return "fallback and load"
-        return "fallback"
+            return "load"
+        self.rollbacks = min(self.rollbacks + 1, COUNT_MAX)
+        self.streak = min(self.streak + 1, STREAK_MAX)
+        if self.active and attempt:
+            self.tries += 1
+        return "restore"
 
     def _load(self):
         self.tries = 0

@@ -199,6 +199,35 @@ def test_search_tries_and_fallback_load():
     search = PresetSearch(search_tries=0)
     assert search.cdr_timeout() == "load"
 
+    # no restore allowed: every try is a fallback that carries the load
+    search = PresetSearch(max_rollback=0)
+    assert [search.cdr_timeout() for _ in range(3)] == ["fallback and load"] * 3
+    assert (search.rollbacks, search.fallbacks, search.preset_index) == (0, 3, 0)
+
+    # a preset gets min(N, MAX_ROLLBACK + 1) tries
+    for tries, max_rollback in ((3, 1), (3, 4), (2, 0), (1, 2)):
+        search = PresetSearch(max_rollback=max_rollback, search_tries=tries)
+        count = 1
+        while search.cdr_timeout() == "restore":
+            count += 1
+        assert count == min(tries, max_rollback + 1)
+
+
+def test_search_tries_of_every_kind():
+    # stage timeouts and losses of lock are tries, a loss of signal is not
+    search = PresetSearch(search_tries=3)
+    assert search.rollback() == "restore" and search.tries == 1
+    assert search.rollback(attempt=False) == "restore" and search.tries == 1
+    assert search.stage_timeout() == "restore" and search.tries == 2
+    assert search.rollback() == "load"
+    assert search.preset_index == 1 and search.timeouts == 1 and search.rollbacks == 3
+
+    # the streak of a loss of signal brings the fallback one try earlier
+    search = PresetSearch(max_rollback=2, search_tries=3)
+    search.rollback(attempt=False)
+    search.rollback()
+    assert search.rollback() == "fallback and load" and search.tries == 0
+
 
 def test_search_ends():
     search = PresetSearch(search_en=False)
