@@ -228,8 +228,11 @@ of c(m), and the split then depends on the set that adaptation starts from.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
-magnitude of -128 is 128) and T = ``ADAPT_CTRL.VGA_TARGET``, the term is +16
-if S < N T, -16 if S > N T and 0 otherwise. A raised VGA code is taken to
+magnitude of -128 is 128) and T the VGA target in force, which is the target
+of the committed preset while the preset flag is set and
+``ADAPT_CTRL.VGA_TARGET`` otherwise (Nitre-DSP Lane Interface Specification,
+section Presets), the term is +16 if S < N T, -16 if S > N T and 0
+otherwise. A raised VGA code is taken to
 raise the signal.
 
 Gears
