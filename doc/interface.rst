@@ -324,6 +324,10 @@ new set, ``o_vga_code`` and ``o_ctle_code`` show the new codes from cycle
 t + 2, and ``INT_STATUS.COMMIT_DONE`` is set at the end of cycle t + 1, so a
 read whose setup phase is in cycle t + 2 or later returns it set and
 ``o_irq`` follows from cycle t + 3.
+In this specification a host commit is applied in the cycle in which the
+committed bank takes the shadow bank, cycle t + 1 or, when held behind a
+restore or fallback, cycle t + 2. A preset load (section `Presets`_) is never
+a host commit.
 Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 ``nt_cdr``, and each owner keeps its own candidate and last-good copies.
 
@@ -413,9 +417,9 @@ sets i to (i + 1) mod 3 and zeroes the frequency integrator as a fallback
 does, also at the end of cycle t. The ADC word presented in cycle t + 1 is the
 first with the new set, and ``o_vga_code`` and ``o_ctle_code`` show its codes
 from cycle t + 1. A load changes neither the slice offsets and gains nor the
-integrator's candidate and last-good copies, and it does not set
-``INT_STATUS.COMMIT_DONE``. A load that arrives while the flag is clear is
-dropped and has no effect.
+integrator's candidate and last-good copies. It is not a host commit applied,
+so it does not set ``INT_STATUS.COMMIT_DONE`` and does not clear the flag. A
+load that arrives while the flag is clear is dropped and has no effect.
 
 Requests that meet
 ------------------
@@ -1037,8 +1041,9 @@ lock reacquires from CDR acquisition and divergence from staged adaptation.
 After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without settling in
 tracking, the next rollback falls back to the committed bank with a zeroed
 integrator, counts the event and starts again from signal detect. While the
-preset search is active, a CDR timeout can load the next preset instead, and a
-fallback also loads it (section `Preset search`_). The lane
+preset search is active, a failed try at a preset loads the next preset in
+place of its restore once the preset has had its tries, and a fallback also
+loads it (section `Preset search`_). The lane
 settles when it has been in tracking for one clean period in a row with no MSE
 window above ``GUARD.MSE_LIMIT``. Reaching tracking alone does not end the
 run of rollbacks, so a fault that recurs soon after every recovery ends in a
@@ -1077,31 +1082,76 @@ not idle, ``SEQ_CTRL.SEARCH_EN`` is set, the preset flag is set and the lane
 has not settled in tracking (section `Sequencer`_) since the last reset,
 ``CMD.SEQ_RESTART`` or rise of ``CTRL.SEQ_EN``. ``SEQ_STATUS.SEARCH`` shows it.
 
-Each CDR acquisition timeout while the search is active is a try at the preset
-in the committed bank. The timeout that brings the count of tries to
-``SEQ_CTRL.SEARCH_TRIES`` issues a preset load in place of its rollback, and
-``SEARCH_TRIES`` = 0 acts as 1. Other timeouts roll back as usual. A fallback
-decided while the search is active issues a preset load in the same cycle, so
-the fallback loads the live bank with the next preset. After either kind of
-load the lane starts again from signal detect, with the rollback streak
-cleared and the divergence guard disarmed as after a fallback. The count of
-tries is cleared by every load and in every cycle in which the search is not
-active.
+While the search is active, the decisions below are failed tries at the
+preset in the committed bank:
+
+- a CDR acquisition timeout;
+- a rollback to CDR acquisition for a loss of the loop flag in STAGE0 or
+  STAGE1, or a loss of lock in tracking before the lane settles;
+- a rollback to STAGE0 for a divergence or a stage timeout, in the stages or
+  in tracking before the lane settles.
+
+The rollback that follows a loss of signal is not a try, because it says
+nothing about the preset. With T the count of tries at the preset and N =
+max(``SEQ_CTRL.SEARCH_TRIES``, 1), a try with T + 1 >= N issues a preset load
+in place of its restore, and any other try restores as usual and adds one to
+T. A fallback decided while the search is active, whether a try or not,
+issues a load in the same cycle, so the fallback loads the live bank with the
+next preset. After either kind of load the lane starts again from signal
+detect, with the rollback streak cleared and the divergence guard disarmed as
+after a fallback. T is cleared at the end of every cycle with a load decision
+and of every cycle in which the search is not active. When a try is also a
+fallback, the clear of its load wins and T does not rise.
+
+A try raises the rollback streak and T together, so the streak reaches
+``SEQ_CTRL.MAX_ROLLBACK`` first when ``MAX_ROLLBACK`` < N - 1, and its
+fallback then carries the load. A preset therefore gets exactly
+min(N, ``MAX_ROLLBACK`` + 1) tries when no loss of signal falls between them.
+A rollback after a loss of signal raises the streak but not T, so it can bring
+the fallback, and the load, one try earlier.
 
 The sequencer decides a load in cycle d, and ``nt_regs`` applies it in cycle
 d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
 restore or fallback, the sequencer takes no decision in cycle d + 1, so with
-signal detect high the lane is in VGA from cycle d + 3. With the fast-acquire
-profile and ``SEARCH_TRIES`` = 1, a preset whose CDR acquisition fails holds
-the lane for at most 12,290 cycles from its first VGA cycle to the first VGA
-cycle of the next preset: 4,096 cycles in VGA, 8,192 in CDR acquisition and 2
-in SIGDET.
+signal detect high the lane is in VGA from cycle d + 3.
 
-A load counts as neither a rollback nor a timeout of its own. The CDR timeout
-that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS`` and
-``INT_STATUS.TIMEOUT``), and a fallback that steps the ladder counts as a
-fallback (``SEQ_STATUS.FALLBACKS`` and ``INT_STATUS.FALLBACK``). A load sets
-neither ``INT_STATUS.ROLLBACK`` nor ``INT_STATUS.COMMIT_DONE``.
+With the fast-acquire profile and the reset values, every try issues a load,
+and a failed try holds the lane for at most 34,818 cycles from the first VGA
+cycle of its preset to the first VGA cycle of the next, with signal detect
+high throughout. The longest path reaches tracking and fails in the last
+cycle before the lane would settle. Its parts are listed below.
+
+.. table:: Longest failed try, fast-acquire profile and reset values
+
+   ===============  ======  ==========================================================
+   Part             Cycles  Limit
+   ===============  ======  ==========================================================
+   VGA              4,096   ``PROF_TIMEOUT[1].VGA`` x 256, then CDR acquisition
+   CDR acquisition  8,192   ``PROF_TIMEOUT[1].CDR`` x 256, loop flag in the last cycle
+   STAGE0           2,048   stage dwell, 8 adaptation windows of 256 cycles
+   STAGE1           16,384  ``PROF_TIMEOUT[1].ADAPT`` x 256, done in the last cycle
+   tracking         4,096   clean period, loss of lock in its last cycle
+   SIGDET           2       the load cycle and the cycle after it
+   total            34,818
+   ===============  ======  ==========================================================
+
+STAGE0 ends at its dwell on this path, because the guard is armed at the
+latest 2,081 cycles after the load decision (a pipeline allowance of 32
+cycles and two MSE windows of 1,024 cycles), long before STAGE0 begins. A path
+that reaches STAGE0 sooner can stay there past its dwell until the guard is
+armed, and still ends its try earlier. In tracking an MSE window above
+``GUARD.MSE_LIMIT`` also raises the divergence flag, so a try in tracking ends
+in a rollback rather than a fresh clean period. The other paths are shorter: a
+CDR acquisition timeout costs at most 12,290 cycles and a STAGE1 timeout
+30,722.
+
+A load counts as neither a rollback nor a timeout of its own. A CDR or stage
+timeout that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS``
+and ``INT_STATUS.TIMEOUT``), and a fallback that steps the ladder counts as a
+fallback (``SEQ_STATUS.FALLBACKS`` and ``INT_STATUS.FALLBACK``). A load in
+place of a restore is not a restore, so it sets neither
+``SEQ_STATUS.ROLLBACKS`` nor ``INT_STATUS.ROLLBACK``, and no load sets
+``INT_STATUS.COMMIT_DONE``.
 
 Once the lane has settled, the search stays off and the preset found stays in
 the committed bank, so later faults restore and fall back to it as to any
@@ -1156,29 +1206,42 @@ is closed. Where the slip detector cannot pull a frequency offset in with a
 preset, its CDR acquisition times out and the search moves on to the next.
 
 The time to bring a lane up depends on the place of its class in the ladder.
-A class is bounded by 12,290 cycles (section `Preset search`_) for every
-preset ahead of its own, plus the longest bring-up with the channel's own set
-committed on the 15 and 20 dB testbench channels at 0, +90 and -90 ppm with
-the fast-acquire profile, measured by ``make test``
-(``test_bringup_own``): lock 4,114, MSE settled 6,172 and link-up 8,210
-cycles from reset. The bounds below hold on the testbench channels at 0, +90
-and -90 ppm with the fast-acquire profile and the reset values, in cycles
-from reset.
+The search reaches the preset of a class once every preset ahead of it has
+failed its try. With v0 the first VGA cycle of P0, which is cycle t + 18 for
+a ``CTRL`` write whose access phase is in cycle t and signal detect high, the
+own preset of each class is in VGA at the latest in the cycle listed below.
+The bound follows from the longest failed try (section `Preset search`_). It
+holds on every channel with signal detect high throughout, with the
+fast-acquire profile and the reset values.
 
-.. table:: Cold-start bound per channel class
+.. table:: First VGA cycle on the preset of the class, at the latest
 
-   =====  =====  =============  ======  ===========  =======
-   Class  Order  Presets ahead  Lock    MSE settled  Link-up
-   =====  =====  =============  ======  ===========  =======
-   25 dB  P0     none           20,000  20,000       --
-   20 dB  P1     P0             16,404  18,462       20,500
-   15 dB  P2     P0, P1         28,694  30,752       32,790
-   =====  =====  =============  ======  ===========  =======
+   =====  ======  =============  =============
+   Class  Preset  Presets ahead  Cycle
+   =====  ======  =============  =============
+   25 dB  P0      none           v0
+   20 dB  P1      P0             v0 + 34,818
+   15 dB  P2      P0, P1         v0 + 69,636
+   =====  ======  =============  =============
 
-The 25 dB class keeps the cold-start figure of the requirements, because P0
-is tried first and nothing changes for it. A lane that comes up on a preset
-ahead of its own class, for instance a 15 dB channel at 0 ppm on P0, is held
-to the bound of its own class.
+From that cycle the lane comes up as it does with the channel's own set
+committed. That time is measured and not bounded. With the own set committed
+on the 15 and 20 dB testbench channels at 0, +90 and -90 ppm and the
+fast-acquire profile, ``make test`` (``test_bringup_own``) measured at most
+lock 4,114, MSE settled 6,172 and link-up 8,210 cycles from reset. Added to
+the bound, these give about 38,930 cycles to lock and 43,030 to link-up for a
+20 dB lane, and about 73,750 and 77,850 for a 15 dB lane, as expectations
+rather than limits.
+
+The cold-start target of the requirements, lock and MSE settled within 20,000
+cycles, applies to the 25 dB class and holds for a lane whose first try at P0
+succeeds. A 25 dB lane whose first try fails is loaded with P1 and is in VGA
+on P0 again only after P1 and P2 have failed, at the latest in cycle
+v0 + 104,454, so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to 1
+all the same, because a second try at every preset would double the bound of
+the 15 dB class. A lane that comes up on a preset ahead of its own class, for
+instance a 15 dB channel at 0 ppm on P0, is held to the bound of its own
+class.
 
 Monitors
 --------
@@ -1418,7 +1481,7 @@ The interrupt sources are listed below.
    =====  ==================  ==========================================================
    Bits   Field               Event
    =====  ==================  ==========================================================
-   0      COMMIT_DONE         a commit was applied
+   0      COMMIT_DONE         a host commit was applied, never a preset load
    1      LOS                 signal detect fell
    2      LOL                 CDR lost lock
    3      DIVERGE             divergence guard fired
@@ -1535,7 +1598,7 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    GUARD           25:16  MIN_SPACING     32       smallest adjacent level spacing
    SEQ_CTRL        3:0    MAX_ROLLBACK    4        rollbacks before fallback
    SEQ_CTRL        4      SEARCH_EN       1        preset search enable
-   SEQ_CTRL        9:8    SEARCH_TRIES    1        CDR acquisition timeouts per preset, 0 as 1
+   SEQ_CTRL        9:8    SEARCH_TRIES    1        failed tries per preset, 0 as 1
    SEQ_STATUS      3:0    STATE           0        sequencer state
    SEQ_STATUS      5:4    PRESET          0        preset index i
    SEQ_STATUS      6      SEARCH          0        preset search active

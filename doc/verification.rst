@@ -1438,13 +1438,16 @@ shows. The points are listed below.
                                  adaptation is enabled
    Maximum DFE tap       2       h1 at +511 or -512 in DFE mode for 16 host words, with receive
                                  precoding on and off
-   Commit under traffic  1       a commit applied with host words valid in both directions
+   Commit under traffic  1       a host commit applied with host words valid in both directions
    Sequencer restart     1       ``CMD.SEQ_RESTART`` in STAGE0, STAGE1 or TRACK with the
                                  adaptation enabled
    Sequencer states      9       every state of ``SEQ_STATUS.STATE``
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   Preset search         4       a preset load applied, a load decided in place of a restore in
+                                 STAGE0, STAGE1 or tracking, the search ending by settling in
+                                 tracking, the search ending by a host commit
    Requests that meet    10      restore and commit, restore and step, commit and step, all
                                  three, fallback and commit, fallback and step, commit and
                                  capture or promote, APB slice write and slice step, hardware

@@ -61,7 +61,7 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
    ``i_sts``                in   ``sts_t``                    status, counters and event pulses
    ``i_restore``            in   logic                        restore request of the sequencer
    ``i_fallback``           in   logic                        fallback request of the sequencer
-   ``o_commit``             out  logic                        commit or preset load applied to the live bank
+   ``o_commit``             out  logic                        live bank load: host commit or preset load applied
    ``i_preset_load``        in   logic                        preset load of the sequencer
    ``i_search``             in   logic                        preset search active, for ``SEQ_STATUS``
    ``o_preset``             out  logic                        preset flag
@@ -85,8 +85,8 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
 ``cfg_t`` carries the active profile only, selected by ``CTRL.PROFILE``, and
 the VGA target in force in ``adapt_ctrl.vga_target``. The INT_STATUS bits
 ROLLBACK and FALLBACK are set from ``i_restore`` and ``i_fallback``, and
-COMMIT_DONE from a host commit applied, never from a preset load. The other bits are set by the
-pulses in ``i_sts.events``. Every pulse sets its bit at the end of its cycle.
+COMMIT_DONE from a host commit applied (section `Commit`_). The other bits are
+set by the pulses in ``i_sts.events``. Every pulse sets its bit at the end of its cycle.
 
 Access timing
 =============
@@ -108,7 +108,7 @@ effect of each kind of access is listed below.
    INT_STATUS write                bits written as one cleared at the end of cycle t
    CMD write                       ``o_cmd`` bit high in cycle t only
    SLICE write                     ``o_slice_wr_offset`` or ``o_slice_wr_gain`` high in cycle t
-   CMD.COMMIT                      ``o_commit`` high in cycle t + 1, or t + 2 when held
+   CMD.COMMIT                      host commit applied in cycle t + 1, or t + 2 when held
    ==============================  ==================================================================
 
 ``o_prdata`` and ``o_pslverr`` are zero outside access phases. Write data is
@@ -127,13 +127,17 @@ Commit
 ======
 
 A write of one to ``CMD.COMMIT`` in cycle t is registered, so the request
-has a whole cycle to fan out to every bank flop. In cycle t + 1 the unit loads
-the committed bank from the shadow bank and drives ``o_commit``, so the
-committed and live banks take the new set at the same clock edge. If
-``i_restore`` or ``i_fallback`` is high in cycle t + 1, the commit is held:
-``o_commit`` stays low, the committed bank keeps its old value for the restore
-or fallback, and ``STATUS.COMMIT_PEND`` is high in cycle t + 2. The commit is
-applied in cycle t + 2. If the sequencer raised a restore or fallback again in
+has a whole cycle to fan out to every bank flop. A host commit is applied in
+the cycle in which the unit loads the committed bank from the shadow bank,
+which is cycle t + 1 unless the commit is held. ``nt_regs_bank`` shows it on
+``o_host_commit``. ``o_commit`` of ``nt_regs`` is the load strobe of the live
+bank. It is high in every cycle with a host commit applied, so the committed
+and live banks take the new set at the same clock edge, and also with a
+preset load (section `Preset load`_). If ``i_restore`` or ``i_fallback`` is
+high in cycle t + 1, the commit is held: no host commit is applied, the
+committed bank keeps its old value for the restore or fallback, and
+``STATUS.COMMIT_PEND`` is high in cycle t + 2. The commit is applied in cycle
+t + 2. If the sequencer raised a restore or fallback again in
 that cycle, the commit would stay held until the first free cycle, and an
 assertion flags this case.
 
@@ -156,9 +160,11 @@ listed below.
 
 ``o_commit_bank`` is the committed bank as it stands at the end of the cycle,
 so it is the shadow bank while a host commit is applied, the next preset while
-a preset load is applied and the committed bank otherwise. ``nt_adapt`` reads it for a commit, a restore and a fallback alike.
-INT_STATUS.COMMIT_DONE is set at the end of the cycle in which ``o_commit`` is
-high.
+a preset load is applied and the committed bank otherwise. ``nt_adapt`` reads
+it for a commit, a restore and a fallback alike. INT_STATUS.COMMIT_DONE is set
+at the end of the cycle in which a host commit is applied, and the preset
+flag is cleared then. The rules of this section that name a host commit never
+apply to a preset load.
 
 Preset load
 ===========
@@ -174,12 +180,13 @@ i at the end of cycle t, and raises ``o_preset_applied``, which ``nt_top``
 adds to the fallback bit of the snapshot command of ``nt_cdr`` so that the
 integrator is zeroed. ``o_commit`` is high with an applied load unless
 ``i_fallback`` is high, because a fallback already loads the live and
-last-good banks from ``o_commit_bank``.
+last-good banks from ``o_commit_bank``. A load is not a host commit applied,
+so it sets no COMMIT_DONE and leaves the flag set.
 
-A host commit applied in cycle t clears the flag at the end of cycle t. The
-flag and i select the VGA target in force, and they appear in ``SEQ_STATUS``
-with ``i_search``. The cycles of a load that ends the last try are listed
-below (load decided by the sequencer in cycle d).
+The flag and i select the VGA target in force, and they appear in ``SEQ_STATUS``
+with ``i_search``. The cycles of a load that ends the last try at a preset
+are listed below, for a CDR timeout decided by the sequencer in cycle d. A try
+that ends in STAGE0, STAGE1 or TRACK gives the same cycles from d + 1.
 
 .. table:: Preset load after the last try (decision in cycle d)
 
@@ -257,17 +264,17 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_access_stable``       nt_regs_apb   requester holds address, direction and data
    ``a_request_not_held``    nt_regs_bank  no commit request while one is held
    ``a_hold_one_cycle``      nt_regs_bank  no restore or fallback while a commit is held
-   ``a_commit_pulse``        nt_regs_bank  commit lasts one cycle unless a new request follows
-   ``a_commit_not_busy``     nt_regs_bank  no commit with a restore or fallback
-   ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a commit
-   ``a_committed_hold``      nt_regs_bank  committed bank changes only on a commit or load
+   ``a_commit_pulse``        nt_regs_bank  host commit lasts one cycle unless a new request follows
+   ``a_commit_not_busy``     nt_regs_bank  no host commit applied with a restore or fallback
+   ``a_commit_copy``         nt_regs_bank  committed bank equals the shadow after a host commit
+   ``a_committed_hold``      nt_regs_bank  committed bank changes only on a host commit or load
    ``a_held_applied``        nt_regs_bank  a held commit is applied in the next cycle
    ``a_load_copy``           nt_regs_bank  committed bank equals the next preset after a load
    ``a_load_index``          nt_regs_bank  the index steps modulo 3 only on an applied load
    ``a_load_not_host``       nt_regs_bank  no load applied with a host commit applied or held
    ``a_load_needs_flag``     nt_regs_bank  no load applied with the flag clear
-   ``a_flag_commit``         nt_regs_bank  the flag is clear after every host commit
-   ``a_flag_hold``           nt_regs_bank  the flag changes only on a host commit
+   ``a_flag_commit``         nt_regs_bank  the flag is clear after every host commit applied
+   ``a_flag_hold``           nt_regs_bank  the flag changes only on a host commit applied
    ``a_index_legal``         nt_regs_bank  the index is below 3
    ``a_preset_zero``         nt_regs_bank  preset 0 equals the reset set
    ``a_cmd_in_access``       nt_regs       command pulses only in a write access phase
@@ -276,7 +283,11 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_error_no_change``     nt_regs       RW registers and shadow unchanged after an error
    ``a_set_wins``            nt_regs       a set bit is set after a clear in the same cycle
    ``a_irq_registered``      nt_regs       interrupt is the masked status one cycle later
-   ``a_commit_done``         nt_regs       COMMIT_DONE set after every commit
+   ``a_commit_done``         nt_regs       COMMIT_DONE set after every host commit applied
+   ``a_load_no_done``        nt_regs       a load alone leaves COMMIT_DONE clear
+   ``a_live_load_alone``     nt_regs       no live bank load with a restore or fallback
+   ``a_live_load_cause``     nt_regs       live bank load is a host commit or a load alone
+   ``a_target_in_force``     nt_regs       the VGA target follows the flag and the index
    ========================  ============  ====================================================
 
 The unit has no testbench of its own, because the register map is tested at

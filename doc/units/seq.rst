@@ -210,8 +210,6 @@ state is described under Rollback.
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
    CDR         ``i_loop_lock``                     STAGE0
-   CDR         timer >= ``to_cdr`` x 256, last     timeout, preset load, SIGDET
-               try of the search
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
    STAGE0/1    LOS                                 LOS
    STAGE0/1    LOOP                                rollback to CDR
@@ -226,7 +224,8 @@ state is described under Rollback.
    LOS         timer >= ``to_sd`` x 256            timeout, stay
    ==========  ==================================  ==================================
 
-A VGA timeout moves on to CDR rather than rolling back. The VGA stays enabled
+While the preset search is active, a rollback of this table can become a
+preset load (section `Preset search rules`_). A VGA timeout moves on to CDR rather than rolling back. The VGA stays enabled
 in every later state up to TRACK, so a VGA that needs more steps than its
 timeout allows finishes them there and keeps the steps already taken. A VGA
 that is truly lost shows as a CDR timeout, which rolls back.
@@ -267,9 +266,9 @@ the lane last settled in TRACK:
 - streak at or above ``i_max_rollback``: a fallback, ``o_fallbacks`` plus one,
   the streak cleared, and the next state is SIGDET.
 
-With ``i_max_rollback`` zero every rollback is a fallback. A fallback decided
-while the search is active also issues a preset load (section
-`Preset search rules`_). After a loss of
+With ``i_max_rollback`` zero every rollback is a fallback. While the search is
+active, a fallback also issues a preset load, and a restore that ends the
+last try is replaced by a load (section `Preset search rules`_). After a loss of
 signal the rollback is taken when signal detect returns, so the restore is
 applied with the signal present and the lane starts again from VGA. The streak
 saturates at 15.
@@ -387,24 +386,38 @@ that clears the streak by settling in TRACK (section `Rollback`_), and it is
 cleared at the end of every cycle whose next state is IDLE or RESET, so a
 restart or a rise of ``i_enable`` starts the search again.
 
-The try count T counts CDR timeouts at the preset in the committed bank. In a
-CDR cycle that times out while the search is active, with N =
-max(``i_search_tries``, 1):
+A try is a rollback to CDR or to STAGE0 decided while the search is active,
+which covers the CDR timeout, the loss of the loop flag, the stage timeout and
+the loss of lock or divergence in TRACK before the lane settles. The rollback
+to VGA after a loss of signal is not a try. The try count T counts the tries
+at the preset in the committed bank. With N = max(``i_search_tries``, 1), a
+rollback decided while the search is active acts as listed below, in the
+order listed.
 
-- T + 1 >= N: the decision is a timeout and a preset load, with no restore or
-  fallback. The next state is SIGDET, the streak is cleared and the guard is
-  disarmed;
-- otherwise: T rises by one, and the timeout rolls back to CDR as usual.
+.. table:: Rollback while the search is active
 
-A fallback decided while the search is active, in any state, is issued
-together with a preset load in the same cycle. T is cleared at the end of
-every cycle with a load decision and of every cycle in which the search is not
-active. ``o_preset_load`` is high in the cycle after the decision, together
-with the new state and any fallback, and it is never high together with a
-restore, capture or promote. A load decision increments neither
-``o_rollbacks`` nor ``o_fallbacks``. A load that ends the last try raises
-``o_timeout_event`` and ``o_timeouts`` as its timeout, and a load with a
-fallback raises ``o_fallbacks`` as its fallback.
+   ==========================  ====================================================
+   Rollback                    Action
+   ==========================  ====================================================
+   streak >= max rollback      fallback and preset load, next state SIGDET
+   try with T + 1 >= N         preset load with no restore, next state SIGDET
+   try with T + 1 < N          restore as in section `Rollback`_, T plus one
+   after a loss of signal      restore as in section `Rollback`_, T unchanged
+   ==========================  ====================================================
+
+A load clears the streak and disarms the guard. T is cleared at the end of
+every cycle with a load decision, which wins over the rise of a try that is
+also a fallback, and at the end of every cycle in which the search is not
+active. T therefore never exceeds 2. Because a try raises the streak and T
+together, a preset gets min(N, ``i_max_rollback`` + 1) tries when no loss of
+signal falls between them.
+
+``o_preset_load`` is high in the cycle after the decision, together with the
+new state and any fallback, and it is never high together with a restore,
+capture or promote. A load decision increments neither ``o_rollbacks`` nor
+``o_fallbacks`` by itself. A load that ends a try by a CDR or stage timeout
+raises ``o_timeout_event`` and ``o_timeouts`` as its timeout, and a load with
+a fallback raises ``o_fallbacks`` as its fallback.
 
 Restart
 -------
@@ -472,6 +485,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_load_gap``             no restore, fallback or load in the cycle after a load
    ``a_found_no_load``        no load while the found flag is set
    ``a_fallback_loads``       a fallback decided while searching comes with a load
+   ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
+   ``a_tries_legal``          T is at most 2
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level.
