@@ -286,7 +286,6 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_commit_done``         nt_regs       COMMIT_DONE set after every host commit applied
    ``a_load_no_done``        nt_regs       a load alone leaves COMMIT_DONE clear
    ``a_live_load_alone``     nt_regs       no live bank load with a restore or fallback
-   ``a_live_load_cause``     nt_regs       live bank load is a host commit or a load alone
    ``a_target_in_force``     nt_regs       the VGA target follows the flag and the index
    ========================  ============  ====================================================
 
