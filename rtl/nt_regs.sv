@@ -157,7 +157,7 @@ module nt_regs
       .i_fallback      (i_fallback),
       .o_shadow        (shadow),
       .o_committed     (committed),
-      .o_commit        (host_commit),
+      .o_host_commit   (host_commit),
       .o_preset_applied(preset_applied),
       .o_commit_bank   (o_commit_bank),
       .o_commit_pend   (commit_pend),
@@ -474,7 +474,7 @@ module nt_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     preset_applied && !int_status_r[INT_COMMIT_DONE] && !host_commit |=> !int_status_r[INT_COMMIT_DONE]);
 
-  a_load_alone :
+  a_live_load_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !i_restore && !i_fallback);
 
   a_target_in_force :

@@ -18,7 +18,7 @@ module nt_regs_bank
     input  logic        i_fallback,
     output bank_t       o_shadow,
     output bank_t       o_committed,
-    output logic        o_commit,
+    output logic        o_host_commit,
     output logic        o_preset_applied,
     output bank_t       o_commit_bank,
     output logic        o_commit_pend,
@@ -50,8 +50,8 @@ module nt_regs_bank
   // ===========================================================================
   // Commit and hold
   // ===========================================================================
-  // A restore or fallback owns the live bank in its cycle, so a commit that
-  // meets one waits a cycle. The committed bank loads together with the live
+  // A restore or fallback owns the live bank in its cycle, so a host commit
+  // that meets one waits a cycle. The committed bank loads together with the live
   // bank, and o_commit_bank is the committed bank as it stands at the end of
   // the cycle, which is what a restore or fallback must read.
   logic        commit_want;
@@ -69,7 +69,7 @@ module nt_regs_bank
 
   assign bank_busy = i_restore || i_fallback;
   assign commit_want = i_commit_req || held_r;
-  assign o_commit = commit_want && !bank_busy;
+  assign o_host_commit = commit_want && !bank_busy;
   assign held_nxt = commit_want && bank_busy;
 
   // A host commit wins over a preset load, and a restore drops it. A load
@@ -80,7 +80,7 @@ module nt_regs_bank
 
   always_comb begin
     o_commit_bank = committed_r;
-    if (o_commit) begin
+    if (o_host_commit) begin
       o_commit_bank = shadow_r;
     end else if (load) begin
       o_commit_bank = preset_bank(index_next);
@@ -96,7 +96,7 @@ module nt_regs_bank
     end else begin
       held_r      <= held_nxt;
       committed_r <= o_commit_bank;
-      if (o_commit) preset_r <= 1'b0;
+      if (o_host_commit) preset_r <= 1'b0;
       if (load) index_r <= index_next;
     end
   end
@@ -122,23 +122,23 @@ module nt_regs_bank
 
   // A held commit and the next request can be applied back to back
   a_commit_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit || i_commit_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |=> !o_host_commit || i_commit_req);
 
   a_commit_not_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !bank_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |-> !bank_busy);
 
   a_commit_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> o_committed == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |=> o_committed == $past(
       o_shadow
   ));
 
   a_committed_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit && !load |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit && !load |=> $stable(
       o_committed
   ));
 
   a_held_applied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> o_host_commit);
 
   a_load_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_committed == preset_bank(
@@ -157,10 +157,10 @@ module nt_regs_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> preset_r);
 
   a_flag_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !preset_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |=> !preset_r);
 
   a_flag_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(preset_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit |=> $stable(preset_r));
 
   a_index_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(index_r) < N_PRESETS);

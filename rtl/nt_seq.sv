@@ -264,8 +264,8 @@ module nt_seq
   // Preset search
   // ===========================================================================
   // The search runs until the lane first settles in TRACK after a reset,
-  // restart or enable. The try count never passes the last try, because
-  // that try loads the next preset and clears it.
+  // restart or enable. The try count stops at 2, because with at most three
+  // tries the third always loads the next preset and clears it.
   localparam int TRIES_W = SEARCH_TRIES_W + 1;
 
   logic                      found_r;
@@ -290,6 +290,7 @@ module nt_seq
   logic                     loop_lost;
   logic                     diverged;
   logic                     rollback;
+  logic                     attempt;
   state_e                   rollback_to;
   logic                     timeout;
   logic                     capture;
@@ -351,10 +352,6 @@ module nt_seq
             state_nxt = ST_LOS;
           end else if (i_loop_lock) begin
             state_nxt = ST_STAGE0;
-          end else if (time_up && searching && last_try) begin
-            timeout   = 1'b1;
-            load      = 1'b1;
-            state_nxt = ST_SIGDET;
           end else if (time_up) begin
             timeout     = 1'b1;
             rollback    = 1'b1;
@@ -415,13 +412,17 @@ module nt_seq
     end
 
     // Rollback or, after too many in a row, fallback
+    attempt  = rollback && rollback_to != ST_VGA;
     restore  = rollback && (streak_r < i_max_rollback);
     fallback = rollback && (streak_r >= i_max_rollback);
-    if (restore) state_nxt = rollback_to;
-    if (fallback) state_nxt = ST_SIGDET;
 
-    // A fallback while searching also steps the ladder
-    if (fallback && searching) load = 1'b1;
+    // A fallback while searching, or the last try at a preset, steps the
+    // ladder, and the load then takes the place of the restore.
+    if (searching && (fallback || (attempt && last_try))) load = 1'b1;
+    if (load) restore = 1'b0;
+
+    if (restore) state_nxt = rollback_to;
+    if (fallback || load) state_nxt = ST_SIGDET;
   end
 
   assign entering = state_nxt != state_r;
@@ -503,7 +504,7 @@ module nt_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || load || !searching) begin
       tries_r <= '0;
-    end else if (timeout && state_r == ST_CDR) begin
+    end else if (attempt) begin
       tries_r <= tries_r + 1'b1;
     end
   end
@@ -724,6 +725,13 @@ module nt_seq
 
   a_fallback_loads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fallback && searching |-> load);
+
+  a_last_try_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    attempt && searching && last_try |-> load && !restore);
+
+  a_tries_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r <= SEARCH_TRIES_W'(2));
 `endif
 
 endmodule

@@ -52,21 +52,27 @@ module nt_top_cover
   logic            timeout;
   coef_t           live;
   logic            commit;
+  logic            preset_load;
+  logic            search;
+  logic            preset_flag;
   logic            commit_req;
   logic            restore_in;
   logic            step_valid;
 
-  assign state      = nt_top.u_seq.o_state;
-  assign restart    = nt_top.u_seq.i_restart;
-  assign seq_enable = nt_top.u_seq.i_enable;
-  assign adapt_en   = nt_top.u_seq.o_adapt_en;
-  assign snap       = nt_top.u_seq.o_snap;
-  assign timeout    = nt_top.u_seq.o_timeout_event;
-  assign live       = nt_top.u_adapt.o_live.coef;
-  assign commit     = nt_top.u_regs.o_commit;
-  assign commit_req = nt_top.u_regs.commit_req_r;
-  assign restore_in = nt_top.u_regs.i_restore;
-  assign step_valid = nt_top.u_adapt.step_valid;
+  assign state       = nt_top.u_seq.o_state;
+  assign restart     = nt_top.u_seq.i_restart;
+  assign seq_enable  = nt_top.u_seq.i_enable;
+  assign adapt_en    = nt_top.u_seq.o_adapt_en;
+  assign snap        = nt_top.u_seq.o_snap;
+  assign timeout     = nt_top.u_seq.o_timeout_event;
+  assign live        = nt_top.u_adapt.o_live.coef;
+  assign commit      = nt_top.u_regs.host_commit;
+  assign preset_load = nt_top.u_regs.o_preset_applied;
+  assign search      = nt_top.u_seq.o_search;
+  assign preset_flag = nt_top.u_regs.o_preset;
+  assign commit_req  = nt_top.u_regs.commit_req_r;
+  assign restore_in  = nt_top.u_regs.i_restore;
+  assign step_valid  = nt_top.u_adapt.step_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) state_r <= '0;
@@ -225,6 +231,40 @@ module nt_top_cover
   c_trans_restart :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     state == ST_RESET && state_r != ST_IDLE && state_r != ST_RESET);
+
+  // ===========================================================================
+  // Preset search
+  // ===========================================================================
+  // A load shows together with SIGDET, so the state before it tells a load
+  // that replaced a restore in the stages or TRACK from one after a CDR try.
+  logic search_r;
+  logic flag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= 1'b0;
+      flag_r   <= 1'b0;
+    end else begin
+      search_r <= search;
+      flag_r   <= preset_flag;
+    end
+  end
+
+  c_search_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) preset_load);
+
+  c_search_step_rollback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    nt_top.u_seq.o_preset_load && state == ST_SIGDET &&
+    (state_r == ST_STAGE0 || state_r == ST_STAGE1 || state_r == ST_TRACK));
+
+  c_search_end_settle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    search_r && !search && state == ST_TRACK && preset_flag);
+
+  c_search_end_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    search_r && !search && flag_r && !preset_flag && state != ST_IDLE);
 
   // ===========================================================================
   // Detector mode changes

@@ -39,7 +39,7 @@ module nt_commit_fv
       .i_fallback      (i_fallback),
       .o_shadow        (shadow),
       .o_committed     (committed),
-      .o_commit        (commit),
+      .o_host_commit   (commit),
       .o_preset_applied(load),
       .o_commit_bank   (commit_bank),
       .o_commit_pend   (commit_pend),
@@ -153,6 +153,10 @@ module nt_commit_fv
 
   a_flag_cleared :
   assert property (@(posedge i_clk) !(check && commit_r) || !preset);
+
+  // A preset load is never a host commit applied
+  a_load_not_commit :
+  assert property (@(posedge i_clk) !check || !(load && commit));
 
   a_index_legal :
   assert property (@(posedge i_clk) !check || int'(index) < N_PRESETS);

@@ -40,6 +40,8 @@ module nt_seq_progress_fv
   localparam logic [SEQ_STATE_W-1:0] S_IDLE = 'd0;
   localparam logic [SEQ_STATE_W-1:0] S_RESET = 'd1;
   localparam logic [SEQ_STATE_W-1:0] S_SIGDET = 'd2;
+  localparam logic [SEQ_STATE_W-1:0] S_CDR = 'd4;
+  localparam logic [SEQ_STATE_W-1:0] S_STAGE0 = 'd5;
   localparam logic [SEQ_STATE_W-1:0] S_TRACK = 'd7;
   localparam logic [SEQ_STATE_W-1:0] S_LOS = 'd8;
   localparam int DRAIN_CYCLES = 16;
@@ -63,6 +65,7 @@ module nt_seq_progress_fv
 
   snap_cmd_t              snap;
   logic                   load;
+  logic                   search;
   logic [SEQ_STATE_W-1:0] state;
   logic                   timeout_event;
 
@@ -101,7 +104,7 @@ module nt_seq_progress_fv
       .o_slice_adapt_en(),
       .o_snap          (snap),
       .o_preset_load   (load),
-      .o_search        (),
+      .o_search        (search),
       .o_link_up       (),
       .o_state         (state),
       .o_rollbacks     (),
@@ -143,14 +146,45 @@ module nt_seq_progress_fv
   end
 
   // ===========================================================================
+  // Tries at one preset
+  // ===========================================================================
+  // A restore into CDR or STAGE0 is a failed try, seen one cycle after its
+  // decision. tries_r counts them as the rules count T, so in the cycle of a
+  // restore it holds T of the decision cycle.
+  localparam int TRIES_W = 2;
+
+  logic               search_r;
+  logic [TRIES_W-1:0] tries_wanted_r;
+  logic [TRIES_W-1:0] tries_r;
+  logic [TRIES_W-1:0] design_tries_r;
+  logic               try_restore;
+  logic [TRIES_W:0]   tries_wanted;
+
+  assign try_restore  = snap.restore && (state == S_CDR || state == S_STAGE0);
+  assign tries_wanted = (tries_wanted_r == '0) ? (TRIES_W + 1)'(1) : (TRIES_W + 1)'(tries_wanted_r);
+
+  always_ff @(posedge i_clk) begin
+    search_r       <= search;
+    tries_wanted_r <= i_search_tries;
+    design_tries_r <= u_seq.tries_r;
+    if (!i_rst_n || load || !search_r) begin
+      tries_r <= '0;
+    end else if (try_restore && tries_r != '1) begin
+      tries_r <= tries_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
   // Checks start after the first reset.
   logic checking_r = 1'b0;
+  logic check_r = 1'b0;
   logic check;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) checking_r <= 1'b1;
+    check_r <= check;
   end
 
   assign check = checking_r && i_rst_n;
@@ -178,5 +212,19 @@ module nt_seq_progress_fv
   // A preset load restarts the lane at signal detect
   a_load_restarts :
   assert property (@(posedge i_clk) !(check && load) || state == S_SIGDET);
+
+  // A failed try restores only below the number of tries, so the ladder
+  // moves on after at most three tries at one preset
+  a_try_restore_allowed :
+  assert property (@(posedge i_clk)
+      !(check && check_r && search_r && try_restore)
+      || (TRIES_W + 1)'(tries_r) + 1'b1 < tries_wanted);
+
+  a_tries_at_most_two :
+  assert property (@(posedge i_clk) !check || tries_r <= TRIES_W'(2));
+
+  // Strengthening for induction: the count of the rules equals the design's
+  a_tries_match :
+  assert property (@(posedge i_clk) !(check && check_r) || tries_r == design_tries_r);
 
 endmodule
