@@ -432,3 +432,64 @@ Faults found by the tests after the review changed the design as listed below.
        cycle), and the model applies SLICE writes and the slice adaptation.
      - ``test_slice_traffic::test_slice_traffic_frozen`` and
        ``test_slice_traffic::test_slice_traffic_adapting``.
+
+The preset ladder was reviewed in the same way before its merge. The faults
+found and their fixes are listed below.
+
+.. list-table:: Preset ladder review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-30
+     - Only a CDR acquisition timeout counted as a try at a preset. A preset
+       whose loop flag rose and which then failed in STAGE0, STAGE1 or in
+       tracking before settling only rolled back, so the ladder moved on at
+       the fallback after ``MAX_ROLLBACK`` + 1 rollbacks, about 104,600
+       cycles on P0 with the fast-acquire reset values, against a stated
+       12,290 per preset.
+     - medium
+     - Every rollback to CDR or STAGE0 decided while the search is active is
+       a try, and the try that reaches ``SEARCH_TRIES`` loads the next preset
+       in place of its restore. The bound per class is derived from the
+       longest failed try, 34,818 cycles, and kept apart from the measured
+       bring-up on the own set.
+     - ``test_seqprog::test_stage_failure_steps`` and
+       ``test_seqprog::test_track_failure_steps`` (a load every 388 and 270
+       cycles as the rules give), the progress proof ``nt_seq_progress``
+       (``a_try_restore_allowed``) and ``test_bringup_loss``.
+   * - DR-31
+     - With ``SEARCH_TRIES`` 1, a 25 dB lane whose first CDR acquisition
+       times out is loaded with P1 and returns to P0 only after P1 and P2
+       have failed, so it misses the 20,000 cycles that a retry on P0 met.
+     - low
+     - ``SEARCH_TRIES`` stays 1, because the 15 dB bound needs it, and the
+       Bring-up section states that the 25 dB target holds for a lane whose
+       first try at P0 succeeds.
+     - None. No test starts a 25 dB lane whose first try fails.
+   * - DR-32
+     - The register document keyed ``INT_STATUS.COMMIT_DONE`` and the commit
+       copy assertion to ``o_commit``, which a preset load also raises, while
+       the interface said that a load never sets COMMIT_DONE.
+     - low
+     - A host commit applied is its own term, shown by ``nt_regs_bank`` on
+       ``o_host_commit``. COMMIT_DONE, the copy assertion and the flag rules
+       follow it, and ``o_commit`` is the live-bank load strobe.
+     - The commit proof ``nt_commit`` (``a_load_not_commit``), the
+       assertions ``a_commit_done`` and ``a_load_no_done`` in every top-level
+       test, and the cover points of the preset search.
+   * - DR-33
+     - With ``MAX_ROLLBACK`` below ``SEARCH_TRIES`` - 1 the streak reached the
+       fallback before the try count reached its limit, and the write to the
+       try count in a try that was also a fallback with a load was not
+       stated.
+     - low
+     - The clear of the load wins, and a preset gets
+       min(max(``SEARCH_TRIES``, 1), ``MAX_ROLLBACK`` + 1) tries when no loss
+       of signal falls between them.
+     - ``test_seqprog::test_tries_per_preset`` (eight pairs of the two
+       fields on a loop that never locks).
