@@ -876,21 +876,39 @@ channels at 0, +90 and -90 ppm, with the seeds of the cold start at the same
 offsets. The reset values start the preset search (Lane Interface
 Specification, section Preset search), so the lane must find a preset alone.
 Each case is judged by the lock, settle, link-up and guard criteria, the
-link-up rule and the no-hang rules as above, against the cold-start bound of
-its class from the Lane Interface Specification (section Bring-up), and in
-addition by the search rules below, read from the SEQ_STATUS polls:
+link-up rule and the no-hang rules as above, and in addition by the search
+rules below, read from the SEQ_STATUS polls. The 25 dB cases keep the 20,000
+cycles of the cold-start target for lock and MSE settling. For the 20 and
+15 dB classes the Lane Interface Specification (section Bring-up) bounds the
+first VGA cycle on the preset of the class and adds the own-set figures to
+it. The limits of the test are listed below, in cycles from reset. The MSE
+limit adds the own-set settle figure (6,172 cycles) in the same way, because
+the specification states none.
+
+.. table:: Limits of the preset ladder cold starts
+
+   =====  ======  ===========  =======  ======================================
+   Class  Lock    MSE settled  Link-up  First VGA read on the class preset
+   =====  ======  ===========  =======  ======================================
+   25 dB  20,000  20,000       --       --
+   20 dB  38,930  40,990       43,030   first VGA read on P0 plus 34,818
+   15 dB  73,750  75,808       77,850   first VGA read on P0 plus 69,636
+   =====  ======  ===========  =======  ======================================
+
+The search rules are:
 
 - SEQ_STATUS.PRESET steps by one modulo 3 at each change;
 - SEQ_STATUS.SEARCH is set in every read out of IDLE before link-up;
 - SEQ_STATUS.PRESET does not change after link-up;
 - the last read of the run shows SEARCH clear and PRESET_FLAG set;
-- where a preset only went through SIGDET, VGA and CDR, its first read in VGA
-  is at most 12,290 cycles, plus two read periods, before the first read in
-  VGA of the next preset.
+- the first read in VGA of each preset is at most 34,818 cycles, or 12,290
+  where the preset only went through SIGDET, VGA and CDR, plus two read
+  periods, before the first read in VGA of the next preset.
 
-A run lasts 41 MSE windows (41,984 cycles) on the 25 and 20 dB channels and
-65 windows (66,560 cycles) on the 15 dB channel, so that it lasts more than
-twice the latest bound of its class. The preset found is SEQ_STATUS.PRESET in
+A run lasts 41 MSE windows (41,984 cycles) on the 25 dB channel, 85 windows
+(87,040 cycles) on the 20 dB channel and 153 windows (156,672 cycles) on the
+15 dB channel, so that it lasts more than twice the latest limit of its
+class. The preset found is SEQ_STATUS.PRESET in
 the last read, and the ladder steps are the changes of SEQ_STATUS.PRESET over
 the run. The case names are ``test_bringup_ladder_<loss>db_<offset>``.
 
@@ -913,8 +931,9 @@ the banks.
                                         (VGA frozen), CDR_INTEG zero after each, o_ctle_code of
                                         the preset, SEQ_STATUS after every timeout against the model
    test_ladder_tries                    SEARCH_TRIES 3 with MAX_ROLLBACK 1 (a restore, then a
-                                        fallback with a load), and SEARCH_TRIES 2 with MAX_ROLLBACK
-                                        4 (a restore, then a load), three loads each, as above
+                                        fallback with a load), SEARCH_TRIES 2 with MAX_ROLLBACK 4
+                                        (a restore, then a load) and SEARCH_TRIES 1 with
+                                        MAX_ROLLBACK 0 (a fallback with a load), three loads each
    test_ladder_search_off               SEARCH_EN clear: four restores and a fallback, PRESET 0
                                         and SEARCH clear throughout, banks at P0
    test_ladder_host_commit              VGA_TARGET 20 written before SEQ_EN and VGA adapting: every
@@ -922,6 +941,9 @@ the banks.
                                         47), then a host commit with P2 in force: SEQ_STATUS bits
                                         7:4 at 0x20, no further load, CDR timeouts restore, banks
                                         at the host set, VGA steps against the host target
+   test_ladder_restart_and_load         a reference run gives the decision cycle d of the load to
+                                        P2 from o_ctle_code, then CMD.SEQ_RESTART in d (no load),
+                                        in d + 1 (load applied) and SEQ_EN low in d (no load)
    test_ladder_load_*                   forced ``preset_load`` with the sequencer idle: alone,
                                         with a host commit in the same cycle, one cycle before and
                                         after it, with a held commit, a restore, a fallback, a

@@ -7,7 +7,8 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM, PRESET_TARGETS, PRESETS, RESET_SET, CoefSet
+from nt_ref import (N_SYM, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS, RESET_SET,
+                    CoefSet)
 from nt_ref_ladder import PresetSearch
 from nt_ref_mon import BankState, bank_cycle
 from nt_tb_adapt import adapt_word, freeze_word
@@ -21,20 +22,23 @@ RESULTS = "bringup_ladder.json"
 SEED = 1701
 FAST = 1
 
-# Cold-start bound per channel class: lock, MSE settled, link-up
+# Lock, MSE settled and link-up per class. The 25 dB class keeps the
+# cold-start target. The others add the own-set figures (lock 4,114, MSE
+# settled 6,172, link-up 8,210) to the latest first VGA cycle of their preset.
 BOUND_25DB = (20000, 20000, None)
-BOUND_20DB = (16404, 18462, 20500)
-BOUND_15DB = (28694, 30752, 32790)
+BOUND_20DB = (38930, 40990, 43030)
+BOUND_15DB = (73750, 75808, 77850)
+LONGEST_TRY = 34818             # first VGA cycle of a preset to that of the next
+CDR_TRY = 12290                 # the same for a try that ends in a CDR timeout
 
 # a run lasts more than twice the latest bound of its class
 RUN_25DB = 41 * MSE_WINDOW_CYCLES
-RUN_20DB = 41 * MSE_WINDOW_CYCLES
-RUN_15DB = 65 * MSE_WINDOW_CYCLES
+RUN_20DB = 85 * MSE_WINDOW_CYCLES
+RUN_15DB = 153 * MSE_WINDOW_CYCLES
 
 IDLE = STATE_CODE["IDLE"]
 VGA = STATE_CODE["VGA"]
 ACQUIRING = {STATE_CODE["SIGDET"], STATE_CODE["VGA"], STATE_CODE["CDR"]}
-PRESET_HOLD = 12290             # VGA, CDR and SIGDET at the fast-acquire timeouts
 HOST_SET = replace(RESET_SET, h1=30, a=90, vga=40, ctle=5)
 PLAIN_SET = CoefSet(a=77, vga=10, ctle=5)
 SIGNAL = 30                     # ADC magnitude between the targets 26 and 33
@@ -95,7 +99,7 @@ def ladder_figures(bench, result):
         if late:
             failures.append(f"no preset load after link-up at {link} (preset "
                             f"{result.preset_at_link}): {late[:4]}")
-    # a preset whose acquisition only times out holds the lane a bounded time
+    # every failed try holds the lane a bounded time, a CDR timeout less
     holds = []
     vga_starts = []
     for cycle, word in reads:
@@ -104,13 +108,24 @@ def ladder_figures(bench, result):
             vga_starts.append((cycle, preset))
     for (start, preset), (end, _) in zip(vga_starts, vga_starts[1:]):
         states = {field(word, "STATE") for cycle, word in reads if start <= cycle < end}
-        if states <= ACQUIRING:
-            holds.append(end - start)
-            if end - start > PRESET_HOLD + 2 * STATUS_POLL:
-                failures.append(f"first VGA read of preset {preset} at {start} to the "
-                                f"first of the next within {PRESET_HOLD} cycles (reads "
-                                f"every {STATUS_POLL}): {end - start}")
+        limit = CDR_TRY if states <= ACQUIRING else LONGEST_TRY
+        holds.append(end - start)
+        if end - start > limit + 2 * STATUS_POLL:
+            failures.append(f"first VGA read of preset {preset} at {start} to the first "
+                            f"of the next within {limit} cycles (states {sorted(states)}, "
+                            f"reads every {STATUS_POLL}): {end - start}")
     result.preset_holds = str(holds)
+
+    # the preset of the class is reached within one longest try per preset ahead
+    own = PRESET_LOSS_DB.index(bench.loss_db)
+    reached = next((cycle for cycle, preset in vga_starts if preset == own), None)
+    result.own_preset_vga = reached
+    if vga_starts and reached is not None:
+        limit = own * LONGEST_TRY
+        if reached - vga_starts[0][0] > limit + 2 * STATUS_POLL:
+            failures.append(f"first VGA read on P{own} within {limit} cycles of the first "
+                            f"VGA read on P0 at {vga_starts[0][0]} (reads every "
+                            f"{STATUS_POLL}): at {reached}")
 
     last = reads[-1][1]
     if field(last, "SEARCH") or not field(last, "PRESET_FLAG"):
@@ -377,11 +392,11 @@ async def test_ladder_steps(dut):
 
 @cocotb.test()
 async def test_ladder_tries(dut):
-    """SEARCH_TRIES 3 with one restore allowed, then SEARCH_TRIES 2."""
-    bench = open_bench(dut, "test_ladder_tries", SEED + 2, 14000)
+    """SEARCH_TRIES 3 with one restore allowed, 2 with four, 1 with none."""
+    bench = open_bench(dut, "test_ladder_tries", SEED + 2, 24000)
     await bench.start()
     regs = bench.regs
-    for max_rollback, tries in ((1, 3), (4, 2)):
+    for max_rollback, tries in ((1, 3), (4, 2), (0, 1)):
         await fresh_run(bench, SEED + 2)
         await start_search(bench, seq_ctrl_word(regs, max_rollback, 1, tries))
         watch = SearchWatch(bench)
