@@ -899,7 +899,8 @@ The search rules are:
 
 - SEQ_STATUS.PRESET steps by one modulo 3 at each change;
 - SEQ_STATUS.SEARCH is set in every read out of IDLE before link-up;
-- SEQ_STATUS.PRESET does not change after link-up;
+- from the first read after link-up with SEARCH clear, every read shows
+  SEARCH clear and the same PRESET;
 - the last read of the run shows SEARCH clear and PRESET_FLAG set;
 - the first read in VGA of each preset is at most 34,818 cycles, or 12,290
   where the preset only went through SIGDET, VGA and CDR, plus two read

@@ -53,8 +53,8 @@ def ladder_figures(bench, result):
     """Preset found and ladder steps from the SEQ_STATUS polls.
 
     Returns the failure lines of the search rules that a cold start shows:
-    the search is active until link-up, no load follows link-up, and once
-    the lane has settled the search is off with the preset flag set.
+    the search is active until link-up, and once the lane has settled the
+    search stays off, the preset stays and the preset flag is set.
     """
     regs = bench.regs
     reads = [(cycle, word) for cycle, word in bench.polls["SEQ_STATUS"]]
@@ -93,12 +93,18 @@ def ladder_figures(bench, result):
     if idle_off:
         failures.append(f"SEQ_STATUS.SEARCH set in every read out of IDLE before "
                         f"link-up: clear at {idle_off[:4]}")
-    if link is not None:
-        late = [(cycle, field(word, "PRESET")) for cycle, word in reads
-                if cycle > link and field(word, "PRESET") != result.preset_at_link]
+    # once settled, the search stays off and the preset found stays
+    settled = next((cycle for cycle, word in reads if link is not None and cycle > link
+                    and not field(word, "SEARCH")), None)
+    result.search_off = settled
+    if settled is not None:
+        kept = field(dict(reads)[settled], "PRESET")
+        late = [(cycle, word) for cycle, word in reads if cycle > settled
+                and (field(word, "SEARCH") or field(word, "PRESET") != kept)]
         if late:
-            failures.append(f"no preset load after link-up at {link} (preset "
-                            f"{result.preset_at_link}): {late[:4]}")
+            failures.append(f"SEARCH clear and PRESET {kept} in every read after the "
+                            f"search ended at {settled}: (cycle, SEQ_STATUS) "
+                            f"{[(cycle, hex(word)) for cycle, word in late[:4]]}")
     # every failed try holds the lane a bounded time, a CDR timeout less
     holds = []
     vga_starts = []
