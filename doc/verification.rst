@@ -1048,35 +1048,45 @@ or a rollback.
 
 .. table:: Preset ladder results (``test_bringup_ladder``)
 
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
-   Test                                  Result  Lock    Link-up  Settle  Preset  Steps  Host / model
-                                                                                         errors
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
-   test_bringup_ladder_25db_0ppm         pass    1,554   5,650    11,284  P0      0      620 / 553
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114   8,210    9,236   P0      0      625 / 585
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090   7,186    8,212   P0      0      554 / 519
-   test_bringup_ladder_20db_0ppm         pass    8,466   13,332   12,308  P0      0      0 / 0
-   test_bringup_ladder_20db_plus_90ppm   pass    13,102  17,197   14,356  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    10,002  15,380   14,356  P0      0      0 / 0
-   test_bringup_ladder_15db_0ppm         fail    66,066  23,572   22,548  P0      0      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    23,342  28,692   27,668  P1      1      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    19,246  24,596   23,572  P1      1      0 / 0
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
+   Test                                  Result  Lock     Link-up  Settle  Preset  Steps  Host / model
+                                                                                          errors
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
+   test_bringup_ladder_25db_0ppm         pass    1,554    5,650    11,284  P0      0      620 / 553
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114    8,210    9,236   P0      0      625 / 585
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090    7,186    8,212   P0      0      554 / 519
+   test_bringup_ladder_20db_0ppm         fail    8,466    13,332   12,308  P0      0      2 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102   17,197   14,356  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    10,002   15,380   14,356  P0      0      0 / 0
+   test_bringup_ladder_15db_0ppm         fail    145,170  23,572   22,548  P0      0      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    23,342   28,692   27,668  P1      1      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    19,246   24,596   23,572  P1      1      0 / 0
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
 
-The lock column is the start of the last unbroken run of lock. The 15 dB run
-at 0 ppm came up on P0 (first lock 16,146, link-up 23,572, no error) and
-settled there, so the search ended. At cycle 64,786 the lane lost lock and
-rolled back to CDR acquisition, ``o_link_up`` fell, and lock returned at
-66,066, so the run fails the lock criterion and the rule that ``o_link_up``
-stays high. With P0 in force the VGA target is 26, and the VGA code fell from
-32 to about 19 on this channel, whose magnitude is about 45 LSB at code 32. Each preset that
-timed out held the lane 9,488 to 10,768 cycles from its first VGA read to the
-first VGA read of the next preset, inside the 12,290 cycles of the
-specification. The 25 dB runs carry the channel's own errors at this noise,
-within 1.2 times the double-precision receiver. Every short case of the module
-passed: the reset values, the steps with one to three tries, the search held
-off, the host commit with the VGA target of every preset, every forced meeting
-of a load and the restart and disable against a load decision.
+The lock column is the start of the last unbroken run of lock, and the preset
+is the one found. Three lanes reached only the preset ahead of their class:
+the 20 dB lanes at 0 and -90 ppm stayed on P0, and the 15 dB lanes at
++/-90 ppm timed out once on P0 and came up on P1. No lane reached P2. Each
+preset that timed out held the lane 9,488 to 10,768 cycles from its first VGA
+read to the first VGA read of the next. The 25 dB runs carry the channel's
+own errors at this noise, within 1.2 times the double-precision receiver.
+
+Two runs fail, both on P0 with the VGA target of 26 on a lower-loss channel.
+The 15 dB run at 0 ppm came up at 23,572 with no error and settled, so the
+search ended on P0. It then lost lock at 64,786, 89,106 and 128,530, each
+time rolled back to CDR acquisition and came up again, with no host error in
+any of the four link-ups, so it fails the lock criterion and the rule that
+``o_link_up`` stays high. Its VGA code fell from 32 to about 19. The 20 dB run
+at 0 ppm stayed up for the whole run, but two host symbol errors fell around
+cycle 67,000, where the double-precision receiver on the same samples made
+none, so it fails the link-up rule. Both failures show only in runs longer
+than the 41,984 cycles of the other cold-start modules.
+
+Every short case of the module passed: the reset values, the steps with one
+to three tries and with no restore allowed, the search held off, the host
+commit with the VGA target of every preset, every forced meeting of a load,
+and the restart and disable against a load decision. The cold starts took 73
+to 441 s each at 360 to 600 simulated cycles per second.
 
 .. table:: Slip results (``test_link_slip``)
 
