@@ -1077,9 +1077,9 @@ search ended on P0. It then lost lock at 64,786, 89,106 and 128,530, each
 time rolled back to CDR acquisition and came up again, with no host error in
 any of the four link-ups, so it fails the lock criterion and the rule that
 ``o_link_up`` stays high. Its VGA code fell from 32 to about 19. The 20 dB run
-at 0 ppm stayed up for the whole run, but two host symbol errors fell around
-cycle 67,000, where the double-precision receiver on the same samples made
-none, so it fails the link-up rule. Both failures show only in runs longer
+at 0 ppm stayed up for the whole run, but two host symbol errors fell between
+cycles 66,644 and 70,740, where the double-precision receiver on the same
+samples made none, so it fails the link-up rule. Both failures show only in runs longer
 than the 41,984 cycles of the other cold-start modules.
 
 Every short case of the module passed: the reset values, the steps with one
