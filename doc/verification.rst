@@ -57,7 +57,7 @@ Model self-checks
 
 The model is checked by pytest against independent implementations and exact
 arithmetic. The checks run with ``python -m pytest dv/tests/model`` and take
-about ten seconds. Every random stimulus comes from a NumPy generator with the
+about thirty seconds. Every random stimulus comes from a NumPy generator with the
 seed given below.
 
 .. table:: Model self-checks
