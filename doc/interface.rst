@@ -1089,7 +1089,8 @@ preset in the committed bank:
 - a rollback to CDR acquisition for a loss of the loop flag in STAGE0 or
   STAGE1, or a loss of lock in tracking before the lane settles;
 - a rollback to STAGE0 for a divergence or a stage timeout, in the stages or
-  in tracking before the lane settles.
+  in tracking before the lane settles;
+- a fit rejection in VGA (section `Fit check`_).
 
 The rollback that follows a loss of signal is not a try, because it says
 nothing about the preset. With T the count of tries at the preset and N =
@@ -1109,6 +1110,59 @@ fallback then carries the load. A preset therefore gets exactly
 min(N, ``MAX_ROLLBACK`` + 1) tries when no loss of signal falls between them.
 A rollback after a loss of signal raises the streak but not T, so it can bring
 the fallback, and the load, one try earlier.
+
+Fit check
+~~~~~~~~~
+
+Every preset was solved at VGA code 32, and its VGA target is the mean ADC
+magnitude of its class at that code. The VGA gain is linear in the code plus
+one, so on a channel whose mean magnitude at code 32 is M, the VGA loop
+settles near 33 T / M - 1 for a target T. A preset fits the channel when the
+VGA settles near the VGA code of the preset. The codes reached on the channels
+of the three classes are listed below.
+
+.. table:: VGA code reached with the target of each preset
+
+   =====  ============  ====  ====  ====
+   Class  M at code 32  P0    P1    P2
+   =====  ============  ====  ====  ====
+   25 dB  26            32    41    59
+   20 dB  33            25    32    46
+   15 dB  47            17    22    32
+   =====  ============  ====  ====  ====
+
+The fit window is 6 codes. While the search is active and the fit check is
+on, a VGA cycle in which the live VGA code (``o_vga_code``) differs from the
+VGA code of the committed bank by more than the fit window is a fit rejection.
+It takes the place of the other rules of VGA except a loss of signal. It is a
+rollback to VGA and a try, so by the rules above it loads the next preset, or
+restores the preset and starts VGA again, or falls back with a load. With
+N = 1 it loads the next preset at once, and the lane makes no CDR attempt on
+the rejected preset. A fit rejection is not a timeout. With every preset at code 32, a window of 6 codes either side takes
+in M from 33 T / 39 to 33 T / 27, that is about 22.0 to 31.8 LSB for P0, 27.9
+to 40.3 for P1 and 39.8 to 57.4 for P2, so the ranges
+overlap and one preset fits every channel from about 22 to 57 LSB. Note that
+P0 on the 20 dB class is rejected by one code only.
+
+The fit count F is the number of presets in a row whose last try was a fit
+rejection. It rises by one at every load decided for a fit rejection, it is
+cleared by every other try while F is below 3, and it is cleared at the end of
+every cycle whose next state is IDLE or RESET. At F = 3, one full round of the
+ladder, the fit check is off, and F holds until the search starts again, so
+CDR acquisition and the stages decide the tries as they do without the check.
+A channel that no preset fits therefore costs one round of fit rejections,
+and the search never loads more than three presets in a row without a CDR
+attempt. The check does not act outside VGA, while the search is not active
+(after the lane has settled, with ``SEARCH_EN`` clear or with a host set
+committed) or while F = 3.
+
+The VGA code moves by at most one code per adaptation window, and the check
+acts only in VGA, so a fit rejection comes after at least 7 windows in VGA and
+at the latest in the cycle in which VGA would time out. With the fast-acquire
+profile and the reset values the window is 256 cycles and the VGA timeout
+4,096 cycles, 16 windows. A fit rejection then holds the lane for at most
+4,098 cycles from the first VGA cycle of its preset to the first VGA cycle of
+the next, the VGA cycles and the two SIGDET cycles of the load.
 
 The sequencer decides a load in cycle d, and ``nt_regs`` applies it in cycle
 d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
@@ -1142,8 +1196,8 @@ that reaches STAGE0 sooner can stay there past its dwell until the guard is
 armed, and still ends its try earlier. In tracking an MSE window above
 ``GUARD.MSE_LIMIT`` also raises the divergence flag, so a try in tracking ends
 in a rollback rather than a fresh clean period. The other paths are shorter: a
-CDR acquisition timeout costs at most 12,290 cycles and a STAGE1 timeout
-30,722.
+CDR acquisition timeout costs at most 12,290 cycles, a STAGE1 timeout 30,722
+and a fit rejection 4,098.
 
 A load counts as neither a rollback nor a timeout of its own. A CDR or stage
 timeout that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS``
@@ -1196,7 +1250,8 @@ CTLE codes, rounded to a whole LSB, before it sets ``CTRL.SEQ_EN``. Left at 26
 on a 15 dB channel, where the magnitude at code 32 is about 45 LSB, the loop
 would lower the VGA code to about 19 and shrink the signal by 40 %, so the
 outer symbols would fall inside the slicer thresholds of the set and the lane
-would not hold lock.
+would not hold lock. The fit check of the preset search rejects such a preset
+before its CDR acquisition (section `Fit check`_).
 
 A preset that does not fit the channel can still bring the lane up. The
 sequencer reaches tracking only once the eye is open and the window MSE has
@@ -1207,40 +1262,50 @@ preset, its CDR acquisition times out and the search moves on to the next.
 
 The time to bring a lane up depends on the place of its class in the ladder.
 The search reaches the preset of a class once every preset ahead of it has
-failed its try. With v0 the first VGA cycle of P0, which is cycle t + 18 for
-a ``CTRL`` write whose access phase is in cycle t and signal detect high, the
-own preset of each class is in VGA at the latest in the cycle listed below.
-The bound follows from the longest failed try (section `Preset search`_). It
-holds on every channel with signal detect high throughout, with the
-fast-acquire profile and the reset values.
+been rejected by the fit check or has failed its try. With v0 the first VGA
+cycle of P0, which is cycle t + 18 for a ``CTRL`` write whose access phase is
+in cycle t and signal detect high, the own preset of each class is in VGA at
+the latest in the cycle listed below. The bounds follow from the longest fit
+rejection and the longest failed try (section `Preset search`_). They hold
+with signal detect high throughout, with the fast-acquire profile and the
+reset values. The first bound holds on a channel of the class whose VGA
+codes with the presets ahead are those of the table of section `Fit check`_,
+so that every preset ahead is rejected. The second holds on every channel,
+because a preset ahead that the check does not reject costs at most one
+failed try.
 
 .. table:: First VGA cycle on the preset of the class, at the latest
 
-   =====  ======  =============  =============
-   Class  Preset  Presets ahead  Cycle
-   =====  ======  =============  =============
-   25 dB  P0      none           v0
-   20 dB  P1      P0             v0 + 34,818
-   15 dB  P2      P0, P1         v0 + 69,636
-   =====  ======  =============  =============
+   =====  ======  =============  ===================  ===================
+   Class  Preset  Presets ahead  Fit rejections       Failed tries
+   =====  ======  =============  ===================  ===================
+   25 dB  P0      none           v0                   v0
+   20 dB  P1      P0             v0 + 4,098           v0 + 34,818
+   15 dB  P2      P0, P1         v0 + 8,196           v0 + 69,636
+   =====  ======  =============  ===================  ===================
 
-From that cycle the lane comes up as it does with the channel's own set
-committed. That time is measured and not bounded. With the own set committed
-on the 15 and 20 dB testbench channels at 0, +90 and -90 ppm and the
-fast-acquire profile, ``make test`` (``test_bringup_own``) measured at most
-lock 4,114, MSE settled 6,172 and link-up 8,210 cycles from reset. Added to
-the bound, these give about 38,930 cycles to lock and 43,030 to link-up for a
-20 dB lane, and about 73,750 and 77,850 for a 15 dB lane, as expectations
-rather than limits.
+On a channel that no preset fits, the three presets are rejected by
+v0 + 12,294 at the latest, the lane is back on P0 with the fit check off, and
+each preset from there is held for at most one failed try of 34,818 cycles.
+
+From the first VGA cycle on its own preset the lane comes up as it does with
+the channel's own set committed. That time is measured and not bounded. With
+the own set committed on the 15 and 20 dB testbench channels at 0, +90 and
+-90 ppm and the fast-acquire profile, ``make test`` (``test_bringup_own``)
+measured at most lock 4,114, MSE settled 6,172 and link-up 8,210 cycles from
+reset. Added to the bound with fit rejections, these give about 8,210 cycles
+to lock and 12,310 to link-up for a 20 dB lane, and about 12,310 and 16,410
+for a 15 dB lane, as expectations rather than limits.
 
 The cold-start target of the requirements, lock and MSE settled within 20,000
 cycles, applies to the 25 dB class and holds for a lane whose first try at P0
 succeeds. A 25 dB lane whose first try fails is loaded with P1 and is in VGA
-on P0 again only after P1 and P2 have failed, at the latest in cycle
-v0 + 104,454, so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to 1
-all the same, because a second try at every preset would double the bound of
-the 15 dB class. A lane that comes up on a preset ahead of its own class, for
-instance a 15 dB channel at 0 ppm on P0, is held to the bound of its own
+on P0 again only after the fit check has rejected P1 and P2, at the latest in
+cycle v0 + 43,014, so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to
+1 all the same, because a second try at every preset would lengthen the bound
+of every class whose presets ahead are not rejected. A lane that comes up on a
+preset ahead of its own class, which the fit check allows only where the VGA
+settles within the fit window of that preset, is held to the bound of its own
 class.
 
 Monitors

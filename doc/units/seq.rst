@@ -26,7 +26,8 @@ The unit is one module with three parts:
    timer with its profile timeout, and every recovery goes through one
    rollback decision that chooses a restore or a fallback.
 2. The candidate logic of the tracking state, with an interval counter and a
-   clean-period counter, and the preset search with its count of tries.
+   clean-period counter, and the preset search with its count of tries, its
+   fit check and its count of fit rejections.
 3. Limit registers that form the clean period, the stage dwell and the MSE
    health flags from the profile and the programmed window sizes. They depend
    on registers only and are registered before the state logic uses them.
@@ -57,6 +58,8 @@ the first top-level instance.
    ``i_search_en``         in   logic             ``SEQ_CTRL.SEARCH_EN``
    ``i_search_tries``      in   2 bits            ``SEQ_CTRL.SEARCH_TRIES``
    ``i_preset``            in   logic             preset flag of ``nt_regs``
+   ``i_vga_code``          in   6 bits            VGA code of the live bank, ``o_vga_code``
+   ``i_committed_vga``     in   6 bits            VGA code of the committed bank
    ``i_manual_cdr_en``     in   logic             ``CTRL.CDR_EN``
    ``i_manual_track``      in   logic             ``CTRL.CDR_TRACK``
    ``i_manual_adapt``      in   logic             ``CTRL.ADAPT_EN``
@@ -206,6 +209,7 @@ state is described under Rollback.
    SIGDET      ``i_sig_det``                       VGA
    SIGDET      timer >= ``to_sd`` x 256            timeout, stay
    VGA         LOS                                 LOS
+   VGA         fit rejection                       rollback to VGA, a try
    VGA         ``i_vga_settled``                   CDR
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
@@ -388,8 +392,9 @@ restart or a rise of ``i_enable`` starts the search again.
 
 A try is a rollback to CDR or to STAGE0 decided while the search is active,
 which covers the CDR timeout, the loss of the loop flag, the stage timeout and
-the loss of lock or divergence in TRACK before the lane settles. The rollback
-to VGA after a loss of signal is not a try. The try count T counts the tries
+the loss of lock or divergence in TRACK before the lane settles, and a fit
+rejection, which rolls back to VGA. The rollback to VGA after a loss of
+signal is not a try. The try count T counts the tries
 at the preset in the committed bank. With N = max(``i_search_tries``, 1), a
 rollback decided while the search is active acts as listed below, in the
 order listed.
@@ -405,7 +410,9 @@ order listed.
    after a loss of signal      restore as in section `Rollback`_, T unchanged
    ==========================  ====================================================
 
-A load clears the streak and disarms the guard. T is cleared at the end of
+A fit rejection that restores returns to VGA with the live bank restored, so
+the VGA starts again from the code of the last-good bank. A load clears the
+streak and disarms the guard. T is cleared at the end of
 every cycle with a load decision, which wins over the rise of a try that is
 also a fallback, and at the end of every cycle in which the search is not
 active. T therefore never exceeds 2. Because a try raises the streak and T
@@ -418,6 +425,36 @@ capture or promote. A load decision increments neither ``o_rollbacks`` nor
 ``o_fallbacks`` by itself. A load that ends a try by a CDR or stage timeout
 raises ``o_timeout_event`` and ``o_timeouts`` as its timeout, and a load with
 a fallback raises ``o_fallbacks`` as its fallback.
+
+Fit check
+---------
+
+The fit window W is ``PRESET_FIT_WINDOW`` of ``nt_preset_pkg``, 6 codes, and
+the round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
+the committed bank in force in the cycle, which ``nt_top`` registers from
+``o_commit_bank`` of ``nt_regs``, so it changes at the end of the cycle in
+which a load or a host commit is applied, together with the live bank.
+
+A fit rejection is decided in a cycle in which the state is VGA, no loss of
+signal is seen, the search is active, the fit count F is below R and
+abs(``i_vga_code`` - ``i_committed_vga``) > W. It is a rollback to VGA and a
+try, and it decides ahead of ``i_vga_settled`` and the VGA timeout. It raises
+no timeout event.
+
+F is updated at the end of every cycle by the first rule that holds:
+
+1. next state IDLE or RESET: F is cleared;
+2. a fit rejection with a load: F plus one;
+3. any other try with F below R: F is cleared.
+
+F therefore never exceeds R, and once it is R it holds until the next state is
+IDLE or RESET. A fit rejection that restores leaves F as it is. At most R loads
+in a row are decided for fit rejections, so the search makes a CDR attempt at
+least once every R + 1 presets.
+
+With the fast-acquire profile and the reset values, a fit rejection is decided
+at the latest in the cycle in which VGA would time out, timer 4,096, and the
+next preset is in VGA three cycles later.
 
 Restart
 -------
@@ -487,6 +524,10 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_fallback_loads``       a fallback decided while searching comes with a load
    ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
+   ``a_fit_in_vga``           a fit rejection only in VGA while the search is active
+   ``a_fit_round``            F is at most R, and no fit rejection is decided at F = R
+   ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
    =========================  ==================================================================
 
-The unit has no testbench of its own. Its rules are tested at the top level.
+The unit has no testbench of its own. Its rules are tested at the top level
+and in the harness of its progress proof.
