@@ -525,7 +525,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
    ``a_fit_in_vga``           a fit rejection only in VGA while the search is active
-   ``a_fit_round``            F is at most R, and no fit rejection is decided at F = R
+   ``a_fit_round``            no fit rejection is decided at F = R
+   ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
    =========================  ==================================================================
 
