@@ -19,6 +19,12 @@ package nt_preset_pkg;
   localparam preset_idx_t PRESET_FIRST = preset_idx_t'(0);
   localparam preset_idx_t PRESET_LAST = preset_idx_t'(N_PRESETS - 1);
 
+  // Every preset is solved at VGA code 32 with the target of its class at that
+  // code, so a VGA that settles more than this many codes away from the code of
+  // the preset marks a channel of another class. Six codes either side makes
+  // the ranges of the three targets overlap from about 22 to 57 ADC LSB.
+  localparam int PRESET_FIT_WINDOW = 6;
+
   // ===========================================================================
   // Preset table
   // ===========================================================================

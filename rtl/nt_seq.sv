@@ -8,6 +8,8 @@ module nt_seq
   import nt_regs_pkg::SEQ_COUNT_W;
   import nt_regs_pkg::MSE_W;
   import nt_regs_pkg::SEARCH_TRIES_W;
+  import nt_preset_pkg::N_PRESETS;
+  import nt_preset_pkg::PRESET_FIT_WINDOW;
 #(
     parameter int STAGE_WINDOWS = 8,
     parameter int PIPE_DEPTH    = 32,
@@ -23,6 +25,8 @@ module nt_seq
     input  logic                           i_search_en,
     input  logic      [SEARCH_TRIES_W-1:0] i_search_tries,
     input  logic                           i_preset,
+    input  logic      [         VGA_W-1:0] i_vga_code,
+    input  logic      [         VGA_W-1:0] i_committed_vga,
     input  logic                           i_manual_cdr_en,
     input  logic                           i_manual_track,
     input  logic                           i_manual_adapt,
@@ -278,6 +282,19 @@ module nt_seq
   assign tries_limit = (i_search_tries == '0) ? TRIES_W'(1) : TRIES_W'(i_search_tries);
   assign last_try    = TRIES_W'(tries_r) + 1'b1 >= tries_limit;
 
+  // Fit check
+  localparam int FIT_COUNT_W = $clog2(N_PRESETS + 1);
+  localparam logic [FIT_COUNT_W-1:0] FIT_ROUND = FIT_COUNT_W'(N_PRESETS);
+  localparam logic [VGA_W-1:0] FIT_WINDOW = VGA_W'(PRESET_FIT_WINDOW);
+
+  logic [FIT_COUNT_W-1:0] fit_count_r;
+  logic [      VGA_W-1:0] vga_distance;
+  logic                   misfit;
+
+  assign vga_distance = (i_vga_code > i_committed_vga) ? i_vga_code - i_committed_vga
+                                                       : i_committed_vga - i_vga_code;
+  assign misfit = searching && fit_count_r != FIT_ROUND && vga_distance > FIT_WINDOW;
+
   // ===========================================================================
   // Next state
   // ===========================================================================
@@ -291,6 +308,7 @@ module nt_seq
   logic                     diverged;
   logic                     rollback;
   logic                     attempt;
+  logic                     fit_reject;
   state_e                   rollback_to;
   logic                     timeout;
   logic                     capture;
@@ -312,6 +330,7 @@ module nt_seq
     rollback    = 1'b0;
     rollback_to = ST_SIGDET;
     timeout     = 1'b0;
+    fit_reject  = 1'b0;
     capture     = 1'b0;
     promote     = 1'b0;
     discard     = 1'b0;
@@ -334,9 +353,15 @@ module nt_seq
           else if (time_up) timeout = 1'b1;
         end
 
+        // A preset whose VGA runs out of the fit window is tried no further,
+        // because its set cannot match the signal at that gain.
         ST_VGA: begin
           if (los) begin
             state_nxt = ST_LOS;
+          end else if (misfit) begin
+            fit_reject  = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_VGA;
           end else if (i_vga_settled) begin
             state_nxt = ST_CDR;
           end else if (time_up) begin
@@ -412,7 +437,7 @@ module nt_seq
     end
 
     // Rollback or, after too many in a row, fallback
-    attempt  = rollback && rollback_to != ST_VGA;
+    attempt  = rollback && (rollback_to != ST_VGA || fit_reject);
     restore  = rollback && (streak_r < i_max_rollback);
     fallback = rollback && (streak_r >= i_max_rollback);
 
@@ -506,6 +531,19 @@ module nt_seq
       tries_r <= '0;
     end else if (attempt) begin
       tries_r <= tries_r + 1'b1;
+    end
+  end
+
+  // Presets rejected in a row by the fit check. A full round turns the check
+  // off until the search starts again, so a channel that no preset fits still
+  // gets CDR attempts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_nxt inside {ST_IDLE, ST_RESET}) begin
+      fit_count_r <= '0;
+    end else if (fit_reject && load) begin
+      fit_count_r <= fit_count_r + 1'b1;
+    end else if (searching && attempt && !fit_reject && fit_count_r != FIT_ROUND) begin
+      fit_count_r <= '0;
     end
   end
 
@@ -732,6 +770,21 @@ module nt_seq
 
   a_tries_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r <= SEARCH_TRIES_W'(2));
+
+  a_fit_in_vga :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fit_reject |-> state_r == ST_VGA && searching);
+
+  a_fit_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_reject |-> fit_count_r != FIT_ROUND);
+
+  a_fit_round_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fit_count_r == FIT_ROUND && !(state_nxt inside {ST_IDLE, ST_RESET}) |=> fit_count_r == FIT_ROUND);
+
+  a_fit_is_try :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fit_reject |-> rollback && rollback_to == ST_VGA && attempt && (load || restore));
 `endif
 
 endmodule

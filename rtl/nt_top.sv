@@ -230,6 +230,17 @@ module nt_top
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+  // Committed VGA code, loaded with the committed bank of nt_regs
+  logic [VGA_W-1:0] committed_vga_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      committed_vga_r <= RST_VGA;
+    end else begin
+      committed_vga_r <= commit_bank.vga;
+    end
+  end
+
   nt_seq u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -241,6 +252,8 @@ module nt_top
       .i_search_en      (cfg.search_en),
       .i_search_tries   (cfg.search_tries),
       .i_preset         (preset_flag),
+      .i_vga_code       (live_bank.vga),
+      .i_committed_vga  (committed_vga_r),
       .i_manual_cdr_en  (cfg.ctrl.cdr_en),
       .i_manual_track   (cfg.ctrl.cdr_track),
       .i_manual_adapt   (cfg.ctrl.adapt_en),
