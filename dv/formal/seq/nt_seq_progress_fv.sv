@@ -8,40 +8,44 @@ module nt_seq_progress_fv
 #(
     parameter int TO_MAX = 1
 ) (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic             i_enable,
-    input logic             i_restart,
-    input logic             i_clear,
-    input profile_t         i_profile,
-    input logic [      3:0] i_small_timeouts,
-    input logic [      3:0] i_max_rollback,
-    input logic             i_search_en,
-    input logic [      1:0] i_search_tries,
-    input logic             i_preset,
-    input logic             i_manual_cdr_en,
-    input logic             i_manual_track,
-    input logic             i_manual_adapt,
-    input logic             i_manual_slice,
-    input logic             i_sig_det,
-    input logic             i_loop_lock,
-    input logic             i_cdr_lock,
-    input logic             i_diverged,
-    input logic             i_vga_settled,
-    input logic [MSE_W-1:0] i_mse,
-    input logic             i_mse_valid,
-    input logic [MSE_W-1:0] i_mse_limit,
-    input logic [      3:0] i_mse_win,
-    input logic [      3:0] i_lock_win,
-    input logic [      3:0] i_sd_win
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 i_enable,
+    input logic                 i_restart,
+    input logic                 i_clear,
+    input profile_t             i_profile,
+    input logic     [      3:0] i_small_timeouts,
+    input logic     [      3:0] i_max_rollback,
+    input logic                 i_search_en,
+    input logic     [      1:0] i_search_tries,
+    input logic                 i_preset,
+    input logic     [VGA_W-1:0] i_vga_code,
+    input logic     [VGA_W-1:0] i_committed_vga,
+    input logic                 i_manual_cdr_en,
+    input logic                 i_manual_track,
+    input logic                 i_manual_adapt,
+    input logic                 i_manual_slice,
+    input logic                 i_sig_det,
+    input logic                 i_loop_lock,
+    input logic                 i_cdr_lock,
+    input logic                 i_diverged,
+    input logic                 i_vga_settled,
+    input logic     [MSE_W-1:0] i_mse,
+    input logic                 i_mse_valid,
+    input logic     [MSE_W-1:0] i_mse_limit,
+    input logic     [      3:0] i_mse_win,
+    input logic     [      3:0] i_lock_win,
+    input logic     [      3:0] i_sd_win
 );
 
   // Encodings of the States table of the sequencer document
   localparam logic [SEQ_STATE_W-1:0] S_IDLE = 'd0;
   localparam logic [SEQ_STATE_W-1:0] S_RESET = 'd1;
   localparam logic [SEQ_STATE_W-1:0] S_SIGDET = 'd2;
+  localparam logic [SEQ_STATE_W-1:0] S_VGA = 'd3;
   localparam logic [SEQ_STATE_W-1:0] S_CDR = 'd4;
   localparam logic [SEQ_STATE_W-1:0] S_STAGE0 = 'd5;
+  localparam logic [SEQ_STATE_W-1:0] S_STAGE1 = 'd6;
   localparam logic [SEQ_STATE_W-1:0] S_TRACK = 'd7;
   localparam logic [SEQ_STATE_W-1:0] S_LOS = 'd8;
   localparam int DRAIN_CYCLES = 16;
@@ -63,11 +67,11 @@ module nt_seq_progress_fv
     profile.to_adapt = 8'(i_small_timeouts[3]);
   end
 
-  snap_cmd_t              snap;
-  logic                   load;
-  logic                   search;
-  logic [SEQ_STATE_W-1:0] state;
-  logic                   timeout_event;
+  snap_cmd_t                   snap;
+  logic                        load;
+  logic                        search;
+  logic      [SEQ_STATE_W-1:0] state;
+  logic                        timeout_event;
 
   nt_seq u_seq (
       .i_clk           (i_clk),
@@ -80,6 +84,8 @@ module nt_seq_progress_fv
       .i_search_en     (i_search_en),
       .i_search_tries  (i_search_tries),
       .i_preset        (i_preset),
+      .i_vga_code      (i_vga_code),
+      .i_committed_vga (i_committed_vga),
       .i_manual_cdr_en (i_manual_cdr_en),
       .i_manual_track  (i_manual_track),
       .i_manual_adapt  (i_manual_adapt),
@@ -148,9 +154,9 @@ module nt_seq_progress_fv
   // ===========================================================================
   // Tries at one preset
   // ===========================================================================
-  // A restore into CDR or STAGE0 is a failed try, seen one cycle after its
-  // decision. tries_r counts them as the rules count T, so in the cycle of a
-  // restore it holds T of the decision cycle.
+  // A restore into CDR or STAGE0, or into VGA decided in VGA, is a failed try,
+  // seen one cycle after its decision. tries_r counts them as the rules count
+  // T, so in the cycle of a restore it holds T of the decision cycle.
   localparam int TRIES_W = 2;
 
   logic               search_r;
@@ -158,9 +164,10 @@ module nt_seq_progress_fv
   logic [TRIES_W-1:0] tries_r;
   logic [TRIES_W-1:0] design_tries_r;
   logic               try_restore;
-  logic [TRIES_W:0]   tries_wanted;
+  logic [  TRIES_W:0] tries_wanted;
 
-  assign try_restore  = snap.restore && (state == S_CDR || state == S_STAGE0);
+  assign try_restore  = snap.restore
+      && (state == S_CDR || state == S_STAGE0 || (state == S_VGA && state_r == S_VGA));
   assign tries_wanted = (tries_wanted_r == '0) ? (TRIES_W + 1)'(1) : (TRIES_W + 1)'(tries_wanted_r);
 
   always_ff @(posedge i_clk) begin
@@ -171,6 +178,37 @@ module nt_seq_progress_fv
       tries_r <= '0;
     end else if (try_restore && tries_r != '1) begin
       tries_r <= tries_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Fit rejections in a row
+  // ===========================================================================
+  // A rollback decided in VGA can only be a fit rejection, because a loss of
+  // signal there leaves for LOS and the VGA timeout for CDR. A load seen with
+  // a decision in CDR, the stages or TRACK is a try of another kind, and so is
+  // a restore into CDR or STAGE0 decided while searching. fits_r counts as
+  // the rules count F, one cycle behind the design.
+  localparam int FITS_W = 3;
+  localparam logic [FITS_W-1:0] FIT_ROUND = FITS_W'(3);
+
+  logic              fit_seen;
+  logic              other_try_seen;
+  logic [FITS_W-1:0] fits_r;
+  logic [FITS_W-1:0] design_fits_r;
+
+  assign fit_seen = (load || snap.restore || snap.fallback) && state_r == S_VGA;
+  assign other_try_seen = (load && state_r inside {S_CDR, S_STAGE0, S_STAGE1, S_TRACK})
+      || (search_r && snap.restore && (state == S_CDR || state == S_STAGE0));
+
+  always_ff @(posedge i_clk) begin
+    design_fits_r <= FITS_W'(u_seq.fit_count_r);
+    if (!i_rst_n || state == S_IDLE || state == S_RESET) begin
+      fits_r <= '0;
+    end else if (fit_seen && load) begin
+      fits_r <= fits_r + 1'b1;
+    end else if (other_try_seen && fits_r != FIT_ROUND) begin
+      fits_r <= '0;
     end
   end
 
@@ -190,8 +228,7 @@ module nt_seq_progress_fv
   assign check = checking_r && i_rst_n;
 
   a_reset_leaves :
-  assert property (@(posedge i_clk)
-      !(check && state == S_RESET) || stay <= COUNT_W'(DRAIN_CYCLES));
+  assert property (@(posedge i_clk) !(check && state == S_RESET) || stay <= COUNT_W'(DRAIN_CYCLES));
 
   a_waiting_leaves :
   assert property (@(posedge i_clk)
@@ -226,5 +263,17 @@ module nt_seq_progress_fv
   // Strengthening for induction: the count of the rules equals the design's
   a_tries_match :
   assert property (@(posedge i_clk) !(check && check_r) || tries_r == design_tries_r);
+
+  // A fit rejection only while searching with the check on, and at most one
+  // round of them in a row, so the search always comes back to a CDR attempt
+  a_fit_allowed :
+  assert property (@(posedge i_clk)
+      !(check && check_r && fit_seen) || (search_r && fits_r != FIT_ROUND));
+
+  a_fits_at_most_round :
+  assert property (@(posedge i_clk) !check || fits_r <= FIT_ROUND);
+
+  a_fits_match :
+  assert property (@(posedge i_clk) !(check && check_r) || fits_r == design_fits_r);
 
 endmodule

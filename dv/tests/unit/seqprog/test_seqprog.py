@@ -45,6 +45,7 @@ async def test_random_status(dut):
         "i_preset": Flag(rng, 0.8, 6000),
         "i_search_en": Flag(rng, 0.8, 6000),
     }
+    vga_walk = Flag(rng, 0.3, 400)
     for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
                  "i_manual_adapt", "i_manual_slice"):
         getattr(dut, name).value = 0
@@ -66,6 +67,8 @@ async def test_random_status(dut):
         dut.i_restart.value = int(rng.random() < 0.0005)
         dut.i_clear.value = int(rng.random() < 0.001)
         dut.i_mse.value = int(rng.integers(0, 8192))
+        dut.i_committed_vga.value = 32 if rng.random() < 0.99 else int(rng.integers(0, 64))
+        dut.i_vga_code.value = int(rng.integers(0, 64)) if vga_walk.step() else 32
         if rng.random() < 0.002:
             dut.i_small_timeouts.value = int(rng.integers(0, 16))
             dut.i_profile.value = int(rng.integers(0, 1 << 63))
@@ -98,6 +101,8 @@ async def start_search(dut, max_rollback, tries):
     dut.i_vga_settled.value = 1
     dut.i_preset.value = 1
     dut.i_search_en.value = 1
+    dut.i_vga_code.value = 32
+    dut.i_committed_vga.value = 32
     dut.i_mse_limit.value = 4096
     dut.i_small_timeouts.value = ALL_TIMEOUTS_256
     dut.i_max_rollback.value = max_rollback
@@ -197,3 +202,137 @@ async def test_track_failure_steps(dut):
         f"every load decided in TRACK, seen states {events.load_from}"
     assert not events.restores, f"no restore while searching, seen {events.restores}"
     assert not set(events.loads) & set(events.timeouts), "a loss of lock is no timeout"
+
+
+# -----------------------------------------------------------------------------
+# Directed fit check cases
+# -----------------------------------------------------------------------------
+PRESET_VGA = 32
+STEP_CYCLES = 8          # one VGA step every 8 VGA cycles
+FIT_WINDOW = 6
+FIT_ROUND = 3
+
+
+async def run_fit(dut, cycles, offset_limit, restart_at=None):
+    """A VGA that walks away from the preset code by one code every STEP_CYCLES
+    cycles in VGA, up to offset_limit codes, and a CDR that never locks.
+    offset_limit is one number, or one per preset in ladder order from P0.
+    Returns the load and restore cycles with the states they were decided in."""
+    limits = offset_limit if isinstance(offset_limit, (list, tuple)) else [offset_limit] * 3
+    loads, restores, timeouts = [], [], []
+    state_before = 0
+    vga_cycles = 0
+    dut.i_committed_vga.value = PRESET_VGA
+    dut.i_vga_code.value = PRESET_VGA
+    dut.i_vga_settled.value = 0
+    dut.i_loop_lock.value = 0
+    dut.i_cdr_lock.value = 0
+    for cycle in range(cycles):
+        await FallingEdge(dut.i_clk)
+        state = int(dut.state.value)
+        snap = int(dut.snap.value)
+        if int(dut.load.value):
+            loads.append((cycle, state_before))
+        if snap >> RESTORE_BIT & 1:
+            restores.append((cycle, state_before))
+        if int(dut.timeout_event.value):
+            timeouts.append(cycle)
+        vga_cycles = vga_cycles + 1 if state == VGA and state_before == VGA else 0
+        # A restore or load puts the committed code back on the live bank
+        if snap or int(dut.load.value):
+            vga_cycles = 0
+        offset = min(vga_cycles // STEP_CYCLES, limits[len(loads) % 3])
+        dut.i_vga_code.value = PRESET_VGA - offset
+        dut.i_restart.value = int(cycle == restart_at)
+        dut.i_mse_valid.value = int(cycle % MSE_PERIOD == 0)
+        state_before = state
+    return loads, restores, timeouts
+
+
+def load_states(loads):
+    return [state for _, state in loads]
+
+
+@cocotb.test()
+async def test_fit_rejection_round(dut):
+    """VGA 10 codes off: three fit rejections, then CDR tries alone until a restart."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await start_search(dut, 4, 1)
+    restart_at = 3000
+    loads, restores, timeouts = await run_fit(dut, 4000, 10, restart_at)
+    dut._log.info(f"loads {loads}, restores {restores}, timeouts {timeouts}")
+    before = load_states([load for load in loads if load[0] <= restart_at])
+    after = load_states([load for load in loads if load[0] > restart_at])
+    assert len(before) >= 6, f"at least six loads before the restart, seen {before}"
+    assert before[:FIT_ROUND] == [VGA] * FIT_ROUND and set(before[FIT_ROUND:]) == {CDR}, \
+        f"three fit loads, then CDR loads alone, seen {before}"
+    assert after[:FIT_ROUND] == [VGA] * FIT_ROUND, \
+        f"the restart turns the fit check on again, seen {after}"
+    assert not restores, f"no restore with one try per preset, seen {restores}"
+    # The code leaves the window with its seventh step, in the VGA cycle
+    # 7 x STEP_CYCLES after the first, and the next VGA begins 3 cycles later.
+    fit_gap = (FIT_WINDOW + 1) * STEP_CYCLES + 3
+    gaps = [b[0] - a[0] for a, b in zip(loads, loads[1:]) if a[1] == VGA and b[1] == VGA]
+    assert gaps and all(gap == fit_gap for gap in gaps), f"fit loads {fit_gap} apart, seen {gaps}"
+    fit_cycles = {cycle for cycle, state in loads if state == VGA}
+    assert not fit_cycles & set(timeouts), "a fit rejection is no timeout"
+
+
+@cocotb.test()
+async def test_fit_window_edge(dut):
+    """VGA exactly 6 codes off fits and every load comes from CDR; 7 codes off is rejected."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await start_search(dut, 4, 1)
+    loads, restores, _ = await run_fit(dut, 3000, FIT_WINDOW)
+    dut._log.info(f"6 codes off: loads {loads}")
+    assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
+        f"every load from CDR at the window edge, seen {loads}"
+    assert not any(state == VGA for _, state in restores), f"no restore from VGA, seen {restores}"
+    await start_search(dut, 4, 1)
+    loads, _, _ = await run_fit(dut, 1000, FIT_WINDOW + 1)
+    dut._log.info(f"7 codes off: loads {loads}")
+    assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
+        f"the first three loads are fit rejections, seen {loads}"
+
+
+@cocotb.test()
+async def test_fit_two_tries(dut):
+    """SEARCH_TRIES 2: a first fit rejection restores into VGA, the second loads."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await start_search(dut, 4, 2)
+    loads, restores, _ = await run_fit(dut, 5000, 10)
+    states = load_states(loads)
+    dut._log.info(f"loads {loads}, restores {restores}")
+    assert len(states) >= 5 and states[:FIT_ROUND] == [VGA] * FIT_ROUND \
+        and set(states[FIT_ROUND:]) == {CDR}, f"three fit loads, then CDR loads, seen {states}"
+    for cycle, state in loads:
+        before = [r for r in restores if r[0] < cycle]
+        assert before, f"a restore before the load in cycle {cycle}"
+        assert before[-1][1] == state, \
+            f"the restore before the load in cycle {cycle} comes from state {state}, seen {before[-1]}"
+
+
+@cocotb.test()
+async def test_fit_off_with_host_set(dut):
+    """Preset flag clear: the search is off and nothing is decided in VGA."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await start_search(dut, 4, 1)
+    dut.i_preset.value = 0
+    loads, restores, _ = await run_fit(dut, 2000, 10)
+    dut._log.info(f"loads {loads}, restores {restores}")
+    assert not loads, f"no load with the preset flag clear, seen {loads}"
+    assert restores and not any(state == VGA for _, state in restores), \
+        f"restores from CDR only, seen {restores}"
+
+
+@cocotb.test()
+async def test_fit_count_cleared(dut):
+    """P1 fits and fails its CDR try: that try clears the count, so the check stays on."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    await start_search(dut, 4, 1)
+    loads, restores, _ = await run_fit(dut, 5000, (10, 0, 10))
+    states = load_states(loads)
+    dut._log.info(f"loads {loads}, restores {restores}")
+    expected = [VGA, CDR, VGA] * (len(states) // 3)
+    assert len(states) >= 9 and states[:len(expected)] == expected, \
+        f"P0 and P2 rejected, P1 tried on CDR, in every round, seen {states}"
