@@ -493,3 +493,43 @@ found and their fixes are listed below.
        of signal falls between them.
      - ``test_seqprog::test_tries_per_preset`` (eight pairs of the two
        fields on a loop that never locks).
+
+The cold starts of the preset ladder found the fault below after the review.
+
+.. list-table:: Preset ladder, fault found by the tests
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-34
+     - On the 15 dB testbench channel at 0 ppm the lane came up and settled
+       on P0, whose VGA target of 26 lowered the VGA code from 32 to about
+       19, and then lost lock at 64,786, 89,106 and 128,530 cycles, each time
+       rolling back to P0. On the 20 dB channel at 0 ppm the lane stayed on
+       P0 at VGA code 26 with 2 host symbol errors where the double-precision
+       receiver made none.
+     - high
+     - Fit check in VGA while the search is active: a live VGA code more
+       than 6 codes from the code of the committed bank is a try, so the
+       preset is left without a CDR attempt, and one round of three such
+       rejections in a row turns the check off until the search starts
+       again. The 20 dB case at 0 ppm is not fixed: its VGA settles on P0 at
+       26, exactly 6 codes off, inside the window, and the VGA state ends
+       there. At +/-90 ppm the VGA state can end on the settled flag before
+       the code has left the window, and the check then does not act.
+     - ``test_seqprog::test_fit_rejection_round``,
+       ``test_seqprog::test_fit_window_edge``,
+       ``test_seqprog::test_fit_two_tries``,
+       ``test_seqprog::test_fit_count_cleared``,
+       ``test_seqprog::test_fit_off_with_host_set``, the progress proof
+       ``nt_seq_progress`` (``a_fit_allowed``, ``a_fits_match``) and the
+       cold starts of ``test_bringup_ladder``, whose model does not apply
+       the fit check yet. In the 15 dB run at 0 ppm P0 and P1 were rejected
+       1,808 and 1,824 cycles after their first VGA reads, and the lane came
+       up on P2 error-free, but it lost lock on P2 at 12,618 before settling
+       and at 154,530 after, so the run still fails. The 20 dB run at 0 ppm
+       stays on P0 with its 2 host symbol errors.
