@@ -432,3 +432,104 @@ Faults found by the tests after the review changed the design as listed below.
        cycle), and the model applies SLICE writes and the slice adaptation.
      - ``test_slice_traffic::test_slice_traffic_frozen`` and
        ``test_slice_traffic::test_slice_traffic_adapting``.
+
+The preset ladder was reviewed in the same way before its merge. The faults
+found and their fixes are listed below.
+
+.. list-table:: Preset ladder review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-30
+     - Only a CDR acquisition timeout counted as a try at a preset. A preset
+       whose loop flag rose and which then failed in STAGE0, STAGE1 or in
+       tracking before settling only rolled back, so the ladder moved on at
+       the fallback after ``MAX_ROLLBACK`` + 1 rollbacks, about 104,600
+       cycles on P0 with the fast-acquire reset values, against a stated
+       12,290 per preset.
+     - medium
+     - Every rollback to CDR or STAGE0 decided while the search is active is
+       a try, and the try that reaches ``SEARCH_TRIES`` loads the next preset
+       in place of its restore. The bound per class is derived from the
+       longest failed try, 34,818 cycles, and kept apart from the measured
+       bring-up on the own set.
+     - ``test_seqprog::test_stage_failure_steps`` and
+       ``test_seqprog::test_track_failure_steps`` (a load every 388 and 270
+       cycles as the rules give), the progress proof ``nt_seq_progress``
+       (``a_try_restore_allowed``) and ``test_bringup_loss``.
+   * - DR-31
+     - With ``SEARCH_TRIES`` 1, a 25 dB lane whose first CDR acquisition
+       times out is loaded with P1 and returns to P0 only after P1 and P2
+       have failed, so it misses the 20,000 cycles that a retry on P0 met.
+     - low
+     - ``SEARCH_TRIES`` stays 1, because the 15 dB bound needs it, and the
+       Bring-up section states that the 25 dB target holds for a lane whose
+       first try at P0 succeeds.
+     - None. No test starts a 25 dB lane whose first try fails.
+   * - DR-32
+     - The register document keyed ``INT_STATUS.COMMIT_DONE`` and the commit
+       copy assertion to ``o_commit``, which a preset load also raises, while
+       the interface said that a load never sets COMMIT_DONE.
+     - low
+     - A host commit applied is its own term, shown by ``nt_regs_bank`` on
+       ``o_host_commit``. COMMIT_DONE, the copy assertion and the flag rules
+       follow it, and ``o_commit`` is the live-bank load strobe.
+     - The commit proof ``nt_commit`` (``a_load_not_commit``), the
+       assertions ``a_commit_done`` and ``a_load_no_done`` in every top-level
+       test, and the cover points of the preset search.
+   * - DR-33
+     - With ``MAX_ROLLBACK`` below ``SEARCH_TRIES`` - 1 the streak reached the
+       fallback before the try count reached its limit, and the write to the
+       try count in a try that was also a fallback with a load was not
+       stated.
+     - low
+     - The clear of the load wins, and a preset gets
+       min(max(``SEARCH_TRIES``, 1), ``MAX_ROLLBACK`` + 1) tries when no loss
+       of signal falls between them.
+     - ``test_seqprog::test_tries_per_preset`` (eight pairs of the two
+       fields on a loop that never locks).
+
+The cold starts of the preset ladder found the fault below after the review.
+
+.. list-table:: Preset ladder, fault found by the tests
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-34
+     - On the 15 dB testbench channel at 0 ppm the lane came up and settled
+       on P0, whose VGA target of 26 lowered the VGA code from 32 to about
+       19, and then lost lock at 64,786, 89,106 and 128,530 cycles, each time
+       rolling back to P0. On the 20 dB channel at 0 ppm the lane stayed on
+       P0 at VGA code 26 with 2 host symbol errors where the double-precision
+       receiver made none.
+     - high
+     - Fit check in VGA while the search is active: a live VGA code more
+       than 6 codes from the code of the committed bank is a try, so the
+       preset is left without a CDR attempt, and one round of three such
+       rejections in a row turns the check off until the search starts
+       again. The 20 dB case at 0 ppm is not fixed: its VGA settles on P0 at
+       26, exactly 6 codes off, inside the window, and the VGA state ends
+       there. At +/-90 ppm the VGA state can end on the settled flag before
+       the code has left the window, and the check then does not act.
+     - ``test_seqprog::test_fit_rejection_round``,
+       ``test_seqprog::test_fit_window_edge``,
+       ``test_seqprog::test_fit_two_tries``,
+       ``test_seqprog::test_fit_count_cleared``,
+       ``test_seqprog::test_fit_off_with_host_set``, the progress proof
+       ``nt_seq_progress`` (``a_fit_allowed``, ``a_fits_match``) and the
+       cold starts of ``test_bringup_ladder``, whose model does not apply
+       the fit check yet. In the 15 dB run at 0 ppm P0 and P1 were rejected
+       1,808 and 1,824 cycles after their first VGA reads, and the lane came
+       up on P2 error-free, but it lost lock on P2 at 12,618 before settling
+       and at 154,530 after, so the run still fails. The 20 dB run at 0 ppm
+       stays on P0 with its 2 host symbol errors.

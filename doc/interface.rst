@@ -324,8 +324,102 @@ new set, ``o_vga_code`` and ``o_ctle_code`` show the new codes from cycle
 t + 2, and ``INT_STATUS.COMMIT_DONE`` is set at the end of cycle t + 1, so a
 read whose setup phase is in cycle t + 2 or later returns it set and
 ``o_irq`` follows from cycle t + 3.
+In this specification a host commit is applied in the cycle in which the
+committed bank takes the shadow bank, cycle t + 1 or, when held behind a
+restore or fallback, cycle t + 2. A preset load (section `Presets`_) is never
+a host commit.
 Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 ``nt_cdr``, and each owner keeps its own candidate and last-good copies.
+
+Presets
+-------
+
+``nt_regs`` holds three channel-class presets in a constant table, so that a
+lane can come up without a host commit on channels of lower loss than the
+long-reach class. P0 is the reset set. P1 is for the 20 dB class and P2 for
+the 15 dB class, smooth copper of the same kind (40 % of the loss at Nyquist
+from skin effect) with the same input noise. Each preset is a whole bank plus
+a VGA target. P1 and P2 were solved as the reset set was: the double-precision
+MMSE solution at VGA code 32 on the testbench channel of the class, at the
+sampling phase and main-cursor position of highest unbiased SNR, scaled and
+rounded to the bank formats in the same way. Their CTLE code is the code from
+0 to 15 with the highest unbiased SNR. The SNR varies by less than 0.2 dB
+across the codes on both channels, and P0 keeps code 8. The VGA target of a
+preset is the mean ADC magnitude on its channel at the preset's VGA and CTLE
+codes and sampling phase, over 2,000 words of PRBS-31, rounded to a whole LSB.
+The script that solves them (``dv/tests/cases/solve_presets.py``) also gives
+P0 and its target of 26 again. The scalar fields of the presets are listed
+below.
+
+.. table:: Presets
+
+   ===========  ======================  ======================  ======================
+   Field        P0, 25 dB (reset set)   P1, 20 dB               P2, 15 dB
+   ===========  ======================  ======================  ======================
+   MODE         DFE                     DFE                     DFE
+   MAIN_POS     1                       1                       0
+   H1           51                      46                      39
+   A            172                     146                     114
+   LEVEL        -230, -77, +77, +230    -243, -81, +81, +243    -265, -88, +88, +265
+   VGA          32                      32                      32
+   CTLE         8                       8                       7
+   VGA target   26                      33                      47
+   SNR          19.26 dB                22.66 dB                26.00 dB
+   ===========  ======================  ======================  ======================
+
+The FFE taps of the presets are listed below.
+
+.. table:: Preset FFE taps
+
+   =====  ====  ====  ====
+   Tap    P0    P1    P2
+   =====  ====  ====  ====
+   0      2     1     -5
+   1      -25   -13   121
+   2      215   162   36
+   3      47    46    -9
+   4      -57   -25   -4
+   5      -2    -5    -4
+   6      -11   -7    -3
+   7      -5    -5    -2
+   8      -4    -3    -2
+   9      -3    -3    -1
+   10     -3    -2    -1
+   11     -2    -2    -1
+   12     -2    -1    -1
+   13     -1    -1    -1
+   14     -1    -1    -1
+   15     -1    -1    0
+   16     -1    -1    0
+   17     -1    -1    0
+   18     -1    -1    0
+   19     -1    -1    0
+   20     -1    -1    0
+   21     -1    0     0
+   22     0     0     0
+   23     -1    -1    0
+   =====  ====  ====  ====
+
+``nt_regs`` keeps a preset flag, which says that the committed bank holds a
+preset, and a preset index i. Reset sets the flag and sets i to 0. A host
+commit clears the flag at the end of the cycle in which it is applied, and
+the committed bank then holds the host's set. While the flag is set, the VGA
+target in force is the target of preset i, and ``ADAPT_CTRL.VGA_TARGET`` is
+ignored. While it is clear, the target in force is ``ADAPT_CTRL.VGA_TARGET``.
+The flag and i are registers, so a change at the end of cycle t is in force
+from cycle t + 1.
+
+A preset load is issued only by the preset search of the sequencer (section
+`Preset search`_). A load applied in cycle t loads preset P((i + 1) mod 3)
+into the committed bank and, exactly as a commit does, into the live and
+last-good banks, and discards the candidate, all at the end of cycle t. It
+sets i to (i + 1) mod 3 and zeroes the frequency integrator as a fallback
+does, also at the end of cycle t. The ADC word presented in cycle t + 1 is the
+first with the new set, and ``o_vga_code`` and ``o_ctle_code`` show its codes
+from cycle t + 1. A load changes neither the slice offsets and gains nor the
+integrator's candidate and last-good copies. It is not a host commit applied,
+so it does not set ``INT_STATUS.COMMIT_DONE`` and does not clear the flag. A
+load that arrives while the flag is clear is dropped and has no effect.
 
 Requests that meet
 ------------------
@@ -389,6 +483,34 @@ Other meetings on one resource:
   applied and the restart follows (section `Sequencer`_);
 - several command bits in one ``CMD`` write: each acts as if written alone.
 
+A preset load meets the other requests in the cycle in which ``nt_regs``
+would apply it. The outcome is fixed:
+
+.. table:: Preset load arbitration
+
+   ===================================  ======================================================
+   Requests in one cycle                Outcome
+   ===================================  ======================================================
+   load and host commit                 commit applied (or held, as above), load dropped,
+                                        and the search ends because the flag is cleared
+   load and a held host commit          the same as load and host commit
+   load and fallback                    both applied: the committed bank takes the next
+                                        preset and the fallback loads the live and
+                                        last-good banks from it
+   load and restore                     restore applied, load dropped
+   load and adaptation step             load applied, step dropped
+   load and capture or promote          load wins for the coefficient banks, the slice and
+                                        integrator copies take the capture or promote
+   ===================================  ======================================================
+
+The sequencer issues a load together with a fallback when a fallback steps the
+ladder, and never with a restore, capture or promote, so the last two rows
+arise only when requests are forced from outside (section `Test access`_).
+A ``CMD.SEQ_RESTART`` or a fall of ``CTRL.SEQ_EN`` in the cycle in which the
+sequencer decides a load takes priority, and no load is issued. In the cycle
+in which a load is applied, a restart or a fall of ``CTRL.SEQ_EN`` leaves it
+applied, as for a snapshot command, and the restart or disable follows.
+
 Test access
 -----------
 
@@ -414,6 +536,7 @@ These are simulation handles only and no register or port controls them.
    ``u_mon.u_burst.count_r``            16 x 32 bits         deposit  ``BURST[l]`` in bits 32 l + 31 to 32 l
    ``u_rxfe.sat_cnt_r``                 32 bits              deposit  ``ADC_SAT_CNT``
    ``u_tx.underrun_cnt_r``              32 bits              deposit  ``TX_UNDERRUN_CNT``
+   ``preset_load``                      logic                force    preset load request to ``nt_regs``
    ===================================  ===================  =======  ===============================================
 
 A forced ``snap`` reaches ``nt_adapt``, ``nt_cdr``, ``nt_rxfe`` and
@@ -425,7 +548,9 @@ Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
 ``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
 VGA code), and ``step_up`` and ``step_down`` must not both be set for one
 coefficient. A step request in a cycle with a commit, restore or fallback is
-dropped. A deposited counter saturates at 2^32 - 1 as stated for it.
+dropped. A deposited counter saturates at 2^32 - 1 as stated for it. A forced
+``preset_load`` reaches ``nt_regs`` as if the sequencer had issued it, and the
+sequencer does not see it.
 
 
 Receive datapath
@@ -728,9 +853,9 @@ The lobes exist only where the eye at the DFE error stage is open. With the
 loopback set on the reference channel (unity main tap, CTLE code 0) the word
 vote stays within about +/-8 at every phase and has no zero crossing at the
 optimum, so acquisition needs a coefficient set for the channel in the live
-bank before the loop or the sequencer is enabled. The reset set is such a set
-for the long-reach class, and on other channels the host commits one (section
-Bring-up).
+bank before the loop or the sequencer is enabled. The presets are such sets
+for the 25, 20 and 15 dB classes, and on other channels the host commits one
+(section Bring-up).
 
 Lock detector
 -------------
@@ -915,7 +1040,10 @@ returns, and the CDR, VGA and adaptation are held while the lane waits. Loss of
 lock reacquires from CDR acquisition and divergence from staged adaptation.
 After ``SEQ_CTRL.MAX_ROLLBACK`` rollbacks in a row without settling in
 tracking, the next rollback falls back to the committed bank with a zeroed
-integrator, counts the event and starts again from signal detect. The lane
+integrator, counts the event and starts again from signal detect. While the
+preset search is active, a failed try at a preset loads the next preset in
+place of its restore once the preset has had its tries, and a fallback also
+loads it (section `Preset search`_). The lane
 settles when it has been in tracking for one clean period in a row with no MSE
 window above ``GUARD.MSE_LIMIT``. Reaching tracking alone does not end the
 run of rollbacks, so a fault that recurs soon after every recovery ends in a
@@ -944,50 +1072,241 @@ With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 ``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
 
+Preset search
+-------------
+
+While the preset search is active, the sequencer steps the committed bank
+through the presets in the order P0, P1, P2, P0 and so on, until the lane
+settles in tracking. The search is active in a cycle in which the sequencer is
+not idle, ``SEQ_CTRL.SEARCH_EN`` is set, the preset flag is set and the lane
+has not settled in tracking (section `Sequencer`_) since the last reset,
+``CMD.SEQ_RESTART`` or rise of ``CTRL.SEQ_EN``. ``SEQ_STATUS.SEARCH`` shows it.
+
+While the search is active, the decisions below are failed tries at the
+preset in the committed bank:
+
+- a CDR acquisition timeout;
+- a rollback to CDR acquisition for a loss of the loop flag in STAGE0 or
+  STAGE1, or a loss of lock in tracking before the lane settles;
+- a rollback to STAGE0 for a divergence or a stage timeout, in the stages or
+  in tracking before the lane settles;
+- a fit rejection in VGA (section `Fit check`_).
+
+The rollback that follows a loss of signal is not a try, because it says
+nothing about the preset. With T the count of tries at the preset and N =
+max(``SEQ_CTRL.SEARCH_TRIES``, 1), a try with T + 1 >= N issues a preset load
+in place of its restore, and any other try restores as usual and adds one to
+T. A fallback decided while the search is active, whether a try or not,
+issues a load in the same cycle, so the fallback loads the live bank with the
+next preset. After either kind of load the lane starts again from signal
+detect, with the rollback streak cleared and the divergence guard disarmed as
+after a fallback. T is cleared at the end of every cycle with a load decision
+and of every cycle in which the search is not active. When a try is also a
+fallback, the clear of its load wins and T does not rise.
+
+A try raises the rollback streak and T together, so the streak reaches
+``SEQ_CTRL.MAX_ROLLBACK`` first when ``MAX_ROLLBACK`` < N - 1, and its
+fallback then carries the load. A preset therefore gets exactly
+min(N, ``MAX_ROLLBACK`` + 1) tries when no loss of signal falls between them.
+A rollback after a loss of signal raises the streak but not T, so it can bring
+the fallback, and the load, one try earlier.
+
+Fit check
+~~~~~~~~~
+
+Every preset was solved at VGA code 32, and its VGA target is the mean ADC
+magnitude of its class at that code. The VGA gain is linear in the code plus
+one, so on a channel whose mean magnitude at code 32 is M, the VGA loop
+settles near 33 T / M - 1 for a target T. A preset fits the channel when the
+VGA settles near the VGA code of the preset. The codes reached on the channels
+of the three classes are listed below.
+
+.. table:: VGA code reached with the target of each preset
+
+   =====  ============  ====  ====  ====
+   Class  M at code 32  P0    P1    P2
+   =====  ============  ====  ====  ====
+   25 dB  26            32    41    59
+   20 dB  33            25    32    46
+   15 dB  47            17    22    32
+   =====  ============  ====  ====  ====
+
+The fit window is 6 codes. While the search is active and the fit check is
+on, a VGA cycle in which the live VGA code (``o_vga_code``) differs from the
+VGA code of the committed bank by more than the fit window is a fit rejection.
+It takes the place of the other rules of VGA except a loss of signal. It is a
+rollback to VGA and a try, so by the rules above it loads the next preset, or
+restores the preset and starts VGA again, or falls back with a load. With
+N = 1 it loads the next preset at once, and the lane makes no CDR attempt on
+the rejected preset. A fit rejection is not a timeout. With every preset at code 32, a window of 6 codes either side takes
+in M from 33 T / 39 to 33 T / 27, that is about 22.0 to 31.8 LSB for P0, 27.9
+to 40.3 for P1 and 39.8 to 57.4 for P2, so the ranges
+overlap and one preset fits every channel from about 22 to 57 LSB. Note that
+P0 on the 20 dB class is rejected by one code only.
+
+The fit count F is the number of presets in a row whose last try was a fit
+rejection. It rises by one at every load decided for a fit rejection, it is
+cleared by every other try while F is below 3, and it is cleared at the end of
+every cycle whose next state is IDLE or RESET. At F = 3, one full round of the
+ladder, the fit check is off, and F holds until the search starts again, so
+CDR acquisition and the stages decide the tries as they do without the check.
+A channel that no preset fits therefore costs one round of fit rejections,
+and the search never loads more than three presets in a row without a CDR
+attempt. The check does not act outside VGA, while the search is not active
+(after the lane has settled, with ``SEARCH_EN`` clear or with a host set
+committed) or while F = 3.
+
+The VGA code moves by at most one code per adaptation window, and the check
+acts only in VGA, so a fit rejection comes after at least 7 windows in VGA and
+at the latest in the cycle in which VGA would time out. With the fast-acquire
+profile and the reset values the window is 256 cycles and the VGA timeout
+4,096 cycles, 16 windows. A fit rejection then holds the lane for at most
+4,098 cycles from the first VGA cycle of its preset to the first VGA cycle of
+the next, the VGA cycles and the two SIGDET cycles of the load.
+
+The sequencer decides a load in cycle d, and ``nt_regs`` applies it in cycle
+d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
+restore or fallback, the sequencer takes no decision in cycle d + 1, so with
+signal detect high the lane is in VGA from cycle d + 3.
+
+With the fast-acquire profile and the reset values, every try issues a load,
+and a failed try holds the lane for at most 34,818 cycles from the first VGA
+cycle of its preset to the first VGA cycle of the next, with signal detect
+high throughout. The longest path reaches tracking and fails in the last
+cycle before the lane would settle. Its parts are listed below.
+
+.. table:: Longest failed try, fast-acquire profile and reset values
+
+   ===============  ======  ==========================================================
+   Part             Cycles  Limit
+   ===============  ======  ==========================================================
+   VGA              4,096   ``PROF_TIMEOUT[1].VGA`` x 256, then CDR acquisition
+   CDR acquisition  8,192   ``PROF_TIMEOUT[1].CDR`` x 256, loop flag in the last cycle
+   STAGE0           2,048   stage dwell, 8 adaptation windows of 256 cycles
+   STAGE1           16,384  ``PROF_TIMEOUT[1].ADAPT`` x 256, done in the last cycle
+   tracking         4,096   clean period, loss of lock in its last cycle
+   SIGDET           2       the load cycle and the cycle after it
+   total            34,818
+   ===============  ======  ==========================================================
+
+STAGE0 ends at its dwell on this path, because the guard is armed at the
+latest 2,081 cycles after the load decision (a pipeline allowance of 32
+cycles and two MSE windows of 1,024 cycles), long before STAGE0 begins. A path
+that reaches STAGE0 sooner can stay there past its dwell until the guard is
+armed, and still ends its try earlier. In tracking an MSE window above
+``GUARD.MSE_LIMIT`` also raises the divergence flag, so a try in tracking ends
+in a rollback rather than a fresh clean period. The other paths are shorter: a
+CDR acquisition timeout costs at most 12,290 cycles, a STAGE1 timeout 30,722
+and a fit rejection 4,098.
+
+A load counts as neither a rollback nor a timeout of its own. A CDR or stage
+timeout that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS``
+and ``INT_STATUS.TIMEOUT``), and a fallback that steps the ladder counts as a
+fallback (``SEQ_STATUS.FALLBACKS`` and ``INT_STATUS.FALLBACK``). A load in
+place of a restore is not a restore, so it sets neither
+``SEQ_STATUS.ROLLBACKS`` nor ``INT_STATUS.ROLLBACK``, and no load sets
+``INT_STATUS.COMMIT_DONE``.
+
+Once the lane has settled, the search stays off and the preset found stays in
+the committed bank, so later faults restore and fall back to it as to any
+committed set. A restart or a rise of ``CTRL.SEQ_EN`` starts the search again
+from the preset in the committed bank, because neither changes the preset
+index. A host commit ends the search until the next reset, and
+``SEARCH_EN`` clear holds it off.
+
 Bring-up
 --------
 
-The reset values bring a lane up on a channel of the long-reach class with one
-host write to ``CTRL``: ``SEQ_EN`` set and ``PROFILE`` selecting the profile for
-acquisition. ``CHK_EN`` and ``CHK_PAT`` may be set in the same write to start the
-receive PRBS checker, which only observes the lane. The sequencer then runs
-from signal detect to tracking with the reset set as its committed set, and no
-other register needs a write. On another channel, or in near-end loopback, the
-host commits a set that fits before it enables the sequencer or the loopback.
-The host writes at bring-up are listed below in order.
+The reset values bring a lane up on a channel of the 25, 20 or 15 dB class
+with one host write to ``CTRL``: ``SEQ_EN`` set and ``PROFILE`` selecting the
+profile for acquisition. ``CHK_EN`` and ``CHK_PAT`` may be set in the same
+write to start the receive PRBS checker, which only observes the lane. The
+sequencer then runs from signal detect to tracking and the preset search finds
+a preset that fits the channel, so no other register needs a write. On another
+channel, or in near-end loopback, the host commits a set that fits before it
+enables the sequencer or the loopback. The host writes at bring-up are listed
+below in order.
 
 .. table:: Host writes at bring-up
 
-   ====================  ============================================================
-   Channel               Writes
-   ====================  ============================================================
-   long-reach class      ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
-   other channel         shadow bank with a set for the channel, ``CMD.COMMIT``,
-                         ``ADAPT_CTRL`` with ``VGA_TARGET`` for the set, then
-                         ``CTRL`` as for the long-reach class
-   near-end loopback     shadow bank with the loopback set (section Banks),
-                         ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
-                         source and decoder fields
-   ====================  ============================================================
+   ======================  ============================================================
+   Channel                 Writes
+   ======================  ============================================================
+   15 to 25 dB classes     ``CTRL``: ``SEQ_EN``, ``PROFILE`` (``CHK_EN``, ``CHK_PAT``)
+   other channel           shadow bank with a set for the channel, ``CMD.COMMIT``,
+                           ``ADAPT_CTRL`` with ``VGA_TARGET`` for the set, then
+                           ``CTRL`` as for the 15 to 25 dB classes
+   near-end loopback       shadow bank with the loopback set (section Banks),
+                           ``CMD.COMMIT``, then ``CTRL.LOOPBACK`` with the transmit
+                           source and decoder fields
+   ======================  ============================================================
 
-The VGA loop holds the mean magnitude of the corrected ADC samples at
-``ADAPT_CTRL.VGA_TARGET``, whatever VGA code the committed set carries. A set
-for a channel fits the signal only at the amplitude it was computed for, so the
-host writes ``VGA_TARGET`` as the mean ADC magnitude of that channel at the
-set's VGA and CTLE codes, rounded to a whole LSB, before it sets
-``CTRL.SEQ_EN``. The reset target of 26 LSB is that magnitude for the
-long-reach class at VGA code 32 and CTLE code 8. Left at 26 on a 15 dB channel,
-where the magnitude at code 32 is about 45 LSB, the loop lowers the VGA code to
-about 19 and shrinks the signal by 40 %, so the outer symbols fall inside the
-slicer thresholds of the set and the lane does not hold lock.
+The VGA loop holds the mean magnitude of the corrected ADC samples at the VGA
+target in force, whatever VGA code the committed set carries. A set for a
+channel fits the signal only at the amplitude it was computed for, so each
+preset carries its own target, and a host that commits its own set writes
+``VGA_TARGET`` as the mean ADC magnitude of that channel at the set's VGA and
+CTLE codes, rounded to a whole LSB, before it sets ``CTRL.SEQ_EN``. Left at 26
+on a 15 dB channel, where the magnitude at code 32 is about 45 LSB, the loop
+would lower the VGA code to about 19 and shrink the signal by 40 %, so the
+outer symbols would fall inside the slicer thresholds of the set and the lane
+would not hold lock. The fit check of the preset search rejects such a preset
+before its CDR acquisition (section `Fit check`_).
 
-A lane on a channel of lower loss than the long-reach class can be started with
-the reset set alone. The sequencer then reaches tracking only once the eye is
-open and the window MSE has stopped falling, so such a lane either comes up
-with its adaptation settled or stays in acquisition and retries, and it never
-reports link-up while its eye is closed. Where the slip detector cannot pull a
-frequency offset in with the reset set, the lane keeps retrying acquisition,
-and the host commits a set for the channel to bring it up.
+A preset that does not fit the channel can still bring the lane up. The
+sequencer reaches tracking only once the eye is open and the window MSE has
+stopped falling, so such a lane either comes up with its adaptation settled or
+stays in acquisition and retries, and it never reports link-up while its eye
+is closed. Where the slip detector cannot pull a frequency offset in with a
+preset, its CDR acquisition times out and the search moves on to the next.
+
+The time to bring a lane up depends on the place of its class in the ladder.
+The search reaches the preset of a class once every preset ahead of it has
+been rejected by the fit check or has failed its try. With v0 the first VGA
+cycle of P0, which is cycle t + 18 for a ``CTRL`` write whose access phase is
+in cycle t and signal detect high, the own preset of each class is in VGA at
+the latest in the cycle listed below. The bounds follow from the longest fit
+rejection and the longest failed try (section `Preset search`_). They hold
+with signal detect high throughout, with the fast-acquire profile and the
+reset values. The first bound holds on a channel of the class whose VGA
+codes with the presets ahead are those of the table of section `Fit check`_,
+so that every preset ahead is rejected. The second holds on every channel,
+because a preset ahead that the check does not reject costs at most one
+failed try.
+
+.. table:: First VGA cycle on the preset of the class, at the latest
+
+   =====  ======  =============  ===================  ===================
+   Class  Preset  Presets ahead  Fit rejections       Failed tries
+   =====  ======  =============  ===================  ===================
+   25 dB  P0      none           v0                   v0
+   20 dB  P1      P0             v0 + 4,098           v0 + 34,818
+   15 dB  P2      P0, P1         v0 + 8,196           v0 + 69,636
+   =====  ======  =============  ===================  ===================
+
+On a channel that no preset fits, the three presets are rejected by
+v0 + 12,294 at the latest, the lane is back on P0 with the fit check off, and
+each preset from there is held for at most one failed try of 34,818 cycles.
+
+From the first VGA cycle on its own preset the lane comes up as it does with
+the channel's own set committed. That time is measured and not bounded. With
+the own set committed on the 15 and 20 dB testbench channels at 0, +90 and
+-90 ppm and the fast-acquire profile, ``make test`` (``test_bringup_own``)
+measured at most lock 4,114, MSE settled 6,172 and link-up 8,210 cycles from
+reset. Added to the bound with fit rejections, these give about 8,210 cycles
+to lock and 12,310 to link-up for a 20 dB lane, and about 12,310 and 16,410
+for a 15 dB lane, as expectations rather than limits.
+
+The cold-start target of the requirements, lock and MSE settled within 20,000
+cycles, applies to the 25 dB class and holds for a lane whose first try at P0
+succeeds. A 25 dB lane whose first try fails is loaded with P1 and is in VGA
+on P0 again only after the fit check has rejected P1 and P2, at the latest in
+cycle v0 + 43,014, so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to
+1 all the same, because a second try at every preset would lengthen the bound
+of every class whose presets ahead are not rejected. A lane that comes up on a
+preset ahead of its own class, which the fit check allows only where the VGA
+settles within the fit window of that preset, is held to the bound of its own
+class.
 
 Monitors
 --------
@@ -1227,7 +1546,7 @@ The interrupt sources are listed below.
    =====  ==================  ==========================================================
    Bits   Field               Event
    =====  ==================  ==========================================================
-   0      COMMIT_DONE         a commit was applied
+   0      COMMIT_DONE         a host commit was applied, never a preset load
    1      LOS                 signal detect fell
    2      LOL                 CDR lost lock
    3      DIVERGE             divergence guard fired
@@ -1339,11 +1658,16 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
-   ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target mean magnitude, ADC LSB
+   ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target, ADC LSB, with the preset flag clear
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit
    GUARD           25:16  MIN_SPACING     32       smallest adjacent level spacing
    SEQ_CTRL        3:0    MAX_ROLLBACK    4        rollbacks before fallback
+   SEQ_CTRL        4      SEARCH_EN       1        preset search enable
+   SEQ_CTRL        9:8    SEARCH_TRIES    1        failed tries per preset, 0 as 1
    SEQ_STATUS      3:0    STATE           0        sequencer state
+   SEQ_STATUS      5:4    PRESET          0        preset index i
+   SEQ_STATUS      6      SEARCH          0        preset search active
+   SEQ_STATUS      7      PRESET_FLAG     1        committed bank holds preset i
    SEQ_STATUS      15:8   ROLLBACKS       0        rollback count, saturating
    SEQ_STATUS      23:16  FALLBACKS       0        fallback count, saturating
    SEQ_STATUS      31:24  TIMEOUTS        0        timeout count, saturating

@@ -31,6 +31,8 @@ The model is organised as follows.
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
                        slice adaptation windows, steps, clamps and gain re-centering
+   ``nt_ref_ladder``   decisions of the preset search on CDR timeouts and rollbacks:
+                       count of tries, streak, loads, SEQ_STATUS fields and counts
    ``nt_regmap``       register addresses and fields read from the C register header
    ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
                        delay and window restart of the Adaptation Unit document, and
@@ -55,7 +57,7 @@ Model self-checks
 
 The model is checked by pytest against independent implementations and exact
 arithmetic. The checks run with ``python -m pytest dv/tests/model`` and take
-about ten seconds. Every random stimulus comes from a NumPy generator with the
+about thirty seconds. Every random stimulus comes from a NumPy generator with the
 seed given below.
 
 .. table:: Model self-checks
@@ -114,6 +116,15 @@ seed given below.
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
+   test_ref_ladder                  the preset table against its derivation (MMSE set at   --          presets, preset load,
+                                    the CTLE code of best SNR, VGA target from 2,000                   preset search
+                                    PRBS-31 words of a separate ADC model), the search
+                                    fields in the header, preset loads on the banks
+                                    alone and with a commit, a held commit, a restore,
+                                    a fallback, a step and the snapshot commands, the
+                                    VGA target in force, and the search decisions for
+                                    1 to 3 tries, with the search off, after a host
+                                    commit, after settling and after a restart
    test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
@@ -882,6 +893,92 @@ Its cases are named
 ``test_bringup_own_<loss>db_<offset>`` after those above and are judged by the
 same rules.
 
+Preset ladder
+-------------
+
+``test_bringup_ladder`` repeats the cold start of section `Cold start on
+lower-loss channels`_ with only the bring-up write on the 25, 20 and 15 dB
+channels at 0, +90 and -90 ppm, with the seeds of the cold start at the same
+offsets. The reset values start the preset search (Lane Interface
+Specification, section Preset search), so the lane must find a preset alone.
+Each case is judged by the lock, settle, link-up and guard criteria, the
+link-up rule and the no-hang rules as above, and in addition by the search
+rules below, read from the SEQ_STATUS polls. The 25 dB cases keep the 20,000
+cycles of the cold-start target for lock and MSE settling. For the 20 and
+15 dB classes the Lane Interface Specification (section Bring-up) bounds the
+first VGA cycle on the preset of the class and adds the own-set figures to
+it. The limits of the test are listed below, in cycles from reset. The MSE
+limit adds the own-set settle figure (6,172 cycles) in the same way, because
+the specification states none.
+
+.. table:: Limits of the preset ladder cold starts
+
+   =====  ======  ===========  =======  ======================================
+   Class  Lock    MSE settled  Link-up  First VGA read on the class preset
+   =====  ======  ===========  =======  ======================================
+   25 dB  20,000  20,000       --       --
+   20 dB  38,930  40,990       43,030   first VGA read on P0 plus 34,818
+   15 dB  73,750  75,808       77,850   first VGA read on P0 plus 69,636
+   =====  ======  ===========  =======  ======================================
+
+The search rules are:
+
+- SEQ_STATUS.PRESET steps by one modulo 3 at each change;
+- SEQ_STATUS.SEARCH is set in every read out of IDLE before link-up;
+- from the first read after link-up with SEARCH clear, every read shows
+  SEARCH clear and the same PRESET;
+- the last read of the run shows SEARCH clear and PRESET_FLAG set;
+- the first read in VGA of each preset is at most 34,818 cycles, or 12,290
+  where the preset only went through SIGDET, VGA and CDR, plus two read
+  periods, before the first read in VGA of the next preset.
+
+A run lasts 41 MSE windows (41,984 cycles) on the 25 dB channel, 85 windows
+(87,040 cycles) on the 20 dB channel and 153 windows (156,672 cycles) on the
+15 dB channel, so that it lasts more than twice the latest limit of its
+class. The preset found is SEQ_STATUS.PRESET in
+the last read, and the ladder steps are the changes of SEQ_STATUS.PRESET over
+the run. The case names are ``test_bringup_ladder_<loss>db_<offset>``.
+
+The short cases of the same module run on the loop testbench with ADC words
+of magnitude 30 and random signs, which no timing loop can lock to, and with
+``CDR_LOCK0`` at zero, so that every CDR acquisition times out. The
+fast-acquire profile has a CDR timeout of 256 cycles. The model parts are
+``nt_ref_ladder`` for the decisions and ``bank_cycle`` of ``nt_ref_mon`` for
+the banks.
+
+.. table:: Preset search and preset load tests (``test_bringup_ladder``)
+
+   ===================================  ===========================================================
+   Test                                 Stimulus and checks
+   ===================================  ===========================================================
+   test_ladder_reset_values             SEQ_CTRL 0x114, SEQ_STATUS 0x80, ADAPT_CTRL 0x1A00 and the
+                                        banks at P0 after reset, SEQ_CTRL write mask 0x31F
+   test_ladder_steps                    four loads with one try per preset: PRESET 1, 2, 0, 1,
+                                        COMMITTED, LIVE and LASTGOOD equal to the preset after each
+                                        (VGA frozen), CDR_INTEG zero after each, o_ctle_code of
+                                        the preset, SEQ_STATUS after every timeout against the model
+   test_ladder_tries                    SEARCH_TRIES 3 with MAX_ROLLBACK 1 (a restore, then a
+                                        fallback with a load), SEARCH_TRIES 2 with MAX_ROLLBACK 4
+                                        (a restore, then a load) and SEARCH_TRIES 1 with
+                                        MAX_ROLLBACK 0 (a fallback with a load), three loads each
+   test_ladder_search_off               SEARCH_EN clear: four restores and a fallback, PRESET 0
+                                        and SEARCH clear throughout, banks at P0
+   test_ladder_host_commit              VGA_TARGET 20 written before SEQ_EN and VGA adapting: every
+                                        VGA step against the target of the preset in force (26, 33,
+                                        47), then a host commit with P2 in force: SEQ_STATUS bits
+                                        7:4 at 0x20, no further load, CDR timeouts restore, banks
+                                        at the host set, VGA steps against the host target
+   test_ladder_restart_and_load         a reference run gives the decision cycle d of the load to
+                                        P2 from o_ctle_code, then CMD.SEQ_RESTART in d (no load),
+                                        in d + 1 (load applied) and SEQ_EN low in d (no load)
+   test_ladder_load_*                   forced ``preset_load`` with the sequencer idle: alone,
+                                        with a host commit in the same cycle, one cycle before and
+                                        after it, with a held commit, a restore, a fallback, a
+                                        forced VGA step, and a capture or promote, banks,
+                                        SEQ_STATUS, COMMIT_DONE, o_vga_code and o_ctle_code per
+                                        cycle against ``bank_cycle``
+   ===================================  ===========================================================
+
 Slip after link-up
 ------------------
 
@@ -930,10 +1027,13 @@ Results
 -------
 
 The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own`` and
-``-k test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
-``bringup_own.json`` or ``link_slip.json`` in its run folder. Cycles are counted from the end of reset. The host and model
-errors are those of the link-up rule.
+``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own``,
+``-k test_bringup_ladder`` and ``-k test_link_slip``. Each case writes its
+figures to ``bringup_loss.json``, ``bringup_own.json``,
+``bringup_ladder.json`` or ``link_slip.json`` in its run folder. Cycles are
+counted from the end of reset. The host and model errors are those of the
+link-up rule. The ``test_bringup_loss`` figures are those of the lane with the
+preset search, which starts from the reset values.
 
 .. table:: Lower-loss cold-start results (``test_bringup_loss``)
 
@@ -942,11 +1042,11 @@ errors are those of the link-up rule.
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
    test_bringup_loss_20db_0ppm          pass    8,466   13,332   12,308  0 / 0
-   test_bringup_loss_20db_plus_90ppm    fail    none    none     36,884  --
-   test_bringup_loss_20db_minus_90ppm   pass    9,234   14,356   14,356  0 / 0
+   test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   14,356  0 / 0
+   test_bringup_loss_20db_minus_90ppm   pass    10,002  15,380   14,356  0 / 0
    test_bringup_loss_15db_0ppm          fail    16,146  23,572   22,548  0 / 0
-   test_bringup_loss_15db_plus_90ppm    fail    none    none     none    --
-   test_bringup_loss_15db_minus_90ppm   fail    none    none     none    --
+   test_bringup_loss_15db_plus_90ppm    fail    23,342  28,692   27,668  0 / 0
+   test_bringup_loss_15db_minus_90ppm   fail    19,246  24,596   23,572  0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 .. table:: Own-set cold-start results (``test_bringup_own``)
@@ -965,11 +1065,54 @@ errors are those of the link-up rule.
 
 No run reported link-up with wrong host data: every link-up was error-free,
 as was the double-precision receiver on the same samples, and no slip was
-seen. The 15 dB reset-set run at 0 ppm fails only its settle time. The runs
-without lock went through one to four timeouts and three or four rollbacks
-each, with no link-up and no hang. The own-set runs, with the VGA target of
-their channel, all locked and came up error-free without a timeout or a
-rollback.
+seen. In ``test_bringup_loss`` the 20 dB run at +90 ppm and both 15 dB runs at
++/-90 ppm timed out once on P0 and came up on P1. The 15 dB runs fail the
+20,000 cycles of the cold-start budget that this module keeps (the 0 and
+-90 ppm runs on their settle time alone). The own-set runs, with the VGA
+target of their channel, all locked and came up error-free without a timeout
+or a rollback.
+
+.. table:: Preset ladder results (``test_bringup_ladder``)
+
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
+   Test                                  Result  Lock     Link-up  Settle  Preset  Steps  Host / model
+                                                                                          errors
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
+   test_bringup_ladder_25db_0ppm         pass    1,554    5,650    11,284  P0      0      620 / 553
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114    8,210    9,236   P0      0      625 / 585
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090    7,186    8,212   P0      0      554 / 519
+   test_bringup_ladder_20db_0ppm         fail    8,466    13,332   12,308  P0      0      2 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102   17,197   14,356  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    10,002   15,380   14,356  P0      0      0 / 0
+   test_bringup_ladder_15db_0ppm         fail    145,170  23,572   22,548  P0      0      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    23,342   28,692   27,668  P1      1      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    19,246   24,596   23,572  P1      1      0 / 0
+   ====================================  ======  =======  =======  ======  ======  =====  ==============
+
+The lock column is the start of the last unbroken run of lock, and the preset
+is the one found. Three lanes reached only the preset ahead of their class:
+the 20 dB lanes at 0 and -90 ppm stayed on P0, and the 15 dB lanes at
++/-90 ppm timed out once on P0 and came up on P1. No lane reached P2. Each
+preset that timed out held the lane 9,488 to 10,768 cycles from its first VGA
+read to the first VGA read of the next. The 25 dB runs carry the channel's
+own errors at this noise, within 1.2 times the double-precision receiver.
+
+Two runs fail, both on P0 with the VGA target of 26 on a lower-loss channel.
+The 15 dB run at 0 ppm came up at 23,572 with no error and settled, so the
+search ended on P0. It then lost lock at 64,786, 89,106 and 128,530, each
+time rolled back to CDR acquisition and came up again, with no host error in
+any of the four link-ups, so it fails the lock criterion and the rule that
+``o_link_up`` stays high. Its VGA code fell from 32 to about 19. The 20 dB run
+at 0 ppm stayed up for the whole run, but two host symbol errors fell between
+cycles 66,644 and 70,740, where the double-precision receiver on the same
+samples made none, so it fails the link-up rule. Both failures show only in runs longer
+than the 41,984 cycles of the other cold-start modules.
+
+Every short case of the module passed: the reset values, the steps with one
+to three tries and with no restore allowed, the search held off, the host
+commit with the VGA target of every preset, every forced meeting of a load,
+and the restart and disable against a load decision. The cold starts took 73
+to 441 s each at 360 to 600 simulated cycles per second.
 
 .. table:: Slip results (``test_link_slip``)
 
@@ -1464,13 +1607,16 @@ shows. The points are listed below.
                                  adaptation is enabled
    Maximum DFE tap       2       h1 at +511 or -512 in DFE mode for 16 host words, with receive
                                  precoding on and off
-   Commit under traffic  1       a commit applied with host words valid in both directions
+   Commit under traffic  1       a host commit applied with host words valid in both directions
    Sequencer restart     1       ``CMD.SEQ_RESTART`` in STAGE0, STAGE1 or TRACK with the
                                  adaptation enabled
    Sequencer states      9       every state of ``SEQ_STATUS.STATE``
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   Preset search         4       a preset load applied, a load decided in place of a restore in
+                                 STAGE0, STAGE1 or tracking, the search ending by settling in
+                                 tracking, the search ending by a host commit
    Requests that meet    10      restore and commit, restore and step, commit and step, all
                                  three, fallback and commit, fallback and step, commit and
                                  capture or promote, APB slice write and slice step, hardware
