@@ -13,8 +13,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import FloatRx, best_setting, operating_point, quantize
-from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, unpack_bits
-from nt_tb import Bench, pack_samples, uint
+from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack_bits, unpack_bits
+from nt_ref_closed import ClosedLane
+from nt_ref_seq import STATE_NAME as MODEL_STATE
+from nt_tb import Bench, pack_samples, rx_symbols, uint
 
 # =============================================================================
 # Constants
@@ -136,13 +138,19 @@ class ChannelBench(Bench):
     """nt_top fed by the far-end transmitter, channel and ADC models.
 
     The ADC word of every cycle is sampled at the codes that the lane drove
-    on o_pi_code, o_vga_code and o_ctle_code. The lane model scoreboard of
-    the shared bench is not run, because the loops are closed.
+    on o_pi_code, o_vga_code and o_ctle_code. With follow set, the closed
+    lane model takes the same ADC words and APB transfers, and every host
+    word, PI code, VGA and CTLE code and o_link_up is compared with it.
     """
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
-                 ppm=0.0, phase=None, fixed_pi=None):
+                 ppm=0.0, phase=None, fixed_pi=None, follow=False):
         super().__init__(dut, test, seed, max_cycles)
+        self.follow = follow
+        self.forced_step = None
+        self.model_words = 0
+        if follow:
+            self.lane = ClosedLane()
         self.channel, self.setting, self.pi_optimum = operating_point(mode, noise)
         self.quantized = quantize(self.setting)
         self.mode = mode
@@ -202,6 +210,8 @@ class ChannelBench(Bench):
         if self.keep_adc:
             self.adc_words.append(word)
         transfer = self.sample_apb()
+        if self.follow:
+            self.compare_model(word, transfer, pi_code)
         if transfer is not None:
             self.apply_write(transfer)
         if uint(dut.o_rx_valid):
@@ -209,6 +219,51 @@ class ChannelBench(Bench):
                 symbols = bit_pairs(unpack_bits(uint(dut.o_rx_data)))
                 self.rx_words.append((self.cycle, self.rx_count, symbols))
             self.rx_count += N_SYM
+
+    # -------------------------------------------------------------------------
+    # Closed lane model
+    # -------------------------------------------------------------------------
+    def compare_model(self, word, transfer, pi_code):
+        dut = self.dut
+        model = self.lane
+        out = model.step_closed(word, transfer, self.forced_step)
+        self.forced_step = None
+
+        valid = uint(dut.o_rx_valid)
+        if valid != out.rx_valid:
+            self.fail_model("o_rx_valid", f"{out.rx_valid} (word {out.rx_index})",
+                            valid)
+        if valid:
+            self.model_words += 1
+            data = uint(dut.o_rx_data)
+            wanted = pack_bits(out.rx_bits)
+            if data != wanted:
+                seen = rx_symbols(data)
+                expected = rx_symbols(wanted)
+                symbol = int(np.flatnonzero(seen != expected)[0])
+                self.fail_model(f"o_rx_data word {out.rx_index} symbol {symbol} "
+                                f"(bits b1b0)", f"{int(expected[symbol]):02b}",
+                                f"{int(seen[symbol]):02b}")
+        for name, wanted, seen in (
+                ("o_pi_code", out.pi_code, pi_code),
+                ("o_vga_code", out.vga_code, uint(dut.o_vga_code)),
+                ("o_ctle_code", out.ctle_code, uint(dut.o_ctle_code)),
+                ("o_link_up", out.link_up, uint(dut.o_link_up))):
+            if seen != wanted:
+                self.fail_model(name, wanted, seen)
+
+    def fail_model(self, what, expected, seen):
+        model = self.lane
+        events = [(cycle, state, command) for cycle, state, command, _
+                  in model.seq.events[-8:]]
+        self.fail(f"{what} against the closed lane model (model state "
+                  f"{MODEL_STATE[model.seq.state]}, sequencer changes "
+                  f"(cycle, state, command) {events}, bank changes "
+                  f"{model.bank_changes[-4:]}{self.design_trace()})",
+                  expected, seen)
+
+    def design_trace(self):
+        return ""
 
     def rate(self):
         """Simulated cycles per wall-clock second since the first cycle."""
@@ -504,9 +559,9 @@ class LaneWatch(ChannelBench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
-                 ppm=0.0, phase=None):
+                 ppm=0.0, phase=None, follow=False):
         super().__init__(dut, test, seed, max_cycles, mode=mode, noise=noise,
-                         ppm=ppm, phase=phase)
+                         ppm=ppm, phase=phase, follow=follow)
         self.rotation = list(POLL_REGS)
         self.turn = 0
         self.pending = []
@@ -544,6 +599,14 @@ class LaneWatch(ChannelBench):
                         self.stream.add(cycle, index, symbols,
                                         self.expected_offset(index))
             self.rx_words.clear()
+
+    def design_trace(self):
+        changes = []
+        for cycle, word in self.polls["STATUS"]:
+            state = self.regs.get("STATUS", "SEQ_STATE", word)
+            if not changes or changes[-1][1] != state:
+                changes.append((cycle, state))
+        return f", polled STATUS.SEQ_STATE changes {changes[-8:]}"
 
     def expected_offset(self, index):
         """Far-end index minus host index from the sampling phase."""
@@ -771,12 +834,13 @@ class ColdStart:
 
 
 def new_watch(dut, test, seed, ppm, noise=None, mode="dfe", max_cycles=None,
-              phase=None):
+              phase=None, follow=False):
     """LaneWatch at an offset, with a start phase drawn from the seed."""
     rng = np.random.default_rng(seed + 0x3C)
     start = float(rng.uniform(0.0, 1.0)) if phase is None else phase
     bench = LaneWatch(dut, test, seed, max_cycles or COLD_START_RUN + 4000,
-                      mode=mode, noise=noise, ppm=ppm, phase=start)
+                      mode=mode, noise=noise, ppm=ppm, phase=start,
+                      follow=follow)
     return bench, ColdStart(ppm, bench.channel.noise_rms, start)
 
 
@@ -827,6 +891,10 @@ def finish_figures(bench, result):
     regs = bench.regs
     result.cycles = bench.cycle
     result.rate = round(bench.rate(), 1)
+    if bench.follow:
+        result.model_words = bench.model_words
+        bench.expect(bench.model_words > 0, "host words compared with the closed "
+                     "lane model", "at least one", 0)
     result.wall_seconds = round(time.monotonic() - bench.wall_start, 1)
     locks = bench.field_series("STATUS", "CDR_LOCK")
     result.lock_first = next((cycle for cycle, value in locks if value), None)
@@ -1032,8 +1100,9 @@ class SequencerBench(ChannelBench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, ppm=0.0, start_error=16,
-                 noise=CDR_NOISE):
-        super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm)
+                 noise=CDR_NOISE, follow=False):
+        super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm,
+                         follow=follow)
         self.adc.phase = ((self.pi_optimum + start_error) % PI_STEPS) / PI_STEPS
         self.keep_rx = True
         self.stream = RecoveryStream(self.tx, ALIGN_CENTRE)
@@ -1084,6 +1153,9 @@ class SequencerBench(ChannelBench):
         if (self.polling and self.current is None and not self.queue
                 and self.cycle % POLL_EVERY == 0):
             self.polls.append(self.post(self.regs.addr("SEQ_STATUS")))
+
+    def design_trace(self):
+        return f", polled SEQ_STATUS changes {self.state_trace()[-8:]}"
 
     def collect_polls(self):
         regs = self.regs

@@ -15,7 +15,7 @@ SER_RATIO_LIMIT = 1.2
 
 
 async def cold_start(dut, name, seed, ppm):
-    bench, result = new_watch(dut, name, seed, ppm)
+    bench, result = new_watch(dut, name, seed, ppm, follow=True)
     await bring_up(bench)
 
     # lock must come inside the budget, so a run without it stops there

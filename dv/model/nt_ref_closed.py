@@ -1,0 +1,948 @@
+# =============================================================================
+# nt_ref_closed.py : lane model with every loop and the sequencer closed
+# =============================================================================
+
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from nt_ref import (DFE_DEPTH, MLSE_DEPTH, MODE_DFE, MODE_MLSE, N_SLICE,
+                    N_SYM, N_TAPS, RESET_SET, SYMBOL_VALUE, Banks, CoefSet,
+                    Ctrl, DetectorWord, Lane, LaneOutput, WordRecord, dfe_word,
+                    rnd)
+from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
+                        SlipDetector, word_vote)
+from nt_ref_mlse import block_tree, branch_metrics, decide_word
+from nt_ref_mon import MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS
+from nt_ref_seq import (CAPTURE, FALLBACK, PROMOTE, RESTORE, SeqInputs,
+                        Sequencer)
+from nt_ref_slice import SliceControl, SliceWrite, slice_window
+from nt_regmap import CONTROL_RESET, PROFILE_RESET, RegMap
+
+# =============================================================================
+# Pipeline positions, in cycles after the ADC word is presented
+# =============================================================================
+AT_WORD = 3             # corrected word on o_word of nt_rxfe
+AT_ERROR = 14           # error word at the DFE error stage output
+AT_TERMS = 17           # adaptation terms of the error word added
+AT_VGA_TERM = 5         # VGA term of the corrected word added
+SIGDET_DELAY = 3        # last word of a window on o_word to the flag
+LOCK_DELAY = 3          # last counted cycle of a window to the flags
+RESTART_DISCARD = 18    # bank change in c to the first term kept
+KEEP_RECORDS = 24
+
+# coefficient index of the adaptation sums and step masks
+H1 = N_TAPS
+A = N_TAPS + 1
+LEVEL = N_TAPS + 2
+VGA_INDEX = N_TAPS + 6
+N_COEF = N_TAPS + 7
+GROUPS = 8
+DECIMATION = 8
+LEVEL_WEIGHT = 4
+VGA_WEIGHT = 16
+WIN_MAX = 15
+TAP_RANGE = (-512, 511)
+A_RANGE = (0, 255)
+VGA_RANGE = (0, 63)
+SUM_BITS = 30
+
+GROUP_MEMBERS = [list(range(4 * group, 4 * group + 4)) for group in range(6)]
+GROUP_MEMBERS += [[H1, A, LEVEL, LEVEL + 1], [LEVEL + 2, LEVEL + 3, VGA_INDEX]]
+
+REGS = RegMap()
+
+
+# =============================================================================
+# Register mirror
+# =============================================================================
+def merge(old, data, strobe):
+    lanes = sum(0xFF << (8 * lane) for lane in range(4) if strobe >> lane & 1)
+    return (old & ~lanes) | (data & lanes)
+
+
+@dataclass(frozen=True)
+class Config:
+    """Register fields in force in one cycle, the active profile resolved."""
+    ctrl: Ctrl
+    seq_en: int
+    cdr_en: int
+    cdr_track: int
+    adapt_en: int
+    slice_en: int
+    kp_acq: int
+    ki_acq: int
+    kp_trk: int
+    ki_trk: int
+    fd_step: int
+    fd_thr: int
+    adapt_win: int
+    dead_zone: int
+    slice_win: int
+    trk_win: int
+    trk_dz: int
+    trk_slice: int
+    to_sd: int
+    to_vga: int
+    to_cdr: int
+    to_adapt: int
+    snap_interval: int
+    snap_clean: int
+    sd_win: int
+    sd_on: int
+    sd_off: int
+    offset_freeze: int
+    gain_freeze: int
+    bal_lock: int
+    bal_unlock: int
+    mov_lock: int
+    mov_unlock: int
+    lock_win: int
+    eye_thr: int
+    eye_lock: int
+    eye_unlock: int
+    freeze_taps: int
+    freeze_h1: int
+    freeze_a: int
+    freeze_levels: int
+    freeze_vga: int
+    main_en: int
+    vga_target: int
+    mse_limit: int
+    min_spacing: int
+    max_rollback: int
+    mse_win: int
+
+
+class Registers:
+    """Written words by address, decoded once per write."""
+
+    def __init__(self):
+        self.words = {}
+        for name, word in CONTROL_RESET.items():
+            self.words[REGS.addr(name)] = word
+        for profile, values in PROFILE_RESET.items():
+            for name, word in values.items():
+                self.words[REGS.addr(name, profile)] = word
+        self.config = self.decode()
+
+    def write(self, addr, data, strobe):
+        if addr not in self.words:
+            return False
+        self.words[addr] = merge(self.words[addr], data, strobe)
+        self.config = self.decode()
+        return True
+
+    def field(self, reg, name, *index):
+        return REGS.get(reg, name, self.words[REGS.addr(reg, *index)])
+
+    def decode(self):
+        get = self.field
+        profile = get("CTRL", "PROFILE")
+
+        def prof(reg, name):
+            return get(reg, name, profile)
+
+        return Config(
+            ctrl=Ctrl.from_words(self.words[REGS.addr("CTRL")],
+                                 self.words[REGS.addr("TX_FIR")]),
+            seq_en=get("CTRL", "SEQ_EN"), cdr_en=get("CTRL", "CDR_EN"),
+            cdr_track=get("CTRL", "CDR_TRACK"),
+            adapt_en=get("CTRL", "ADAPT_EN"),
+            slice_en=get("CTRL", "SLICE_ADAPT_EN"),
+            kp_acq=prof("PROF_CDR", "KP_ACQ"), ki_acq=prof("PROF_CDR", "KI_ACQ"),
+            kp_trk=prof("PROF_CDR", "KP_TRK"), ki_trk=prof("PROF_CDR", "KI_TRK"),
+            fd_step=prof("PROF_CDR", "FD_STEP"),
+            fd_thr=prof("PROF_CDR", "FD_THR"),
+            adapt_win=prof("PROF_ADAPT", "WIN"),
+            dead_zone=prof("PROF_ADAPT", "DEAD_ZONE"),
+            slice_win=prof("PROF_ADAPT", "SLICE_WIN"),
+            trk_win=prof("PROF_ADAPT", "TRK_WIN"),
+            trk_dz=prof("PROF_ADAPT", "TRK_DZ"),
+            trk_slice=prof("PROF_ADAPT", "TRK_SLICE"),
+            to_sd=prof("PROF_TIMEOUT", "SD"), to_vga=prof("PROF_TIMEOUT", "VGA"),
+            to_cdr=prof("PROF_TIMEOUT", "CDR"),
+            to_adapt=prof("PROF_TIMEOUT", "ADAPT"),
+            snap_interval=prof("PROF_SNAP", "INTERVAL"),
+            snap_clean=prof("PROF_SNAP", "CLEAN"),
+            sd_win=get("SIGDET", "WIN"), sd_on=get("SIGDET", "ON"),
+            sd_off=get("SIGDET", "OFF"),
+            offset_freeze=get("SLICE_CTRL", "OFFSET_FREEZE"),
+            gain_freeze=get("SLICE_CTRL", "GAIN_FREEZE"),
+            bal_lock=get("CDR_LOCK0", "BAL_LOCK"),
+            bal_unlock=get("CDR_LOCK0", "BAL_UNLOCK"),
+            mov_lock=get("CDR_LOCK0", "MOV_LOCK"),
+            mov_unlock=get("CDR_LOCK0", "MOV_UNLOCK"),
+            lock_win=get("CDR_LOCK1", "WIN"),
+            eye_thr=get("CDR_EYE", "THR"), eye_lock=get("CDR_EYE", "LOCK"),
+            eye_unlock=get("CDR_EYE", "UNLOCK"),
+            freeze_taps=get("ADAPT_FREEZE", "TAP"),
+            freeze_h1=get("ADAPT_FREEZE", "H1"),
+            freeze_a=get("ADAPT_FREEZE", "A"),
+            freeze_levels=get("ADAPT_FREEZE", "LEVELS"),
+            freeze_vga=get("ADAPT_FREEZE", "VGA"),
+            main_en=get("ADAPT_CTRL", "MAIN_EN"),
+            vga_target=get("ADAPT_CTRL", "VGA_TARGET"),
+            mse_limit=get("GUARD", "MSE_LIMIT"),
+            min_spacing=get("GUARD", "MIN_SPACING"),
+            max_rollback=get("SEQ_CTRL", "MAX_ROLLBACK"),
+            mse_win=get("MON_CTRL", "MSE_WIN"))
+
+
+def gear(config, stage):
+    """Window exponent and dead zone of the gear of an adaptation stage."""
+    if stage == 2:
+        return (min(config.adapt_win + config.trk_win, WIN_MAX),
+                config.dead_zone >> config.trk_dz)
+    return config.adapt_win, config.dead_zone
+
+
+# =============================================================================
+# Clock recovery loop, slip detector and lock detector
+# =============================================================================
+@dataclass
+class CdrWord:
+    valid: int
+    vote: int
+    eye: int
+    kp: int = 0
+    ki: int = 0
+    track: int = 0
+
+
+class CdrLoop:
+    """nt_cdr from the vote stage to the lock flags, cycle by cycle."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.carry = (0, 0)
+        self.loop = LoopFilter()
+        self.slip = SlipDetector()
+        self.candidate = 0
+        self.lastgood = 0
+        self.entered = None
+        self.selected = None
+        self.loop_flag = 0
+        self.eye_flag = 0
+        self.loop_good = 0
+        self.eye_good = 0
+        self.judgements = []
+        self.clear_window()
+
+    def clear_window(self):
+        self.position = 0
+        self.balance = 0
+        self.wide = 0
+        self.peak_balance = 0
+        self.peak_wide = 0
+        self.integ_start = 0
+
+    @property
+    def code(self):
+        return self.loop.code
+
+    @property
+    def lock(self):
+        return int(self.loop_flag and self.eye_flag)
+
+    def flags_due(self, cycle):
+        while self.judgements and self.judgements[0][0] <= cycle:
+            _, self.loop_flag, self.eye_flag = self.judgements.pop(0)
+
+    def step(self, cycle, record, config, controls, snap):
+        """record is the word at the error stage in this cycle, or None."""
+        loop = self.loop
+        updating = self.selected
+
+        # update stage
+        enable, hold = controls.cdr_en, controls.hold
+        integ_before = loop.integ
+        if updating is not None:
+            acquiring = (updating.valid and enable and not hold
+                         and not updating.track and not self.loop_flag)
+            step = (self.slip.step(updating.vote, config.fd_step,
+                                   config.fd_thr) if acquiring else 0)
+            if not enable or self.loop_flag or updating.track:
+                self.slip.clear()
+            if updating.valid and enable and not hold:
+                loop.update(updating.vote, updating.kp, updating.ki, step)
+        elif not enable or self.loop_flag:
+            self.slip.clear()
+
+        # snapshot copies of the integrator
+        candidate, lastgood = self.candidate, self.lastgood
+        if snap == CAPTURE:
+            self.candidate = integ_before
+        elif snap == PROMOTE:
+            self.lastgood = candidate
+        elif snap == FALLBACK:
+            loop.integ = 0
+        elif snap == RESTORE:
+            loop.integ = lastgood
+
+        # lock detector
+        if not enable:
+            self.clear_window()
+            self.judgements = []
+            self.loop_flag = self.eye_flag = 0
+            self.loop_good = self.eye_good = 0
+        elif updating is not None and updating.valid:
+            self.count(cycle, updating, integ_before, loop.integ, config)
+
+        # sum stage takes the gains in force now
+        if self.entered is not None:
+            word = self.entered
+            if controls.track:
+                word.kp, word.ki, word.track = config.kp_trk, config.ki_trk, 1
+            else:
+                word.kp, word.ki, word.track = config.kp_acq, config.ki_acq, 0
+        self.selected = self.entered
+
+        # vote stage
+        if record is None:
+            self.entered = CdrWord(0, 0, 0)
+        else:
+            vote, self.carry = word_vote(record.errors, record.dfe, self.carry)
+            eye = int(np.count_nonzero(
+                np.abs(record.errors[:EYE_SYMS]) > config.eye_thr))
+            self.entered = CdrWord(1, vote, eye)
+
+    def count(self, cycle, word, integ_before, integ_after, config):
+        if self.position == 0:
+            self.integ_start = integ_before
+        self.balance += word.vote
+        self.wide += word.eye
+        if self.position % LOCK_BLOCK == LOCK_BLOCK - 1:
+            self.peak_balance = max(self.peak_balance,
+                                    min(abs(self.balance) >> LOCK_SHIFT, 255))
+            self.peak_wide = max(self.peak_wide, min(self.wide >> 1, 255))
+            self.balance = 0
+            self.wide = 0
+        mask = (1 << (config.lock_win + 4)) - 1
+        if self.position & mask != mask:
+            self.position += 1
+            return
+        balance, share = self.peak_balance, self.peak_wide
+        movement = min(abs(integ_after - self.integ_start) >> 12, 255)
+        self.clear_window()
+
+        loop_bad = balance > config.bal_unlock or movement > config.mov_unlock
+        loop_good = (not loop_bad and balance <= config.bal_lock
+                     and movement <= config.mov_lock)
+        eye_on = config.eye_thr > 0
+        eye_bad = eye_on and share > config.eye_unlock
+        eye_good = not eye_bad and (not eye_on or share <= config.eye_lock)
+        loop_flag, eye_flag = self.loop_flag, self.eye_flag
+        for judged in self.judgements:
+            loop_flag, eye_flag = judged[1], judged[2]
+        if loop_bad:
+            loop_flag = 0
+        elif loop_good and self.loop_good:
+            loop_flag = 1
+        if eye_bad:
+            eye_flag = 0
+        elif eye_good and self.eye_good:
+            eye_flag = 1
+        self.loop_good = int(loop_good)
+        self.eye_good = int(eye_good)
+        self.judgements.append((cycle + LOCK_DELAY, loop_flag, eye_flag))
+
+
+# =============================================================================
+# Signal detect and MSE estimator
+# =============================================================================
+class SignalDetect:
+    def __init__(self):
+        self.flag = 0
+        self.count = 0
+        self.total = 0
+        self.due = []
+
+    def outputs(self, cycle):
+        while self.due and self.due[0][0] <= cycle:
+            self.flag = self.due.pop(0)[1]
+
+    def step(self, cycle, corrected, config):
+        if corrected is None:
+            return
+        self.total += int(np.abs(corrected).sum())
+        self.count += 1
+        exponent = config.sd_win + 4
+        if self.count < (1 << exponent):
+            return
+        level = self.total >> exponent
+        flag = self.due[-1][1] if self.due else self.flag
+        if level >= N_SYM * config.sd_on:
+            flag = 1
+        elif level < N_SYM * config.sd_off:
+            flag = 0
+        self.due.append((cycle + SIGDET_DELAY, flag))
+        self.count = 0
+        self.total = 0
+
+
+class MseWindow:
+    def __init__(self):
+        self.mse = 0
+        self.valid = 0
+        self.started = False
+        self.position = 0
+        self.exponent = 0
+        self.total = 0
+        self.due = []
+
+    def outputs(self, cycle):
+        self.valid = 0
+        while self.due and self.due[0][0] <= cycle:
+            _, self.mse = self.due.pop(0)
+            self.valid = 1
+
+    def step(self, cycle, errors, config):
+        if not self.started:
+            if errors is None:
+                return
+            self.started = True
+        if self.position == 0:
+            self.exponent = config.mse_win + 4
+            self.total = 0
+        if errors is not None:
+            clamped = np.minimum(np.abs(errors[:MSE_SYMBOLS]), MSE_CLAMP)
+            self.total += int(np.dot(clamped, clamped))
+        self.position += 1
+        if self.position == 1 << self.exponent:
+            shift = self.exponent + int(MSE_SYMBOLS).bit_length() - 1
+            self.due.append((cycle + MSE_DELAY, self.total >> shift))
+            self.position = 0
+
+
+# =============================================================================
+# Adaptation terms of one word
+# =============================================================================
+def sign(values):
+    return np.where(values >= 0, 1, -1)
+
+
+def word_terms(record, tail):
+    """Correlation terms of an error word, VGA term left at zero."""
+    coef = record.coef
+    error_sign = sign(record.errors)
+    extended = sign(np.concatenate((tail, record.corrected)))
+    windows = np.lib.stride_tricks.sliding_window_view(extended, N_SYM)
+    terms = np.zeros(N_COEF, dtype=np.int64)
+    terms[:N_TAPS] = -(windows @ error_sign)[::-1]
+
+    decisions = record.dfe
+    previous = np.concatenate(([record.seed], decisions[:-1]))
+    previous_sign = np.where(previous >= 2, 1, -1)
+    active = int(np.dot(error_sign, previous_sign))
+
+    level = np.asarray(coef.level, dtype=np.int64)
+    if coef.mode == MODE_DFE:
+        other_feedback = rnd(coef.a * level, 8)
+    else:
+        other_feedback = coef.h1 * SYMBOL_VALUE
+    picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
+    other_error = (record.y[picked] - other_feedback[previous[picked]]
+                   - level[decisions[picked]])
+    inactive = DECIMATION * int(np.dot(sign(other_error),
+                                       previous_sign[picked]))
+    terms[H1], terms[A] = ((active, inactive) if coef.mode == MODE_DFE
+                           else (inactive, active))
+    terms[LEVEL:LEVEL + 4] = LEVEL_WEIGHT * np.bincount(
+        decisions, weights=error_sign, minlength=4).astype(np.int64)
+    return terms
+
+
+def vga_term(corrected, target):
+    total = int(np.abs(corrected).sum())
+    if total < N_SYM * target:
+        return VGA_WEIGHT
+    if total > N_SYM * target:
+        return -VGA_WEIGHT
+    return 0
+
+
+# =============================================================================
+# Banks, update engine and divergence guard
+# =============================================================================
+def restore_merge(committed, lastgood, config):
+    main = committed.main_pos
+    taps = tuple(
+        committed.ffe[k] if (config.freeze_taps >> k & 1
+                             or (main > 0 and k == main - 1))
+        else lastgood.ffe[k] for k in range(N_TAPS))
+    return replace(
+        lastgood, mode=committed.mode, main_pos=main, ffe=taps,
+        h1=committed.h1 if config.freeze_h1 else lastgood.h1,
+        a=committed.a if config.freeze_a else lastgood.a,
+        level=committed.level if config.freeze_levels else lastgood.level,
+        vga=committed.vga if config.freeze_vga else lastgood.vga,
+        ctle=committed.ctle)
+
+
+def frozen(config, index):
+    if index < N_TAPS:
+        return config.freeze_taps >> index & 1
+    if index == H1:
+        return config.freeze_h1
+    if index == A:
+        return config.freeze_a
+    if index < VGA_INDEX:
+        return config.freeze_levels
+    return config.freeze_vga
+
+
+def apply_steps(live, up, down, config):
+    """Live set stepped by the masks, and whether a non-VGA field moved."""
+    taps = list(live.ffe)
+    h1, a, level, vga = live.h1, live.a, list(live.level), live.vga
+    for index in sorted(up | down):
+        if frozen(config, index):
+            continue
+        delta = 1 if index in up else -1
+        if index < N_TAPS:
+            taps[index] = min(max(taps[index] + delta, TAP_RANGE[0]),
+                              TAP_RANGE[1])
+        elif index == H1:
+            h1 = min(max(h1 + delta, TAP_RANGE[0]), TAP_RANGE[1])
+        elif index == A:
+            a = min(max(a + delta, A_RANGE[0]), A_RANGE[1])
+        elif index < VGA_INDEX:
+            q = index - LEVEL
+            level[q] = min(max(level[q] + delta, TAP_RANGE[0]), TAP_RANGE[1])
+        else:
+            vga = min(max(vga + delta, VGA_RANGE[0]), VGA_RANGE[1])
+    stepped = replace(live, ffe=tuple(taps), h1=h1, a=a, level=tuple(level),
+                      vga=vga)
+    moved = (stepped.ffe != live.ffe or h1 != live.h1 or a != live.a
+             or stepped.level != live.level)
+    return stepped, moved
+
+
+def mask_indices(mask):
+    """Coefficient indices of a coef_mask_t word."""
+    return {index for index in range(N_COEF) if mask >> index & 1}
+
+
+class Adaptation:
+    """nt_adapt: bank core, correlator windows, engine visits and guard."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.committed = RESET_SET
+        self.live = RESET_SET
+        self.previous_live = RESET_SET
+        self.candidate = RESET_SET
+        self.candidate_valid = 0
+        self.lastgood = RESET_SET
+        self.held_commit = None
+        self.sums = np.zeros(N_COEF, dtype=np.int64)
+        self.count = 0
+        self.discard_until = 0
+        self.visits = {}
+        self.request = None
+        self.armed = 0
+        self.seen_window = 0
+        self.diverged = 0
+        self.vga_settled = 0
+        self.steps = 0
+
+    def step(self, cycle, config, controls, snap, commit, forced, terms,
+             mse, mse_valid):
+        """commit is a committed set meeting the core in this cycle."""
+        fallback = snap == FALLBACK
+        restore = snap == RESTORE
+        pending = self.held_commit if self.held_commit is not None else commit
+        commit_now = pending is not None and not (fallback or restore)
+        self.held_commit = pending if (fallback or restore) else None
+        bank_change = fallback or restore or commit_now
+
+        # request at the bank core: the forced request replaces the engine's
+        request = self.request if forced is None else forced
+        self.request = None
+        live = self.live
+        committed = self.committed
+        moved = False
+        if fallback:
+            new_live = committed
+        elif restore:
+            new_live = restore_merge(committed, self.lastgood, config)
+        elif commit_now:
+            committed = pending
+            new_live = pending
+        elif request is not None and (request[0] or request[1]):
+            new_live, moved = apply_steps(live, request[0], request[1], config)
+            self.steps += 1
+        else:
+            new_live = live
+
+        # candidate and last-good
+        lastgood, candidate = self.lastgood, self.candidate
+        valid = self.candidate_valid
+        if commit_now or fallback:
+            lastgood = committed
+            valid = 0
+        else:
+            if snap == PROMOTE and valid:
+                lastgood = self.candidate
+            if snap == CAPTURE:
+                candidate = live
+                valid = 1
+
+        # engine visit of this cycle
+        visit = self.visits.pop(cycle, None)
+        settled = self.vga_settled
+        if visit is not None and not bank_change:
+            group, sums = visit
+            up, down, due = self.decide(group, sums, live, config, controls)
+            self.request = (up, down)
+            if group == GROUPS - 1:
+                settled = due
+        if not controls.vga_en or controls.hold or bank_change:
+            settled = 0
+
+        # window
+        running = (controls.adapt_en or controls.vga_en) and not controls.hold
+        if not running or bank_change:
+            self.sums[:] = 0
+            self.count = 0
+            if bank_change:
+                self.discard_until = cycle + RESTART_DISCARD
+        elif terms is not None and cycle >= self.discard_until:
+            self.sums += terms
+            self.count += 1
+            exponent, _ = gear(config, controls.stage)
+            if self.count >= 1 << (exponent + 4):
+                for group in range(GROUPS):
+                    self.visits[cycle + 1 + group] = (group, self.sums.copy())
+                self.sums[:] = 0
+                self.count = 0
+        if moved:
+            self.sums[:] = 0
+            self.count = 0
+            self.discard_until = cycle + RESTART_DISCARD
+
+        # divergence guard
+        adapting = controls.adapt_en and not controls.hold
+        if self.armed and adapting and not bank_change:
+            if self.divergence(config, controls, mse, mse_valid):
+                self.diverged = 1
+        if bank_change:
+            self.diverged = 0
+        if not controls.adapt_en or bank_change:
+            self.armed = 0
+            self.seen_window = 0
+        else:
+            if (adapting and mse_valid and mse <= config.mse_limit
+                    and self.seen_window):
+                self.armed = 1
+            if mse_valid:
+                self.seen_window = 1
+
+        self.vga_settled = settled
+        self.previous_live = live
+        self.live = new_live
+        self.committed = committed
+        self.lastgood, self.candidate = lastgood, candidate
+        self.candidate_valid = valid
+        return bank_change
+
+    def allowed(self, index, live, config, controls):
+        loops_on = controls.adapt_en and not controls.hold
+        if index == VGA_INDEX:
+            return (controls.vga_en and not controls.hold
+                    and not config.freeze_vga)
+        if index >= LEVEL:
+            if not loops_on or config.freeze_levels:
+                return False
+            return index != LEVEL + 3 or not config.main_en
+        if not loops_on or frozen(config, index):
+            return False
+        main = live.main_pos
+        if index == main:
+            return bool(config.main_en)
+        if controls.stage == 0:
+            return False
+        if main > 0 and index == main - 1:
+            return not controls.cdr_en
+        return True
+
+    def decide(self, group, sums, live, config, controls):
+        exponent, zone = gear(config, controls.stage)
+        up, down = set(), set()
+        due = 1
+        for index in GROUP_MEMBERS[group]:
+            dead = ((config.dead_zone if index == VGA_INDEX else zone)
+                    << (exponent + 4))
+            value = int(sums[index])
+            direction = 1 if value > dead else (-1 if value < -dead else 0)
+            if index == VGA_INDEX:
+                due = int(direction == 0 or config.freeze_vga
+                          or (direction > 0 and live.vga >= VGA_RANGE[1])
+                          or (direction < 0 and live.vga <= VGA_RANGE[0]))
+            if direction and self.allowed(index, live, config, controls):
+                (up if direction > 0 else down).add(index)
+        return up, down, due
+
+    def may_step(self, index, live, config, controls):
+        if frozen(config, index):
+            return False
+        main = live.main_pos
+        if index == main and not config.main_en:
+            return False
+        return not (main > 0 and index == main - 1 and controls.cdr_en)
+
+    def divergence(self, config, controls, mse, mse_valid):
+        live = self.previous_live
+        level = live.level
+        if not config.freeze_levels:
+            for q in range(3):
+                gap = level[q + 1] - level[q]
+                if gap <= 0 or gap < config.min_spacing:
+                    return True
+        if mse_valid and mse > config.mse_limit:
+            return True
+        if mse_valid and mse > config.mse_limit // 2:
+            for k, tap in enumerate(live.ffe):
+                if tap in TAP_RANGE and self.may_step(k, live, config,
+                                                      controls):
+                    return True
+            if not config.freeze_h1 and live.h1 in TAP_RANGE:
+                return True
+            if not config.freeze_a and live.a == A_RANGE[1]:
+                return True
+        return False
+
+
+# =============================================================================
+# Sequence detector words, computed only for words in MLSE mode
+# =============================================================================
+class LazyMlse:
+    """Block trees are built only around a word that is in MLSE mode."""
+
+    def __init__(self, block=16):
+        self.block = block
+        self.words = []
+
+    def tree(self, item):
+        if item[2] is None:
+            item[2] = block_tree(branch_metrics(item[0], item[1]), self.block)
+        return item[2]
+
+    def push(self, y, coef):
+        current = [y, coef, None]
+        out = None
+        if self.words:
+            previous = self.words[-1]
+            if previous[1].mode == MODE_MLSE:
+                before = (self.tree(self.words[-2]).matrices[-1]
+                          if len(self.words) > 1
+                          else np.zeros((4, 4), dtype=np.int64))
+                out = decide_word(self.tree(previous), before,
+                                  self.tree(current).matrices[0], self.block)
+            else:
+                out = np.zeros(0, dtype=np.int64)
+        self.words = self.words[-1:] + [current]
+        return out
+
+
+# =============================================================================
+# Closed lane
+# =============================================================================
+@dataclass
+class ClosedOutput:
+    cycle: int
+    rx_valid: int
+    rx_bits: np.ndarray
+    rx_index: int
+    pi_code: int
+    vga_code: int
+    ctle_code: int
+    link_up: int
+    state: int
+
+
+class ClosedLane(Lane):
+    """The lane with its loops closed, fed with the ADC word of each cycle.
+
+    step_closed() takes the ADC word presented in a cycle, the APB transfer
+    whose access phase is in that cycle and any step request forced on the
+    live bank, and returns the outputs of the cycle.
+    """
+
+    def __init__(self, transmit=False):
+        self.transmit = transmit
+        super().__init__(keep_records=True)
+
+    def reset(self):
+        super().reset()
+        self.mlse = LazyMlse()
+        self.registers = Registers()
+        self.shadow = Banks()
+        self.seq = Sequencer()
+        self.cdr = CdrLoop()
+        self.sigdet = SignalDetect()
+        self.mse = MseWindow()
+        self.adapt = Adaptation()
+        self.commit_next = None
+        self.bank_changes = []
+
+    # -------------------------------------------------------------------------
+    # Datapath of one word
+    # -------------------------------------------------------------------------
+    def receive(self, index, samples, coef):
+        corrected = self.correct(samples)
+        self.front[index] = corrected
+        extended = np.concatenate((self.tail, corrected))
+        y = np.clip(rnd(np.convolve(extended, coef.ffe, "valid"), 5),
+                    -512, 511)
+        self.tail = extended[-(N_TAPS - 1):].copy()
+        seed = self.seed
+        decisions, errors = dfe_word(y, coef, seed)
+        self.seed = int(decisions[-1])
+        self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
+                                                             decisions)
+        late = self.mlse.push(y, coef)
+        if late is not None and self.previous_index is not None:
+            previous = self.previous_index
+            self.mlse_line[previous + MLSE_DEPTH] = DetectorWord(
+                previous, self.previous_mode, late)
+        self.previous_index = index
+        self.previous_mode = coef.mode
+        self.records[index] = WordRecord(index, coef, samples, corrected, y,
+                                         decisions, errors, seed)
+        self.records.pop(index - KEEP_RECORDS, None)
+
+    def correct(self, samples):
+        slices = self.slices
+        product = ((4 * samples - slices.offset[slices.member])
+                   * slices.gain[slices.member])
+        return np.clip(rnd(product, 11), -128, 127)
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    def step_closed(self, adc, transfer=None, forced=None):
+        cycle = self.cycle
+        config = self.registers.config
+        commands = self.commands(transfer)
+
+        # outputs of the units in this cycle
+        self.cdr.flags_due(cycle)
+        self.mse.outputs(cycle)
+        self.sigdet.outputs(cycle)
+        adapt = self.adapt
+        seq_inputs = SeqInputs(
+            enable=config.seq_en, restart=commands["restart"],
+            clear=commands["clear"], to_sd=config.to_sd,
+            to_vga=config.to_vga, to_cdr=config.to_cdr,
+            to_adapt=config.to_adapt, snap_interval=config.snap_interval,
+            snap_clean=config.snap_clean, adapt_win=config.adapt_win,
+            max_rollback=config.max_rollback,
+            manual_cdr_en=config.cdr_en, manual_track=config.cdr_track,
+            manual_adapt=config.adapt_en, manual_slice=config.slice_en,
+            sig_det=self.sigdet.flag, loop_lock=self.cdr.loop_flag,
+            cdr_lock=self.cdr.lock, diverged=adapt.diverged,
+            vga_settled=adapt.vga_settled, mse=self.mse.mse,
+            mse_valid=self.mse.valid, mse_limit=config.mse_limit,
+            mse_win=config.mse_win, lock_win=config.lock_win,
+            sd_win=config.sd_win)
+        controls = self.seq.controls(seq_inputs)
+        snap = self.seq.snap
+        live = adapt.live
+        pi_code = self.cdr.code
+        link_up = self.seq.link_up
+        state = self.seq.state
+
+        # datapath, slices in the gear of the stage
+        slice_control = SliceControl(
+            enable=controls.slice_en, hold=controls.hold,
+            win=slice_window(config.slice_win, config.trk_slice,
+                             controls.stage == 2),
+            offset_freeze=config.offset_freeze,
+            gain_freeze=config.gain_freeze,
+            capture=int(snap == CAPTURE), promote=int(snap == PROMOTE),
+            restore=int(snap == RESTORE), fallback=int(snap == FALLBACK))
+        out = self.datapath(adc, config.ctrl, live, slice_control,
+                            commands["slice"])
+
+        # loops on the words at their pipeline positions
+        records = self.records
+        at_error = records.get(cycle - AT_ERROR)
+        self.cdr.step(cycle, at_error, config, controls, snap)
+        self.mse.step(cycle, None if at_error is None else at_error.errors,
+                      config)
+        at_word = records.get(cycle - AT_WORD)
+        self.sigdet.step(cycle, None if at_word is None else at_word.corrected,
+                         config)
+        terms = None
+        at_terms = records.get(cycle - AT_TERMS)
+        if at_terms is not None:
+            tail = records.get(cycle - AT_TERMS - 1)
+            tail = (tail.corrected[-(N_TAPS - 1):] if tail is not None
+                    else np.zeros(N_TAPS - 1, dtype=np.int64))
+            terms = word_terms(at_terms, tail)
+            at_vga = records.get(cycle - AT_VGA_TERM)
+            terms[VGA_INDEX] = vga_term(at_vga.corrected, config.vga_target)
+        commit = self.commit_next
+        self.commit_next = None
+        if adapt.step(cycle, config, controls, snap, commit, forced, terms,
+                      self.mse.mse, self.mse.valid):
+            self.bank_changes.append((cycle, snap or "commit"))
+
+        # sequencer decision, then the writes of this access phase
+        self.seq.step(seq_inputs, cycle)
+        if commands["commit"]:
+            self.commit_next = CoefSet.from_bank_words(self.shadow.shadow)
+        if transfer is not None and transfer.write and not transfer.error:
+            self.write(transfer)
+        return ClosedOutput(cycle, out.rx_valid, out.rx_bits, out.rx_index,
+                            pi_code, live.vga, live.ctle, link_up, state)
+
+    def datapath(self, adc, ctrl, live, slice_control, slice_write):
+        if not self.transmit:
+            cycle = self.cycle
+            samples = np.asarray(adc, dtype=np.int64)
+            front = self.front.pop(cycle - AT_WORD, None)
+            self.slices.cycle(cycle, front, front is not None, slice_control,
+                              slice_write)
+            self.receive(cycle, samples, live)
+            rx_valid, rx_bits, rx_index = self.pending_out
+            self.pending_out = self.decode(cycle, ctrl)
+            self.cycle += 1
+            return LaneOutput(cycle=cycle, tx_ready=int(cycle >= 1), dac=None,
+                              rx_valid=rx_valid, rx_bits=rx_bits,
+                              rx_index=rx_index)
+        return self.step(adc=adc, ctrl=ctrl, live=live,
+                         slice_control=slice_control, slice_write=slice_write)
+
+    # -------------------------------------------------------------------------
+    # APB transfers
+    # -------------------------------------------------------------------------
+    def commands(self, transfer):
+        out = {"restart": 0, "clear": 0, "commit": 0, "slice": None}
+        if transfer is None or not transfer.write or transfer.error:
+            return out
+        addr = transfer.addr
+        if addr == REGS.addr("CMD") and transfer.strobe & 1:
+            data = transfer.data
+            out["commit"] = int(bool(data & REGS.const("CMD_COMMIT_MASK")))
+            out["restart"] = int(bool(data & REGS.const("CMD_SEQ_RESTART_MASK")))
+            out["clear"] = int(bool(data & REGS.const("CMD_CLR_CNT_MASK")))
+        index = (addr - REGS.addr("SLICE", 0)) >> 2
+        if 0 <= index < N_SLICE and addr == REGS.addr("SLICE", index):
+            out["slice"] = SliceWrite(index, transfer.data, transfer.strobe)
+        return out
+
+    def write(self, transfer):
+        addr = transfer.addr
+        shadow = REGS.bank("SHADOW")
+        if shadow <= addr < shadow + 0x80:
+            self.shadow.write_shadow((addr - shadow) // 4, transfer.data,
+                                     transfer.strobe)
+            return
+        self.registers.write(addr, transfer.data, transfer.strobe)

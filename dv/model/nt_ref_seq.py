@@ -1,0 +1,360 @@
+# =============================================================================
+# nt_ref_seq.py : cycle model of the start-up and recovery sequencer
+# =============================================================================
+
+from dataclasses import dataclass
+
+# =============================================================================
+# States, commands and sizes
+# =============================================================================
+IDLE = 0
+RESET = 1
+SIGDET = 2
+VGA = 3
+CDR = 4
+STAGE0 = 5
+STAGE1 = 6
+TRACK = 7
+LOS = 8
+
+STATE_NAME = {IDLE: "IDLE", RESET: "RESET", SIGDET: "SIGDET", VGA: "VGA",
+              CDR: "CDR", STAGE0: "STAGE0", STAGE1: "STAGE1", TRACK: "TRACK",
+              LOS: "LOS"}
+
+CAPTURE = "capture"
+PROMOTE = "promote"
+RESTORE = "restore"
+FALLBACK = "fallback"
+
+STAGE_WINDOWS = 8
+PIPE_DEPTH = 32
+DRAIN_CYCLES = 16
+
+TIMER_MAX = (1 << 24) - 1
+RUN_MAX = (1 << 24) - 1
+INTERVAL_MAX = 65535
+STREAK_MAX = 15
+COUNT_MAX = 255
+TIMEOUT_UNIT = 256
+ARM_PULSES = 2
+
+ADAPT_STATES = (STAGE0, STAGE1, TRACK)
+
+
+# =============================================================================
+# Inputs and controls of one cycle
+# =============================================================================
+@dataclass
+class SeqInputs:
+    enable: int = 0
+    restart: int = 0
+    clear: int = 0
+    to_sd: int = 0
+    to_vga: int = 0
+    to_cdr: int = 0
+    to_adapt: int = 0
+    snap_interval: int = 0
+    snap_clean: int = 0
+    adapt_win: int = 0
+    max_rollback: int = 4
+    manual_cdr_en: int = 0
+    manual_track: int = 0
+    manual_adapt: int = 0
+    manual_slice: int = 0
+    sig_det: int = 0
+    loop_lock: int = 0
+    cdr_lock: int = 0
+    diverged: int = 0
+    vga_settled: int = 0
+    mse: int = 0
+    mse_valid: int = 0
+    mse_limit: int = 0
+    mse_win: int = 0
+    lock_win: int = 0
+    sd_win: int = 0
+
+
+@dataclass(frozen=True)
+class SeqControls:
+    cdr_en: int = 0
+    track: int = 0
+    hold: int = 0
+    adapt_en: int = 0
+    stage: int = 0
+    vga_en: int = 0
+    slice_en: int = 0
+
+
+# cdr_en, track, hold, adapt, stage, vga, slice of the states after IDLE
+STATE_CONTROLS = {
+    RESET: SeqControls(),
+    SIGDET: SeqControls(),
+    VGA: SeqControls(vga_en=1, slice_en=1),
+    CDR: SeqControls(cdr_en=1, vga_en=1, slice_en=1),
+    STAGE0: SeqControls(1, 1, 0, 1, 0, 1, 1),
+    STAGE1: SeqControls(1, 1, 0, 1, 1, 1, 1),
+    TRACK: SeqControls(1, 1, 0, 1, 2, 1, 1),
+    LOS: SeqControls(hold=1, vga_en=1, slice_en=1),
+}
+
+
+def clean_period(snap_clean, mse_win, lock_win, sd_win, pipe=PIPE_DEPTH):
+    slowest = max(mse_win, lock_win, sd_win)
+    return max(snap_clean * TIMEOUT_UNIT, (1 << (slowest + 5)) + pipe)
+
+
+def stage_dwell(adapt_win, windows=STAGE_WINDOWS):
+    return windows << (adapt_win + 4)
+
+
+# =============================================================================
+# Sequencer
+# =============================================================================
+class Sequencer:
+    """nt_seq from its rules, one decision per cycle.
+
+    controls() gives the loop controls and command of the current cycle,
+    step() takes the decision of the cycle and moves to the next one.
+    """
+
+    def __init__(self, pipe_depth=PIPE_DEPTH, drain=DRAIN_CYCLES,
+                 stage_windows=STAGE_WINDOWS):
+        self.pipe_depth = pipe_depth
+        self.drain = drain
+        self.stage_windows = stage_windows
+        self.reset()
+
+    def reset(self):
+        self.state = IDLE
+        self.timer = 1
+        self.snap = None
+        self.streak = 0
+        self.rollbacks = 0
+        self.fallbacks = 0
+        self.timeouts = 0
+        self.timeout_event = 0
+        self.link_event = 0
+
+        self.mse_flag = 0
+        self.steady = 0
+        self.last_mse = None
+        self.mse_fault = 0
+
+        self.armed = 0
+        self.arm_wait = self.pipe_depth
+        self.arm_count = 0
+
+        self.pending = 0
+        self.interval = 1
+        self.clean = 1
+        self.run = 1
+        self.events = []
+
+    # -------------------------------------------------------------------------
+    # Outputs of the current cycle
+    # -------------------------------------------------------------------------
+    @property
+    def link_up(self):
+        return int(self.state == TRACK)
+
+    def controls(self, inputs):
+        if self.state == IDLE:
+            return SeqControls(cdr_en=inputs.manual_cdr_en,
+                               track=inputs.manual_track, hold=0,
+                               adapt_en=inputs.manual_adapt, stage=2,
+                               vga_en=inputs.manual_adapt,
+                               slice_en=inputs.manual_slice)
+        return STATE_CONTROLS[self.state]
+
+    # -------------------------------------------------------------------------
+    # Decision of one cycle
+    # -------------------------------------------------------------------------
+    def step(self, inputs, cycle=None):
+        state = self.state
+        command = None
+        timeout = 0
+        retry = False
+        next_state = state
+        streak = self.streak
+        counts = [self.rollbacks, self.fallbacks, self.timeouts]
+        period = clean_period(inputs.snap_clean, inputs.mse_win,
+                              inputs.lock_win, inputs.sd_win, self.pipe_depth)
+
+        los = not inputs.sig_det
+        lol = not inputs.cdr_lock
+        loop_lost = not inputs.loop_lock
+        diverged = bool(inputs.diverged and self.armed)
+        settle = False
+        candidate = None
+
+        def rollback(target):
+            nonlocal command, next_state, streak, retry
+            retry = True
+            if streak < inputs.max_rollback:
+                command = RESTORE
+                counts[0] += 1
+                streak = min(streak + 1, STREAK_MAX)
+                next_state = target
+            else:
+                command = FALLBACK
+                counts[1] += 1
+                streak = 0
+                next_state = SIGDET
+
+        def timed_out(field):
+            return self.timer >= field * TIMEOUT_UNIT
+
+        # priority of the rules
+        if not inputs.enable:
+            next_state = IDLE
+        elif inputs.restart or state == IDLE:
+            next_state = RESET
+            retry = True
+        elif self.snap in (RESTORE, FALLBACK):
+            pass
+        elif state == RESET:
+            if self.timer >= self.drain:
+                next_state = SIGDET
+        elif state == SIGDET:
+            if inputs.sig_det:
+                next_state = VGA
+            elif timed_out(inputs.to_sd):
+                timeout = 1
+                retry = True
+        elif state == VGA:
+            if los:
+                next_state = LOS
+            elif inputs.vga_settled:
+                next_state = CDR
+            elif timed_out(inputs.to_vga):
+                timeout = 1
+                next_state = CDR
+        elif state == CDR:
+            if los:
+                next_state = LOS
+            elif inputs.loop_lock:
+                next_state = STAGE0
+            elif timed_out(inputs.to_cdr):
+                timeout = 1
+                rollback(CDR)
+        elif state in (STAGE0, STAGE1):
+            done = (self.timer >= stage_dwell(inputs.adapt_win,
+                                              self.stage_windows)
+                    and self.armed and not inputs.diverged)
+            if state == STAGE1:
+                done = (done and self.mse_flag and self.steady
+                        and inputs.cdr_lock)
+            if los:
+                next_state = LOS
+            elif loop_lost:
+                rollback(CDR)
+            elif diverged:
+                rollback(STAGE0)
+            elif done:
+                next_state = STAGE1 if state == STAGE0 else TRACK
+            elif timed_out(inputs.to_adapt):
+                timeout = 1
+                rollback(STAGE0)
+        elif state == TRACK:
+            if los:
+                next_state = LOS
+            elif lol:
+                rollback(CDR)
+            elif diverged:
+                rollback(STAGE0)
+            else:
+                fault = self.mse_fault
+                if self.pending and fault:
+                    candidate = "discard"
+                elif self.pending and self.clean >= period:
+                    command = PROMOTE
+                    candidate = PROMOTE
+                elif (not self.pending and self.mse_flag
+                      and self.interval >= inputs.snap_interval
+                      * TIMEOUT_UNIT):
+                    command = CAPTURE
+                    candidate = CAPTURE
+                settle = self.run >= period and not fault
+        elif state == LOS:
+            if inputs.sig_det:
+                rollback(VGA)
+            elif timed_out(inputs.to_sd):
+                timeout = 1
+                retry = True
+
+        if timeout:
+            counts[2] += 1
+        if settle:
+            streak = 0
+        if next_state in (IDLE, RESET):
+            streak = 0
+
+        # MSE flag, steady flag and MSE fault
+        restart_flags = (next_state in (IDLE, RESET)
+                         or (next_state in ADAPT_STATES
+                             and (next_state != state or retry)))
+        if restart_flags:
+            mse_flag = 0
+            steady = 0
+            last_mse = None
+            mse_fault = 0
+        else:
+            mse_flag, steady, last_mse = self.mse_flag, self.steady, self.last_mse
+            mse_fault = 0
+            if inputs.mse_valid:
+                good = inputs.mse <= inputs.mse_limit
+                mse_flag = int(good)
+                mse_fault = int(not good)
+                steady = int(last_mse is not None
+                             and inputs.mse >= last_mse - (last_mse >> 3))
+                last_mse = inputs.mse
+
+        # guard arming
+        if command in (RESTORE, FALLBACK) or next_state in (IDLE, RESET):
+            armed, wait, pulses = 0, self.pipe_depth, 0
+        else:
+            armed, wait, pulses = self.armed, self.arm_wait, self.arm_count
+            if wait:
+                wait -= 1
+            elif inputs.mse_valid and not armed:
+                pulses += 1
+                armed = int(pulses >= ARM_PULSES)
+
+        # candidate, interval and run counts of the next cycle
+        if next_state == TRACK and state == TRACK and not retry:
+            pending = self.pending
+            if candidate == CAPTURE:
+                pending, interval, clean = 1, 1, 1
+            else:
+                if candidate in (PROMOTE, "discard"):
+                    pending = 0
+                interval = min(self.interval + 1, INTERVAL_MAX)
+                clean = min(self.clean + 1, RUN_MAX) if pending else self.clean
+            run = 1 if self.mse_fault else min(self.run + 1, RUN_MAX)
+        else:
+            pending, interval, clean, run = 0, 1, 1, 1
+
+        # counts
+        if inputs.clear:
+            counts = [0, 0, 0]
+        self.rollbacks, self.fallbacks, self.timeouts = (
+            min(count, COUNT_MAX) for count in counts)
+
+        # registers
+        entered = next_state != state
+        self.timer = 1 if (entered or retry) else min(self.timer + 1,
+                                                      TIMER_MAX)
+        self.link_event = int(next_state == TRACK and state != TRACK)
+        self.timeout_event = timeout
+        self.snap = command
+        self.state = next_state
+        self.streak = streak
+        self.mse_flag, self.steady, self.last_mse = mse_flag, steady, last_mse
+        self.mse_fault = mse_fault
+        self.armed, self.arm_wait, self.arm_count = armed, wait, pulses
+        self.pending, self.interval, self.clean, self.run = (pending, interval,
+                                                             clean, run)
+        if cycle is not None and (entered or command or timeout):
+            self.events.append((cycle + 1, STATE_NAME[next_state], command,
+                                timeout))
+        return command

@@ -1,0 +1,204 @@
+# =============================================================================
+# test_ref_seq.py : sequencer model against its rules
+# =============================================================================
+
+from dataclasses import replace
+
+import pytest
+
+from nt_ref_seq import (CAPTURE, CDR, DRAIN_CYCLES, FALLBACK, IDLE, LOS,
+                        PIPE_DEPTH, PROMOTE, RESET, RESTORE, SIGDET, STAGE0,
+                        STAGE1, TRACK, VGA, SeqInputs, Sequencer, clean_period,
+                        stage_dwell)
+
+WINDOW = 64
+HEALTHY = SeqInputs(enable=1, to_sd=1, to_vga=1, to_cdr=2, to_adapt=8,
+                    snap_interval=1, snap_clean=0, adapt_win=0,
+                    max_rollback=2, sig_det=1, loop_lock=1, cdr_lock=1,
+                    vga_settled=1, mse_limit=100, mse=50)
+
+
+def run(seq, inputs, cycles, windows=WINDOW, start=0):
+    """Cycles of fixed inputs with an MSE window end every windows cycles."""
+    commands = []
+    for cycle in range(start, start + cycles):
+        now = replace(inputs, mse_valid=int(cycle % windows == windows - 1))
+        command = seq.step(now, cycle)
+        if command:
+            commands.append((cycle + 1, command))
+    return commands
+
+
+def to_state(seq, state, inputs=HEALTHY, limit=20000):
+    for cycle in range(limit):
+        now = replace(inputs, mse_valid=int(cycle % WINDOW == WINDOW - 1))
+        seq.step(now, cycle)
+        if seq.state == state:
+            return cycle + 1
+    raise AssertionError(f"state {state} not reached")
+
+
+# =============================================================================
+# Start, drain and restart
+# =============================================================================
+def test_enable_drains_then_sigdet():
+    seq = Sequencer()
+    seq.step(replace(HEALTHY, sig_det=0))
+    assert seq.state == RESET
+    states = []
+    for _ in range(DRAIN_CYCLES + 1):
+        assert seq.controls(HEALTHY).cdr_en == 0
+        seq.step(replace(HEALTHY, sig_det=0))
+        states.append(seq.state)
+    assert states[:DRAIN_CYCLES - 1] == [RESET] * (DRAIN_CYCLES - 1)
+    assert states[DRAIN_CYCLES - 1] == SIGDET
+
+
+def test_restart_in_reset_starts_again():
+    seq = Sequencer()
+    seq.step(HEALTHY)
+    for _ in range(10):
+        seq.step(HEALTHY)
+    seq.step(replace(HEALTHY, restart=1))
+    for _ in range(DRAIN_CYCLES):
+        assert seq.state == RESET
+        seq.step(replace(HEALTHY, sig_det=0))
+    assert seq.state == SIGDET
+
+
+def test_disable_goes_idle_with_manual_controls():
+    seq = Sequencer()
+    to_state(seq, CDR, replace(HEALTHY, loop_lock=0))
+    seq.step(replace(HEALTHY, enable=0))
+    assert seq.state == IDLE and seq.streak == 0
+    manual = replace(HEALTHY, enable=0, manual_cdr_en=1, manual_adapt=1)
+    controls = seq.controls(manual)
+    assert (controls.cdr_en, controls.adapt_en, controls.vga_en,
+            controls.stage, controls.slice_en) == (1, 1, 1, 2, 0)
+
+
+# =============================================================================
+# Timeouts and rollbacks
+# =============================================================================
+def test_sigdet_timeout_after_exactly_t_256():
+    seq = Sequencer()
+    inputs = replace(HEALTHY, sig_det=0, to_sd=1)
+    entered = to_state(seq, SIGDET, inputs)
+    events = []
+    for cycle in range(entered, entered + 600):
+        seq.step(inputs, cycle)
+        if seq.timeout_event:
+            events.append(cycle)
+    assert events == [entered + 255, entered + 511]
+    assert seq.timeouts == 2 and seq.state == SIGDET
+
+
+def test_rollbacks_then_fallback():
+    seq = Sequencer()
+    inputs = replace(HEALTHY, loop_lock=0, to_cdr=1)
+    to_state(seq, CDR, inputs)
+    commands = run(seq, inputs, 3 * 256 + 8)
+    assert [command for _, command in commands] == [RESTORE, RESTORE,
+                                                    FALLBACK]
+    assert (seq.rollbacks, seq.fallbacks, seq.timeouts) == (2, 1, 3)
+    assert seq.streak == 0
+
+
+def test_restore_holds_its_cycle():
+    seq = Sequencer()
+    inputs = replace(HEALTHY, loop_lock=0, to_cdr=0)
+    to_state(seq, CDR, inputs)
+    seq.step(inputs)
+    assert seq.snap == RESTORE and seq.state == CDR
+    seq.step(inputs)
+    assert seq.snap is None and seq.state == CDR
+    seq.step(inputs)
+    assert seq.snap == RESTORE
+
+
+def test_los_waits_then_restores_into_vga():
+    seq = Sequencer()
+    to_state(seq, STAGE0, replace(HEALTHY, vga_settled=1))
+    seq.step(replace(HEALTHY, sig_det=0))
+    assert seq.state == LOS
+    controls = seq.controls(HEALTHY)
+    assert (controls.cdr_en, controls.hold, controls.vga_en) == (0, 1, 1)
+    seq.step(HEALTHY)
+    assert seq.state == VGA and seq.snap == RESTORE
+
+
+# =============================================================================
+# Guard, stages and snapshots
+# =============================================================================
+def test_guard_arms_after_pipe_and_two_windows():
+    seq = Sequencer()
+    to_state(seq, STAGE0, HEALTHY)
+    seq.step(replace(HEALTHY, loop_lock=0))
+    assert seq.snap == RESTORE and not seq.armed
+    pulses = []
+    for cycle in range(1, 200):
+        pulse = int(cycle in (10, 40, 70, 100))
+        seq.step(replace(HEALTHY, mse_valid=pulse, diverged=0))
+        if pulse:
+            pulses.append((cycle, seq.armed))
+    assert pulses == [(10, 0), (40, 0), (70, 1), (100, 1)]
+    assert 10 <= PIPE_DEPTH < 40
+
+
+def test_stage1_needs_steady_mse_and_lock():
+    seq = Sequencer()
+    to_state(seq, STAGE1, HEALTHY)
+    dwell = stage_dwell(HEALTHY.adapt_win)
+    for cycle in range(2 * dwell):
+        seq.step(replace(HEALTHY, cdr_lock=0, mse=200,
+                         mse_valid=int(cycle % WINDOW == WINDOW - 1)))
+    assert seq.state == STAGE1
+    falling = [90, 70, 50, 40, 38]
+    entered = None
+    for cycle in range(len(falling) * WINDOW + 2):
+        valid = int(cycle % WINDOW == WINDOW - 1)
+        mse = falling[min(cycle // WINDOW, len(falling) - 1)]
+        seq.step(replace(HEALTHY, mse=mse, mse_valid=valid))
+        if seq.state == TRACK and entered is None:
+            entered = cycle
+    # flags of the last window are read in the cycle after it
+    assert entered == 5 * WINDOW
+    assert seq.link_up and seq.link_event
+
+
+def test_capture_then_promote_after_clean_period():
+    seq = Sequencer()
+    inputs = replace(HEALTHY, snap_interval=1, snap_clean=2)
+    to_state(seq, TRACK, inputs)
+    commands = run(seq, inputs, 4000)
+    period = clean_period(2, 0, 0, 0)
+    capture = [cycle for cycle, command in commands if command == CAPTURE]
+    promote = [cycle for cycle, command in commands if command == PROMOTE]
+    assert capture and promote
+    assert promote[0] - capture[0] == period
+    assert capture[1] - capture[0] >= 256
+
+
+def test_mse_fault_discards_candidate():
+    seq = Sequencer()
+    inputs = replace(HEALTHY, snap_interval=1, snap_clean=4)
+    to_state(seq, TRACK, inputs)
+    commands = run(seq, inputs, 1000, windows=10 ** 6)
+    assert [command for _, command in commands] == [] or \
+        commands[0][1] == CAPTURE
+    seq = Sequencer()
+    to_state(seq, TRACK, inputs)
+    commands = run(seq, inputs, 300)
+    assert commands and commands[0][1] == CAPTURE
+    seq.step(replace(inputs, mse=500, mse_valid=1))
+    assert seq.mse_fault
+    seq.step(inputs)
+    assert not seq.pending
+    assert clean_period(4, 0, 0, 0) == 1024
+
+
+@pytest.mark.parametrize("fields, period", [((0, 6, 4, 4), 2048 + 32),
+                                            ((8, 0, 0, 0), 2048),
+                                            ((0, 15, 0, 0), (1 << 20) + 32)])
+def test_clean_period(fields, period):
+    assert clean_period(*fields) == period
