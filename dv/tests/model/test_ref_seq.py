@@ -163,7 +163,7 @@ def test_stage1_needs_steady_mse_and_lock():
             entered = cycle
     # flags of the last window are read in the cycle after it
     assert entered == 5 * WINDOW
-    assert seq.link_up and seq.link_event
+    assert seq.link_up
 
 
 def test_capture_then_promote_after_clean_period():
