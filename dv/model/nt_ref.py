@@ -357,38 +357,6 @@ def dfe_serial(y, coef, seed):
             np.array(errors, dtype=np.int64))
 
 
-@lru_cache(maxsize=4096)
-def dfe_tables(coef):
-    """Feedback, levels and doubled thresholds of a set as arrays."""
-    level = np.array(coef.level, dtype=np.int64)
-    thresholds = np.array([level[0] + level[1], level[1] + level[2],
-                           level[2] + level[3]], dtype=np.int64)
-    return np.array(feedback(coef), dtype=np.int64), level, thresholds
-
-
-def dfe_word(y, coef, seed):
-    """The serial DFE of a word, resolved as a prefix of decision maps.
-
-    Row n of the map table gives d(n) for each d(n-1). Composing the rows
-    by doubling gives d(n) for each seed, so the word needs no symbol loop.
-    """
-    fb, level, thresholds = dfe_tables(coef)
-    y = np.asarray(y, dtype=np.int64)
-    offset = y[:, None] - fb[None, :]
-    doubled = 2 * offset
-    maps = ((doubled[:, :, None] >= thresholds[None, None, :])
-            .sum(axis=2).astype(np.int64))
-    span = 1
-    while span < len(y):
-        maps[span:] = np.take_along_axis(maps[span:], maps[:-span], axis=1)
-        span *= 2
-    decisions = maps[:, seed].copy()
-    previous = np.concatenate(([seed], decisions[:-1]))
-    rows = np.arange(len(y))
-    errors = np.clip(offset[rows, previous] - level[decisions], -2048, 2047)
-    return decisions, errors
-
-
 # =============================================================================
 # Decoder
 # =============================================================================
@@ -634,7 +602,7 @@ class Lane:
         self.front[index] = corrected
         y, self.tail = ffe_word(corrected, self.tail, coef.ffe)
         seed = self.seed
-        decisions, errors = dfe_word(y, coef, seed)
+        decisions, errors = dfe_serial(y, coef, seed)
         self.seed = int(decisions[-1])
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
                                                         decisions)

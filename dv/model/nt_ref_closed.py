@@ -8,10 +8,10 @@ import numpy as np
 
 from nt_ref import (DFE_DEPTH, MLSE_DEPTH, MODE_DFE, MODE_MLSE, N_SLICE,
                     N_SYM, N_TAPS, RESET_SET, SYMBOL_VALUE, Banks, CoefSet,
-                    Ctrl, DetectorWord, Lane, LaneOutput, WordRecord, dfe_word,
-                    rnd)
+                    Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
+                    dfe_serial, rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
-                        SlipDetector, word_vote)
+                        SlipDetector)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
 from nt_ref_mon import MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS
 from nt_ref_seq import (CAPTURE, FALLBACK, PROMOTE, RESTORE, SeqInputs,
@@ -217,7 +217,7 @@ class CdrLoop:
         self.reset()
 
     def reset(self):
-        self.carry = (0, 0)
+        self.carry = (1, -1)
         self.loop = LoopFilter()
         self.slip = SlipDetector()
         self.candidate = 0
@@ -304,7 +304,7 @@ class CdrLoop:
         if record is None:
             self.entered = CdrWord(0, 0, 0)
         else:
-            vote, self.carry = word_vote(record.errors, record.dfe, self.carry)
+            vote, self.carry = word_vote(record, self.carry)
             eye = int(np.count_nonzero(
                 np.abs(record.errors[:EYE_SYMS]) > config.eye_thr))
             self.entered = CdrWord(1, vote, eye)
@@ -424,18 +424,36 @@ def sign(values):
     return np.where(values >= 0, 1, -1)
 
 
-def word_terms(record, tail):
+def word_signs(record):
+    """Error and decision signs of a word, kept with its record."""
+    record.error_sign = sign(record.errors)
+    record.decision_sign = np.where(record.dfe >= 2, 1, -1)
+    record.corrected_sign = sign(record.corrected)
+
+
+def word_vote(record, carry):
+    """Saturated Mueller-Muller vote of a word and the carry to the next."""
+    error_sign = record.error_sign
+    decision_sign = record.decision_sign
+    previous_error = np.concatenate(([carry[0]], error_sign[:-1]))
+    previous_decision = np.concatenate(([carry[1]], decision_sign[:-1]))
+    total = (int(np.dot(error_sign, previous_decision))
+             - int(np.dot(previous_error, decision_sign))) // 2
+    return (min(max(total, -128), 127),
+            (int(error_sign[-1]), int(decision_sign[-1])))
+
+
+def word_terms(record, tail_sign):
     """Correlation terms of an error word, VGA term left at zero."""
     coef = record.coef
-    error_sign = sign(record.errors)
-    extended = sign(np.concatenate((tail, record.corrected)))
-    windows = np.lib.stride_tricks.sliding_window_view(extended, N_SYM)
+    error_sign = record.error_sign
+    extended = np.concatenate((tail_sign, record.corrected_sign))
     terms = np.zeros(N_COEF, dtype=np.int64)
-    terms[:N_TAPS] = -(windows @ error_sign)[::-1]
+    terms[:N_TAPS] = -np.correlate(extended, error_sign, "valid")[::-1]
 
     decisions = record.dfe
-    previous = np.concatenate(([record.seed], decisions[:-1]))
-    previous_sign = np.where(previous >= 2, 1, -1)
+    previous_sign = np.concatenate(([1 if record.seed >= 2 else -1],
+                                    record.decision_sign[:-1]))
     active = int(np.dot(error_sign, previous_sign))
 
     level = np.asarray(coef.level, dtype=np.int64)
@@ -444,6 +462,7 @@ def word_terms(record, tail):
     else:
         other_feedback = coef.h1 * SYMBOL_VALUE
     picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
+    previous = np.concatenate(([record.seed], decisions[:-1]))
     other_error = (record.y[picked] - other_feedback[previous[picked]]
                    - level[decisions[picked]])
     inactive = DECIMATION * int(np.dot(sign(other_error),
@@ -802,7 +821,7 @@ class ClosedLane(Lane):
                     -512, 511)
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
-        decisions, errors = dfe_word(y, coef, seed)
+        decisions, errors = dfe_serial(y, coef, seed)
         self.seed = int(decisions[-1])
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
                                                              decisions)
@@ -813,8 +832,10 @@ class ClosedLane(Lane):
                 previous, self.previous_mode, late)
         self.previous_index = index
         self.previous_mode = coef.mode
-        self.records[index] = WordRecord(index, coef, samples, corrected, y,
-                                         decisions, errors, seed)
+        record = WordRecord(index, coef, samples, corrected, y, decisions,
+                            errors, seed)
+        word_signs(record)
+        self.records[index] = record
         self.records.pop(index - KEEP_RECORDS, None)
 
     def correct(self, samples):
@@ -883,8 +904,8 @@ class ClosedLane(Lane):
         at_terms = records.get(cycle - AT_TERMS)
         if at_terms is not None:
             tail = records.get(cycle - AT_TERMS - 1)
-            tail = (tail.corrected[-(N_TAPS - 1):] if tail is not None
-                    else np.zeros(N_TAPS - 1, dtype=np.int64))
+            tail = (tail.corrected_sign[-(N_TAPS - 1):] if tail is not None
+                    else np.ones(N_TAPS - 1, dtype=np.int64))
             terms = word_terms(at_terms, tail)
             at_vga = records.get(cycle - AT_VGA_TERM)
             terms[VGA_INDEX] = vga_term(at_vga.corrected, config.vga_target)

@@ -317,6 +317,7 @@ class FaultPlan:
         down = 1 << tap if field > value else 0
         for handle, word in zip(handles, (1, up, down)):
             handle.value = Force(word)
+        bench.forced_step = ({tap} if up else set(), {tap} if down else set())
         self.forced += 1
 
     def finish(self):
@@ -361,7 +362,7 @@ async def run_campaign(dut, run, seed):
                                     + RECOVERY_BOUND + needed + 2000
                                     for row in rows)
     test = f"test_fault_campaign_{run}"
-    bench = SequencerBench(dut, test, seed, budget, ppm=ppm)
+    bench = SequencerBench(dut, test, seed, budget, ppm=ppm, follow=True)
     bench.find_live("live_bank")
     regs = bench.regs
     wall = time.monotonic()

@@ -156,7 +156,7 @@ class LossWatch(LaneWatch):
     def __init__(self, dut, test, seed, max_cycles, loss_db, ppm=0.0,
                  noise=None, phase=None):
         super().__init__(dut, test, seed, max_cycles, ppm=ppm, noise=noise,
-                         phase=phase)
+                         phase=phase, follow=True)
         channel_at(self, loss_db, self.channel.noise_rms)
         self.loss_db = loss_db
         self.stream = LinkCheck(self)
@@ -351,7 +351,8 @@ class SlipBench(SequencerBench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, ppm=0.0, noise=CDR_NOISE):
-        super().__init__(dut, test, seed, max_cycles, ppm=ppm, noise=noise)
+        super().__init__(dut, test, seed, max_cycles, ppm=ppm, noise=noise,
+                         follow=True)
         self.links = []
         self.outcome = []
         self.offsets = []

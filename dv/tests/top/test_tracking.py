@@ -43,7 +43,8 @@ def set_failures(reference, seen, cycle):
 
 async def tracking_run(dut, name, seed, ppm):
     bench, result = new_watch(dut, name, seed, ppm, noise=CDR_NOISE,
-                              max_cycles=COLD_START_RUN + TRACK_CYCLES + 4000)
+                              max_cycles=COLD_START_RUN + TRACK_CYCLES + 4000,
+                              follow=True)
     regs = bench.regs
     await bring_up(bench, main_en=True)
     await watch_until(bench, result, COLD_START_RUN,
