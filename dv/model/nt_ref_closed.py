@@ -420,6 +420,11 @@ class MseWindow:
 # =============================================================================
 # Adaptation terms of one word
 # =============================================================================
+def rounded(values, shift):
+    """rnd() of an integer array, half away from zero."""
+    return (values + ((1 << (shift - 1)) - 1) + (values >= 0)) >> shift
+
+
 def sign(values):
     return np.where(values >= 0, 1, -1)
 
@@ -817,8 +822,8 @@ class ClosedLane(Lane):
         corrected = self.correct(samples)
         self.front[index] = corrected
         extended = np.concatenate((self.tail, corrected))
-        y = np.clip(rnd(np.convolve(extended, coef.ffe, "valid"), 5),
-                    -512, 511)
+        total = np.convolve(extended, coef.ffe, "valid")
+        y = np.minimum(np.maximum(rounded(total, 5), -512), 511)
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
         decisions, errors = dfe_serial(y, coef, seed)
@@ -842,7 +847,7 @@ class ClosedLane(Lane):
         slices = self.slices
         product = ((4 * samples - slices.offset[slices.member])
                    * slices.gain[slices.member])
-        return np.clip(rnd(product, 11), -128, 127)
+        return np.minimum(np.maximum(rounded(product, 11), -128), 127)
 
     # -------------------------------------------------------------------------
     # One cycle
