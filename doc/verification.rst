@@ -35,12 +35,32 @@ The model is organised as follows.
    ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
                        delay and window restart of the Adaptation Unit document, and
                        the double-precision MMSE reference of the adaptation tests
+   ``nt_ref_seq``      sequencer states and controls, state timer, timeouts, rollback
+                       streak and counts, MSE and steady flags, guard arming,
+                       candidate rules and snapshot commands
+   ``nt_ref_closed``   the lane with every loop closed: register mirror, clock
+                       recovery stages with slip and lock detectors, signal detect,
+                       MSE estimator, adaptation windows, engine visits, bank core,
+                       divergence guard and VGA settled flag, all driven by
+                       ``nt_ref_seq``
    ==================  ===============================================================
 
 The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
 computed with exact integers. The sequence detector follows the numbered steps
 of the specification, including the tree order and the lowest-index argmin on
 ties.
+
+The closed lane takes only the ADC word and the APB transfer of each cycle
+(and a step request forced on the live bank, section Test access of the
+specification). Its sequencer model issues the CDR, VGA, slice and coefficient
+enables, the adaptation stage and the snapshot commands, and every bank owner
+of the model obeys them: the live, candidate and last-good coefficient banks,
+the slice copies and the integrator copies. Each unit reads its inputs at the
+pipeline position given in its unit document (error stage at t + 14, adaptation
+terms at t + 17, VGA terms at t + 5 and signal detect at t + 3 for the ADC word
+of cycle t), and each flag that the sequencer reads is the registered value of
+the cycle. The vector DFE of a word was measured slower than the serial loop of
+160 symbols, so the closed lane keeps the serial DFE.
 
 The cycle-stepped lane counts cycle 0 as the last cycle before the first
 rising edge with ``i_rst_n`` high, so the ADC word presented in cycle t is
@@ -55,7 +75,7 @@ Model self-checks
 
 The model is checked by pytest against independent implementations and exact
 arithmetic. The checks run with ``python -m pytest dv/tests/model`` and take
-about ten seconds. Every random stimulus comes from a NumPy generator with the
+about a minute. Every random stimulus comes from a NumPy generator with the
 seed given below.
 
 .. table:: Model self-checks
@@ -104,6 +124,19 @@ seed given below.
                                     a gain write in a step cycle replacing that field
                                     only, a window discarded by a low enable after it
                                     closed, and both freeze bits
+   test_ref_seq                     sequencer model: drain of 16 cycles, restart in        --          sequencer rules
+                                    RESET, IDLE controls, timeout at T x 256, restores
+                                    up to the rollback limit then a fallback, the held
+                                    cycle of a restore, LOS held and restored into VGA,
+                                    guard armed after the pipeline and two windows,
+                                    TRACK gated by lock, MSE and steady flags, capture
+                                    and promote one clean period apart, discard on an
+                                    MSE fault, clean period formula
+   test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
+                                    cold start on the channel and ADC models through
+                                    every state to TRACK with no rollback, signal loss
+                                    held in LOS with the PI code frozen, restore into
+                                    VGA and return to TRACK
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -420,9 +453,17 @@ These tests close the lane on the testbench models of the Channel and Receiver
 Models document. In every cycle the testbench reads ``o_pi_code``,
 ``o_vga_code`` and ``o_ctle_code``, steps the ADC model with them and presents
 the returned word on ``i_adc_data``. The far-end transmitter sends PRBS-31
-without precoding through the 25 dB channel. The lane model scoreboard of the
-shared testbench is not run, because the loops are closed, so the lane is
-judged by its host bits alone.
+without precoding through the 25 dB channel.
+
+The cold-start, bring-up, tracking, link-slip and fault campaign tests run the
+closed lane model beside the lane. In every cycle the model takes the ADC word
+and the APB transfer of the cycle, and every host word (``o_rx_valid`` and
+``o_rx_data``), ``o_pi_code``, ``o_vga_code``, ``o_ctle_code`` and ``o_link_up``
+is compared with it. A mismatch fails the test with the cycle, the word and the
+symbol, and the message holds the model's last sequencer changes beside the
+polled state of the lane. Only the sampling phase of the ADC model follows the
+lane's ``o_pi_code``, because that is the physical loop. The clock recovery,
+accuracy and wrap tests judge the lane by its host bits alone.
 
 Host words are compared symbol by symbol with the far-end stream. The first
 checked word is aligned by a search within 2,048 symbols of its expected
