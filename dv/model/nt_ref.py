@@ -244,6 +244,28 @@ RESET_SET = CoefSet(
     h1=51, a=172, level=(-230, -77, 77, 230), vga=32, ctle=8)
 LOOPBACK_SET = CoefSet()
 
+# Channel-class presets of the bring-up ladder, in ladder order. P1 and P2 are
+# the rounded MMSE sets of the 20 and 15 dB classes at VGA 32 and the CTLE code
+# of highest unbiased SNR, each with the VGA target of its class.
+PRESET_20DB = CoefSet(
+    main_pos=1,
+    ffe=(1, -13, 162, 46, -25, -5, -7, -5, -3, -3, -2, -2, -1, -1, -1, -1,
+         -1, -1, -1, -1, -1, 0, 0, -1),
+    h1=46, a=146, level=(-243, -81, 81, 243), vga=32, ctle=8)
+PRESET_15DB = CoefSet(
+    main_pos=0,
+    ffe=(-5, 121, 36, -9, -4, -4, -3, -2, -2, -1, -1, -1, -1, -1, -1, 0,
+         0, 0, 0, 0, 0, 0, 0, 0),
+    h1=39, a=114, level=(-265, -88, 88, 265), vga=32, ctle=7)
+PRESETS = (RESET_SET, PRESET_20DB, PRESET_15DB)
+PRESET_TARGETS = (26, 33, 47)
+PRESET_LOSS_DB = (25.0, 20.0, 15.0)
+
+
+def next_preset(index):
+    """Index of the preset that a load brings after preset index."""
+    return (index + 1) % len(PRESETS)
+
 # coef_t bit positions, element 0 of every array in the low bits
 COEF_LEVEL_LSB = 0
 COEF_A_LSB = 40

@@ -7,7 +7,8 @@ from dataclasses import dataclass, replace
 import numpy as np
 
 from nt_ref import (DFE_DEPTH, MLSE_DEPTH, MODE_DFE, MODE_MLSE, N_SLICE,
-                    N_SYM, N_TAPS, RESET_SET, SYMBOL_VALUE, Banks, CoefSet,
+                    N_SYM, N_TAPS, PRESET_TARGETS, PRESETS, RESET_SET,
+                    SYMBOL_VALUE, Banks, CoefSet,
                     Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
                     dfe_serial, rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
@@ -111,6 +112,8 @@ class Config:
     mse_limit: int
     min_spacing: int
     max_rollback: int
+    search_en: int
+    search_tries: int
     mse_win: int
 
 
@@ -186,6 +189,8 @@ class Registers:
             mse_limit=get("GUARD", "MSE_LIMIT"),
             min_spacing=get("GUARD", "MIN_SPACING"),
             max_rollback=get("SEQ_CTRL", "MAX_ROLLBACK"),
+            search_en=get("SEQ_CTRL", "SEARCH_EN"),
+            search_tries=get("SEQ_CTRL", "SEARCH_TRIES"),
             mse_win=get("MON_CTRL", "MSE_WIN"))
 
 
@@ -251,8 +256,11 @@ class CdrLoop:
         while self.judgements and self.judgements[0][0] <= cycle:
             _, self.loop_flag, self.eye_flag = self.judgements.pop(0)
 
-    def step(self, cycle, record, config, controls, snap):
-        """record is the word at the error stage in this cycle, or None."""
+    def step(self, cycle, record, config, controls, snap, zero=False):
+        """record is the word at the error stage in this cycle, or None.
+
+        zero is a preset load applied in this cycle.
+        """
         loop = self.loop
         updating = self.selected
 
@@ -281,6 +289,8 @@ class CdrLoop:
             loop.integ = 0
         elif snap == RESTORE:
             loop.integ = lastgood
+        if zero:
+            loop.integ = 0
 
         # lock detector
         if not enable:
@@ -573,16 +583,23 @@ class Adaptation:
         self.seen_window = 0
         self.diverged = 0
         self.vga_settled = 0
+        self.commit_applied = False
         self.steps = 0
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
-             mse, mse_valid):
-        """commit is a committed set meeting the core in this cycle."""
+             mse, mse_valid, load=None):
+        """commit is a committed set meeting the core in this cycle, and
+        load a preset that nt_regs loads in this cycle."""
         fallback = snap == FALLBACK
         restore = snap == RESTORE
         pending = self.held_commit if self.held_commit is not None else commit
         commit_now = pending is not None and not (fallback or restore)
         self.held_commit = pending if (fallback or restore) else None
+        self.commit_applied = commit_now
+        if load is not None:
+            self.committed = load
+            if not fallback:
+                pending, commit_now = load, True
         bank_change = fallback or restore or commit_now
 
         # request at the bank core: the forced request replaces the engine's
@@ -814,6 +831,8 @@ class ClosedLane(Lane):
         self.adapt = Adaptation()
         self.commit_next = None
         self.bank_changes = []
+        self.preset_flag = 1
+        self.preset_index = 0
 
     # -------------------------------------------------------------------------
     # Datapath of one word
@@ -869,7 +888,8 @@ class ClosedLane(Lane):
             to_adapt=config.to_adapt, snap_interval=config.snap_interval,
             snap_clean=config.snap_clean, adapt_win=config.adapt_win,
             max_rollback=config.max_rollback,
-            manual_cdr_en=config.cdr_en, manual_track=config.cdr_track,
+            search_en=config.search_en, search_tries=config.search_tries,
+            preset=self.preset_flag, manual_cdr_en=config.cdr_en, manual_track=config.cdr_track,
             manual_adapt=config.adapt_en, manual_slice=config.slice_en,
             sig_det=self.sigdet.flag, loop_lock=self.cdr.loop_flag,
             cdr_lock=self.cdr.lock, diverged=adapt.diverged,
@@ -897,9 +917,16 @@ class ClosedLane(Lane):
                             commands["slice"])
 
         # loops on the words at their pipeline positions
+        # preset load of nt_regs, dropped beside a commit or restore
+        load = None
+        if (self.seq.preset_load and self.preset_flag and snap != RESTORE
+                and self.commit_next is None and adapt.held_commit is None):
+            load = PRESETS[(self.preset_index + 1) % len(PRESETS)]
+
         records = self.records
         at_error = records.get(cycle - AT_ERROR)
-        self.cdr.step(cycle, at_error, config, controls, snap)
+        self.cdr.step(cycle, at_error, config, controls, snap,
+                      zero=load is not None)
         self.mse.step(cycle, None if at_error is None else at_error.errors,
                       config)
         at_word = records.get(cycle - AT_WORD)
@@ -913,12 +940,19 @@ class ClosedLane(Lane):
                     else np.ones(N_TAPS - 1, dtype=np.int64))
             terms = word_terms(at_terms, tail)
             at_vga = records.get(cycle - AT_VGA_TERM)
-            terms[VGA_INDEX] = vga_term(at_vga.corrected, config.vga_target)
+            target = (PRESET_TARGETS[self.preset_index] if self.preset_flag
+                      else config.vga_target)
+            terms[VGA_INDEX] = vga_term(at_vga.corrected, target)
         commit = self.commit_next
         self.commit_next = None
         if adapt.step(cycle, config, controls, snap, commit, forced, terms,
-                      self.mse.mse, self.mse.valid):
-            self.bank_changes.append((cycle, snap or "commit"))
+                      self.mse.mse, self.mse.valid, load):
+            self.bank_changes.append((cycle, snap or ("load" if load
+                                                      else "commit")))
+        if adapt.commit_applied:
+            self.preset_flag = 0
+        elif load is not None:
+            self.preset_index = (self.preset_index + 1) % len(PRESETS)
 
         # sequencer decision, then the writes of this access phase
         self.seq.step(seq_inputs, cycle)

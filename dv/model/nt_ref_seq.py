@@ -57,6 +57,9 @@ class SeqInputs:
     snap_clean: int = 0
     adapt_win: int = 0
     max_rollback: int = 4
+    search_en: int = 1
+    search_tries: int = 1
+    preset: int = 0
     manual_cdr_en: int = 0
     manual_track: int = 0
     manual_adapt: int = 0
@@ -148,6 +151,10 @@ class Sequencer:
         self.interval = 1
         self.clean = 1
         self.run = 1
+
+        self.preset_load = 0
+        self.found = 0
+        self.tries = 0
         self.events = []
 
     # -------------------------------------------------------------------------
@@ -156,6 +163,10 @@ class Sequencer:
     @property
     def link_up(self):
         return int(self.state == TRACK)
+
+    def searching(self, inputs):
+        return bool(self.state != IDLE and inputs.search_en and inputs.preset
+                    and not self.found)
 
     def controls(self, inputs):
         if self.state == IDLE:
@@ -186,9 +197,12 @@ class Sequencer:
         diverged = bool(inputs.diverged and self.armed)
         settle = False
         candidate = None
+        searching = self.searching(inputs)
+        load = False
+        tries = self.tries
 
         def rollback(target):
-            nonlocal command, next_state, streak, retry
+            nonlocal command, next_state, streak, retry, load
             retry = True
             if streak < inputs.max_rollback:
                 command = RESTORE
@@ -200,6 +214,7 @@ class Sequencer:
                 counts[1] += 1
                 streak = 0
                 next_state = SIGDET
+                load = searching
 
         def timed_out(field):
             return self.timer >= field * TIMEOUT_UNIT
@@ -210,7 +225,7 @@ class Sequencer:
         elif inputs.restart or state == IDLE:
             next_state = RESET
             retry = True
-        elif self.snap in (RESTORE, FALLBACK):
+        elif self.snap in (RESTORE, FALLBACK) or self.preset_load:
             pass
         elif state == RESET:
             if self.timer >= self.drain:
@@ -236,7 +251,14 @@ class Sequencer:
                 next_state = STAGE0
             elif timed_out(inputs.to_cdr):
                 timeout = 1
-                rollback(CDR)
+                if searching and tries + 1 >= max(inputs.search_tries, 1):
+                    load = True
+                    next_state = SIGDET
+                    streak = 0
+                    retry = True
+                else:
+                    tries += searching
+                    rollback(CDR)
         elif state in (STAGE0, STAGE1):
             done = (self.timer >= stage_dwell(inputs.adapt_win,
                                               self.stage_windows)
@@ -309,8 +331,13 @@ class Sequencer:
                              and inputs.mse >= last_mse - (last_mse >> 3))
                 last_mse = inputs.mse
 
+        # preset search
+        found = 0 if next_state in (IDLE, RESET) else int(self.found or settle)
+        if load or not searching:
+            tries = 0
+
         # guard arming
-        if command in (RESTORE, FALLBACK) or next_state in (IDLE, RESET):
+        if command in (RESTORE, FALLBACK) or load or next_state in (IDLE, RESET):
             armed, wait, pulses = 0, self.pipe_depth, 0
         else:
             armed, wait, pulses = self.armed, self.arm_wait, self.arm_count
@@ -347,6 +374,9 @@ class Sequencer:
         self.link_event = int(next_state == TRACK and state != TRACK)
         self.timeout_event = timeout
         self.snap = command
+        self.preset_load = int(load)
+        self.found = found
+        self.tries = tries
         self.state = next_state
         self.streak = streak
         self.mse_flag, self.steady, self.last_mse = mse_flag, steady, last_mse
@@ -354,7 +384,10 @@ class Sequencer:
         self.armed, self.arm_wait, self.arm_count = armed, wait, pulses
         self.pending, self.interval, self.clean, self.run = (pending, interval,
                                                              clean, run)
-        if cycle is not None and (entered or command or timeout):
-            self.events.append((cycle + 1, STATE_NAME[next_state], command,
+        if cycle is not None and (entered or command or timeout or load):
+            label = command
+            if load:
+                label = f"{command}+load" if command else "load"
+            self.events.append((cycle + 1, STATE_NAME[next_state], label,
                                 timeout))
         return command

@@ -99,7 +99,7 @@ CONTROL_RESET = {
     "ADAPT_FREEZE": 0x00000000,
     "ADAPT_CTRL":   0x00001A00,
     "GUARD":        0x00201000,
-    "SEQ_CTRL":     0x00000004,
+    "SEQ_CTRL":     0x00000114,
     "MON_CTRL":     0x00000406,
     "CHK_CTRL":     0x00000004,
     "SLICE_CTRL":   0x00000000,
@@ -107,6 +107,10 @@ CONTROL_RESET = {
 }
 
 FIELD_GROUP = {"INT_ENABLE": "INT"}
+
+# Read-only registers with a value fixed while the sequencer is idle after
+# reset: SEQ_STATUS has only PRESET_FLAG set
+STATUS_RESET = {"SEQ_STATUS": 0x00000080}
 
 SLICE_RESET = 0x02000000
 
@@ -163,7 +167,9 @@ def register_table(regs=None):
     table.append(Register("INT_STATUS", regs.addr("INT_STATUS"), "W1C", 0,
                           field_union(regs, "INT")))
     for name in RO_SINGLE:
-        reset = regs.const("ID_VALUE") if name == "ID" else None
+        reset = STATUS_RESET.get(name)
+        if name == "ID":
+            reset = regs.const("ID_VALUE")
         table.append(Register(name, regs.addr(name), "RO", reset))
     for bank in ("LIVE", "COMMITTED", "LASTGOOD"):
         for index, word in enumerate(RESET_SET.bank_words()):

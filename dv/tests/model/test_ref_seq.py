@@ -202,3 +202,59 @@ def test_mse_fault_discards_candidate():
                                             ((0, 15, 0, 0), (1 << 20) + 32)])
 def test_clean_period(fields, period):
     assert clean_period(*fields) == period
+
+
+# =============================================================================
+# Preset search
+# =============================================================================
+SEARCHING = replace(HEALTHY, loop_lock=0, to_cdr=1, preset=1, search_en=1,
+                    search_tries=1)
+
+
+def test_cdr_timeout_loads_next_preset():
+    seq = Sequencer()
+    to_state(seq, CDR, SEARCHING)
+    for cycle in range(256):
+        seq.step(SEARCHING, cycle)
+    assert seq.preset_load and seq.snap is None and seq.state == SIGDET
+    assert (seq.rollbacks, seq.fallbacks, seq.timeouts) == (0, 0, 1)
+    seq.step(SEARCHING)
+    assert seq.state == SIGDET and not seq.preset_load
+    seq.step(SEARCHING)
+    assert seq.state == VGA
+
+
+def test_tries_restore_before_load():
+    seq = Sequencer()
+    inputs = replace(SEARCHING, search_tries=2)
+    to_state(seq, CDR, inputs)
+    loads = []
+    commands = []
+    for cycle in range(2 * 257 + 4):
+        command = seq.step(inputs, cycle)
+        if command:
+            commands.append(command)
+        if seq.preset_load:
+            loads.append(cycle)
+    assert commands == [RESTORE] and len(loads) == 1
+    assert seq.rollbacks == 1 and seq.timeouts == 2
+
+
+def test_search_off_rolls_back():
+    for inputs in (replace(SEARCHING, preset=0), replace(SEARCHING,
+                                                         search_en=0)):
+        seq = Sequencer()
+        to_state(seq, CDR, inputs)
+        for cycle in range(257):
+            seq.step(inputs, cycle)
+        assert not seq.preset_load and seq.rollbacks == 1
+
+
+def test_fallback_while_searching_loads():
+    seq = Sequencer()
+    inputs = replace(SEARCHING, max_rollback=0, to_cdr=8)
+    to_state(seq, STAGE0, replace(inputs, loop_lock=1))
+    seq.step(inputs)
+    assert seq.snap == FALLBACK and seq.preset_load and seq.state == SIGDET
+    assert seq.fallbacks == 1
+
