@@ -3,6 +3,7 @@
 # =============================================================================
 
 from dataclasses import dataclass, replace
+from functools import lru_cache
 
 import numpy as np
 
@@ -430,6 +431,20 @@ class MseWindow:
 # =============================================================================
 # Adaptation terms of one word
 # =============================================================================
+@lru_cache(maxsize=4096)
+def tap_array(coef):
+    return np.array(coef.ffe, dtype=np.int64)
+
+
+@lru_cache(maxsize=4096)
+def level_tables(coef):
+    """Levels, and the feedback of the tap not in force, as arrays."""
+    level = np.array(coef.level, dtype=np.int64)
+    if coef.mode == MODE_DFE:
+        return level, rnd(coef.a * level, 8)
+    return level, coef.h1 * SYMBOL_VALUE
+
+
 def rounded(values, shift):
     """rnd() of an integer array, half away from zero."""
     return (values + ((1 << (shift - 1)) - 1) + (values >= 0)) >> shift
@@ -471,11 +486,7 @@ def word_terms(record, tail_sign):
                                     record.decision_sign[:-1]))
     active = int(np.dot(error_sign, previous_sign))
 
-    level = np.asarray(coef.level, dtype=np.int64)
-    if coef.mode == MODE_DFE:
-        other_feedback = rnd(coef.a * level, 8)
-    else:
-        other_feedback = coef.h1 * SYMBOL_VALUE
+    level, other_feedback = level_tables(coef)
     picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
     previous = np.concatenate(([record.seed], decisions[:-1]))
     other_error = (record.y[picked] - other_feedback[previous[picked]]
@@ -841,7 +852,7 @@ class ClosedLane(Lane):
         corrected = self.correct(samples)
         self.front[index] = corrected
         extended = np.concatenate((self.tail, corrected))
-        total = np.convolve(extended, coef.ffe, "valid")
+        total = np.convolve(extended, tap_array(coef), "valid")
         y = np.minimum(np.maximum(rounded(total, 5), -512), 511)
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
