@@ -124,19 +124,24 @@ seed given below.
                                     a gain write in a step cycle replacing that field
                                     only, a window discarded by a low enable after it
                                     closed, and both freeze bits
-   test_ref_seq                     sequencer model: drain of 16 cycles, restart in        --          sequencer rules
-                                    RESET, IDLE controls, timeout at T x 256, restores
+   test_ref_seq                     sequencer model: drain of 16 cycles, restart in        --          sequencer rules,
+                                    RESET, IDLE controls, timeout at T x 256, restores                 preset search
                                     up to the rollback limit then a fallback, the held
                                     cycle of a restore, LOS held and restored into VGA,
                                     guard armed after the pipeline and two windows,
                                     TRACK gated by lock, MSE and steady flags, capture
                                     and promote one clean period apart, discard on an
-                                    MSE fault, clean period formula
+                                    MSE fault, clean period formula, a CDR timeout
+                                    that loads the next preset, restores before the
+                                    last try, no load with the search off, a fallback
+                                    with a load
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
                                     held in LOS with the PI code frozen, restore into
-                                    VGA and return to TRACK
+                                    VGA and return to TRACK, and at +200 ppm a CDR
+                                    timeout that loads P1 into the banks and its codes
+                                    and zeroes the integrator
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks

@@ -10,7 +10,7 @@ import pytest
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
-from nt_ref import RESET_SET, Lane
+from nt_ref import PRESETS, RESET_SET, Lane
 from nt_ref_closed import REGS, ClosedLane
 from nt_ref_seq import CDR, LOS, RESTORE, SIGDET, STAGE0, STAGE1, TRACK, VGA
 
@@ -111,3 +111,21 @@ def test_signal_loss_restores_into_vga(tracking):
     assert any(state == VGA for _, state in tracking.states[-4:])
     tracking.run(8000)
     assert lane.seq.state == TRACK
+
+
+def test_cdr_timeout_loads_next_preset():
+    loop = Loop(ppm=200.0)
+    lane = loop.lane
+    writes = {4: Write(REGS.addr("CTRL"), bring_up_word())}
+    for _ in range(TRACK_LIMIT):
+        loop.run(1, writes)
+        if lane.seq.preset_load:
+            break
+    assert lane.seq.preset_load and lane.seq.state == SIGDET
+    assert lane.seq.timeouts == 1 and lane.seq.rollbacks == 0
+    loop.run(1)
+    assert lane.preset_index == 1 and lane.preset_flag == 1
+    assert lane.adapt.live == PRESETS[1] and lane.adapt.committed == PRESETS[1]
+    assert lane.cdr.loop.integ == 0
+    out = loop.run(1)
+    assert (out.vga_code, out.ctle_code) == (PRESETS[1].vga, PRESETS[1].ctle)
