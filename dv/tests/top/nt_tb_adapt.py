@@ -496,7 +496,10 @@ async def run_campaign(dut, run, seed):
     record(CAMPAIGN_RESULTS, f"{run}_run",
            {"injections": len(results), "wall_seconds": round(seconds, 1),
             "cycles": bench.time,
-            "cycles_per_second": round(bench.time / seconds, 1)})
+            "cycles_per_second": round(bench.time / seconds, 1),
+            "model_words": bench.model_words})
+    bench.expect(bench.model_words > 0, f"run {run}: host words compared with the "
+                 "closed lane model", "at least one", 0)
     bench.expect(len(results) == len(rows) and not misses,
                  f"run {run} at {ppm:+d} ppm: {len(results)} of {len(rows)} "
                  f"injections ran", "every injection recovered",

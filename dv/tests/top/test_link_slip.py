@@ -127,6 +127,8 @@ async def slip_run(dut, name, seed, fault):
     if moved:
         failures.append(f"one far-end offset per link-up (a slip drops o_link_up): "
                         f"(time, old, new) {moved[:4]}")
+    if not bench.model_words:
+        failures.append("host words compared with the closed lane model: none")
 
     figures = {"seed": seed, "fault": fault, "start": start, "end": end,
                "bound": FALL_BOUND, "up": up, "fall": fall, "dropped": dropped,
@@ -146,7 +148,8 @@ async def slip_run(dut, name, seed, fault):
                               "end": bench.integrator_at(bench.time)},
                "integrator_after_fault": str([read for read in bench.integ
                                               if read[0] >= end][::8][:40]),
-               "rate": round(bench.rate(), 1)}
+               "rate": round(bench.rate(), 1),
+               "model_words": bench.model_words}
     record(RESULTS, name, figures)
     dut._log.info(f"{name}: {figures}")
     if failures:
