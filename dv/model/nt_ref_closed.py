@@ -823,11 +823,11 @@ class ClosedLane(Lane):
 
     step_closed() takes the ADC word presented in a cycle, the APB transfer
     whose access phase is in that cycle and any step request forced on the
-    live bank, and returns the outputs of the cycle.
+    live bank, and returns the outputs of the cycle. The transmit path is
+    not modelled, so the lane must not be in loopback.
     """
 
-    def __init__(self, transmit=False):
-        self.transmit = transmit
+    def __init__(self):
         super().__init__(keep_records=True)
 
     def reset(self):
@@ -885,6 +885,9 @@ class ClosedLane(Lane):
     def step_closed(self, adc, transfer=None, forced=None):
         cycle = self.cycle
         config = self.registers.config
+        if config.ctrl.loopback:
+            raise ValueError("the closed lane has no transmit path for "
+                             "CTRL.LOOPBACK")
         commands = self.commands(transfer)
 
         # outputs of the units in this cycle
@@ -975,21 +978,18 @@ class ClosedLane(Lane):
                             pi_code, live.vga, live.ctle, link_up, state)
 
     def datapath(self, adc, ctrl, live, slice_control, slice_write):
-        if not self.transmit:
-            cycle = self.cycle
-            samples = np.asarray(adc, dtype=np.int64)
-            front = self.front.pop(cycle - AT_WORD, None)
-            self.slices.cycle(cycle, front, front is not None, slice_control,
-                              slice_write)
-            self.receive(cycle, samples, live)
-            rx_valid, rx_bits, rx_index = self.pending_out
-            self.pending_out = self.decode(cycle, ctrl)
-            self.cycle += 1
-            return LaneOutput(cycle=cycle, tx_ready=int(cycle >= 1), dac=None,
-                              rx_valid=rx_valid, rx_bits=rx_bits,
-                              rx_index=rx_index)
-        return self.step(adc=adc, ctrl=ctrl, live=live,
-                         slice_control=slice_control, slice_write=slice_write)
+        cycle = self.cycle
+        samples = np.asarray(adc, dtype=np.int64)
+        front = self.front.pop(cycle - AT_WORD, None)
+        self.slices.cycle(cycle, front, front is not None, slice_control,
+                          slice_write)
+        self.receive(cycle, samples, live)
+        rx_valid, rx_bits, rx_index = self.pending_out
+        self.pending_out = self.decode(cycle, ctrl)
+        self.cycle += 1
+        return LaneOutput(cycle=cycle, tx_ready=int(cycle >= 1), dac=None,
+                          rx_valid=rx_valid, rx_bits=rx_bits,
+                          rx_index=rx_index)
 
     # -------------------------------------------------------------------------
     # APB transfers
