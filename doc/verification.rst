@@ -466,9 +466,10 @@ and the APB transfer of the cycle, and every host word (``o_rx_valid`` and
 ``o_rx_data``), ``o_pi_code``, ``o_vga_code``, ``o_ctle_code`` and ``o_link_up``
 is compared with it. A mismatch fails the test with the cycle, the word and the
 symbol, and the message holds the model's last sequencer changes beside the
-polled state of the lane. Only the sampling phase of the ADC model follows the
-lane's ``o_pi_code``, because that is the physical loop. The clock recovery,
-accuracy and wrap tests judge the lane by its host bits alone.
+polled state of the lane. The ADC model samples with the codes that the lane
+drove, because they close the physical loop, and the model's own codes are
+compared with them in the same cycle. The clock recovery, accuracy and wrap
+tests judge the lane by its host bits alone.
 
 Host words are compared symbol by symbol with the far-end stream. The first
 checked word is aligned by a search within 2,048 symbols of its expected
