@@ -134,7 +134,9 @@ seed given below.
                                     MSE fault, clean period formula, a CDR timeout
                                     that loads the next preset, restores before the
                                     last try, no load with the search off, a fallback
-                                    with a load
+                                    with a load, a loss of lock in TRACK before the
+                                    lane settles as a try, and the rollback after a
+                                    loss of signal as no try
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss

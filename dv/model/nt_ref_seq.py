@@ -202,19 +202,25 @@ class Sequencer:
         tries = self.tries
 
         def rollback(target):
-            nonlocal command, next_state, streak, retry, load
+            nonlocal command, next_state, streak, retry, load, tries
             retry = True
-            if streak < inputs.max_rollback:
-                command = RESTORE
-                counts[0] += 1
-                streak = min(streak + 1, STREAK_MAX)
-                next_state = target
-            else:
+            attempt = searching and target in (CDR, STAGE0)
+            if streak >= inputs.max_rollback:
                 command = FALLBACK
                 counts[1] += 1
                 streak = 0
                 next_state = SIGDET
                 load = searching
+            elif attempt and tries + 1 >= max(inputs.search_tries, 1):
+                load = True
+                streak = 0
+                next_state = SIGDET
+            else:
+                command = RESTORE
+                counts[0] += 1
+                streak = min(streak + 1, STREAK_MAX)
+                next_state = target
+                tries += attempt
 
         def timed_out(field):
             return self.timer >= field * TIMEOUT_UNIT
@@ -251,14 +257,7 @@ class Sequencer:
                 next_state = STAGE0
             elif timed_out(inputs.to_cdr):
                 timeout = 1
-                if searching and tries + 1 >= max(inputs.search_tries, 1):
-                    load = True
-                    next_state = SIGDET
-                    streak = 0
-                    retry = True
-                else:
-                    tries += searching
-                    rollback(CDR)
+                rollback(CDR)
         elif state in (STAGE0, STAGE1):
             done = (self.timer >= stage_dwell(inputs.adapt_win,
                                               self.stage_windows)

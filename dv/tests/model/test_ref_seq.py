@@ -258,3 +258,22 @@ def test_fallback_while_searching_loads():
     assert seq.snap == FALLBACK and seq.preset_load and seq.state == SIGDET
     assert seq.fallbacks == 1
 
+
+
+def test_loss_of_lock_before_settling_is_a_try():
+    seq = Sequencer()
+    inputs = replace(SEARCHING, loop_lock=1, snap_clean=8)
+    to_state(seq, TRACK, inputs)
+    seq.step(replace(inputs, cdr_lock=0))
+    assert seq.preset_load and seq.snap is None and seq.state == SIGDET
+    assert seq.rollbacks == 0
+
+
+def test_loss_of_signal_rollback_is_not_a_try():
+    seq = Sequencer()
+    inputs = replace(SEARCHING, loop_lock=1, search_tries=2)
+    to_state(seq, STAGE0, inputs)
+    seq.step(replace(inputs, sig_det=0))
+    assert seq.state == LOS
+    seq.step(inputs)
+    assert seq.snap == RESTORE and seq.state == VGA and seq.tries == 0
