@@ -47,7 +47,6 @@ WIN_MAX = 15
 TAP_RANGE = (-512, 511)
 A_RANGE = (0, 255)
 VGA_RANGE = (0, 63)
-SUM_BITS = 30
 
 GROUP_MEMBERS = [list(range(4 * group, 4 * group + 4)) for group in range(6)]
 GROUP_MEMBERS += [[H1, A, LEVEL, LEVEL + 1], [LEVEL + 2, LEVEL + 3, VGA_INDEX]]
@@ -566,11 +565,6 @@ def apply_steps(live, up, down, config):
     return stepped, moved
 
 
-def mask_indices(mask):
-    """Coefficient indices of a coef_mask_t word."""
-    return {index for index in range(N_COEF) if mask >> index & 1}
-
-
 class Adaptation:
     """nt_adapt: bank core, correlator windows, engine visits and guard."""
 
@@ -595,7 +589,6 @@ class Adaptation:
         self.diverged = 0
         self.vga_settled = 0
         self.commit_applied = False
-        self.steps = 0
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
              mse, mse_valid, load=None):
@@ -628,7 +621,6 @@ class Adaptation:
             new_live = pending
         elif request is not None and (request[0] or request[1]):
             new_live, moved = apply_steps(live, request[0], request[1], config)
-            self.steps += 1
         else:
             new_live = live
 
