@@ -606,7 +606,7 @@ class Adaptation:
                 pending, commit_now = load, True
         bank_change = fallback or restore or commit_now
 
-        # request at the bank core: the forced request replaces the engine's
+        # bank core request, a forced one in place of the engine's
         request = self.request if forced is None else forced
         self.request = None
         live = self.live

@@ -66,7 +66,7 @@ def tracking():
 
 
 # =============================================================================
-# Loops off: the closed lane is the open lane
+# Loops off, the closed lane equals the open lane
 # =============================================================================
 def test_loops_off_match_open_lane():
     rng = np.random.default_rng(SEED)
