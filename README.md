@@ -130,7 +130,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 15,380, no error); 15 dB 0 ppm up at 23,572 (MSE settled at 22,548); 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
 | SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,703 words, no mismatch | `test_slice_traffic` |
-| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in 17 cases: `test_cold_start` 0 (twice) and -90 ppm, `test_bringup_loss` 20 dB +90 ppm (twice) and 15 dB 0 ppm, `test_bringup_own` 15 dB -90 ppm, `test_tracking` +90 ppm, `test_link_slip` (3), `test_fault_campaign_a` to `e` | `make test` |
+| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any of the 29 cases, 15,429 to 120,856 host words a case (the cases that fail do so on other criteria, see the known issues) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `e` |
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
@@ -295,10 +295,6 @@ Missed targets and open items:
 - A forced tap that stays diverged past its first restore recovers only
   through the adaptation timeout, 23,324 cycles in the campaign, against the
   30,000-cycle bound.
-- The closed lane model, which the cold-start, bring-up, tracking, link-slip
-  and fault campaign tests compare every host word with, has been run on 17
-  of their 42 cases (listed with the closed-lane row of the results table),
-  with no mismatch. The other cases were not yet run with it.
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
@@ -318,9 +314,10 @@ Missed targets and open items:
 - The full-size top simulates at 170 to 830 cycles per second per test case,
   so closed-loop runs take minutes. About half of each cycle is the Python
   model and scoreboard. The closed lane model adds about 0.45 ms of CPU time
-  per cycle: `test_cold_start::test_cold_start_0ppm` took 135.7 s and 101.0 s
-  with it against 115.3 s and 76.9 s without it, in two pairs of runs side
-  by side (18 % and 31 % longer).
+  per cycle. `test_cold_start::test_cold_start_0ppm` took 135.7 s, 101.0 s and
+  122.6 s with it against 115.3 s, 76.9 s and 88.0 s without it, in three
+  pairs of runs side by side (18 %, 31 % and 39 % longer, 28 % over the
+  three), and the tests that run it are the longest of `make test`.
 - Two meetings of the specification (a promote and a capture in one cycle,
   a fallback with a capture or promote) arise only when commands are forced
   from outside, because the sequencer issues one command per cycle; they are
