@@ -34,6 +34,8 @@ TIMER_MAX = (1 << 24) - 1
 RUN_MAX = (1 << 24) - 1
 INTERVAL_MAX = 65535
 STREAK_MAX = 15
+FIT_WINDOW = 6
+FIT_ROUND = 3
 COUNT_MAX = 255
 TIMEOUT_UNIT = 256
 ARM_PULSES = 2
@@ -60,6 +62,8 @@ class SeqInputs:
     search_en: int = 1
     search_tries: int = 1
     preset: int = 0
+    vga_code: int = 32
+    committed_vga: int = 32
     manual_cdr_en: int = 0
     manual_track: int = 0
     manual_adapt: int = 0
@@ -155,6 +159,7 @@ class Sequencer:
         self.preset_load = 0
         self.found = 0
         self.tries = 0
+        self.fits = 0
         self.events = []
 
     # -------------------------------------------------------------------------
@@ -200,11 +205,17 @@ class Sequencer:
         searching = self.searching(inputs)
         load = False
         tries = self.tries
+        attempted = False
+        fit_rejected = False
+        rejected = (state == VGA and searching and self.fits < FIT_ROUND
+                    and abs(inputs.vga_code - inputs.committed_vga)
+                    > FIT_WINDOW)
 
-        def rollback(target):
-            nonlocal command, next_state, streak, retry, load, tries
+        def rollback(target, fit=False):
+            nonlocal command, next_state, streak, retry, load, tries, attempted
             retry = True
-            attempt = searching and target in (CDR, STAGE0)
+            attempt = searching and (fit or target in (CDR, STAGE0))
+            attempted = attempt
             if streak >= inputs.max_rollback:
                 command = FALLBACK
                 counts[1] += 1
@@ -245,6 +256,9 @@ class Sequencer:
         elif state == VGA:
             if los:
                 next_state = LOS
+            elif rejected:
+                rollback(VGA, fit=True)
+                fit_rejected = True
             elif inputs.vga_settled:
                 next_state = CDR
             elif timed_out(inputs.to_vga):
@@ -334,6 +348,13 @@ class Sequencer:
         found = 0 if next_state in (IDLE, RESET) else int(self.found or settle)
         if load or not searching:
             tries = 0
+        fits = self.fits
+        if next_state in (IDLE, RESET):
+            fits = 0
+        elif fit_rejected and load:
+            fits += 1
+        elif attempted and not fit_rejected and fits < FIT_ROUND:
+            fits = 0
 
         # guard arming
         if command in (RESTORE, FALLBACK) or load or next_state in (IDLE, RESET):
@@ -376,6 +397,7 @@ class Sequencer:
         self.preset_load = int(load)
         self.found = found
         self.tries = tries
+        self.fits = fits
         self.state = next_state
         self.streak = streak
         self.mse_flag, self.steady, self.last_mse = mse_flag, steady, last_mse

@@ -277,3 +277,39 @@ def test_loss_of_signal_rollback_is_not_a_try():
     assert seq.state == LOS
     seq.step(inputs)
     assert seq.snap == RESTORE and seq.state == VGA and seq.tries == 0
+
+
+# =============================================================================
+# Fit check
+# =============================================================================
+FITTING = replace(SEARCHING, loop_lock=1, vga_settled=0, to_vga=16,
+                  committed_vga=32)
+
+
+def test_fit_rejection_loads_next_preset():
+    seq = Sequencer()
+    to_state(seq, VGA, FITTING)
+    seq.step(replace(FITTING, vga_code=38))
+    assert seq.state == VGA and not seq.preset_load
+    seq.step(replace(FITTING, vga_code=39))
+    assert seq.preset_load and seq.state == SIGDET
+    assert seq.timeouts == 0 and seq.rollbacks == 0 and seq.fits == 1
+
+
+def test_fit_check_off_after_a_round():
+    seq = Sequencer()
+    inputs = replace(FITTING, vga_code=20)
+    loads = 0
+    for cycle in range(40):
+        seq.step(inputs, cycle)
+        loads += seq.preset_load
+    assert loads == 3 and seq.fits == 3 and seq.state == VGA
+
+
+def test_fit_rejection_with_tries_restores():
+    seq = Sequencer()
+    inputs = replace(FITTING, vga_code=45, search_tries=2)
+    to_state(seq, VGA, replace(inputs, vga_code=32))
+    seq.step(inputs)
+    assert seq.snap == RESTORE and seq.state == VGA and seq.fits == 0
+    assert seq.tries == 1
