@@ -137,8 +137,11 @@ seed given below.
                                     that loads the next preset, restores before the
                                     last try, no load with the search off, a fallback
                                     with a load, a loss of lock in TRACK before the
-                                    lane settles as a try, and the rollback after a
-                                    loss of signal as no try
+                                    lane settles as a try, the rollback after a
+                                    loss of signal as no try, a fit rejection at 7
+                                    codes from the committed VGA code, the fit check
+                                    off after one round of three loads, and a fit
+                                    rejection that restores before the last try
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
