@@ -317,6 +317,7 @@ class FaultPlan:
         down = 1 << tap if field > value else 0
         for handle, word in zip(handles, (1, up, down)):
             handle.value = Force(word)
+        bench.forced_step = ({tap} if up else set(), {tap} if down else set())
         self.forced += 1
 
     def finish(self):
@@ -361,7 +362,7 @@ async def run_campaign(dut, run, seed):
                                     + RECOVERY_BOUND + needed + 2000
                                     for row in rows)
     test = f"test_fault_campaign_{run}"
-    bench = SequencerBench(dut, test, seed, budget, ppm=ppm)
+    bench = SequencerBench(dut, test, seed, budget, ppm=ppm, follow=True)
     bench.find_live("live_bank")
     regs = bench.regs
     wall = time.monotonic()
@@ -495,7 +496,10 @@ async def run_campaign(dut, run, seed):
     record(CAMPAIGN_RESULTS, f"{run}_run",
            {"injections": len(results), "wall_seconds": round(seconds, 1),
             "cycles": bench.time,
-            "cycles_per_second": round(bench.time / seconds, 1)})
+            "cycles_per_second": round(bench.time / seconds, 1),
+            "model_words": bench.model_words})
+    bench.expect(bench.model_words > 0, f"run {run}: host words compared with the "
+                 "closed lane model", "at least one", 0)
     bench.expect(len(results) == len(rows) and not misses,
                  f"run {run} at {ppm:+d} ppm: {len(results)} of {len(rows)} "
                  f"injections ran", "every injection recovered",
