@@ -445,7 +445,7 @@ found and their fixes are listed below.
      - Severity
      - Fix
      - Covering test or run
-   * - DR-30
+   * - DR-33
      - Only a CDR acquisition timeout counted as a try at a preset. A preset
        whose loop flag rose and which then failed in STAGE0, STAGE1 or in
        tracking before settling only rolled back, so the ladder moved on at
@@ -462,7 +462,7 @@ found and their fixes are listed below.
        ``test_seqprog::test_track_failure_steps`` (a load every 388 and 270
        cycles as the rules give), the progress proof ``nt_seq_progress``
        (``a_try_restore_allowed``) and ``test_bringup_loss``.
-   * - DR-31
+   * - DR-34
      - With ``SEARCH_TRIES`` 1, a 25 dB lane whose first CDR acquisition
        times out is loaded with P1 and returns to P0 only after P1 and P2
        have failed, so it misses the 20,000 cycles that a retry on P0 met.
@@ -471,7 +471,7 @@ found and their fixes are listed below.
        Bring-up section states that the 25 dB target holds for a lane whose
        first try at P0 succeeds.
      - None. No test starts a 25 dB lane whose first try fails.
-   * - DR-32
+   * - DR-35
      - The register document keyed ``INT_STATUS.COMMIT_DONE`` and the commit
        copy assertion to ``o_commit``, which a preset load also raises, while
        the interface said that a load never sets COMMIT_DONE.
@@ -482,7 +482,7 @@ found and their fixes are listed below.
      - The commit proof ``nt_commit`` (``a_load_not_commit``), the
        assertions ``a_commit_done`` and ``a_load_no_done`` in every top-level
        test, and the cover points of the preset search.
-   * - DR-33
+   * - DR-36
      - With ``MAX_ROLLBACK`` below ``SEARCH_TRIES`` - 1 the streak reached the
        fallback before the try count reached its limit, and the write to the
        try count in a try that was also a fallback with a load was not
@@ -505,7 +505,7 @@ The cold starts of the preset ladder found the fault below after the review.
      - Severity
      - Fix
      - Covering test or run
-   * - DR-34
+   * - DR-37
      - On the 15 dB testbench channel at 0 ppm the lane came up and settled
        on P0, whose VGA target of 26 lowered the VGA code from 32 to about
        19, and then lost lock at 64,786, 89,106 and 128,530 cycles, each time
@@ -533,3 +533,32 @@ The cold starts of the preset ladder found the fault below after the review.
        up on P2 error-free, but it lost lock on P2 at 12,618 before settling
        and at 154,530 after, so the run still fails. The 20 dB run at 0 ppm
        stays on P0 with its 2 host symbol errors.
+
+The pipelined gain re-centering of ``nt_rxfe`` was reviewed in the same way.
+The fault found is listed below.
+
+.. list-table:: Slice gain pipeline review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-38
+     - With the mean gain deviation registered in the cycle after the gain
+       steps and applied in the cycle after that, a window with a mean
+       deviation of one code re-centered one cycle later than the model and
+       the test plan gave, so the word presented in that cycle and a SLICE
+       read of the gains differed by one code, and a gain written in the
+       mean cycle read back one code apart.
+     - low
+     - The Receive Front End document gives the two-cycle rule (the mean
+       taken from the gains held in the mean cycle, a gain written in that
+       cycle moved by it from its written value), and the slice model and the
+       test plan follow it.
+     - ``test_slice_recenter`` (host writes, restores, fallbacks, captures,
+       freezes and a stuck slice in every cycle from the step to the
+       re-centering), ``test_slice_traffic`` and the model test
+       ``test_ref_slice``; ``make synth UNIT=nt_rxfe`` for the path.
