@@ -1666,9 +1666,10 @@ shows. The points are listed below.
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
-   Preset search         4       a preset load applied, a load decided in place of a restore in
-                                 STAGE0, STAGE1 or tracking, the search ending by settling in
-                                 tracking, the search ending by a host commit
+   Preset search         5       a preset load applied, a load decided in place of a restore in
+                                 STAGE0, STAGE1 or tracking, a load decided in VGA for a fit
+                                 rejection, the search ending by settling in tracking, the
+                                 search ending by a host commit
    Requests that meet    10      restore and commit, restore and step, commit and step, all
                                  three, fallback and commit, fallback and step, commit and
                                  capture or promote, APB slice write and slice step, hardware

@@ -258,6 +258,11 @@ module nt_top_cover
     nt_top.u_seq.o_preset_load && state == ST_SIGDET &&
     (state_r == ST_STAGE0 || state_r == ST_STAGE1 || state_r == ST_TRACK));
 
+  // VGA decides a load only for a fit rejection
+  c_search_fit_reject :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    nt_top.u_seq.o_preset_load && state == ST_SIGDET && state_r == ST_VGA);
+
   c_search_end_settle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     search_r && !search && state == ST_TRACK && preset_flag);

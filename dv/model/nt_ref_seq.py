@@ -2,7 +2,9 @@
 # nt_ref_seq.py : cycle model of the start-up and recovery sequencer
 # =============================================================================
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
+
+from nt_ref import next_preset
 
 # =============================================================================
 # States, commands and sizes
@@ -412,3 +414,152 @@ class Sequencer:
             self.events.append((cycle + 1, STATE_NAME[next_state], label,
                                 timeout))
         return command
+
+
+# =============================================================================
+# Preset ladder, one decision at a time
+# =============================================================================
+LADDER_WINDOW = 64
+
+# fast timeouts, an MSE window every LADDER_WINDOW cycles below its limit
+LADDER_INPUTS = SeqInputs(enable=1, to_sd=64, to_vga=4, to_cdr=1, to_adapt=8,
+                          snap_clean=0, adapt_win=0, mse=50, mse_limit=100,
+                          vga_code=32, committed_vga=32)
+
+ORDER = (SIGDET, VGA, CDR, STAGE0, STAGE1, TRACK)
+
+
+class PresetLadder:
+    """Sequencer with the preset index and flag of the committed bank.
+
+    Every event runs the sequencer cycle by cycle until it has taken one
+    decision of that kind, and returns its label: restore, load, fallback
+    or fallback and load. The counts are those of SEQ_STATUS after it.
+    """
+
+    def __init__(self, max_rollback=4, search_tries=1, search_en=1,
+                 inputs=LADDER_INPUTS):
+        self.seq = Sequencer()
+        self.inputs = replace(inputs, max_rollback=max_rollback,
+                              search_tries=search_tries,
+                              search_en=int(search_en))
+        self.preset_index = 0
+        self.preset_flag = 1
+        self.loads = 0
+        self.cycle = 0
+        self.restart()
+
+    # -------------------------------------------------------------------------
+    # Cycles
+    # -------------------------------------------------------------------------
+    def step(self, **changes):
+        window = int(self.cycle % LADDER_WINDOW == LADDER_WINDOW - 1)
+        inputs = replace(self.inputs, preset=self.preset_flag,
+                         mse_valid=window)
+        inputs = replace(inputs, **changes)
+        self.seq.step(inputs, self.cycle)
+        self.cycle += 1
+        if self.seq.preset_load and self.preset_flag:
+            self.preset_index = next_preset(self.preset_index)
+            self.loads += 1
+        return self.decision()
+
+    def decision(self):
+        seq = self.seq
+        if seq.preset_load:
+            return "fallback and load" if seq.snap == FALLBACK else "load"
+        return seq.snap if seq.snap in (RESTORE, FALLBACK) else None
+
+    def forward(self, target, **changes):
+        """Healthy inputs until the state target, from an earlier state."""
+        healthy = dict(sig_det=1, vga_settled=1, loop_lock=1, cdr_lock=1)
+        healthy.update(changes)
+
+        # the cycle after a restore, fallback or load takes no decision
+        while self.seq.snap in (RESTORE, FALLBACK) or self.seq.preset_load:
+            self.step(**healthy)
+
+        state = self.seq.state
+        if state not in ORDER + (RESET,) or (
+                state in ORDER and ORDER.index(state) > ORDER.index(target)):
+            raise ValueError(f"{STATE_NAME[target]} is not ahead of "
+                             f"{STATE_NAME[state]}")
+        for _ in range(TIMER_MAX):
+            if self.seq.state == target:
+                return
+            if self.step(**healthy):
+                raise ValueError(f"decision on the way to {STATE_NAME[target]}")
+        raise ValueError(f"{STATE_NAME[target]} not reached")
+
+    def until_decision(self, limit=TIMER_MAX, **changes):
+        for _ in range(limit):
+            decided = self.step(**changes)
+            if decided:
+                return decided
+        raise ValueError("no decision")
+
+    # -------------------------------------------------------------------------
+    # Decisions
+    # -------------------------------------------------------------------------
+    def cdr_timeout(self):
+        self.forward(CDR, loop_lock=0)
+        return self.until_decision(sig_det=1, loop_lock=0)
+
+    def stage_timeout(self):
+        """STAGE0 without a guard arming window, so the stage never ends."""
+        self.forward(STAGE0)
+        return self.until_decision(sig_det=1, loop_lock=1, cdr_lock=1,
+                                   mse_valid=0)
+
+    def loss_of_lock(self):
+        """Loss of the loop flag in STAGE0, or of lock in tracking."""
+        if self.seq.state == TRACK:
+            self.forward(TRACK)
+            return self.until_decision(limit=1, sig_det=1, loop_lock=0,
+                                       cdr_lock=0)
+        self.forward(STAGE0)
+        return self.until_decision(limit=1, sig_det=1, loop_lock=0)
+
+    def loss_of_signal(self):
+        """Loss of signal and its return, the rollback that is not a try."""
+        if self.seq.state in (RESET, SIGDET):
+            self.forward(VGA, vga_settled=0)
+        else:
+            self.forward(self.seq.state)
+        self.step(sig_det=0)
+        return self.until_decision(limit=1, sig_det=1)
+
+    def fit_rejection(self, vga_code):
+        self.forward(VGA, vga_settled=0)
+        return self.until_decision(sig_det=1, vga_settled=0, vga_code=vga_code)
+
+    def settle(self):
+        self.forward(TRACK)
+        while not self.seq.found:
+            if self.step(sig_det=1, loop_lock=1, cdr_lock=1):
+                raise ValueError("decision before the lane settled")
+
+    def host_commit(self):
+        self.preset_flag = 0
+
+    def restart(self):
+        """CMD.SEQ_RESTART, or the rise of CTRL.SEQ_EN, and the drain."""
+        self.step(restart=1, sig_det=0)
+        self.forward(SIGDET, sig_det=0)
+
+    # -------------------------------------------------------------------------
+    # Status
+    # -------------------------------------------------------------------------
+    @property
+    def timeouts(self):
+        return self.seq.timeouts
+
+    def status(self, state=None):
+        """SEQ_STATUS word, in the model's state or a given state code."""
+        seq = self.seq
+        state = seq.state if state is None else state
+        search = int(state != IDLE and self.inputs.search_en
+                     and self.preset_flag and not seq.found)
+        return (state | self.preset_index << 4 | search << 6
+                | self.preset_flag << 7 | seq.rollbacks << 8
+                | seq.fallbacks << 16 | seq.timeouts << 24)

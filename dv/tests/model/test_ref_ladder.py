@@ -11,8 +11,8 @@ from nt_fartx import FarTx
 from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, best_setting, quantize
 from nt_ref import (MODE_DFE, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS,
                     RESET_SET, CoefSet)
-from nt_ref_ladder import PresetSearch
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
+from nt_ref_seq import CDR, FIT_WINDOW, PresetLadder
 from nt_regmap import RegMap, register_table
 
 TARGET_SEED = 0x1AD
@@ -169,81 +169,133 @@ def test_vga_target_in_force():
 # =============================================================================
 # Preset search decisions
 # =============================================================================
+def counts(ladder):
+    seq = ladder.seq
+    return seq.rollbacks, seq.fallbacks, seq.timeouts
+
+
 def test_search_one_try_per_preset():
-    search = PresetSearch()
-    assert search.status(state=0) == 0x80
-    assert search.status(state=4) == 0xC4
-    decisions = [search.cdr_timeout() for _ in range(4)]
+    ladder = PresetLadder()
+    assert ladder.status(state=0) == 0x80
+    assert ladder.status(state=4) == 0xC4
+    decisions = [ladder.cdr_timeout() for _ in range(4)]
     assert decisions == ["load"] * 4
-    assert search.preset_index == 1 and search.loads == 4
-    assert (search.rollbacks, search.fallbacks, search.timeouts) == (0, 0, 4)
+    assert ladder.preset_index == 1 and ladder.loads == 4
+    assert counts(ladder) == (0, 0, 4)
 
 
 def test_search_tries_and_fallback_load():
     # three tries, one restore allowed: restore, then fallback with a load
-    search = PresetSearch(max_rollback=1, search_tries=3)
-    assert search.cdr_timeout() == "restore"
-    assert search.cdr_timeout() == "fallback and load"
-    assert search.preset_index == 1 and search.tries == 0
-    assert (search.rollbacks, search.fallbacks, search.timeouts) == (1, 1, 2)
-    assert search.cdr_timeout() == "restore"
-    assert search.cdr_timeout() == "fallback and load"
-    assert search.preset_index == 2
+    ladder = PresetLadder(max_rollback=1, search_tries=3)
+    assert ladder.cdr_timeout() == "restore"
+    assert ladder.cdr_timeout() == "fallback and load"
+    assert ladder.preset_index == 1 and ladder.seq.tries == 0
+    assert counts(ladder) == (1, 1, 2)
+    assert ladder.cdr_timeout() == "restore"
+    assert ladder.cdr_timeout() == "fallback and load"
+    assert ladder.preset_index == 2
 
     # two tries with room for restores
-    search = PresetSearch(max_rollback=4, search_tries=2)
-    assert [search.cdr_timeout() for _ in range(4)] == ["restore", "load"] * 2
-    assert search.rollbacks == 2 and search.streak == 0
+    ladder = PresetLadder(max_rollback=4, search_tries=2)
+    assert [ladder.cdr_timeout() for _ in range(4)] == ["restore", "load"] * 2
+    assert ladder.seq.rollbacks == 2 and ladder.seq.streak == 0
 
     # zero tries act as one
-    search = PresetSearch(search_tries=0)
-    assert search.cdr_timeout() == "load"
+    assert PresetLadder(search_tries=0).cdr_timeout() == "load"
 
     # no restore allowed: every try is a fallback that carries the load
-    search = PresetSearch(max_rollback=0)
-    assert [search.cdr_timeout() for _ in range(3)] == ["fallback and load"] * 3
-    assert (search.rollbacks, search.fallbacks, search.preset_index) == (0, 3, 0)
+    ladder = PresetLadder(max_rollback=0)
+    assert [ladder.cdr_timeout() for _ in range(3)] == ["fallback and load"] * 3
+    assert counts(ladder)[:2] == (0, 3) and ladder.preset_index == 0
 
-    # a preset gets min(N, MAX_ROLLBACK + 1) tries
-    for tries, max_rollback in ((3, 1), (3, 4), (2, 0), (1, 2)):
-        search = PresetSearch(max_rollback=max_rollback, search_tries=tries)
-        count = 1
-        while search.cdr_timeout() == "restore":
-            count += 1
-        assert count == min(tries, max_rollback + 1)
+
+@pytest.mark.parametrize("tries, max_rollback", [(3, 1), (3, 4), (2, 0), (1, 2)])
+def test_tries_per_preset(tries, max_rollback):
+    ladder = PresetLadder(max_rollback=max_rollback, search_tries=tries)
+    count = 1
+    while ladder.cdr_timeout() == "restore":
+        count += 1
+    assert count == min(tries, max_rollback + 1)
 
 
 def test_search_tries_of_every_kind():
     # stage timeouts and losses of lock are tries, a loss of signal is not
-    search = PresetSearch(search_tries=3)
-    assert search.rollback() == "restore" and search.tries == 1
-    assert search.rollback(attempt=False) == "restore" and search.tries == 1
-    assert search.stage_timeout() == "restore" and search.tries == 2
-    assert search.rollback() == "load"
-    assert search.preset_index == 1 and search.timeouts == 1 and search.rollbacks == 3
+    ladder = PresetLadder(search_tries=3)
+    assert ladder.loss_of_lock() == "restore" and ladder.seq.tries == 1
+    assert ladder.loss_of_signal() == "restore" and ladder.seq.tries == 1
+    assert ladder.stage_timeout() == "restore" and ladder.seq.tries == 2
+    assert ladder.loss_of_lock() == "load"
+    assert ladder.preset_index == 1 and counts(ladder)[::2] == (3, 1)
 
     # the streak of a loss of signal brings the fallback one try earlier
-    search = PresetSearch(max_rollback=2, search_tries=3)
-    search.rollback(attempt=False)
-    search.rollback()
-    assert search.rollback() == "fallback and load" and search.tries == 0
+    ladder = PresetLadder(max_rollback=2, search_tries=3)
+    ladder.loss_of_signal()
+    ladder.loss_of_lock()
+    assert ladder.loss_of_lock() == "fallback and load" and ladder.seq.tries == 0
 
 
 def test_search_ends():
-    search = PresetSearch(search_en=False)
-    assert [search.cdr_timeout() for _ in range(5)] == ["restore"] * 4 + ["fallback"]
-    assert search.preset_index == 0 and search.status(4) & 0x40 == 0
+    ladder = PresetLadder(search_en=False)
+    assert [ladder.cdr_timeout() for _ in range(5)] == ["restore"] * 4 + ["fallback"]
+    assert ladder.preset_index == 0 and ladder.status(4) & 0x40 == 0
 
-    search = PresetSearch()
-    search.cdr_timeout()
-    search.host_commit()
-    assert search.cdr_timeout() == "restore" and search.preset_index == 1
-    assert search.status(4) & 0xF0 == 0x10
+    ladder = PresetLadder()
+    ladder.cdr_timeout()
+    ladder.host_commit()
+    assert ladder.cdr_timeout() == "restore" and ladder.preset_index == 1
+    assert ladder.status(4) & 0xF0 == 0x10
 
-    search = PresetSearch()
-    search.cdr_timeout()
-    search.settle()
-    assert not search.active and search.cdr_timeout() == "restore"
-    search.restart()
-    assert search.active and search.cdr_timeout() == "load"
-    assert search.preset_index == 2
+    # settled: a loss of lock restores, and a restart searches again
+    ladder = PresetLadder()
+    ladder.cdr_timeout()
+    ladder.settle()
+    assert ladder.status(4) & 0x40 == 0 and ladder.loss_of_lock() == "restore"
+    ladder.restart()
+    assert ladder.status() & 0x40 and ladder.cdr_timeout() == "load"
+    assert ladder.preset_index == 2
+
+
+# =============================================================================
+# Fit check on the channels of the three classes
+# =============================================================================
+# VGA code reached with the target of each preset, M the magnitude at code 32
+CLASS_MAGNITUDE = {25.0: 26, 20.0: 33, 15.0: 47}
+REACHED = {25.0: (32, 41, 59), 20.0: (25, 32, 46), 15.0: (17, 22, 32)}
+
+
+@pytest.mark.parametrize("loss_db", [25.0, 20.0, 15.0])
+def test_fit_table(loss_db):
+    magnitude = CLASS_MAGNITUDE[loss_db]
+    for index, target in enumerate(PRESET_TARGETS):
+        assert round(33 * target / magnitude - 1) == REACHED[loss_db][index]
+
+
+@pytest.mark.parametrize("loss_db", [25.0, 20.0, 15.0])
+def test_fit_rejections_reach_own_preset(loss_db):
+    ladder = PresetLadder()
+    own = PRESET_LOSS_DB.index(loss_db)
+    for index in range(own):
+        code = REACHED[loss_db][index]
+        assert abs(code - PRESETS[index].vga) > FIT_WINDOW
+        assert ladder.fit_rejection(code) == "load"
+    assert ladder.preset_index == own and ladder.seq.fits == own
+    assert counts(ladder) == (0, 0, 0)
+
+    # the own preset fits, so VGA ends on its settled flag
+    ladder.forward(CDR, vga_code=REACHED[loss_db][own])
+    assert ladder.preset_index == own
+
+
+def test_fit_check_ends_after_a_round():
+    ladder = PresetLadder()
+    assert [ladder.fit_rejection(20) for _ in range(3)] == ["load"] * 3
+    assert ladder.seq.fits == 3 and ladder.preset_index == 0
+    assert ladder.cdr_timeout() == "load" and ladder.seq.fits == 3
+    assert counts(ladder) == (0, 0, 1)
+
+
+def test_fit_rejection_with_two_tries():
+    ladder = PresetLadder(search_tries=2)
+    assert ladder.fit_rejection(45) == "restore" and ladder.seq.fits == 0
+    assert ladder.fit_rejection(45) == "load" and ladder.seq.fits == 1
+    assert counts(ladder) == (1, 0, 0)

@@ -3,17 +3,19 @@
 # =============================================================================
 
 from dataclasses import replace
+from types import SimpleNamespace
 
 import cocotb
 import numpy as np
 
 from nt_ref import (N_SYM, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS, RESET_SET,
                     CoefSet)
-from nt_ref_ladder import PresetSearch
 from nt_ref_mon import BankState, bank_cycle
+from nt_ref_seq import FIT_WINDOW, PresetLadder
 from nt_tb_adapt import adapt_word, freeze_word
-from nt_tb_channel import MSE_WINDOW_CYCLES
-from nt_tb_link import STATUS_POLL, cold_start_case
+from nt_tb_channel import (COLD_START_CYCLES, FINAL_WINDOWS, MSE_WINDOW_CYCLES,
+                           RESET_CYCLES, host_bring_up_ctrl, record, watch_until)
+from nt_tb_link import COLD_SEEDS, STATUS_POLL, cold_start_case, new_loss_watch
 from nt_tb_loops import STATE_CODE
 from nt_tb_mon import (LOCK_NEVER, SNAP_BITS, IrqBench, force_for_cycle,
                        force_handle)
@@ -22,23 +24,42 @@ RESULTS = "bringup_ladder.json"
 SEED = 1701
 FAST = 1
 
-# Lock, MSE settled and link-up per class. The 25 dB class keeps the
-# cold-start target. The others add the own-set figures (lock 4,114, MSE
-# settled 6,172, link-up 8,210) to the latest first VGA cycle of their preset.
-BOUND_25DB = (20000, 20000, None)
-BOUND_20DB = (38930, 40990, 43030)
-BOUND_15DB = (73750, 75808, 77850)
-LONGEST_TRY = 34818             # first VGA cycle of a preset to that of the next
-CDR_TRY = 12290                 # the same for a try that ends in a CDR timeout
+# Hold of one preset, first VGA cycle to the first VGA cycle of the next
+FIT_TRY = 4098                  # a fit rejection
+CDR_TRY = 12290                 # a try that ends in a CDR timeout
+LONGEST_TRY = 34818             # any failed try
 
-# a run lasts more than twice the latest bound of its class
-RUN_25DB = 41 * MSE_WINDOW_CYCLES
-RUN_20DB = 85 * MSE_WINDOW_CYCLES
-RUN_15DB = 153 * MSE_WINDOW_CYCLES
+# The 25 dB class keeps the cold-start target for lock and MSE settling. The
+# others have a bound on their first VGA cycle on the class preset only.
+BOUND_25DB = (COLD_START_CYCLES, COLD_START_CYCLES, None)
+FIRST_VGA = 18                  # first VGA cycle on P0 after the CTRL access phase
+WRITE_CYCLES = 8                # reset end to the CTRL access phase, rounded up
+
+
+def run_cycles(own):
+    """Cold start run of the class of preset own.
+
+    It reaches the class preset with every preset ahead rejected by the fit
+    check, gives that preset one longest try, by which the search has ended,
+    and then keeps the lane up for the windows of the final MSE.
+    """
+    cycles = (WRITE_CYCLES + FIRST_VGA + own * FIT_TRY + LONGEST_TRY
+              + FINAL_WINDOWS * MSE_WINDOW_CYCLES)
+    return -(-cycles // MSE_WINDOW_CYCLES) * MSE_WINDOW_CYCLES
+
+
+RUN_25DB = run_cycles(0)
+RUN_20DB = run_cycles(1)
+RUN_15DB = run_cycles(2)
+
+# the 20 and 15 dB classes have no lock or MSE settling bound: the whole run
+BOUND_20DB = (RUN_20DB, RUN_20DB, None)
+BOUND_15DB = (RUN_15DB, RUN_15DB, None)
 
 IDLE = STATE_CODE["IDLE"]
 VGA = STATE_CODE["VGA"]
-ACQUIRING = {STATE_CODE["SIGDET"], STATE_CODE["VGA"], STATE_CODE["CDR"]}
+FITTING = {STATE_CODE["SIGDET"], STATE_CODE["VGA"]}
+ACQUIRING = FITTING | {STATE_CODE["CDR"]}
 HOST_SET = replace(RESET_SET, h1=30, a=90, vga=40, ctle=5)
 PLAIN_SET = CoefSet(a=77, vga=10, ctle=5)
 SIGNAL = 30                     # ADC magnitude between the targets 26 and 33
@@ -105,16 +126,23 @@ def ladder_figures(bench, result):
             failures.append(f"SEARCH clear and PRESET {kept} in every read after the "
                             f"search ended at {settled}: (cycle, SEQ_STATUS) "
                             f"{[(cycle, hex(word)) for cycle, word in late[:4]]}")
-    # every failed try holds the lane a bounded time, a CDR timeout less
+    # every preset holds the lane a bounded time, by the way its try ended
     holds = []
     vga_starts = []
     for cycle, word in reads:
         preset = field(word, "PRESET")
         if field(word, "STATE") == VGA and (not vga_starts or vga_starts[-1][1] != preset):
             vga_starts.append((cycle, preset))
+    limits = []
     for (start, preset), (end, _) in zip(vga_starts, vga_starts[1:]):
         states = {field(word, "STATE") for cycle, word in reads if start <= cycle < end}
-        limit = CDR_TRY if states <= ACQUIRING else LONGEST_TRY
+        if states <= FITTING:
+            limit = FIT_TRY
+        elif states <= ACQUIRING:
+            limit = CDR_TRY
+        else:
+            limit = LONGEST_TRY
+        limits.append(limit)
         holds.append(end - start)
         if end - start > limit + 2 * STATUS_POLL:
             failures.append(f"first VGA read of preset {preset} at {start} to the first "
@@ -122,16 +150,30 @@ def ladder_figures(bench, result):
                             f"reads every {STATUS_POLL}): {end - start}")
     result.preset_holds = str(holds)
 
-    # the preset of the class is reached within one longest try per preset ahead
+    # the class preset by the bound of its class: fit rejections, else failed tries
     own = PRESET_LOSS_DB.index(bench.loss_db)
     reached = next((cycle for cycle, preset in vga_starts if preset == own), None)
     result.own_preset_vga = reached
+    result.fit_rejections = sum(limit == FIT_TRY for limit in limits[:own])
     if vga_starts and reached is not None:
-        limit = own * LONGEST_TRY
-        if reached - vga_starts[0][0] > limit + 2 * STATUS_POLL:
+        first = vga_starts[0][0]
+        rejected = len(limits) >= own and all(limit == FIT_TRY for limit in limits[:own])
+        limit = own * (FIT_TRY if rejected else LONGEST_TRY)
+        if reached - first > limit + 2 * STATUS_POLL:
             failures.append(f"first VGA read on P{own} within {limit} cycles of the first "
-                            f"VGA read on P0 at {vga_starts[0][0]} (reads every "
-                            f"{STATUS_POLL}): at {reached}")
+                            f"VGA read on P0 at {first} (reads every {STATUS_POLL}, presets "
+                            f"ahead {'all' if rejected else 'not all'} fit-rejected): at "
+                            f"{reached}")
+
+    # the try on the preset found settles within one longest try
+    found = field(reads[-1][1], "PRESET")
+    tries = [cycle for cycle, preset in vga_starts if preset == found]
+    if settled is not None and tries:
+        start = max(cycle for cycle in tries if cycle <= settled)
+        if settled - start > LONGEST_TRY + 2 * STATUS_POLL:
+            failures.append(f"search ended within {LONGEST_TRY} cycles of the first VGA "
+                            f"read on the preset found, P{found} at {start} (reads every "
+                            f"{STATUS_POLL}): at {settled}")
 
     last = reads[-1][1]
     if field(last, "SEARCH") or not field(last, "PRESET_FLAG"):
@@ -201,6 +243,79 @@ async def test_bringup_ladder_15db_plus_90ppm(dut):
 @cold_start_case(RESULTS, 15.0, -90.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
 async def test_bringup_ladder_15db_minus_90ppm(dut):
     ...
+
+
+# =============================================================================
+# Fit rejections on the 15 dB channel
+# =============================================================================
+FIT_RUN = 10 * MSE_WINDOW_CYCLES    # two fit rejections and 2,000 cycles on P2
+
+
+@cocotb.test()
+async def test_ladder_fit_rejection_15db(dut):
+    """Reset set on the 15 dB channel: P0 and P1 rejected in VGA, then P2.
+
+    The closed lane model runs in lockstep and is compared on every host
+    word and every o_vga_code. Its loads give SEQ_STATUS.PRESET, and each
+    rejection must come at the first VGA code outside the fit window.
+    """
+    name = "test_ladder_fit_rejection_15db"
+    bench = new_loss_watch(dut, name, COLD_SEEDS[0.0], 0.0, 15.0, FIT_RUN + 4000)
+    regs = bench.regs
+    await bench.start(RESET_CYCLES)
+    await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
+    await watch_until(bench, SimpleNamespace(link_cycle=None, check_from=None),
+                      FIT_RUN, check_delay=None)
+
+    model = bench.lane
+    loads = [cycle for cycle, kind in model.bank_changes if kind == "load"]
+    decided = [(cycle, state) for cycle, state, label, _ in model.seq.events
+               if label == "load"]
+    bench.expect(len(loads) == 2 and all(state == "SIGDET" for _, state in decided),
+                 f"preset loads of the model in {FIT_RUN} cycles, each decided in VGA "
+                 f"(decisions (next cycle, state) {decided})", 2, loads)
+
+    reads = bench.polls["SEQ_STATUS"]
+    bench.expect(bool(reads), "SEQ_STATUS reads during the run", "every 16 cycles", "none")
+
+    def field(word, name):
+        return regs.get("SEQ_STATUS", name, word)
+
+    for cycle, word in reads:
+        if any(abs(cycle - load) <= 2 for load in loads):
+            continue
+        wanted = sum(load <= cycle for load in loads) % len(PRESETS)
+        bench.expect(field(word, "PRESET") == wanted, f"SEQ_STATUS.PRESET read at {cycle} "
+                     f"against the model's loads at {loads}", wanted, field(word, "PRESET"))
+        counts = tuple(field(word, name) for name in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS"))
+        bench.expect(counts == (0, 0, 0), f"SEQ_STATUS (ROLLBACKS, FALLBACKS, TIMEOUTS) read "
+                     f"at {cycle}, fit rejections only", (0, 0, 0), counts)
+        state = field(word, "STATE")
+        bench.expect(state in FITTING | {STATE_CODE["RESET"]},
+                     f"SEQ_STATUS.STATE read at {cycle}, no CDR attempt on P0 or P1",
+                     "RESET, SIGDET or VGA", state)
+
+    # every rejection at the first code outside the window
+    first = next((cycle for cycle, word in reads if field(word, "STATE") == VGA), None)
+    spans = list(zip([first] + loads, loads))
+    for index, (start, load) in enumerate(spans):
+        if start is None:
+            continue
+        codes = [vga for vga, _ in bench.codes[start:load]]
+        farthest = max(abs(code - PRESETS[index].vga) for code in codes) if codes else None
+        bench.expect(farthest == FIT_WINDOW + 1, f"farthest o_vga_code from {PRESETS[index].vga} "
+                     f"on P{index}, cycles {start} to the load at {load}",
+                     FIT_WINDOW + 1, farthest)
+
+    # P2 in VGA by the bound of the 15 dB class, and kept
+    on_p2 = next((cycle for cycle, word in reads if field(word, "STATE") == VGA
+                  and field(word, "PRESET") == 2), None)
+    limit = None if first is None else first + 2 * FIT_TRY + 2 * STATUS_POLL
+    bench.expect(on_p2 is not None and on_p2 <= limit, f"first VGA read on P2 within "
+                 f"{2 * FIT_TRY} cycles of the first VGA read on P0 at {first} (reads "
+                 f"every {STATUS_POLL})", f"by {limit}", on_p2)
+    record(RESULTS, name, {"loads": loads, "first_vga": first, "p2_vga": on_p2,
+                           "model_words": bench.model_words})
 
 
 # =============================================================================
@@ -321,26 +436,27 @@ def check_load_banks(bench, watch):
                      0, integ)
 
 
-def check_against_search(bench, watch, search, what):
-    """SEQ_STATUS after each CDR timeout against the search model.
+def check_against_search(bench, watch, ladder, what):
+    """SEQ_STATUS after each CDR timeout against the sequencer model.
 
     Every timeout of the run must be a CDR timeout. The last read before
     the next timeout is compared, so that every field has settled.
     """
     regs = bench.regs
+    inputs = ladder.inputs
     groups = {}
     for cycle, word in watch.status:
         groups[regs.get("SEQ_STATUS", "TIMEOUTS", word)] = (cycle, word)
     for count in sorted(groups):
         cycle, word = groups[count]
-        while search.timeouts < count:
-            search.cdr_timeout()
+        while ladder.timeouts < count:
+            ladder.cdr_timeout()
         state = regs.get("SEQ_STATUS", "STATE", word)
-        wanted = search.status(state)
+        wanted = ladder.status(state)
         bench.expect(word == wanted, f"{what}: SEQ_STATUS read at {cycle} after "
-                     f"{count} CDR timeouts against the search model "
-                     f"(SEARCH_TRIES {search.search_tries}, MAX_ROLLBACK "
-                     f"{search.max_rollback}, SEARCH_EN {int(search.search_en)})",
+                     f"{count} CDR timeouts against the sequencer model "
+                     f"(SEARCH_TRIES {inputs.search_tries}, MAX_ROLLBACK "
+                     f"{inputs.max_rollback}, SEARCH_EN {inputs.search_en})",
                      f"0x{wanted:08x}", f"0x{word:08x}")
     return groups
 
@@ -387,7 +503,7 @@ async def test_ladder_steps(dut):
     bench.expect(done and indices == [1, 2, 0, 1],
                  "SEQ_STATUS.PRESET after each CDR timeout", [1, 2, 0, 1], indices)
     check_load_banks(bench, watch)
-    check_against_search(bench, watch, PresetSearch(), "one try per preset")
+    check_against_search(bench, watch, PresetLadder(), "one try per preset")
 
     # o_ctle_code carries the CTLE code of the preset in force
     for cycle, index, _, _ in watch.loads:
@@ -412,7 +528,7 @@ async def test_ladder_tries(dut):
                      f"SEQ_STATUS.PRESET after each load with SEARCH_TRIES {tries}, "
                      f"MAX_ROLLBACK {max_rollback}", [1, 2, 0], indices)
         check_load_banks(bench, watch)
-        check_against_search(bench, watch, PresetSearch(max_rollback=max_rollback,
+        check_against_search(bench, watch, PresetLadder(max_rollback=max_rollback,
                                                         search_tries=tries),
                              f"SEARCH_TRIES {tries}")
 
@@ -435,7 +551,7 @@ async def test_ladder_search_off(dut):
                  "FALLBACKS 1", f"0x{watch.status[-1][1]:08x}")
     bench.expect(not watch.loads, "SEQ_STATUS.PRESET with SEARCH_EN clear", "0 throughout",
                  [(cycle, index) for cycle, index, _, _ in watch.loads])
-    check_against_search(bench, watch, PresetSearch(search_en=False), "SEARCH_EN clear")
+    check_against_search(bench, watch, PresetLadder(search_en=0), "SEARCH_EN clear")
     await bench.run(40)
     for name, seen in (await bank_sets(bench)).items():
         bench.expect(seen == PRESETS[0], f"{name} bank after the fallback", PRESETS[0], seen)
