@@ -31,15 +31,16 @@ The model is organised as follows.
    ``nt_ref_cdr``      Mueller-Muller votes, loop filter, lock detector
    ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
                        slice adaptation windows, steps, clamps and gain re-centering
-   ``nt_ref_ladder``   decisions of the preset search on CDR timeouts and rollbacks:
-                       count of tries, streak, loads, SEQ_STATUS fields and counts
    ``nt_regmap``       register addresses and fields read from the C register header
    ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
                        delay and window restart of the Adaptation Unit document, and
                        the double-precision MMSE reference of the adaptation tests
    ``nt_ref_seq``      sequencer states and controls, state timer, timeouts, rollback
                        streak and counts, MSE and steady flags, guard arming,
-                       candidate rules and snapshot commands
+                       candidate rules, snapshot commands, and the preset search
+                       with its tries, loads and fit check; its preset ladder
+                       drives the same sequencer one decision at a time and keeps
+                       the preset index for the SEQ_STATUS word
    ``nt_ref_closed``   the lane with every loop closed: register mirror, clock
                        recovery stages with slip and lock detectors, signal detect,
                        MSE estimator, adaptation windows, engine visits, bank core,
@@ -165,9 +166,14 @@ seed given below.
                                     fields in the header, preset loads on the banks
                                     alone and with a commit, a held commit, a restore,
                                     a fallback, a step and the snapshot commands, the
-                                    VGA target in force, and the search decisions for
-                                    1 to 3 tries, with the search off, after a host
-                                    commit, after settling and after a restart
+                                    VGA target in force, and the search decisions of
+                                    the sequencer model for 1 to 3 tries, with the
+                                    search off, after a host commit, after settling
+                                    and after a restart, the VGA codes of the fit
+                                    table against 33 T / M - 1, the fit rejections
+                                    that bring each class to its own preset, the fit
+                                    check off after one round, and a fit rejection
+                                    that restores with two tries
    test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
                                     3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
@@ -955,23 +961,28 @@ offsets. The reset values start the preset search (Lane Interface
 Specification, section Preset search), so the lane must find a preset alone.
 Each case is judged by the lock, settle, link-up and guard criteria, the
 link-up rule and the no-hang rules as above, and in addition by the search
-rules below, read from the SEQ_STATUS polls. The 25 dB cases keep the 20,000
-cycles of the cold-start target for lock and MSE settling. For the 20 and
-15 dB classes the Lane Interface Specification (section Bring-up) bounds the
-first VGA cycle on the preset of the class and adds the own-set figures to
-it. The limits of the test are listed below, in cycles from reset. The MSE
-limit adds the own-set settle figure (6,172 cycles) in the same way, because
-the specification states none.
+rules below, read from the SEQ_STATUS polls. The limits are those of the Lane
+Interface Specification (sections Bring-up and Preset search). The 25 dB cases
+keep the 20,000 cycles of the cold-start target for lock and MSE settling.
+For the 20 and 15 dB classes the specification bounds only the first VGA
+cycle on the preset of the class, and states the time from there to lock,
+MSE settling and link-up as measured, not bounded. These cases therefore have
+no lock, MSE settling or link-up limit of their own. The lane must lock, hold
+lock to the end of the run and show an in-band MSE tail, which is a weaker
+check than a bound. The limits are listed below, in cycles, with v0 the first
+VGA read on P0.
 
 .. table:: Limits of the preset ladder cold starts
 
-   =====  ======  ===========  =======  ======================================
+   =====  ======  ===========  =======  ===========================================
    Class  Lock    MSE settled  Link-up  First VGA read on the class preset
-   =====  ======  ===========  =======  ======================================
-   25 dB  20,000  20,000       --       --
-   20 dB  38,930  40,990       43,030   first VGA read on P0 plus 34,818
-   15 dB  73,750  75,808       77,850   first VGA read on P0 plus 69,636
-   =====  ======  ===========  =======  ======================================
+   =====  ======  ===========  =======  ===========================================
+   25 dB  20,000  20,000       none     v0
+   20 dB  none    none         none     v0 + 4,098 after a fit rejection of P0,
+                                        otherwise v0 + 34,818
+   15 dB  none    none         none     v0 + 8,196 after fit rejections of P0 and
+                                        P1, otherwise v0 + 69,636
+   =====  ======  ===========  =======  ===========================================
 
 The search rules are:
 
@@ -980,23 +991,45 @@ The search rules are:
 - from the first read after link-up with SEARCH clear, every read shows
   SEARCH clear and the same PRESET;
 - the last read of the run shows SEARCH clear and PRESET_FLAG set;
-- the first read in VGA of each preset is at most 34,818 cycles, or 12,290
-  where the preset only went through SIGDET, VGA and CDR, plus two read
-  periods, before the first read in VGA of the next preset.
+- the first read in VGA of each preset is at most 4,098 cycles after the
+  first read in VGA of the preset before it where that preset went only
+  through SIGDET and VGA (a fit rejection), 12,290 where it went only through
+  SIGDET, VGA and CDR, and 34,818 otherwise;
+- the search ends at most 34,818 cycles after the first read in VGA of the
+  preset found, because a try that has not settled by then has failed.
 
-A run lasts 41 MSE windows (41,984 cycles) on the 25 dB channel, 85 windows
-(87,040 cycles) on the 20 dB channel and 153 windows (156,672 cycles) on the
-15 dB channel, so that it lasts more than twice the latest limit of its
-class. The preset found is SEQ_STATUS.PRESET in
-the last read, and the ladder steps are the changes of SEQ_STATUS.PRESET over
-the run. The case names are ``test_bringup_ladder_<loss>db_<offset>``.
+Every limit on a read is extended by two read periods (32 cycles).
+
+A run covers the CTRL write and the 18 cycles to v0, the fit rejections of
+the presets ahead of the class (4,098 cycles each), one longest try of
+34,818 cycles on the class preset, by which the search must have ended, and
+the eight MSE windows (8,192 cycles) that give the final MSE value and keep
+the lane up after it. Rounded up to whole MSE windows, a run lasts 43
+windows (44,032 cycles) on the 25 dB channel, 47 windows (48,128 cycles) on
+the 20 dB channel and 51 windows (52,224 cycles) on the 15 dB channel. A
+lane that reaches its class preset only after failed tries on the presets
+ahead needs a longer run, so such a case fails on the search rules instead
+of passing unchecked. The preset found is SEQ_STATUS.PRESET in the last read,
+and the ladder steps are the changes of SEQ_STATUS.PRESET over the run. The
+case names are ``test_bringup_ladder_<loss>db_<offset>``.
+
+``test_ladder_fit_rejection_15db`` starts the same lane on the 15 dB channel
+at 0 ppm, with the seed of that cold start, for 10 MSE windows (10,240
+cycles). The closed lane model runs in lockstep and is compared on every host
+word, PI, VGA and CTLE code and ``o_link_up``. The model must decide exactly
+two loads, both in VGA. Every SEQ_STATUS read that is not within 2 cycles of a
+load must show the PRESET of the model's loads and zero rollbacks, fallbacks
+and timeouts, and every read before the second load must be in RESET, SIGDET
+or VGA. On P0 and P1 the farthest ``o_vga_code`` from 32 before the load must
+be exactly 7 codes (the fit window plus one), and the first VGA read on P2
+must come within 8,196 cycles of the first VGA read on P0.
 
 The short cases of the same module run on the loop testbench with ADC words
 of magnitude 30 and random signs, which no timing loop can lock to, and with
 ``CDR_LOCK0`` at zero, so that every CDR acquisition times out. The
 fast-acquire profile has a CDR timeout of 256 cycles. The model parts are
-``nt_ref_ladder`` for the decisions and ``bank_cycle`` of ``nt_ref_mon`` for
-the banks.
+the preset ladder of ``nt_ref_seq`` for the decisions and ``bank_cycle`` of
+``nt_ref_mon`` for the banks.
 
 .. table:: Preset search and preset load tests (``test_bringup_ladder``)
 

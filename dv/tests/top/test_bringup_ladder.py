@@ -12,7 +12,7 @@ from nt_ref import (N_SYM, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS, RESET_SET,
                     CoefSet)
 from nt_ref_mon import BankState, bank_cycle
 from nt_ref_seq import FIT_WINDOW, PresetLadder
-from nt_tb_adapt import adapt_word, freeze_word
+from nt_tb_adapt import freeze_word
 from nt_tb_channel import (COLD_START_CYCLES, FINAL_WINDOWS, MSE_WINDOW_CYCLES,
                            RESET_CYCLES, host_bring_up_ctrl, record, watch_until)
 from nt_tb_link import COLD_SEEDS, STATUS_POLL, cold_start_case, new_loss_watch
@@ -52,9 +52,13 @@ RUN_25DB = run_cycles(0)
 RUN_20DB = run_cycles(1)
 RUN_15DB = run_cycles(2)
 
-# the 20 and 15 dB classes have no lock or MSE settling bound: the whole run
-BOUND_20DB = (RUN_20DB, RUN_20DB, None)
-BOUND_15DB = (RUN_15DB, RUN_15DB, None)
+# The 20 and 15 dB classes have no lock or MSE settling bound, so the lane
+# must only lock and settle within the run.
+CLASS_LIMITS = {
+    25.0: (BOUND_25DB, RUN_25DB),
+    20.0: ((RUN_20DB, RUN_20DB, None), RUN_20DB),
+    15.0: ((RUN_15DB, RUN_15DB, None), RUN_15DB),
+}
 
 IDLE = STATE_CODE["IDLE"]
 VGA = STATE_CODE["VGA"]
@@ -182,23 +186,30 @@ def ladder_figures(bench, result):
     return failures
 
 
+def ladder_case(loss_db, ppm):
+    """Cold start with only the bring-up write, judged by the class limits."""
+    bounds, end = CLASS_LIMITS[loss_db]
+    return cold_start_case(RESULTS, loss_db, ppm, bounds=bounds, end=end,
+                           extra=ladder_figures)
+
+
 # =============================================================================
 # Cold start with only the bring-up write, 25 dB channel
 # =============================================================================
 @cocotb.test()
-@cold_start_case(RESULTS, 25.0, 0.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+@ladder_case(25.0, 0.0)
 async def test_bringup_ladder_25db_0ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 25.0, 90.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+@ladder_case(25.0, 90.0)
 async def test_bringup_ladder_25db_plus_90ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 25.0, -90.0, bounds=BOUND_25DB, end=RUN_25DB, extra=ladder_figures)
+@ladder_case(25.0, -90.0)
 async def test_bringup_ladder_25db_minus_90ppm(dut):
     ...
 
@@ -207,19 +218,19 @@ async def test_bringup_ladder_25db_minus_90ppm(dut):
 # 20 dB channel
 # =============================================================================
 @cocotb.test()
-@cold_start_case(RESULTS, 20.0, 0.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+@ladder_case(20.0, 0.0)
 async def test_bringup_ladder_20db_0ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 20.0, 90.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+@ladder_case(20.0, 90.0)
 async def test_bringup_ladder_20db_plus_90ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 20.0, -90.0, bounds=BOUND_20DB, end=RUN_20DB, extra=ladder_figures)
+@ladder_case(20.0, -90.0)
 async def test_bringup_ladder_20db_minus_90ppm(dut):
     ...
 
@@ -228,19 +239,19 @@ async def test_bringup_ladder_20db_minus_90ppm(dut):
 # 15 dB channel
 # =============================================================================
 @cocotb.test()
-@cold_start_case(RESULTS, 15.0, 0.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+@ladder_case(15.0, 0.0)
 async def test_bringup_ladder_15db_0ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 15.0, 90.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+@ladder_case(15.0, 90.0)
 async def test_bringup_ladder_15db_plus_90ppm(dut):
     ...
 
 
 @cocotb.test()
-@cold_start_case(RESULTS, 15.0, -90.0, bounds=BOUND_15DB, end=RUN_15DB, extra=ladder_figures)
+@ladder_case(15.0, -90.0)
 async def test_bringup_ladder_15db_minus_90ppm(dut):
     ...
 
@@ -291,7 +302,7 @@ async def test_ladder_fit_rejection_15db(dut):
         bench.expect(counts == (0, 0, 0), f"SEQ_STATUS (ROLLBACKS, FALLBACKS, TIMEOUTS) read "
                      f"at {cycle}, fit rejections only", (0, 0, 0), counts)
         state = field(word, "STATE")
-        bench.expect(state in FITTING | {STATE_CODE["RESET"]},
+        bench.expect(wanted == 2 or state in FITTING | {STATE_CODE["RESET"]},
                      f"SEQ_STATUS.STATE read at {cycle}, no CDR attempt on P0 or P1",
                      "RESET, SIGDET or VGA", state)
 
