@@ -130,6 +130,7 @@ def ladder_figures(bench, result):
             failures.append(f"SEARCH clear and PRESET {kept} in every read after the "
                             f"search ended at {settled}: (cycle, SEQ_STATUS) "
                             f"{[(cycle, hex(word)) for cycle, word in late[:4]]}")
+
     # every preset holds the lane a bounded time, by the way its try ended
     holds = []
     vga_starts = []
@@ -171,9 +172,10 @@ def ladder_figures(bench, result):
 
     # the try on the preset found settles within one longest try
     found = field(reads[-1][1], "PRESET")
-    tries = [cycle for cycle, preset in vga_starts if preset == found]
-    if settled is not None and tries:
-        start = max(cycle for cycle in tries if cycle <= settled)
+    tries = [cycle for cycle, preset in vga_starts
+             if preset == found and settled is not None and cycle <= settled]
+    if tries:
+        start = tries[-1]
         if settled - start > LONGEST_TRY + 2 * STATUS_POLL:
             failures.append(f"search ended within {LONGEST_TRY} cycles of the first VGA "
                             f"read on the preset found, P{found} at {start} (reads every "
