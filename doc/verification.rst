@@ -1159,28 +1159,38 @@ or a rollback.
 
 .. table:: Preset ladder results (``test_bringup_ladder``)
 
-   ====================================  ======  =======  =======  ======  ======  =====  ==============
-   Test                                  Result  Lock     Link-up  Settle  Preset  Steps  Host / model
-                                                                                          errors
-   ====================================  ======  =======  =======  ======  ======  =====  ==============
-   test_bringup_ladder_25db_0ppm         pass    1,554    5,650    11,284  P0      0      620 / 553
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114    8,210    9,236   P0      0      625 / 585
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090    7,186    8,212   P0      0      554 / 519
-   test_bringup_ladder_20db_0ppm         fail    8,466    13,332   12,308  P0      0      2 / 0
-   test_bringup_ladder_20db_plus_90ppm   pass    13,102   17,197   14,356  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    10,002   15,380   14,356  P0      0      0 / 0
-   test_bringup_ladder_15db_0ppm         fail    145,170  23,572   22,548  P0      0      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    23,342   28,692   27,668  P1      1      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    19,246   24,596   23,572  P1      1      0 / 0
-   ====================================  ======  =======  =======  ======  ======  =====  ==============
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   Test                                  Result  Lock    Link-up  Settle  Preset  Steps  Host / model
+                                                                                         errors
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   test_bringup_ladder_25db_0ppm         pass    1,554   5,650    11,284  P0      0      659 / 575
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   8,210    10,260  P0      0      662 / 632
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   7,186    8,212   P0      0      578 / 552
+   test_bringup_ladder_20db_0ppm         pass    8,466   13,332   12,308  P0      0      0 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102  17,197   14,356  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    10,002  15,380   14,356  P0      0      0 / 0
+   test_bringup_ladder_15db_0ppm         fail    17,058  9,290    22,548  P2      5      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    15,178  19,273   17,428  P2      2      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    11,822  16,404   15,380  P1      1      0 / 0
+   test_ladder_fit_rejection_15db        pass    --      --       --      P2      2      --
+   ====================================  ======  ======  =======  ======  ======  =====  ==============
 
-The lock column is the start of the last unbroken run of lock, and the preset
-is the one found. Three lanes reached only the preset ahead of their class:
-the 20 dB lanes at 0 and -90 ppm stayed on P0, and the 15 dB lanes at
-+/-90 ppm timed out once on P0 and came up on P1. No lane reached P2. Each
-preset that timed out held the lane 9,488 to 10,768 cycles from its first VGA
-read to the first VGA read of the next. The 25 dB runs carry the channel's
-own errors at this noise, within 1.2 times the double-precision receiver.
+The lock column is the start of the last unbroken run of lock, the link-up
+column the first rise of ``o_link_up``, and the preset is the one found. In
+every case the host words, the PI, VGA and CTLE codes and ``o_link_up`` were
+equal to the closed lane model in every cycle. The 15 dB lane at 0 ppm had
+P0 and P1 rejected by the fit check (loads at 2,076 and 3,900) and reached
+tracking on P2 at 9,290, then lost lock at 12,618 before it settled. That try
+loaded P0 again, the fit check rejected P0 and P1 once more, and the lane
+settled on P2 at 25,260, so the case fails the rule that ``o_link_up`` rises
+once. The 15 dB lane at +90 ppm had P0 rejected, timed out once on P1 and
+came up on P2, and the lane at -90 ppm had P0 rejected and came up on P1.
+The 20 dB lanes at 0 and -90 ppm came up on P0 without a fit rejection, and
+the one at +90 ppm timed out once on P0 and came up on P1. In the fit
+rejection case the model loaded P1 at 2,064 and P2 at 3,884, and the first
+VGA read on P2 came 3,632 cycles after the first on P0. The 25 dB runs carry
+the channel's own errors at this noise, within 1.2 times the
+double-precision receiver.
 
 Two runs fail, both on P0 with the VGA target of 26 on a lower-loss channel.
 The 15 dB run at 0 ppm came up at 23,572 with no error and settled, so the
