@@ -1053,6 +1053,10 @@ the preset ladder of ``nt_ref_seq`` for the decisions and ``bank_cycle`` of
                                         47), then a host commit with P2 in force: SEQ_STATUS bits
                                         7:4 at 0x20, no further load, CDR timeouts restore, banks
                                         at the host set, VGA steps against the host target
+   test_ladder_fit_rejection_15db       cold start on the 15 dB channel at 0 ppm for 10,240 cycles:
+                                        two loads in VGA, PRESET and zero counts against the closed
+                                        lane model, each rejection at 7 codes from 32, P2 in VGA
+                                        within 8,196 cycles of P0
    test_ladder_restart_and_load         a reference run gives the decision cycle d of the load to
                                         P2 from o_ctle_code, then CMD.SEQ_RESTART in d (no load),
                                         in d + 1 (load applied) and SEQ_EN low in d (no load)
