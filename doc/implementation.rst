@@ -87,11 +87,11 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
    Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
    ==========  ==================  =======  ===========  =========  =============  =======
-   nt_regs     full                a0b8c50  10,328       1,386      +1,980.6 ps    0.2 GB
-   nt_seq      full                a0b8c50  1,392        194        +1,872.6 ps    0.2 GB
+   nt_regs     full                c9f8232  10,290       1,393      +1,965.2 ps    0.2 GB
+   nt_seq      full                12a68cb  1,495        209        +1,604.4 ps    0.2 GB
    nt_adapt    full                a0b8c50  63,198       9,109      +977.3 ps      0.4 GB
    nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
-   nt_rxfe     full                a0b8c50  183,805      24,416     +369.5 ps      1.3 GB
+   nt_rxfe     full                36f837c  182,939      24,362     +674.6 ps      1.3 GB
    nt_dec      full                a0b8c50  3,781        502        +2,104.4 ps    0.2 GB
    nt_cdr      full                a0b8c50  6,541        850        +1,386.0 ps    0.2 GB
    nt_mon      full                a0b8c50  67,149       9,487      +1,140.9 ps    0.6 GB

@@ -1171,6 +1171,7 @@ or a rollback.
    test_bringup_ladder_25db_plus_90ppm   pass    4,114   8,210    10,260  P0      0      662 / 632
    test_bringup_ladder_25db_minus_90ppm  pass    3,090   7,186    8,212   P0      0      578 / 552
    test_bringup_ladder_20db_0ppm         pass    8,466   13,332   12,308  P0      0      0 / 0
+   test_bringup_ladder_20db_0ppm_long    fail    8,466   13,332   12,308  P0      0      2 / 0
    test_bringup_ladder_20db_plus_90ppm   pass    13,102  17,197   14,356  P1      1      0 / 0
    test_bringup_ladder_20db_minus_90ppm  pass    10,002  15,380   14,356  P0      0      0 / 0
    test_bringup_ladder_15db_0ppm         fail    17,058  9,290    22,548  P2      5      0 / 0
@@ -1195,6 +1196,13 @@ rejection case the model loaded P1 at 2,064 and P2 at 3,884, and the first
 VGA read on P2 came 3,632 cycles after the first on P0. The 25 dB runs carry
 the channel's own errors at this noise, within 1.2 times the
 double-precision receiver.
+
+The long 20 dB case at 0 ppm runs the same lane for 87,040 cycles. It stays
+on P0, whose VGA code settles at 26, 6 codes from 32 and so inside the fit
+window, and makes 2 host symbol errors in cycles 66,644 to 70,740 where the
+double-precision receiver on the same samples makes none. Its host words are
+equal to the closed lane model. The figures of this row come from a run of the
+same case before it was split from the shorter one.
 
 The stay-up part of a run is eight MSE windows past the bound of its class,
 so a loss of lock or a host error that comes later in a link-up is outside

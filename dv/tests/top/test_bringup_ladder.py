@@ -51,6 +51,7 @@ def run_cycles(own):
 RUN_25DB = run_cycles(0)
 RUN_20DB = run_cycles(1)
 RUN_15DB = run_cycles(2)
+LONG_RUN_20DB = 87040
 
 # The 20 and 15 dB classes have no lock or MSE settling bound, so the lane
 # must only lock and settle within the run.
@@ -188,11 +189,11 @@ def ladder_figures(bench, result):
     return failures
 
 
-def ladder_case(loss_db, ppm):
+def ladder_case(loss_db, ppm, end=None):
     """Cold start with only the bring-up write, judged by the class limits."""
-    bounds, end = CLASS_LIMITS[loss_db]
-    return cold_start_case(RESULTS, loss_db, ppm, bounds=bounds, end=end,
-                           extra=ladder_figures)
+    bounds, class_end = CLASS_LIMITS[loss_db]
+    return cold_start_case(RESULTS, loss_db, ppm, bounds=bounds,
+                           end=end or class_end, extra=ladder_figures)
 
 
 # =============================================================================
@@ -222,6 +223,14 @@ async def test_bringup_ladder_25db_minus_90ppm(dut):
 @cocotb.test()
 @ladder_case(20.0, 0.0)
 async def test_bringup_ladder_20db_0ppm(dut):
+    ...
+
+
+# The lane that stays on P0 at 0 ppm showed host errors only after 66,000
+# cycles, so one run keeps it up for the length at which they were seen.
+@cocotb.test()
+@ladder_case(20.0, 0.0, end=LONG_RUN_20DB)
+async def test_bringup_ladder_20db_0ppm_long(dut):
     ...
 
 

@@ -136,6 +136,8 @@ async def sc_vga_steps(bench):
     await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN & ~VGA_BIT)
     await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
     await bench.write(regs.addr("PROF_ADAPT", 0), 0 | 8 << 8 | 8 << 16)
+    # a host commit clears the preset flag, so ADAPT_CTRL.VGA_TARGET is in force
+    await bench.commit(RESET_SET)
     # mean magnitude of about 50 against a target of 64: the code rises
     await bench.write(regs.addr("ADAPT_CTRL"), 64 << 8)
     bench.post_set(NEW_SET)

@@ -109,12 +109,14 @@ changes.
 
 ## Measured results
 
-Release 1.0 is not declared. The lane has every feature of the requirements,
-no test shows data corruption or a hang, the full-size design is synthesized
-and timed, and the gate-level checks pass on the final RTL, but `make pnr` has
-not finished on `nt_ffe`. The 200 ppm cold start conflicts with the one-step
-limit of the PI code and stays listed as a missed figure (see the known
-issues).
+Release 1.0 is not declared. The lane has every feature of the requirements
+and comes up alone from its reset set on the 15, 20 and 25 dB channels of the
+testbench, and `make pnr` has passed on `nt_ffe`, but the layouts of
+`nt_adapt`, `nt_regs`, `nt_rxfe` and `nt_seq` on the release RTL, the
+full-size `nt_ffe` synthesis and the gate-level checks on the release RTL are
+not finished, two bring-up cases still fail, and CI has not been measured on
+two cores (see the known issues). The 200 ppm cold start conflicts with the
+one-step limit of the PI code and stays listed as a missed figure.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -135,10 +137,12 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,291 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
 | Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
-| Cold start with the reset set on 20 and 15 dB channels | within 20,000 cycles | 20 dB 0 and -90 ppm up (link-up 13,332 and 15,380, no error); 15 dB 0 ppm up at 23,572 (MSE settled at 22,548); 20 dB +90 and 15 dB +/-90 ppm no lock | `test_bringup_loss` |
+| Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder) | 25 dB: lock and MSE settled within 20,000; 20 and 15 dB: own preset reached and the search ended within the bounds of the Preset search section, lane up to the end | 25 dB up on P0 (link-up 5,650 to 8,210); 20 dB up on P0 or P1 (link-up 13,332 to 17,197); 15 dB +/-90 ppm up on P1 or P2 (link-up 16,404 and 19,273); 15 dB 0 ppm loses lock once on P2 before it settles; 20 dB 0 ppm stays on P0 with 2 host errors after 66,000 cycles; no wrong host word against the model | `test_bringup_ladder` |
+| Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks and links up with no error; 15 dB 0 ppm settles at 22,548 | `test_bringup_loss` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
-| SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,703 words, no mismatch | `test_slice_traffic` |
-| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | before the fit check of the preset search, no mismatch in any of the 29 cases, 15,429 to 120,856 host words a case (the cases that fail do so on other criteria); with the fit check, the 15 dB cases of `test_bringup_loss` and `test_bringup_ladder` fail at cycle 2,065, where the model loads P1 for a fit rejection and `nt_seq`, which has no fit check yet, stays in VGA at code 25 | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `e` |
+| SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
+| SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
+| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any case of the modules named (the cases that fail do so on other criteria) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_bringup_ladder`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `e` |
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
@@ -259,47 +263,62 @@ Failing tests:
   solution. Holding c(m+1) would not give the MMSE split either, and on the
   long-reach preset c(m+1) is the peak tap. The MLSE case of the same check
   passes by 0.1 LSB (h1 17 against a lower bound of 16.9) for the same reason.
-- `test_bringup_loss::test_bringup_loss_20db_plus_90ppm`,
-  `test_bringup_loss::test_bringup_loss_15db_plus_90ppm` and
-  `test_bringup_loss::test_bringup_loss_15db_minus_90ppm`: the reset set is
-  the long-reach preset, and the Bring-up section of the specification has
-  the host commit a set for any other channel (with it, every such case
-  passes in `test_bringup_own`). From the reset set the eye stays closed at
-  every sampling phase during acquisition on these channels (wide share 133 to
-  190 of 256 against an unlock level of 64), so the slip detector gets no
-  direction and the integrator drifts with the mean vote of the slipping
-  loop, which points the same way at either sign of offset. The lane retries
-  and never reports link-up (no hang, no wrong data). A frequency search
-  across the CDR retries would be the next step.
-- `test_bringup_loss::test_bringup_loss_15db_0ppm`: link-up with no error, but
-  the MSE settles past the 20,000 cycles of the cold-start requirement
-  (22,548 cycles), because adaptation from the long-reach preset is slow on
-  this channel. The VGA takes 3,600 cycles to step from 32 to 19, and the
-  second adaptation stage about 15,400 cycles while the preset's FFE taps walk
-  to the channel's one LSB per window.
+- `test_bringup_loss::test_bringup_loss_15db_0ppm` and
+  `test_bringup_ladder::test_bringup_ladder_15db_0ppm`: from the reset set the
+  fit check of the preset search rejects P0 and P1 and the lane reaches
+  tracking on P2 at 9,290 cycles, but it loses lock at 12,618 before it
+  settles. That try loads P0 again, the fit check rejects P0 and P1 once more,
+  and the lane settles on P2 at 25,260 (MSE settled at 22,548), so
+  `o_link_up` rises twice and the MSE settles past the 20,000 cycles that
+  `test_bringup_loss` applies. No host word is wrong and every host word
+  equals the model. In a longer run the lane on P2 lost lock again at
+  154,530. The cause of the loss of lock on the class's own preset at 0 ppm
+  is not yet known.
+- `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long`: on the 20 dB
+  channel at 0 ppm the lane comes up on P0 and stays there, because its VGA
+  code settles at 26, exactly 6 codes from 32 and so inside the fit window. It
+  makes 2 host symbol errors in cycles 66,644 to 70,740 where the
+  double-precision receiver makes none (host words equal to the model). A fit
+  window of 5 codes down and 7 up would reject P0 here and still leave no
+  gap between the presets (21.5 to 55 LSB of mean magnitude at code 32); it
+  is not built.
 
 Missed targets and open items:
 
-- Release 1.0 is not declared, because `make pnr` has not passed on
-  `nt_ffe` (below). The 200 ppm cold start is a missed figure that waits for
-  the customer's ruling on the conflict with the one-step PI limit.
-- Layout: `nt_ffe` (one 4-symbol phase group, 32,027 cells) has no finished
-  layout. Its first detailed routing was stopped in its second iteration,
-  and the second was stopped for time with 2,328 violations after its fourth
-  iteration (11 GB on 3 threads). After global routing: +1,874.1 ps setup,
-  +7.7 ps hold.
-- Layout on older RTL: `nt_adapt` was laid out before the adaptation engine
-  visited its first group one cycle earlier (one more 2:1 mux in front of the
-  dead-zone compare, full-size synthesis slack +977.3 ps against +1,123.1 ps
-  before), and `nt_cdr`, `nt_mlse`, `nt_tx`, `nt_lbdfe` and `nt_mon` before
-  changes of form only (a shared function, package constants). These units
-  were not laid out again on the final RTL. `make eqy` proves the RTL of the
-  `nt_cdr`, `nt_mlse`, `nt_tx`, `nt_lbdfe` and `nt_mon` layouts equivalent to
-  the final RTL at their layout forms, and fails on `nt_adapt` (5 of 1,302
-  partitions, the engine's group and step registers), which needs a new
-  layout.
-- The `nt_rxfe` layout form has 4 slices, so the full-length slice gain path
-  (32 slices) is timed before placement only.
+- Release 1.0 is not declared. Open: the two bring-up failures above, the
+  layouts of `nt_adapt`, `nt_regs`, `nt_rxfe` and `nt_seq` on the release RTL
+  (below), the full-size `nt_ffe` synthesis on the release RTL, `make
+  netlist`, `make netlist-test` and `make netlist-x` on the release RTL, and
+  the CI time (below). The 200 ppm cold start is a missed figure that waits
+  for the customer's ruling on the conflict with the one-step PI limit.
+- Layouts on the release RTL: `nt_ffe` (one 4-symbol phase group at 30 %
+  utilization) meets every target on the release RTL. `nt_cdr`, `nt_dec`,
+  `nt_lbdfe`, `nt_mlse`, `nt_mon` and `nt_tx` were laid out from older
+  commits whose RTL `make eqy` proves equivalent to the release RTL at the
+  layout forms. `nt_adapt` (engine change), `nt_rxfe` (re-centering
+  pipeline), `nt_regs` and `nt_seq` (preset ladder) changed since their
+  layouts; their new layouts are listed in the Implementation document where
+  they finished, and the README's layout table gives the commit of each row.
+- CI time: `bash .ci/run` has not been measured on an unloaded machine or on
+  two cores since the bench changes and the closed lane model; the figure in
+  the table was taken beside two layouts and a synthesis. The closed lane
+  model adds about 0.45 ms per cycle to the closed-loop tests (28 % on a cold
+  start), and the bench changes save about 10 to 15 % per case.
+- The specification bounds, for the 20 and 15 dB classes, the time to reach
+  the class's own preset and the end of the search, but gives no lock, MSE
+  settling or link-up bound for them, so the ladder tests check those only
+  within the run.
+- The fit check acts only in the VGA state. At +/-90 ppm the VGA state can end
+  on the settled flag before the code has left the window, and a preset ahead
+  of the class is then tried by CDR acquisition instead (15 dB at +90 ppm:
+  P1 timed out once before P2).
+- No test starts a 25 dB lane whose first CDR try fails. Such a lane is
+  loaded with P1 and P2 before it returns to P0 (by v0 + 43,014 cycles), so
+  it misses the 20,000 cycles that a retry on P0 would meet.
+- The `nt_rxfe` layout form has 4 slices, so the full-length sum of the
+  slice gain deviations (32 slices) is timed before placement only. It is now
+  registered before re-centering: +1,243.7 ps into the registered mean and
+  +1,642.3 ps from it to the gains at full size (`make synth UNIT=nt_rxfe`).
 - `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
   flop (+745.6 ps at 32 symbols after layout with both port delays).
 - Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
@@ -314,13 +333,6 @@ Missed targets and open items:
 - The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
-- The slice gain path of `nt_rxfe` (gain re-centering, from one slice's gain
-  through the sum over all slices to another slice's gain) has the least
-  margin of the design before placement: +369.5 ps in the unit, +374.3 ps in
-  the linked top level and +305.4 ps in the flattened 32-symbol top level,
-  just above the 300 ps at which a unit is pipelined. Its length follows the
-  number of slices, so the 4-slice layout form does not time it at full
-  length.
 - The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
   older than the final RTL, whose changes in that unit are only in form.
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
@@ -329,7 +341,7 @@ Missed targets and open items:
 - The full-size top simulates at 170 to 830 cycles per second per test case,
   so closed-loop runs take minutes. About half of each cycle is the Python
   model and scoreboard. The closed lane model adds about 0.45 ms of CPU time
-  per cycle. `test_cold_start::test_cold_start_0ppm` took 135.7 s, 101.0 s and
+  per cycle. The cold start at 0 ppm took 135.7 s, 101.0 s and
   122.6 s with it against 115.3 s, 76.9 s and 88.0 s without it, in three
   pairs of runs side by side (18 %, 31 % and 39 % longer, 28 % over the
   three), and the tests that run it are the longest of `make test`.
