@@ -190,9 +190,10 @@ and MLSE mode 21 cycles at the worst symbol, within its limit of 22. Both
 figures of one block were taken with the same script, before buffering was
 added to the mapping.
 
-No other unit is below the limit. The least slack of a unit at full size is
-the +369.5 ps of ``nt_rxfe``, and the least in the 32-symbol top level is
-+305.4 ps on the same path, 5.4 ps above the limit.
+The slice gain re-centering of ``nt_rxfe`` had +369.5 ps at full size and
++305.4 ps in the 32-symbol top level, 5.4 ps above the limit. It is now split
+over two cycles, which leaves the unit at +674.6 ps. No other unit is below
+the limit.
 
 Layout
 ======
@@ -284,24 +285,35 @@ below with the full-size cell counts of the synthesis results.
 
 ``nt_rxfe`` keeps five symbols per slice, as at full size, and every stage.
 Its 32 slices cannot be kept, because each slice costs about 1,370 cells, so
-32 slices at one symbol each are 73,784 cells. The least-margin path of the
-unit runs from the gain register of one slice through the sum of the gain
-deviations of all slices to the re-centred gain of another slice, so its
-length follows the number of slices and not the symbols per slice. The table
-below gives its slack before placement (``make synth UNIT=nt_rxfe``). The
-layout of the 4-slice form therefore does not time this path at its full
-length, which is timed before placement only.
+32 slices at one symbol each are 73,784 cells. The slice gain re-centering
+runs from the gain register of every slice through the sum of the gain
+deviations to the gain of every slice, so its length follows the number of
+slices and not the symbols per slice. The table below gives its slack before
+placement (``make synth UNIT=nt_rxfe``). The layout of the 4-slice form
+therefore does not time this path at its full length, which is timed before
+placement only.
 
 .. table:: Slice gain path of ``nt_rxfe`` before placement
 
-   =======  ========  ========  ===========
-   Symbols  Slices    Cells     Worst slack
-   =======  ========  ========  ===========
-   160      32        183,805   +369.5 ps
-   32       32        73,784    +346.0 ps
-   16       16        37,903    +639.9 ps
-   20       4         25,063    +1,353.9 ps
-   =======  ========  ========  ===========
+   =======  ======  ========  =================  =========  ===========
+   Symbols  Slices  Commit    Path               Cells      Worst slack
+   =======  ======  ========  =================  =========  ===========
+   160      32      a0b8c50   one cycle          183,805    +369.5 ps
+   32       32      a0b8c50   one cycle          73,784     +346.0 ps
+   160      32      36f837c   sum to mean        182,939    +1,243.7 ps
+   160      32      36f837c   mean to the gains  182,939    +1,642.3 ps
+   32       32      36f837c   sum to mean        73,331     +1,176.2 ps
+   32       32      36f837c   mean to the gains  73,331     +1,625.0 ps
+   =======  ======  ========  =================  =========  ===========
+
+Since 36f837c the mean deviation of the gains is registered one cycle before
+it is taken from every gain (Receive Front End document, section Gain
+re-centering), so the sum over the slices and the move of every slice fall in
+separate cycles. The worst path of the unit is then elsewhere (+674.6 ps at
+full size and +958.2 ps at 32 symbols, from the window restart flop through a
+chain of buffers to an accumulator flop, a chain that placement rebuilds as a
+tree). The two re-centering paths were timed on the same netlists with a
+short OpenSTA script of the same constraints.
 
 Results
 -------
@@ -326,6 +338,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    nt_regs     full              39eba6d  26,746       0    +872.8    +89.8    +1,330.4  +32.2    23,046  2,230
+   nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
 Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
@@ -349,12 +362,19 @@ The worst setup path of ``nt_mon`` runs from the ``i_pattern`` input to the
 The worst setup path of ``nt_rxfe`` ends at the offset and gain product of a
 symbol, and that of ``nt_mlse`` at the expected levels.
 
-``nt_ffe`` in one 4-symbol phase group was laid out from 521cb14, whose
-``nt_ffe`` RTL is the final one. Its first detailed routing was stopped in
-its second iteration, and the second run was still in detailed routing, with
-2,328 violations after its fourth iteration at 11 GB on 3 threads, when it
-was stopped for time. After global routing it had +1,874.1 ps setup and
-+7.7 ps hold slack in the flow's own report, with 32,027 cells (4,970 um2).
+``nt_ffe`` in one 4-symbol phase group was laid out in its third attempt,
+from 414e728, whose ``nt_ffe`` RTL is the release RTL. The first two attempts
+at 45 % utilization and a placement density of 0.55 did not finish detailed
+routing: the first was stopped in its second iteration, and the second still
+had 2,328 violations after its fourth iteration. The multiplier array of the
+phase group is dense in M2 and M3, so the third attempt sizes the die for
+routing, at 30 % utilization with a placement density of 0.36
+(``UTILIZATION_nt_ffe_4`` and ``PLACE_DENSITY_nt_ffe_4`` in
+``syn/pnr/config.mk``). Global routing then had no overflow (35 % of M2 and
+30 % of M3 in use), and detailed routing went from 9,750 violations after its
+first iteration to 0 after its fifth. The worst setup path at the slow corner
+ends at a flop of the second adder stage, and the worst hold paths at the
+coefficient pipeline.
 
 ``nt_regs`` was laid out in its third attempt, with the pins on M4 to M7 at
 32 %, from 39eba6d, whose ``nt_regs`` RTL is the final one. The first attempt
@@ -381,6 +401,7 @@ planning further runs.
    nt_rxfe     3        52 min      9.5 GB
    nt_mlse     3        73 min      8.8 GB
    nt_regs     3        73 min      7.3 GB
+   nt_ffe      4        131 min     13.3 GB
    ==========  =======  ==========  ===========
 
 Equivalence of layout revisions
@@ -421,9 +442,13 @@ time of eqy.
    nt_tx       32          21034e3        354         pass    222 s
    nt_lbdfe    32          21034e3        1,056       pass    89 s
    nt_mlse     4, BLK 4    6e55dde        463         pass    62 s
+   nt_mon      32          2ecf214        2,931       pass    1,767 s
    ==========  ==========  =============  ==========  ======  ========
 
-The layouts of these six units therefore stand for the final RTL. The files of
+The second ``nt_mon`` row is the check run again on c9f8232, after the preset
+ladder added register fields to ``nt_regs_pkg.sv``, beside two layouts and a
+synthesis. The layouts of these six units therefore stand for the release
+RTL. The files of
 ``nt_dec`` are the same at both commits. A result holds for the RTL it was run
 on, so a unit is checked again after any later change to a file in its list,
 such as ``nt_regs_pkg.sv`` for ``nt_mon``.
@@ -444,12 +469,12 @@ the final RTL and the unit needs a new layout. The same check run between
 in 1,302 partitions in 854 s. A later layout of ``nt_adapt`` is checked in the
 same way, with its own commit as ``REV``.
 
-Units not laid out
-------------------
+Larger forms
+------------
 
-``nt_ffe`` has no finished layout, for the reason given above. The smallest
-forms that keep the full word of a slice, block or phase
-group are larger than the forms laid out: 32 symbols for the 32 slices of
+Every unit has a finished layout in the form above. The smallest forms that
+keep the full word of a slice, block or phase group are larger than the forms
+laid out: 32 symbols for the 32 slices of
 ``nt_rxfe`` (73,784 cells in ``make synth``), one 16-symbol block of
 ``nt_mlse`` (89,700 cells) and one 16-phase group of ``nt_ffe`` (111,276 cells
 in the flow's own synthesis). At the 0.3 GB per thousand cells that detailed

@@ -176,16 +176,17 @@ column gives the commit each netlist was made from, and the RTL of 414e728 is
 that of a0b8c50. The `nt_ffe` netlist is older than the final RTL, whose
 changes in that unit are only in form (a function shared by two stages, a
 parameter whose default is the former constant), and the Implementation
-document lists them. The linked top level was timed before the `nt_mlse` run
-of 414e728.
+document lists them. The linked top level and the 32-symbol top level were
+timed on a0b8c50, before the slice gain pipeline of `nt_rxfe` and the preset
+ladder, and were not synthesized again.
 
 | Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|
-| `nt_regs` | full | a0b8c50 | 10,328 | 1,386 | +1,980.6 ps |
-| `nt_seq` | full | a0b8c50 | 1,392 | 194 | +1,872.6 ps |
+| `nt_regs` | full | c9f8232 | 10,290 | 1,393 | +1,965.2 ps |
+| `nt_seq` | full | 12a68cb | 1,495 | 209 | +1,604.4 ps |
 | `nt_adapt` | full | a0b8c50 | 63,198 | 9,109 | +977.3 ps |
 | `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
-| `nt_rxfe` | full | 3259d5d (same files) | 183,805 | 24,416 | +369.5 ps |
+| `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
 | `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
 | `nt_cdr` | full | a0b8c50 | 6,541 | 850 | +1,386.0 ps |
 | `nt_mon` | full | a0b8c50 | 67,149 | 9,487 | +1,140.9 ps |
@@ -196,8 +197,9 @@ of 414e728.
 | `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
 | `nt_top` | 32 symbols, flattened | a0b8c50 | 573,989 | 78,509 | +305.4 ps |
 
-The worst path of the linked top level is the slice gain path inside
-`nt_rxfe`, and the worst path between units has +963.4 ps (from `nt_regs`
+The worst path of the linked top level of a0b8c50 is the slice gain path
+inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
+worst path between units has +963.4 ps (from `nt_regs`
 into `nt_adapt`). The path from a host word through the PRBS checker's loss
 of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 
@@ -223,8 +225,11 @@ the final RTL.
 | `nt_rxfe` | 20, 4 slices | 31,935 | 0 | +1,024.2 ps | +47.1 ps | +1,949.4 ps | +18.0 ps | 32,621 |
 | `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
 | `nt_regs` | full | 26,746 | 0 | +872.8 ps | +89.8 ps | +1,330.4 ps | +32.2 ps | 23,046 |
+| `nt_ffe` | 4, one phase group | 31,211 | 0 | +1,858.6 ps | +40.2 ps | +2,128.0 ps | +7.6 ps | 33,223 |
 
-`nt_ffe` has no finished layout (see the known issues).
+`nt_ffe` was laid out from 414e728, the release RTL of the unit, at 30 %
+utilization. The rows of `nt_adapt`, `nt_rxfe`, `nt_regs` and `nt_seq` are
+layouts of RTL older than the release (see the known issues).
 
 The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
