@@ -46,13 +46,17 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
   last-good snapshots, rollback and fallback to the committed set. Link-up
   needs lock, an open eye and a steady MSE, and a slip or a closed eye in
   tracking takes the link down.
+- Bring-up without the host: a ladder of three channel-class presets (25, 20
+  and 15 dB at Nyquist, each a whole coefficient set with its VGA target and
+  CTLE code) that the sequencer steps on failed acquisition tries, with a VGA
+  fit check that leaves a preset whose VGA code settles far from its own
+  without a CDR attempt. A host commit ends the search.
 - Monitors: PRBS checker with auto-lock, error-burst histogram, MSE and SNR
   estimate and a 64-bin eye scanner.
 - 1/(1+D) precoder and decoder, Gray mapping, polarity inversion.
 - PRBS-15/31 generator, 4-tap TX FIR and near-end loopback.
 - APB4 registers with shadow, committed, live, candidate and last-good
-  coefficient banks, atomic commit at a word boundary and a long-reach reset
-  preset that brings a lane up on the reference channel without a host commit.
+  coefficient banks and atomic commit at a word boundary.
 
 ## Repository
 
