@@ -337,7 +337,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
    nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
-   nt_regs     full              39eba6d  26,746       0    +872.8    +89.8    +1,330.4  +32.2    23,046  2,230
+   nt_regs     full              ec4cef6  26,954       0    +752.0    +96.8    +1,281.5  +41.3    23,256  2,255
    nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
@@ -376,12 +376,12 @@ first iteration to 0 after its fifth. The worst setup path at the slow corner
 ends at a flop of the second adder stage, and the worst hold paths at the
 coefficient pipeline.
 
-``nt_regs`` was laid out in its third attempt, with the pins on M4 to M7 at
-32 %, from 39eba6d, whose ``nt_regs`` RTL is the final one. The first attempt
-(45 %) stopped in pin placement with the error above, and the detailed router
-of the second (10 %, RTL of 2ecf214) was stopped in its first iteration at
-11.4 GB, when the machine ran out of memory. Its worst setup paths end at the
-committed-bank outputs, so both port delays apply to them.
+``nt_regs`` was laid out again with the preset ladder from ec4cef6, with the
+pins on M4 to M7 at 32 % as before. Its worst setup paths end at the
+committed-bank outputs, so both port delays apply to them. The earlier layout
+from 39eba6d had needed three attempts: the first (45 %) stopped in pin
+placement with the error above, and the detailed router of the second (10 %)
+ran out of memory in its first iteration at 11.4 GB.
 
 The run time and the peak memory of each layout are listed below, for
 planning further runs.
@@ -400,8 +400,8 @@ planning further runs.
    nt_adapt    3        92 min      11.1 GB
    nt_rxfe     3        52 min      9.5 GB
    nt_mlse     3        73 min      8.8 GB
-   nt_regs     3        73 min      7.3 GB
-   nt_ffe      4        131 min     13.3 GB
+   nt_regs     2        103 min     6.9 GB
+   nt_ffe      4        131 min     14.1 GB
    ==========  =======  ==========  ===========
 
 Equivalence of layout revisions
@@ -443,12 +443,15 @@ time of eqy.
    nt_lbdfe    32          21034e3        1,056       pass    89 s
    nt_mlse     4, BLK 4    6e55dde        463         pass    62 s
    nt_mon      32          2ecf214        2,931       pass    1,767 s
+   nt_regs     full        ec4cef6        319         pass    68 s
    ==========  ==========  =============  ==========  ======  ========
 
 The second ``nt_mon`` row is the check run again on c9f8232, after the preset
 ladder added register fields to ``nt_regs_pkg.sv``, beside two layouts and a
-synthesis. The layouts of these six units therefore stand for the release
-RTL. The files of
+synthesis. The ``nt_regs`` row compares its new layout revision with the
+release RTL, which differs from it only by a constant of ``nt_preset_pkg.sv``
+that ``nt_regs`` does not use. The layouts of these seven units therefore
+stand for the release RTL. The files of
 ``nt_dec`` are the same at both commits. A result holds for the RTL it was run
 on, so a unit is checked again after any later change to a file in its list,
 such as ``nt_regs_pkg.sv`` for ``nt_mon``.

@@ -115,8 +115,8 @@ changes.
 
 Release 1.0 is not declared. The lane has every feature of the requirements
 and comes up alone from its reset set on the 15, 20 and 25 dB channels of the
-testbench, and `make pnr` has passed on `nt_ffe`, but the layouts of
-`nt_adapt`, `nt_regs`, `nt_rxfe` and `nt_seq` on the release RTL, the
+testbench, and `make pnr` has passed on `nt_ffe` and `nt_regs`, but the
+layouts of `nt_adapt`, `nt_rxfe` and `nt_seq` on the release RTL, the
 full-size `nt_ffe` synthesis and the gate-level checks on the release RTL are
 not finished, two bring-up cases still fail, and CI has not been measured on
 two cores (see the known issues). The 200 ppm cold start conflicts with the
@@ -228,12 +228,13 @@ the final RTL.
 | `nt_adapt` | 32 | 36,659 | 0 | +863.0 ps | +42.7 ps | +1,600.2 ps | +13.3 ps | 37,509 |
 | `nt_rxfe` | 20, 4 slices | 31,935 | 0 | +1,024.2 ps | +47.1 ps | +1,949.4 ps | +18.0 ps | 32,621 |
 | `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
-| `nt_regs` | full | 26,746 | 0 | +872.8 ps | +89.8 ps | +1,330.4 ps | +32.2 ps | 23,046 |
+| `nt_regs` | full | 26,954 | 0 | +752.0 ps | +96.8 ps | +1,281.5 ps | +41.3 ps | 23,256 |
 | `nt_ffe` | 4, one phase group | 31,211 | 0 | +1,858.6 ps | +40.2 ps | +2,128.0 ps | +7.6 ps | 33,223 |
 
 `nt_ffe` was laid out from 414e728, the release RTL of the unit, at 30 %
-utilization. The rows of `nt_adapt`, `nt_rxfe`, `nt_regs` and `nt_seq` are
-layouts of RTL older than the release (see the known issues).
+utilization, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves
+equivalent to the release RTL. The rows of `nt_adapt`, `nt_rxfe` and `nt_seq`
+are layouts of RTL older than the release (see the known issues).
 
 The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
@@ -295,18 +296,18 @@ Failing tests:
 Missed targets and open items:
 
 - Release 1.0 is not declared. Open: the two bring-up failures above, the
-  layouts of `nt_adapt`, `nt_regs`, `nt_rxfe` and `nt_seq` on the release RTL
+  layouts of `nt_adapt`, `nt_rxfe` and `nt_seq` on the release RTL
   (below), the full-size `nt_ffe` synthesis on the release RTL, `make
   netlist`, `make netlist-test` and `make netlist-x` on the release RTL, and
   the CI time (below). The 200 ppm cold start is a missed figure that waits
   for the customer's ruling on the conflict with the one-step PI limit.
 - Layouts on the release RTL: `nt_ffe` (one 4-symbol phase group at 30 %
-  utilization) meets every target on the release RTL. `nt_cdr`, `nt_dec`,
+  utilization) and `nt_regs` (preset ladder) meet every target on the release
+  RTL. `nt_cdr`, `nt_dec`,
   `nt_lbdfe`, `nt_mlse`, `nt_mon` and `nt_tx` were laid out from older
   commits whose RTL `make eqy` proves equivalent to the release RTL at the
   layout forms. `nt_adapt` (engine change), `nt_rxfe` (re-centering
-  pipeline), `nt_regs` and `nt_seq` (preset ladder) changed since their
-  layouts; their new layouts are listed in the Implementation document where
+  pipeline) and `nt_seq` (preset ladder) changed since their layouts; their new layouts are listed in the Implementation document where
   they finished, and the README's layout table gives the commit of each row.
 - CI time: `bash .ci/run` has not been measured on an unloaded machine or on
   two cores since the bench changes and the closed lane model; the figure in
