@@ -526,13 +526,14 @@ The cold starts of the preset ladder found the fault below after the review.
        ``test_seqprog::test_fit_two_tries``,
        ``test_seqprog::test_fit_count_cleared``,
        ``test_seqprog::test_fit_off_with_host_set``, the progress proof
-       ``nt_seq_progress`` (``a_fit_allowed``, ``a_fits_match``) and the
-       cold starts of ``test_bringup_ladder``, whose model does not apply
-       the fit check yet. In the 15 dB run at 0 ppm P0 and P1 were rejected
-       1,808 and 1,824 cycles after their first VGA reads, and the lane came
-       up on P2 error-free, but it lost lock on P2 at 12,618 before settling
-       and at 154,530 after, so the run still fails. The 20 dB run at 0 ppm
-       stays on P0 with its 2 host symbol errors.
+       ``nt_seq_progress`` (``a_fit_allowed``, ``a_fits_match``),
+       ``test_bringup_ladder::test_ladder_fit_rejection_15db`` against the
+       closed lane model, and the cold starts of ``test_bringup_ladder``. In
+       the 15 dB run at 0 ppm P0 and P1 are rejected and the lane comes up on
+       P2 error-free, but it loses lock on P2 at 12,618 before settling, so
+       ``test_bringup_ladder_15db_0ppm`` still fails. The 20 dB lane at 0 ppm
+       stays on P0, and ``test_bringup_ladder_20db_0ppm_long`` shows its 2
+       host symbol errors. Both are listed as known issues.
 
 The pipelined gain re-centering of ``nt_rxfe`` was reviewed in the same way.
 The fault found is listed below.
