@@ -151,10 +151,10 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.6 % and 97.3 % | `make coverage` |
-| Cover points of the test plan | every point hit | 149 of 149 hit | `make coverage` |
+| Cover points of the test plan | every point hit | 154 of 154 hit | `make coverage` |
 | Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 50.5 minutes (3,030 s) beside two layouts in detailed routing; 17.6 minutes (1,057 s) on an unloaded machine at the revision before | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 29.2 minutes (1,751 s) beside two layouts in detailed routing and a synthesis; not measured on an unloaded machine or on two cores | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -241,14 +241,13 @@ The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`).
 
-`bash .ci/run` on a clean clone of main (9d56f92) on this 8-core machine took
-3,030 s while two layouts ran in detailed routing on 6 threads beside it:
-lint 130 s, elab 799 s, the 200 test cases with the coverage report 3,009 s,
-formal 837 s and the mutants 2,136 s, side by side, each step's wall time in
-`build/ci-times.txt`. On an unloaded machine the previous revision took
-1,057 s. The tests cost most, bound by the longest closed-loop cases (the
-100,000-cycle tracking runs and the 42,000-cycle bring-up cases) on the
-full-size top.
+`bash .ci/run` on a clean clone of main (baa0b39) with an empty HOME on this
+8-core machine took 1,751 s while two layouts ran in detailed routing on 6
+threads and a full-size synthesis beside it: lint 30 s, elab 247 s, the 237
+test cases with the coverage report 1,729 s, formal 312 s and the mutants
+1,193 s, side by side, each step's wall time in `build/ci-times.txt`. The
+tests cost most, bound by the closed-loop cases on the full-size top, which
+compare every cycle with the closed lane model.
 
 ## Known issues
 
@@ -309,11 +308,12 @@ Missed targets and open items:
   layout forms. `nt_adapt` (engine change), `nt_rxfe` (re-centering
   pipeline) and `nt_seq` (preset ladder) changed since their layouts; their new layouts are listed in the Implementation document where
   they finished, and the README's layout table gives the commit of each row.
-- CI time: `bash .ci/run` has not been measured on an unloaded machine or on
-  two cores since the bench changes and the closed lane model; the figure in
-  the table was taken beside two layouts and a synthesis. The closed lane
-  model adds about 0.45 ms per cycle to the closed-loop tests (28 % on a cold
-  start), and the bench changes save about 10 to 15 % per case.
+- CI time: `bash .ci/run` took 1,751 s beside two layouts and a synthesis,
+  inside the half hour by 49 s, and it has not been measured on an unloaded
+  machine or held to two CPUs, so the two-hour figure on two cores is not
+  shown. The closed lane model adds about 0.45 ms per cycle to the
+  closed-loop tests (28 % on a cold start), and the bench changes save about
+  10 to 15 % per case.
 - The specification bounds, for the 20 and 15 dB classes, the time to reach
   the class's own preset and the end of the search, but gives no lock, MSE
   settling or link-up bound for them, so the ladder tests check those only
