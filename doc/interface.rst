@@ -1090,26 +1090,31 @@ preset in the committed bank:
   STAGE1, or a loss of lock in tracking before the lane settles;
 - a rollback to STAGE0 for a divergence or a stage timeout, in the stages or
   in tracking before the lane settles;
-- a fit rejection in VGA (section `Fit check`_).
+- a fit rejection in VGA or CDR acquisition (section `Fit check`_).
 
 The rollback that follows a loss of signal is not a try, because it says
-nothing about the preset. With T the count of tries at the preset and N =
-max(``SEQ_CTRL.SEARCH_TRIES``, 1), a try with T + 1 >= N issues a preset load
-in place of its restore, and any other try restores as usual and adds one to
-T. A fallback decided while the search is active, whether a try or not,
-issues a load in the same cycle, so the fallback loads the live bank with the
-next preset. After either kind of load the lane starts again from signal
+nothing about the preset. T is the count of tries at the preset and N =
+max(``SEQ_CTRL.SEARCH_TRIES``, 1). The try limit is N for a fit rejection and
+for every try while the fit check is off, and max(N, 2) for any other try
+while the fit check is on. A try with T + 1 at or above its limit issues a
+preset load in place of its restore, and any other try restores as usual and
+adds one to T. A fallback decided while the search is active, whether a try or
+not, issues a load in the same cycle, so the fallback loads the live bank with
+the next preset. After either kind of load the lane starts again from signal
 detect, with the rollback streak cleared and the divergence guard disarmed as
 after a fallback. T is cleared at the end of every cycle with a load decision
 and of every cycle in which the search is not active. When a try is also a
 fallback, the clear of its load wins and T does not rise.
 
-A try raises the rollback streak and T together, so the streak reaches
-``SEQ_CTRL.MAX_ROLLBACK`` first when ``MAX_ROLLBACK`` < N - 1, and its
-fallback then carries the load. A preset therefore gets exactly
-min(N, ``MAX_ROLLBACK`` + 1) tries when no loss of signal falls between them.
-A rollback after a loss of signal raises the streak but not T, so it can bring
-the fallback, and the load, one try earlier.
+A preset whose VGA code stays inside the fit window therefore gets a second
+try before the search moves on, even with ``SEARCH_TRIES`` at 1, while a
+preset that the check rejects is left at once. A try raises the rollback
+streak and T together, so the streak reaches ``SEQ_CTRL.MAX_ROLLBACK`` first
+when ``MAX_ROLLBACK`` is below the try limit minus 1, and its fallback then
+carries the load. A preset therefore gets exactly min(L, ``MAX_ROLLBACK`` + 1)
+tries when no loss of signal falls between them, where L is the limit of its
+last try. A rollback after a loss of signal raises the streak but not T, so it
+can bring the fallback, and the load, one try earlier.
 
 Fit check
 ~~~~~~~~~
@@ -1131,18 +1136,36 @@ of the three classes are listed below.
    15 dB  47            17    22    32
    =====  ============  ====  ====  ====
 
-The fit window is 6 codes. While the search is active and the fit check is
-on, a VGA cycle in which the live VGA code (``o_vga_code``) differs from the
-VGA code of the committed bank by more than the fit window is a fit rejection.
-It takes the place of the other rules of VGA except a loss of signal. It is a
-rollback to VGA and a try, so by the rules above it loads the next preset, or
-restores the preset and starts VGA again, or falls back with a load. With
-N = 1 it loads the next preset at once, and the lane makes no CDR attempt on
-the rejected preset. A fit rejection is not a timeout. With every preset at code 32, a window of 6 codes either side takes
-in M from 33 T / 39 to 33 T / 27, that is about 22.0 to 31.8 LSB for P0, 27.9
-to 40.3 for P1 and 39.8 to 57.4 for P2, so the ranges
-overlap and one preset fits every channel from about 22 to 57 LSB. Note that
-P0 on the 20 dB class is rejected by one code only.
+The fit window reaches 5 codes below the VGA code of the committed bank and 7
+codes above it (``PRESET_FIT_BELOW`` and ``PRESET_FIT_ABOVE`` of the preset
+package). While the search is active and the fit check is on, a cycle in VGA
+or CDR acquisition in which the live VGA code (``o_vga_code``) lies more than
+5 codes below or more than 7 codes above the VGA code of the committed bank is
+a fit rejection. It takes the place of the other rules of VGA and CDR
+acquisition except a loss of signal, so it also decides ahead of the loop
+flag. It is a rollback to VGA and a try, so by the rules above it loads the
+next preset, or restores the preset and starts VGA again, or falls back with
+a load. With N = 1 it loads the next preset at once, and the lane leaves the
+rejected preset before its stages. A fit rejection is not a timeout.
+
+With every preset at code 32, the window accepts codes 27 to 39, that is M
+from 33 T / 40 to 33 T / 28. The ranges of mean magnitude that the presets
+accept are listed below.
+
+.. table:: Mean magnitude at code 32 accepted by each preset
+
+   ======  ======  ============
+   Preset  Target  M accepted
+   ======  ======  ============
+   P0      26      21.5 to 30.6
+   P1      33      27.2 to 38.9
+   P2      47      38.8 to 55.4
+   ======  ======  ============
+
+The ranges tile 21.5 to 55.4 LSB with no gap, and each channel of the table
+above fits its own preset alone. P1 and P2 overlap by 0.1 LSB only. P0 on the
+20 dB class, where the VGA settles at code 25 or 26, is rejected by one or two
+codes.
 
 The fit count F is the number of presets in a row whose last try was a fit
 rejection. It rises by one at every load decided for a fit rejection, it is
@@ -1152,28 +1175,30 @@ ladder, the fit check is off, and F holds until the search starts again, so
 CDR acquisition and the stages decide the tries as they do without the check.
 A channel that no preset fits therefore costs one round of fit rejections,
 and the search never loads more than three presets in a row without a CDR
-attempt. The check does not act outside VGA, while the search is not active
-(after the lane has settled, with ``SEARCH_EN`` clear or with a host set
-committed) or while F = 3.
+attempt that ran to its loop flag or its timeout. The check does not act in
+SIGDET, the stages, tracking or LOS, while the search is not active (after
+the lane has settled, with ``SEARCH_EN`` clear or with a host set committed)
+or while F = 3.
 
-The VGA code moves by at most one code per adaptation window, and the check
-acts only in VGA, so a fit rejection comes after at least 7 windows in VGA and
-at the latest in the cycle in which VGA would time out. With the fast-acquire
-profile and the reset values the window is 256 cycles and the VGA timeout
-4,096 cycles, 16 windows. A fit rejection then holds the lane for at most
-4,098 cycles from the first VGA cycle of its preset to the first VGA cycle of
-the next, the VGA cycles and the two SIGDET cycles of the load.
+The VGA code moves by at most one code per adaptation window, so a fit
+rejection comes after at least 6 windows of VGA adaptation on its preset. The
+check acts up to the last cycle of CDR acquisition, so with the fast-acquire
+profile and the reset values (window 256 cycles, VGA timeout 4,096 cycles and
+CDR timeout 8,192 cycles) a fit rejection holds the lane for at most 12,290
+cycles from the first VGA cycle of its preset to the first VGA cycle of the
+next. These are the VGA and CDR cycles and the two SIGDET cycles of the load,
+as for a try that ends in a CDR timeout.
 
 The sequencer decides a load in cycle d, and ``nt_regs`` applies it in cycle
 d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
 restore or fallback, the sequencer takes no decision in cycle d + 1, so with
 signal detect high the lane is in VGA from cycle d + 3.
 
-With the fast-acquire profile and the reset values, every try issues a load,
-and a failed try holds the lane for at most 34,818 cycles from the first VGA
-cycle of its preset to the first VGA cycle of the next, with signal detect
-high throughout. The longest path reaches tracking and fails in the last
-cycle before the lane would settle. Its parts are listed below.
+A failed try holds the lane for at most 34,818 cycles from the first VGA
+cycle of its preset to the first VGA cycle of the next, with the fast-acquire
+profile, the reset values and signal detect high throughout, when it ends in
+a load. The longest path reaches tracking and fails in the last cycle before
+the lane would settle. Its parts are listed below.
 
 .. table:: Longest failed try, fast-acquire profile and reset values
 
@@ -1196,8 +1221,15 @@ that reaches STAGE0 sooner can stay there past its dwell until the guard is
 armed, and still ends its try earlier. In tracking an MSE window above
 ``GUARD.MSE_LIMIT`` also raises the divergence flag, so a try in tracking ends
 in a rollback rather than a fresh clean period. The other paths are shorter: a
-CDR acquisition timeout costs at most 12,290 cycles, a STAGE1 timeout 30,722
-and a fit rejection 4,098.
+CDR acquisition timeout or a fit rejection costs at most 12,290 cycles and a
+STAGE1 timeout 30,722.
+
+A preset that passes the fit check gets its second try from the restore. The
+restore of the longest first try leads to CDR acquisition, and the longest
+second try runs CDR acquisition, STAGE0, STAGE1 and tracking as above, 30,720
+cycles to its load decision. Two failed tries at such a preset therefore hold
+the lane for at most 65,538 cycles from its first VGA cycle to the first VGA
+cycle of the next preset.
 
 A load counts as neither a rollback nor a timeout of its own. A CDR or stage
 timeout that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS``
@@ -1251,7 +1283,7 @@ on a 15 dB channel, where the magnitude at code 32 is about 45 LSB, the loop
 would lower the VGA code to about 19 and shrink the signal by 40 %, so the
 outer symbols would fall inside the slicer thresholds of the set and the lane
 would not hold lock. The fit check of the preset search rejects such a preset
-before its CDR acquisition (section `Fit check`_).
+before its stages (section `Fit check`_).
 
 A preset that does not fit the channel can still bring the lane up. The
 sequencer reaches tracking only once the eye is open and the window MSE has
@@ -1261,52 +1293,84 @@ is closed. Where the slip detector cannot pull a frequency offset in with a
 preset, its CDR acquisition times out and the search moves on to the next.
 
 The time to bring a lane up depends on the place of its class in the ladder.
-The search reaches the preset of a class once every preset ahead of it has
-been rejected by the fit check or has failed its try. With v0 the first VGA
-cycle of P0, which is cycle t + 18 for a ``CTRL`` write whose access phase is
-in cycle t and signal detect high, the own preset of each class is in VGA at
-the latest in the cycle listed below. The bounds follow from the longest fit
-rejection and the longest failed try (section `Preset search`_). They hold
-with signal detect high throughout, with the fast-acquire profile and the
-reset values. The first bound holds on a channel of the class whose VGA
-codes with the presets ahead are those of the table of section `Fit check`_,
-so that every preset ahead is rejected. The second holds on every channel,
-because a preset ahead that the check does not reject costs at most one
-failed try.
+Every bound below is counted from v0, the first VGA cycle on P0, which is
+cycle t + 18 for a ``CTRL`` write whose access phase is in cycle t and signal
+detect high. The bounds hold with signal detect high throughout, with the
+fast-acquire profile and the reset values, on a channel of the class whose
+VGA codes with the presets ahead are those of the table of section `Fit
+check`_, so that the fit check rejects every preset ahead in VGA or CDR
+acquisition. They are derived as follows:
 
-.. table:: First VGA cycle on the preset of the class, at the latest
+- Each preset ahead holds the lane for at most 12,290 cycles, the longest fit
+  rejection (section `Fit check`_), so the class preset is in VGA by its
+  first VGA cycle, v0 plus 12,290 cycles per preset ahead.
+- Lock, MSE settled within 0.5 dB of its final value and link-up each come
+  within 20,000 cycles of the first VGA cycle on the class preset. This is the
+  cold-start target of the requirements, counted from the start of the
+  acquisition on the class preset, and it applies to a lane whose first try at
+  that preset succeeds.
+- The search ends when the lane settles, one clean period of 4,096 cycles
+  after link-up with no fault in tracking, so ``SEQ_STATUS.SEARCH`` is clear
+  from the link-up bound plus 4,096.
 
-   =====  ======  =============  ===================  ===================
-   Class  Preset  Presets ahead  Fit rejections       Failed tries
-   =====  ======  =============  ===================  ===================
-   25 dB  P0      none           v0                   v0
-   20 dB  P1      P0             v0 + 4,098           v0 + 34,818
-   15 dB  P2      P0, P1         v0 + 8,196           v0 + 69,636
-   =====  ======  =============  ===================  ===================
+The bounds of the 25 dB class are listed below.
 
-On a channel that no preset fits, the three presets are rejected by
-v0 + 12,294 at the latest, the lane is back on P0 with the fit check off, and
-each preset from there is held for at most one failed try of 34,818 cycles.
+.. table:: Bring-up bounds, 25 dB class (P0, no preset ahead)
 
-From the first VGA cycle on its own preset the lane comes up as it does with
-the channel's own set committed. That time is measured and not bounded. With
-the own set committed on the 15 and 20 dB testbench channels at 0, +90 and
--90 ppm and the fast-acquire profile, ``make test`` (``test_bringup_own``)
-measured at most lock 4,114, MSE settled 6,172 and link-up 8,210 cycles from
-reset. Added to the bound with fit rejections, these give about 8,210 cycles
-to lock and 12,310 to link-up for a 20 dB lane, and about 12,310 and 16,410
-for a 15 dB lane, as expectations rather than limits.
+   =====================  =============  ===============================
+   Event                  At the latest  Derivation
+   =====================  =============  ===============================
+   first VGA cycle on P0  v0             first preset of the ladder
+   CDR lock               v0 + 20,000    first VGA cycle on P0 + 20,000
+   MSE settled            v0 + 20,000    first VGA cycle on P0 + 20,000
+   link-up                v0 + 20,000    first VGA cycle on P0 + 20,000
+   search ended           v0 + 24,096    link-up + 4,096
+   =====================  =============  ===============================
 
-The cold-start target of the requirements, lock and MSE settled within 20,000
-cycles, applies to the 25 dB class and holds for a lane whose first try at P0
-succeeds. A 25 dB lane whose first try fails is loaded with P1 and is in VGA
-on P0 again only after the fit check has rejected P1 and P2, at the latest in
-cycle v0 + 43,014, so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to
-1 all the same, because a second try at every preset would lengthen the bound
-of every class whose presets ahead are not rejected. A lane that comes up on a
-preset ahead of its own class, which the fit check allows only where the VGA
-settles within the fit window of that preset, is held to the bound of its own
-class.
+The bounds of the 20 dB class are listed below.
+
+.. table:: Bring-up bounds, 20 dB class (P1, P0 ahead)
+
+   =====================  =============  ===============================
+   Event                  At the latest  Derivation
+   =====================  =============  ===============================
+   first VGA cycle on P1  v0 + 12,290    one fit rejection of P0
+   CDR lock               v0 + 32,290    first VGA cycle on P1 + 20,000
+   MSE settled            v0 + 32,290    first VGA cycle on P1 + 20,000
+   link-up                v0 + 32,290    first VGA cycle on P1 + 20,000
+   search ended           v0 + 36,386    link-up + 4,096
+   =====================  =============  ===============================
+
+The bounds of the 15 dB class are listed below.
+
+.. table:: Bring-up bounds, 15 dB class (P2, P0 and P1 ahead)
+
+   =====================  =============  ===============================
+   Event                  At the latest  Derivation
+   =====================  =============  ===============================
+   first VGA cycle on P2  v0 + 24,580    fit rejections of P0 and P1
+   CDR lock               v0 + 44,580    first VGA cycle on P2 + 20,000
+   MSE settled            v0 + 44,580    first VGA cycle on P2 + 20,000
+   link-up                v0 + 44,580    first VGA cycle on P2 + 20,000
+   search ended           v0 + 48,676    link-up + 4,096
+   =====================  =============  ===============================
+
+A lane whose first try at its class preset fails gets a second try at the same
+preset from the restore (section `Preset search`_), so it is not loaded with
+the presets behind its class and returns to them only after two failed
+tries. Its lock, MSE settling and link-up come after the failed try and are
+not bounded by the tables. A lane that comes up on a preset ahead of its own
+class, which the fit check allows only where the VGA stays within the fit
+window of that preset through VGA and CDR acquisition, is held to the bounds
+of its own class.
+
+On a channel where a preset ahead passes the fit check and then fails, that
+preset holds the lane for at most 65,538 cycles (two failed tries) in place of
+12,290, so the class preset is in VGA by v0 + 65,538 for the 20 dB class and
+v0 + 131,076 for the 15 dB class. On a channel that no preset fits, the three
+presets are rejected by v0 + 36,870 at the latest, the lane is back on P0 with
+the fit check off, and each preset from there is held for at most one failed
+try of 34,818 cycles.
 
 Monitors
 --------

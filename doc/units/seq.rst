@@ -213,6 +213,7 @@ state is described under Rollback.
    VGA         ``i_vga_settled``                   CDR
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
+   CDR         fit rejection                       rollback to VGA, a try
    CDR         ``i_loop_lock``                     STAGE0
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
    STAGE0/1    LOS                                 LOS
@@ -395,9 +396,10 @@ which covers the CDR timeout, the loss of the loop flag, the stage timeout and
 the loss of lock or divergence in TRACK before the lane settles, and a fit
 rejection, which rolls back to VGA. The rollback to VGA after a loss of
 signal is not a try. The try count T counts the tries
-at the preset in the committed bank. With N = max(``i_search_tries``, 1), a
-rollback decided while the search is active acts as listed below, in the
-order listed.
+at the preset in the committed bank. With N = max(``i_search_tries``, 1), the
+try limit L is N for a fit rejection and for any try while F = R, and
+max(N, 2) for any other try while F is below R. A rollback decided while the
+search is active acts as listed below, in the order listed.
 
 .. table:: Rollback while the search is active
 
@@ -405,8 +407,8 @@ order listed.
    Rollback                    Action
    ==========================  ====================================================
    streak >= max rollback      fallback and preset load, next state SIGDET
-   try with T + 1 >= N         preset load with no restore, next state SIGDET
-   try with T + 1 < N          restore as in section `Rollback`_, T plus one
+   try with T + 1 >= L         preset load with no restore, next state SIGDET
+   try with T + 1 < L          restore as in section `Rollback`_, T plus one
    after a loss of signal      restore as in section `Rollback`_, T unchanged
    ==========================  ====================================================
 
@@ -415,9 +417,11 @@ the VGA starts again from the code of the last-good bank. A load clears the
 streak and disarms the guard. T is cleared at the end of
 every cycle with a load decision, which wins over the rise of a try that is
 also a fallback, and at the end of every cycle in which the search is not
-active. T therefore never exceeds 2. Because a try raises the streak and T
-together, a preset gets min(N, ``i_max_rollback`` + 1) tries when no loss of
-signal falls between them.
+active. L is at most 3, so T never exceeds 2. Because a try raises the streak
+and T together, a preset gets min(L, ``i_max_rollback`` + 1) tries when no loss
+of signal falls between them, with L the limit of its last try. With the
+reset values (N = 1, ``i_max_rollback`` 4) a preset that the fit check rejects
+gets one try and any other preset two while the check is on.
 
 ``o_preset_load`` is high in the cycle after the decision, together with the
 new state and any fallback, and it is never high together with a restore,
@@ -429,17 +433,20 @@ a fallback raises ``o_fallbacks`` as its fallback.
 Fit check
 ---------
 
-The fit window W is ``PRESET_FIT_WINDOW`` of ``nt_preset_pkg``, 6 codes, and
-the round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
+The fit window reaches ``PRESET_FIT_BELOW`` codes below the committed code and
+``PRESET_FIT_ABOVE`` codes above it, 5 and 7 in ``nt_preset_pkg``, and the
+round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
 the committed bank in force in the cycle, which ``nt_top`` registers from
 ``o_commit_bank`` of ``nt_regs``, so it changes at the end of the cycle in
 which a load or a host commit is applied, together with the live bank.
 
-A fit rejection is decided in a cycle in which the state is VGA, no loss of
-signal is seen, the search is active, the fit count F is below R and
-abs(``i_vga_code`` - ``i_committed_vga``) > W. It is a rollback to VGA and a
-try, and it decides ahead of ``i_vga_settled`` and the VGA timeout. It raises
-no timeout event.
+A fit rejection is decided in a cycle in which the state is VGA or CDR, no
+loss of signal is seen, the search is active, the fit count F is below R and
+either ``i_committed_vga`` - ``i_vga_code`` > ``PRESET_FIT_BELOW`` or
+``i_vga_code`` - ``i_committed_vga`` > ``PRESET_FIT_ABOVE``. It is a rollback
+to VGA and a try. In VGA it decides ahead of ``i_vga_settled`` and the VGA
+timeout, and in CDR ahead of ``i_loop_lock`` and the CDR timeout. It raises no
+timeout event.
 
 F is updated at the end of every cycle by the first rule that holds:
 
@@ -453,8 +460,49 @@ in a row are decided for fit rejections, so the search makes a CDR attempt at
 least once every R + 1 presets.
 
 With the fast-acquire profile and the reset values, a fit rejection is decided
-at the latest in the cycle in which VGA would time out, timer 4,096, and the
-next preset is in VGA three cycles later.
+at the latest in the cycle in which CDR would time out, CDR timer 8,192, and
+the next preset is in VGA three cycles later.
+
+Fit check and second try
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_vga_settled`` is set by a single adaptation window with no VGA step due,
+so VGA can end while the code is still on its way out of the window. This is
+seen at +/-90 ppm, where the open loop turns the sampling phase through many
+UI per window, and a preset ahead of the class then went on to a CDR attempt.
+The VGA stays enabled in CDR with the same window, so the code keeps moving
+toward the level of the channel there, and the check follows it. A preset
+that does not fit is then left at the latest at its CDR timeout, which costs
+no more than a try that ends in a CDR timeout, so the hold of a rejected
+preset stays within that of a CDR try (12,290 cycles with the fast-acquire
+profile).
+
+The check stops at the loop flag. Carried into the stages it would bound a
+rejection only by the stage timeout, so the bound per rejected preset would
+rise from that of a CDR try to that of a STAGE1 timeout, and it would throw
+away a lane whose loop has already locked. The code of a preset ahead of the
+class moves at least 6 codes, 6 windows, before it leaves the window. A
+misfit preset whose loop flag rises before that is not rejected, and it is
+left to the stage rules, which keep a lane with a closed eye or a falling MSE
+out of tracking.
+
+A preset that reaches its loop flag or its CDR timeout with the check on has
+kept its VGA code inside the window, so it fits the amplitude of the channel,
+and a failed try there says more about the acquisition (the start phase or
+the frequency offset) than about the preset. Such a preset gets a second try
+from the restore before a load. This keeps a 25 dB lane whose first CDR
+acquisition times out on P0, where it was loaded with P1 and P2 and missed
+the cold-start target. Only presets that pass the check pay for the second
+try. On the channels of the classes every preset ahead is rejected, so the
+bounds of the classes do not change, and on a channel where a preset ahead
+passes and fails, that preset holds the lane for two tries in place of one.
+With the check off after a full round of rejections, no preset fits, and each
+preset gets N tries again so that the ladder keeps its pace.
+
+The search still progresses. The limit L is at most 3, every try at or past
+its limit loads, and F reaches R after at most R loads in a row for fit
+rejections, so every waiting state keeps its timeout and a preset is left
+after at most three tries.
 
 Restart
 -------
@@ -524,10 +572,12 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_fallback_loads``       a fallback decided while searching comes with a load
    ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
-   ``a_fit_in_vga``           a fit rejection only in VGA while the search is active
+   ``a_fit_in_acquisition``   a fit rejection only in VGA or CDR while the search is active
    ``a_fit_round``            no fit rejection is decided at F = R
    ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
+   ``a_second_try``           the first try other than a fit rejection with F below R restores
+                              unless the streak forces a fallback
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level
