@@ -20,10 +20,12 @@ package nt_preset_pkg;
   localparam preset_idx_t PRESET_LAST = preset_idx_t'(N_PRESETS - 1);
 
   // Every preset is solved at VGA code 32 with the target of its class at that
-  // code, so a VGA that settles more than this many codes away from the code of
-  // the preset marks a channel of another class. Six codes either side makes
-  // the ranges of the three targets overlap from about 22 to 57 ADC LSB.
-  localparam int PRESET_FIT_WINDOW = 6;
+  // code, so a VGA that settles farther than these from the code of the preset
+  // marks a channel of another class. Five codes below and seven above make
+  // the ranges of the three targets tile 21.5 to 55.4 ADC LSB with no gap,
+  // and reject P0 on the 20 dB class, whose code settles 6 or 7 below.
+  localparam int PRESET_FIT_BELOW = 5;
+  localparam int PRESET_FIT_ABOVE = 7;
 
   // ===========================================================================
   // Preset table

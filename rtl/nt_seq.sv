@@ -9,7 +9,8 @@ module nt_seq
   import nt_regs_pkg::MSE_W;
   import nt_regs_pkg::SEARCH_TRIES_W;
   import nt_preset_pkg::N_PRESETS;
-  import nt_preset_pkg::PRESET_FIT_WINDOW;
+  import nt_preset_pkg::PRESET_FIT_BELOW;
+  import nt_preset_pkg::PRESET_FIT_ABOVE;
 #(
     parameter int STAGE_WINDOWS = 8,
     parameter int PIPE_DEPTH    = 32,
@@ -271,29 +272,36 @@ module nt_seq
   // restart or enable. The try count stops at 2, because with at most three
   // tries the third always loads the next preset and clears it.
   localparam int TRIES_W = SEARCH_TRIES_W + 1;
+  localparam logic [TRIES_W-1:0] RETRY_FLOOR = TRIES_W'(2);
 
   logic                      found_r;
   logic [SEARCH_TRIES_W-1:0] tries_r;
   logic [       TRIES_W-1:0] tries_limit;
+  logic [       TRIES_W-1:0] retry_limit;
+  logic [       TRIES_W-1:0] try_limit;
   logic                      searching;
   logic                      last_try;
 
   assign searching   = state_r != ST_IDLE && i_search_en && i_preset && !found_r;
   assign tries_limit = (i_search_tries == '0) ? TRIES_W'(1) : TRIES_W'(i_search_tries);
-  assign last_try    = TRIES_W'(tries_r) + 1'b1 >= tries_limit;
+  assign retry_limit = (tries_limit < RETRY_FLOOR) ? RETRY_FLOOR : tries_limit;
 
   // Fit check
   localparam int FIT_COUNT_W = $clog2(N_PRESETS + 1);
   localparam logic [FIT_COUNT_W-1:0] FIT_ROUND = FIT_COUNT_W'(N_PRESETS);
-  localparam logic [VGA_W-1:0] FIT_WINDOW = VGA_W'(PRESET_FIT_WINDOW);
+  localparam logic [VGA_W-1:0] FIT_BELOW = VGA_W'(PRESET_FIT_BELOW);
+  localparam logic [VGA_W-1:0] FIT_ABOVE = VGA_W'(PRESET_FIT_ABOVE);
 
   logic [FIT_COUNT_W-1:0] fit_count_r;
-  logic [      VGA_W-1:0] vga_distance;
+  logic                   fit_on;
+  logic                   vga_low;
+  logic                   vga_high;
   logic                   misfit;
 
-  assign vga_distance = (i_vga_code > i_committed_vga) ? i_vga_code - i_committed_vga
-                                                       : i_committed_vga - i_vga_code;
-  assign misfit = searching && fit_count_r != FIT_ROUND && vga_distance > FIT_WINDOW;
+  assign fit_on   = searching && fit_count_r != FIT_ROUND;
+  assign vga_low  = i_vga_code < i_committed_vga && i_committed_vga - i_vga_code > FIT_BELOW;
+  assign vga_high = i_vga_code > i_committed_vga && i_vga_code - i_committed_vga > FIT_ABOVE;
+  assign misfit   = fit_on && (vga_low || vga_high);
 
   // ===========================================================================
   // Next state
@@ -335,6 +343,7 @@ module nt_seq
     promote     = 1'b0;
     discard     = 1'b0;
     load        = 1'b0;
+    try_limit   = tries_limit;
 
     if (!i_enable) begin
       state_nxt = ST_IDLE;
@@ -372,9 +381,15 @@ module nt_seq
           end
         end
 
+        // The VGA adapts on in CDR, so the fit check follows its code here
+        // and leaves a misfit preset before the loop flag can take it on.
         ST_CDR: begin
           if (los) begin
             state_nxt = ST_LOS;
+          end else if (misfit) begin
+            fit_reject  = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_VGA;
           end else if (i_loop_lock) begin
             state_nxt = ST_STAGE0;
           end else if (time_up) begin
@@ -440,6 +455,11 @@ module nt_seq
     attempt  = rollback && (rollback_to != ST_VGA || fit_reject);
     restore  = rollback && (streak_r < i_max_rollback);
     fallback = rollback && (streak_r >= i_max_rollback);
+
+    // A preset that has kept its VGA code in the fit window gets a second
+    // try, because its failure more likely lies in the acquisition.
+    if (fit_on && !fit_reject) try_limit = retry_limit;
+    last_try = TRIES_W'(tries_r) + 1'b1 >= try_limit;
 
     // A fallback while searching, or the last try at a preset, steps the
     // ladder, and the load then takes the place of the restore.
@@ -771,9 +791,9 @@ module nt_seq
   a_tries_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r <= SEARCH_TRIES_W'(2));
 
-  a_fit_in_vga :
+  a_fit_in_acquisition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fit_reject |-> state_r == ST_VGA && searching);
+    fit_reject |-> state_r inside {ST_VGA, ST_CDR} && searching);
 
   a_fit_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_reject |-> fit_count_r != FIT_ROUND);
@@ -785,6 +805,10 @@ module nt_seq
   a_fit_is_try :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fit_reject |-> rollback && rollback_to == ST_VGA && attempt && (load || restore));
+
+  a_second_try :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    attempt && !fit_reject && fit_on && tries_r == '0 && !fallback |-> restore && !load);
 `endif
 
 endmodule

@@ -570,7 +570,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_load_gap``             no restore, fallback or load in the cycle after a load
    ``a_found_no_load``        no load while the found flag is set
    ``a_fallback_loads``       a fallback decided while searching comes with a load
-   ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
+   ``a_last_try_loads``       a try with T + 1 >= L while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
    ``a_fit_in_acquisition``   a fit rejection only in VGA or CDR while the search is active
    ``a_fit_round``            no fit rejection is decided at F = R

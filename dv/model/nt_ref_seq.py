@@ -36,7 +36,8 @@ TIMER_MAX = (1 << 24) - 1
 RUN_MAX = (1 << 24) - 1
 INTERVAL_MAX = 65535
 STREAK_MAX = 15
-FIT_WINDOW = 6
+FIT_BELOW = 5
+FIT_ABOVE = 7
 FIT_ROUND = 3
 COUNT_MAX = 255
 TIMEOUT_UNIT = 256
@@ -209,22 +210,27 @@ class Sequencer:
         tries = self.tries
         attempted = False
         fit_rejected = False
-        rejected = (state == VGA and searching and self.fits < FIT_ROUND
-                    and abs(inputs.vga_code - inputs.committed_vga)
-                    > FIT_WINDOW)
+        fit_on = searching and self.fits < FIT_ROUND
+        offset = inputs.vga_code - inputs.committed_vga
+        rejected = (state in (VGA, CDR) and fit_on
+                    and (offset < -FIT_BELOW or offset > FIT_ABOVE))
 
         def rollback(target, fit=False):
             nonlocal command, next_state, streak, retry, load, tries, attempted
             retry = True
             attempt = searching and (fit or target in (CDR, STAGE0))
             attempted = attempt
+            # a preset that kept its VGA code in the window gets a second try
+            limit = max(inputs.search_tries, 1)
+            if fit_on and not fit:
+                limit = max(limit, 2)
             if streak >= inputs.max_rollback:
                 command = FALLBACK
                 counts[1] += 1
                 streak = 0
                 next_state = SIGDET
                 load = searching
-            elif attempt and tries + 1 >= max(inputs.search_tries, 1):
+            elif attempt and tries + 1 >= limit:
                 load = True
                 streak = 0
                 next_state = SIGDET
@@ -269,6 +275,9 @@ class Sequencer:
         elif state == CDR:
             if los:
                 next_state = LOS
+            elif rejected:
+                rollback(VGA, fit=True)
+                fit_rejected = True
             elif inputs.loop_lock:
                 next_state = STAGE0
             elif timed_out(inputs.to_cdr):

@@ -154,21 +154,25 @@ module nt_seq_progress_fv
   // ===========================================================================
   // Tries at one preset
   // ===========================================================================
-  // A restore into CDR or STAGE0, or into VGA decided in VGA, is a failed try,
-  // seen one cycle after its decision. tries_r counts them as the rules count
-  // T, so in the cycle of a restore it holds T of the decision cycle.
+  // A restore into CDR or STAGE0, or into VGA decided in VGA or CDR, is a
+  // failed try, seen one cycle after its decision. tries_r counts them as the
+  // rules count T, so in the cycle of a restore it holds T of the decision
+  // cycle.
   localparam int TRIES_W = 2;
 
   logic               search_r;
   logic [TRIES_W-1:0] tries_wanted_r;
   logic [TRIES_W-1:0] tries_r;
   logic [TRIES_W-1:0] design_tries_r;
+  logic               fit_restore;
   logic               try_restore;
   logic [  TRIES_W:0] tries_wanted;
+  logic [  TRIES_W:0] retries_wanted;
 
-  assign try_restore  = snap.restore
-      && (state == S_CDR || state == S_STAGE0 || (state == S_VGA && state_r == S_VGA));
+  assign fit_restore = snap.restore && state == S_VGA && (state_r == S_VGA || state_r == S_CDR);
+  assign try_restore = fit_restore || (snap.restore && (state == S_CDR || state == S_STAGE0));
   assign tries_wanted = (tries_wanted_r == '0) ? (TRIES_W + 1)'(1) : (TRIES_W + 1)'(tries_wanted_r);
+  assign retries_wanted = (tries_wanted < (TRIES_W + 1)'(2)) ? (TRIES_W + 1)'(2) : tries_wanted;
 
   always_ff @(posedge i_clk) begin
     search_r       <= search;
@@ -185,20 +189,27 @@ module nt_seq_progress_fv
   // Fit rejections in a row
   // ===========================================================================
   // A rollback decided in VGA can only be a fit rejection, because a loss of
-  // signal there leaves for LOS and the VGA timeout for CDR. A load seen with
-  // a decision in CDR, the stages or TRACK is a try of another kind, and so is
-  // a restore into CDR or STAGE0 decided while searching. fits_r counts as
-  // the rules count F, one cycle behind the design.
+  // signal there leaves for LOS and the VGA timeout for CDR. A rollback
+  // decided in CDR is a fit rejection unless it comes with a timeout. A load
+  // seen with a CDR timeout or a decision in the stages or TRACK is a try of
+  // another kind, and so is a restore into CDR or STAGE0 decided while
+  // searching. fits_r counts as the rules count F, one cycle behind the
+  // design.
   localparam int FITS_W = 3;
   localparam logic [FITS_W-1:0] FIT_ROUND = FITS_W'(3);
 
+  logic              rollback_seen;
   logic              fit_seen;
+  logic              other_load_seen;
   logic              other_try_seen;
   logic [FITS_W-1:0] fits_r;
   logic [FITS_W-1:0] design_fits_r;
 
-  assign fit_seen = (load || snap.restore || snap.fallback) && state_r == S_VGA;
-  assign other_try_seen = (load && state_r inside {S_CDR, S_STAGE0, S_STAGE1, S_TRACK})
+  assign rollback_seen = load || snap.restore || snap.fallback;
+  assign fit_seen = rollback_seen && (state_r == S_VGA || (state_r == S_CDR && !timeout_event));
+  assign other_load_seen = load
+      && (state_r inside {S_STAGE0, S_STAGE1, S_TRACK} || (state_r == S_CDR && timeout_event));
+  assign other_try_seen = other_load_seen
       || (search_r && snap.restore && (state == S_CDR || state == S_STAGE0));
 
   always_ff @(posedge i_clk) begin
@@ -250,12 +261,20 @@ module nt_seq_progress_fv
   a_load_restarts :
   assert property (@(posedge i_clk) !(check && load) || state == S_SIGDET);
 
-  // A failed try restores only below the number of tries, so the ladder
-  // moves on after at most three tries at one preset
+  // A failed try restores only below its limit, so the ladder moves on after
+  // at most three tries at one preset. The limit is at least two for a try
+  // other than a fit rejection while the check is on.
   a_try_restore_allowed :
   assert property (@(posedge i_clk)
       !(check && check_r && search_r && try_restore)
-      || (TRIES_W + 1)'(tries_r) + 1'b1 < tries_wanted);
+      || (TRIES_W + 1)'(tries_r) + 1'b1
+      < ((fit_restore || fits_r == FIT_ROUND) ? tries_wanted : retries_wanted));
+
+  // The first try at a preset that kept its VGA code in the window restores
+  a_second_try :
+  assert property (@(posedge i_clk)
+      !(check && check_r && search_r && other_load_seen && !snap.fallback
+        && fits_r != FIT_ROUND) || tries_r != '0);
 
   a_tries_at_most_two :
   assert property (@(posedge i_clk) !check || tries_r <= TRIES_W'(2));

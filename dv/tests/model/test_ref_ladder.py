@@ -12,7 +12,7 @@ from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, best_setting, quantize
 from nt_ref import (MODE_DFE, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS,
                     RESET_SET, CoefSet)
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
-from nt_ref_seq import CDR, FIT_WINDOW, PresetLadder
+from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, PresetLadder
 from nt_regmap import RegMap, register_table
 
 TARGET_SEED = 0x1AD
@@ -174,14 +174,15 @@ def counts(ladder):
     return seq.rollbacks, seq.fallbacks, seq.timeouts
 
 
-def test_search_one_try_per_preset():
+def test_search_two_tries_per_fitting_preset():
+    # a preset whose VGA code stays in the fit window gets a second try
     ladder = PresetLadder()
     assert ladder.status(state=0) == 0x80
     assert ladder.status(state=4) == 0xC4
     decisions = [ladder.cdr_timeout() for _ in range(4)]
-    assert decisions == ["load"] * 4
-    assert ladder.preset_index == 1 and ladder.loads == 4
-    assert counts(ladder) == (0, 0, 4)
+    assert decisions == ["restore", "load"] * 2
+    assert ladder.preset_index == 2 and ladder.loads == 2
+    assert counts(ladder) == (2, 0, 4)
 
 
 def test_search_tries_and_fallback_load():
@@ -201,7 +202,7 @@ def test_search_tries_and_fallback_load():
     assert ladder.seq.rollbacks == 2 and ladder.seq.streak == 0
 
     # zero tries act as one
-    assert PresetLadder(search_tries=0).cdr_timeout() == "load"
+    assert PresetLadder(search_tries=0).fit_rejection(20) == "load"
 
     # no restore allowed: every try is a fallback that carries the load
     ladder = PresetLadder(max_rollback=0)
@@ -215,7 +216,7 @@ def test_tries_per_preset(tries, max_rollback):
     count = 1
     while ladder.cdr_timeout() == "restore":
         count += 1
-    assert count == min(tries, max_rollback + 1)
+    assert count == min(max(tries, 2), max_rollback + 1)
 
 
 def test_search_tries_of_every_kind():
@@ -240,18 +241,19 @@ def test_search_ends():
     assert ladder.preset_index == 0 and ladder.status(4) & 0x40 == 0
 
     ladder = PresetLadder()
-    ladder.cdr_timeout()
+    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
     ladder.host_commit()
     assert ladder.cdr_timeout() == "restore" and ladder.preset_index == 1
     assert ladder.status(4) & 0xF0 == 0x10
 
     # settled: a loss of lock restores, and a restart searches again
     ladder = PresetLadder()
-    ladder.cdr_timeout()
+    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
     ladder.settle()
     assert ladder.status(4) & 0x40 == 0 and ladder.loss_of_lock() == "restore"
     ladder.restart()
-    assert ladder.status() & 0x40 and ladder.cdr_timeout() == "load"
+    assert ladder.status() & 0x40
+    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
     assert ladder.preset_index == 2
 
 
@@ -276,7 +278,8 @@ def test_fit_rejections_reach_own_preset(loss_db):
     own = PRESET_LOSS_DB.index(loss_db)
     for index in range(own):
         code = REACHED[loss_db][index]
-        assert abs(code - PRESETS[index].vga) > FIT_WINDOW
+        offset = code - PRESETS[index].vga
+        assert offset < -FIT_BELOW or offset > FIT_ABOVE
         assert ladder.fit_rejection(code) == "load"
     assert ladder.preset_index == own and ladder.seq.fits == own
     assert counts(ladder) == (0, 0, 0)

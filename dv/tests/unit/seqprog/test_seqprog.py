@@ -153,13 +153,14 @@ async def run_search(dut, cycles, lock_rule):
 
 @cocotb.test()
 async def test_tries_per_preset(dut):
-    """CDR that never locks: timeouts per load are min(max(N, 1), MAX_ROLLBACK + 1)."""
+    """CDR that never locks with the VGA code in the window: timeouts per load
+    are min(max(N, 2), MAX_ROLLBACK + 1)."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     failures = []
     for max_rollback, tries in ((0, 2), (0, 3), (1, 2), (1, 3), (4, 0), (4, 1), (4, 3), (2, 3)):
         await start_search(dut, max_rollback, tries)
         events = await run_search(dut, 6000, lambda state, track: (0, 0))
-        expected = min(max(tries, 1), max_rollback + 1)
+        expected = min(max(tries, 2), max_rollback + 1)
         counts = []
         for first, last in zip(events.loads, events.loads[1:]):
             counts.append(sum(1 for t in events.timeouts if first < t <= last))
@@ -173,34 +174,44 @@ async def test_tries_per_preset(dut):
 
 @cocotb.test()
 async def test_stage_failure_steps(dut):
-    """Loop flag with a closed eye: each STAGE1 timeout loads the next preset."""
+    """Loop flag with a closed eye: the first STAGE1 timeout at a preset that
+    fits restores into STAGE0, and the second loads the next preset."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    events = await run_search(dut, 4000, lambda state, track: (1, 0))
-    # SIGDET 2, VGA 1, CDR 1, STAGE0 dwell, STAGE1 timeout
-    expected = 2 + 1 + 1 + STAGE_DWELL + STAGE_TIMEOUT
+    events = await run_search(dut, 6000, lambda state, track: (1, 0))
+    # SIGDET 2, VGA 1, CDR 1, STAGE0 dwell, STAGE1 timeout, then from the
+    # restore STAGE0 dwell and STAGE1 timeout again
+    first = 2 + 1 + 1 + STAGE_DWELL + STAGE_TIMEOUT
+    expected = first + STAGE_DWELL + STAGE_TIMEOUT
     gaps = [b - a for a, b in zip(events.loads, events.loads[1:])]
     dut._log.info(f"loads at {events.loads}, gaps {gaps}, restores {events.restores}")
-    assert len(gaps) >= 3, f"at least four loads in 4000 cycles, seen {events.loads}"
+    assert len(gaps) >= 3, f"at least four loads in 6000 cycles, seen {events.loads}"
     assert all(gap == expected for gap in gaps), f"load every {expected} cycles, seen {gaps}"
     assert all(state == STAGE1 for state in events.load_from), \
         f"every load decided in STAGE1, seen states {events.load_from}"
-    assert not events.restores, f"no restore while searching, seen {events.restores}"
+    for first_load, next_load in zip(events.loads, events.loads[1:]):
+        between = [cycle for cycle in events.restores if first_load < cycle < next_load]
+        assert between == [first_load + first], \
+            f"one restore {first} cycles after the load in cycle {first_load}, seen {between}"
     assert set(events.loads) <= set(events.timeouts), "every load carries its STAGE1 timeout"
 
 
 @cocotb.test()
 async def test_track_failure_steps(dut):
-    """Lock lost in TRACK before the lane settles: the next preset is loaded."""
+    """Lock lost in TRACK before the lane settles: a restore, then the next
+    preset is loaded at the second loss."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    events = await run_search(dut, 4000, lambda state, track: (1, int(track < 10)))
+    events = await run_search(dut, 6000, lambda state, track: (1, int(track < 10)))
     gaps = [b - a for a, b in zip(events.loads, events.loads[1:])]
     dut._log.info(f"loads at {events.loads}, gaps {gaps}, restores {events.restores}")
-    assert len(gaps) >= 3, f"at least four loads in 4000 cycles, seen {events.loads}"
+    assert len(gaps) >= 3, f"at least four loads in 6000 cycles, seen {events.loads}"
     assert all(state == TRACK for state in events.load_from), \
         f"every load decided in TRACK, seen states {events.load_from}"
-    assert not events.restores, f"no restore while searching, seen {events.restores}"
+    for first_load, next_load in zip(events.loads, events.loads[1:]):
+        between = [cycle for cycle in events.restores if first_load < cycle < next_load]
+        assert len(between) == 1, \
+            f"one restore between the loads in cycles {first_load} and {next_load}, seen {between}"
     assert not set(events.loads) & set(events.timeouts), "a loss of lock is no timeout"
 
 
@@ -208,15 +219,20 @@ async def test_track_failure_steps(dut):
 # Directed fit check cases
 # -----------------------------------------------------------------------------
 PRESET_VGA = 32
-STEP_CYCLES = 8          # one VGA step every 8 VGA cycles
-FIT_WINDOW = 6
+STEP_CYCLES = 8          # one VGA step every 8 cycles of VGA adaptation
+FIT_BELOW = 5
+FIT_ABOVE = 7
 FIT_ROUND = 3
+ADAPTING = (VGA, CDR)
 
 
-async def run_fit(dut, cycles, offset_limit, restart_at=None):
+async def run_fit(dut, cycles, offset_limit, restart_at=None, direction=-1,
+                  settled_after=None):
     """A VGA that walks away from the preset code by one code every STEP_CYCLES
-    cycles in VGA, up to offset_limit codes, and a CDR that never locks.
+    cycles in VGA and CDR, up to offset_limit codes, and a CDR that never locks.
     offset_limit is one number, or one per preset in ladder order from P0.
+    direction -1 walks down and +1 up. With settled_after, i_vga_settled rises
+    after that many VGA cycles, so VGA ends before the walk does.
     Returns the load and restore cycles with the states they were decided in."""
     limits = offset_limit if isinstance(offset_limit, (list, tuple)) else [offset_limit] * 3
     loads, restores, timeouts = [], [], []
@@ -237,12 +253,15 @@ async def run_fit(dut, cycles, offset_limit, restart_at=None):
             restores.append((cycle, state_before))
         if int(dut.timeout_event.value):
             timeouts.append(cycle)
-        vga_cycles = vga_cycles + 1 if state == VGA and state_before == VGA else 0
+        adapting = state in ADAPTING and state_before in ADAPTING
+        vga_cycles = vga_cycles + 1 if adapting else 0
         # A restore or load puts the committed code back on the live bank
         if snap or int(dut.load.value):
             vga_cycles = 0
         offset = min(vga_cycles // STEP_CYCLES, limits[len(loads) % 3])
-        dut.i_vga_code.value = PRESET_VGA - offset
+        dut.i_vga_code.value = PRESET_VGA + direction * offset
+        if settled_after is not None:
+            dut.i_vga_settled.value = int(state == VGA and vga_cycles >= settled_after)
         dut.i_restart.value = int(cycle == restart_at)
         dut.i_mse_valid.value = int(cycle % MSE_PERIOD == 0)
         state_before = state
@@ -269,9 +288,9 @@ async def test_fit_rejection_round(dut):
     assert after[:FIT_ROUND] == [VGA] * FIT_ROUND, \
         f"the restart turns the fit check on again, seen {after}"
     assert not restores, f"no restore with one try per preset, seen {restores}"
-    # The code leaves the window with its seventh step, in the VGA cycle
-    # 7 x STEP_CYCLES after the first, and the next VGA begins 3 cycles later.
-    fit_gap = (FIT_WINDOW + 1) * STEP_CYCLES + 3
+    # The code leaves the window with its sixth step down, in the VGA cycle
+    # 6 x STEP_CYCLES after the first, and the next VGA begins 3 cycles later.
+    fit_gap = (FIT_BELOW + 1) * STEP_CYCLES + 3
     gaps = [b[0] - a[0] for a, b in zip(loads, loads[1:]) if a[1] == VGA and b[1] == VGA]
     assert gaps and all(gap == fit_gap for gap in gaps), f"fit loads {fit_gap} apart, seen {gaps}"
     fit_cycles = {cycle for cycle, state in loads if state == VGA}
@@ -280,19 +299,45 @@ async def test_fit_rejection_round(dut):
 
 @cocotb.test()
 async def test_fit_window_edge(dut):
-    """VGA exactly 6 codes off fits and every load comes from CDR; 7 codes off is rejected."""
+    """VGA 5 codes below or 7 above fits, and every load comes from CDR after a
+    second try; 6 codes below or 8 above is rejected."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    for direction, edge in ((-1, FIT_BELOW), (1, FIT_ABOVE)):
+        await start_search(dut, 4, 1)
+        loads, restores, _ = await run_fit(dut, 5000, edge, direction=direction)
+        dut._log.info(f"{edge} codes {'up' if direction > 0 else 'down'}: loads {loads}, "
+                      f"restores {restores}")
+        assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
+            f"every load from CDR at the window edge, seen {loads}"
+        assert restores and set(load_states(restores)) == {CDR}, \
+            f"a second try from CDR at every preset, seen {restores}"
+        for first, last in zip(loads, loads[1:]):
+            between = [cycle for cycle, _ in restores if first[0] < cycle < last[0]]
+            assert len(between) == 1, f"one restore between the loads {first} and {last}"
+        await start_search(dut, 4, 1)
+        loads, _, _ = await run_fit(dut, 1000, edge + 1, direction=direction)
+        dut._log.info(f"{edge + 1} codes {'up' if direction > 0 else 'down'}: loads {loads}")
+        assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
+            f"the first three loads are fit rejections, seen {loads}"
+
+
+@cocotb.test()
+async def test_fit_rejection_in_cdr(dut):
+    """VGA settled before the code leaves the window: the check rejects in CDR."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    loads, restores, _ = await run_fit(dut, 3000, FIT_WINDOW)
-    dut._log.info(f"6 codes off: loads {loads}")
-    assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
-        f"every load from CDR at the window edge, seen {loads}"
-    assert not any(state == VGA for _, state in restores), f"no restore from VGA, seen {restores}"
-    await start_search(dut, 4, 1)
-    loads, _, _ = await run_fit(dut, 1000, FIT_WINDOW + 1)
-    dut._log.info(f"7 codes off: loads {loads}")
-    assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
-        f"the first three loads are fit rejections, seen {loads}"
+    loads, restores, timeouts = await run_fit(dut, 1000, 10, settled_after=2 * STEP_CYCLES)
+    dut._log.info(f"loads {loads}, restores {restores}, timeouts {timeouts}")
+    assert load_states(loads)[:FIT_ROUND] == [CDR] * FIT_ROUND, \
+        f"the first three loads are fit rejections decided in CDR, seen {loads}"
+    assert not restores, f"no restore for a fit rejection with one try, seen {restores}"
+    # VGA ends on its settled flag, the walk goes on in CDR, and the code
+    # leaves the window with its sixth step
+    fit_gap = (FIT_BELOW + 1) * STEP_CYCLES + 3
+    gaps = [b[0] - a[0] for a, b in zip(loads[:FIT_ROUND], loads[1:FIT_ROUND])]
+    assert all(gap == fit_gap for gap in gaps), f"fit loads {fit_gap} apart, seen {gaps}"
+    fit_cycles = {cycle for cycle, _ in loads[:FIT_ROUND]}
+    assert not fit_cycles & set(timeouts), "a fit rejection is no timeout"
 
 
 @cocotb.test()
@@ -327,7 +372,7 @@ async def test_fit_off_with_host_set(dut):
 
 @cocotb.test()
 async def test_fit_count_cleared(dut):
-    """P1 fits and fails its CDR try: that try clears the count, so the check stays on."""
+    """P1 fits and fails two CDR tries: they clear the count, so the check stays on."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
     loads, restores, _ = await run_fit(dut, 5000, (10, 0, 10))
