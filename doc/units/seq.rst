@@ -467,9 +467,9 @@ Fit check and second try
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``i_vga_settled`` is set by a single adaptation window with no VGA step due,
-so VGA can end while the code is still on its way out of the window. This is
-seen at +/-90 ppm, where the open loop turns the sampling phase through many
-UI per window, and a preset ahead of the class then went on to a CDR attempt.
+so VGA can end while the code is still on its way out of the window. At
++/-90 ppm the open loop turns the sampling phase through several UI per
+window, and a preset ahead of the class can then go on to a CDR attempt.
 The VGA stays enabled in CDR with the same window, so the code keeps moving
 toward the level of the channel there, and the check follows it. A preset
 that does not fit is then left at the latest at its CDR timeout, which costs
