@@ -1093,12 +1093,10 @@ preset in the committed bank:
 - a fit rejection in VGA or CDR acquisition (section `Fit check`_).
 
 The rollback that follows a loss of signal is not a try, because it says
-nothing about the preset. T is the count of tries at the preset and N =
-max(``SEQ_CTRL.SEARCH_TRIES``, 1). The try limit is N for a fit rejection and
-for every try while the fit check is off, and max(N, 2) for any other try
-while the fit check is on. A try with T + 1 at or above its limit issues a
-preset load in place of its restore, and any other try restores as usual and
-adds one to T. A fallback decided while the search is active, whether a try or
+nothing about the preset. With T the count of tries at the preset and N =
+max(``SEQ_CTRL.SEARCH_TRIES``, 1), a try with T + 1 >= N issues a preset load
+in place of its restore, and any other try restores as usual and adds one to
+T. A fallback decided while the search is active, whether a try or
 not, issues a load in the same cycle, so the fallback loads the live bank with
 the next preset. After either kind of load the lane starts again from signal
 detect, with the rollback streak cleared and the divergence guard disarmed as
@@ -1106,14 +1104,11 @@ after a fallback. T is cleared at the end of every cycle with a load decision
 and of every cycle in which the search is not active. When a try is also a
 fallback, the clear of its load wins and T does not rise.
 
-A preset whose VGA code stays inside the fit window therefore gets a second
-try before the search moves on, even with ``SEARCH_TRIES`` at 1, while a
-preset that the check rejects is left at once. A try raises the rollback
-streak and T together, so the streak reaches ``SEQ_CTRL.MAX_ROLLBACK`` first
-when ``MAX_ROLLBACK`` is below the try limit minus 1, and its fallback then
-carries the load. A preset therefore gets exactly min(L, ``MAX_ROLLBACK`` + 1)
-tries when no loss of signal falls between them, where L is the limit of its
-last try. A rollback after a loss of signal raises the streak but not T, so it
+A try raises the rollback streak and T together, so the streak reaches
+``SEQ_CTRL.MAX_ROLLBACK`` first when ``MAX_ROLLBACK`` < N - 1, and its
+fallback then carries the load. A preset therefore gets exactly
+min(N, ``MAX_ROLLBACK`` + 1) tries when no loss of signal falls between them.
+A rollback after a loss of signal raises the streak but not T, so it
 can bring the fallback, and the load, one try earlier.
 
 Fit check
@@ -1194,10 +1189,10 @@ d + 1 (section `Presets`_), in which the state is already SIGDET. As after a
 restore or fallback, the sequencer takes no decision in cycle d + 1, so with
 signal detect high the lane is in VGA from cycle d + 3.
 
-A failed try holds the lane for at most 34,818 cycles from the first VGA
-cycle of its preset to the first VGA cycle of the next, with the fast-acquire
-profile, the reset values and signal detect high throughout, when it ends in
-a load. The longest path reaches tracking and fails in the last cycle before
+With the fast-acquire profile and the reset values, every try issues a load,
+and a failed try holds the lane for at most 34,818 cycles from the first VGA
+cycle of its preset to the first VGA cycle of the next, with signal detect
+high throughout. The longest path reaches tracking and fails in the last cycle before
 the lane would settle. Its parts are listed below.
 
 .. table:: Longest failed try, fast-acquire profile and reset values
@@ -1223,13 +1218,6 @@ armed, and still ends its try earlier. In tracking an MSE window above
 in a rollback rather than a fresh clean period. The other paths are shorter: a
 CDR acquisition timeout or a fit rejection costs at most 12,290 cycles and a
 STAGE1 timeout 30,722.
-
-A preset that passes the fit check gets its second try from the restore. The
-restore of the longest first try leads to CDR acquisition, and the longest
-second try runs CDR acquisition, STAGE0, STAGE1 and tracking as above, 30,720
-cycles to its load decision. Two failed tries at such a preset therefore hold
-the lane for at most 65,538 cycles from its first VGA cycle to the first VGA
-cycle of the next preset.
 
 A load counts as neither a rollback nor a timeout of its own. A CDR or stage
 timeout that ends the last try counts as a timeout (``SEQ_STATUS.TIMEOUTS``
@@ -1296,14 +1284,18 @@ The time to bring a lane up depends on the place of its class in the ladder.
 Every bound below is counted from v0, the first VGA cycle on P0, which is
 cycle t + 18 for a ``CTRL`` write whose access phase is in cycle t and signal
 detect high. The bounds hold with signal detect high throughout, with the
-fast-acquire profile and the reset values, on a channel of the class whose
-VGA codes with the presets ahead are those of the table of section `Fit
-check`_, so that the fit check rejects every preset ahead in VGA or CDR
-acquisition. They are derived as follows:
+fast-acquire profile and the reset values, on a channel of the class on
+which every preset ahead leaves from VGA or CDR acquisition, by a fit
+rejection or a CDR acquisition timeout. On the channels of the table of
+section `Fit check`_ the check rejects them, and where an open loop at a
+frequency offset keeps the code of a preset ahead inside the window, that
+preset leaves at its CDR timeout when its loop cannot acquire. The bounds are
+derived as follows:
 
 - Each preset ahead holds the lane for at most 12,290 cycles, the longest fit
-  rejection (section `Fit check`_), so the class preset is in VGA by its
-  first VGA cycle, v0 plus 12,290 cycles per preset ahead.
+  rejection and the longest try that ends in a CDR timeout (section `Fit
+  check`_), so the class preset is in VGA by v0 plus 12,290 cycles per preset
+  ahead.
 - Lock, MSE settled within 0.5 dB of its final value and link-up each come
   within 20,000 cycles of the first VGA cycle on the class preset. This is the
   cold-start target of the requirements, counted from the start of the
@@ -1334,7 +1326,7 @@ The bounds of the 20 dB class are listed below.
    =====================  =============  ===============================
    Event                  At the latest  Derivation
    =====================  =============  ===============================
-   first VGA cycle on P1  v0 + 12,290    one fit rejection of P0
+   first VGA cycle on P1  v0 + 12,290    P0 held 12,290
    CDR lock               v0 + 32,290    first VGA cycle on P1 + 20,000
    MSE settled            v0 + 32,290    first VGA cycle on P1 + 20,000
    link-up                v0 + 32,290    first VGA cycle on P1 + 20,000
@@ -1348,26 +1340,28 @@ The bounds of the 15 dB class are listed below.
    =====================  =============  ===============================
    Event                  At the latest  Derivation
    =====================  =============  ===============================
-   first VGA cycle on P2  v0 + 24,580    fit rejections of P0 and P1
+   first VGA cycle on P2  v0 + 24,580    P0 and P1 held 12,290 each
    CDR lock               v0 + 44,580    first VGA cycle on P2 + 20,000
    MSE settled            v0 + 44,580    first VGA cycle on P2 + 20,000
    link-up                v0 + 44,580    first VGA cycle on P2 + 20,000
    search ended           v0 + 48,676    link-up + 4,096
    =====================  =============  ===============================
 
-A lane whose first try at its class preset fails gets a second try at the same
-preset from the restore (section `Preset search`_), so it is not loaded with
-the presets behind its class and returns to them only after two failed
-tries. Its lock, MSE settling and link-up come after the failed try and are
-not bounded by the tables. A lane that comes up on a preset ahead of its own
-class, which the fit check allows only where the VGA stays within the fit
-window of that preset through VGA and CDR acquisition, is held to the bounds
-of its own class.
+The tables hold for a lane whose first try at its class preset succeeds. A
+25 dB lane whose first try at P0 fails is loaded with P1 and P2, which the
+fit check rejects on the 25 dB channel of the table of section `Fit check`_,
+and it is in VGA on P0 again at the latest in cycle v0 + 59,398 (one longest
+failed try and two holds of 12,290 cycles), so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to 1 all the same, for the reason
+given in the nt_seq Start-up and Recovery document, section Fit check and
+second try. A lane that comes up on a preset ahead of its own class, which
+the fit check allows only where the VGA stays within the fit window of that
+preset through VGA and CDR acquisition, is held to the bounds of its own
+class.
 
-On a channel where a preset ahead passes the fit check and then fails, that
-preset holds the lane for at most 65,538 cycles (two failed tries) in place of
-12,290, so the class preset is in VGA by v0 + 65,538 for the 20 dB class and
-v0 + 131,076 for the 15 dB class. On a channel that no preset fits, the three
+On a channel where a preset ahead reaches its loop flag and then fails, that
+preset holds the lane for at most one failed try of 34,818 cycles in place of
+12,290, so the class preset is in VGA by v0 + 34,818 for the 20 dB class and
+v0 + 69,636 for the 15 dB class. On a channel that no preset fits, the three
 presets are rejected by v0 + 36,870 at the latest, the lane is back on P0 with
 the fit check off, and each preset from there is held for at most one failed
 try of 34,818 cycles.

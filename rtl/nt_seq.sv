@@ -272,19 +272,16 @@ module nt_seq
   // restart or enable. The try count stops at 2, because with at most three
   // tries the third always loads the next preset and clears it.
   localparam int TRIES_W = SEARCH_TRIES_W + 1;
-  localparam logic [TRIES_W-1:0] RETRY_FLOOR = TRIES_W'(2);
 
   logic                      found_r;
   logic [SEARCH_TRIES_W-1:0] tries_r;
   logic [       TRIES_W-1:0] tries_limit;
-  logic [       TRIES_W-1:0] retry_limit;
-  logic [       TRIES_W-1:0] try_limit;
   logic                      searching;
   logic                      last_try;
 
   assign searching   = state_r != ST_IDLE && i_search_en && i_preset && !found_r;
   assign tries_limit = (i_search_tries == '0) ? TRIES_W'(1) : TRIES_W'(i_search_tries);
-  assign retry_limit = (tries_limit < RETRY_FLOOR) ? RETRY_FLOOR : tries_limit;
+  assign last_try    = TRIES_W'(tries_r) + 1'b1 >= tries_limit;
 
   // Fit check
   localparam int FIT_COUNT_W = $clog2(N_PRESETS + 1);
@@ -343,7 +340,6 @@ module nt_seq
     promote     = 1'b0;
     discard     = 1'b0;
     load        = 1'b0;
-    try_limit   = tries_limit;
 
     if (!i_enable) begin
       state_nxt = ST_IDLE;
@@ -455,11 +451,6 @@ module nt_seq
     attempt  = rollback && (rollback_to != ST_VGA || fit_reject);
     restore  = rollback && (streak_r < i_max_rollback);
     fallback = rollback && (streak_r >= i_max_rollback);
-
-    // A preset that has kept its VGA code in the fit window gets a second
-    // try, because its failure more likely lies in the acquisition.
-    if (fit_on && !fit_reject) try_limit = retry_limit;
-    last_try = TRIES_W'(tries_r) + 1'b1 >= try_limit;
 
     // A fallback while searching, or the last try at a preset, steps the
     // ladder, and the load then takes the place of the restore.
@@ -805,10 +796,6 @@ module nt_seq
   a_fit_is_try :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fit_reject |-> rollback && rollback_to == ST_VGA && attempt && (load || restore));
-
-  a_second_try :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    attempt && !fit_reject && fit_on && tries_r == '0 && !fallback |-> restore && !load);
 `endif
 
 endmodule

@@ -396,10 +396,9 @@ which covers the CDR timeout, the loss of the loop flag, the stage timeout and
 the loss of lock or divergence in TRACK before the lane settles, and a fit
 rejection, which rolls back to VGA. The rollback to VGA after a loss of
 signal is not a try. The try count T counts the tries
-at the preset in the committed bank. With N = max(``i_search_tries``, 1), the
-try limit L is N for a fit rejection and for any try while F = R, and
-max(N, 2) for any other try while F is below R. A rollback decided while the
-search is active acts as listed below, in the order listed.
+at the preset in the committed bank. With N = max(``i_search_tries``, 1), a
+rollback decided while the search is active acts as listed below, in the
+order listed.
 
 .. table:: Rollback while the search is active
 
@@ -407,8 +406,8 @@ search is active acts as listed below, in the order listed.
    Rollback                    Action
    ==========================  ====================================================
    streak >= max rollback      fallback and preset load, next state SIGDET
-   try with T + 1 >= L         preset load with no restore, next state SIGDET
-   try with T + 1 < L          restore as in section `Rollback`_, T plus one
+   try with T + 1 >= N         preset load with no restore, next state SIGDET
+   try with T + 1 < N          restore as in section `Rollback`_, T plus one
    after a loss of signal      restore as in section `Rollback`_, T unchanged
    ==========================  ====================================================
 
@@ -417,11 +416,9 @@ the VGA starts again from the code of the last-good bank. A load clears the
 streak and disarms the guard. T is cleared at the end of
 every cycle with a load decision, which wins over the rise of a try that is
 also a fallback, and at the end of every cycle in which the search is not
-active. L is at most 3, so T never exceeds 2. Because a try raises the streak
-and T together, a preset gets min(L, ``i_max_rollback`` + 1) tries when no loss
-of signal falls between them, with L the limit of its last try. With the
-reset values (N = 1, ``i_max_rollback`` 4) a preset that the fit check rejects
-gets one try and any other preset two while the check is on.
+active. T therefore never exceeds 2. Because a try raises the streak and T
+together, a preset gets min(N, ``i_max_rollback`` + 1) tries when no loss of
+signal falls between them.
 
 ``o_preset_load`` is high in the cycle after the decision, together with the
 new state and any fallback, and it is never high together with a restore,
@@ -486,23 +483,21 @@ misfit preset whose loop flag rises before that is not rejected, and it is
 left to the stage rules, which keep a lane with a closed eye or a falling MSE
 out of tracking.
 
-A preset that reaches its loop flag or its CDR timeout with the check on has
-kept its VGA code inside the window, so it fits the amplitude of the channel,
-and a failed try there says more about the acquisition (the start phase or
-the frequency offset) than about the preset. Such a preset gets a second try
-from the restore before a load. This keeps a 25 dB lane whose first CDR
-acquisition times out on P0, where it was loaded with P1 and P2 and missed
-the cold-start target. Only presets that pass the check pay for the second
-try. On the channels of the classes every preset ahead is rejected, so the
-bounds of the classes do not change, and on a channel where a preset ahead
-passes and fails, that preset holds the lane for two tries in place of one.
-With the check off after a full round of rejections, no preset fits, and each
-preset gets N tries again so that the ladder keeps its pace.
+A preset that passes the check gets no second try before a load. The open
+loop of CDR acquisition at a frequency offset changes the mean magnitude that
+the VGA sees, so at +90 ppm P0 keeps its code inside the window on the 20 dB
+channel, and its loop cannot acquire there. A second try for every preset
+that passes the check was built and run with ``make test``
+(``test_bringup_loss``). At +90 ppm it repeated a CDR timeout of 8,192 cycles
+on the 20 and 15 dB channels and took both lanes past the cold-start target
+(lock at 21,806 and 23,626 cycles from reset). A 25 dB lane whose first try at P0
+fails is therefore loaded with P1 and P2 as before. The check can now reject
+both in CDR acquisition as well as in VGA, so the lane returns to P0 sooner
+than through two CDR timeouts.
 
-The search still progresses. The limit L is at most 3, every try at or past
-its limit loads, and F reaches R after at most R loads in a row for fit
-rejections, so every waiting state keeps its timeout and a preset is left
-after at most three tries.
+The search still progresses. A try at or past N loads, F reaches R after at
+most R loads in a row for fit rejections, and the fit check adds no wait to
+any state, so every waiting state keeps its timeout.
 
 Restart
 -------
@@ -570,14 +565,12 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_load_gap``             no restore, fallback or load in the cycle after a load
    ``a_found_no_load``        no load while the found flag is set
    ``a_fallback_loads``       a fallback decided while searching comes with a load
-   ``a_last_try_loads``       a try with T + 1 >= L while searching is a load and no restore
+   ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
    ``a_fit_in_acquisition``   a fit rejection only in VGA or CDR while the search is active
    ``a_fit_round``            no fit rejection is decided at F = R
    ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
-   ``a_second_try``           the first try other than a fit rejection with F below R restores
-                              unless the streak forces a fallback
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level

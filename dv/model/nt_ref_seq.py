@@ -220,10 +220,7 @@ class Sequencer:
             retry = True
             attempt = searching and (fit or target in (CDR, STAGE0))
             attempted = attempt
-            # a preset that kept its VGA code in the window gets a second try
             limit = max(inputs.search_tries, 1)
-            if fit_on and not fit:
-                limit = max(limit, 2)
             if streak >= inputs.max_rollback:
                 command = FALLBACK
                 counts[1] += 1

@@ -167,12 +167,10 @@ module nt_seq_progress_fv
   logic               fit_restore;
   logic               try_restore;
   logic [  TRIES_W:0] tries_wanted;
-  logic [  TRIES_W:0] retries_wanted;
 
   assign fit_restore = snap.restore && state == S_VGA && (state_r == S_VGA || state_r == S_CDR);
   assign try_restore = fit_restore || (snap.restore && (state == S_CDR || state == S_STAGE0));
   assign tries_wanted = (tries_wanted_r == '0) ? (TRIES_W + 1)'(1) : (TRIES_W + 1)'(tries_wanted_r);
-  assign retries_wanted = (tries_wanted < (TRIES_W + 1)'(2)) ? (TRIES_W + 1)'(2) : tries_wanted;
 
   always_ff @(posedge i_clk) begin
     search_r       <= search;
@@ -261,20 +259,12 @@ module nt_seq_progress_fv
   a_load_restarts :
   assert property (@(posedge i_clk) !(check && load) || state == S_SIGDET);
 
-  // A failed try restores only below its limit, so the ladder moves on after
-  // at most three tries at one preset. The limit is at least two for a try
-  // other than a fit rejection while the check is on.
+  // A failed try restores only below the number of tries, so the ladder
+  // moves on after at most three tries at one preset
   a_try_restore_allowed :
   assert property (@(posedge i_clk)
       !(check && check_r && search_r && try_restore)
-      || (TRIES_W + 1)'(tries_r) + 1'b1
-      < ((fit_restore || fits_r == FIT_ROUND) ? tries_wanted : retries_wanted));
-
-  // The first try at a preset that kept its VGA code in the window restores
-  a_second_try :
-  assert property (@(posedge i_clk)
-      !(check && check_r && search_r && other_load_seen && !snap.fallback
-        && fits_r != FIT_ROUND) || tries_r != '0);
+      || (TRIES_W + 1)'(tries_r) + 1'b1 < tries_wanted);
 
   a_tries_at_most_two :
   assert property (@(posedge i_clk) !check || tries_r <= TRIES_W'(2));

@@ -114,17 +114,15 @@ def test_signal_loss_restores_into_vga(tracking):
 
 
 def test_cdr_timeout_loads_next_preset():
-    # P0 keeps its VGA code in the fit window, so its first CDR timeout
-    # restores and the second loads P1
     loop = Loop(ppm=200.0)
     lane = loop.lane
     writes = {4: Write(REGS.addr("CTRL"), bring_up_word())}
-    for _ in range(2 * TRACK_LIMIT):
+    for _ in range(TRACK_LIMIT):
         loop.run(1, writes)
         if lane.seq.preset_load:
             break
     assert lane.seq.preset_load and lane.seq.state == SIGDET
-    assert lane.seq.timeouts == 2 and lane.seq.rollbacks == 1
+    assert lane.seq.timeouts == 1 and lane.seq.rollbacks == 0
     loop.run(1)
     assert lane.preset_index == 1 and lane.preset_flag == 1
     assert lane.adapt.live == PRESETS[1] and lane.adapt.committed == PRESETS[1]

@@ -174,15 +174,14 @@ def counts(ladder):
     return seq.rollbacks, seq.fallbacks, seq.timeouts
 
 
-def test_search_two_tries_per_fitting_preset():
-    # a preset whose VGA code stays in the fit window gets a second try
+def test_search_one_try_per_preset():
     ladder = PresetLadder()
     assert ladder.status(state=0) == 0x80
     assert ladder.status(state=4) == 0xC4
     decisions = [ladder.cdr_timeout() for _ in range(4)]
-    assert decisions == ["restore", "load"] * 2
-    assert ladder.preset_index == 2 and ladder.loads == 2
-    assert counts(ladder) == (2, 0, 4)
+    assert decisions == ["load"] * 4
+    assert ladder.preset_index == 1 and ladder.loads == 4
+    assert counts(ladder) == (0, 0, 4)
 
 
 def test_search_tries_and_fallback_load():
@@ -202,7 +201,7 @@ def test_search_tries_and_fallback_load():
     assert ladder.seq.rollbacks == 2 and ladder.seq.streak == 0
 
     # zero tries act as one
-    assert PresetLadder(search_tries=0).fit_rejection(20) == "load"
+    assert PresetLadder(search_tries=0).cdr_timeout() == "load"
 
     # no restore allowed: every try is a fallback that carries the load
     ladder = PresetLadder(max_rollback=0)
@@ -216,7 +215,7 @@ def test_tries_per_preset(tries, max_rollback):
     count = 1
     while ladder.cdr_timeout() == "restore":
         count += 1
-    assert count == min(max(tries, 2), max_rollback + 1)
+    assert count == min(tries, max_rollback + 1)
 
 
 def test_search_tries_of_every_kind():
@@ -241,19 +240,18 @@ def test_search_ends():
     assert ladder.preset_index == 0 and ladder.status(4) & 0x40 == 0
 
     ladder = PresetLadder()
-    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
+    ladder.cdr_timeout()
     ladder.host_commit()
     assert ladder.cdr_timeout() == "restore" and ladder.preset_index == 1
     assert ladder.status(4) & 0xF0 == 0x10
 
     # settled: a loss of lock restores, and a restart searches again
     ladder = PresetLadder()
-    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
+    ladder.cdr_timeout()
     ladder.settle()
     assert ladder.status(4) & 0x40 == 0 and ladder.loss_of_lock() == "restore"
     ladder.restart()
-    assert ladder.status() & 0x40
-    assert [ladder.cdr_timeout() for _ in range(2)] == ["restore", "load"]
+    assert ladder.status() & 0x40 and ladder.cdr_timeout() == "load"
     assert ladder.preset_index == 2
 
 

@@ -212,16 +212,12 @@ SEARCHING = replace(HEALTHY, loop_lock=0, to_cdr=1, preset=1, search_en=1,
 
 
 def test_cdr_timeout_loads_next_preset():
-    # a preset that keeps its VGA code in the window gets a second try
     seq = Sequencer()
     to_state(seq, CDR, SEARCHING)
     for cycle in range(256):
         seq.step(SEARCHING, cycle)
-    assert seq.snap == RESTORE and seq.state == CDR and seq.tries == 1
-    for cycle in range(256):
-        seq.step(SEARCHING, cycle)
     assert seq.preset_load and seq.snap is None and seq.state == SIGDET
-    assert (seq.rollbacks, seq.fallbacks, seq.timeouts) == (1, 0, 2)
+    assert (seq.rollbacks, seq.fallbacks, seq.timeouts) == (0, 0, 1)
     seq.step(SEARCHING)
     assert seq.state == SIGDET and not seq.preset_load
     seq.step(SEARCHING)
@@ -269,11 +265,8 @@ def test_loss_of_lock_before_settling_is_a_try():
     inputs = replace(SEARCHING, loop_lock=1, snap_clean=8)
     to_state(seq, TRACK, inputs)
     seq.step(replace(inputs, cdr_lock=0))
-    assert seq.snap == RESTORE and seq.state == CDR and seq.tries == 1
-    to_state(seq, TRACK, inputs)
-    seq.step(replace(inputs, cdr_lock=0))
     assert seq.preset_load and seq.snap is None and seq.state == SIGDET
-    assert seq.rollbacks == 1
+    assert seq.rollbacks == 0
 
 
 def test_loss_of_signal_rollback_is_not_a_try():

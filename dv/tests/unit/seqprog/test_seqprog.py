@@ -153,14 +153,13 @@ async def run_search(dut, cycles, lock_rule):
 
 @cocotb.test()
 async def test_tries_per_preset(dut):
-    """CDR that never locks with the VGA code in the window: timeouts per load
-    are min(max(N, 2), MAX_ROLLBACK + 1)."""
+    """CDR that never locks: timeouts per load are min(max(N, 1), MAX_ROLLBACK + 1)."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     failures = []
     for max_rollback, tries in ((0, 2), (0, 3), (1, 2), (1, 3), (4, 0), (4, 1), (4, 3), (2, 3)):
         await start_search(dut, max_rollback, tries)
         events = await run_search(dut, 6000, lambda state, track: (0, 0))
-        expected = min(max(tries, 2), max_rollback + 1)
+        expected = min(max(tries, 1), max_rollback + 1)
         counts = []
         for first, last in zip(events.loads, events.loads[1:]):
             counts.append(sum(1 for t in events.timeouts if first < t <= last))
@@ -174,44 +173,34 @@ async def test_tries_per_preset(dut):
 
 @cocotb.test()
 async def test_stage_failure_steps(dut):
-    """Loop flag with a closed eye: the first STAGE1 timeout at a preset that
-    fits restores into STAGE0, and the second loads the next preset."""
+    """Loop flag with a closed eye: each STAGE1 timeout loads the next preset."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    events = await run_search(dut, 6000, lambda state, track: (1, 0))
-    # SIGDET 2, VGA 1, CDR 1, STAGE0 dwell, STAGE1 timeout, then from the
-    # restore STAGE0 dwell and STAGE1 timeout again
-    first = 2 + 1 + 1 + STAGE_DWELL + STAGE_TIMEOUT
-    expected = first + STAGE_DWELL + STAGE_TIMEOUT
+    events = await run_search(dut, 4000, lambda state, track: (1, 0))
+    # SIGDET 2, VGA 1, CDR 1, STAGE0 dwell, STAGE1 timeout
+    expected = 2 + 1 + 1 + STAGE_DWELL + STAGE_TIMEOUT
     gaps = [b - a for a, b in zip(events.loads, events.loads[1:])]
     dut._log.info(f"loads at {events.loads}, gaps {gaps}, restores {events.restores}")
-    assert len(gaps) >= 3, f"at least four loads in 6000 cycles, seen {events.loads}"
+    assert len(gaps) >= 3, f"at least four loads in 4000 cycles, seen {events.loads}"
     assert all(gap == expected for gap in gaps), f"load every {expected} cycles, seen {gaps}"
     assert all(state == STAGE1 for state in events.load_from), \
         f"every load decided in STAGE1, seen states {events.load_from}"
-    for first_load, next_load in zip(events.loads, events.loads[1:]):
-        between = [cycle for cycle in events.restores if first_load < cycle < next_load]
-        assert between == [first_load + first], \
-            f"one restore {first} cycles after the load in cycle {first_load}, seen {between}"
+    assert not events.restores, f"no restore while searching, seen {events.restores}"
     assert set(events.loads) <= set(events.timeouts), "every load carries its STAGE1 timeout"
 
 
 @cocotb.test()
 async def test_track_failure_steps(dut):
-    """Lock lost in TRACK before the lane settles: a restore, then the next
-    preset is loaded at the second loss."""
+    """Lock lost in TRACK before the lane settles: the next preset is loaded."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    events = await run_search(dut, 6000, lambda state, track: (1, int(track < 10)))
+    events = await run_search(dut, 4000, lambda state, track: (1, int(track < 10)))
     gaps = [b - a for a, b in zip(events.loads, events.loads[1:])]
     dut._log.info(f"loads at {events.loads}, gaps {gaps}, restores {events.restores}")
-    assert len(gaps) >= 3, f"at least four loads in 6000 cycles, seen {events.loads}"
+    assert len(gaps) >= 3, f"at least four loads in 4000 cycles, seen {events.loads}"
     assert all(state == TRACK for state in events.load_from), \
         f"every load decided in TRACK, seen states {events.load_from}"
-    for first_load, next_load in zip(events.loads, events.loads[1:]):
-        between = [cycle for cycle in events.restores if first_load < cycle < next_load]
-        assert len(between) == 1, \
-            f"one restore between the loads in cycles {first_load} and {next_load}, seen {between}"
+    assert not events.restores, f"no restore while searching, seen {events.restores}"
     assert not set(events.loads) & set(events.timeouts), "a loss of lock is no timeout"
 
 
@@ -299,24 +288,22 @@ async def test_fit_rejection_round(dut):
 
 @cocotb.test()
 async def test_fit_window_edge(dut):
-    """VGA 5 codes below or 7 above fits, and every load comes from CDR after a
-    second try; 6 codes below or 8 above is rejected."""
+    """VGA 5 codes below or 7 above fits, and every load comes from a CDR
+    timeout; 6 codes below or 8 above is rejected."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     for direction, edge in ((-1, FIT_BELOW), (1, FIT_ABOVE)):
+        way = "up" if direction > 0 else "down"
         await start_search(dut, 4, 1)
-        loads, restores, _ = await run_fit(dut, 5000, edge, direction=direction)
-        dut._log.info(f"{edge} codes {'up' if direction > 0 else 'down'}: loads {loads}, "
-                      f"restores {restores}")
+        loads, restores, timeouts = await run_fit(dut, 3000, edge, direction=direction)
+        dut._log.info(f"{edge} codes {way}: loads {loads}")
         assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
             f"every load from CDR at the window edge, seen {loads}"
-        assert restores and set(load_states(restores)) == {CDR}, \
-            f"a second try from CDR at every preset, seen {restores}"
-        for first, last in zip(loads, loads[1:]):
-            between = [cycle for cycle, _ in restores if first[0] < cycle < last[0]]
-            assert len(between) == 1, f"one restore between the loads {first} and {last}"
+        assert {cycle for cycle, _ in loads} <= set(timeouts), \
+            f"every load carries its CDR timeout, loads {loads}, timeouts {timeouts}"
+        assert not restores, f"no restore with one try per preset, seen {restores}"
         await start_search(dut, 4, 1)
         loads, _, _ = await run_fit(dut, 1000, edge + 1, direction=direction)
-        dut._log.info(f"{edge + 1} codes {'up' if direction > 0 else 'down'}: loads {loads}")
+        dut._log.info(f"{edge + 1} codes {way}: loads {loads}")
         assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
             f"the first three loads are fit rejections, seen {loads}"
 
@@ -372,7 +359,7 @@ async def test_fit_off_with_host_set(dut):
 
 @cocotb.test()
 async def test_fit_count_cleared(dut):
-    """P1 fits and fails two CDR tries: they clear the count, so the check stays on."""
+    """P1 fits and fails its CDR try: that try clears the count, so the check stays on."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
     loads, restores, _ = await run_fit(dut, 5000, (10, 0, 10))
