@@ -9,7 +9,8 @@ module nt_seq
   import nt_regs_pkg::MSE_W;
   import nt_regs_pkg::SEARCH_TRIES_W;
   import nt_preset_pkg::N_PRESETS;
-  import nt_preset_pkg::PRESET_FIT_WINDOW;
+  import nt_preset_pkg::PRESET_FIT_BELOW;
+  import nt_preset_pkg::PRESET_FIT_ABOVE;
 #(
     parameter int STAGE_WINDOWS = 8,
     parameter int PIPE_DEPTH    = 32,
@@ -285,15 +286,19 @@ module nt_seq
   // Fit check
   localparam int FIT_COUNT_W = $clog2(N_PRESETS + 1);
   localparam logic [FIT_COUNT_W-1:0] FIT_ROUND = FIT_COUNT_W'(N_PRESETS);
-  localparam logic [VGA_W-1:0] FIT_WINDOW = VGA_W'(PRESET_FIT_WINDOW);
+  localparam logic [VGA_W-1:0] FIT_BELOW = VGA_W'(PRESET_FIT_BELOW);
+  localparam logic [VGA_W-1:0] FIT_ABOVE = VGA_W'(PRESET_FIT_ABOVE);
 
   logic [FIT_COUNT_W-1:0] fit_count_r;
-  logic [      VGA_W-1:0] vga_distance;
+  logic                   fit_on;
+  logic                   vga_low;
+  logic                   vga_high;
   logic                   misfit;
 
-  assign vga_distance = (i_vga_code > i_committed_vga) ? i_vga_code - i_committed_vga
-                                                       : i_committed_vga - i_vga_code;
-  assign misfit = searching && fit_count_r != FIT_ROUND && vga_distance > FIT_WINDOW;
+  assign fit_on   = searching && fit_count_r != FIT_ROUND;
+  assign vga_low  = i_vga_code < i_committed_vga && i_committed_vga - i_vga_code > FIT_BELOW;
+  assign vga_high = i_vga_code > i_committed_vga && i_vga_code - i_committed_vga > FIT_ABOVE;
+  assign misfit   = fit_on && (vga_low || vga_high);
 
   // ===========================================================================
   // Next state
@@ -372,9 +377,15 @@ module nt_seq
           end
         end
 
+        // The VGA adapts on in CDR, so the fit check follows its code here
+        // and leaves a misfit preset before the loop flag can take it on.
         ST_CDR: begin
           if (los) begin
             state_nxt = ST_LOS;
+          end else if (misfit) begin
+            fit_reject  = 1'b1;
+            rollback    = 1'b1;
+            rollback_to = ST_VGA;
           end else if (i_loop_lock) begin
             state_nxt = ST_STAGE0;
           end else if (time_up) begin
@@ -771,9 +782,9 @@ module nt_seq
   a_tries_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r <= SEARCH_TRIES_W'(2));
 
-  a_fit_in_vga :
+  a_fit_in_acquisition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fit_reject |-> state_r == ST_VGA && searching);
+    fit_reject |-> state_r inside {ST_VGA, ST_CDR} && searching);
 
   a_fit_round :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fit_reject |-> fit_count_r != FIT_ROUND);

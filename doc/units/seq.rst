@@ -213,6 +213,7 @@ state is described under Rollback.
    VGA         ``i_vga_settled``                   CDR
    VGA         timer >= ``to_vga`` x 256           timeout, CDR
    CDR         LOS                                 LOS
+   CDR         fit rejection                       rollback to VGA, a try
    CDR         ``i_loop_lock``                     STAGE0
    CDR         timer >= ``to_cdr`` x 256           timeout, rollback to CDR
    STAGE0/1    LOS                                 LOS
@@ -429,17 +430,20 @@ a fallback raises ``o_fallbacks`` as its fallback.
 Fit check
 ---------
 
-The fit window W is ``PRESET_FIT_WINDOW`` of ``nt_preset_pkg``, 6 codes, and
-the round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
+The fit window reaches ``PRESET_FIT_BELOW`` codes below the committed code and
+``PRESET_FIT_ABOVE`` codes above it, 5 and 7 in ``nt_preset_pkg``, and the
+round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
 the committed bank in force in the cycle, which ``nt_top`` registers from
 ``o_commit_bank`` of ``nt_regs``, so it changes at the end of the cycle in
 which a load or a host commit is applied, together with the live bank.
 
-A fit rejection is decided in a cycle in which the state is VGA, no loss of
-signal is seen, the search is active, the fit count F is below R and
-abs(``i_vga_code`` - ``i_committed_vga``) > W. It is a rollback to VGA and a
-try, and it decides ahead of ``i_vga_settled`` and the VGA timeout. It raises
-no timeout event.
+A fit rejection is decided in a cycle in which the state is VGA or CDR, no
+loss of signal is seen, the search is active, the fit count F is below R and
+either ``i_committed_vga`` - ``i_vga_code`` > ``PRESET_FIT_BELOW`` or
+``i_vga_code`` - ``i_committed_vga`` > ``PRESET_FIT_ABOVE``. It is a rollback
+to VGA and a try. In VGA it decides ahead of ``i_vga_settled`` and the VGA
+timeout, and in CDR ahead of ``i_loop_lock`` and the CDR timeout. It raises no
+timeout event.
 
 F is updated at the end of every cycle by the first rule that holds:
 
@@ -453,8 +457,47 @@ in a row are decided for fit rejections, so the search makes a CDR attempt at
 least once every R + 1 presets.
 
 With the fast-acquire profile and the reset values, a fit rejection is decided
-at the latest in the cycle in which VGA would time out, timer 4,096, and the
-next preset is in VGA three cycles later.
+at the latest in the cycle in which CDR would time out, CDR timer 8,192, and
+the next preset is in VGA three cycles later.
+
+Fit check and second try
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_vga_settled`` is set by a single adaptation window with no VGA step due,
+so VGA can end while the code is still on its way out of the window. At
++/-90 ppm the open loop turns the sampling phase through several UI per
+window, and a preset ahead of the class can then go on to a CDR attempt.
+The VGA stays enabled in CDR with the same window, so the code keeps moving
+toward the level of the channel there, and the check follows it. A preset
+that does not fit is then left at the latest at its CDR timeout, which costs
+no more than a try that ends in a CDR timeout, so the hold of a rejected
+preset stays within that of a CDR try (12,290 cycles with the fast-acquire
+profile).
+
+The check stops at the loop flag. Carried into the stages it would bound a
+rejection only by the stage timeout, so the bound per rejected preset would
+rise from that of a CDR try to that of a STAGE1 timeout, and it would throw
+away a lane whose loop has already locked. The code of a preset ahead of the
+class moves at least 6 codes, 6 windows, before it leaves the window. A
+misfit preset whose loop flag rises before that is not rejected, and it is
+left to the stage rules, which keep a lane with a closed eye or a falling MSE
+out of tracking.
+
+A preset that passes the check gets no second try before a load. The open
+loop of CDR acquisition at a frequency offset changes the mean magnitude that
+the VGA sees, so at +90 ppm P0 keeps its code inside the window on the 20 dB
+channel, and its loop cannot acquire there. A second try for every preset
+that passes the check was built and run with ``make test``
+(``test_bringup_loss``). At +90 ppm it repeated a CDR timeout of 8,192 cycles
+on the 20 and 15 dB channels and took both lanes past the cold-start target
+(lock at 21,806 and 23,626 cycles from reset). A 25 dB lane whose first try at P0
+fails is therefore loaded with P1 and P2 as before. The check can now reject
+both in CDR acquisition as well as in VGA, so the lane returns to P0 sooner
+than through two CDR timeouts.
+
+The search still progresses. A try at or past N loads, F reaches R after at
+most R loads in a row for fit rejections, and the fit check adds no wait to
+any state, so every waiting state keeps its timeout.
 
 Restart
 -------
@@ -524,7 +567,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_fallback_loads``       a fallback decided while searching comes with a load
    ``a_last_try_loads``       a try with T + 1 >= N while searching is a load and no restore
    ``a_tries_legal``          T is at most 2
-   ``a_fit_in_vga``           a fit rejection only in VGA while the search is active
+   ``a_fit_in_acquisition``   a fit rejection only in VGA or CDR while the search is active
    ``a_fit_round``            no fit rejection is decided at F = R
    ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try

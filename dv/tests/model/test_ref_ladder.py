@@ -12,7 +12,7 @@ from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, best_setting, quantize
 from nt_ref import (MODE_DFE, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS,
                     RESET_SET, CoefSet)
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
-from nt_ref_seq import CDR, FIT_WINDOW, PresetLadder
+from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, PresetLadder
 from nt_regmap import RegMap, register_table
 
 TARGET_SEED = 0x1AD
@@ -276,7 +276,8 @@ def test_fit_rejections_reach_own_preset(loss_db):
     own = PRESET_LOSS_DB.index(loss_db)
     for index in range(own):
         code = REACHED[loss_db][index]
-        assert abs(code - PRESETS[index].vga) > FIT_WINDOW
+        offset = code - PRESETS[index].vga
+        assert offset < -FIT_BELOW or offset > FIT_ABOVE
         assert ladder.fit_rejection(code) == "load"
     assert ladder.preset_index == own and ladder.seq.fits == own
     assert counts(ladder) == (0, 0, 0)

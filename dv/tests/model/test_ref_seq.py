@@ -289,9 +289,27 @@ FITTING = replace(SEARCHING, loop_lock=1, vga_settled=0, to_vga=16,
 def test_fit_rejection_loads_next_preset():
     seq = Sequencer()
     to_state(seq, VGA, FITTING)
-    seq.step(replace(FITTING, vga_code=38))
-    assert seq.state == VGA and not seq.preset_load
     seq.step(replace(FITTING, vga_code=39))
+    seq.step(replace(FITTING, vga_code=27))
+    assert seq.state == VGA and not seq.preset_load
+    seq.step(replace(FITTING, vga_code=40))
+    assert seq.preset_load and seq.state == SIGDET
+    assert seq.timeouts == 0 and seq.rollbacks == 0 and seq.fits == 1
+
+    seq = Sequencer()
+    to_state(seq, VGA, FITTING)
+    seq.step(replace(FITTING, vga_code=26))
+    assert seq.preset_load and seq.state == SIGDET and seq.fits == 1
+
+
+def test_fit_rejection_in_cdr():
+    seq = Sequencer()
+    inputs = replace(FITTING, loop_lock=0)
+    to_state(seq, CDR, replace(inputs, vga_settled=1))
+    seq.step(replace(inputs, vga_code=27))
+    assert seq.state == CDR and not seq.preset_load
+    # ahead of the loop flag
+    seq.step(replace(inputs, vga_code=26, loop_lock=1))
     assert seq.preset_load and seq.state == SIGDET
     assert seq.timeouts == 0 and seq.rollbacks == 0 and seq.fits == 1
 

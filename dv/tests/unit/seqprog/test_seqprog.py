@@ -208,15 +208,20 @@ async def test_track_failure_steps(dut):
 # Directed fit check cases
 # -----------------------------------------------------------------------------
 PRESET_VGA = 32
-STEP_CYCLES = 8          # one VGA step every 8 VGA cycles
-FIT_WINDOW = 6
+STEP_CYCLES = 8          # one VGA step every 8 cycles of VGA adaptation
+FIT_BELOW = 5
+FIT_ABOVE = 7
 FIT_ROUND = 3
+ADAPTING = (VGA, CDR)
 
 
-async def run_fit(dut, cycles, offset_limit, restart_at=None):
+async def run_fit(dut, cycles, offset_limit, restart_at=None, direction=-1,
+                  settled_after=None):
     """A VGA that walks away from the preset code by one code every STEP_CYCLES
-    cycles in VGA, up to offset_limit codes, and a CDR that never locks.
+    cycles in VGA and CDR, up to offset_limit codes, and a CDR that never locks.
     offset_limit is one number, or one per preset in ladder order from P0.
+    direction -1 walks down and +1 up. With settled_after, i_vga_settled rises
+    after that many VGA cycles, so VGA ends before the walk does.
     Returns the load and restore cycles with the states they were decided in."""
     limits = offset_limit if isinstance(offset_limit, (list, tuple)) else [offset_limit] * 3
     loads, restores, timeouts = [], [], []
@@ -237,12 +242,15 @@ async def run_fit(dut, cycles, offset_limit, restart_at=None):
             restores.append((cycle, state_before))
         if int(dut.timeout_event.value):
             timeouts.append(cycle)
-        vga_cycles = vga_cycles + 1 if state == VGA and state_before == VGA else 0
+        adapting = state in ADAPTING and state_before in ADAPTING
+        vga_cycles = vga_cycles + 1 if adapting else 0
         # A restore or load puts the committed code back on the live bank
         if snap or int(dut.load.value):
             vga_cycles = 0
         offset = min(vga_cycles // STEP_CYCLES, limits[len(loads) % 3])
-        dut.i_vga_code.value = PRESET_VGA - offset
+        dut.i_vga_code.value = PRESET_VGA + direction * offset
+        if settled_after is not None:
+            dut.i_vga_settled.value = int(state == VGA and vga_cycles >= settled_after)
         dut.i_restart.value = int(cycle == restart_at)
         dut.i_mse_valid.value = int(cycle % MSE_PERIOD == 0)
         state_before = state
@@ -269,9 +277,9 @@ async def test_fit_rejection_round(dut):
     assert after[:FIT_ROUND] == [VGA] * FIT_ROUND, \
         f"the restart turns the fit check on again, seen {after}"
     assert not restores, f"no restore with one try per preset, seen {restores}"
-    # The code leaves the window with its seventh step, in the VGA cycle
-    # 7 x STEP_CYCLES after the first, and the next VGA begins 3 cycles later.
-    fit_gap = (FIT_WINDOW + 1) * STEP_CYCLES + 3
+    # The code leaves the window with its sixth step down, in the VGA cycle
+    # 6 x STEP_CYCLES after the first, and the next VGA begins 3 cycles later.
+    fit_gap = (FIT_BELOW + 1) * STEP_CYCLES + 3
     gaps = [b[0] - a[0] for a, b in zip(loads, loads[1:]) if a[1] == VGA and b[1] == VGA]
     assert gaps and all(gap == fit_gap for gap in gaps), f"fit loads {fit_gap} apart, seen {gaps}"
     fit_cycles = {cycle for cycle, state in loads if state == VGA}
@@ -280,19 +288,43 @@ async def test_fit_rejection_round(dut):
 
 @cocotb.test()
 async def test_fit_window_edge(dut):
-    """VGA exactly 6 codes off fits and every load comes from CDR; 7 codes off is rejected."""
+    """VGA 5 codes below or 7 above fits, and every load comes from a CDR
+    timeout; 6 codes below or 8 above is rejected."""
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    for direction, edge in ((-1, FIT_BELOW), (1, FIT_ABOVE)):
+        way = "up" if direction > 0 else "down"
+        await start_search(dut, 4, 1)
+        loads, restores, timeouts = await run_fit(dut, 3000, edge, direction=direction)
+        dut._log.info(f"{edge} codes {way}: loads {loads}")
+        assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
+            f"every load from CDR at the window edge, seen {loads}"
+        assert {cycle for cycle, _ in loads} <= set(timeouts), \
+            f"every load carries its CDR timeout, loads {loads}, timeouts {timeouts}"
+        assert not restores, f"no restore with one try per preset, seen {restores}"
+        await start_search(dut, 4, 1)
+        loads, _, _ = await run_fit(dut, 1000, edge + 1, direction=direction)
+        dut._log.info(f"{edge + 1} codes {way}: loads {loads}")
+        assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
+            f"the first three loads are fit rejections, seen {loads}"
+
+
+@cocotb.test()
+async def test_fit_rejection_in_cdr(dut):
+    """VGA settled before the code leaves the window: the check rejects in CDR."""
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     await start_search(dut, 4, 1)
-    loads, restores, _ = await run_fit(dut, 3000, FIT_WINDOW)
-    dut._log.info(f"6 codes off: loads {loads}")
-    assert len(loads) >= 3 and set(load_states(loads)) == {CDR}, \
-        f"every load from CDR at the window edge, seen {loads}"
-    assert not any(state == VGA for _, state in restores), f"no restore from VGA, seen {restores}"
-    await start_search(dut, 4, 1)
-    loads, _, _ = await run_fit(dut, 1000, FIT_WINDOW + 1)
-    dut._log.info(f"7 codes off: loads {loads}")
-    assert load_states(loads)[:FIT_ROUND] == [VGA] * FIT_ROUND, \
-        f"the first three loads are fit rejections, seen {loads}"
+    loads, restores, timeouts = await run_fit(dut, 1000, 10, settled_after=2 * STEP_CYCLES)
+    dut._log.info(f"loads {loads}, restores {restores}, timeouts {timeouts}")
+    assert load_states(loads)[:FIT_ROUND] == [CDR] * FIT_ROUND, \
+        f"the first three loads are fit rejections decided in CDR, seen {loads}"
+    assert not restores, f"no restore for a fit rejection with one try, seen {restores}"
+    # VGA ends on its settled flag, the walk goes on in CDR, and the code
+    # leaves the window with its sixth step
+    fit_gap = (FIT_BELOW + 1) * STEP_CYCLES + 3
+    gaps = [b[0] - a[0] for a, b in zip(loads[:FIT_ROUND], loads[1:FIT_ROUND])]
+    assert all(gap == fit_gap for gap in gaps), f"fit loads {fit_gap} apart, seen {gaps}"
+    fit_cycles = {cycle for cycle, _ in loads[:FIT_ROUND]}
+    assert not fit_cycles & set(timeouts), "a fit rejection is no timeout"
 
 
 @cocotb.test()
