@@ -377,8 +377,8 @@ module nt_seq
           end
         end
 
-        // The VGA adapts on in CDR, so the fit check follows its code here
-        // and leaves a misfit preset before the loop flag can take it on.
+        // The VGA keeps adapting in CDR, so the fit check follows its code
+        // here and leaves a misfit preset before the loop flag can pass it.
         ST_CDR: begin
           if (los) begin
             state_nxt = ST_LOS;
