@@ -14,6 +14,9 @@ PI_STEPS = 64
 PI_CODES = 128
 ADC_MIN = -128
 ADC_MAX = 127
+SAMPLE_INDEX = np.arange(SYMS)
+SLICE_INDEX = SAMPLE_INDEX % SLICES
+NOISE_BLOCK = 64
 
 
 class Adc:
@@ -53,6 +56,10 @@ class Adc:
 
         self.instants = np.zeros(SYMS)
         self.noise = np.zeros(SYMS)
+        self._spread = (None, None)
+        self._kernels = {}
+        self._normals = np.zeros(0)
+        self._drawn = 0
 
     # -------------------------------------------------------------------------
     # Cycle
@@ -75,7 +82,9 @@ class Adc:
 
         # far-end UI advance per sample; ppm may change between words
         spacing = 1.0 + 1e-6 * self.ppm
-        instants = (self._time + spacing * np.arange(SYMS)
+        if self._spread[0] != spacing:
+            self._spread = (spacing, spacing * SAMPLE_INDEX)
+        instants = (self._time + self._spread[1]
                     + self._accumulated / PI_STEPS + self.phase)
         self._time += spacing * SYMS
         self.instants = instants
@@ -86,17 +95,27 @@ class Adc:
             signal = np.zeros(SYMS)
         self.noise = noise
 
-        slice_index = np.arange(SYMS) % SLICES
         analog = self.channel.vga_gain(vga_code) * (signal + noise)
-        value = self.gain[slice_index] * analog + self.offset[slice_index]
-        word = np.clip(np.floor(value + 0.5), ADC_MIN, ADC_MAX).astype(np.int64)
+        value = self.gain[SLICE_INDEX] * analog + self.offset[SLICE_INDEX]
+        word = np.minimum(np.maximum(np.floor(value + 0.5), ADC_MIN),
+                          ADC_MAX).astype(np.int64)
         for slice_number, code in self.stuck.items():
-            word[slice_index == slice_number] = code
+            word[SLICE_INDEX == slice_number] = code
         return word
 
     # -------------------------------------------------------------------------
     # Signal and noise
     # -------------------------------------------------------------------------
+    def _kernel(self, pulse, offset, span):
+        """UI-spaced taps of the pulse at one grid offset, reversed."""
+        key = (offset, span)
+        cached = self._kernels.get(key)
+        if cached is None or cached[0] is not pulse:
+            taps = np.ascontiguousarray(pulse[offset::OVERSAMPLE][:span][::-1])
+            cached = (pulse, taps)
+            self._kernels[key] = cached
+        return cached[1]
+
     def _signal(self, instants, ctle_code):
         pre, post = self.channel.PRE, self.channel.POST
         pulse = self.channel.pulse(ctle_code)
@@ -107,26 +126,31 @@ class Adc:
         fine_base = np.floor(fine).astype(np.int64)
         weight = fine - fine_base
 
-        low, high = base.min(), base.max()
+        low, high = int(base[0]), int(base[-1])
         self._fill(low - post + 1, high + pre)
         start = low - post + 1 - self._first
         levels = self._levels[start:start + high - low + span]
 
-        # one UI-spaced convolution per grid offset in use, then linear
+        # one UI-spaced correlation per grid offset in use, then linear
         # interpolation between neighbouring offsets
         row = base - low
-        if fine_base.min() == fine_base.max():
-            offset = int(fine_base[0])
-            early = np.convolve(levels, pulse[offset::OVERSAMPLE][:span], mode="valid")
-            late = np.convolve(levels, pulse[offset + 1::OVERSAMPLE][:span], mode="valid")
+        first_offset = int(fine_base[0])
+        if (fine_base == first_offset).all():
+            early = np.correlate(levels, self._kernel(pulse, first_offset, span), "valid")
+            late = np.correlate(levels, self._kernel(pulse, first_offset + 1, span), "valid")
             return (1.0 - weight) * early[row] + weight * late[row]
+
+        # each offset only over the rows that use it
         signal = np.zeros(len(instants))
-        for offset in np.unique(fine_base):
+        for offset in np.unique(fine_base).tolist():
             pick = fine_base == offset
-            early = np.convolve(levels, pulse[offset::OVERSAMPLE][:span], mode="valid")
-            late = np.convolve(levels, pulse[offset + 1::OVERSAMPLE][:span], mode="valid")
-            signal[pick] = ((1.0 - weight[pick]) * early[row[pick]]
-                            + weight[pick] * late[row[pick]])
+            rows = row[pick]
+            top, bottom = int(rows.min()), int(rows.max())
+            window = levels[top:bottom + span]
+            early = np.correlate(window, self._kernel(pulse, offset, span), "valid")
+            late = np.correlate(window, self._kernel(pulse, offset + 1, span), "valid")
+            signal[pick] = ((1.0 - weight[pick]) * early[rows - top]
+                            + weight[pick] * late[rows - top])
         return signal
 
     def _fill(self, low, high):
@@ -147,7 +171,14 @@ class Adc:
 
     def _noise(self, ctle_code):
         taps = self.channel.noise_filter(ctle_code)
-        white = self.channel.noise_rms * self.rng.standard_normal(SYMS)
+
+        # normals are drawn a block at a time, the same sequence as per word
+        if self._drawn + SYMS > len(self._normals):
+            self._normals = self.rng.standard_normal(NOISE_BLOCK * SYMS)
+            self._drawn = 0
+        normals = self._normals[self._drawn:self._drawn + SYMS]
+        self._drawn += SYMS
+        white = self.channel.noise_rms * normals
         joined = np.concatenate([self._white, white])
         self._white = joined[-(len(taps) - 1):]
         return np.convolve(joined, taps, mode="valid")

@@ -6,6 +6,7 @@ import numpy as np
 
 SYMS = 160
 BITS = 2 * SYMS
+STOCK_WORDS = 64
 
 # bits b1 b0 to symbol, and symbol to level
 GRAY_MAP = np.array([0, 1, 3, 2], dtype=np.int8)
@@ -102,6 +103,8 @@ class FarTx:
         self.rng = np.random.default_rng(seed)
         self._host = []
         self._prbs = Prbs(*PRBS_TAPS[source]) if source != "host" else None
+        self._stock_bits = np.zeros(0, dtype=np.uint8)
+        self._stock_symbols = np.zeros(0, dtype=np.int8)
         self._carry = 0
         self._pending = np.zeros(0, dtype=np.int8)
         self._last_symbol = None
@@ -133,14 +136,30 @@ class FarTx:
 
     def next_symbols(self, words=1):
         """Line symbols (after the precoder) for whole words."""
-        bits = self.next_bits(words * BITS)
-        symbols = gray_map(bits)
+        if self.source == "host":
+            bits = self.next_bits(words * BITS)
+            symbols = gray_map(bits)
+        else:
+            bits, symbols = self._pattern(words)
         if self.precoder:
             symbols, self._carry = precode(symbols, self._carry)
         if self.record:
             self.sent_bits.append(bits)
             self.sent_symbols.append(symbols)
         return symbols
+
+    def _pattern(self, words):
+        """PRBS bits and Gray symbols of whole words, mapped a block at a time."""
+        if len(self._stock_symbols) < words * SYMS:
+            block = max(words, STOCK_WORDS)
+            bits = np.concatenate([self._stock_bits, self._prbs.next(block * BITS)])
+            self._stock_bits = bits
+            self._stock_symbols = gray_map(bits)
+        bits = self._stock_bits[:words * BITS]
+        symbols = self._stock_symbols[:words * SYMS]
+        self._stock_bits = self._stock_bits[words * BITS:]
+        self._stock_symbols = self._stock_symbols[words * SYMS:]
+        return bits, symbols
 
     # -------------------------------------------------------------------------
     # Levels

@@ -382,6 +382,14 @@ def dfe_serial(y, coef, seed):
 # =============================================================================
 # DFE (word at a time)
 # =============================================================================
+@lru_cache(maxsize=4096)
+def dfe_tables(coef):
+    """Feedback, levels and doubled-offset thresholds of a set."""
+    level = np.array(coef.level, dtype=np.int64)
+    thresholds = (level[:-1] + level[1:])[:, None, None]
+    return np.array(feedback(coef), dtype=np.int64), level, thresholds
+
+
 def dfe_word(y, coef, seed):
     """dfe_serial of one word, with the comparisons done for the whole word.
 
@@ -389,13 +397,9 @@ def dfe_word(y, coef, seed):
     so only a table lookup per symbol is left in the chain.
     """
     y = np.asarray(y, dtype=np.int64)
-    fb = np.array(feedback(coef), dtype=np.int64)
-    level = np.array(coef.level, dtype=np.int64)
-    thresholds = level[:-1] + level[1:]
-    offsets = y[:, None] - fb[None, :]
-    doubled = 2 * offsets
-    chosen = ((doubled >= thresholds[0]).astype(np.int64)
-              + (doubled >= thresholds[1]) + (doubled >= thresholds[2]))
+    fb, level, thresholds = dfe_tables(coef)
+    offsets = y[:, None] - fb
+    chosen = (2 * offsets >= thresholds).sum(axis=0)
 
     # chain of table lookups
     chain = []
@@ -407,7 +411,7 @@ def dfe_word(y, coef, seed):
 
     previous = np.concatenate(([seed], decisions[:-1]))
     picked = offsets[np.arange(len(y)), previous]
-    errors = np.clip(picked - level[decisions], -2048, 2047)
+    errors = np.minimum(np.maximum(picked - level[decisions], -2048), 2047)
     return decisions, errors
 
 

@@ -11,7 +11,7 @@ from nt_ref import (DFE_DEPTH, MLSE_DEPTH, MODE_DFE, MODE_MLSE, N_SLICE,
                     N_SYM, N_TAPS, PRESET_TARGETS, PRESETS, RESET_SET,
                     SYMBOL_VALUE, Banks, CoefSet,
                     Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
-                    dfe_serial, rnd)
+                    dfe_word, rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
                         SlipDetector)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
@@ -848,10 +848,10 @@ class ClosedLane(Lane):
         y = np.minimum(np.maximum(rounded(total, 5), -512), 511)
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
-        decisions, errors = dfe_serial(y, coef, seed)
+        decisions, errors = dfe_word(y, coef, seed)
         self.seed = int(decisions[-1])
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
-                                                             decisions)
+                                                        decisions)
         late = self.mlse.push(y, coef)
         if late is not None and self.previous_index is not None:
             previous = self.previous_index
