@@ -140,18 +140,15 @@ class Adc:
             late = np.correlate(levels, self._kernel(pulse, first_offset + 1, span), "valid")
             return (1.0 - weight) * early[row] + weight * late[row]
 
-        # each offset only over the rows that use it
-        signal = np.zeros(len(instants))
-        for offset in np.unique(fine_base).tolist():
-            pick = fine_base == offset
-            rows = row[pick]
-            top, bottom = int(rows.min()), int(rows.max())
-            window = levels[top:bottom + span]
-            early = np.correlate(window, self._kernel(pulse, offset, span), "valid")
-            late = np.correlate(window, self._kernel(pulse, offset + 1, span), "valid")
-            signal[pick] = ((1.0 - weight[pick]) * early[rows - top]
-                            + weight[pick] * late[rows - top])
-        return signal
+        # one correlation per grid point in use, shared by the neighbouring
+        # offsets that take it as early and late
+        used = np.unique(fine_base)
+        points = np.union1d(used, used + 1)
+        table = np.stack([np.correlate(levels, self._kernel(pulse, int(point), span), "valid")
+                          for point in points])
+        early = table[np.searchsorted(points, fine_base), row]
+        late = table[np.searchsorted(points, fine_base + 1), row]
+        return (1.0 - weight) * early + weight * late
 
     def _fill(self, low, high):
         # symbols before the stream start are idle (zero)
@@ -160,10 +157,13 @@ class Adc:
             self._first = low
         end = self._first + len(self._levels)
         if high >= end:
-            fresh = np.zeros(high + 1 - end)
-            live = np.arange(end, high + 1) >= 0
-            if live.any():
-                fresh[live] = self.tx.levels(int(live.sum()))
+            if end >= 0:
+                fresh = self.tx.levels(high + 1 - end)
+            else:
+                fresh = np.zeros(high + 1 - end)
+                live = np.arange(end, high + 1) >= 0
+                if live.any():
+                    fresh[live] = self.tx.levels(int(live.sum()))
             self._levels = np.concatenate([self._levels, fresh])
         if low - self._first > 4 * SYMS:
             self._levels = self._levels[low - self._first:]

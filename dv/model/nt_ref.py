@@ -399,15 +399,15 @@ def dfe_word(y, coef, seed):
     y = np.asarray(y, dtype=np.int64)
     fb, level, thresholds = dfe_tables(coef)
     offsets = y[:, None] - fb
-    chosen = (2 * offsets >= thresholds).sum(axis=0)
+    table = (2 * offsets >= thresholds).sum(axis=0, dtype=np.uint8).tobytes()
 
-    # chain of table lookups
-    chain = []
+    # chain of table lookups, four entries a symbol
+    chain = bytearray(len(y))
     decision = seed
-    for row in chosen.tolist():
-        decision = row[decision]
-        chain.append(decision)
-    decisions = np.array(chain, dtype=np.int64)
+    for index, row in enumerate(range(0, 4 * len(y), 4)):
+        decision = table[row + decision]
+        chain[index] = decision
+    decisions = np.frombuffer(chain, dtype=np.uint8).astype(np.int64)
 
     previous = np.concatenate(([seed], decisions[:-1]))
     picked = offsets[np.arange(len(y)), previous]

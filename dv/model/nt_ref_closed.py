@@ -436,6 +436,12 @@ def tap_array(coef):
 
 
 @lru_cache(maxsize=4096)
+def reversed_taps(coef):
+    """FFE taps last first, for a correlation in place of the convolution."""
+    return tap_array(coef)[::-1].copy()
+
+
+@lru_cache(maxsize=4096)
 def level_tables(coef):
     """Levels, and the feedback of the tap not in force, as arrays."""
     level = np.array(coef.level, dtype=np.int64)
@@ -464,10 +470,10 @@ def word_vote(record, carry):
     """Saturated Mueller-Muller vote of a word and the carry to the next."""
     error_sign = record.error_sign
     decision_sign = record.decision_sign
-    previous_error = np.concatenate(([carry[0]], error_sign[:-1]))
-    previous_decision = np.concatenate(([carry[1]], decision_sign[:-1]))
-    total = (int(np.dot(error_sign, previous_decision))
-             - int(np.dot(previous_error, decision_sign))) // 2
+    total = (int(np.dot(error_sign[1:], decision_sign[:-1]))
+             + int(error_sign[0]) * carry[1]
+             - int(np.dot(error_sign[:-1], decision_sign[1:]))
+             - carry[0] * int(decision_sign[0])) // 2
     return (min(max(total, -128), 127),
             (int(error_sign[-1]), int(decision_sign[-1])))
 
@@ -481,17 +487,18 @@ def word_terms(record, tail_sign):
     terms[:N_TAPS] = -np.correlate(extended, error_sign, "valid")[::-1]
 
     decisions = record.dfe
-    previous_sign = np.concatenate(([1 if record.seed >= 2 else -1],
-                                    record.decision_sign[:-1]))
-    active = int(np.dot(error_sign, previous_sign))
+    decision_sign = record.decision_sign
+    active = (int(np.dot(error_sign[1:], decision_sign[:-1]))
+              + int(error_sign[0]) * (1 if record.seed >= 2 else -1))
 
+    # every DECIMATION-th symbol and the decision before it
     level, other_feedback = level_tables(coef)
     picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
-    previous = np.concatenate(([record.seed], decisions[:-1]))
-    other_error = (record.y[picked] - other_feedback[previous[picked]]
+    before = slice(DECIMATION - 2, N_SYM - 1, DECIMATION)
+    other_error = (record.y[picked] - other_feedback[decisions[before]]
                    - level[decisions[picked]])
     inactive = DECIMATION * int(np.dot(sign(other_error),
-                                       previous_sign[picked]))
+                                       decision_sign[before]))
     terms[H1], terms[A] = ((active, inactive) if coef.mode == MODE_DFE
                            else (inactive, active))
     terms[LEVEL:LEVEL + 4] = LEVEL_WEIGHT * np.bincount(
@@ -844,7 +851,7 @@ class ClosedLane(Lane):
         corrected = self.correct(samples)
         self.front[index] = corrected
         extended = np.concatenate((self.tail, corrected))
-        total = np.convolve(extended, tap_array(coef), "valid")
+        total = np.correlate(extended, reversed_taps(coef), "valid")
         y = np.minimum(np.maximum(rounded(total, 5), -512), 511)
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
