@@ -7,6 +7,7 @@ import argparse
 import json
 import os
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -228,12 +229,14 @@ TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@[^\n]*\n)*async def (\w+)", re.
 CLOCK_NS = 4
 
 # Modules of the closed-loop benches, tens of thousands of cycles a case, in
-# the order they start when the build has no timings yet (a clean clone)
+# the order they start when the build has no timings yet (a clean clone). The
+# module with the longest case leads, so that no long case starts last.
 LONG_MODULES = [
-    "test_tracking", "test_faults", "test_fault_campaign_a", "test_fault_campaign_b",
-    "test_fault_campaign_c", "test_fault_campaign_d", "test_fault_campaign_e",
-    "test_bringup_own", "test_bringup_loss", "test_cold_start", "test_pi_wrap",
-    "test_ser_closed", "test_seq", "test_link_slip", "test_probe", "test_cdr_loop",
+    "test_bringup_ladder", "test_fault_campaign_d", "test_tracking",
+    "test_fault_campaign_c", "test_fault_campaign_a", "test_fault_campaign_b",
+    "test_bringup_own", "test_cold_start", "test_bringup_loss", "test_faults",
+    "test_fault_campaign_e", "test_ser_closed", "test_link_slip", "test_probe",
+    "test_seq", "test_cdr_loop", "test_pi_wrap",
 ]
 
 
@@ -258,6 +261,8 @@ def run_case(name, module, case, seed, coverage=False):
         sys.path.insert(0, str(path))
     runner = get_runner("verilator")
     runner.build_dir = build_dir
+    # each worker runs one case, so its children's CPU time is the case's
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(log, "w") as log_file:
         stdout, stderr = sys.stdout, sys.stderr
         sys.stdout = sys.stderr = log_file
@@ -280,7 +285,9 @@ def run_case(name, module, case, seed, coverage=False):
             pass
         finally:
             sys.stdout, sys.stderr = stdout, stderr
-    return parse_results(f"{module}::{case or '*'}", module, results)
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
+    return [row + (cpu,) for row in parse_results(f"{module}::{case or '*'}", module, results)]
 
 
 def parse_results(label, module, results):
@@ -392,8 +399,14 @@ def main():
         for future in as_completed(futures):
             if future.cancelled():
                 continue
-            for test_name, status, detail, seconds, cycles in future.result():
-                outcome.append((futures[future], test_name, status, detail, seconds, cycles))
+            rows = future.result()
+            for test_name, status, detail, seconds, cycles, cpu in rows:
+                # a module run as a whole shares its CPU time among its cases
+                cpu /= len(rows)
+                if status == "pass":
+                    detail += f", {cpu:.0f} s CPU"
+                outcome.append((futures[future], test_name, status, detail, seconds, cycles,
+                                cpu))
                 timings[test_name] = seconds
                 if args.first_fail and status != "pass" and test_name not in expected:
                     for other in futures:
@@ -406,7 +419,7 @@ def main():
     failed = 0
     order = {(name, f"{module}::{case}"): index for index, (name, module, case) in enumerate(sorted(work))}
     outcome.sort(key=lambda row: order.get((row[0], row[1]), len(order)))
-    for name, test_name, status, detail, _, _ in outcome:
+    for name, test_name, status, detail, _, _, _ in outcome:
         if status == "pass":
             label = "PASS"
         elif test_name in expected:
@@ -418,9 +431,10 @@ def main():
     for name in args.configs:
         seconds = sum(row[4] for row in outcome if row[0] == name)
         cycles = sum(row[5] for row in outcome if row[0] == name)
+        cpu = sum(row[6] for row in outcome if row[0] == name)
         if seconds > 0:
-            print(f"run.py: {name} simulated {cycles} cycles in {seconds:.0f} s of test time, "
-                  f"{cycles / seconds:.0f} cycles per second")
+            print(f"run.py: {name} simulated {cycles} cycles in {seconds:.0f} s of test time "
+                  f"and {cpu:.0f} s of CPU time, {cycles / seconds:.0f} cycles per second")
     print(f"run.py: {len(outcome)} tests, {failed} unexpected failures")
     return 1 if failed else 0
 

@@ -141,14 +141,21 @@ class Adc:
             return (1.0 - weight) * early[row] + weight * late[row]
 
         # one correlation per grid point in use, shared by the neighbouring
-        # offsets that take it as early and late
-        used = np.unique(fine_base)
-        points = np.union1d(used, used + 1)
+        # offsets that take it as early and late. A grid wrap from 63 to 0
+        # inside the word leaves the points far apart, so they are looked up.
+        smallest, largest = int(fine_base.min()), int(fine_base.max())
+        if largest - smallest < OVERSAMPLE // 2:
+            points = np.arange(smallest, largest + 2)
+            early_index = fine_base - smallest
+            late_index = early_index + 1
+        else:
+            used = np.unique(fine_base)
+            points = np.union1d(used, used + 1)
+            early_index = np.searchsorted(points, fine_base)
+            late_index = np.searchsorted(points, fine_base + 1)
         table = np.stack([np.correlate(levels, self._kernel(pulse, int(point), span), "valid")
                           for point in points])
-        early = table[np.searchsorted(points, fine_base), row]
-        late = table[np.searchsorted(points, fine_base + 1), row]
-        return (1.0 - weight) * early + weight * late
+        return (1.0 - weight) * table[early_index, row] + weight * table[late_index, row]
 
     def _fill(self, low, high):
         # symbols before the stream start are idle (zero)

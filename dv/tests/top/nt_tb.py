@@ -169,6 +169,7 @@ class Bench:
         self.tx_taken = {}
         self.apb_idle = False
         self.driven = {}
+        self.readers = {}
 
     # -------------------------------------------------------------------------
     # Failure reports
@@ -248,6 +249,19 @@ class Bench:
         self.cycle = -1
         self.tx_taken = {}
 
+    def port(self, name):
+        """Unsigned value of a port, its handle looked up once."""
+        # as uint(), with the handle and its binary string read kept per port
+        reader = self.readers.get(name)
+        if reader is None:
+            handle = getattr(self.dut, name)
+            reader = (handle, handle._handle.get_signal_val_binstr)
+            self.readers[name] = reader
+        try:
+            return int(reader[1](), 2)
+        except ValueError:
+            return uint(reader[0])
+
     def drive(self, name, value):
         """Write an input port unless it already holds value."""
         # Every write is a round trip through cocotb and VPI, and most
@@ -323,11 +337,10 @@ class Bench:
         transfer = self.current
         if transfer is None or transfer.phase != "access":
             return None
-        dut = self.dut
-        ready = uint(dut.o_pready)
+        ready = self.port("o_pready")
         self.expect(ready == 1, "o_pready in access phase", 1, ready)
-        transfer.rdata = uint(dut.o_prdata)
-        transfer.error = uint(dut.o_pslverr)
+        transfer.rdata = self.port("o_prdata")
+        transfer.error = self.port("o_pslverr")
         transfer.access_cycle = self.cycle
         transfer.phase = "done"
         self.current = None
@@ -530,12 +543,12 @@ class Bench:
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
 
     def compare(self, out, live):
-        dut = self.dut
+        port = self.port
 
-        ready = uint(dut.o_tx_ready)
+        ready = port("o_tx_ready")
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
-        dac = uint(dut.o_dac_data)
+        dac = port("o_dac_data")
         wanted = pack_dac(out.dac)
         if dac != wanted:
             seen = unpack(dac, 7, N_SYM, signed=True)
@@ -543,9 +556,9 @@ class Bench:
             self.fail(f"o_dac_data symbol {symbol}", int(out.dac[symbol]),
                       int(seen[symbol]))
 
-        valid = uint(dut.o_rx_valid)
-        data = uint(dut.o_rx_data) if valid else None
-        irq = uint(dut.o_irq)
+        valid = port("o_rx_valid")
+        data = port("o_rx_data") if valid else None
+        irq = port("o_irq")
         self.log.append(Observation(self.time, self.cycle, valid, data, irq,
                                     out))
         self.expect(valid == out.rx_valid, "o_rx_valid",
@@ -565,7 +578,7 @@ class Bench:
             for name, wanted in (("o_pi_code", 0), ("o_link_up", 0),
                                  ("o_vga_code", live.vga),
                                  ("o_ctle_code", live.ctle)):
-                seen = uint(getattr(dut, name))
+                seen = port(name)
                 self.expect(seen == wanted, name, wanted, seen)
         # o_irq is registered, so it may lag a cleared enable by one cycle
         if self.int_enable == 0 and self.cycle > self.int_enable_from:

@@ -16,7 +16,7 @@ from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import Bench, pack_samples, rx_symbols, uint
+from nt_tb import Bench, pack_samples, rx_symbols
 
 # =============================================================================
 # Constants
@@ -169,6 +169,12 @@ class ChannelBench(Bench):
         self.keep_rx = True
         self.wall_start = None
         self.sim_cycles = 0
+        self.falling = FallingEdge(dut.i_clk)
+        self.rx_valid = 0
+        self.rx_data = None
+        self.vga_code = None
+        self.ctle_code = None
+        self.link_up = 0
 
     def committed_set(self):
         return coef_set(self.mode, self.quantized, vga=32, ctle=8)
@@ -187,12 +193,12 @@ class ChannelBench(Bench):
                       self.time)
         if self.wall_start is None:
             self.wall_start = time.monotonic()
-        dut = self.dut
+        port = self.port
 
-        await FallingEdge(dut.i_clk)
-        pi_code = uint(dut.o_pi_code)
+        await self.falling
+        pi_code = port("o_pi_code")
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
-        word = self.adc.step(drive_pi, uint(dut.o_vga_code), uint(dut.o_ctle_code))
+        word = self.adc.step(drive_pi, port("o_vga_code"), port("o_ctle_code"))
         self.drive("i_rst_n", int(not reset))
         self.drive("i_adc_data", pack_samples(word))
         self.drive("i_tx_valid", 0)
@@ -206,6 +212,13 @@ class ChannelBench(Bench):
         if reset:
             return
 
+        # outputs of this cycle, read once for the model and the watchers
+        self.rx_valid = port("o_rx_valid")
+        self.rx_data = port("o_rx_data") if self.rx_valid else None
+        self.vga_code = port("o_vga_code")
+        self.ctle_code = port("o_ctle_code")
+        self.link_up = port("o_link_up")
+
         self.pi_codes.append(pi_code)
         if self.keep_adc:
             self.adc_words.append(word)
@@ -214,9 +227,9 @@ class ChannelBench(Bench):
             self.compare_model(word, transfer, pi_code)
         if transfer is not None:
             self.apply_write(transfer)
-        if uint(dut.o_rx_valid):
+        if self.rx_valid:
             if self.keep_rx:
-                symbols = bit_pairs(unpack_bits(uint(dut.o_rx_data)))
+                symbols = bit_pairs(unpack_bits(self.rx_data))
                 self.rx_words.append((self.cycle, self.rx_count, symbols))
             self.rx_count += N_SYM
 
@@ -224,18 +237,17 @@ class ChannelBench(Bench):
     # Closed lane model
     # -------------------------------------------------------------------------
     def compare_model(self, word, transfer, pi_code):
-        dut = self.dut
         model = self.lane
         out = model.step_closed(word, transfer, self.forced_step)
         self.forced_step = None
 
-        valid = uint(dut.o_rx_valid)
+        valid = self.rx_valid
         if valid != out.rx_valid:
             self.fail_model("o_rx_valid", f"{out.rx_valid} (word {out.rx_index})",
                             valid)
         if valid:
             self.model_words += 1
-            data = uint(dut.o_rx_data)
+            data = self.rx_data
             wanted = pack_bits(out.rx_bits)
             if data != wanted:
                 seen = rx_symbols(data)
@@ -246,9 +258,9 @@ class ChannelBench(Bench):
                                 f"{int(seen[symbol]):02b}")
         for name, wanted, seen in (
                 ("o_pi_code", out.pi_code, pi_code),
-                ("o_vga_code", out.vga_code, uint(dut.o_vga_code)),
-                ("o_ctle_code", out.ctle_code, uint(dut.o_ctle_code)),
-                ("o_link_up", out.link_up, uint(dut.o_link_up))):
+                ("o_vga_code", out.vga_code, self.vga_code),
+                ("o_ctle_code", out.ctle_code, self.ctle_code),
+                ("o_link_up", out.link_up, self.link_up)):
             if seen != wanted:
                 self.fail_model(name, wanted, seen)
 
@@ -584,9 +596,8 @@ class LaneWatch(ChannelBench):
         self.relative.append(PI_STEPS * (self.adc.instants[0] - N_SYM * index))
         if reset:
             return
-        dut = self.dut
-        self.link.append(uint(dut.o_link_up))
-        self.codes.append((uint(dut.o_vga_code), uint(dut.o_ctle_code)))
+        self.link.append(self.link_up)
+        self.codes.append((self.vga_code, self.ctle_code))
         codes = self.pi_codes
         if len(codes) > 1 and abs(code_step(codes[-1], codes[-2])) > 1:
             self.step_faults.append((self.cycle, codes[-2], codes[-1]))
@@ -1146,7 +1157,7 @@ class SequencerBench(ChannelBench):
         await super().tick(adc=adc, tx=tx, reset=reset, first=first)
         if reset:
             return
-        link = uint(self.dut.o_link_up)
+        link = self.link_up
         if link and not self.link_now:
             self.link_rises.append(self.time)
         self.link_now = link

@@ -13,7 +13,6 @@ from nt_fartx import FarTx
 from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
 from nt_ref import N_SYM
 from nt_regmap import CONTROL_RESET
-from nt_tb import uint
 from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY,
                            COLD_START_CYCLES, COLD_START_RUN, PI_STEPS,
                            POLL_EVERY, RESET_CYCLES, ColdStart, LaneWatch,
@@ -167,7 +166,7 @@ class LossWatch(LaneWatch):
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         await super().tick(adc, tx, reset, first)
         if not reset:
-            self.valid.append(uint(self.dut.o_rx_valid))
+            self.valid.append(self.rx_valid)
 
 
 def new_loss_watch(dut, test, seed, ppm, loss_db, max_cycles, noise=None):
