@@ -384,12 +384,11 @@ def main():
         module = item[1]
         return LONG_MODULES.index(module) if module in LONG_MODULES else len(LONG_MODULES)
 
+    # cases without a time, new ones among them, lead in the order of a clean clone
     if args.first_fail:
         work.sort(key=lambda item: (known(item) is None, known(item) or 0.0))
-    elif any(known(item) is not None for item in work):
-        work.sort(key=lambda item: -(known(item) if known(item) is not None else float("inf")))
     else:
-        work.sort(key=rank)
+        work.sort(key=lambda item: (known(item) is not None, -(known(item) or 0.0), rank(item)))
 
     expected = known_failures()
     outcome = []
