@@ -104,7 +104,11 @@ every core below, and `make mutants` runs two rows at a time from four cores
 up and one row below (`TEST_JOBS` and `MUT_JOBS` override the counts). The
 coverage build is compiled at `-O2`, because it runs every test case, and the
 other builds at `-O1`. Where no earlier run has left its case times, as on a
-clean clone, the modules of the closed-loop testbenches start first.
+clean clone, the modules of the closed-loop testbenches start first, the one
+with the longest case leading, and a case new to the recorded times starts
+ahead of the timed ones. Each case line of `dv/run.py` gives the CPU time of
+its simulation beside the wall time, and the summary gives the CPU time of
+the whole run, the figure that compares runs on a loaded machine.
 
 `.ci/run` installs what it uses (ccache from Debian, cocotb, NumPy, SciPy and
 pytest into `build/venv`) and runs the test command above. Every simulation
