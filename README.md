@@ -315,9 +315,10 @@ Missed targets and open items:
 - CI time: `bash .ci/run` took 1,751 s beside two layouts and a synthesis,
   inside the half hour by 49 s, and it has not been measured on an unloaded
   machine or held to two CPUs, so the two-hour figure on two cores is not
-  shown. The closed lane model adds about 0.45 ms per cycle to the
-  closed-loop tests (28 % on a cold start), and the bench changes save about
-  10 to 15 % per case.
+  shown. The test cases alone took 6,390 s of CPU time in a run of
+  `dv/run.py --coverage -j 2` on this machine under load (67.5 minutes of
+  wall time), so on two CPUs the test step needs about 55 minutes before the
+  other steps of `make ci` are counted.
 - The specification bounds, for the 20 and 15 dB classes, the time to reach
   the class's own preset and the end of the search, but gives no lock, MSE
   settling or link-up bound for them, so the ladder tests check those only
@@ -353,12 +354,13 @@ Missed targets and open items:
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
 - The full-size top simulates at 170 to 830 cycles per second per test case,
-  so closed-loop runs take minutes. About half of each cycle is the Python
-  model and scoreboard. The closed lane model adds about 0.45 ms of CPU time
-  per cycle. The cold start at 0 ppm took 135.7 s, 101.0 s and
-  122.6 s with it against 115.3 s, 76.9 s and 88.0 s without it, in three
-  pairs of runs side by side (18 %, 31 % and 39 % longer, 28 % over the
-  three), and the tests that run it are the longest of `make test`.
+  so closed-loop runs take minutes. A cold start at 0 ppm takes about 2.2 to
+  2.7 ms of CPU time per cycle on this machine under load. A sampled profile
+  of one puts 48 % of it in the Verilated model, 16 % of the whole in the
+  logic fed straight from the input ports, which is evaluated again whenever
+  an input changes, and the rest in Python and NumPy (channel and ADC models,
+  closed lane model and scoreboard). Verilator threads are not used, because
+  CI runs one simulation per core.
 - Two meetings of the specification (a promote and a capture in one cycle,
   a fallback with a capture or promote) arise only when commands are forced
   from outside, because the sequencer issues one command per cycle; they are
