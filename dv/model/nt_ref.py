@@ -382,6 +382,14 @@ def dfe_serial(y, coef, seed):
 # =============================================================================
 # DFE (word at a time)
 # =============================================================================
+@lru_cache(maxsize=4096)
+def dfe_tables(coef):
+    """Feedback, levels and doubled-offset thresholds of a set."""
+    level = np.array(coef.level, dtype=np.int64)
+    thresholds = (level[:-1] + level[1:])[:, None, None]
+    return np.array(feedback(coef), dtype=np.int64), level, thresholds
+
+
 def dfe_word(y, coef, seed):
     """dfe_serial of one word, with the comparisons done for the whole word.
 
@@ -389,25 +397,21 @@ def dfe_word(y, coef, seed):
     so only a table lookup per symbol is left in the chain.
     """
     y = np.asarray(y, dtype=np.int64)
-    fb = np.array(feedback(coef), dtype=np.int64)
-    level = np.array(coef.level, dtype=np.int64)
-    thresholds = level[:-1] + level[1:]
-    offsets = y[:, None] - fb[None, :]
-    doubled = 2 * offsets
-    chosen = ((doubled >= thresholds[0]).astype(np.int64)
-              + (doubled >= thresholds[1]) + (doubled >= thresholds[2]))
+    fb, level, thresholds = dfe_tables(coef)
+    offsets = y[:, None] - fb
+    table = (2 * offsets >= thresholds).sum(axis=0, dtype=np.uint8).tobytes()
 
-    # chain of table lookups
-    chain = []
+    # chain of table lookups, four entries a symbol
+    chain = bytearray(len(y))
     decision = seed
-    for row in chosen.tolist():
-        decision = row[decision]
-        chain.append(decision)
-    decisions = np.array(chain, dtype=np.int64)
+    for index, row in enumerate(range(0, 4 * len(y), 4)):
+        decision = table[row + decision]
+        chain[index] = decision
+    decisions = np.frombuffer(chain, dtype=np.uint8).astype(np.int64)
 
     previous = np.concatenate(([seed], decisions[:-1]))
     picked = offsets[np.arange(len(y)), previous]
-    errors = np.clip(picked - level[decisions], -2048, 2047)
+    errors = np.minimum(np.maximum(picked - level[decisions], -2048), 2047)
     return decisions, errors
 
 
