@@ -959,30 +959,36 @@ lower-loss channels`_ with only the bring-up write on the 25, 20 and 15 dB
 channels at 0, +90 and -90 ppm, with the seeds of the cold start at the same
 offsets. The reset values start the preset search (Lane Interface
 Specification, section Preset search), so the lane must find a preset alone.
-Each case is judged by the lock, settle, link-up and guard criteria, the
-link-up rule and the no-hang rules as above, and in addition by the search
-rules below, read from the SEQ_STATUS polls. The limits are those of the Lane
-Interface Specification (sections Bring-up and Preset search). The 25 dB cases
-keep the 20,000 cycles of the cold-start target for lock and MSE settling.
-For the 20 and 15 dB classes the specification bounds only the first VGA
-cycle on the preset of the class, and states the time from there to lock,
-MSE settling and link-up as measured, not bounded. These cases therefore have
-no lock, MSE settling or link-up limit of their own. The lane must lock, hold
-lock to the end of the run and show an in-band MSE tail, which is a weaker
-check than a bound. The limits are listed below, in cycles, with v0 the first
-VGA read on P0.
+Each case is judged by the guard criterion, the rule that ``o_link_up`` rises
+once and stays high, the link-up rule and the no-hang rules as above, and in
+addition by the bounds of its class and the search rules below. The bounds are
+those of the Lane Interface Specification (section Bring-up), counted from v0,
+the first VGA cycle on P0, which is the access phase of the CTRL write plus
+18 cycles. Lock is the start of the last unbroken run of STATUS.CDR_LOCK, MSE
+settled the first window of the in-band tail of section `Cold start`_, and the
+end of the search the first SEQ_STATUS read after link-up with SEARCH clear.
+The bounds are listed below in cycles after v0.
 
-.. table:: Limits of the preset ladder cold starts
+.. table:: Bounds of the preset ladder cold starts
 
-   =====  ======  ===========  =======  ===========================================
-   Class  Lock    MSE settled  Link-up  First VGA read on the class preset
-   =====  ======  ===========  =======  ===========================================
-   25 dB  20,000  20,000       none     v0
-   20 dB  none    none         none     v0 + 4,098 after a fit rejection of P0,
-                                        otherwise v0 + 34,818
-   15 dB  none    none         none     v0 + 8,196 after fit rejections of P0 and
-                                        P1, otherwise v0 + 69,636
-   =====  ======  ===========  =======  ===========================================
+   =====  =================  ======  ===========  =======  ============
+   Class  First VGA cycle    Lock    MSE settled  Link-up  Search ended
+          on class preset
+   =====  =================  ======  ===========  =======  ============
+   25 dB  0                  20,000  20,000       20,000   24,096
+   20 dB  12,290             32,290  32,290       32,290   36,386
+   15 dB  24,580             44,580  44,580       44,580   48,676
+   =====  =================  ======  ===========  =======  ============
+
+The expected preset is the first in ladder order whose VGA code, predicted
+as 33 T / M - 1 for its target T, lies no more than 5 codes below and 7 codes
+above its VGA code of 32 (the fit window of section Fit check). M is the mean
+ADC magnitude of the test's channel at the preset's VGA and CTLE codes, taken
+as for ``test_bringup_own``. The predicted codes are 31.6, 40.4 and 54.1 on the
+25 dB channel, 24.9, 31.8 and 43.2 on the 20 dB channel and 18.0, 23.2 and
+32.1 on the 15 dB channel, so the expected preset is the preset of the class.
+A case whose predicted code lies within one code of a window edge fails,
+because its preset cannot be predicted.
 
 The search rules are:
 
@@ -991,38 +997,41 @@ The search rules are:
 - from the first read after link-up with SEARCH clear, every read shows
   SEARCH clear and the same PRESET;
 - the last read of the run shows SEARCH clear and PRESET_FLAG set;
-- the first read in VGA of each preset is at most 4,098 cycles after the
+- the lane is on the expected preset at link-up and at the end of the run;
+- every preset ahead of the expected preset is left by a fit rejection, in
+  VGA or CDR acquisition, with no restore, no CDR timeout and no stage, so
+  that no preset ahead is tried by a CDR acquisition (section Fit check and
+  second try of the nt_seq Start-up and Recovery document). A CDR timeout is
+  a rise of SEQ_STATUS.TIMEOUTS after a read in CDR, because a VGA timeout
+  also counts there;
+- the first read in VGA of each preset is at most 12,290 cycles after the
   first read in VGA of the preset before it where that preset went only
-  through SIGDET and VGA (a fit rejection), 12,290 where it went only through
-  SIGDET, VGA and CDR, and 34,818 otherwise;
-- the search ends at most 34,818 cycles after the first read in VGA of the
-  preset found, because a try that has not settled by then has failed.
+  through SIGDET, VGA and CDR, 65,538 where a restore gave it a second try,
+  and 34,818 otherwise.
 
 Every limit on a read is extended by two read periods (32 cycles).
 
-A run covers the CTRL write and the 18 cycles to v0, the fit rejections of
-the presets ahead of the class (4,098 cycles each), one longest try of
-34,818 cycles on the class preset, by which the search must have ended, and
-the eight MSE windows (8,192 cycles) that give the final MSE value and keep
-the lane up after it. Rounded up to whole MSE windows, a run lasts 43
-windows (44,032 cycles) on the 25 dB channel, 47 windows (48,128 cycles) on
-the 20 dB channel and 51 windows (52,224 cycles) on the 15 dB channel. A
-lane that reaches its class preset only after failed tries on the presets
-ahead needs a longer run, so such a case fails on the search rules instead
-of passing unchecked. The preset found is SEQ_STATUS.PRESET in the last read,
-and the ladder steps are the changes of SEQ_STATUS.PRESET over the run. The
-case names are ``test_bringup_ladder_<loss>db_<offset>``.
+A run covers the 8 cycles from the end of reset to the CTRL write, the 18
+cycles to v0, the search-ended bound of its class and the eight MSE windows
+(8,192 cycles) that give the final MSE value and keep the lane up after it.
+Rounded up to whole MSE windows, a run lasts 32 windows (32,768 cycles) on the
+25 dB channel, 44 windows (45,056 cycles) on the 20 dB channel and 56 windows
+(57,344 cycles) on the 15 dB channel. The long 20 dB case at 0 ppm runs
+87,040 cycles. The preset found is SEQ_STATUS.PRESET in the last read, and
+the loads are the changes of SEQ_STATUS.PRESET over the run. The case names
+are ``test_bringup_ladder_<loss>db_<offset>``.
 
 ``test_ladder_fit_rejection_15db`` starts the same lane on the 15 dB channel
 at 0 ppm, with the seed of that cold start, for 10 MSE windows (10,240
 cycles). The closed lane model runs in lockstep and is compared on every host
 word, PI, VGA and CTLE code and ``o_link_up``. The model must decide exactly
-two loads, both in VGA. Every SEQ_STATUS read that is not within 2 cycles of a
+two loads. Every SEQ_STATUS read that is not within 2 cycles of a
 load must show the PRESET of the model's loads and zero rollbacks, fallbacks
-and timeouts, and every read before the second load must be in RESET, SIGDET
-or VGA. On P0 and P1 the farthest ``o_vga_code`` from 32 before the load must
-be exactly 7 codes (the fit window plus one), and the first VGA read on P2
-must come within 8,196 cycles of the first VGA read on P0.
+and timeouts, and every read before the second load must be in RESET, SIGDET,
+VGA or CDR. On P0 and P1 the lowest ``o_vga_code`` before the load must be
+exactly 6 codes below 32 (the fit window plus one) and the highest at most 7
+above, and the first VGA read on P2 must come within 24,580 cycles of the
+first VGA read on P0.
 
 The short cases of the same module run on the loop testbench with ADC words
 of magnitude 30 and random signs, which no timing loop can lock to, and with
@@ -1054,9 +1063,9 @@ the preset ladder of ``nt_ref_seq`` for the decisions and ``bank_cycle`` of
                                         7:4 at 0x20, no further load, CDR timeouts restore, banks
                                         at the host set, VGA steps against the host target
    test_ladder_fit_rejection_15db       cold start on the 15 dB channel at 0 ppm for 10,240 cycles:
-                                        two loads in VGA, PRESET and zero counts against the closed
-                                        lane model, each rejection at 7 codes from 32, P2 in VGA
-                                        within 8,196 cycles of P0
+                                        two loads, PRESET and zero counts against the closed lane
+                                        model, each rejection at 6 codes below 32, P2 in VGA within
+                                        24,580 cycles of P0
    test_ladder_restart_and_load         a reference run gives the decision cycle d of the load to
                                         P2 from o_ctle_code, then CMD.SEQ_RESTART in d (no load),
                                         in d + 1 (load applied) and SEQ_EN low in d (no load)
@@ -1067,6 +1076,38 @@ the preset ladder of ``nt_ref_seq`` for the decisions and ``bank_cycle`` of
                                         SEQ_STATUS, COMMIT_DONE, o_vga_code and o_ctle_code per
                                         cycle against ``bank_cycle``
    ===================================  ===========================================================
+
+Failed first try on the 25 dB channel
+-------------------------------------
+
+``test_bringup_retry_25db_freq_step`` starts the 25 dB lane at 0 ppm with the
+seed of that cold start and only the bring-up write, and makes its first CDR
+acquisition fail without any host action. At the first STATUS read in CDR the
+far-end clock of the ADC model steps to +150 ppm, past the 97.7 ppm that a
+PI code of one step per cycle can follow, and it returns to 0 ppm 7,680 cycles
+later, two lock windows (512 cycles) before the CDR timeout of 8,192 cycles.
+The loop flag needs two good lock windows in a row, so the first try must end
+in its timeout, and the second try sees the channel at its own offset.
+
+The Lane Interface Specification (sections Preset search and Bring-up) gives
+a preset that passes the fit check a second try from the restore, so the lane
+is not loaded with P1 and P2. It gives no bound on lock, MSE settling or
+link-up after the failed try. The case is judged by the guard criterion, the
+rule that ``o_link_up`` rises once and stays high, the link-up rule, the
+no-hang rules and the search rules of section `Preset ladder`_ without the
+class bounds, and in addition by the rules below:
+
+- the first read that shows a CDR timeout comes after the end of the step,
+  before any read of a stage, and within 8,192 cycles of the start of the
+  step plus two read periods;
+- SEQ_STATUS.ROLLBACKS shows a restore after the timeout, and every read
+  shows PRESET 0;
+- the lane locks, its MSE settles and it stays up to the end of the run.
+
+The run covers the CTRL write, the failed first try at its VGA and CDR
+timeouts (12,288 cycles), one longest try of 34,818 cycles and the eight
+final MSE windows, 55 windows (56,320 cycles) in all. Lock, MSE settled,
+link-up and the end of the search are recorded from v0.
 
 Slip after link-up
 ------------------

@@ -180,7 +180,7 @@ def new_loss_watch(dut, test, seed, ppm, loss_db, max_cycles, noise=None):
 # =============================================================================
 # Cold start on a channel of chosen loss
 # =============================================================================
-def vga_target(bench, coef):
+def mean_magnitude(bench, coef):
     """Mean ADC magnitude of the bench channel at the set's VGA and CTLE codes.
 
     The host knows its channel, so the magnitude comes from a separate ADC on
@@ -191,19 +191,27 @@ def vga_target(bench, coef):
     adc = Adc(bench.channel, tx, phase=bench.setting["phase"], pi_code=0,
               vga_code=coef.vga, ctle_code=coef.ctle, seed=bench.seed + 0x7B)
     words = [adc.step(0) for _ in range(TARGET_SKIP + TARGET_WORDS)]
-    magnitude = float(np.mean(np.abs(words[TARGET_SKIP:])))
-    return int(np.floor(magnitude + 0.5))
+    return float(np.mean(np.abs(words[TARGET_SKIP:])))
+
+
+def vga_target(bench, coef):
+    """VGA target of a set: its mean ADC magnitude, rounded to a whole LSB."""
+    return int(np.floor(mean_magnitude(bench, coef) + 0.5))
 
 
 async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False,
-                          bounds=None, end=COLD_START_RUN, extra=None):
+                          bounds=None, end=COLD_START_RUN, extra=None,
+                          during=None):
     """Cold start judged by the cold-start, link-up and no-hang rules.
 
     With own_set the host commits the channel's own quantized set before
     the bring-up write, as for a channel outside the long-reach class.
     bounds gives (lock, settle, link-up) cycles in place of the cold-start
-    budget, a link-up bound of None meaning none. extra(bench, result)
+    budget, a link-up bound of None meaning none, or a function that returns
+    them from the result once the bring-up write is done (result.ctrl_access). extra(bench, result)
     adds figures to the result and returns failure lines of its own.
+    during(bench) is called after every cycle from the bring-up write on,
+    to change the channel or the ADC model.
     """
     bench = new_loss_watch(dut, name, COLD_SEEDS[ppm], ppm, loss_db, end + 4000)
     result = ColdStart(ppm, bench.channel.noise_rms, bench.phase)
@@ -216,11 +224,19 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False,
         await bench.write(regs.addr("ADAPT_CTRL"),
                           regs.put("ADAPT_CTRL", "VGA_TARGET", result.vga_target,
                                    CONTROL_RESET["ADAPT_CTRL"]))
-    await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
+    write = await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
+    result.ctrl_access = write.access_cycle
+
+    def stimulus():
+        during(bench)
+        return False
 
     # the whole run, lock or not, so that a late link-up is judged too
-    await watch_until(bench, result, end, check_delay=None)
+    await watch_until(bench, result, end, check_delay=None,
+                      stop=stimulus if during is not None else None)
     finish_figures(bench, result)
+    if callable(bounds):
+        bounds = bounds(result)
     lock, settle, link = bounds or (COLD_START_CYCLES, COLD_START_CYCLES, None)
     failures = cold_start_failures(result, lock, settle, link)
     invariant, lane, model = link_failures(bench, bench.stream)

@@ -8,13 +8,14 @@ from types import SimpleNamespace
 import cocotb
 import numpy as np
 
-from nt_ref import (N_SYM, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS, RESET_SET,
-                    CoefSet)
+from nt_ref import N_SYM, PRESET_TARGETS, PRESETS, RESET_SET, CoefSet
 from nt_ref_mon import BankState, bank_cycle
-from nt_ref_seq import FIT_WINDOW, PresetLadder
+from nt_ref_seq import FIT_ABOVE, FIT_BELOW, PresetLadder
 from nt_tb_adapt import freeze_word
-from nt_tb_channel import (COLD_START_CYCLES, FINAL_WINDOWS, MSE_WINDOW_CYCLES,
-                           RESET_CYCLES, host_bring_up_ctrl, record, watch_until)
+from nt_tb_channel import (MSE_WINDOW_CYCLES, RESET_CYCLES, host_bring_up_ctrl,
+                           record, watch_until)
+from nt_tb_ladder import (ACQUIRING, CLASS_BOUNDS, class_limits, class_run,
+                          ladder_figures)
 from nt_tb_link import COLD_SEEDS, STATUS_POLL, cold_start_case, new_loss_watch
 from nt_tb_loops import STATE_CODE
 from nt_tb_mon import (LOCK_NEVER, SNAP_BITS, IrqBench, force_for_cycle,
@@ -23,48 +24,10 @@ from nt_tb_mon import (LOCK_NEVER, SNAP_BITS, IrqBench, force_for_cycle,
 RESULTS = "bringup_ladder.json"
 SEED = 1701
 FAST = 1
-
-# Hold of one preset, first VGA cycle to the first VGA cycle of the next
-FIT_TRY = 4098                  # a fit rejection
-CDR_TRY = 12290                 # a try that ends in a CDR timeout
-LONGEST_TRY = 34818             # any failed try
-
-# The 25 dB class keeps the cold-start target for lock and MSE settling. The
-# others have a bound on their first VGA cycle on the class preset only.
-BOUND_25DB = (COLD_START_CYCLES, COLD_START_CYCLES, None)
-FIRST_VGA = 18                  # first VGA cycle on P0 after the CTRL access phase
-WRITE_CYCLES = 8                # reset end to the CTRL access phase, rounded up
-
-
-def run_cycles(own):
-    """Cold start run of the class of preset own.
-
-    It reaches the class preset with every preset ahead rejected by the fit
-    check, gives that preset one longest try, by which the search has ended,
-    and then keeps the lane up for the windows of the final MSE.
-    """
-    cycles = (WRITE_CYCLES + FIRST_VGA + own * FIT_TRY + LONGEST_TRY
-              + FINAL_WINDOWS * MSE_WINDOW_CYCLES)
-    return -(-cycles // MSE_WINDOW_CYCLES) * MSE_WINDOW_CYCLES
-
-
-RUN_25DB = run_cycles(0)
-RUN_20DB = run_cycles(1)
-RUN_15DB = run_cycles(2)
 LONG_RUN_20DB = 87040
 
-# The 20 and 15 dB classes have no lock or MSE settling bound, so the lane
-# must only lock and settle within the run.
-CLASS_LIMITS = {
-    25.0: (BOUND_25DB, RUN_25DB),
-    20.0: ((RUN_20DB, RUN_20DB, None), RUN_20DB),
-    15.0: ((RUN_15DB, RUN_15DB, None), RUN_15DB),
-}
-
-IDLE = STATE_CODE["IDLE"]
+STATE_IDLE = STATE_CODE["IDLE"]
 VGA = STATE_CODE["VGA"]
-FITTING = {STATE_CODE["SIGDET"], STATE_CODE["VGA"]}
-ACQUIRING = FITTING | {STATE_CODE["CDR"]}
 HOST_SET = replace(RESET_SET, h1=30, a=90, vga=40, ctle=5)
 PLAIN_SET = CoefSet(a=77, vga=10, ctle=5)
 SIGNAL = 30                     # ADC magnitude between the targets 26 and 33
@@ -72,128 +35,14 @@ HOST_TARGET = 20
 VGA_STEP = 1 << 30              # VGA code bit of coef_mask_t
 
 
-# =============================================================================
-# Figures of the preset search in a cold start
-# =============================================================================
-def ladder_figures(bench, result):
-    """Preset found and ladder steps from the SEQ_STATUS polls.
-
-    Returns the failure lines of the search rules that a cold start shows:
-    the search is active until link-up, and once the lane has settled the
-    search stays off, the preset stays and the preset flag is set.
-    """
-    regs = bench.regs
-    reads = [(cycle, word) for cycle, word in bench.polls["SEQ_STATUS"]]
-    failures = []
-    if not reads:
-        return ["SEQ_STATUS polled during the run: no read"]
-
-    def field(word, name):
-        return regs.get("SEQ_STATUS", name, word)
-
-    trace = []
-    for cycle, word in reads:
-        preset = field(word, "PRESET")
-        if not trace or trace[-1][1] != preset:
-            trace.append((cycle, preset))
-    result.ladder_steps = len(trace) - 1
-    result.preset_trace = str(trace[:16])
-    result.preset_found = field(reads[-1][1], "PRESET")
-    link = result.link_cycle
-    result.preset_at_link = None
-    if link is not None:
-        before = [word for cycle, word in reads if cycle <= link]
-        result.preset_at_link = field(before[-1], "PRESET") if before else None
-    searching = [cycle for cycle, word in reads if field(word, "SEARCH")]
-    result.search_last = searching[-1] if searching else None
-
-    bad_step = [(trace[number - 1], trace[number]) for number in range(1, len(trace))
-                if trace[number][1] != (trace[number - 1][1] + 1) % len(PRESETS)]
-    if bad_step:
-        failures.append(f"SEQ_STATUS.PRESET steps by one modulo 3 at each load: "
-                        f"{bad_step[:4]}")
-    limit = link if link is not None else reads[-1][0]
-    idle_off = [cycle for cycle, word in reads
-                if cycle < limit and field(word, "STATE") != IDLE
-                and not field(word, "SEARCH")]
-    if idle_off:
-        failures.append(f"SEQ_STATUS.SEARCH set in every read out of IDLE before "
-                        f"link-up: clear at {idle_off[:4]}")
-    # once settled, the search stays off and the preset found stays
-    settled = next((cycle for cycle, word in reads if link is not None and cycle > link
-                    and not field(word, "SEARCH")), None)
-    result.search_off = settled
-    if settled is not None:
-        kept = field(dict(reads)[settled], "PRESET")
-        late = [(cycle, word) for cycle, word in reads if cycle > settled
-                and (field(word, "SEARCH") or field(word, "PRESET") != kept)]
-        if late:
-            failures.append(f"SEARCH clear and PRESET {kept} in every read after the "
-                            f"search ended at {settled}: (cycle, SEQ_STATUS) "
-                            f"{[(cycle, hex(word)) for cycle, word in late[:4]]}")
-
-    # every preset holds the lane a bounded time, by the way its try ended
-    holds = []
-    vga_starts = []
-    for cycle, word in reads:
-        preset = field(word, "PRESET")
-        if field(word, "STATE") == VGA and (not vga_starts or vga_starts[-1][1] != preset):
-            vga_starts.append((cycle, preset))
-    limits = []
-    for (start, preset), (end, _) in zip(vga_starts, vga_starts[1:]):
-        states = {field(word, "STATE") for cycle, word in reads if start <= cycle < end}
-        if states <= FITTING:
-            limit = FIT_TRY
-        elif states <= ACQUIRING:
-            limit = CDR_TRY
-        else:
-            limit = LONGEST_TRY
-        limits.append(limit)
-        holds.append(end - start)
-        if end - start > limit + 2 * STATUS_POLL:
-            failures.append(f"first VGA read of preset {preset} at {start} to the first "
-                            f"of the next within {limit} cycles (states {sorted(states)}, "
-                            f"reads every {STATUS_POLL}): {end - start}")
-    result.preset_holds = str(holds)
-
-    # the class preset by the bound of its class: fit rejections, else failed tries
-    own = PRESET_LOSS_DB.index(bench.loss_db)
-    reached = next((cycle for cycle, preset in vga_starts if preset == own), None)
-    result.own_preset_vga = reached
-    result.fit_rejections = sum(limit == FIT_TRY for limit in limits[:own])
-    if vga_starts and reached is not None:
-        first = vga_starts[0][0]
-        rejected = len(limits) >= own and all(limit == FIT_TRY for limit in limits[:own])
-        limit = own * (FIT_TRY if rejected else LONGEST_TRY)
-        if reached - first > limit + 2 * STATUS_POLL:
-            failures.append(f"first VGA read on P{own} within {limit} cycles of the first "
-                            f"VGA read on P0 at {first} (reads every {STATUS_POLL}, presets "
-                            f"ahead {'all' if rejected else 'not all'} fit-rejected): at "
-                            f"{reached}")
-
-    # the try on the preset found settles within one longest try
-    found = field(reads[-1][1], "PRESET")
-    tries = [cycle for cycle, preset in vga_starts
-             if preset == found and settled is not None and cycle <= settled]
-    if tries:
-        start = tries[-1]
-        if settled - start > LONGEST_TRY + 2 * STATUS_POLL:
-            failures.append(f"search ended within {LONGEST_TRY} cycles of the first VGA "
-                            f"read on the preset found, P{found} at {start} (reads every "
-                            f"{STATUS_POLL}): at {settled}")
-
-    last = reads[-1][1]
-    if field(last, "SEARCH") or not field(last, "PRESET_FLAG"):
-        failures.append(f"once the lane has settled, SEQ_STATUS.SEARCH clear and "
-                        f"PRESET_FLAG set: last read 0x{last:08x} at {reads[-1][0]}")
-    return failures
-
-
 def ladder_case(loss_db, ppm, end=None):
-    """Cold start with only the bring-up write, judged by the class limits."""
-    bounds, class_end = CLASS_LIMITS[loss_db]
-    return cold_start_case(RESULTS, loss_db, ppm, bounds=bounds,
-                           end=end or class_end, extra=ladder_figures)
+    """Cold start with only the bring-up write, judged by the class bounds."""
+    bounds = CLASS_BOUNDS[loss_db]
+
+    def figures(bench, result):
+        return ladder_figures(bench, result, bounds)
+    return cold_start_case(RESULTS, loss_db, ppm, bounds=class_limits(loss_db),
+                           end=end or class_run(loss_db), extra=figures)
 
 
 # =============================================================================
@@ -275,11 +124,12 @@ FIT_RUN = 10 * MSE_WINDOW_CYCLES    # two fit rejections and 2,000 cycles on P2
 
 @cocotb.test()
 async def test_ladder_fit_rejection_15db(dut):
-    """Reset set on the 15 dB channel: P0 and P1 rejected in VGA, then P2.
+    """Reset set on the 15 dB channel: P0 and P1 rejected, then P2.
 
     The closed lane model runs in lockstep and is compared on every host
     word and every o_vga_code. Its loads give SEQ_STATUS.PRESET, and each
-    rejection must come at the first VGA code outside the fit window.
+    rejection must come at the first VGA code below the fit window, in VGA
+    or CDR acquisition.
     """
     name = "test_ladder_fit_rejection_15db"
     bench = new_loss_watch(dut, name, COLD_SEEDS[0.0], 0.0, 15.0, FIT_RUN + 4000)
@@ -294,7 +144,8 @@ async def test_ladder_fit_rejection_15db(dut):
     decided = [(cycle, state) for cycle, state, label, _ in model.seq.events
                if label == "load"]
     bench.expect(len(loads) == 2 and all(state == "SIGDET" for _, state in decided),
-                 f"preset loads of the model in {FIT_RUN} cycles, each decided in VGA "
+                 f"preset loads of the model in {FIT_RUN} cycles, each a rollback to "
+                 f"SIGDET "
                  f"(decisions (next cycle, state) {decided})", 2, loads)
 
     reads = bench.polls["SEQ_STATUS"]
@@ -313,9 +164,9 @@ async def test_ladder_fit_rejection_15db(dut):
         bench.expect(counts == (0, 0, 0), f"SEQ_STATUS (ROLLBACKS, FALLBACKS, TIMEOUTS) read "
                      f"at {cycle}, fit rejections only", (0, 0, 0), counts)
         state = field(word, "STATE")
-        bench.expect(wanted == 2 or state in FITTING | {STATE_CODE["RESET"]},
-                     f"SEQ_STATUS.STATE read at {cycle}, no CDR attempt on P0 or P1",
-                     "RESET, SIGDET or VGA", state)
+        bench.expect(wanted == 2 or state in ACQUIRING,
+                     f"SEQ_STATUS.STATE read at {cycle}, no stage on P0 or P1",
+                     "RESET, SIGDET, VGA or CDR", state)
 
     # every rejection at the first code outside the window
     first = next((cycle for cycle, word in reads if field(word, "STATE") == VGA), None)
@@ -323,18 +174,20 @@ async def test_ladder_fit_rejection_15db(dut):
     for index, (start, load) in enumerate(spans):
         if start is None:
             continue
-        codes = [vga for vga, _ in bench.codes[start:load]]
-        farthest = max(abs(code - PRESETS[index].vga) for code in codes) if codes else None
-        bench.expect(farthest == FIT_WINDOW + 1, f"farthest o_vga_code from {PRESETS[index].vga} "
-                     f"on P{index}, cycles {start} to the load at {load}",
-                     FIT_WINDOW + 1, farthest)
+        codes = [vga - PRESETS[index].vga for vga, _ in bench.codes[start:load]]
+        span = (min(codes), max(codes)) if codes else None
+        bench.expect(span is not None and span[0] == -(FIT_BELOW + 1) and span[1] <= FIT_ABOVE,
+                     f"lowest and highest o_vga_code against {PRESETS[index].vga} on "
+                     f"P{index}, cycles {start} to the load at {load}",
+                     f"({-(FIT_BELOW + 1)}, at most {FIT_ABOVE})", span)
 
     # P2 in VGA by the bound of the 15 dB class, and kept
     on_p2 = next((cycle for cycle, word in reads if field(word, "STATE") == VGA
                   and field(word, "PRESET") == 2), None)
-    limit = None if first is None else first + 2 * FIT_TRY + 2 * STATUS_POLL
+    bound = CLASS_BOUNDS[15.0].first_vga
+    limit = None if first is None else first + bound + 2 * STATUS_POLL
     bench.expect(on_p2 is not None and on_p2 <= limit, f"first VGA read on P2 within "
-                 f"{2 * FIT_TRY} cycles of the first VGA read on P0 at {first} (reads "
+                 f"{bound} cycles of the first VGA read on P0 at {first} (reads "
                  f"every {STATUS_POLL})", f"by {limit}", on_p2)
     record(RESULTS, name, {"loads": loads, "first_vga": first, "p2_vga": on_p2,
                            "model_words": bench.model_words})
@@ -843,7 +696,7 @@ async def test_ladder_restart_and_load(dut):
              ("CMD.SEQ_RESTART in the cycle that applies the load", {decision: restart},
               True, STATE_CODE["RESET"]),
              ("CTRL.SEQ_EN low in the decision cycle", {decision - 2: disable}, False,
-              IDLE))
+              STATE_IDLE))
     for what, timed, loaded, state in cases:
         await load_run(bench, seed, timed, cycles=decision + 12)
         word = await bench.read(regs.addr("SEQ_STATUS"))
