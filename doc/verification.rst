@@ -963,8 +963,10 @@ Each case is judged by the guard criterion, the rule that ``o_link_up`` rises
 once and stays high, the link-up rule and the no-hang rules as above, and in
 addition by the bounds of its class and the search rules below. The bounds are
 those of the Lane Interface Specification (section Bring-up), counted from v0,
-the first VGA cycle on P0, which is the access phase of the CTRL write plus
-18 cycles. Lock is the start of the last unbroken run of STATUS.CDR_LOCK, MSE
+the first VGA cycle on P0. The specification places v0 18 cycles after the
+access phase of the CTRL write with signal detect high, but on the testbench
+channels signal detect rises about 240 cycles after the write, so v0 is taken
+from the closed lane model, which runs in lockstep. Lock is the start of the last unbroken run of STATUS.CDR_LOCK, MSE
 settled the first window of the in-band tail of section `Cold start`_, and the
 end of the search the first SEQ_STATUS read after link-up with SEARCH clear.
 The bounds are listed below in cycles after v0.
@@ -1011,8 +1013,8 @@ The search rules are:
 
 Every limit on a read is extended by two read periods (32 cycles).
 
-A run covers the 8 cycles from the end of reset to the CTRL write, the 18
-cycles to v0, the search-ended bound of its class and the eight MSE windows
+A run covers the 8 cycles from the end of reset to the CTRL write, 256
+cycles for signal detect, the 18 cycles to v0, the search-ended bound of its class and the eight MSE windows
 (8,192 cycles) that give the final MSE value and keep the lane up after it.
 Rounded up to whole MSE windows, a run lasts 32 windows (32,768 cycles) on the
 25 dB channel, 44 windows (45,056 cycles) on the 20 dB channel and 56 windows
@@ -1104,8 +1106,8 @@ class bounds, and in addition by the rules below:
   shows PRESET 0;
 - the lane locks, its MSE settles and it stays up to the end of the run.
 
-The run covers the CTRL write, the failed first try at its VGA and CDR
-timeouts (12,288 cycles), one longest try of 34,818 cycles and the eight
+The run covers the CTRL write, signal detect, the failed first try at its
+VGA and CDR timeouts (12,288 cycles), one longest try of 34,818 cycles and the eight
 final MSE windows, 55 windows (56,320 cycles) in all. Lock, MSE settled,
 link-up and the end of the search are recorded from v0.
 

@@ -15,7 +15,8 @@ ACQUISITION_TRY = 12290         # a fit rejection or a CDR timeout
 LONGEST_TRY = 34818             # any failed try that ends in a load
 TWO_TRIES = 65538               # two failed tries at a preset that fits
 
-FIRST_VGA = 18                  # CTRL access phase to v0
+FIRST_VGA = 18                  # CTRL access phase to v0 with signal detect high
+SIGDET_START = 256              # signal detect rise after reset, rounded up
 WRITE_CYCLES = 8                # reset end to the CTRL access phase, rounded up
 VGA_SPAN = 33                   # VGA gain is linear in the code plus one
 FIT_MARGIN = 1.0                # codes between a predicted code and a window edge
@@ -58,19 +59,26 @@ def stay_up(cycles):
 
 def class_run(loss_db):
     """Run to the end of the search at its bound, then the final MSE windows."""
-    return stay_up(WRITE_CYCLES + FIRST_VGA + CLASS_BOUNDS[loss_db].search_end)
+    return stay_up(WRITE_CYCLES + FIRST_VGA + SIGDET_START
+                   + CLASS_BOUNDS[loss_db].search_end)
 
 
-def v0_of(result):
-    return result.ctrl_access + FIRST_VGA
+def v0_of(bench):
+    """First VGA cycle on P0, from the closed lane model in lockstep.
+
+    Signal detect rises some 240 cycles after the CTRL write on the
+    testbench channels, so v0 comes later than the access phase plus 18.
+    """
+    return next((cycle for cycle, state, _, _ in bench.lane.seq.events
+                 if state == "VGA"), None)
 
 
 def class_limits(loss_db):
-    """(lock, settle, link-up) in cycles from reset, once v0 is known."""
+    """(lock, settle, link-up) in cycles from reset, from v0 of the run."""
     bounds = CLASS_BOUNDS[loss_db]
 
-    def limits(result):
-        v0 = v0_of(result)
+    def limits(bench, result):
+        v0 = v0_of(bench) or 0
         return (v0 + bounds.lock, v0 + bounds.settle, v0 + bounds.link)
     return limits
 
@@ -158,7 +166,10 @@ def ladder_figures(bench, result, bounds=None):
     result.loads = [cycle for cycle, _ in trace[1:]][:16]
     result.preset_trace = str(trace[:16])
     result.preset_found = field(reads[-1][1], "PRESET")
-    result.v0 = v0_of(result)
+    result.v0 = v0_of(bench)
+    if result.v0 is None:
+        failures.append("a VGA cycle of the closed lane model to count the bounds from: none")
+        result.v0 = 0
     link = result.link_cycle
     result.preset_at_link = None
     if link is not None:

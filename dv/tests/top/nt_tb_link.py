@@ -207,8 +207,8 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False,
     With own_set the host commits the channel's own quantized set before
     the bring-up write, as for a channel outside the long-reach class.
     bounds gives (lock, settle, link-up) cycles in place of the cold-start
-    budget, a link-up bound of None meaning none, or a function that returns
-    them from the result once the bring-up write is done (result.ctrl_access). extra(bench, result)
+    budget, a link-up bound of None meaning none, or a function of the bench
+    and the result that returns them at the end of the run. extra(bench, result)
     adds figures to the result and returns failure lines of its own.
     during(bench) is called after every cycle from the bring-up write on,
     to change the channel or the ADC model.
@@ -236,7 +236,7 @@ async def loss_cold_start(dut, name, loss_db, ppm, results, own_set=False,
                       stop=stimulus if during is not None else None)
     finish_figures(bench, result)
     if callable(bounds):
-        bounds = bounds(result)
+        bounds = bounds(bench, result)
     lock, settle, link = bounds or (COLD_START_CYCLES, COLD_START_CYCLES, None)
     failures = cold_start_failures(result, lock, settle, link)
     invariant, lane, model = link_failures(bench, bench.stream)

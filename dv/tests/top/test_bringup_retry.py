@@ -4,8 +4,8 @@
 
 import cocotb
 
-from nt_tb_ladder import (ADAPTING, CDR, FIRST_VGA, LONGEST_TRY, WRITE_CYCLES,
-                          cdr_timeouts, ladder_figures, stay_up)
+from nt_tb_ladder import (ADAPTING, CDR, FIRST_VGA, LONGEST_TRY, SIGDET_START,
+                          WRITE_CYCLES, cdr_timeouts, ladder_figures, stay_up)
 from nt_tb_link import FAST_TIMEOUTS, STATUS_POLL, cold_start_case
 
 RESULTS = "bringup_retry.json"
@@ -18,7 +18,7 @@ STEP_CYCLES = CDR_TIMEOUT - LOCK_WINDOWS
 # The second try has no bound of its own, so the run gives the failed first
 # try (VGA and CDR timeouts) and one longest try before the final windows.
 FIRST_TRY = 256 * (FAST_TIMEOUTS["VGA"] + FAST_TIMEOUTS["CDR"])
-RETRY_RUN = stay_up(WRITE_CYCLES + FIRST_VGA + FIRST_TRY + LONGEST_TRY)
+RETRY_RUN = stay_up(WRITE_CYCLES + FIRST_VGA + SIGDET_START + FIRST_TRY + LONGEST_TRY)
 
 
 class FrequencyStep:
