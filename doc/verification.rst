@@ -1006,10 +1006,10 @@ The search rules are:
   second try of the nt_seq Start-up and Recovery document). A CDR timeout is
   a rise of SEQ_STATUS.TIMEOUTS after a read in CDR, because a VGA timeout
   also counts there;
-- the first read in VGA of each preset is at most 12,290 cycles after the
-  first read in VGA of the preset before it where that preset went only
-  through SIGDET, VGA and CDR, 65,538 where a restore gave it a second try,
-  and 34,818 otherwise.
+- the first read in VGA of each preset is at most 65,538 cycles after the
+  first read in VGA of the preset before it where a restore gave that preset
+  a second try, 12,290 where it had one try and went only through SIGDET, VGA
+  and CDR, and 34,818 otherwise.
 
 Every limit on a read is extended by two read periods (32 cycles).
 

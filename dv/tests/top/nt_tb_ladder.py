@@ -217,10 +217,10 @@ def ladder_figures(bench, result, bounds=None):
         states = {field(word, "STATE") for cycle, word in span if cycle < end}
         restores = field(span[-1][1], "ROLLBACKS") - field(span[0][1], "ROLLBACKS")
         timeouts = len(cdr_timeouts(bench, span))
-        if states <= ACQUIRING:
-            kind, limit = ("fit" if not restores and not timeouts else "cdr"), ACQUISITION_TRY
-        elif restores:
+        if restores:
             kind, limit = "two tries", TWO_TRIES
+        elif states <= ACQUIRING:
+            kind, limit = ("cdr" if timeouts else "fit"), ACQUISITION_TRY
         else:
             kind, limit = "one try", LONGEST_TRY
         kinds.append(kind)
