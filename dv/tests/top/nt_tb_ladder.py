@@ -12,8 +12,7 @@ from nt_tb_loops import STATE_CODE
 
 # Hold of one preset, first VGA cycle to the first VGA cycle of the next
 ACQUISITION_TRY = 12290         # a fit rejection or a CDR timeout
-LONGEST_TRY = 34818             # any failed try that ends in a load
-TWO_TRIES = 65538               # two failed tries at a preset that fits
+LONGEST_TRY = 34818             # any failed try
 
 FIRST_VGA = 18                  # CTRL access phase to v0 with signal detect high
 SIGDET_START = 256              # signal detect rise after reset, rounded up
@@ -163,7 +162,8 @@ def ladder_figures(bench, result, bounds=None):
         if not trace or trace[-1][1] != preset:
             trace.append((cycle, preset))
     result.ladder_steps = len(trace) - 1
-    result.loads = [cycle for cycle, _ in trace[1:]][:16]
+    result.loads = len(trace) - 1
+    result.load_cycles = str([cycle for cycle, _ in trace[1:]][:16])
     result.preset_trace = str(trace[:16])
     result.preset_found = field(reads[-1][1], "PRESET")
     result.v0 = v0_of(bench)
@@ -217,21 +217,22 @@ def ladder_figures(bench, result, bounds=None):
         states = {field(word, "STATE") for cycle, word in span if cycle < end}
         restores = field(span[-1][1], "ROLLBACKS") - field(span[0][1], "ROLLBACKS")
         timeouts = len(cdr_timeouts(bench, span))
-        if restores:
-            kind, limit = "two tries", TWO_TRIES
-        elif states <= ACQUIRING:
+        if states <= ACQUIRING:
             kind, limit = ("cdr" if timeouts else "fit"), ACQUISITION_TRY
         else:
-            kind, limit = "one try", LONGEST_TRY
+            kind, limit = "stages", LONGEST_TRY
         kinds.append(kind)
         holds.append(end - start)
         if end - start > limit + 2 * STATUS_POLL:
             failures.append(f"first VGA read of preset {preset} at {start} to the first "
                             f"of the next within {limit} cycles (states {sorted(states)}, "
-                            f"restores {restores}, CDR timeouts {timeouts}, reads every "
-                            f"{STATUS_POLL}): "
+                            f"CDR timeouts {timeouts}, reads every {STATUS_POLL}): "
                             f"{end - start}")
-    result.preset_holds = str(list(zip(holds, kinds)))
+        if restores:
+            failures.append(f"every try of the search issues a load, with no restore: "
+                            f"{restores} restores on preset {preset} from {start} to {end}")
+    result.hold_list = list(zip(holds, kinds))
+    result.preset_holds = str(result.hold_list)
 
     # the preset found is the first that the fit windows let through
     expected, codes = expected_preset(bench)
@@ -248,17 +249,18 @@ def ladder_figures(bench, result, bounds=None):
                         f"with the predicted VGA codes {codes}: at link-up "
                         f"{result.preset_at_link}, found {result.preset_found}")
 
-    # every preset ahead left by a fit rejection, none tried by CDR acquisition
+    # every preset ahead left from VGA or CDR acquisition, none from the stages
     visit = next((number for number, (_, preset) in enumerate(starts)
                   if preset == expected), None)
     reached = starts[visit][0] if visit is not None else None
     result.own_preset_vga = reached
     ahead = kinds[:visit] if visit is not None else kinds
     result.fit_rejections = sum(kind == "fit" for kind in ahead)
-    if reached is None or any(kind != "fit" for kind in ahead):
-        failures.append(f"every preset ahead of P{expected} left by a fit rejection in "
-                        f"VGA or CDR acquisition, with no restore, timeout or stage: "
-                        f"holds {list(zip(holds, kinds))[:4]}, first VGA read "
+    result.cdr_timeouts_ahead = sum(kind == "cdr" for kind in ahead)
+    if reached is None or any(kind == "stages" for kind in ahead):
+        failures.append(f"every preset ahead of P{expected} left from VGA or CDR "
+                        f"acquisition, by a fit rejection or a CDR timeout, with no "
+                        f"stage: holds {list(zip(holds, kinds))[:4]}, first VGA read "
                         f"on P{expected} at {reached}")
     if bounds is not None and reached is not None:
         limit = result.v0 + bounds.first_vga + 2 * STATUS_POLL

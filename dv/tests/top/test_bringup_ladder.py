@@ -661,12 +661,8 @@ async def test_ladder_load_and_snapshots(dut):
 # =============================================================================
 # Restart and disable against a load decision
 # =============================================================================
-async def load_run(bench, seed, timed=None, cycles=3200):
-    """Search with the reset tries; returns the first cycle with CTLE 7.
-
-    The VGA code is frozen inside the fit window, so every preset gets a
-    second try before its load.
-    """
+async def load_run(bench, seed, timed=None, cycles=1800):
+    """Search with one try per preset; returns the first cycle with CTLE 7."""
     await fresh_run(bench, seed)
     bench.timed = dict(timed or {})
     await start_search(bench, None)
@@ -682,7 +678,7 @@ async def test_ladder_restart_and_load(dut):
     The load to P2 is the first to change o_ctle_code, from the cycle after
     the one that applies it, so a reference run gives the decision cycle d.
     """
-    bench = open_bench(dut, "test_ladder_restart_and_load", SEED + 5, 16000)
+    bench = open_bench(dut, "test_ladder_restart_and_load", SEED + 5, 9000)
     await bench.start()
     regs = bench.regs
     seed = SEED + 5

@@ -4,8 +4,9 @@
 
 import cocotb
 
-from nt_tb_ladder import (ADAPTING, CDR, FIRST_VGA, LONGEST_TRY, SIGDET_START,
-                          WRITE_CYCLES, cdr_timeouts, ladder_figures, stay_up)
+from nt_tb_ladder import (ADAPTING, CDR, CLASS_BOUNDS, FIRST_VGA, SIGDET_START,
+                          WRITE_CYCLES, cdr_timeouts, ladder_figures, stay_up,
+                          vga_starts)
 from nt_tb_link import FAST_TIMEOUTS, STATUS_POLL, cold_start_case
 
 RESULTS = "bringup_retry.json"
@@ -15,10 +16,12 @@ CDR_TIMEOUT = 256 * FAST_TIMEOUTS["CDR"]
 LOCK_WINDOWS = 2 * 256          # two lock windows at CDR_LOCK1.WIN 4
 STEP_CYCLES = CDR_TIMEOUT - LOCK_WINDOWS
 
-# The second try has no bound of its own, so the run gives the failed first
-# try (VGA and CDR timeouts) and one longest try before the final windows.
-FIRST_TRY = 256 * (FAST_TIMEOUTS["VGA"] + FAST_TIMEOUTS["CDR"])
-RETRY_RUN = stay_up(WRITE_CYCLES + FIRST_VGA + SIGDET_START + FIRST_TRY + LONGEST_TRY)
+# The return to P0 is bounded, and lock and link-up after it are not, so the
+# run gives them the span of a first try at the class preset and the end of
+# the search, then the final windows.
+RETURN_BOUND = 59398            # v0 to the first VGA cycle on P0 again
+RETRY_RUN = stay_up(WRITE_CYCLES + FIRST_VGA + SIGDET_START + RETURN_BOUND
+                    + CLASS_BOUNDS[25.0].search_end)
 
 
 class FrequencyStep:
@@ -26,7 +29,8 @@ class FrequencyStep:
 
     The step starts at the first STATUS read in CDR and ends two lock
     windows before the CDR timeout, so that the loop flag cannot rise in
-    the first try and the second try sees the channel at its own offset.
+    the first try and the lane sees the channel at its own offset again
+    well before it returns to P0.
     """
 
     def __init__(self, ppm):
@@ -46,7 +50,7 @@ class FrequencyStep:
 
 
 def retry_figures(step):
-    """Failure lines of the failed first try and the second try on P0."""
+    """Failure lines of the failed first try and the return to P0."""
     def figures(bench, result):
         failures = ladder_figures(bench, result)
         regs = bench.regs
@@ -80,17 +84,23 @@ def retry_figures(step):
                             f"(step start {step.start}, reads every {STATUS_POLL}): first "
                             f"read with a CDR timeout at {timeout}")
 
-        # the second try comes from a restore on P0, with no load
-        after = [word for cycle, word in reads if timeout is not None and cycle >= timeout]
-        restored = any(field(word, "ROLLBACKS") for word in after)
-        presets = sorted({field(word, "PRESET") for _, word in reads})
-        result.restores = field(reads[-1][1], "ROLLBACKS")
-        if not restored or presets != [0]:
-            failures.append(f"second try at P0 from a restore, with no preset load: "
-                            f"ROLLBACKS read after the timeout {restored}, PRESET in the "
-                            f"reads {presets}")
+        # P1 and P2 rejected by the fit check, then P0 again by its bound
+        starts = vga_starts(bench)
+        result.vga_starts = str(starts[:8])
+        order = [preset for _, preset in starts[:4]]
+        kinds = getattr(result, "hold_list", [])
+        if order != [0, 1, 2, 0] or [kind for _, kind in kinds[1:3]] != ["fit", "fit"]:
+            failures.append(f"after the failed try, P1 and P2 loaded and each left by a "
+                            f"fit rejection, then P0 again: presets in VGA {order}, holds "
+                            f"{kinds[:4]}")
+        back = starts[3][0] if order == [0, 1, 2, 0] else None
+        result.p0_again = back
+        limit = result.v0 + RETURN_BOUND + 2 * STATUS_POLL
+        if back is None or back > limit:
+            failures.append(f"first VGA read on P0 again by v0 + {RETURN_BOUND} (v0 "
+                            f"{result.v0}, reads every {STATUS_POLL}): at {back}")
 
-        # lock, settling and link-up after the second try have no bound
+        # lock, settling and link-up after the return have no bound
         v0 = result.v0
         result.lock_from_v0 = None if result.lock_cycle is None else result.lock_cycle - v0
         result.settle_from_v0 = (None if result.settle_cycle is None
@@ -98,6 +108,9 @@ def retry_figures(step):
         result.link_from_v0 = None if result.link_cycle is None else result.link_cycle - v0
         result.search_off_from_v0 = (None if result.search_off is None
                                      else result.search_off - v0)
+        if back is not None and result.link_cycle is not None:
+            result.lock_from_return = result.lock_cycle - back
+            result.link_from_return = result.link_cycle - back
         return failures
     return figures
 
