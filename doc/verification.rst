@@ -966,10 +966,11 @@ those of the Lane Interface Specification (section Bring-up), counted from v0,
 the first VGA cycle on P0. The specification places v0 18 cycles after the
 access phase of the CTRL write with signal detect high, but on the testbench
 channels signal detect rises about 240 cycles after the write, so v0 is taken
-from the closed lane model, which runs in lockstep. Lock is the start of the last unbroken run of STATUS.CDR_LOCK, MSE
-settled the first window of the in-band tail of section `Cold start`_, and the
-end of the search the first SEQ_STATUS read after link-up with SEARCH clear.
-The bounds are listed below in cycles after v0.
+from the closed lane model, which runs in lockstep. Lock is the start of the
+last unbroken run of STATUS.CDR_LOCK, MSE settled the first window of the
+in-band tail of section `Cold start`_, and the end of the search the first
+SEQ_STATUS read after link-up with SEARCH clear. The bounds are listed below
+in cycles after v0.
 
 .. table:: Bounds of the preset ladder cold starts
 
@@ -1000,22 +1001,24 @@ The search rules are:
   SEARCH clear and the same PRESET;
 - the last read of the run shows SEARCH clear and PRESET_FLAG set;
 - the lane is on the expected preset at link-up and at the end of the run;
-- every preset ahead of the expected preset is left by a fit rejection, in
-  VGA or CDR acquisition, with no restore, no CDR timeout and no stage, so
-  that no preset ahead is tried by a CDR acquisition (section Fit check and
-  second try of the nt_seq Start-up and Recovery document). A CDR timeout is
-  a rise of SEQ_STATUS.TIMEOUTS after a read in CDR, because a VGA timeout
-  also counts there;
-- the first read in VGA of each preset is at most 65,538 cycles after the
-  first read in VGA of the preset before it where a restore gave that preset
-  a second try, 12,290 where it had one try and went only through SIGDET, VGA
-  and CDR, and 34,818 otherwise.
+- every preset ahead of the expected preset leaves from VGA or CDR
+  acquisition, by a fit rejection or a CDR timeout, and none reaches a stage
+  (the condition of the bounds in section Bring-up). A CDR timeout is a rise
+  of SEQ_STATUS.TIMEOUTS after a read in CDR, because a VGA timeout also
+  counts there. The number of presets ahead that left by a CDR timeout rather
+  than a fit rejection is recorded;
+- every try of the search issues a load, so no read during a preset's hold
+  shows a restore;
+- the first read in VGA of each preset is at most 12,290 cycles after the
+  first read in VGA of the preset before it where that preset went only
+  through SIGDET, VGA and CDR, and 34,818 cycles otherwise.
 
 Every limit on a read is extended by two read periods (32 cycles).
 
 A run covers the 8 cycles from the end of reset to the CTRL write, 256
-cycles for signal detect, the 18 cycles to v0, the search-ended bound of its class and the eight MSE windows
-(8,192 cycles) that give the final MSE value and keep the lane up after it.
+cycles for signal detect, the 18 cycles to v0, the search-ended bound of its
+class and the eight MSE windows (8,192 cycles) that give the final MSE value
+and keep the lane up after it.
 Rounded up to whole MSE windows, a run lasts 32 windows (32,768 cycles) on the
 25 dB channel, 44 windows (45,056 cycles) on the 20 dB channel and 56 windows
 (57,344 cycles) on the 15 dB channel. The long 20 dB case at 0 ppm runs
@@ -1089,27 +1092,31 @@ far-end clock of the ADC model steps to +150 ppm, past the 97.7 ppm that a
 PI code of one step per cycle can follow, and it returns to 0 ppm 7,680 cycles
 later, two lock windows (512 cycles) before the CDR timeout of 8,192 cycles.
 The loop flag needs two good lock windows in a row, so the first try must end
-in its timeout, and the second try sees the channel at its own offset.
+in its timeout, and the lane sees the channel at its own offset again long
+before it returns to P0.
 
-The Lane Interface Specification (sections Preset search and Bring-up) gives
-a preset that passes the fit check a second try from the restore, so the lane
-is not loaded with P1 and P2. It gives no bound on lock, MSE settling or
-link-up after the failed try. The case is judged by the guard criterion, the
-rule that ``o_link_up`` rises once and stays high, the link-up rule, the
-no-hang rules and the search rules of section `Preset ladder`_ without the
-class bounds, and in addition by the rules below:
+The Lane Interface Specification (section Bring-up) loads such a lane with P1
+and P2, which the fit check rejects on the 25 dB channel, and places it in VGA
+on P0 again at the latest in cycle v0 + 59,398. It gives no bound on lock, MSE
+settling or link-up after the return, because the bounds of the 25 dB class
+hold only for a lane whose first try at P0 succeeds. The case is judged by the
+guard criterion, the rule that ``o_link_up`` rises once and stays high, the
+link-up rule, the no-hang rules and the search rules of section `Preset
+ladder`_ without the class bounds, and in addition by the rules below:
 
 - the first read that shows a CDR timeout comes after the end of the step,
   before any read of a stage, and within 8,192 cycles of the start of the
   step plus two read periods;
-- SEQ_STATUS.ROLLBACKS shows a restore after the timeout, and every read
-  shows PRESET 0;
-- the lane locks, its MSE settles and it stays up to the end of the run.
+- the presets in VGA are P0, P1, P2 and P0 again, P1 and P2 are each left by
+  a fit rejection, and the first VGA read on P0 again comes by v0 + 59,398;
+- the lane locks, its MSE settles within the run, and it is on P0 at link-up
+  and at the end of the run.
 
-The run covers the CTRL write, signal detect, the failed first try at its
-VGA and CDR timeouts (12,288 cycles), one longest try of 34,818 cycles and the eight
-final MSE windows, 55 windows (56,320 cycles) in all. Lock, MSE settled,
-link-up and the end of the search are recorded from v0.
+The run covers the CTRL write, signal detect, the return bound of 59,398
+cycles, the 24,096 cycles that the 25 dB class gives a first try to the end of
+the search, and the eight final MSE windows, 90 windows (92,160 cycles) in
+all. Lock, MSE settled, link-up and the end of the search are recorded from
+v0 and lock and link-up also from the return to P0.
 
 Slip after link-up
 ------------------
