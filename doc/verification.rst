@@ -1167,12 +1167,16 @@ Results
 
 The figures below were measured on the full-size ``nt_top`` with
 ``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own``,
-``-k test_bringup_ladder`` and ``-k test_link_slip``. Each case writes its
-figures to ``bringup_loss.json``, ``bringup_own.json``,
-``bringup_ladder.json`` or ``link_slip.json`` in its run folder. Cycles are
-counted from the end of reset. The host and model errors are those of the
-link-up rule. The ``test_bringup_loss`` figures are those of the lane with the
-preset search, which starts from the reset values.
+``-k test_bringup_ladder``, ``-k test_bringup_retry`` and ``-k
+test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
+``bringup_own.json``, ``bringup_ladder.json``, ``bringup_retry.json`` or
+``link_slip.json`` in its run folder. Cycles are counted from the end of
+reset. The host and model errors are those of the link-up rule. The
+``test_bringup_loss``, ``test_bringup_ladder`` and ``test_bringup_retry``
+figures are those of the lane with the fit window of 5 codes below and 7
+above, the fit check in VGA and CDR acquisition and the FFE tap hold of the
+tracking gear. The ``test_bringup_own`` and ``test_link_slip`` figures come
+from an earlier revision and were not measured again.
 
 .. table:: Lower-loss cold-start results (``test_bringup_loss``)
 
@@ -1180,12 +1184,12 @@ preset search, which starts from the reset values.
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
-   test_bringup_loss_20db_0ppm          pass    8,466   13,332   12,308  0 / 0
+   test_bringup_loss_20db_0ppm          pass    2,606   6,702    3,092   0 / 0
    test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   14,356  0 / 0
-   test_bringup_loss_20db_minus_90ppm   pass    10,002  15,380   14,356  0 / 0
-   test_bringup_loss_15db_0ppm          fail    16,146  23,572   22,548  0 / 0
-   test_bringup_loss_15db_plus_90ppm    fail    23,342  28,692   27,668  0 / 0
-   test_bringup_loss_15db_minus_90ppm   fail    19,246  24,596   23,572  0 / 0
+   test_bringup_loss_20db_minus_90ppm   pass    6,958   11,054   9,236   0 / 0
+   test_bringup_loss_15db_0ppm          pass    4,938   9,034    7,188   0 / 0
+   test_bringup_loss_15db_plus_90ppm    pass    15,690  19,785   17,428  0 / 0
+   test_bringup_loss_15db_minus_90ppm   pass    9,290   13,130   11,284  0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 .. table:: Own-set cold-start results (``test_bringup_own``)
@@ -1202,68 +1206,92 @@ preset search, which starts from the reset values.
    test_bringup_own_15db_minus_90ppm    pass    3,602   7,698    5,148   0 / 0
    ===================================  ======  ======  =======  ======  ============
 
-No run reported link-up with wrong host data: every link-up was error-free,
-as was the double-precision receiver on the same samples, and no slip was
-seen. In ``test_bringup_loss`` the 20 dB run at +90 ppm and both 15 dB runs at
-+/-90 ppm timed out once on P0 and came up on P1. The 15 dB runs fail the
-20,000 cycles of the cold-start budget that this module keeps (the 0 and
--90 ppm runs on their settle time alone). The own-set runs, with the VGA
-target of their channel, all locked and came up error-free without a timeout
-or a rollback.
+Every ``test_bringup_loss`` run came up on the preset of its class, error-free
+and with no slip, within the 20,000 cycles that this module keeps. The 20 dB
+run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm left
+P1 at its CDR timeout, because the open loop at +90 ppm kept the VGA code of
+that preset inside the fit window. The own-set runs, with the VGA target of
+their channel, all locked and came up error-free without a timeout or a
+rollback.
+
+The preset ladder results are listed below. Lock, MSE settled, link-up and
+search ended are in cycles from reset. v0, the first VGA cycle of the closed
+lane model, was cycle 262 in every case, so each figure is 262 cycles more
+than its count from v0. The loads are those of SEQ_STATUS.PRESET.
 
 .. table:: Preset ladder results (``test_bringup_ladder``)
 
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
-   Test                                  Result  Lock    Link-up  Settle  Preset  Steps  Host / model
-                                                                                         errors
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
-   test_bringup_ladder_25db_0ppm         pass    1,554   5,650    11,284  P0      0      659 / 575
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114   8,210    10,260  P0      0      662 / 632
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090   7,186    8,212   P0      0      578 / 552
-   test_bringup_ladder_20db_0ppm         pass    8,466   13,332   12,308  P0      0      0 / 0
-   test_bringup_ladder_20db_0ppm_long    fail    8,466   13,332   12,308  P0      0      2 / 0
-   test_bringup_ladder_20db_plus_90ppm   pass    13,102  17,197   14,356  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    10,002  15,380   14,356  P0      0      0 / 0
-   test_bringup_ladder_15db_0ppm         fail    17,058  9,290    22,548  P2      5      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    15,178  19,273   17,428  P2      2      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    11,822  16,404   15,380  P1      1      0 / 0
-   test_ladder_fit_rejection_15db        pass    --      --       --      P2      2      --
-   ====================================  ======  ======  =======  ======  ======  =====  ==============
+   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
+   Test                                  Result  Lock    MSE     Link-up  Search  Preset  Loads  Host / model
+                                                         settled          ended                  errors
+   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
+   test_bringup_ladder_25db_0ppm         fail    1,554   2,068   5,650    9,756   P0      0      552 / 427
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188   8,210    12,316  P0      0      402 / 382
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164   7,186    11,292  P0      0      387 / 325
+   test_bringup_ladder_20db_0ppm         pass    2,606   3,092   6,702    10,812  P1      1      0 / 0
+   test_bringup_ladder_20db_0ppm_long    fail    2,606   3,092   6,702    10,812  P1      1      2 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102  14,356  17,197   21,308  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    6,958   9,236   11,054   15,164  P1      1      0 / 0
+   test_bringup_ladder_15db_0ppm         pass    4,938   10,260  9,034    13,132  P2      2      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    15,690  21,524  19,785   23,884  P2      2      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    9,290   10,260  13,130   17,228  P2      2      0 / 0
+   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
 
-The lock column is the start of the last unbroken run of lock, the link-up
-column the first rise of ``o_link_up``, and the preset is the one found. In
-every case the host words, the PI, VGA and CTLE codes and ``o_link_up`` were
-equal to the closed lane model in every cycle. The 15 dB lane at 0 ppm had
-P0 and P1 rejected by the fit check (loads at 2,076 and 3,900) and reached
-tracking on P2 at 9,290, then lost lock at 12,618 before it settled. That try
-loaded P0 again, the fit check rejected P0 and P1 once more, and the lane
-settled on P2 at 25,260, so the case fails the rule that ``o_link_up`` rises
-once. The 15 dB lane at +90 ppm had P0 rejected, timed out once on P1 and
-came up on P2, and the lane at -90 ppm had P0 rejected and came up on P1.
-The 20 dB lanes at 0 and -90 ppm came up on P0 without a fit rejection, and
-the one at +90 ppm timed out once on P0 and came up on P1. In the fit
-rejection case the model loaded P1 at 2,064 and P2 at 3,884, and the first
-VGA read on P2 came 3,632 cycles after the first on P0. The 25 dB runs carry
-the channel's own errors at this noise, within 1.2 times the
-double-precision receiver.
+Every cold start came up on the preset of its class, which is the preset that
+the fit windows predict, and met every bound of its class, with host words,
+PI, VGA and CTLE codes and ``o_link_up`` equal to the closed lane model in
+every cycle. The presets ahead were left by a fit rejection in every case but
+two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles) and P1 on the
+15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR timeouts,
+which the bounds allow. No preset ahead reached a stage, and no try restored.
+The figure nearest its bound was the first VGA read on P1 of the 20 dB lane
+at +90 ppm, v0 + 9,494 against v0 + 12,290, and every other figure used at
+most 58 % of its bound.
 
-The long 20 dB case at 0 ppm runs the same lane for 87,040 cycles. It stays
-on P0, whose VGA code settles at 26, 6 codes from 32 and so inside the fit
-window, and makes 2 host symbol errors in cycles 66,644 to 70,740 where the
+``test_bringup_ladder_25db_0ppm`` fails on the link-up rule alone: 552 host
+symbol errors against 427 of the double-precision receiver on the same
+samples, 1.29 times, in 4,328,800 symbols from cycle 5,714 to 32,768. The same
+case gave 465 against 404 (1.15 times) on the revision without the FFE tap
+hold of the tracking gear. The other two 25 dB runs are within 1.2 times.
+
+``test_bringup_ladder_20db_0ppm_long`` runs the 20 dB lane at 0 ppm for
+87,040 cycles. It now comes up on P1 and stays up, and makes 2 host symbol
+errors, in one word between cycles 64,110 and 68,206, where the
 double-precision receiver on the same samples makes none. Its host words are
-equal to the closed lane model. The figures of this row come from a run of the
-same case before it was split from the shorter one.
+equal to the closed lane model. On the revision without the FFE tap hold the
+same case made none, against 2 of the receiver.
 
-The stay-up part of a run is eight MSE windows past the bound of its class,
-so a loss of lock or a host error that comes later in a link-up is outside
-these cases. The 20 and 15 dB cases check no lock or MSE settling time,
-because the specification bounds neither for those classes.
+In the fit rejection case the model loaded P1 at 1,808 and P2 at 3,372, and
+every rejection came at 6 codes below 32. Every short case of the module
+passed. The cold starts took 99 to 326 s each at 215 to 330 simulated cycles
+per second.
 
-Every short case of the module passed: the reset values, the steps with one
-to three tries and with no restore allowed, the search held off, the host
-commit with the VGA target of every preset, every forced meeting of a load,
-and the restart and disable against a load decision. The cold starts took 73
-to 441 s each at 360 to 600 simulated cycles per second.
+The stay-up part of a run is eight MSE windows past the end of the search at
+its bound, so a loss of lock or a host error that comes later in a link-up is
+outside these cases, except in the long 20 dB case.
+
+The case with a failed first try is listed below, in cycles from reset.
+
+.. table:: Failed first try result (``test_bringup_retry``)
+
+   ==================================  ======  ======  =======  =======  ======  =====  ============
+   Test                                Result  Lock    MSE      Link-up  Search  Loads  Host / model
+                                                       settled           ended          errors
+   ==================================  ======  ======  =======  =======  ======  =====  ============
+   test_bringup_retry_25db_freq_step   pass    15,206  60,436   19,476   23,580  3      1,308 / 1,307
+   ==================================  ======  ======  =======  =======  ======  =====  ============
+
+The step ran from cycle 531 to 8,211, and the first CDR timeout showed at
+8,732. The lane was loaded with P1 and P2, whose VGA codes rose to 40, 8
+codes above 32, where the fit check rejected each (holds of 2,080 and 2,064
+cycles), and it was in VGA on P0 again at 12,876, v0 + 12,614 against the
+bound of v0 + 59,398. It locked 2,330 cycles and came up 6,600 cycles after
+that return, and it was on P0 with no wrong host word to the end of the run.
+Lock and link-up at v0 + 14,944 and v0 + 19,214 are within the 20,000 cycles
+that the 25 dB class gives a first try, but the specification bounds neither
+for this case. The MSE fell slowly in tracking, from 376 FFE output LSB
+squared at the first windows after link-up to a final 290, so its in-band
+tail started only at 60,436. The case took 191 s at 482 cycles per second.
 
 .. table:: Slip results (``test_link_slip``)
 
