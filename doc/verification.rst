@@ -1211,8 +1211,8 @@ Every ``test_bringup_loss`` run came up on the preset of its class, error-free
 and with no slip. Every run but one met the 20,000 cycles that this module
 keeps. The 15 dB run at +90 ppm settled its MSE at 22,548, because one window
 near 20,000 cycles was 0.51 dB below the final value of 125.9. On the revision
-before the alternating tracking windows the same run settled at 17,428. The 20 dB
-run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm left
+before the alternating tracking windows the same run settled at 17,428. The
+20 dB run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm left
 P1 at its CDR timeout, because the open loop at +90 ppm kept the VGA code of
 that preset inside the fit window. The own-set runs, with the VGA target of
 their channel, all locked and came up error-free without a timeout or a
@@ -1243,9 +1243,8 @@ than its count from v0. The loads are those of SEQ_STATUS.PRESET.
 
 Every cold start came up on the preset of its class, which is the preset that
 the fit windows predict, and every case but the long one met every bound of
-its class, with host words,
-PI, VGA and CTLE codes and ``o_link_up`` equal to the closed lane model in
-every cycle. The presets ahead were left by a fit rejection in every case but
+its class. In every case the host words, PI, VGA and CTLE codes and
+``o_link_up`` were equal to the closed lane model in every cycle. The presets ahead were left by a fit rejection in every case but
 two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles) and P1 on the
 15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR timeouts,
 which the bounds allow. No preset ahead reached a stage, and no try restored.
@@ -1261,8 +1260,9 @@ the link-up rule with 552 host symbol errors against 427 (1.29 times).
 ``test_bringup_ladder_20db_0ppm_long`` runs the 20 dB lane at 0 ppm for
 87,040 cycles. It comes up on P1 and stays up, but fails on two counts. Its
 MSE keeps falling slowly in tracking, from about 183 FFE output LSB squared
-after link-up to a final 171.25, so the windows from 12,000 to 37,000 cycles
-lie 0.5 to 0.8 dB above the final value and the MSE settles only at 37,908,
+after link-up to a final 171.25, so several windows between 14,000 and
+37,000 cycles lie 0.5 to 0.8 dB above the final value and the MSE settles
+only at 37,908,
 past the bound of v0 + 32,290. It also makes 2 host symbol errors, in one word
 between cycles 64,110 and 68,206, where the double-precision receiver on the
 same samples makes none. Its host words are equal to the closed lane model.
