@@ -470,7 +470,10 @@ found and their fixes are listed below.
      - ``SEARCH_TRIES`` stays 1, because the 15 dB bound needs it, and the
        Bring-up section states that the 25 dB target holds for a lane whose
        first try at P0 succeeds.
-     - None. No test starts a 25 dB lane whose first try fails.
+     - ``test_bringup_retry::test_bringup_retry_25db_freq_step`` (a
+       frequency step fails the first CDR acquisition on P0, the fit check
+       rejects P1 and P2, and the lane is in VGA on P0 again by
+       v0 + 59,398).
    * - DR-35
      - The register document keyed ``INT_STATUS.COMMIT_DONE`` and the commit
        copy assertion to ``o_commit``, which a preset load also raises, while

@@ -1268,7 +1268,7 @@ preset carries its own target, and a host that commits its own set writes
 ``VGA_TARGET`` as the mean ADC magnitude of that channel at the set's VGA and
 CTLE codes, rounded to a whole LSB, before it sets ``CTRL.SEQ_EN``. Left at 26
 on a 15 dB channel, where the magnitude at code 32 is about 45 LSB, the loop
-would lower the VGA code to about 19 and shrink the signal by 40 %, so the
+would lower the VGA code to about 18 and shrink the signal by 40 %, so the
 outer symbols would fall inside the slicer thresholds of the set and the lane
 would not hold lock. The fit check of the preset search rejects such a preset
 before its stages (section `Fit check`_).
@@ -1282,7 +1282,7 @@ preset, its CDR acquisition times out and the search moves on to the next.
 
 The time to bring a lane up depends on the place of its class in the ladder.
 Every bound below is counted from v0, the first VGA cycle on P0, which is
-cycle t + 18 for a ``CTRL`` write whose access phase is in cycle t and signal
+cycle t + 19 for a ``CTRL`` write whose access phase is in cycle t and signal
 detect high. The bounds hold with signal detect high throughout, with the
 fast-acquire profile and the reset values, on a channel of the class on
 which every preset ahead leaves from VGA or CDR acquisition, by a fit

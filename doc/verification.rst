@@ -146,10 +146,12 @@ seed given below.
                                     last try, no load with the search off, a fallback
                                     with a load, a loss of lock in TRACK before the
                                     lane settles as a try, the rollback after a
-                                    loss of signal as no try, a fit rejection at 7
-                                    codes from the committed VGA code, the fit check
-                                    off after one round of three loads, and a fit
-                                    rejection that restores before the last try
+                                    loss of signal as no try, codes 5 below and 7
+                                    above the committed VGA code kept and 6 below and
+                                    8 above rejected, a fit rejection in CDR ahead of
+                                    the loop flag, the fit check off after one round
+                                    of three loads, and a fit rejection that restores
+                                    before the last try
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
@@ -963,7 +965,7 @@ Each case is judged by the guard criterion, the rule that ``o_link_up`` rises
 once and stays high, the link-up rule and the no-hang rules as above, and in
 addition by the bounds of its class and the search rules below. The bounds are
 those of the Lane Interface Specification (section Bring-up), counted from v0,
-the first VGA cycle on P0. The specification places v0 18 cycles after the
+the first VGA cycle on P0. The specification places v0 19 cycles after the
 access phase of the CTRL write with signal detect high, but on the testbench
 channels signal detect rises about 240 cycles after the write, so v0 is taken
 from the closed lane model, which runs in lockstep. Lock is the start of the
@@ -1225,21 +1227,21 @@ than its count from v0. The loads are those of SEQ_STATUS.PRESET.
 
 .. table:: Preset ladder results (``test_bringup_ladder``)
 
-   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
-   Test                                  Result  Lock    MSE     Link-up  Search  Preset  Loads  Host / model
-                                                         settled          ended                  errors
-   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
-   test_bringup_ladder_25db_0ppm         pass    1,554   2,068   5,650    9,756   P0      0      433 / 439
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188   8,210    12,316  P0      0      403 / 365
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164   7,186    11,292  P0      0      385 / 343
-   test_bringup_ladder_20db_0ppm         pass    2,606   3,092   6,702    10,812  P1      1      0 / 0
-   test_bringup_ladder_20db_0ppm_long    fail    2,606   37,908  6,702    10,812  P1      1      2 / 0
-   test_bringup_ladder_20db_plus_90ppm   pass    13,102  14,356  17,197   21,308  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    6,958   9,236   11,054   15,164  P1      1      0 / 0
-   test_bringup_ladder_15db_0ppm         pass    4,938   12,308  9,034    13,132  P2      2      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    15,690  22,548  19,785   23,884  P2      2      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    9,290   11,284  13,130   17,228  P2      2      0 / 0
-   ====================================  ======  ======  ======  =======  ======  ======  =====  ============
+   ====================================  ======  ======  =======  =======  ======  ======  =====  ============
+   Test                                  Result  Lock    MSE      Link-up  Search  Preset  Loads  Host / model
+                                                         settled           ended                  errors
+   ====================================  ======  ======  =======  =======  ======  ======  =====  ============
+   test_bringup_ladder_25db_0ppm         pass    1,554   2,068    5,650    9,756   P0      0      433 / 439
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188    8,210    12,316  P0      0      403 / 365
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164    7,186    11,292  P0      0      385 / 343
+   test_bringup_ladder_20db_0ppm         pass    2,606   3,092    6,702    10,812  P1      1      0 / 0
+   test_bringup_ladder_20db_0ppm_long    fail    2,606   37,908   6,702    10,812  P1      1      2 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102  14,356   17,197   21,308  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    6,958   9,236    11,054   15,164  P1      1      0 / 0
+   test_bringup_ladder_15db_0ppm         pass    4,938   12,308   9,034    13,132  P2      2      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    15,690  22,548   19,785   23,884  P2      2      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    9,290   11,284   13,130   17,228  P2      2      0 / 0
+   ====================================  ======  ======  =======  =======  ======  ======  =====  ============
 
 Every cold start came up on the preset of its class, which is the preset that
 the fit windows predict, and every case but the long one met every bound of
@@ -1249,8 +1251,9 @@ two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles) and P1 on the
 15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR timeouts,
 which the bounds allow. No preset ahead reached a stage, and no try restored.
 The figure nearest its bound was the first VGA read on P1 of the 20 dB lane
-at +90 ppm, v0 + 9,494 against v0 + 12,290, and every other figure used at
-most 58 % of its bound.
+at +90 ppm, v0 + 9,494 against v0 + 12,290, and the next was the hold of P1
+on the 15 dB channel at +90 ppm, 9,248 against 12,290 cycles. Every other
+figure used at most 58 % of its bound.
 
 The 25 dB runs carry the channel's own errors at this noise, within 1.2
 times the double-precision receiver. On the revision that held the FFE taps
