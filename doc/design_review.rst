@@ -469,7 +469,11 @@ found and their fixes are listed below.
      - low
      - ``SEARCH_TRIES`` stays 1, because the 15 dB bound needs it, and the
        Bring-up section states that the 25 dB target holds for a lane whose
-       first try at P0 succeeds.
+       first try at P0 succeeds. The fit check in CDR acquisition makes P1
+       and P2 leave the 25 dB lane from VGA or CDR acquisition. A second try
+       for a preset that passes the fit check was built and dropped, because
+       at +90 ppm it repeated a CDR timeout and the 20 and 15 dB lanes then
+       locked past 20,000 cycles.
      - ``test_bringup_retry::test_bringup_retry_25db_freq_step`` (a
        frequency step fails the first CDR acquisition on P0, the fit check
        rejects P1 and P2, and the lane is in VGA on P0 again by
@@ -516,27 +520,27 @@ The cold starts of the preset ladder found the fault below after the review.
        P0 at VGA code 26 with 2 host symbol errors where the double-precision
        receiver made none.
      - high
-     - Fit check in VGA while the search is active: a live VGA code more
-       than 6 codes from the code of the committed bank is a try, so the
-       preset is left without a CDR attempt, and one round of three such
-       rejections in a row turns the check off until the search starts
-       again. The 20 dB case at 0 ppm is not fixed: its VGA settles on P0 at
-       26, exactly 6 codes off, inside the window, and the VGA state ends
-       there. At +/-90 ppm the VGA state can end on the settled flag before
-       the code has left the window, and the check then does not act.
+     - Fit check while the search is active: a live VGA code more than 5
+       codes below or 7 codes above the code of the committed bank, in VGA or
+       CDR acquisition, is a try, so the preset is left before its stages,
+       and one round of three such rejections in a row turns the check off
+       until the search starts again. A first form, 6 codes either side and
+       in VGA only, kept P0 on the 20 dB lane at exactly 6 codes and let
+       the VGA state end on the settled flag at +/-90 ppm before the code had
+       left the window. The asymmetric window rejects P0 on the 20 dB lane
+       and still tiles 21.5 to 55.4 LSB of mean magnitude with no gap.
      - ``test_seqprog::test_fit_rejection_round``,
-       ``test_seqprog::test_fit_window_edge``,
+       ``test_seqprog::test_fit_window_edge`` (both edges),
+       ``test_seqprog::test_fit_rejection_in_cdr``,
        ``test_seqprog::test_fit_two_tries``,
        ``test_seqprog::test_fit_count_cleared``,
        ``test_seqprog::test_fit_off_with_host_set``, the progress proof
        ``nt_seq_progress`` (``a_fit_allowed``, ``a_fits_match``),
        ``test_bringup_ladder::test_ladder_fit_rejection_15db`` against the
-       closed lane model, and the cold starts of ``test_bringup_ladder``. In
-       the 15 dB run at 0 ppm P0 and P1 are rejected and the lane comes up on
-       P2 error-free, but it loses lock on P2 at 12,618 before settling, so
-       ``test_bringup_ladder_15db_0ppm`` still fails. The 20 dB lane at 0 ppm
-       stays on P0, and ``test_bringup_ladder_20db_0ppm_long`` shows its 2
-       host symbol errors. Both are listed as known issues.
+       closed lane model, and the cold starts of ``test_bringup_ladder``:
+       every class comes up on its own preset with one link-up and no wrong
+       host word, and ``test_bringup_ladder_20db_0ppm_long`` runs 87,040
+       cycles on P1 with no host error.
 
 The pipelined gain re-centering of ``nt_rxfe`` was reviewed in the same way.
 The fault found is listed below.

@@ -328,14 +328,14 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
    Unit        Form              Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full              286d2a3  1,858        0    +1,645.8  +85.8    +1,708.9  +36.0    1,913   238
+   nt_seq      full              165dfef  1,985        0    +1,597.1  +88.6    +1,686.4  +36.1    2,032   251
    nt_dec      full              2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
    nt_cdr      full              7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
    nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
    nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
    nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
-   nt_rxfe     20, N_SLICE 4     7e4bc23  31,935       0    +1,024.2  +47.1    +1,949.4  +18.0    32,621  4,148
+   nt_rxfe     20, N_SLICE 4     83f7c50  31,582       0    +1,244.9  +48.0    +1,993.0  +17.0    32,266  4,115
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    nt_regs     full              ec4cef6  26,954       0    +752.0    +96.8    +1,281.5  +41.3    23,256  2,255
    nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
@@ -343,8 +343,10 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
 
 Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
 the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
-minutes. The RTL of ``nt_seq``, ``nt_dec`` and ``nt_rxfe`` is the same in the
-final revision as in the commit it was laid out from. In the others, later
+minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
+revision as in the commit it was laid out from. ``nt_seq`` was laid out from
+165dfef, with the asymmetric fit window and the fit check in CDR acquisition,
+and the release revision differs from it by one comment. In the others, later
 changes left the following files different: ``nt_cdr_loop.sv`` (one saturation
 function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
 closed sums arrive), the ``nt_mlse`` compose and step modules with their
@@ -376,6 +378,11 @@ first iteration to 0 after its fifth. The worst setup path at the slow corner
 ends at a flop of the second adder stage, and the worst hold paths at the
 coefficient pipeline.
 
+``nt_rxfe`` was laid out again from 83f7c50, with the mean gain deviation
+registered before re-centering. Its first run was stopped in detailed routing,
+and the flow went on from the saved global routing, so its run time in the
+table below adds the two runs. Detailed routing took 79 minutes of the second.
+
 ``nt_regs`` was laid out again with the preset ladder from ec4cef6, with the
 pins on M4 to M7 at 32 % as before. Its worst setup paths end at the
 committed-bank outputs, so both port delays apply to them. The earlier layout
@@ -391,14 +398,14 @@ planning further runs.
    ==========  =======  ==========  ===========
    Unit        Threads  Run time    Peak memory
    ==========  =======  ==========  ===========
-   nt_seq      2        6 min       1.3 GB
+   nt_seq      2        27 min      1.4 GB
    nt_dec      2        24 min      2.2 GB
    nt_cdr      2        40 min      3.4 GB
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
    nt_adapt    3        92 min      11.1 GB
-   nt_rxfe     3        52 min      9.5 GB
+   nt_rxfe     3        103 min     9.2 GB
    nt_mlse     3        73 min      8.8 GB
    nt_regs     2        103 min     6.9 GB
    nt_ffe      4        131 min     14.1 GB
@@ -444,9 +451,14 @@ time of eqy.
    nt_mlse     4, BLK 4    6e55dde        463         pass    62 s
    nt_mon      32          2ecf214        2,931       pass    1,767 s
    nt_regs     full        ec4cef6        319         pass    68 s
+   nt_regs     full        ec4cef6        319         pass    121 s
+   nt_seq      full        165dfef        74          pass    12 s
    ==========  ==========  =============  ==========  ======  ========
 
-The second ``nt_mon`` row is the check run again on c9f8232, after the preset
+The last two rows compare against the release RTL of 219c3b0, after the fit
+window of ``nt_preset_pkg.sv`` became asymmetric. ``nt_regs`` does not use the
+fit constants, and the release ``nt_seq`` differs from its layout revision by
+one comment. The second ``nt_mon`` row is the check run again on c9f8232, after the preset
 ladder added register fields to ``nt_regs_pkg.sv``, beside two layouts and a
 synthesis. The ``nt_regs`` row compares its new layout revision with the
 release RTL, which differs from it only by a constant of ``nt_preset_pkg.sv``

@@ -1169,8 +1169,9 @@ every cycle whose next state is IDLE or RESET. At F = 3, one full round of the
 ladder, the fit check is off, and F holds until the search starts again, so
 CDR acquisition and the stages decide the tries as they do without the check.
 A channel that no preset fits therefore costs one round of fit rejections,
-and the search never loads more than three presets in a row without a CDR
-attempt that ran to its loop flag or its timeout. The check does not act in
+and the search never decides more than three loads in a row for fit
+rejections. A load that a fallback after a loss of signal brings leaves F as
+it is, so it can fall between them. The check does not act in
 SIGDET, the stages, tracking or LOS, while the search is not active (after
 the lane has settled, with ``SEARCH_EN`` clear or with a host set committed)
 or while F = 3.
@@ -1351,7 +1352,10 @@ The tables hold for a lane whose first try at its class preset succeeds. A
 25 dB lane whose first try at P0 fails is loaded with P1 and P2, which the
 fit check rejects on the 25 dB channel of the table of section `Fit check`_,
 and it is in VGA on P0 again at the latest in cycle v0 + 59,398 (one longest
-failed try and two holds of 12,290 cycles), so it misses the 20,000 cycles. ``SEARCH_TRIES`` resets to 1 all the same, for the reason
+failed try and two holds of 12,290 cycles), so it misses the 20,000 cycles.
+This holds when P1 and P2 leave from VGA or CDR acquisition, and a preset
+whose loop flag rises first holds the lane for up to one failed try of 34,818
+cycles instead. ``SEARCH_TRIES`` resets to 1 all the same, for the reason
 given in the nt_seq Start-up and Recovery document, section Fit check and
 second try. A lane that comes up on a preset ahead of its own class, which
 the fit check allows only where the VGA stays within the fit window of that

@@ -1175,11 +1175,10 @@ test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
 ``link_slip.json`` in its run folder. Cycles are counted from the end of
 reset. The host and model errors are those of the link-up rule. The
 ``test_bringup_loss``, ``test_bringup_ladder`` and ``test_bringup_retry``
-figures are those of the lane with the fit window of 5 codes below and 7
-above, the fit check in VGA and CDR acquisition and the alternating tracking
-windows of the tap in force and the FFE taps. The ``test_bringup_own`` and
-``test_link_slip`` figures come from an earlier revision and were not measured
-again.
+and ``test_bringup_own`` figures are those of the release revision, with the
+fit window of 5 codes below and 7 above and the fit check in VGA and CDR
+acquisition. The ``test_link_slip`` figures come from an earlier revision and
+were not measured again.
 
 .. table:: Lower-loss cold-start results (``test_bringup_loss``)
 
@@ -1189,9 +1188,9 @@ again.
    ===================================  ======  ======  =======  ======  ============
    test_bringup_loss_20db_0ppm          pass    2,606   6,702    3,092   0 / 0
    test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   14,356  0 / 0
-   test_bringup_loss_20db_minus_90ppm   pass    6,958   11,054   9,236   0 / 0
+   test_bringup_loss_20db_minus_90ppm   pass    6,958   11,054   8,212   0 / 0
    test_bringup_loss_15db_0ppm          pass    4,938   9,034    7,188   0 / 0
-   test_bringup_loss_15db_plus_90ppm    fail    15,690  19,785   22,548  0 / 0
+   test_bringup_loss_15db_plus_90ppm    pass    15,690  19,785   17,428  0 / 0
    test_bringup_loss_15db_minus_90ppm   pass    9,290   13,130   11,284  0 / 0
    ===================================  ======  ======  =======  ======  ============
 
@@ -1210,10 +1209,8 @@ again.
    ===================================  ======  ======  =======  ======  ============
 
 Every ``test_bringup_loss`` run came up on the preset of its class, error-free
-and with no slip. Every run but one met the 20,000 cycles that this module
-keeps. The 15 dB run at +90 ppm settled its MSE at 22,548, because one window
-near 20,000 cycles was 0.51 dB below the final value of 125.9. On the revision
-before the alternating tracking windows the same run settled at 17,428. The
+and with no slip, and every run met the 20,000 cycles that this module
+keeps. The 15 dB run at +90 ppm came nearest, with link-up at 19,785. The
 20 dB run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm left
 P1 at its CDR timeout, because the open loop at +90 ppm kept the VGA code of
 that preset inside the fit window. The own-set runs, with the VGA target of
@@ -1231,21 +1228,20 @@ than its count from v0. The loads are those of SEQ_STATUS.PRESET.
    Test                                  Result  Lock    MSE      Link-up  Search  Preset  Loads  Host / model
                                                          settled           ended                  errors
    ====================================  ======  ======  =======  =======  ======  ======  =====  ============
-   test_bringup_ladder_25db_0ppm         pass    1,554   2,068    5,650    9,756   P0      0      433 / 439
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188    8,210    12,316  P0      0      403 / 365
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164    7,186    11,292  P0      0      385 / 343
+   test_bringup_ladder_25db_0ppm         pass    1,554   3,092    5,650    9,756   P0      0      465 / 404
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188    8,210    12,316  P0      0      402 / 382
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164    7,186    11,292  P0      0      385 / 334
    test_bringup_ladder_20db_0ppm         pass    2,606   3,092    6,702    10,812  P1      1      0 / 0
-   test_bringup_ladder_20db_0ppm_long    fail    2,606   37,908   6,702    10,812  P1      1      2 / 0
+   test_bringup_ladder_20db_0ppm_long    pass    2,606   3,092    6,702    10,812  P1      1      0 / 2
    test_bringup_ladder_20db_plus_90ppm   pass    13,102  14,356   17,197   21,308  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    6,958   9,236    11,054   15,164  P1      1      0 / 0
-   test_bringup_ladder_15db_0ppm         pass    4,938   12,308   9,034    13,132  P2      2      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    15,690  22,548   19,785   23,884  P2      2      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    9,290   11,284   13,130   17,228  P2      2      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    6,958   8,212    11,054   15,164  P1      1      0 / 0
+   test_bringup_ladder_15db_0ppm         pass    4,938   10,260   9,034    13,132  P2      2      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    15,690  21,524   19,785   23,884  P2      2      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    9,290   10,260   13,130   17,228  P2      2      0 / 0
    ====================================  ======  ======  =======  =======  ======  ======  =====  ============
 
 Every cold start came up on the preset of its class, which is the preset that
-the fit windows predict, and every case but the long one met every bound of
-its class. In every case the host words, PI, VGA and CTLE codes and
+the fit windows predict, and met every bound of its class. In every case the host words, PI, VGA and CTLE codes and
 ``o_link_up`` were equal to the closed lane model in every cycle. The presets ahead were left by a fit rejection in every case but
 two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles) and P1 on the
 15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR timeouts,
@@ -1256,24 +1252,18 @@ on the 15 dB channel at +90 ppm, 9,248 against 12,290 cycles. Every other
 figure used at most 58 % of its bound.
 
 The 25 dB runs carry the channel's own errors at this noise, within 1.2
-times the double-precision receiver. On the revision that held the FFE taps
-whenever the tap in force was due, ``test_bringup_ladder_25db_0ppm`` failed on
-the link-up rule with 552 host symbol errors against 427 (1.29 times).
+times the double-precision receiver.
 
 ``test_bringup_ladder_20db_0ppm_long`` runs the 20 dB lane at 0 ppm for
-87,040 cycles. It comes up on P1 and stays up, but fails on two counts. Its
-MSE keeps falling slowly in tracking, from about 183 FFE output LSB squared
-after link-up to a final 171.25, so several windows between 14,000 and
-37,000 cycles lie 0.5 to 0.8 dB above the final value and the MSE settles
-only at 37,908,
-past the bound of v0 + 32,290. It also makes 2 host symbol errors, in one word
-between cycles 64,110 and 68,206, where the double-precision receiver on the
-same samples makes none. Its host words are equal to the closed lane model.
+87,040 cycles. It comes up on P1 and stays up with no host symbol error, where
+the double-precision receiver on the same samples makes 2. The window MSE
+drifts from about 183 FFE output LSB squared after lock to about 200 at the
+end, inside the 0.5 dB band, so the MSE settles at 3,092.
 
 In the fit rejection case the model loaded P1 at 1,808 and P2 at 3,372, and
 every rejection came at 6 codes below 32. Every short case of the module
-passed. The cold starts other than the long one took 83 to 179 s each at 268
-to 393 simulated cycles per second.
+passed. The cold starts other than the long one took 84 to 217 s each at 265
+to 392 simulated cycles per second, beside a layout and two syntheses.
 
 The stay-up part of a run is eight MSE windows past the end of the search at
 its bound, so a loss of lock or a host error that comes later in a link-up is
@@ -1287,7 +1277,7 @@ The case with a failed first try is listed below, in cycles from reset.
    Test                                Result  Lock    MSE      Link-up  Search  Loads  Host / model
                                                        settled           ended          errors
    ==================================  ======  ======  =======  =======  ======  =====  ============
-   test_bringup_retry_25db_freq_step   pass    15,206  56,340   19,476   23,580  3      1,321 / 1,348
+   test_bringup_retry_25db_freq_step   pass    15,206  18,452   19,476   23,580  3      1,357 / 1,308
    ==================================  ======  ======  =======  =======  ======  =====  ============
 
 The step ran from cycle 531 to 8,211, and the first CDR timeout showed at
@@ -1298,10 +1288,7 @@ bound of v0 + 59,398. It locked 2,330 cycles and came up 6,600 cycles after
 that return, and it was on P0 with no wrong host word to the end of the run.
 Lock and link-up at v0 + 14,944 and v0 + 19,214 are within the 20,000 cycles
 that the 25 dB class gives a first try, but the specification bounds neither
-for this case. The MSE fell slowly in tracking, from 378 FFE output LSB
-squared at the first windows after link-up to a final 301, so its in-band
-tail started only at 56,340, past the 20,000 cycles that a first try at P0
-is given. The case took 219 s at 422 cycles per second.
+for this case. The MSE settled at 18,452.
 
 .. table:: Slip results (``test_link_slip``)
 

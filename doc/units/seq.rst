@@ -453,8 +453,8 @@ F is updated at the end of every cycle by the first rule that holds:
 
 F therefore never exceeds R, and once it is R it holds until the next state is
 IDLE or RESET. A fit rejection that restores leaves F as it is. At most R loads
-in a row are decided for fit rejections, so the search makes a CDR attempt at
-least once every R + 1 presets.
+in a row are decided for fit rejections. A load brought by a fallback after a
+loss of signal leaves F as it is and can fall between them.
 
 With the fast-acquire profile and the reset values, a fit rejection is decided
 at the latest in the cycle in which CDR would time out, CDR timer 8,192, and

@@ -75,8 +75,8 @@ async def test_bringup_ladder_20db_0ppm(dut):
     ...
 
 
-# The lane that stays on P0 at 0 ppm showed host errors only after 66,000
-# cycles, so one run keeps it up for the length at which they were seen.
+# A 20 dB lane kept on P0 at 0 ppm made host errors only after 66,000 cycles,
+# so one run keeps the lane up for that length.
 @cocotb.test()
 @ladder_case(20.0, 0.0, end=LONG_RUN_20DB)
 async def test_bringup_ladder_20db_0ppm_long(dut):

@@ -49,8 +49,9 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
 - Bring-up without the host: a ladder of three channel-class presets (25, 20
   and 15 dB at Nyquist, each a whole coefficient set with its VGA target and
   CTLE code) that the sequencer steps on failed acquisition tries, with a VGA
-  fit check that leaves a preset whose VGA code settles far from its own
-  without a CDR attempt. A host commit ends the search.
+  fit check (5 codes below, 7 above the preset's code, in VGA and CDR
+  acquisition) that leaves a preset of another class before its stages. A
+  host commit ends the search.
 - Monitors: PRBS checker with auto-lock, error-burst histogram, MSE and SNR
   estimate and a 64-bin eye scanner.
 - 1/(1+D) precoder and decoder, Gray mapping, polarity inversion.
@@ -145,8 +146,10 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,291 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
 | Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
-| Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder) | 25 dB: lock and MSE settled within 20,000; 20 and 15 dB: own preset reached and the search ended within the bounds of the Preset search section, lane up to the end | 25 dB up on P0 (link-up 5,650 to 8,210); 20 dB up on P0 or P1 (link-up 13,332 to 17,197); 15 dB +/-90 ppm up on P1 or P2 (link-up 16,404 and 19,273); 15 dB 0 ppm loses lock once on P2 before it settles; 20 dB 0 ppm stays on P0 with 2 host errors after 66,000 cycles; no wrong host word against the model | `test_bringup_ladder` |
-| Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks and links up with no error; 15 dB 0 ppm settles at 22,548 | `test_bringup_loss` |
+| Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 3,092 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 14,356 / 17,197, -90 6,958 / 8,212 / 11,054; 15 dB on P2: 0 ppm 4,938 / 10,260 / 9,034, +90 15,690 / 21,524 / 19,785, -90 9,290 / 10,260 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
+| Cold start on the 20 dB channel at 0 ppm for 87,040 cycles | host SER within 1.2x of the double-precision receiver | on P1, 0 host errors against 2 of the receiver | `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long` |
+| Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks, settles and links up with no error; latest 15 dB +90 ppm, lock 15,690, MSE settled 17,428, link-up 19,785 | `test_bringup_loss` |
+| Cold start on the 25 dB channel whose first CDR try fails (+150 ppm step in acquisition) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections, back on P0 at 12,876, lock 15,206, MSE settled 18,452, link-up 19,476, one link-up, no wrong host word | `test_bringup_retry` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
 | SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
 | SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
@@ -276,26 +279,6 @@ Failing tests:
   solution. Holding c(m+1) would not give the MMSE split either, and on the
   long-reach preset c(m+1) is the peak tap. The MLSE case of the same check
   passes by 0.1 LSB (h1 17 against a lower bound of 16.9) for the same reason.
-- `test_bringup_loss::test_bringup_loss_15db_0ppm` and
-  `test_bringup_ladder::test_bringup_ladder_15db_0ppm`: from the reset set the
-  fit check of the preset search rejects P0 and P1 and the lane reaches
-  tracking on P2 at 9,290 cycles, but it loses lock at 12,618 before it
-  settles. That try loads P0 again, the fit check rejects P0 and P1 once more,
-  and the lane settles on P2 at 25,260 (MSE settled at 22,548), so
-  `o_link_up` rises twice and the MSE settles past the 20,000 cycles that
-  `test_bringup_loss` applies. No host word is wrong and every host word
-  equals the model. In a longer run the lane on P2 lost lock again at
-  154,530. The cause of the loss of lock on the class's own preset at 0 ppm
-  is not yet known.
-- `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long`: on the 20 dB
-  channel at 0 ppm the lane comes up on P0 and stays there, because its VGA
-  code settles at 26, exactly 6 codes from 32 and so inside the fit window. It
-  makes 2 host symbol errors in cycles 66,644 to 70,740 where the
-  double-precision receiver makes none (host words equal to the model). A fit
-  window of 5 codes down and 7 up would reject P0 here and still leave no
-  gap between the presets (21.5 to 55 LSB of mean magnitude at code 32); it
-  is not built.
-
 Missed targets and open items:
 
 - Release 1.0 is not declared. Open: the two bring-up failures above, the
@@ -319,17 +302,44 @@ Missed targets and open items:
   `dv/run.py --coverage -j 2` on this machine under load (67.5 minutes of
   wall time), so on two CPUs the test step needs about 55 minutes before the
   other steps of `make ci` are counted.
-- The specification bounds, for the 20 and 15 dB classes, the time to reach
-  the class's own preset and the end of the search, but gives no lock, MSE
-  settling or link-up bound for them, so the ladder tests check those only
-  within the run.
-- The fit check acts only in the VGA state. At +/-90 ppm the VGA state can end
-  on the settled flag before the code has left the window, and a preset ahead
-  of the class is then tried by CDR acquisition instead (15 dB at +90 ppm:
-  P1 timed out once before P2).
-- No test starts a 25 dB lane whose first CDR try fails. Such a lane is
-  loaded with P1 and P2 before it returns to P0 (by v0 + 43,014 cycles), so
-  it misses the 20,000 cycles that a retry on P0 would meet.
+- In tracking, h1 and the FFE tap on the first post-cursor can step on the
+  same adaptation window, overshoot the first post-cursor together and then
+  toggle by one LSB from window to window. The h1 correlation is the
+  post-cursor half of the Mueller-Muller vote, so on a channel with little
+  noise each toggle moves the zero of the vote by about 1.4 PI steps (15 dB
+  channel at 0 ppm on P2), the tracking loop lags and overshoots, and the
+  block balance of the lock detector can reach `BAL_UNLOCK` (33 against 32).
+  Before the fit check acted in CDR acquisition, this took the 15 dB lane at
+  0 ppm down at 12,618 cycles, and on P2 again at 154,530 in a longer run.
+  The present ladder cases do not show it. Three changes of the adaptation
+  engine were tried and not built, because each failed a test that passes
+  today: holding the FFE taps whenever the tap in force is due in tracking
+  (the 25 dB lane at 0 ppm then made 756 host errors against 572 of the
+  receiver), giving the tracking windows in turn to the tap in force and the
+  FFE taps (`test_tracking` then failed at both offsets), and holding the tap
+  in force on a window on which an FFE tap steps
+  (`test_adapt::test_adapt_converge_mlse` then failed, h1 6 against
+  19.9 +/- 2.9, because manual adaptation runs the tracking gear).
+- A 25 dB lane whose first CDR try fails is loaded with P1 and P2, which the
+  fit check rejects, and the specification bounds its return to VGA on P0 by
+  v0 + 59,398 cycles only, so in the worst case it misses the 20,000 cycles
+  of the cold-start target, and lock, MSE settling and link-up after the
+  return are measured and not checked. In `test_bringup_retry` the lane was
+  back on P0 at 12,876 and locked at 15,206, settled at 18,452 and linked up
+  at 19,476. A second try for a preset that passes the fit check was built
+  and dropped, because at +90 ppm it repeated a CDR timeout and the 20 and
+  15 dB lanes then locked past 20,000 cycles.
+- At +90 ppm the open loop keeps the VGA code of a preset ahead of the class
+  inside its fit window (P0 on the 20 dB channel, P1 on the 15 dB channel),
+  so that preset leaves only by its CDR timeout. This is inside the class
+  bounds but leaves the least margin: the 15 dB lane at +90 ppm links up at
+  19,785 cycles against the 20,000 that `test_bringup_loss` applies.
+- MSE settling is measured against the mean of the last eight windows of the
+  run, so the settle cycle of a case depends on its run length. In tracking
+  the window MSE still drifts slowly: in the 87,040-cycle run of the 20 dB
+  lane it goes from about 183 after lock to about 200 at the end, 0.4 dB,
+  inside the 0.5 dB band, and with one of the engine changes above it fell
+  from about 183 to 171 and settled only at 37,908 cycles.
 - The `nt_rxfe` layout form has 4 slices, so the full-length sum of the
   slice gain deviations (32 slices) is timed before placement only. It is now
   registered before re-centering: +1,243.7 ps into the registered mean and
