@@ -172,7 +172,7 @@ module nt_seq
       mse_steady_r <= 1'b0;
       mse_last_r   <= '0;
     end else begin
-      mse_high_r <= i_mse_valid && (i_mse > i_mse_limit);
+      mse_high_r <= i_mse_valid && (i_mse > i_mse_limit) && !clear_mse;
       if (clear_mse) begin
         mse_ok_r     <= 1'b0;
         mse_seen_r   <= 1'b0;
