@@ -570,3 +570,32 @@ The fault found is listed below.
        freezes and a stuck slice in every cycle from the step to the
        re-centering), ``test_slice_traffic`` and the model test
        ``test_ref_slice``; ``make synth UNIT=nt_rxfe`` for the path.
+
+The asymmetric fit window and the fit check in CDR acquisition were reviewed
+against the specification, the model and the tests before release. The fault
+found in the RTL is listed below. The other findings were wording and number
+slips in the documents, fixed with them.
+
+.. list-table:: Fit check review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-39
+     - A window above ``GUARD.MSE_LIMIT`` that ended in the cycle that
+       entered STAGE0, STAGE1 or TRACK still raised the MSE fault in the next
+       cycle, where the unit document and the model drop that window. In
+       TRACK the clean-period count then restarted once more, so settling,
+       a promote or a discard could come one cycle later than the model.
+     - low
+     - The MSE fault register is cleared together with the MSE flag at the
+       end of every cycle that enters, retries or restores into STAGE0,
+       STAGE1 or TRACK.
+     - ``test_seqprog::test_random_against_model`` (random loop status and
+       MSE windows around the limit, every output compared with the
+       sequencer model in every cycle), the progress proof
+       ``nt_seq_progress`` and ``test_seq``.
