@@ -24,7 +24,8 @@ KINDS = ("commit", "restore", "fallback")
 # itself, C + 1 + g the visit of group g and C + 9 the cycle after the round
 ALL_OFFSETS = tuple(range(GROUPS + 2))
 NAMED_OFFSETS = (1, 4, GROUPS, GROUPS + 1)
-WATCH_CYCLES = 48           # compared cycles after the bank request
+WATCH_CYCLES = 80           # compared cycles after the bank request
+HISTORY = 256               # cycles of model live banks kept for reads
 PLACE_LIMIT = 600           # cycles to wait for a window that fits the plan
 TRIES = 3
 COMMIT_LEAD = 2             # CMD.COMMIT setup cycle to the bank change
@@ -150,6 +151,7 @@ class VisitBench(SequencerBench):
         self.placement = None
         self.forced_at = None
         self.closes = []
+        self.history = {}           # bench cycle: (model cycle, live bank)
         self.model_request = None   # model request that meets the core next
         self.background = Placement("none", None)
         self.forces["visit"] = lambda bench: bench.place()
@@ -209,6 +211,8 @@ class VisitBench(SequencerBench):
         adapt = model.adapt
         cycle = model.cycle
         live, lastgood = adapt.live, adapt.lastgood
+        self.history[self.cycle] = (cycle, live)
+        self.history.pop(self.cycle - HISTORY, None)
         request, self.model_request = self.model_request, None
         forced = model.forced_snap
         visits = set(adapt.visits)
@@ -283,8 +287,34 @@ class VisitBench(SequencerBench):
         while plan.landed is None and self.lane.cycle - start < limit:
             await self.step()
         if plan.landed is not None:
-            await self.run(WATCH_CYCLES)
+            end = self.cycle + WATCH_CYCLES
+            await self.live_reads(plan)
+            if self.cycle < end:
+                await self.run(end - self.cycle)
         return plan
+
+    async def live_reads(self, plan):
+        """LIVE read back to back over the round, against the model.
+
+        A read returns the register as it stands in its setup or its access
+        cycle, so a word that the model holds in neither cycle is a mismatch.
+        """
+        base = self.regs.bank("LIVE")
+        reads = [self.post(base + 4 * index) for index in range(32)]
+        await self.wait(reads[-1])
+        for index, read in enumerate(reads):
+            setup, access = (self.history.get(read.setup_cycle),
+                             self.history.get(read.access_cycle))
+            wanted = {state[1].bank_words()[index]
+                      for state in (setup, access) if state is not None}
+            if read.rdata in wanted:
+                continue
+            name = "LIVE read"
+            plan.counts[name] = plan.counts.get(name, 0) + 1
+            if len(plan.mismatches) < 6:
+                plan.mismatches.append((
+                    setup[0] if setup else None, name,
+                    (f"word {index}", sorted(wanted), read.rdata)))
 
     def placed_offset(self, plan):
         """Offset of the landed request from the last close at or before it."""
@@ -392,7 +422,7 @@ async def test_visit_round_manual(dut):
                 plan = await bench.run_placement(kind, offset)
                 placed = bench.placed_offset(plan)
                 log_plan(dut, context, plan, placed)
-                if placed == offset:
+                if placed == offset and (plan.due or offset in (0, GROUPS, GROUPS + 1)):
                     break
             await bench.write(regs.addr("CTRL"), CONTROL_RESET["CTRL"])
             await bench.run(4)
@@ -452,7 +482,9 @@ async def test_visit_round_sequencer(dut):
                     placed = bench.placed_offset(plan)
                     log_plan(dut, context, plan, placed)
                     fresh = bool(plan.mismatches) or plan.landed is None
-                    if placed == offset:
+                    # a round with no model step left after the request
+                    # cannot tell the two outcomes apart, so it is tried again
+                    if placed == offset and (plan.due or offset >= GROUPS):
                         break
                 line = report_line(context, plan, placed, [])
                 if line:
