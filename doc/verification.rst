@@ -1727,6 +1727,94 @@ cycle in which the closed sums arrive, and the document gives the loop timing
 as numbers (section Loop timing). The test passes since.
 
 
+Visit round tests
+=================
+
+The tests of ``test_visit_round`` place a host commit, a restore or a
+fallback in a chosen cycle of a visit round of the update engine (Adaptation
+Unit document, section Update engine) and compare the lane with the closed
+lane model ``nt_ref_closed`` in every cycle. A commit is requested with
+``CMD.COMMIT``, and a restore or fallback is forced on the ``snap`` net for one
+cycle (Nitre-DSP Lane Interface Specification, section Test access). The model
+takes the forced command in place of the sequencer's own for the banks, the
+CDR and the slices, while its sequencer decides on its own command, as the
+design's sequencer does.
+
+Placement
+---------
+
+The bench predicts the close C of the next window from the word count of the
+model and places the request so that the bank changes in cycle C + k. Here
+k = 0 is the close itself, k = 1 + g is the visit of group g and k = 9 is the
+cycle after the round. The landing cycle is checked against the close that the
+model records. A request that lands elsewhere, or in a round where the model
+has no step left to request after it, is placed again in a later round, up to
+three times.
+
+Checks
+------
+
+The host word, ``o_pi_code``, ``o_vga_code``, ``o_ctle_code`` and
+``o_link_up`` are compared with the model in every cycle, and so are the live
+and last-good banks (``live_bank`` and ``lastgood_bank`` below ``nt_top``). In
+every cycle without a bank request the step request at the bank core
+(``u_adapt.step_valid``, ``step_up`` and ``step_down``) is compared with the
+request of the model's engine. After the bank request all 32 LIVE words are
+read back to back, and a read must return the model's word of its setup or
+its access cycle. The manual test also reads LIVE, LASTGOOD and COMMITTED once
+adaptation is off. Mismatches are collected for each placement, and the lane
+is reset (manual) or brought up again (sequencer) after a placement that left
+it apart from the model.
+
+The tests are listed below.
+
+.. table:: Visit round tests (``test_visit_round``)
+
+   ==========================  ====  ===============================================================
+   Test                        Seed  Stimulus
+   ==========================  ====  ===============================================================
+   test_visit_round_manual     2301  reference channel, its set committed, manual adaptation
+                                     (``CTRL.ADAPT_EN``) with ``PROF_ADAPT[0].WIN`` 0,
+                                     ``DEAD_ZONE`` 1 and ``TRK_WIN`` 0, CDR off. Commit, restore
+                                     and fallback at every k from 0 to 9, each after a reset
+   test_visit_round_sequencer  2302  cold start under the sequencer with the fast profile, as in
+                                     the fault campaign. Commit, restore and fallback at k = 1, 4,
+                                     8 and 9 in each of STAGE0, STAGE1 and TRACK
+   ==========================  ====  ===============================================================
+
+Results
+-------
+
+The results below were measured with ``python3 dv/run.py top -k
+test_visit_round -j 2``.
+
+.. table:: Visit round results
+
+   ==========================  ======  =======  ==================================================
+   Test                        Result  Cycles   Failure case
+   ==========================  ======  =======  ==================================================
+   test_visit_round_manual     fail    10,365   21 of 30 placements, every request at k = 1 to 7
+   test_visit_round_sequencer  fail    85,309   18 of 36 placements, every request at k = 1 and 4
+   ==========================  ======  =======  ==================================================
+
+Every request at k = 0 (manual test), 8 and 9 matches the model in every
+cycle. In every failing placement the bank request is in the visit of some
+group g, and the model requests the steps that the stored sums of the later
+groups give, one group per cycle from C + 3 + g, and applies them to the new
+live bank. The design requests no step for those groups, so its live bank
+differs from the model's by one LSB in each coefficient of those steps, and with it ``o_vga_code`` (manual test) and
+``o_pi_code`` (five placements). For a commit in the visit of group 0 in the
+manual test (bank change in cycle 60 after the close in cycle 59) the model
+requests taps 4 to 7 down in cycle 62, where the design requests nothing.
+
+The Adaptation Unit document does not state what becomes of the groups of a
+round that are still to be visited when a commit, restore or fallback occurs.
+Section Window drops any closed window not yet visited, section Update engine
+cancels only the request of the visit in the cycle of the bank request, and
+section Loop timing lists a visit of every group. The model continues the
+round, and the design requests no step for the groups that remain.
+
+
 Coverage
 ========
 

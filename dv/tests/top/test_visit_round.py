@@ -258,7 +258,8 @@ class VisitBench(SequencerBench):
         if fresh:
             self.closes.append(min(fresh) - 1)
         plan = self.placement
-        if plan is not None and bank_change and plan.landed is None:
+        if (plan is not None and plan.request is not None and bank_change
+                and plan.landed is None):
             plan.landed, plan.landed_kind = model.bank_changes[-1]
         if (plan is not None and plan.landed is not None
                 and plan.landed < cycle <= plan.close + GROUPS + 1
@@ -334,14 +335,13 @@ class VisitBench(SequencerBench):
         regs = self.regs
         adapt = self.lane.adapt
         failures = []
-        for name, model_set in (("LIVE", None), ("LASTGOOD", None),
-                                ("COMMITTED", None)):
+        for name, wanted in (("LIVE", adapt.live),
+                             ("LASTGOOD", adapt.lastgood),
+                             ("COMMITTED", adapt.committed)):
             base = regs.bank(name)
             reads = [self.post(base + 4 * index) for index in range(32)]
             await self.wait(reads[-1])
             seen = CoefSet.from_bank_words([read.rdata for read in reads])
-            wanted = {"LIVE": adapt.live, "LASTGOOD": adapt.lastgood,
-                      "COMMITTED": adapt.committed}[name]
             difference = set_difference(wanted, seen)
             if difference:
                 failures.append(f"{name} read over APB: {difference}")
@@ -355,18 +355,20 @@ def report_line(context, plan, placed, bank_failures):
     where = offset_name(plan.offset)
     if plan.landed is None:
         return (f"{context}: {plan.kind} at the {where}: no window fitted the "
-                f"plan within {PLACE_LIMIT} cycles")
+                f"plan")
     if placed != plan.offset:
         return (f"{context}: {plan.kind} planned at the {where} landed at "
                 f"offset {placed} (cycle {plan.landed}, {plan.landed_kind})")
     if not plan.mismatches and not bank_failures:
         return None
-    first = plan.mismatches[:4]
-    return (f"{context}: {plan.kind} at the {where}, bank change in cycle "
-            f"{plan.landed} after the close in cycle {plan.landed - plan.offset}, "
-            f"{plan.due} model step requests left in the round: mismatching cycles per signal {plan.counts}, first (cycle, "
-            f"signal, expected/seen) {first}"
-            + (f", {'; '.join(bank_failures)}" if bank_failures else ""))
+    line = (f"{context}: {plan.kind} at the {where}, bank change in cycle "
+            f"{plan.landed} after the close in cycle "
+            f"{plan.landed - plan.offset}, {plan.due} model step requests "
+            f"left in the round: mismatching cycles per signal {plan.counts}, "
+            f"first (cycle, signal, expected/seen) {plan.mismatches[:4]}")
+    if bank_failures:
+        line += ", " + "; ".join(bank_failures)
+    return line
 
 
 def background_failures(bench):
