@@ -256,6 +256,14 @@ test cases with the coverage report 1,729 s, formal 312 s and the mutants
 tests cost most, bound by the closed-loop cases on the full-size top, which
 compare every cycle with the closed lane model.
 
+Held to two CPUs (`taskset -c 6,7`) on a clean clone of 66f270b with an
+empty HOME, while a layout on three threads and four other simulation jobs
+ran on the other six CPUs, `bash .ci/run` passed in 5,347 s (89 minutes):
+lint 101 s, elab 657 s, formal 690 s, the mutants 3,331 s and the 237 test
+cases with the coverage report 5,327 s, side by side. The bench changes that
+followed cut the CPU time of a cold start by 5 % and of a fault-campaign case
+by 14 %.
+
 ## Known issues
 
 The list below holds every failing test, missed target, cover point not hit
