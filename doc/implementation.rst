@@ -328,7 +328,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
    Unit        Form              Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full              165dfef  1,985        0    +1,597.1  +88.6    +1,686.4  +36.1    2,032   251
+   nt_seq      full              159ab63  2,051        0    +1,566.3  +89.1    +1,677.5  +36.3    2,099   255
    nt_dec      full              2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
    nt_cdr      full              7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
    nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
@@ -345,8 +345,9 @@ Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
 the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
 minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
 revision as in the commit it was laid out from. ``nt_seq`` was laid out from
-165dfef, with the asymmetric fit window and the fit check in CDR acquisition,
-and the release revision differs from it by one comment. In the others, later
+159ab63, the release RTL of the unit, with the asymmetric fit window, the fit
+check in CDR acquisition and the MSE fault cleared on entry to a stage. A
+layout of 165dfef, before that clear, had also met every target. In the others, later
 changes left the following files different: ``nt_cdr_loop.sv`` (one saturation
 function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
 closed sums arrive), the ``nt_mlse`` compose and step modules with their
@@ -398,7 +399,7 @@ planning further runs.
    ==========  =======  ==========  ===========
    Unit        Threads  Run time    Peak memory
    ==========  =======  ==========  ===========
-   nt_seq      2        27 min      1.4 GB
+   nt_seq      2        8 min       1.6 GB
    nt_dec      2        24 min      2.2 GB
    nt_cdr      2        40 min      3.4 GB
    nt_mon      4, 2     105 min     9.1 GB
@@ -452,13 +453,11 @@ time of eqy.
    nt_mon      32          2ecf214        2,931       pass    1,767 s
    nt_regs     full        ec4cef6        319         pass    68 s
    nt_regs     full        ec4cef6        319         pass    121 s
-   nt_seq      full        165dfef        74          pass    12 s
    ==========  ==========  =============  ==========  ======  ========
 
-The last two rows compare against the release RTL of 219c3b0, after the fit
-window of ``nt_preset_pkg.sv`` became asymmetric. ``nt_regs`` does not use the
-fit constants, and the release ``nt_seq`` differs from its layout revision by
-one comment. The second ``nt_mon`` row is the check run again on c9f8232, after the preset
+The last row compares against the release RTL, after the fit window of
+``nt_preset_pkg.sv`` became asymmetric, which ``nt_regs`` does not use. The
+second ``nt_mon`` row is the check run again on c9f8232, after the preset
 ladder added register fields to ``nt_regs_pkg.sv``, beside two layouts and a
 synthesis. The ``nt_regs`` row compares its new layout revision with the
 release RTL, which differs from it only by a constant of ``nt_preset_pkg.sv``
