@@ -74,6 +74,9 @@ CONFIGS = {
         "filelist": "dv/tests/unit/seqprog/tb.f",
         "params": {},
         "tests": "dv/tests/unit/seqprog",
+        # outputs and profile of the sequencer itself, for its model
+        "access": ['public_flat_rd -module "nt_seq" -var "i_profile"\n',
+                   'public_flat_rd -module "nt_seq" -var "o_*"\n'],
     },
     # Offset sweep of the closed timing loop, about 8 minutes, outside CI
     "cdrsweep": {
@@ -174,6 +177,7 @@ def build(name, coverage=False):
         "`verilator_config\n"
         f'public_flat_rw -module "{config["top"]}" -var "*"\n'
         + "".join(TEST_ACCESS if config["top"] == "nt_top" else [])
+        + "".join(config.get("access", []))
     )
     libs = cocotb_tools.config.libs_dir
     verilator_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
