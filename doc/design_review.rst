@@ -595,7 +595,10 @@ slips in the documents, fixed with them.
      - The MSE fault register is cleared together with the MSE flag at the
        end of every cycle that enters, retries or restores into STAGE0,
        STAGE1 or TRACK.
-     - ``test_seqprog::test_random_against_model`` (random loop status and
-       MSE windows around the limit, every output compared with the
-       sequencer model in every cycle), the progress proof
+     - ``test_seqprog::test_random_against_model`` and
+       ``test_seqprog::test_random_against_model_fast`` (random loop status
+       and MSE windows around the limit, half of them in cycles of a state
+       change or command, every output compared with the sequencer model in
+       every cycle, 150,000 cycles each; both fail when the model keeps the
+       fault), the progress proof
        ``nt_seq_progress`` and ``test_seq``.
