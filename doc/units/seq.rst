@@ -574,4 +574,6 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level
-and in the harness of its progress proof.
+and in the harness of its progress proof, where random loop status and MSE
+windows drive the unit and the sequencer model together and every output is
+compared in every cycle.
