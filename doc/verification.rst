@@ -1776,33 +1776,38 @@ Results
 -------
 
 The results below were measured with ``python3 dv/run.py top -k
-test_visit_round -j 2``.
+test_visit_round -j 2`` on the release RTL (Verilator 5.052, plain top build),
+with the closed lane model ending the visit round at a bank request as the
+Adaptation Unit document gives in section Update engine.
 
 .. table:: Visit round results
 
    ==========================  ======  =======  ==================================================
    Test                        Result  Cycles   Failure case
    ==========================  ======  =======  ==================================================
-   test_visit_round_manual     fail    10,365   21 of 30 placements, every request at k = 1 to 7
-   test_visit_round_sequencer  fail    85,309   18 of 36 placements, every request at k = 1 and 4
+   test_visit_round_manual     fail    16,538   none of the 30 placements, 42 step request
+                                                mismatches outside them, each in the first cycle
+                                                after a reset
+   test_visit_round_sequencer  pass    113,985
    ==========================  ======  =======  ==================================================
 
-Every request at k = 0 (manual test), 8 and 9 matches the model in every
-cycle. In every failing placement the bank request is in the visit of some
-group g, and the model requests the steps that the stored sums of the later
-groups give, one group per cycle from C + 3 + g, and applies them to the new
-live bank. The design requests no step for those groups, so its live bank
-differs from the model's by one LSB in each coefficient of those steps, and with it ``o_vga_code`` (manual test) and
-``o_pi_code`` (five placements). For a commit in the visit of group 0 in the
-manual test (bank change in cycle 60 after the close in cycle 59) the model
-requests taps 4 to 7 down in cycle 62, where the design requests nothing.
+Every placement of both tests matches the model in every cycle, including the
+banks, the step requests at the bank core and the LIVE reads. Under the rule
+the model requests no step of a window after the bank request, so the bench
+counts no model step left in the round at any k from 1 to 7 and places each of
+those requests three times. The manual test resets the lane before each new
+try while adaptation runs, 42 times in all. The bench keeps the model's step
+request of the last cycle before such a reset and compares it in the first
+cycle after the reset with the request of the design, which the reset has
+cleared. The mismatches number one for each of these resets, and the four
+reported are in the first cycle after a reset, each a model request that
+steps taps 16 to 19 against no request. The failure therefore lies in the bench
+and not in the design or the model.
 
-The Adaptation Unit document does not state what becomes of the groups of a
-round that are still to be visited when a commit, restore or fallback occurs.
-Section Window drops any closed window not yet visited, section Update engine
-cancels only the request of the visit in the cycle of the bank request, and
-section Loop timing lists a visit of every group. The model continues the
-round, and the design requests no step for the groups that remain.
+The count of model steps left in the round, which the bench uses to retry a
+placement that cannot tell a continued round from an ended one, is zero under
+the rule for every k from 1 to 7. The bench therefore no longer confirms that a
+placement falls in a round with steps left to withhold.
 
 
 Coverage

@@ -280,13 +280,14 @@ word if E has been lowered below the count). The closed sums are handed
 to the engine and the next window starts from zero. Each sum is 30 bits,
 which holds the largest level sum of the longest window, so no sum saturates.
 
-The sums and the word count are cleared, and any closed window not yet
-visited is dropped, in every cycle in which the loops do not run and in the
-cycle of a commit, restore or fallback. After a commit, restore or fallback in
-cycle c, the terms of error words at the error stage output up to cycle c + 14
-and of corrected words at ``i_word`` up to cycle c + 15 are discarded, because
-they come from sets older than the new one. The first word kept is the first
-word of the new set.
+The sums and the word count are cleared in every cycle in which the loops do
+not run and in the cycle of a commit, restore or fallback, and no window closes
+in those cycles. A commit, restore or fallback also ends the visit round of a
+window that has closed (section Update engine). After a commit, restore or
+fallback in cycle c, the terms of error words at the error stage output up to
+cycle c + 14 and of corrected words at ``i_word`` up to cycle c + 15 are
+discarded, because they come from sets older than the new one. The first word
+kept is the first word of the new set.
 
 A step that changes a coefficient of the set (a tap, h1, a or a level)
 restarts the window in the same way. The sums and the word count are cleared
@@ -316,10 +317,20 @@ of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. A window that closes in stage 1 and is visited after the sequencer
 has entered tracking is compared against the tracking gear, so its steps are
-mostly withheld. The request of a visit reaches the bank core in the next cycle, and
-it is cancelled if a commit, restore or fallback occurs in the visit cycle.
-The bank core applies the clamps and drops a request that meets a commit,
-restore or fallback.
+mostly withheld. The request of a visit reaches the bank core in the next
+cycle, where the core applies the clamps.
+
+A commit, restore or fallback ends the round in progress. The visit in the
+cycle of the bank request is cancelled and the groups after it are not
+visited. The request of the visit in the cycle before meets the bank request
+at the core and is dropped there. The sums of the round were formed on the set
+that the bank request replaces, so none of them steps the new live bank. A
+round that ends before its last visit also leaves the VGA code unvisited
+(section VGA settled).
+
+Only a bank request ends a round. A visit in a cycle in which the loops do not
+run steps nothing, because no coefficient is allowed in that cycle, and the
+visits after it go on.
 
 A coefficient is stepped only if it is allowed in the visit cycle.
 
@@ -353,7 +364,8 @@ the end of cycle c therefore leaves the error stage in cycle c + 15 and adds
 its terms in cycle c + 18.
 
 The cycles of one pass of the update loop are listed below for a window whose
-closing term is added in cycle C, with g the group (0 to 7) in visit order.
+closing term is added in cycle C and whose round no bank request ends, with g
+the group (0 to 7) in visit order.
 
 .. table:: Update loop cycles for a window that closes in cycle C
 
@@ -375,6 +387,20 @@ loop that steps a level of the last group in every window therefore closes its
 windows 2^(E+4) + 26 cycles apart (282 cycles for 256-word windows). Windows
 that no step restarts close every 2^(E+4) valid words.
 
+A commit, restore or fallback near the close limits the groups that the window
+steps, as listed below.
+
+.. table:: Groups stepped from a window that closes in cycle C
+
+   ======================  ==================================================
+   Bank request in cycle   Groups stepped
+   ======================  ==================================================
+   C                       none, the window does not close
+   C + 1 + g, g = 0 to 7   0 to g - 2, none for g < 2
+   C + 9                   0 to 6
+   C + 10 or later         all
+   ======================  ==================================================
+
 Gain reference
 --------------
 
@@ -390,8 +416,10 @@ VGA settled
 ``o_vga_settled`` is updated at the visit of the VGA code. It is set if no VGA
 step was due (-D <= A <= D), if the code is frozen, or if the due step points
 past the end of the range (up at 63 or down at 0), and cleared otherwise. It is
-also cleared, and stays low, while ``i_vga_en`` is low or ``i_hold`` is high,
-and in the cycle after a commit, restore or fallback.
+also cleared, and stays low, while ``i_vga_en`` is low or ``i_hold`` is high.
+A commit, restore or fallback clears it at the end of its cycle. Because the
+bank request ends the round in progress, the flag then stays low until the
+visit of the VGA code in a window that closes after the request.
 
 Divergence guard
 ----------------

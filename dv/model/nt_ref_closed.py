@@ -644,10 +644,12 @@ class Adaptation:
                 candidate = live
                 valid = 1
 
-        # engine visit of this cycle
+        # engine visit of this cycle, a bank request ends the round
         visit = self.visits.pop(cycle, None)
         settled = self.vga_settled
-        if visit is not None and not bank_change:
+        if bank_change:
+            self.visits.clear()
+        elif visit is not None:
             group, sums = visit
             up, down, due = self.decide(group, sums, live, config, controls)
             self.request = (up, down)

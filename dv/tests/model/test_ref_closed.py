@@ -2,7 +2,7 @@
 # test_ref_closed.py : closed lane model on the channel and ADC models
 # =============================================================================
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 import pytest
@@ -10,9 +10,10 @@ import pytest
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
-from nt_ref import PRESETS, RESET_SET, Lane
-from nt_ref_closed import REGS, ClosedLane
-from nt_ref_seq import CDR, LOS, RESTORE, SIGDET, STAGE0, STAGE1, TRACK, VGA
+from nt_ref import N_TAPS, PRESETS, RESET_SET, Lane
+from nt_ref_closed import REGS, Adaptation, ClosedLane, Registers
+from nt_ref_seq import (CDR, FALLBACK, LOS, RESTORE, SIGDET, STAGE0, STAGE1,
+                        TRACK, VGA, SeqControls)
 
 SEED = 2201
 TRACK_LIMIT = 12000
@@ -129,3 +130,96 @@ def test_cdr_timeout_loads_next_preset():
     assert lane.cdr.loop.integ == 0
     out = loop.run(1)
     assert (out.vga_code, out.ctle_code) == (PRESETS[1].vga, PRESETS[1].ctle)
+
+
+# =============================================================================
+# Visit rounds of the update engine
+# =============================================================================
+# 16-word windows with a dead zone of 16, so a term of 4 a word steps every
+# allowed coefficient up from the first window, which closes in cycle 15.
+ROUND_CONFIG = replace(Registers().config, adapt_win=0, dead_zone=1, trk_win=0,
+                       trk_dz=0, main_en=0, freeze_taps=0, freeze_h1=0,
+                       freeze_a=0, freeze_levels=0, freeze_vga=0)
+ROUND_CONTROLS = SeqControls(adapt_en=1, stage=2, vga_en=1)
+CLOSE = 15
+ROUND_CYCLES = CLOSE + 40
+ROUND_COMMIT = replace(RESET_SET, vga=20, h1=30)
+# coefficient indices of each group in visit order, main tap c(1) held
+VISIT_GROUPS = [[4 * g + i for i in range(4) if 4 * g + i != RESET_SET.main_pos]
+                for g in range(6)]
+VISIT_GROUPS += [list(range(N_TAPS, N_TAPS + 4)),
+                 list(range(N_TAPS + 4, N_TAPS + 7))]
+
+
+def raised(groups):
+    """The reset set with every allowed coefficient of the groups one LSB up."""
+    indices = {index for group in groups for index in VISIT_GROUPS[group]}
+    ffe = tuple(tap + (k in indices) for k, tap in enumerate(RESET_SET.ffe))
+    level = tuple(value + (N_TAPS + 2 + q in indices)
+                  for q, value in enumerate(RESET_SET.level))
+    return replace(RESET_SET, ffe=ffe, level=level,
+                   h1=RESET_SET.h1 + (N_TAPS in indices),
+                   a=RESET_SET.a + (N_TAPS + 1 in indices),
+                   vga=RESET_SET.vga + (N_TAPS + 6 in indices))
+
+
+def run_round(request=None, kind="commit", held=None, vga_term=16):
+    """Terms of one window, then a bank request or a held cycle.
+
+    Returns the live set at the end of each cycle and the settled flag in
+    each cycle.
+    """
+    adapt = Adaptation()
+    adapt.committed = ROUND_COMMIT
+    terms = np.full(N_TAPS + 7, 4, dtype=np.int64)
+    terms[N_TAPS + 6] = vga_term
+    lives, settled = [], []
+    for cycle in range(ROUND_CYCLES):
+        settled.append(adapt.vga_settled)
+        controls = ROUND_CONTROLS
+        if cycle == held:
+            controls = replace(controls, hold=1)
+        snap, commit = None, None
+        if cycle == request:
+            if kind == "commit":
+                commit = ROUND_COMMIT
+            else:
+                snap = FALLBACK
+        adapt.step(cycle, ROUND_CONFIG, controls, snap, commit, None,
+                   terms if cycle <= CLOSE else None, 0, 0)
+        lives.append(adapt.live)
+    return lives, settled
+
+
+def test_round_steps_group_by_group():
+    lives, settled = run_round()
+    assert lives[CLOSE + 1] == RESET_SET
+    for group in range(8):
+        assert lives[CLOSE + 2 + group] == raised(range(group + 1))
+    assert lives[-1] == raised(range(8))
+    assert not any(settled)
+
+    _, settled = run_round(vga_term=0)
+    assert settled.index(1) == CLOSE + 9
+
+
+@pytest.mark.parametrize("kind", ["commit", "fallback"])
+@pytest.mark.parametrize("offset", range(11))
+def test_bank_request_ends_round(offset, kind):
+    request = CLOSE + offset
+    lives, _ = run_round(request, kind)
+    stepped = range(min(max(offset - 2, 0), 8))
+    assert lives[request - 1] == raised(stepped)
+    assert all(live == ROUND_COMMIT for live in lives[request:])
+
+
+@pytest.mark.parametrize("offset", range(1, 9))
+def test_bank_request_leaves_vga_unsettled(offset):
+    _, settled = run_round(CLOSE + offset, vga_term=0)
+    assert not any(settled)
+
+
+def test_held_visit_keeps_round():
+    lives, settled = run_round(held=CLOSE + 4, vga_term=0)
+    assert lives[-1] == replace(raised([0, 1, 2, 4, 5, 6, 7]), vga=RESET_SET.vga)
+    assert settled.index(1) == CLOSE + 9
