@@ -1737,9 +1737,10 @@ The bench predicts the close C of the next window from the word count of the
 model and places the request so that the bank changes in cycle C + k. Here
 k = 0 is the close itself, k = 1 + g is the visit of group g and k = 9 is the
 cycle after the round. The landing cycle is checked against the close that the
-model records. A request that lands elsewhere, or in a round where the model
-has no step left to request after it, is placed again in a later round, up to
-three times.
+model records. A request that lands elsewhere, or at k = 1 to 8 with no group
+visit of the model pending in its cycle, is placed again in a later round, up
+to three times. The step request that the model holds for the next cycle is
+dropped at a reset, as the design's is.
 
 Checks
 ------
@@ -1782,32 +1783,21 @@ Adaptation Unit document gives in section Update engine.
 
 .. table:: Visit round results
 
-   ==========================  ======  =======  ==================================================
-   Test                        Result  Cycles   Failure case
-   ==========================  ======  =======  ==================================================
-   test_visit_round_manual     fail    16,538   none of the 30 placements, 42 step request
-                                                mismatches outside them, each in the first cycle
-                                                after a reset
-   test_visit_round_sequencer  pass    113,985
-   ==========================  ======  =======  ==================================================
+   ==========================  ======  =======
+   Test                        Result  Cycles
+   ==========================  ======  =======
+   test_visit_round_manual     pass    10,364
+   test_visit_round_sequencer  pass    58,122
+   ==========================  ======  =======
 
-Every placement of both tests matches the model in every cycle, including the
-banks, the step requests at the bank core and the LIVE reads. Under the rule
-the model requests no step of a window after the bank request, so the bench
-counts no model step left in the round at any k from 1 to 7 and places each of
-those requests three times. The manual test resets the lane before each new
-try while adaptation runs, 42 times in all. The bench keeps the model's step
-request of the last cycle before such a reset and compares it in the first
-cycle after the reset with the request of the design, which the reset has
-cleared. The mismatches number one for each of these resets, and the four
-reported are in the first cycle after a reset, each a model request that
-steps taps 16 to 19 against no request. The failure therefore lies in the bench
-and not in the design or the model.
-
-The count of model steps left in the round, which the bench uses to retry a
-placement that cannot tell a continued round from an ended one, is zero under
-the rule for every k from 1 to 7. The bench therefore no longer confirms that a
-placement falls in a round with steps left to withhold.
+Every placement of both tests matched the model in every cycle, including the
+banks, the step requests at the bank core and the LIVE reads. Each request at
+k = 1 + g landed with the visits of groups g to 7 of the model pending, so it
+ended a round with 8 - g visits left, and the requests at k = 0 and 9 had none.
+Before the rule was written, the model went on stepping the new live bank with
+the groups left in the round, and every request at k = 1 to 7 differed from
+the design by one LSB in the coefficients of those groups (21 of 30 manual
+and 18 of 36 sequencer placements).
 
 
 Coverage

@@ -126,6 +126,7 @@ class Placement:
     landed_kind: str = None
     state: int = None           # sequencer state the plan waits for
     due: int = 0                # model steps at the core left in the round
+    cancelled: int = 0          # group visits pending when the request landed
     mismatches: list = field(default_factory=list)
     counts: dict = field(default_factory=dict)
 
@@ -155,6 +156,10 @@ class VisitBench(SequencerBench):
         self.model_request = None   # model request that meets the core next
         self.background = Placement("none", None)
         self.forces["visit"] = lambda bench: bench.place()
+
+    async def reset(self, cycles=3):
+        await super().reset(cycles)
+        self.model_request = None
 
     # -------------------------------------------------------------------------
     # Planning, at the falling edge of a cycle
@@ -261,6 +266,7 @@ class VisitBench(SequencerBench):
         if (plan is not None and plan.request is not None and bank_change
                 and plan.landed is None):
             plan.landed, plan.landed_kind = model.bank_changes[-1]
+            plan.cancelled = len(visits)
         if (plan is not None and plan.landed is not None
                 and plan.landed < cycle <= plan.close + GROUPS + 1
                 and request is not None and (request[0] or request[1])):
@@ -385,7 +391,8 @@ def log_plan(dut, context, plan, placed):
                   f"({offset_name(plan.offset)}): planned close {plan.close}, "
                   f"request {plan.request}, landed {plan.landed} "
                   f"({plan.landed_kind}), placed offset {placed}, model steps "
-                  f"left in the round {plan.due}, mismatches {plan.counts}")
+                  f"left in the round {plan.due}, visits cancelled {plan.cancelled}, "
+                  f"mismatches {plan.counts}")
 
 
 # =============================================================================
@@ -424,7 +431,7 @@ async def test_visit_round_manual(dut):
                 plan = await bench.run_placement(kind, offset)
                 placed = bench.placed_offset(plan)
                 log_plan(dut, context, plan, placed)
-                if placed == offset and (plan.due or offset in (0, GROUPS, GROUPS + 1)):
+                if placed == offset and (plan.cancelled or offset in (0, GROUPS, GROUPS + 1)):
                     break
             await bench.write(regs.addr("CTRL"), CONTROL_RESET["CTRL"])
             await bench.run(4)
@@ -484,9 +491,9 @@ async def test_visit_round_sequencer(dut):
                     placed = bench.placed_offset(plan)
                     log_plan(dut, context, plan, placed)
                     fresh = bool(plan.mismatches) or plan.landed is None
-                    # a round with no model step left after the request
-                    # cannot tell the two outcomes apart, so it is tried again
-                    if placed == offset and (plan.due or offset >= GROUPS):
+                    # a request with no group visit pending cannot show the
+                    # end of a round, so it is tried again
+                    if placed == offset and (plan.cancelled or offset >= GROUPS):
                         break
                 line = report_line(context, plan, placed, [])
                 if line:

@@ -287,14 +287,6 @@ Failing tests:
   solution. Holding c(m+1) would not give the MMSE split either, and on the
   long-reach preset c(m+1) is the peak tap. The MLSE case of the same check
   passes by 0.1 LSB (h1 17 against a lower bound of 16.9) for the same reason.
-- `test_visit_round::test_visit_round_manual` and
-  `test_visit_round::test_visit_round_sequencer`: a bank request (host
-  commit, snapshot restore or fallback) that lands while groups 0 to 6 of an
-  adaptation round are visited ends the round in the RTL, while the closed
-  lane model goes on stepping the new live bank with the remaining groups
-  (21 of 30 and 18 of 36 placements differ by one LSB in the stepped
-  coefficients). The Adaptation Unit document does not yet say which is the
-  rule.
 
 Missed targets and open items:
 
