@@ -602,3 +602,33 @@ slips in the documents, fixed with them.
        every cycle, 150,000 cycles each; both fail when the model keeps the
        fault), the progress proof
        ``nt_seq_progress`` and ``test_seq``.
+
+A probe of bank requests inside a visit round of the adaptation engine found
+the gap below before release.
+
+.. list-table:: Visit round probe
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-40
+     - The Adaptation Unit document did not say what happens to the groups
+       of a round not yet visited when a commit, restore or fallback lands.
+       The design ends the round, and the closed lane model went on stepping
+       the new live bank with sums formed on the old one, so a request at
+       the visit of groups 0 to 6 left the two one LSB apart in the
+       coefficients of the groups left.
+     - low
+     - The Update engine section gives the rule of the design: a bank request
+       ends the round in progress, the groups not yet visited are not
+       stepped and the VGA settled flag waits for the next visit of the VGA
+       code. The model follows it.
+     - ``test_visit_round::test_visit_round_manual`` (each request at every
+       cycle from the close to the cycle after the round) and
+       ``test_visit_round::test_visit_round_sequencer`` (each request in
+       rounds of STAGE0, STAGE1 and TRACK), every cycle against the closed
+       lane model, and the model tests of ``test_ref_closed``.
