@@ -334,7 +334,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
    nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
-   nt_adapt    32                6e55dde  36,659       0    +863.0    +42.7    +1,600.2  +13.3    37,509  5,052
+   nt_adapt    32                219c3b0  36,948       0    +858.6    +43.4    +1,599.5  +13.0    37,822  5,096
    nt_rxfe     20, N_SLICE 4     83f7c50  31,582       0    +1,244.9  +48.0    +1,993.0  +17.0    32,266  4,115
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    nt_regs     full              ec4cef6  26,954       0    +752.0    +96.8    +1,281.5  +41.3    23,256  2,255
@@ -347,10 +347,10 @@ minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
 revision as in the commit it was laid out from. ``nt_seq`` was laid out from
 159ab63, the release RTL of the unit, with the asymmetric fit window, the fit
 check in CDR acquisition and the MSE fault cleared on entry to a stage. A
-layout of 165dfef, before that clear, had also met every target. In the others, later
-changes left the following files different: ``nt_cdr_loop.sv`` (one saturation
-function), ``nt_adapt_engine.sv`` (the first group visited in the cycle the
-closed sums arrive), the ``nt_mlse`` compose and step modules with their
+layout of 165dfef, before that clear, had also met every target. ``nt_adapt`` was laid out
+again from 219c3b0, whose ``nt_adapt`` RTL is the release RTL. In the others,
+later changes left the following files different: ``nt_cdr_loop.sv`` (one
+saturation function), the ``nt_mlse`` compose and step modules with their
 package (one lowest-candidate function), ``nt_pkg.sv`` (reset set and detector
 depth) for ``nt_tx`` and ``nt_lbdfe``, and ``nt_regs_pkg.sv`` for ``nt_mon``.
 These units were not laid out again after those changes, and Section
@@ -405,7 +405,7 @@ planning further runs.
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
-   nt_adapt    3        92 min      11.1 GB
+   nt_adapt    3        87 min      11.0 GB
    nt_rxfe     3        103 min     9.2 GB
    nt_mlse     3        73 min      8.8 GB
    nt_regs     2        103 min     6.9 GB
@@ -474,14 +474,13 @@ and cut the partitions that read an earlier one. A copy of the final RTL with
 one comparison of the lowest-candidate function changed, so that a tie selects
 the higher index, failed the ``nt_mlse`` check in 56 partitions.
 
-``nt_adapt`` was laid out from 6e55dde, before the adaptation engine visited
-its first group in the cycle in which the closed sums arrive. Its check at
-32 symbols against the final RTL failed in 5 of 1,302 partitions (the group
-and step registers of the engine) in 619 s, so its layout does not stand for
-the final RTL and the unit needs a new layout. The same check run between
-414e728 and itself (``make eqy UNIT=nt_adapt REV=414e728 PNR_SIZE=32``) passed
-in 1,302 partitions in 854 s. A later layout of ``nt_adapt`` is checked in the
-same way, with its own commit as ``REV``.
+An earlier layout of ``nt_adapt``, from 6e55dde, was made before the
+adaptation engine visited its first group in the cycle in which the closed
+sums arrive. Its check at 32 symbols against the final RTL failed in 5 of
+1,302 partitions (the group and step registers of the engine) in 619 s, so
+the unit was laid out again from 219c3b0, whose ``nt_adapt`` files are those
+of the release. The same check run between 414e728 and itself (``make eqy
+UNIT=nt_adapt REV=414e728 PNR_SIZE=32``) passed in 1,302 partitions in 854 s.
 
 Larger forms
 ------------

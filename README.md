@@ -232,16 +232,19 @@ the final RTL.
 | `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
 | `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
 | `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
-| `nt_adapt` | 32 | 36,659 | 0 | +863.0 ps | +42.7 ps | +1,600.2 ps | +13.3 ps | 37,509 |
+| `nt_adapt` | 32 | 36,948 | 0 | +858.6 ps | +43.4 ps | +1,599.5 ps | +13.0 ps | 37,822 |
 | `nt_rxfe` | 20, 4 slices | 31,582 | 0 | +1,244.9 ps | +48.0 ps | +1,993.0 ps | +17.0 ps | 32,266 |
 | `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
 | `nt_regs` | full | 26,954 | 0 | +752.0 ps | +96.8 ps | +1,281.5 ps | +41.3 ps | 23,256 |
 | `nt_ffe` | 4, one phase group | 31,211 | 0 | +1,858.6 ps | +40.2 ps | +2,128.0 ps | +7.6 ps | 33,223 |
 
-`nt_ffe` was laid out from 414e728, the release RTL of the unit, at 30 %
-utilization, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves
-equivalent to the release RTL. The rows of `nt_adapt`, `nt_rxfe` and `nt_seq`
-are layouts of RTL older than the release (see the known issues).
+Every row is a layout of the release RTL of its unit, or of an older commit
+whose RTL `make eqy` proves equivalent to the release RTL at the layout form.
+`nt_seq` (159ab63), `nt_adapt` (219c3b0), `nt_rxfe` (83f7c50) and `nt_ffe`
+(414e728, at 30 % utilization) were laid out from the release RTL of the
+unit, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves equivalent to
+the release RTL. The Implementation document gives the commit and the eqy run
+of every row.
 
 The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
