@@ -516,19 +516,22 @@ host words and checks the control outputs in every cycle and the host words
 whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
 reads ``CTRL`` over APB. The results are listed below.
 
-.. table:: Netlist results (Icarus, 32-symbol top level of a0b8c50, 573,989 cells)
+.. table:: Netlist results (Icarus, 32-symbol top level of 159ab63, 573,780 cells)
 
    ===================================================  ======  =================================
    Test                                                 Result  Run
    ===================================================  ======  =================================
-   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 202 s
-   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 911 s
+   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 373 s
+   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 1,540 s
    ===================================================  ======  =================================
 
 From X, every control output was known after the first reset edge and stayed
 known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
 was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
-The gate-level simulation runs at about 0.3 to 0.4 cycles per second. The
-netlist was synthesized from the RTL of a0b8c50. Both targets share one
+The gate-level simulation ran at about 0.2 to 0.3 cycles per second beside
+a layout and a synthesis. The netlist was synthesized from the RTL of 159ab63,
+the release RTL, in 2,536 s at a peak of 5.1 GB, with a worst setup slack of
++974.5 ps before placement (a fanout that ABC buffers as a chain). The runs on
+a0b8c50 before the preset ladder had passed the same two tests. Both targets share one
 Icarus build in ``build/netlist``, whose compilation took about a minute and
 6.3 GB, so the second target is started once the first has built it.

@@ -206,7 +206,7 @@ ladder, and were not synthesized again.
 | `nt_ffe` | full | 2ecf214 | 1,084,470 | 143,041 | +1,625.2 ps |
 | `nt_top` | own logic | a0b8c50 | 22 | 1 | no path |
 | `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
-| `nt_top` | 32 symbols, flattened | a0b8c50 | 573,989 | 78,509 | +305.4 ps |
+| `nt_top` | 32 symbols, flattened | 159ab63 | 573,780 | 78,492 | +974.5 ps |
 
 The worst path of the linked top level of a0b8c50 is the slice gain path
 inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
@@ -246,7 +246,8 @@ unit, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves equivalent to
 the release RTL. The Implementation document gives the commit and the eqy run
 of every row.
 
-The synthesized 32-symbol top level of a0b8c50, the final RTL, passes
+The synthesized 32-symbol top level of 159ab63, the release RTL (573,780
+cells, +974.5 ps before placement, `make netlist`), passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
 netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`).
