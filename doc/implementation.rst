@@ -100,11 +100,12 @@ listed below, each with the commit whose RTL it was made from.
    nt_ffe      full                2ecf214  1,084,470    143,041    +1,625.2 ps    4.8 GB
    nt_top      own logic           a0b8c50  22           1          no path        0.2 GB
    nt_top      full, linked        mixed    2,601,474    351,209    +374.3 ps      7.5 GB
-   nt_top      32 symbols, flat    a0b8c50  573,989      78,509     +305.4 ps      4.8 GB
+   nt_top      32 symbols, flat    159ab63  573,780      78,492     +974.5 ps      5.1 GB
    ==========  ==================  =======  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The 32-symbol top level took 35 minutes in Yosys,
+that of OpenSTA. The 32-symbol top level took 42 minutes in Yosys beside a
+layout and a synthesis,
 ``nt_rxfe`` 82 minutes, ``nt_mlse`` 45 minutes and the linked timing
 4 minutes.
 
@@ -141,9 +142,12 @@ slice gain path inside ``nt_rxfe``, with +374.3 ps against the +369.5 ps of
 the unit with its port constraints. The worst path between units has
 +963.4 ps and runs from a register of ``nt_regs`` into ``nt_adapt``, to the
 same flop as the worst path of ``nt_adapt`` itself. The worst path of the
-32-symbol top level, +305.4 ps, has the same cells as the ``nt_rxfe`` slice
-gain path: an XOR and carry chain from a slice gain register whose result
-fans out through a buffer tree to the gain register of another slice.
+32-symbol top level of a0b8c50, +305.4 ps, had the same cells as the
+``nt_rxfe`` slice gain path: an XOR and carry chain from a slice gain
+register whose result fans out through a buffer tree to the gain register of
+another slice. With the gain path split over two cycles, the worst path of
+the 32-symbol top level of 159ab63 has +974.5 ps and starts at a register
+whose fanout ABC buffers as a chain of sixteen-way buffers.
 
 The loss of lock of the PRBS checker is flagged in the cycle of the word that
 causes it, so the host word reaches the ``INT_STATUS`` register through
