@@ -187,9 +187,9 @@ column gives the commit each netlist was made from, and the RTL of 414e728 is
 that of a0b8c50. The `nt_ffe` netlist is older than the final RTL, whose
 changes in that unit are only in form (a function shared by two stages, a
 parameter whose default is the former constant), and the Implementation
-document lists them. The linked top level and the 32-symbol top level were
-timed on a0b8c50, before the slice gain pipeline of `nt_rxfe` and the preset
-ladder, and were not synthesized again.
+document lists them. The linked top level was timed on a0b8c50, before the
+slice gain pipeline of `nt_rxfe` and the preset ladder, and was not linked
+again. The 32-symbol top level was synthesized again on the release RTL.
 
 | Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|
