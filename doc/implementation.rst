@@ -88,7 +88,7 @@ listed below, each with the commit whose RTL it was made from.
    Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
    ==========  ==================  =======  ===========  =========  =============  =======
    nt_regs     full                c9f8232  10,290       1,393      +1,965.2 ps    0.2 GB
-   nt_seq      full                12a68cb  1,495        209        +1,604.4 ps    0.2 GB
+   nt_seq      full                159ab63  1,484        205        +1,676.9 ps    0.2 GB
    nt_adapt    full                a0b8c50  63,198       9,109      +977.3 ps      0.4 GB
    nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                36f837c  182,939      24,362     +674.6 ps      1.3 GB

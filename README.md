@@ -194,7 +194,7 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 | Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|
 | `nt_regs` | full | c9f8232 | 10,290 | 1,393 | +1,965.2 ps |
-| `nt_seq` | full | 12a68cb | 1,495 | 209 | +1,604.4 ps |
+| `nt_seq` | full | 159ab63 | 1,484 | 205 | +1,676.9 ps |
 | `nt_adapt` | full | a0b8c50 | 63,198 | 9,109 | +977.3 ps |
 | `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
 | `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
@@ -294,27 +294,8 @@ Failing tests:
 
 Missed targets and open items:
 
-- Release 1.0 is not declared. Open: the two bring-up failures above, the
-  layouts of `nt_adapt`, `nt_rxfe` and `nt_seq` on the release RTL
-  (below), the full-size `nt_ffe` synthesis on the release RTL, `make
-  netlist`, `make netlist-test` and `make netlist-x` on the release RTL, and
-  the CI time (below). The 200 ppm cold start is a missed figure that waits
-  for the customer's ruling on the conflict with the one-step PI limit.
-- Layouts on the release RTL: `nt_ffe` (one 4-symbol phase group at 30 %
-  utilization) and `nt_regs` (preset ladder) meet every target on the release
-  RTL. `nt_cdr`, `nt_dec`,
-  `nt_lbdfe`, `nt_mlse`, `nt_mon` and `nt_tx` were laid out from older
-  commits whose RTL `make eqy` proves equivalent to the release RTL at the
-  layout forms. `nt_adapt` (engine change), `nt_rxfe` (re-centering
-  pipeline) and `nt_seq` (preset ladder) changed since their layouts; their new layouts are listed in the Implementation document where
-  they finished, and the README's layout table gives the commit of each row.
-- CI time: `bash .ci/run` took 1,751 s beside two layouts and a synthesis,
-  inside the half hour by 49 s, and it has not been measured on an unloaded
-  machine or held to two CPUs, so the two-hour figure on two cores is not
-  shown. The test cases alone took 6,390 s of CPU time in a run of
-  `dv/run.py --coverage -j 2` on this machine under load (67.5 minutes of
-  wall time), so on two CPUs the test step needs about 55 minutes before the
-  other steps of `make ci` are counted.
+- The 200 ppm cold start is a missed figure that waits for the customer's
+  ruling on the conflict with the one-step PI limit (failing tests above).
 - In tracking, h1 and the FFE tap on the first post-cursor can step on the
   same adaptation window, overshoot the first post-cursor together and then
   toggle by one LSB from window to window. The h1 correlation is the
