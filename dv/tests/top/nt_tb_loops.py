@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM, to_signed
+from nt_ref import N_SLICE, N_SYM, N_TAPS, CoefSet, to_signed
 from nt_tb import Bench
 
 # =============================================================================
@@ -157,3 +157,22 @@ class LoopBench(Bench):
                     return sample
         await self.idle_apb()
         return self.samples[-1] if self.samples else None
+
+
+# Bank word fields, packed from the CTLE code upwards
+BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
+               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
+SIGNED_FIELDS = ("level", "h1", "ffe")
+
+
+def bank_set(word):
+    """CoefSet of a bank_t value."""
+    fields = {}
+    for name, width, *count in BANK_FIELDS:
+        values = []
+        for _ in range(count[0] if count else 1):
+            value = word & ((1 << width) - 1)
+            word >>= width
+            values.append(to_signed(value, width) if name in SIGNED_FIELDS else value)
+        fields[name] = tuple(values) if count else values[0]
+    return CoefSet(**fields)

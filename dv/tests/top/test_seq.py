@@ -10,7 +10,7 @@ from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, adapt_word, amplitude_drop, bring_up,
                          configure_sequencer, freeze_word, guard_word, recover,
                          signal_loss, state_trace)
-from nt_tb_loops import STATE_CODE, LoopBench
+from nt_tb_loops import STATE_CODE, LoopBench, bank_set
 
 SEED = 307
 FAST = 1
@@ -748,25 +748,6 @@ async def test_seq_fault_in_clean_period(dut):
 MASK_LEVEL = N_TAPS + 2
 STAGE_WIN = 2               # PROF_ADAPT.WIN, stage dwell 8 x 64 cycles
 FORCE_LIMIT = 600           # forced steps before a rollback must have come
-BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
-               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
-
-
-def bank_set(word):
-    """CoefSet of a bank_t value, fields packed from the CTLE code upwards."""
-    fields = {}
-    for name, width, *count in BANK_FIELDS:
-        values = []
-        for _ in range(count[0] if count else 1):
-            value = word & ((1 << width) - 1)
-            word >>= width
-            if name in ("level", "h1", "ffe") and value >> (width - 1):
-                value -= 1 << width
-            values.append(value)
-        fields[name] = tuple(values) if count else values[0]
-    return CoefSet(**fields)
-
-
 class StageBench(ProbeBench):
     """ProbeBench that also keeps the MSE window ends and can force steps."""
 

@@ -7,12 +7,13 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.handle import Force, Release
 
-from nt_ref import N_TAPS, CoefSet, pack_bits, to_signed
+from nt_ref import N_TAPS, CoefSet, pack_bits
 from nt_ref_closed import GROUPS, ClosedLane, gear
 from nt_ref_seq import (FALLBACK, IDLE, RESTORE, STAGE0, STAGE1,
                         STATE_CONTROLS, STATE_NAME, TRACK)
 from nt_regmap import CONTROL_RESET, PROFILE_RESET
 from nt_tb_channel import RESET_CYCLES, SequencerBench, sequencer_start
+from nt_tb_loops import bank_set
 from nt_tb_mon import SNAP_BITS, force_handle
 
 # =============================================================================
@@ -35,23 +36,7 @@ BRING_UP_LIMIT = 30000
 SEQ_PLACE_LIMIT = 30000     # bring-up through the stages to the state wanted
 MSE_LIMIT = 4096
 ADAPTING = (STAGE0, STAGE1, TRACK)
-# bank_t fields from the LSB, as the nets below nt_top carry them
-BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
-               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
-SIGNED = ("level", "h1", "ffe")
 MODEL_SNAP = {"restore": RESTORE, "fallback": FALLBACK}
-
-
-def bank_set(word):
-    fields = {}
-    for name, width, *count in BANK_FIELDS:
-        values = []
-        for _ in range(count[0] if count else 1):
-            value = word & ((1 << width) - 1)
-            word >>= width
-            values.append(to_signed(value, width) if name in SIGNED else value)
-        fields[name] = tuple(values) if count else values[0]
-    return CoefSet(**fields)
 
 
 def mask_set(mask):
