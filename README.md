@@ -118,14 +118,15 @@ changes.
 
 ## Measured results
 
-Release 1.0 is not declared. The lane has every feature of the requirements
-and comes up alone from its reset set on the 15, 20 and 25 dB channels of the
-testbench, and `make pnr` has passed on `nt_ffe` and `nt_regs`, but the
-layouts of `nt_adapt`, `nt_rxfe` and `nt_seq` on the release RTL, the
-full-size `nt_ffe` synthesis and the gate-level checks on the release RTL are
-not finished, two bring-up cases still fail, and CI has not been measured on
-two cores (see the known issues). The 200 ppm cold start conflicts with the
-one-step limit of the PI code and stays listed as a missed figure.
+This is release 1.0 of the lane (the RTL of 159ab63). It has every feature of
+the requirements and comes up alone, with one host write, on the 15, 20 and
+25 dB channels of the testbench at 0 and +/-90 ppm, each on the preset of its
+class and within the bounds of the specification. Every unit is laid out on
+the release RTL, or on an older revision that `make eqy` proves equivalent to
+it, and meets every layout target. The 32-symbol top level of the release RTL
+passes the gate-level checks. The 200 ppm cold start conflicts with the
+one-step limit of the PI code and stays listed as a missed figure, and the
+known issues list the weaknesses that remain.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
