@@ -477,7 +477,8 @@ found and their fixes are listed below.
      - ``test_bringup_retry::test_bringup_retry_25db_freq_step`` (a
        frequency step fails the first CDR acquisition on P0, the fit check
        rejects P1 and P2, and the lane is in VGA on P0 again by
-       v0 + 59,398).
+       v0 + 59,398) and ``test_bringup_retry::test_bringup_retry_25db_stage_step``
+       (the same after lock, the try lost in STAGE0).
    * - DR-35
      - The register document keyed ``INT_STATUS.COMMIT_DONE`` and the commit
        copy assertion to ``o_commit``, which a preset load also raises, while

@@ -1278,6 +1278,7 @@ The case with a failed first try is listed below, in cycles from reset.
                                                        settled           ended          errors
    ==================================  ======  ======  =======  =======  ======  =====  ============
    test_bringup_retry_25db_freq_step   pass    15,206  18,452   19,476   23,580  3      1,357 / 1,308
+   test_bringup_retry_25db_stage_step  pass    8,298   56,340   12,392   16,492  3      1,571 / 1,502
    ==================================  ======  ======  =======  =======  ======  =====  ============
 
 The step ran from cycle 531 to 8,211, and the first CDR timeout showed at
@@ -1289,6 +1290,16 @@ that return, and it was on P0 with no wrong host word to the end of the run.
 Lock and link-up at v0 + 14,944 and v0 + 19,214 are within the 20,000 cycles
 that the 25 dB class gives a first try, but the specification bounds neither
 for this case. The MSE settled at 18,452.
+
+``test_bringup_retry_25db_stage_step`` steps the far-end clock by +150 ppm
+from the first STATUS read in a stage (cycle 1,555, after lock at 1,554) for
+4,096 cycles. The loop flag fell in STAGE0, and that try loaded P1 at 2,076
+in place of a restore. The fit check rejected P1 and P2 (holds of 2,080 and
+2,064 cycles), and the lane was in VGA on P0 again at 6,220, locked at 8,298
+and came up at 12,392 with no wrong host word. Its window MSE drifted down
+slowly in tracking, so the in-band tail of the run started only at 56,340.
+This case is the one that decides a load in place of a restore in a stage,
+the cover point ``c_search_step_rollback``.
 
 .. table:: Slip results (``test_link_slip``)
 

@@ -15,6 +15,7 @@ STEP_PPM = 150.0                # past the 97.7 ppm that the PI code can follow
 CDR_TIMEOUT = 256 * FAST_TIMEOUTS["CDR"]
 LOCK_WINDOWS = 2 * 256          # two lock windows at CDR_LOCK1.WIN 4
 STEP_CYCLES = CDR_TIMEOUT - LOCK_WINDOWS
+STAGE_STEP_CYCLES = 8 * LOCK_WINDOWS  # long enough for the loop flag to fall
 
 # The return to P0 is bounded, and lock and link-up after it are not, so the
 # run gives them the span of a first try at the class preset and the end of
@@ -25,26 +26,29 @@ RETRY_RUN = stay_up(WRITE_CYCLES + FIRST_VGA + SIGDET_START + RETURN_BOUND
 
 
 class FrequencyStep:
-    """Far-end clock step during the first CDR acquisition.
+    """Far-end clock step in the first try at P0.
 
-    The step starts at the first STATUS read in CDR and ends two lock
-    windows before the CDR timeout, so that the loop flag cannot rise in
-    the first try and the lane sees the channel at its own offset again
-    well before it returns to P0.
+    By default the step starts at the first STATUS read in CDR and ends two
+    lock windows before the CDR timeout, so that the loop flag cannot rise
+    in the first try and the lane sees the channel at its own offset again
+    well before it returns to P0. With states set to the stages it starts
+    at the first STATUS read in one of them instead, after lock.
     """
 
-    def __init__(self, ppm):
+    def __init__(self, ppm, states=(CDR,), cycles=STEP_CYCLES):
         self.ppm = ppm
+        self.states = states
+        self.cycles = cycles
         self.start = None
         self.end = None
 
     def __call__(self, bench):
         reads = bench.polls["STATUS"]
         if self.start is None:
-            if reads and bench.regs.get("STATUS", "SEQ_STATE", reads[-1][1]) == CDR:
+            if reads and bench.regs.get("STATUS", "SEQ_STATE", reads[-1][1]) in self.states:
                 self.start = bench.cycle
                 bench.adc.ppm = self.ppm + STEP_PPM
-        elif self.end is None and bench.cycle >= self.start + STEP_CYCLES:
+        elif self.end is None and bench.cycle >= self.start + self.cycles:
             self.end = bench.cycle
             bench.adc.ppm = self.ppm
 
@@ -115,11 +119,52 @@ def retry_figures(step):
     return figures
 
 
+def stage_figures(step):
+    """Failure lines of a first try at P0 lost in a stage, and the return to P0."""
+    def figures(bench, result):
+        failures = ladder_figures(bench, result)
+        result.step_start = step.start
+        result.step_end = step.end
+        if step.start is None or step.end is None:
+            failures.append(f"frequency step of {STEP_PPM:+g} ppm from the first STATUS "
+                            f"read in a stage for {step.cycles} cycles: start {step.start}, "
+                            f"end {step.end}")
+            return failures
+
+        # the first try fails after a stage, then P1 and P2 by the fit check
+        starts = vga_starts(bench)
+        result.vga_starts = str(starts[:8])
+        order = [preset for _, preset in starts[:4]]
+        kinds = [kind for _, kind in getattr(result, "hold_list", [])]
+        if order != [0, 1, 2, 0] or kinds[:3] != ["stages", "fit", "fit"]:
+            failures.append(f"a first try at P0 that fails after a stage, then P1 and P2 "
+                            f"each left by a fit rejection, then P0 again: presets in VGA "
+                            f"{order}, holds {kinds[:4]}")
+        back = starts[3][0] if order == [0, 1, 2, 0] else None
+        result.p0_again = back
+        limit = result.v0 + RETURN_BOUND + 2 * STATUS_POLL
+        if back is None or back > limit:
+            failures.append(f"first VGA read on P0 again by v0 + {RETURN_BOUND} (v0 "
+                            f"{result.v0}, reads every {STATUS_POLL}): at {back}")
+        if back is not None and result.link_cycle is not None:
+            result.lock_from_return = result.lock_cycle - back
+            result.link_from_return = result.link_cycle - back
+        return failures
+    return figures
+
+
 def retry_case(ppm):
     step = FrequencyStep(ppm)
     run = RETRY_RUN
     return cold_start_case(RESULTS, 25.0, ppm, bounds=(run, run, None), end=run,
                            extra=retry_figures(step), during=step)
+
+
+def stage_case(ppm):
+    step = FrequencyStep(ppm, states=ADAPTING, cycles=STAGE_STEP_CYCLES)
+    run = RETRY_RUN
+    return cold_start_case(RESULTS, 25.0, ppm, bounds=(run, run, None), end=run,
+                           extra=stage_figures(step), during=step)
 
 
 # =============================================================================
@@ -130,3 +175,11 @@ def retry_case(ppm):
 async def test_bringup_retry_25db_freq_step(dut):
     ...
 
+
+# =============================================================================
+# First try at P0 lost after lock, in a stage
+# =============================================================================
+@cocotb.test()
+@stage_case(0.0)
+async def test_bringup_retry_25db_stage_step(dut):
+    ...

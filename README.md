@@ -150,7 +150,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 3,092 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 14,356 / 17,197, -90 6,958 / 8,212 / 11,054; 15 dB on P2: 0 ppm 4,938 / 10,260 / 9,034, +90 15,690 / 21,524 / 19,785, -90 9,290 / 10,260 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
 | Cold start on the 20 dB channel at 0 ppm for 87,040 cycles | host SER within 1.2x of the double-precision receiver | on P1, 0 host errors against 2 of the receiver | `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long` |
 | Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks, settles and links up with no error; latest 15 dB +90 ppm, lock 15,690, MSE settled 17,428, link-up 19,785 | `test_bringup_loss` |
-| Cold start on the 25 dB channel whose first CDR try fails (+150 ppm step in acquisition) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections, back on P0 at 12,876, lock 15,206, MSE settled 18,452, link-up 19,476, one link-up, no wrong host word | `test_bringup_retry` |
+| Cold start on the 25 dB channel whose first try fails (+150 ppm step in CDR acquisition, or in STAGE0 after lock) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections; back on P0 at 12,876 and 6,220, lock 15,206 and 8,298, link-up 19,476 and 12,392, MSE settled 18,452 and 56,340; one link-up each, no wrong host word | `test_bringup_retry` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
 | SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
 | SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
@@ -319,9 +319,10 @@ Missed targets and open items:
   fit check rejects, and the specification bounds its return to VGA on P0 by
   v0 + 59,398 cycles only, so in the worst case it misses the 20,000 cycles
   of the cold-start target, and lock, MSE settling and link-up after the
-  return are measured and not checked. In `test_bringup_retry` the lane was
-  back on P0 at 12,876 and locked at 15,206, settled at 18,452 and linked up
-  at 19,476. A second try for a preset that passes the fit check was built
+  return are measured and not checked. In `test_bringup_retry` the lane whose
+  CDR try failed was back on P0 at 12,876 and locked at 15,206, settled at
+  18,452 and linked up at 19,476, and the lane whose try failed in STAGE0
+  linked up at 12,392 but settled only at 56,340. A second try for a preset that passes the fit check was built
   and dropped, because at +90 ppm it repeated a CDR timeout and the 20 and
   15 dB lanes then locked past 20,000 cycles.
 - At +90 ppm the open loop keeps the VGA code of a preset ahead of the class
