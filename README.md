@@ -162,7 +162,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cover points of the test plan | every point hit | 154 of 154 hit | `make coverage` |
 | Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour | 29.2 minutes (1,751 s) beside two layouts in detailed routing and a synthesis; not measured on an unloaded machine or on two cores | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 40.1 minutes (2,407 s) beside a full-size synthesis and gate-level simulations; 89 minutes held to two CPUs beside a layout; not measured on an unloaded machine | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -253,13 +253,20 @@ cells, +974.5 ps before placement, `make netlist`), passes
 netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`).
 
-`bash .ci/run` on a clean clone of main (baa0b39) with an empty HOME on this
-8-core machine took 1,751 s while two layouts ran in detailed routing on 6
-threads and a full-size synthesis beside it: lint 30 s, elab 247 s, the 237
-test cases with the coverage report 1,729 s, formal 312 s and the mutants
-1,193 s, side by side, each step's wall time in `build/ci-times.txt`. The
-tests cost most, bound by the closed-loop cases on the full-size top, which
-compare every cycle with the closed lane model.
+`bash .ci/run` on a clean clone of 42f6e7d, the release RTL with its tests,
+with an empty HOME on this 8-core machine took 2,407 s while a full-size
+synthesis, the gate-level simulations and other simulations ran beside it:
+lint 55 s, elab 482 s, formal 513 s, the mutants 1,350 s (30 run, 29 killed,
+M16 waived) and the 243 test cases with the coverage report 2,383 s, side by
+side, each step's wall time in `build/ci-times.txt`. Every test case passed
+or failed as listed and line and branch coverage were 99.7 % and 97.3 %, but
+the coverage report failed on one cover point, `c_search_step_rollback` (a
+preset load in place of a restore in a stage), which no case reached once
+the fit check acted in CDR acquisition. The case
+`test_bringup_retry::test_bringup_retry_25db_stage_step` was added for it and
+hits it on the coverage build. The tests cost most, bound by the closed-loop
+cases on the full-size top, which compare every cycle with the closed lane
+model.
 
 Held to two CPUs (`taskset -c 6,7`) on a clean clone of 66f270b with an
 empty HOME, while a layout on three threads and four other simulation jobs
