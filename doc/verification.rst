@@ -1911,20 +1911,25 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a ``bash .ci/run`` of
-a clean clone, over the 200 test cases of the top-level and unit tests and the
-proof harness simulations. The figures before exclusions were not recorded in
-that run.
+a clean clone of the release (42f6e7d), over the 243 test cases of the
+top-level and unit tests and the proof harness simulations. The figures
+before exclusions were not recorded in that run. The one cover point not hit
+there, ``c_search_step_rollback``, is hit by
+``test_bringup_retry_25db_stage_step``, which was added after that run and
+was measured on the coverage build alone.
 
 .. table:: Coverage results (``make coverage``)
 
    ============  ===================  ==========
    Measure       After exclusions     Target
    ============  ===================  ==========
-   Line          2,366 of 2,375       90 %
-                 (99.6 %)
-   Branch        1,195 of 1,228       90 %
+   Line          2,355 of 2,363       90 %
+                 (99.7 %)
+   Branch        1,173 of 1,205       90 %
                  (97.3 %)
-   Cover points  149 of 149           all hit
+   Cover points  153 of 154, and the  all hit
+                 last in the added
+                 case
    ============  ===================  ==========
 
 Fault recovery tests

@@ -158,8 +158,8 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.6 % and 97.3 % | `make coverage` |
-| Cover points of the test plan | every point hit | 154 of 154 hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.3 % | `make coverage` |
+| Cover points of the test plan | every point hit | 153 of 154 in the CI run of 42f6e7d; `c_search_step_rollback` hit by the case added after it (`test_bringup_retry`) | `make coverage` |
 | Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 40.1 minutes (2,407 s) beside a full-size synthesis and gate-level simulations; 89 minutes held to two CPUs beside a layout; not measured on an unloaded machine | `make ci` |
@@ -304,6 +304,11 @@ Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
+- CI time: the half hour is not shown on this machine. The best run, on
+  baa0b39, took 29.2 minutes beside two layouts and a synthesis; the run on
+  42f6e7d took 40.1 minutes beside a full-size synthesis and gate-level
+  simulations, and no run was made on an unloaded machine. Held to two CPUs
+  beside a layout, a run took 89 minutes, inside the two hours.
 - In tracking, h1 and the FFE tap on the first post-cursor can step on the
   same adaptation window, overshoot the first post-cursor together and then
   toggle by one LSB from window to window. The h1 correlation is the
