@@ -342,6 +342,12 @@ Missed targets and open items:
   so that preset leaves only by its CDR timeout. This is inside the class
   bounds but leaves the least margin: the 15 dB lane at +90 ppm links up at
   19,785 cycles against the 20,000 that `test_bringup_loss` applies.
+- The table of VGA codes in the specification's Fit check section uses one
+  mean magnitude per class for every preset, but P2 runs at another CTLE
+  code, so each preset sees a different magnitude. The codes that the bench
+  predicts differ from the table by up to 5 codes (25 dB on P2: 54.1 against
+  59), and the stated ranges of 21.5 to 55.4 LSB mix the two CTLE codes. The
+  preset each bench channel comes up on is the one the bench predicts.
 - MSE settling is measured against the mean of the last eight windows of the
   run, so the settle cycle of a case depends on its run length. In tracking
   the window MSE still drifts slowly: in the 87,040-cycle run of the 20 dB
