@@ -373,7 +373,13 @@ Missed targets and open items:
   k-induction with an invariant on the seed register (50 minutes) and abc pdr
   (45 minutes) did not close.
 - The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
-  older than the final RTL, whose changes in that unit are only in form.
+  older than the release RTL, whose changes in that unit are only in form. A
+  full-size synthesis of the release RTL (414e728 files) was run beside the
+  layouts and did not finish: its ABC mapping was still running after more
+  than four hours.
+- The full-size linked top level (`make synth-link`) was timed on a0b8c50 and
+  not linked again on the release RTL. The 32-symbol top level was
+  synthesized on the release RTL.
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
