@@ -124,7 +124,9 @@ the requirements and comes up alone, with one host write, on the 15, 20 and
 class and within the bounds of the specification. Every unit is laid out on
 the release RTL, or on an older revision that `make eqy` proves equivalent to
 it, and meets every layout target. The 32-symbol top level of the release RTL
-passes the gate-level checks. The 200 ppm cold start conflicts with the
+passes the gate-level checks. The full-size synthesis of `nt_ffe` on the
+release RTL did not finish, and its netlist is of an older revision that
+differs only in form. The 200 ppm cold start conflicts with the
 one-step limit of the PI code and stays listed as a missed figure, and the
 known issues list the weaknesses that remain.
 
