@@ -40,7 +40,7 @@ unit's input port to its output port.
    ``nt_rxfe``   input register, loopback mux, slice correction, saturation      3
                  counter, signal detect, slice adaptation
    ``nt_ffe``    24-tap FFE, same taps on all 160 phases                         6
-   ``nt_lbdfe``  one-tap loop-break DFE, error samples                           4 (errors 5)
+   ``nt_lbdfe``  two-tap loop-break DFE, error samples                           4 (errors 5)
    ``nt_mlse``   four-state Viterbi for a 1+aD target, block-parallel            9
    ``nt_dec``    detector select, polarity, 1/(1+D) decode, Gray demap           1
    ``nt_tx``     source mux, PRBS, Gray map, precoder, FIR                       3
@@ -196,7 +196,7 @@ in ``INT_ENABLE``. It is registered, so it follows the status by one cycle.
 Number formats
 ==============
 
-The FFE output LSB is the unit for levels, thresholds, the DFE tap, errors and
+The FFE output LSB is the unit for levels, thresholds, the DFE taps, errors and
 MLSE expected values, so the detectors need no rescaling. Decisions are 2-bit
 level indices 0 to 3 for the nominal symbols -3, -1, +1 and +3.
 
@@ -213,8 +213,9 @@ level indices 0 to 3 for the nominal symbols -3, -1, +1 and +3.
    FFE output y            s10        1/4 ADC LSB (the FFE output LSB)
    PAM4 level L(q)         s10        FFE output LSB
    DFE tap h1              s10        FFE output LSB
+   DFE tap h2              s10        FFE output LSB
    target a                u8.8       value = code / 256
-   feedback F(p)           s12        FFE output LSB
+   feedback F(p1, p2)      s13        FFE output LSB
    doubled threshold U     s12        twice the FFE output LSB
    error sample e          s12        FFE output LSB
    MLSE branch metric      u8         section `Sequence detector`_
@@ -251,7 +252,7 @@ Coefficient set
 ---------------
 
 A coefficient set holds the detector mode, the main-cursor position m, the 24
-FFE taps, h1, a and the four levels. The set in the live bank when a word enters
+FFE taps, h1, h2, a and the four levels. The set in the live bank when a word enters
 the ``nt_rxfe`` input register is the set of that word. It travels with the
 word, and every computation on a symbol uses the set of the symbol's own word:
 
@@ -288,12 +289,14 @@ All banks reset to the reset set, a long-reach preset for the class of channel
 the block is built for: smooth copper with 25 dB insertion loss at Nyquist, of
 which 10 dB is skin effect, and 0.042 TX units RMS of input noise. The preset
 is the double-precision MMSE solution for that channel at CTLE code 8 and VGA
-code 32, solved jointly for the 24 FFE taps and the first post-cursor at the
-sampling phase and main-cursor position of highest unbiased SNR. It is scaled
+code 32, solved jointly for the 24 FFE taps and the first post-cursor, with
+h2 = 0, at the sampling phase and main-cursor position of highest unbiased SNR. It is scaled
 so that the largest expected value 3 (g + f1) is 384 FFE output LSB, where g
 is the equalized main cursor and f1 the first post-cursor, and rounded to the
 bank formats (taps rnd(32 K c(k)); levels, h1 and a from the response of the
-rounded taps). The reset set is listed below.
+rounded taps). Because the MLSE target 1+aD has no second tap, a set with h2
+not zero suits only DFE mode, and the preset is solved with h2 = 0 so that it
+suits both detector modes. The reset set is listed below.
 
 .. table:: Reset set
 
@@ -305,6 +308,7 @@ rounded taps). The reset set is listed below.
    FFE_TAP      2, -25, 215, 47, -57, -2, -11, -5, -4, -3, -3, -2, -2, then -1
                 for taps 13 to 21, 0, -1 (taps 0 to 23)
    H1           51
+   H2           0
    A            172
    LEVEL        -230, -77, +77, +230
    VGA          32
@@ -313,7 +317,7 @@ rounded taps). The reset set is listed below.
 
 The preset does not fit the near-end loopback. Before it uses the loopback, a
 host commits the loopback set: mode DFE, m = 0, c(0) = 128 (1.0) and every other
-tap 0, h1 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. Its
+tap 0, h1 = 0, h2 = 0, a = 0, levels -504, -168, +168, +504, VGA 32 and CTLE 0. Its
 levels match the near-end loopback with the reset TX FIR.
 
 A commit (``CMD.COMMIT``) copies the whole shadow bank into the committed bank
@@ -359,6 +363,7 @@ below.
    MODE         DFE                     DFE                     DFE
    MAIN_POS     1                       1                       0
    H1           51                      46                      39
+   H2           0                       0                       0
    A            172                     146                     114
    LEVEL        -230, -77, +77, +230    -243, -81, +81, +243    -265, -88, +88, +265
    VGA          32                      32                      32
@@ -545,8 +550,8 @@ not see it. A forced command must keep the rules of the sequencer's own
 commands: at most one per cycle, and no restore or fallback in the cycle after
 a restore or fallback. A forced step acts on the live bank as stated in the
 Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
-``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels and the
-VGA code), and ``step_up`` and ``step_down`` must not both be set for one
+``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels, the
+VGA code and h2), and ``step_up`` and ``step_down`` must not both be set for one
 coefficient. A step request in a cycle with a commit, restore or fallback is
 dropped. A deposited counter saturates at 2^32 - 1 as stated for it. A forced
 ``preset_load`` reaches ``nt_regs`` as if the sequencer had issued it, and the
@@ -618,29 +623,36 @@ Loop-break DFE
 
 The DFE output is defined by the serial one-symbol-at-a-time DFE below, and the
 loop-break structure must produce exactly the same decisions on every symbol.
-With p = d(n-1) the previous decision, the feedback value is
+With p1 = d(n-1) and p2 = d(n-2) the two previous decisions, the feedback value
+is
 
-- DFE mode: F(p) = h1 s(p), with s(0..3) = -3, -1, +1, +3;
-- MLSE mode: F(p) = rnd( a L(p) / 2^8 ).
+- DFE mode: F(p1, p2) = h1 s(p1) + h2 s(p2), with s(0..3) = -3, -1, +1, +3;
+- MLSE mode: F(p1, p2) = rnd( a L(p1) / 2^8 ), the same for every p2.
 
-The decision is the number of thresholds met,
+F is exact and never saturated. At the largest taps it reaches 3072, which
+needs the 13 bits of its format. The decision is the number of thresholds met,
 
-   d(n) = sum_{k=1..3} [ 2 (y(n) - F(p)) >= L(k-1) + L(k) ]
+   d(n) = sum_{k=1..3} [ 2 (y(n) - F(d(n-1), d(n-2))) >= L(k-1) + L(k) ]
 
 with exact arithmetic. Levels out of order still give a defined decision. The
-seed d(-1) of word w is the last decision of the previous valid word, and zero
-until a valid word has passed.
+seed pair (d(-1), d(-2)) of word w is the last decision and the one before it
+of the previous valid word, and both are zero until a valid word has passed.
+With h2 = 0 every decision equals that of a one-tap DFE with the same h1.
 
 The hardware compares 2 y(n) with the doubled shifted threshold
-U_k(p) = L(k-1) + L(k) + 2 F(p), saturated to -1024 .. +1024. This saturation is
-exact because 2 y lies in -1024 .. +1022, so a threshold above the range is
-never met and one below it is always met.
+U_k(p1, p2) = L(k-1) + L(k) + 2 F(p1, p2), saturated to -1024 .. +1024. This
+saturation is exact because 2 y lies in -1024 .. +1022, so a threshold above
+the range is never met and one below it is always met. Only the thresholds
+saturate.
 
 The error sample is
 
-   e(n) = sat_12( y(n) - F(d(n-1)) - L(d(n)) )
+   e(n) = sat_12( y(n) - F(d(n-1), d(n-2)) - L(d(n)) )
 
-with the set of the symbol's word, in both modes.
+with the set of the symbol's word, in both modes. The difference is formed
+exactly (it lies in -4095 .. +4095) before the saturation, so the sign of e(n)
+is always right, and every error of a lane whose largest expected value stays
+in the FFE output range is exact.
 
 Sequence detector
 -----------------
@@ -697,7 +709,8 @@ The carry is the last symbol after the polarity inversion.
 Detector mode change
 --------------------
 
-The two detector paths differ in depth by D = 6 cycles (MLSE 10, DFE 4). In each
+The two detector paths differ in depth by D = 6 cycles, the MLSE latency (10)
+less the DFE decision latency (4) of section `Latency`_. In each
 cycle the decoder sees the word leaving the DFE path and the word leaving the
 MLSE path, which is D words older. If both have the same mode, that mode's
 word is decoded. A word whose valid bit is low counts as DFE mode
@@ -955,7 +968,7 @@ DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
 in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
-window restarts after every step that changes a tap, h1, a or a level, so each
+window restarts after every step that changes a tap, h1, h2, a or a level, so each
 window holds only words of the set in force. The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is
 cleared and ``ADAPT_CTRL.MAIN_EN`` is set. With ``MAIN_EN`` set the outer level
@@ -964,10 +977,22 @@ scale. c(m-1) is never adapted while the CDR
 loop is closed. h1 and a are both kept converged in both modes, the tap of the
 inactive mode on a decimated subset of symbols with its own error.
 
+h2 adapts by the same sign-sign rule with the regressor s(d(n-2)), where
+d(n-2) of symbols 0 and 1 comes from the previous valid word. In DFE mode its
+term counts once per symbol with the error sample e(n). In MLSE mode h1 and h2
+are both taps of the inactive mode and adapt on the decimated subset with the
+DFE-mode error e2(n) = y(n) - h1 s(d(n-1)) - h2 s(d(n-2)) - L(d(n)), formed
+exactly. h2 has its own freeze bit ``ADAPT_FREEZE.H2`` and clamp (-512 to
+511), steps in adaptation stages 1 and 2 like h1, and is taken from the
+committed bank on a restore while it is frozen. In DFE mode h2 and the FFE
+post-cursor c(m+2) act on the same second post-cursor, as h1 and c(m+1) act on
+the first, so only their sum is fixed by the channel.
+
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
 clamp counts only when the window MSE exceeds half of ``GUARD.MSE_LIMIT``, and
-frozen taps are excluded, so a committed maximum DFE tap is legal. The guard
+frozen taps are excluded, so a committed maximum DFE tap is legal. h1 and h2
+follow the same rule. The guard
 flags nothing until it is armed by an MSE window at or below
 ``GUARD.MSE_LIMIT``, so a lane that is still acquiring is never flagged.
 
@@ -1056,6 +1081,18 @@ the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
 ``SEQ_STATUS`` and ``CMD.SEQ_RESTART`` does not. The exact rules are in the
 nt_seq Start-up and Recovery document, section Sequencer rules.
+
+A host commit that switches the lane from DFE to MLSE mode with h2 not zero
+in the committed set cannot be seamless, because neither the one-tap
+tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
+cancelled. Such a commit, applied in cycle c while the sequencer is in STAGE1
+or TRACK and the live set in force in cycle c is in DFE mode, takes the
+sequencer to STAGE1 in cycle c + 1, with ``o_link_up`` low from cycle c + 1,
+so that the FFE takes over the second post-cursor before the link comes back.
+The exact rule and the bound for the return of ``o_link_up`` are in the nt_seq
+Start-up and Recovery document, section Sequencer rules. A commit with h2 = 0,
+and every commit from MLSE to DFE mode, stays seamless (section `Detector mode
+change`_).
 
 A ``CMD.SEQ_RESTART`` whose access phase is in cycle t puts the sequencer in
 its first state (``SEQ_STATUS.STATE`` 1) from cycle t + 1 to t + 16. In these
@@ -1481,6 +1518,14 @@ A symbol whose main-cursor sample is sample i of the ADC word presented in cycle
 t reaches the host port in cycle t + 14 in DFE mode and t + 20 in MLSE mode if
 i + m < 160, and one cycle later otherwise.
 
+The detector depths (DFE decisions 4, DFE errors 5, MLSE 10 from the FFE
+output) are the constants ``DFE_LATENCY``, ``DFE_ERR_LATENCY`` and
+``MLSE_LATENCY`` of the package ``nt_pkg``. Every cycle count of this
+specification that runs through a detector is derived from them: the seam
+length D (section `Detector mode change`_), the error delay and settle count
+of the Adaptation Unit document, the lock bounds of section `Sequencer`_ and
+the pipeline depth of the clean period.
+
 
 Register map
 ============
@@ -1719,6 +1764,7 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    ADAPT_FREEZE    25     A               0        freeze a
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
+   ADAPT_FREEZE    28     H2              0        freeze h2
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
    ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target, ADC LSB, with the preset flag clear
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit
@@ -1757,7 +1803,8 @@ read of the LIVE bank is not atomic across registers while adaptation runs.
    Offset           Register     Bits   Field           Format
    ===============  ===========  =====  ==============  ==================================
    0x00 + 4k        FFE_TAP[k]   9:0    FFE_TAP[k]      s10.7, k = 0 .. 23
-   0x60             H1           9:0    H1              s10
+   0x60             DFE          9:0    H1              s10
+   0x60             DFE          25:16  H2              s10
    0x64             A            7:0    A               u8.8
    0x68 + 4q        LEVEL[q]     9:0    LEVEL[q]        s10, q = 0 .. 3
    0x78             ANALOG       5:0    VGA             u6

@@ -58,6 +58,8 @@ module nt_adapt
   localparam tap_t TAP_MIN = tap_t'(-(1 << (TAP_W - 1)));
   localparam h1_t H1_MAX = h1_t'((1 << (H1_W - 1)) - 1);
   localparam h1_t H1_MIN = h1_t'(-(1 << (H1_W - 1)));
+  localparam h2_t H2_MAX = h2_t'((1 << (H2_W - 1)) - 1);
+  localparam h2_t H2_MIN = h2_t'(-(1 << (H2_W - 1)));
   localparam level_t LEVEL_MAX = level_t'((1 << (LVL_W - 1)) - 1);
   localparam level_t LEVEL_MIN = level_t'(-(1 << (LVL_W - 1)));
   localparam target_t A_MAX = '1;
@@ -213,6 +215,7 @@ module nt_adapt
     frozen.a     = i_freeze.a;
     frozen.level = {NT_LEVELS{i_freeze.levels}};
     frozen.vga   = i_freeze.vga;
+    frozen.h2    = i_freeze.h2;
   end
 
   // ===========================================================================
@@ -243,6 +246,12 @@ module nt_adapt
       stepped.coef.h1 = live_r.coef.h1 + h1_t'(1);
     end else if (down.h1 && live_r.coef.h1 != H1_MIN) begin
       stepped.coef.h1 = live_r.coef.h1 - h1_t'(1);
+    end
+
+    if (up.h2 && live_r.coef.h2 != H2_MAX) begin
+      stepped.coef.h2 = live_r.coef.h2 + h2_t'(1);
+    end else if (down.h2 && live_r.coef.h2 != H2_MIN) begin
+      stepped.coef.h2 = live_r.coef.h2 - h2_t'(1);
     end
 
     if (up.a && live_r.coef.a != A_MAX) begin
@@ -293,6 +302,9 @@ module nt_adapt
     end
     if (i_freeze.h1) begin
       restored.coef.h1 = i_commit_bank.coef.h1;
+    end
+    if (i_freeze.h2) begin
+      restored.coef.h2 = i_commit_bank.coef.h2;
     end
     if (i_freeze.a) begin
       restored.coef.a = i_commit_bank.coef.a;
@@ -401,6 +413,7 @@ module nt_adapt
       bounded &= (next.coef.ffe[k] - prior.coef.ffe[k]) inside {tap_t'(-1), tap_t'(0), tap_t'(1)};
     end
     bounded &= (next.coef.h1 - prior.coef.h1) inside {h1_t'(-1), h1_t'(0), h1_t'(1)};
+    bounded &= (next.coef.h2 - prior.coef.h2) inside {h2_t'(-1), h2_t'(0), h2_t'(1)};
     bounded &= (next.coef.a - prior.coef.a) inside {target_t'(-1), target_t'(0), target_t'(1)};
     for (int q = 0; q < NT_LEVELS; q++) begin
       bounded &= (next.coef.level[q] - prior.coef.level[q])

@@ -197,6 +197,7 @@ module nt_adapt_engine
     frozen.a     = i_freeze.a;
     frozen.level = {NT_LEVELS{i_freeze.levels}};
     frozen.vga   = i_freeze.vga;
+    frozen.h2    = i_freeze.h2;
   end
 
   // A new window never arrives while the previous one is being visited

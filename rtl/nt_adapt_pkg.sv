@@ -8,12 +8,13 @@ package nt_adapt_pkg;
   // ===========================================================================
   // Coefficient indices (bit positions of coef_mask_t)
   // ===========================================================================
-  localparam int N_COEF = 32;  // coef_mask_t bits plus one spare
-  localparam int MASK_W = NT_TAPS + NT_LEVELS + 3;
+  localparam int N_COEF = 32;  // coef_mask_t bits
+  localparam int MASK_W = NT_TAPS + NT_LEVELS + 4;
   localparam int IDX_H1 = NT_TAPS;
   localparam int IDX_A = NT_TAPS + 1;
   localparam int IDX_LEVEL = NT_TAPS + 2;
   localparam int IDX_VGA = NT_TAPS + 2 + NT_LEVELS;
+  localparam int IDX_H2 = IDX_VGA + 1;
 
   // ===========================================================================
   // Update engine groups

@@ -25,9 +25,10 @@ package nt_pkg;
   localparam int FFE_SHIFT = 5;    // FFE sum to output LSB
   localparam int Y_W       = 10;   // FFE output, signed
   localparam int LVL_W     = 10;   // PAM4 level, signed
-  localparam int H1_W      = 10;   // DFE tap, signed
+  localparam int H1_W      = 10;   // first DFE tap, signed
+  localparam int H2_W      = 10;   // second DFE tap, signed
   localparam int A_W       = 8;    // target a, unsigned fraction
-  localparam int FB_W      = 12;   // feedback value F(p), signed
+  localparam int FB_W      = 13;   // feedback value F(p1, p2), signed
   localparam int THR_W     = 12;   // doubled shifted threshold, signed
   localparam int ERR_W     = 12;   // error sample, signed
   localparam int MAIN_W    = 3;    // main-cursor position
@@ -43,9 +44,12 @@ package nt_pkg;
   localparam int PHASE_FRAC = 24;  // CDR phase fraction bits
   localparam int INTEG_W   = 27;   // CDR frequency integrator, signed
 
-  // Detector depths from FFE output to decisions
-  localparam int DFE_LATENCY  = 4;
-  localparam int MLSE_LATENCY = 10;
+  // Pipeline depths in cycles
+  localparam int RXFE_LATENCY    = 3;                // ADC port to corrected word
+  localparam int FFE_LATENCY     = 6;                // corrected word to FFE output
+  localparam int DFE_LATENCY     = 4;                // FFE output to DFE decisions
+  localparam int DFE_ERR_LATENCY = DFE_LATENCY + 1;  // FFE output to error samples
+  localparam int MLSE_LATENCY    = 10;               // FFE output to MLSE decisions
 
   // MLSE branch metric scale and width (fixed by the metric sweep)
   localparam int BM_SHIFT  = 3;
@@ -61,6 +65,7 @@ package nt_pkg;
   typedef logic signed [Y_W-1:0] ffe_out_t;
   typedef logic signed [LVL_W-1:0] level_t;
   typedef logic signed [H1_W-1:0] h1_t;
+  typedef logic signed [H2_W-1:0] h2_t;
   typedef logic [A_W-1:0] target_t;
   typedef logic signed [FB_W-1:0] fb_t;
   typedef logic signed [ERR_W-1:0] err_t;
@@ -89,6 +94,7 @@ package nt_pkg;
     logic [MAIN_W-1:0]        main_pos;
     tap_t [NT_TAPS-1:0]       ffe;
     h1_t                      h1;
+    h2_t                      h2;
     target_t                  a;
     level_t [NT_LEVELS-1:0]   level;
   } coef_t;
@@ -108,6 +114,7 @@ package nt_pkg;
     -1, -1,  -1,  -1, -1,  -1, 0,   -1
   };
   localparam h1_t     RST_H1     = h1_t'(51);
+  localparam h2_t     RST_H2     = h2_t'(0);
   localparam target_t RST_TARGET = target_t'(172);
   localparam level_t  RST_LEVEL0 = level_t'(-230);
   localparam level_t  RST_LEVEL1 = level_t'(-77);
@@ -125,6 +132,7 @@ package nt_pkg;
       bank.coef.ffe[k] = tap_t'(RST_FFE[k]);
     end
     bank.coef.h1 = RST_H1;
+    bank.coef.h2 = RST_H2;
     bank.coef.a = RST_TARGET;
     bank.coef.level[0] = RST_LEVEL0;
     bank.coef.level[1] = RST_LEVEL1;

@@ -77,6 +77,7 @@ package nt_preset_pkg;
       bank.coef.ffe[k] = tap_t'(PRESET_FFE[row][k]);
     end
     bank.coef.h1 = h1_t'(PRESET_H1[row]);
+    bank.coef.h2 = '0;
     bank.coef.a  = target_t'(PRESET_TARGET_A[row]);
     for (int q = 0; q < NT_LEVELS; q++) begin
       bank.coef.level[q] = level_t'(PRESET_LEVEL[row][q]);

@@ -154,7 +154,7 @@ package nt_regs_pkg;
       32'h0000_FFFF,  // PROF1_SNAP
       32'hFFFF_FFFF,  // CDR_LOCK0
       32'h0000_000F,  // CDR_LOCK1
-      32'h0FFF_FFFF,  // ADAPT_FREEZE
+      32'h1FFF_FFFF,  // ADAPT_FREEZE
       32'h0000_FF01,  // ADAPT_CTRL
       32'h03FF_FFFF,  // GUARD
       32'h0000_031F,  // SEQ_CTRL
@@ -271,6 +271,7 @@ package nt_regs_pkg;
   } cdr_lock_t;
 
   typedef struct packed {
+    logic               h2;
     logic               vga;
     logic               levels;
     logic               a;
@@ -366,6 +367,7 @@ package nt_regs_pkg;
   // Adaptation step masks, one bit per coefficient of a bank
   // ===========================================================================
   typedef struct packed {
+    logic                 h2;
     logic                 vga;
     logic [NT_LEVELS-1:0] level;
     logic                 a;
@@ -452,12 +454,13 @@ package nt_regs_pkg;
   // ===========================================================================
   // Bank layout
   // ===========================================================================
-  localparam int BANK_H1 = NT_TAPS;  // 0x60
+  localparam int BANK_DFE = NT_TAPS;  // 0x60
   localparam int BANK_A = NT_TAPS + 1;  // 0x64
   localparam int BANK_LEVEL = NT_TAPS + 2;  // 0x68 .. 0x74
   localparam int BANK_ANALOG = BANK_LEVEL + NT_LEVELS;  // 0x78
   localparam int BANK_CFG = BANK_ANALOG + 1;  // 0x7C
   localparam int ANALOG_CTLE_LSB = 8;
+  localparam int DFE_H2_LSB = 16;
   localparam int CFG_MODE_BIT = 8;
 
   typedef logic [BANK_IDX_W-1:0] bank_idx_t;
@@ -467,8 +470,9 @@ package nt_regs_pkg;
     word = '0;
     if (int'(index) < NT_TAPS) begin
       word[TAP_W-1:0] = unsigned'(bank.coef.ffe[index]);
-    end else if (int'(index) == BANK_H1) begin
+    end else if (int'(index) == BANK_DFE) begin
       word[H1_W-1:0] = unsigned'(bank.coef.h1);
+      word[DFE_H2_LSB+:H2_W] = unsigned'(bank.coef.h2);
     end else if (int'(index) == BANK_A) begin
       word[A_W-1:0] = bank.coef.a;
     end else if (int'(index) < BANK_ANALOG) begin
@@ -490,8 +494,9 @@ package nt_regs_pkg;
     next = bank;
     if (int'(index) < NT_TAPS) begin
       next.coef.ffe[index] = tap_t'(word[TAP_W-1:0]);
-    end else if (int'(index) == BANK_H1) begin
+    end else if (int'(index) == BANK_DFE) begin
       next.coef.h1 = h1_t'(word[H1_W-1:0]);
+      next.coef.h2 = h2_t'(word[DFE_H2_LSB+:H2_W]);
     end else if (int'(index) == BANK_A) begin
       next.coef.a = word[A_W-1:0];
     end else if (int'(index) < BANK_ANALOG) begin

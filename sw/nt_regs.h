@@ -52,7 +52,7 @@
 
 /* Bank offsets */
 #define NT_BANK_FFE_TAP(k)      (0x00u + 4u * (k))
-#define NT_BANK_H1              0x60u
+#define NT_BANK_DFE             0x60u
 #define NT_BANK_A               0x64u
 #define NT_BANK_LEVEL(q)        (0x68u + 4u * (q))
 #define NT_BANK_ANALOG          0x78u
@@ -198,6 +198,7 @@
 #define NT_ADAPT_FREEZE_A_MASK        0x02000000u
 #define NT_ADAPT_FREEZE_LEVELS_MASK   0x04000000u
 #define NT_ADAPT_FREEZE_VGA_MASK      0x08000000u
+#define NT_ADAPT_FREEZE_H2_MASK       0x10000000u
 #define NT_ADAPT_CTRL_MAIN_EN_MASK    0x00000001u
 #define NT_ADAPT_CTRL_VGA_TARGET_SHIFT 8
 #define NT_ADAPT_CTRL_VGA_TARGET_MASK 0x0000FF00u
@@ -241,6 +242,10 @@
 
 #define NT_BANK_TAP_MASK              0x000003FFu
 #define NT_BANK_A_MASK                0x000000FFu
+#define NT_BANK_DFE_H1_SHIFT          0
+#define NT_BANK_DFE_H1_MASK           0x000003FFu
+#define NT_BANK_DFE_H2_SHIFT          16
+#define NT_BANK_DFE_H2_MASK           0x03FF0000u
 #define NT_BANK_ANALOG_VGA_SHIFT      0
 #define NT_BANK_ANALOG_VGA_MASK       0x0000003Fu
 #define NT_BANK_ANALOG_CTLE_SHIFT     8

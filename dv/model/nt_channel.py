@@ -14,7 +14,9 @@ class Channel:
 
     Signal units are TX levels (-3, -1, +1, +3). The pulse is the response
     to a one-UI hold of unit height, indexed from PRE UI before the
-    reference instant, which is the code-0 pulse peak.
+    reference instant, which is the code-0 pulse peak. An echo of relative
+    height echo_gain, echo_ui UI behind the direct path, models a reflection
+    (echo_ui = 2 gives a strong second post-cursor).
     """
 
     PRE = 8
@@ -26,14 +28,20 @@ class Channel:
     NOISE_PRE = 4
     NOISE_TAPS = 48
 
-    def __init__(self, loss_db=25.0, skin_share=0.4, noise_rms=0.0):
+    def __init__(self, loss_db=25.0, skin_share=0.4, noise_rms=0.0,
+                 echo_ui=0.0, echo_gain=0.0):
         self.loss_db = loss_db
         self.skin_share = skin_share
         self.noise_rms = noise_rms
+        self.echo_ui = echo_ui
+        self.echo_gain = echo_gain
 
         size = self.FFT_UI * OVERSAMPLE
         self.freq = np.fft.rfftfreq(size, 1.0 / (BAUD * OVERSAMPLE))
         self.h_channel = self._min_phase(self.loss_curve_db(self.freq))
+        if echo_gain:
+            self.h_channel = self.h_channel * (
+                1.0 + echo_gain * np.exp(-2j * np.pi * self.freq * echo_ui / BAUD))
         self.impulse = np.fft.irfft(self.h_channel, size)
 
         hold = np.zeros(size)

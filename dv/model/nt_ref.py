@@ -181,6 +181,7 @@ class CoefSet:
     level: tuple = RESET_LEVELS
     vga: int = 32
     ctle: int = 0
+    h2: int = 0
 
     def with_main(self, main_pos, gain=128):
         taps = [0] * N_TAPS
@@ -190,7 +191,7 @@ class CoefSet:
     def bank_words(self):
         """The 32 bank registers in bank order."""
         words = [tap & 0x3FF for tap in self.ffe]
-        words.append(self.h1 & 0x3FF)
+        words.append((self.h1 & 0x3FF) | ((self.h2 & 0x3FF) << 16))
         words.append(self.a & 0xFF)
         words.extend(level & 0x3FF for level in self.level)
         words.append((self.vga & 0x3F) | ((self.ctle & 0xF) << 8))
@@ -203,6 +204,7 @@ class CoefSet:
                    main_pos=words[31] & 0x7,
                    ffe=tuple(to_signed(word, 10) for word in words[:N_TAPS]),
                    h1=to_signed(words[24], 10),
+                   h2=to_signed(words[24] >> 16, 10),
                    a=words[25] & 0xFF,
                    level=tuple(to_signed(word, 10) for word in words[26:30]),
                    vga=words[30] & 0x3F,
@@ -269,16 +271,18 @@ def next_preset(index):
 # coef_t bit positions, element 0 of every array in the low bits
 COEF_LEVEL_LSB = 0
 COEF_A_LSB = 40
-COEF_H1_LSB = 48
-COEF_FFE_LSB = 58
-COEF_MAIN_LSB = 298
-COEF_MODE_LSB = 301
+COEF_H2_LSB = 48
+COEF_H1_LSB = 58
+COEF_FFE_LSB = 68
+COEF_MAIN_LSB = 308
+COEF_MODE_LSB = 311
 
 
 def pack_coef(coef):
     """A set as the coef_t word of a unit port."""
     word = pack(coef.level, 10) << COEF_LEVEL_LSB
     word |= (coef.a & 0xFF) << COEF_A_LSB
+    word |= (coef.h2 & 0x3FF) << COEF_H2_LSB
     word |= (coef.h1 & 0x3FF) << COEF_H1_LSB
     word |= pack(coef.ffe, 10) << COEF_FFE_LSB
     word |= (coef.main_pos & 0x7) << COEF_MAIN_LSB
@@ -297,7 +301,7 @@ def feedback(coef):
 # =============================================================================
 # Coefficient banks
 # =============================================================================
-BANK_MASKS = ([0x3FF] * N_TAPS + [0x3FF, 0xFF] + [0x3FF] * 4
+BANK_MASKS = ([0x3FF] * N_TAPS + [0x3FF03FF, 0xFF] + [0x3FF] * 4
               + [0xF3F, 0x107])
 
 # A commit whose access phase is in cycle t changes the banks at the end of

@@ -26,7 +26,7 @@ def test_bank_words_round_trip():
                    ffe=tuple(range(-12, 12)))
     words = coef.bank_words()
     assert len(words) == 32
-    assert regs.addr("BANK_CFG") // 4 == 31 and regs.addr("BANK_H1") // 4 == 24
+    assert regs.addr("BANK_CFG") // 4 == 31 and regs.addr("BANK_DFE") // 4 == 24
     assert CoefSet.from_bank_words(words) == coef
 
 

@@ -116,7 +116,7 @@ async def test_apb_unmapped_unaligned(dut):
                          hex(seen))
 
     fir = regs.addr("TX_FIR")
-    h1 = regs.bank("SHADOW", "H1")
+    h1 = regs.bank("SHADOW", "DFE")
     for base in (fir, h1, regs.addr("INT_ENABLE")):
         before = await bench.read(base)
         for offset in (1, 2, 3):

@@ -555,7 +555,7 @@ async def test_shadow_write_and_held_commit(dut):
     request = await event_cycle(bench, seed, shadowed,
                                 regs.const("INT_ROLLBACK_MASK"))
 
-    h1_addr = regs.bank("SHADOW", "H1")
+    h1_addr = regs.bank("SHADOW", "DFE")
     timed = {request - 2: commit_transfer(bench),
              request: (h1_addr, 55, 0xF)}
     await scenario_run(bench, seed, shadowed, 0, timed)

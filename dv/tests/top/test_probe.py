@@ -74,7 +74,7 @@ async def test_probe_mode_seams(dut):
     await bench.start()
     regs = bench.regs
     cfg = regs.bank("SHADOW") + 4 * CFG_INDEX
-    h1 = regs.bank("SHADOW", "H1")
+    h1 = regs.bank("SHADOW", "DFE")
     gaps = (4, 4, 5, 5, 6, 7, 8, 10, 12, 13, 24)
 
     # DFE, MLSE, DFE, MLSE 4 words apart, so that MLSE words older than
@@ -580,7 +580,7 @@ async def test_probe_reset_loops(dut):
             bench.post_set(new)
             last = bench.post_commit()
         else:
-            first = bench.post(regs.bank("SHADOW", "H1"), new.h1 & 0x3FF)
+            first = bench.post(regs.bank("SHADOW", "DFE"), new.h1 & 0x3FF)
             bench.post_set(new)
             last = bench.post_commit()
         probes = [bench.post(regs.addr(name)) for name in

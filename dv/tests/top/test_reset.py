@@ -14,7 +14,7 @@ RESETS = 6
 async def first_access(bench, variant):
     """An APB access whose access phase is the first cycle after reset."""
     regs = bench.regs
-    h1_addr = regs.bank("SHADOW", "H1")
+    h1_addr = regs.bank("SHADOW", "DFE")
     if variant == 0:
         transfer = bench.post(regs.addr("ID"))
     elif variant == 1:
@@ -177,7 +177,7 @@ async def test_reset_apb_in_flight(dut):
     bench.adc_source = lambda cycle: bench.random_adc(-80, 80)
     await bench.start()
     regs = bench.regs
-    h1_addr = regs.bank("SHADOW", "H1")
+    h1_addr = regs.bank("SHADOW", "DFE")
     loopback = regs.put("CTRL", "LOOPBACK", 1)
     loopback = regs.put("CTRL", "TX_SRC", SRC_PRBS31, loopback)
     reset_h1 = RESET_SET.h1 & 0x3FF
