@@ -281,8 +281,9 @@ formal:
 mutants:
 	NT_BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py -j $(MUT_JOBS)
 
+# A feature draw adds COUNT rows per unit on the lines changed since CHANGED
 mutants-draw:
-	$(PYTHON) dv/mutants/draw.py $(UNITS)
+	$(PYTHON) dv/mutants/draw.py $(if $(CHANGED),--changed $(CHANGED) $(COUNT)) $(UNITS)
 
 # Timing loop acquisition on the channel models (outside CI)
 cdr-acq:

@@ -71,6 +71,48 @@ def candidate_lines(unit):
     return lines
 
 
+def changed_lines(base):
+    """(file, line) pairs added or changed in rtl/ since the revision base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    file_name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file_name = text[6:] if text.startswith("+++ b/") else None
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if match and file_name:
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            changed.update((file_name, start + k) for k in range(count))
+    return changed
+
+
+def draw_changed(base, count, units):
+    """Add count rows per unit on lines changed since base (a feature draw)."""
+    rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
+    next_id = max([int(row[0][1:]) for row in rows], default=0) + 1
+    changed = changed_lines(base)
+    with TABLE.open("a") as table:
+        for unit in units:
+            taken = {(row[2], row[5]) for row in rows if row[1] == unit}
+            lines = [line for line in candidate_lines(unit)
+                     if (line.split(":")[0], int(line.split(":")[1])) in changed
+                     and (line.split(":")[0], line.split(":", 3)[3]) not in taken]
+            control = [line for line in lines if ":control:" in line]
+            data = [line for line in lines if ":data:" in line]
+            seed = f"{unit}-{base}"
+            picked = shuf(control, (count + 1) // 2, seed) + shuf(data, count // 2, seed)
+            for entry in picked:
+                file_name, number, kind, _ = entry.split(":", 3)
+                text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+                code, _, comment = text.partition("//")
+                new = fault(code) + (("//" + comment) if comment else "")
+                table.write(f"M{next_id:02d}\t{unit}\t{file_name}\t{number}\t{kind}\t"
+                            f"{text.strip()}\t{new.strip()}\t{SHARES[unit][1]}\t\n")
+                next_id += 1
+    print(f"draw: table has {len(TABLE.read_text().splitlines()) - 1} rows")
+
+
 def fault(code):
     for pattern, replacement in OPERATORS:
         if re.search(pattern, code):
@@ -89,6 +131,9 @@ def shuf(lines, count, seed):
 
 
 def main():
+    if sys.argv[1:2] == ["--changed"]:
+        draw_changed(sys.argv[2], int(sys.argv[3]), sys.argv[4:])
+        return
     units = sys.argv[1:]
     if not TABLE.exists():
         TABLE.write_text(HEADER)
