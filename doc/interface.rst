@@ -732,6 +732,24 @@ switch gives exactly D + 1 = 7 cycles with ``o_rx_valid`` low, and:
 
 No word is repeated and the valid words stay in order.
 
+A set in MLSE mode with h2 not zero is never put in force as it stands,
+because neither the one-tap tentative DFE nor the 1+aD trellis removes the
+second post-cursor that h2 cancels, and the FFE of a set adapted in DFE mode
+leaves that post-cursor to h2. When a commit, restore or fallback loads such a
+set into the live bank, ``nt_adapt`` loads it in DFE mode and holds the MLSE
+mode pending. While the switch is pending, the step of h2 at each of its
+visits by the update engine is one LSB toward zero in place of its sign-sign
+decision, with the rules of the Adaptation Unit document for when h2 may step,
+so the FFE post-cursor c(m+2) takes over the second post-cursor at the pace of
+the loops. The step that brings h2 to zero also puts the live set in MLSE mode,
+and from there the switch is the seamless switch of a set with h2 = 0 described
+above. A load of a set in DFE mode or of a set with h2 = 0 ends a pending
+switch. While the loops do not run, or while ``ADAPT_FREEZE.H2`` is set, h2
+does not step and the lane stays in DFE mode. ``o_link_up`` is not affected.
+The LIVE bank reads the DFE mode while the switch is pending, and the
+COMMITTED bank reads the mode that was committed. A pending switch takes one
+adaptation window of the gear in force for every LSB of h2.
+
 
 Transmit path
 =============
@@ -1081,18 +1099,6 @@ the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
 ``SEQ_STATUS`` and ``CMD.SEQ_RESTART`` does not. The exact rules are in the
 nt_seq Start-up and Recovery document, section Sequencer rules.
-
-A host commit that switches the lane from DFE to MLSE mode with h2 not zero
-in the committed set cannot be seamless, because neither the one-tap
-tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
-cancelled. Such a commit, applied in cycle c while the sequencer is in STAGE1
-or TRACK and the live set in force in cycle c is in DFE mode, takes the
-sequencer to STAGE1 in cycle c + 1, with ``o_link_up`` low from cycle c + 1,
-so that the FFE takes over the second post-cursor before the link comes back.
-The exact rule and the bound for the return of ``o_link_up`` are in the nt_seq
-Start-up and Recovery document, section Sequencer rules. A commit with h2 = 0,
-and every commit from MLSE to DFE mode, stays seamless (section `Detector mode
-change`_).
 
 A ``CMD.SEQ_RESTART`` whose access phase is in cycle t puts the sequencer in
 its first state (``SEQ_STATUS.STATE`` 1) from cycle t + 1 to t + 16. In these
