@@ -1043,11 +1043,15 @@ lock, and the lane rolls back as for any loss of lock.
 lock window that is bad for either flag in tracking. The flags change in the
 third cycle (section Lock detector) and the sequencer takes one more. With a
 valid word in every cycle, the error samples of the ADC word presented on
-``i_adc_data`` in cycle s are counted in cycle s + 16, or s + 17 for the last m
-symbols of the word. A phase jump, frequency step or closed eye of the channel
-that begins with the ADC word of cycle s therefore takes ``o_link_up`` low by
-cycle s + 2^(n+1) + 20, where n = ``CDR_LOCK1.WIN`` + 4, whenever one of the
-first two lock windows that count its words is bad. At the reset window
+``i_adc_data`` in cycle s are counted in cycle s + C, or s + C + 1 for the last
+m symbols of the word, where C = ``RXFE_LATENCY`` + ``FFE_LATENCY`` +
+``DFE_ERR_LATENCY`` + 2 = 16 is the depth to the DFE error stage (section
+`Latency`_) plus the two cycles that ``nt_cdr`` takes to its update stage. The
+second lock window that counts the word ends by cycle s + C + 2^(n+1), where
+n = ``CDR_LOCK1.WIN`` + 4. A phase jump, frequency step or closed eye of the
+channel that begins with the ADC word of cycle s therefore takes
+``o_link_up`` low by cycle s + C + 2^(n+1) + 4 = s + 2^(n+1) + 20 whenever one
+of the first two lock windows that count its words is bad. At the reset window
 (n = 8) this is s + 532.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256
@@ -1076,6 +1080,12 @@ fallback.
 
 The clean period is max(``snap_clean`` x 256, 2^(E+5) + 32) cycles, with E
 the largest of ``MON_CTRL.MSE_WIN``, ``CDR_LOCK1.WIN`` and ``SIGDET.WIN``.
+The 32 cycles are the pipeline allowance of the sequencer. It covers the
+detection depth H = ``RXFE_LATENCY`` + ``FFE_LATENCY`` + 1 +
+``DFE_ERR_LATENCY`` + 6 = 21, the cycles from an ADC word to the last health
+flag that the word can change (the lock flags 5 cycles and the divergence flag
+6 cycles after the last error sample of the word), and the design does not
+build with an allowance below H.
 While signal detect is low after a loss of signal, the CDR loop is disabled and
 the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
@@ -1085,14 +1095,21 @@ nt_seq Start-up and Recovery document, section Sequencer rules.
 A host commit that switches the lane from DFE to MLSE mode with h2 not zero
 in the committed set cannot be seamless, because neither the one-tap
 tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
-cancelled. Such a commit, applied in cycle c while the sequencer is in STAGE1
-or TRACK and the live set in force in cycle c is in DFE mode, takes the
-sequencer to STAGE1 in cycle c + 1, with ``o_link_up`` low from cycle c + 1,
-so that the FFE takes over the second post-cursor before the link comes back.
-The exact rule and the bound for the return of ``o_link_up`` are in the nt_seq
-Start-up and Recovery document, section Sequencer rules. A commit with h2 = 0,
-and every commit from MLSE to DFE mode, stays seamless (section `Detector mode
-change`_).
+cancelled. Such a commit is a reacquiring commit when it is applied in cycle
+c, the live set in force in cycle c is in DFE mode and the sequencer is in
+STAGE1 or TRACK. Unless a loss of signal, a loss of the loop flag or of lock,
+a divergence, a stage timeout or a restart decides otherwise in cycle c, the
+sequencer is in STAGE1 in cycle c + 1 with its stage dwell and timeout
+started again, and ``o_link_up`` is low from cycle c + 1, so that the FFE
+takes over the second post-cursor before the link comes back. No restore is
+made, nothing is counted and the rollback streak is kept. In the other states
+the commit has no effect on the sequencer, because the lane passes STAGE1 on
+its way to tracking. With the fast-acquire profile and the reset values,
+``o_link_up`` stays low for at least 2,048 cycles and, unless STAGE1 ends in a
+fault or a timeout, is high again by cycle c + 16,385. The exact rule and the
+bound for the return of ``o_link_up`` are in the nt_seq Start-up and Recovery
+document, section Sequencer rules. A commit with h2 = 0, and every commit
+from MLSE to DFE mode, stays seamless (section `Detector mode change`_).
 
 A ``CMD.SEQ_RESTART`` whose access phase is in cycle t puts the sequencer in
 its first state (``SEQ_STATUS.STATE`` 1) from cycle t + 1 to t + 16. In these

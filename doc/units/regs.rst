@@ -62,6 +62,7 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
    ``i_restore``            in   logic                        restore request of the sequencer
    ``i_fallback``           in   logic                        fallback request of the sequencer
    ``o_commit``             out  logic                        live bank load: host commit or preset load applied
+   ``o_host_commit``        out  logic                        host commit applied, never with a preset load
    ``i_preset_load``        in   logic                        preset load of the sequencer
    ``i_search``             in   logic                        preset search active, for ``SEQ_STATUS``
    ``o_preset``             out  logic                        preset flag
@@ -130,7 +131,8 @@ A write of one to ``CMD.COMMIT`` in cycle t is registered, so the request
 has a whole cycle to fan out to every bank flop. A host commit is applied in
 the cycle in which the unit loads the committed bank from the shadow bank,
 which is cycle t + 1 unless the commit is held. ``nt_regs_bank`` shows it on
-``o_host_commit``. ``o_commit`` of ``nt_regs`` is the load strobe of the live
+``o_host_commit``, and ``nt_regs`` passes it on to ``nt_top``, which forms the
+reacquire pulse of the sequencer from it. ``o_commit`` of ``nt_regs`` is the load strobe of the live
 bank. It is high in every cycle with a host commit applied, so the committed
 and live banks take the new set at the same clock edge, and also with a
 preset load (section `Preset load`_). If ``i_restore`` or ``i_fallback`` is
@@ -242,6 +244,16 @@ The unit implements the register map with the details below.
          target is in force.
    12    SEQ_CTRL has MAX_ROLLBACK in bits 3:0, SEARCH_EN in bit 4 and
          SEARCH_TRIES in bits 9:8, reset 0x0000_0114.
+   13    The bank register DFE holds H1 in bits 9:0 and H2 in bits 25:16. A
+         SHADOW write with lanes 0 and 1 strobed writes H1 and one with lanes
+         2 and 3 strobed writes H2, and a field with one of its two lanes
+         strobed takes the unstrobed bits from the shadow bank.
+   14    The SHADOW, LIVE, COMMITTED and LASTGOOD readbacks of DFE show both
+         taps of their bank, each read zero-extended, so the last-good
+         snapshot readback includes h2.
+   15    ADAPT_FREEZE has a write mask of 0x1FFF_FFFF, so H2 in bit 28 is
+         stored and reaches ``nt_adapt`` in ``freeze_t``, and bits 31:29 read
+         zero.
    ====  ======================================================================
 
 Assertions
@@ -285,6 +297,7 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_irq_registered``      nt_regs       interrupt is the masked status one cycle later
    ``a_commit_done``         nt_regs       COMMIT_DONE set after every host commit applied
    ``a_load_no_done``        nt_regs       a load alone leaves COMMIT_DONE clear
+   ``a_host_not_load``       nt_regs       a host commit applied loads the live bank and is no preset load
    ``a_live_load_alone``     nt_regs       no live bank load with a restore or fallback
    ``a_target_in_force``     nt_regs       the VGA target follows the flag and the index
    ========================  ============  ====================================================
