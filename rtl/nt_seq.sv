@@ -103,17 +103,14 @@ module nt_seq
   localparam logic [STREAK_W-1:0] STREAK_MAX = '1;
   localparam logic [SEQ_COUNT_W-1:0] COUNT_MAX = '1;
 
-  state_e                   state_r;
-  state_e                   state_nxt;
-
   // ===========================================================================
   // Detection depth
   // ===========================================================================
   // Cycles from an ADC word to the last health flag that the word can change.
   // The error samples of the last m symbols of a word leave the DFE one cycle
   // later than the rest, because those symbols are equalized in the next FFE
-  // word. PIPE_DEPTH is an allowance on top of the detectors and must cover
-  // this depth.
+  // word. PIPE_DEPTH is the allowance for this depth in the clean period and
+  // the guard arming, so it must cover it.
   localparam int ERR_DEPTH = RXFE_LATENCY + FFE_LATENCY + 1 + DFE_ERR_LATENCY;
   localparam int LOCK_FLAG_DELAY = 5;  // CDR update stage 2, window judgement 3
   localparam int GUARD_FLAG_DELAY = 6;  // MSE result 5, divergence flag 1
@@ -124,6 +121,9 @@ module nt_seq
   if (PIPE_DEPTH < HEALTH_DEPTH) begin : g_pipe_depth_short
     $fatal(1, "PIPE_DEPTH %0d is below the detection depth %0d", PIPE_DEPTH, HEALTH_DEPTH);
   end
+
+  state_e                   state_r;
+  state_e                   state_nxt;
 
   // ===========================================================================
   // Profile limits
@@ -850,8 +850,7 @@ module nt_seq
     reacquire |-> !rollback && !timeout && !load && snap_nxt == '0);
 
   a_reacquire_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reacquire && !i_clear |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reacquire && !i_clear |=> $stable(
       streak_r
   ) && $stable(
       rollbacks_r
