@@ -1061,11 +1061,15 @@ lock, and the lane rolls back as for any loss of lock.
 lock window that is bad for either flag in tracking. The flags change in the
 third cycle (section Lock detector) and the sequencer takes one more. With a
 valid word in every cycle, the error samples of the ADC word presented on
-``i_adc_data`` in cycle s are counted in cycle s + 16, or s + 17 for the last m
-symbols of the word. A phase jump, frequency step or closed eye of the channel
-that begins with the ADC word of cycle s therefore takes ``o_link_up`` low by
-cycle s + 2^(n+1) + 20, where n = ``CDR_LOCK1.WIN`` + 4, whenever one of the
-first two lock windows that count its words is bad. At the reset window
+``i_adc_data`` in cycle s are counted in cycle s + C, or s + C + 1 for the last
+m symbols of the word, where C = ``RXFE_LATENCY`` + ``FFE_LATENCY`` +
+``DFE_ERR_LATENCY`` + 2 = 16 is the depth to the DFE error stage (section
+`Latency`_) plus the two cycles that ``nt_cdr`` takes to its update stage. The
+second lock window that counts the word ends by cycle s + C + 2^(n+1), where
+n = ``CDR_LOCK1.WIN`` + 4. A phase jump, frequency step or closed eye of the
+channel that begins with the ADC word of cycle s therefore takes
+``o_link_up`` low by cycle s + C + 2^(n+1) + 4 = s + 2^(n+1) + 20 whenever one
+of the first two lock windows that count its words is bad. At the reset window
 (n = 8) this is s + 532.
 
 In tracking a candidate snapshot is captured every ``snap_interval`` x 256
@@ -1094,6 +1098,12 @@ fallback.
 
 The clean period is max(``snap_clean`` x 256, 2^(E+5) + 32) cycles, with E
 the largest of ``MON_CTRL.MSE_WIN``, ``CDR_LOCK1.WIN`` and ``SIGDET.WIN``.
+The 32 cycles are the pipeline allowance of the sequencer. It covers the
+detection depth H = ``RXFE_LATENCY`` + ``FFE_LATENCY`` + 1 +
+``DFE_ERR_LATENCY`` + 6 = 21, the cycles from an ADC word to the last health
+flag that the word can change (the lock flags 5 cycles and the divergence flag
+6 cycles after the last error sample of the word), and the design does not
+build with an allowance below H.
 While signal detect is low after a loss of signal, the CDR loop is disabled and
 the VGA and slice adaptation are held, so no loss of lock is reported.
 ``CMD.CLR_CNT`` clears the rollback, fallback and timeout counts of
