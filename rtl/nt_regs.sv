@@ -32,7 +32,6 @@ module nt_regs
     input  logic                    i_restore,
     input  logic                    i_fallback,
     output logic                    o_commit,
-    output logic                    o_host_commit,
     output bank_t                   o_commit_bank,
     input  bank_t                   i_live,
     input  bank_t                   i_lastgood,
@@ -169,7 +168,6 @@ module nt_regs
   // A load reaches nt_adapt as a commit, except beside a fallback, which
   // already takes the live and last-good banks from o_commit_bank.
   assign o_commit = host_commit || (preset_applied && !i_fallback);
-  assign o_host_commit = host_commit;
   assign o_preset = preset;
   assign o_preset_applied = preset_applied;
 
@@ -475,9 +473,6 @@ module nt_regs
   a_load_no_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     preset_applied && !int_status_r[INT_COMMIT_DONE] && !host_commit |=> !int_status_r[INT_COMMIT_DONE]);
-
-  a_host_not_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |-> o_commit && !preset_applied);
 
   a_live_load_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !i_restore && !i_fallback);

@@ -21,7 +21,6 @@ module nt_seq
     input  logic                           i_enable,
     input  logic                           i_restart,
     input  logic                           i_clear,
-    input  logic                           i_mode_reacquire,
     input  profile_t                       i_profile,
     input  logic      [               3:0] i_max_rollback,
     input  logic                           i_search_en,
@@ -336,7 +335,6 @@ module nt_seq
   logic                     fit_reject;
   state_e                   rollback_to;
   logic                     timeout;
-  logic                     reacquire;
   logic                     capture;
   logic                     promote;
   logic                     discard;
@@ -356,7 +354,6 @@ module nt_seq
     rollback    = 1'b0;
     rollback_to = ST_SIGDET;
     timeout     = 1'b0;
-    reacquire   = 1'b0;
     fit_reject  = 1'b0;
     capture     = 1'b0;
     promote     = 1'b0;
@@ -429,20 +426,14 @@ module nt_seq
             rollback    = 1'b1;
             rollback_to = ST_STAGE0;
           end else if (stage_done) begin
-            if (state_r == ST_STAGE0) state_nxt = ST_STAGE1;
-            else if (i_mode_reacquire) reacquire = 1'b1;
-            else state_nxt = ST_TRACK;
+            state_nxt = (state_r == ST_STAGE0) ? ST_STAGE1 : ST_TRACK;
           end else if (time_up) begin
             timeout     = 1'b1;
             rollback    = 1'b1;
             rollback_to = ST_STAGE0;
-          end else if (state_r == ST_STAGE1 && i_mode_reacquire) begin
-            reacquire = 1'b1;
           end
         end
 
-        // A reacquiring commit leaves TRACK for STAGE1 unless a fault wins,
-        // and it drops the pending candidate like every exit from TRACK.
         ST_TRACK: begin
           if (los) begin
             state_nxt = ST_LOS;
@@ -452,8 +443,6 @@ module nt_seq
           end else if (diverged) begin
             rollback    = 1'b1;
             rollback_to = ST_STAGE0;
-          end else if (i_mode_reacquire) begin
-            reacquire = 1'b1;
           end else if (pending_r) begin
             if (mse_high_r) discard = 1'b1;
             else if (clean_due) promote = 1'b1;
@@ -489,13 +478,10 @@ module nt_seq
 
     if (restore) state_nxt = rollback_to;
     if (fallback || load) state_nxt = ST_SIGDET;
-
-    // Reacquire: STAGE1 entered afresh, with no restore and no count
-    if (reacquire) state_nxt = ST_STAGE1;
   end
 
   assign entering = state_nxt != state_r;
-  assign restart_timer = entering || timeout || restore || fallback || load || reacquire
+  assign restart_timer = entering || timeout || restore || fallback || load
       || (i_enable && i_restart);
   assign clear_mse = restart_timer && (state_nxt inside {ST_STAGE0, ST_STAGE1, ST_TRACK});
   assign disarm = restore || fallback || load || state_nxt inside {ST_IDLE, ST_RESET};
@@ -751,9 +737,7 @@ module nt_seq
     i_enable && !i_restart && waiting && time_up && !snap_busy
     |=> state_r != $past(
       state_r
-  ) || o_timeout_event || snap_r.restore || snap_r.fallback || $past(
-      reacquire
-  ));
+  ) || o_timeout_event || snap_r.restore || snap_r.fallback);
 
   a_disabled_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> state_r == ST_IDLE);
@@ -827,38 +811,6 @@ module nt_seq
   a_fit_round_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fit_count_r == FIT_ROUND && !(state_nxt inside {ST_IDLE, ST_RESET}) |=> fit_count_r == FIT_ROUND);
-
-  // Reacquire
-  logic fault_stage1;
-  logic fault_track;
-
-  assign fault_stage1 = los || loop_lost || diverged || (time_up && !stage_done);
-  assign fault_track  = los || lol || diverged;
-
-  a_reacquire_stage1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enable && !i_restart && !snap_busy && i_mode_reacquire
-        && ((state_r == ST_STAGE1 && !fault_stage1) || (state_r == ST_TRACK && !fault_track))
-    |-> reacquire ##1 state_r == ST_STAGE1 && timer_r == TIMER_W'(1) && !o_link_up);
-
-  a_reacquire_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reacquire |-> i_mode_reacquire && state_r inside {ST_STAGE1, ST_TRACK});
-
-  a_reacquire_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reacquire |-> !rollback && !timeout && !load && snap_nxt == '0);
-
-  a_reacquire_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reacquire && !i_clear |=> $stable(
-      streak_r
-  ) && $stable(
-      rollbacks_r
-  ) && $stable(
-      fallbacks_r
-  ) && $stable(
-      timeouts_r
-  ));
 
   a_fit_is_try :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -50,7 +50,6 @@ module nt_top
   sts_t                               sts;
 
   logic                               commit;
-  logic                               host_commit;
   bank_t                              commit_bank;
   bank_t                              live_bank;
   bank_t                              lastgood_bank;
@@ -168,7 +167,6 @@ module nt_top
       .i_restore         (snap.restore),
       .i_fallback        (snap.fallback),
       .o_commit          (commit),
-      .o_host_commit     (host_commit),
       .o_commit_bank     (commit_bank),
       .i_live            (live_bank),
       .i_lastgood        (lastgood_bank),
@@ -243,22 +241,12 @@ module nt_top
     end
   end
 
-  // Neither the one-tap tentative DFE nor the 1+aD trellis removes the
-  // second post-cursor that h2 cancelled, so a host commit from DFE to MLSE
-  // mode with h2 not zero sends the lane back to STAGE1, where the FFE takes
-  // that post-cursor over. A preset load is never such a commit.
-  logic mode_reacquire;
-
-  assign mode_reacquire = host_commit && live_bank.coef.mode == MODE_DFE
-      && commit_bank.coef.mode == MODE_MLSE && commit_bank.coef.h2 != '0;
-
   nt_seq u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_enable         (cfg.ctrl.seq_en),
       .i_restart        (cmd.seq_restart),
       .i_clear          (cmd.clr_cnt),
-      .i_mode_reacquire (mode_reacquire),
       .i_profile        (cfg.profile),
       .i_max_rollback   (cfg.max_rollback),
       .i_search_en      (cfg.search_en),
@@ -567,16 +555,6 @@ module nt_top
   // Host receive valid never rises in reset
   a_rx_valid_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_valid && !o_link_up && !o_irq);
-
-  // A reacquire comes only with a host commit applied, never with a load
-  a_reacquire_host :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_reacquire |-> commit && !preset_applied && !snap.restore && !snap.fallback);
-
-  // The live set of the next cycle is the committed MLSE set
-  a_reacquire_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_reacquire |=> live_bank.coef.mode == MODE_MLSE && live_bank.coef.h2 != '0);
 
   // The PI code moves at most one step per cycle
   a_pi_step :

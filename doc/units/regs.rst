@@ -62,7 +62,6 @@ The ports of ``nt_regs`` are listed below. ``N_SLICE`` defaults to 32.
    ``i_restore``            in   logic                        restore request of the sequencer
    ``i_fallback``           in   logic                        fallback request of the sequencer
    ``o_commit``             out  logic                        live bank load: host commit or preset load applied
-   ``o_host_commit``        out  logic                        host commit applied, never with a preset load
    ``i_preset_load``        in   logic                        preset load of the sequencer
    ``i_search``             in   logic                        preset search active, for ``SEQ_STATUS``
    ``o_preset``             out  logic                        preset flag
@@ -131,8 +130,7 @@ A write of one to ``CMD.COMMIT`` in cycle t is registered, so the request
 has a whole cycle to fan out to every bank flop. A host commit is applied in
 the cycle in which the unit loads the committed bank from the shadow bank,
 which is cycle t + 1 unless the commit is held. ``nt_regs_bank`` shows it on
-``o_host_commit``, and ``nt_regs`` passes it on to ``nt_top``, which forms the
-reacquire pulse of the sequencer from it. ``o_commit`` of ``nt_regs`` is the load strobe of the live
+``o_host_commit``. ``o_commit`` of ``nt_regs`` is the load strobe of the live
 bank. It is high in every cycle with a host commit applied, so the committed
 and live banks take the new set at the same clock edge, and also with a
 preset load (section `Preset load`_). If ``i_restore`` or ``i_fallback`` is
@@ -297,7 +295,6 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_irq_registered``      nt_regs       interrupt is the masked status one cycle later
    ``a_commit_done``         nt_regs       COMMIT_DONE set after every host commit applied
    ``a_load_no_done``        nt_regs       a load alone leaves COMMIT_DONE clear
-   ``a_host_not_load``       nt_regs       a host commit applied loads the live bank and is no preset load
    ``a_live_load_alone``     nt_regs       no live bank load with a restore or fallback
    ``a_target_in_force``     nt_regs       the VGA target follows the flag and the index
    ========================  ============  ====================================================

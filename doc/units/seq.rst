@@ -53,7 +53,6 @@ the first top-level instance.
    ``i_enable``            in   logic             ``CTRL.SEQ_EN``
    ``i_restart``           in   logic             ``CMD.SEQ_RESTART`` pulse
    ``i_clear``             in   logic             ``CMD.CLR_CNT`` pulse
-   ``i_mode_reacquire``    in   logic             reacquiring commit applied, one-cycle pulse
    ``i_profile``           in   ``profile_t``     active profile
    ``i_max_rollback``      in   4 bits            ``SEQ_CTRL.MAX_ROLLBACK``
    ``i_search_en``         in   logic             ``SEQ_CTRL.SEARCH_EN``
@@ -94,11 +93,6 @@ the first top-level instance.
    ``o_timeout_event``     out  logic             one-cycle pulse per timeout
    ``o_link_event``        out  logic             one-cycle pulse in the first TRACK cycle
    ======================  ===  ================  =====================================================
-
-``nt_top`` raises ``i_mode_reacquire`` in cycle c when a host commit is
-applied in cycle c (``o_host_commit`` of ``nt_regs``), the live bank in cycle c
-is in DFE mode, and the committed bank taken at the end of cycle c is in MLSE
-mode with h2 not zero. A preset load never raises it.
 
 The module has three parameters. ``STAGE_WINDOWS`` (default 8) is the dwell
 of each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is
@@ -212,9 +206,9 @@ State rules
 
 Within a state the conditions are tested in the order listed, and the first
 that holds decides. LOS means ``i_sig_det`` low, LOL means ``i_cdr_lock`` low,
-LOOP means ``i_loop_lock`` low, DIV means ``i_diverged`` high while the
-guard is armed and REACQ means ``i_mode_reacquire`` high. A rollback to a
-state is described under Rollback and a reacquire under Reacquire.
+LOOP means ``i_loop_lock`` low and DIV means ``i_diverged`` high while the
+guard is armed. A rollback to a
+state is described under Rollback.
 
 .. table:: Transitions
 
@@ -235,15 +229,11 @@ state is described under Rollback and a reacquire under Reacquire.
    STAGE0/1    LOS                                 LOS
    STAGE0/1    LOOP                                rollback to CDR
    STAGE0/1    DIV                                 rollback to STAGE0
-   STAGE0      stage done                          STAGE1
-   STAGE1      stage done and REACQ                reacquire
-   STAGE1      stage done                          TRACK
+   STAGE0/1    stage done                          STAGE1 from STAGE0, TRACK from STAGE1
    STAGE0/1    timer >= ``to_adapt`` x 256         timeout, rollback to STAGE0
-   STAGE1      REACQ                               reacquire
    TRACK       LOS                                 LOS
    TRACK       LOL                                 rollback to CDR
    TRACK       DIV                                 rollback to STAGE0
-   TRACK       REACQ                               reacquire
    TRACK       otherwise                           candidate rules
    LOS         ``i_sig_det``                       rollback to VGA
    LOS         timer >= ``to_sd`` x 256            timeout, stay
@@ -274,7 +264,7 @@ State timer
 
 The timer holds the number of cycles spent in the state, including the current
 cycle. It is 1 in the first cycle of a state and restarts at 1 after every
-change of state and after every timeout, restore, fallback, reacquire or restart,
+change of state and after every timeout, restore, fallback or restart,
 including those that return to the same state. It saturates at its maximum. A waiting state
 with timeout field T therefore leaves, or retries, after exactly T x 256
 cycles. With T = 0 it times out in its first cycle, or in its second when it
@@ -310,55 +300,6 @@ the committed set after at most ``i_max_rollback`` restores. The streak is
 also cleared by a fallback, by a preset load and in every cycle whose next
 state is IDLE or RESET.
 
-Reacquire
----------
-
-A reacquire is decided in a cycle c in which REACQ is high, the state is
-STAGE1 or TRACK, and no earlier rule of the cycle decides. Rules 1 to 3 of
-section `Priority in a cycle`_ and the LOS, LOOP, LOL and DIV rows of the
-transition table therefore win over it, and so does a STAGE1 timeout of a
-stage that is not done. In STAGE1 it takes the place of the exit to TRACK. The
-decision is the signal ``reacquire`` of the unit, high in cycle c.
-
-The state is STAGE1 in cycle c + 1, entered as from STAGE0: the state timer is
-1, so the stage dwell and the stage timeout run again from the start, and the
-MSE flag and the steady flag are cleared at the end of cycle c. ``o_link_up``
-is low from cycle c + 1. A reacquire issues no command, changes none of the
-counts, the streak, the try count T, the fit count F, the found flag or the
-guard arming, and it is no timeout. Leaving TRACK drops a pending candidate,
-as every exit from TRACK does (the commit has already discarded it in
-``nt_adapt``). In every other state REACQ has no effect, because the lane has
-STAGE1 still ahead of it.
-
-The return of ``o_link_up`` is bounded by the STAGE1 rules. Let G =
-``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) be the stage dwell, T_A =
-``to_adapt`` x 256 the stage timeout and W = 2^(``i_mse_win`` + 4) the MSE
-window, with a valid word in every cycle so that MSE windows end every W
-cycles. After a reacquire in cycle c, with no later LOS, LOOP, DIV, reacquire,
-restart or fall of ``i_enable``:
-
-- ``o_link_up`` is low in every cycle from c + 1 to c + G, because the stage
-  is done only when the timer has reached G;
-- the stage is done in the first cycle x >= c + G in which ``i_cdr_lock`` is
-  high, the guard is armed, ``i_diverged`` is low and the MSE flag and the
-  steady flag are set, and ``o_link_up`` is high from cycle x + 1;
-- the two flags need two MSE windows that end after cycle c, the second at
-  or below ``i_mse_limit`` and not below the first by an eighth or more, so
-  x >= w2 + 1, where w2 is the last cycle of the second window and w2 <= c +
-  2W;
-- if the stage is not done by cycle c + T_A, the stage times out in that
-  cycle and rolls back to STAGE0.
-
-``o_link_up`` is therefore high again in a cycle r with c + G + 1 <= r <= c +
-T_A + 1, or the reacquire ends in a STAGE1 timeout in cycle c + T_A. With lock
-held, the guard armed and every window after cycle c at or below the limit
-and steady, r = max(c + G, w2 + 1) + 1 <= c + max(G + 1, 2W + 2). With the
-fast-acquire profile and the reset values (G = 2,048, W = 1,024, T_A =
-16,384), ``o_link_up`` stays low for at least 2,048 cycles, returns at the
-latest in cycle c + 2,050 when the lane holds lock and a steady MSE below the
-limit, and at the latest in cycle c + 16,385 otherwise, unless the stage
-times out or a fault ends it.
-
 Counts
 ------
 
@@ -374,7 +315,7 @@ At the end of a cycle with ``i_mse_valid`` high the MSE flag is set if
 ``i_mse`` <= ``i_mse_limit`` and cleared otherwise. A window above the limit
 also raises an MSE fault for the next cycle. The flag is cleared instead, and
 the window of that cycle dropped, at the end of every cycle whose next state
-is STAGE0, STAGE1 or TRACK and which enters it, retries it, reacquires it or restores into
+is STAGE0, STAGE1 or TRACK and which enters it, retries it or restores into
 it. The flag therefore describes the last window that ended in the current
 state.
 
@@ -619,7 +560,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_snapshot_in_track``    capture and promote only in TRACK
    ``a_capture_healthy``      a capture follows a cycle with lock, signal and the MSE flag
    ``a_promote_clean``        a promote follows a full clean period with no MSE fault
-   ``a_waiting_leaves``       a waiting state at its timeout changes state, times out, rolls back or reacquires
+   ``a_waiting_leaves``       a waiting state at its timeout changes state, times out or rolls back
    ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
    ``a_idle_manual``          in IDLE the controls equal the CTRL bits
    ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
@@ -640,10 +581,6 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_fit_round``            no fit rejection is decided at F = R
    ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
-   ``a_reacquire_stage1``     REACQ in STAGE1 or TRACK with no earlier rule gives STAGE1, timer 1
-   ``a_reacquire_pulse``      a reacquire only with REACQ in STAGE1 or TRACK
-   ``a_reacquire_quiet``      a reacquire issues no command, rollback, timeout or load
-   ``a_reacquire_counts``     a reacquire leaves the streak and the three counts as they are
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level

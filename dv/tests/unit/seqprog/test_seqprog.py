@@ -53,8 +53,8 @@ async def test_random_status(dut):
         "i_search_en": Flag(rng, 0.8, 6000),
     }
     vga_walk = Flag(rng, 0.3, 400)
-    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
-                 "i_manual_track", "i_manual_adapt", "i_manual_slice"):
+    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
+                 "i_manual_adapt", "i_manual_slice"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_max_rollback.value = 3
@@ -99,10 +99,9 @@ STAGE_TIMEOUT = 256
 
 async def start_search(dut, max_rollback, tries):
     """Reset, then run the sequencer on presets with a fixed profile."""
-    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
-                 "i_manual_track", "i_manual_adapt", "i_manual_slice", "i_diverged",
-                 "i_mse", "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win",
-                 "i_profile"):
+    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
+                 "i_manual_adapt", "i_manual_slice", "i_diverged", "i_mse",
+                 "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win", "i_profile"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_sig_det.value = 1
@@ -376,159 +375,6 @@ async def test_fit_count_cleared(dut):
     expected = [VGA, CDR, VGA] * (len(states) // 3)
     assert len(states) >= 9 and states[:len(expected)] == expected, \
         f"P0 and P2 rejected, P1 tried on CDR, in every round, seen {states}"
-
-
-# -----------------------------------------------------------------------------
-# Directed reacquire cases
-# -----------------------------------------------------------------------------
-class Trace:
-    """State, link-up, command and counts seen in every cycle of a run."""
-
-    def __init__(self):
-        self.states = []
-        self.links = []
-        self.snaps = []
-        self.events = []
-        self.rollbacks = []
-        self.timeouts = []
-
-    def sample(self, dut):
-        self.states.append(int(dut.state.value))
-        self.links.append(int(dut.u_seq.o_link_up.value))
-        self.snaps.append(int(dut.snap.value))
-        self.events.append(int(dut.u_seq.o_link_event.value))
-        self.rollbacks.append(int(dut.u_seq.o_rollbacks.value))
-        self.timeouts.append(int(dut.u_seq.o_timeouts.value))
-
-    def first(self, state, after):
-        """First cycle after cycle `after` in which the state is `state`."""
-        for cycle in range(after + 1, len(self.states)):
-            if self.states[cycle] == state:
-                return cycle
-        return None
-
-
-async def run_reacquire(dut, cycles, pulse_rule, lock_rule=None):
-    """A healthy lane with the search off. pulse_rule(cycle, state) gives
-    i_mode_reacquire and then lock_rule(cycle, state) the loop and CDR lock."""
-    await start_search(dut, 4, 1)
-    dut.i_preset.value = 0
-    trace = Trace()
-    for cycle in range(cycles):
-        await FallingEdge(dut.i_clk)
-        trace.sample(dut)
-        state = trace.states[-1]
-        dut.i_mode_reacquire.value = int(pulse_rule(cycle, state))
-        loop_lock, cdr_lock = lock_rule(cycle, state) if lock_rule else (1, 1)
-        dut.i_loop_lock.value = loop_lock
-        dut.i_cdr_lock.value = cdr_lock
-        dut.i_mse_valid.value = int(cycle % MSE_PERIOD == 0)
-    return trace
-
-
-def reacquire_return(trace, pulse, name):
-    """Check the reacquire decided in cycle `pulse` and its TRACK return."""
-    after = pulse + 1
-    assert trace.states[after] == STAGE1, \
-        f"{name}: STAGE1 in the cycle after the pulse, seen state {trace.states[after]}"
-    assert not trace.links[after], f"{name}: o_link_up low in the cycle after the pulse"
-    assert trace.snaps[after] == 0, f"{name}: no command, seen {trace.snaps[after]:#x}"
-    assert trace.rollbacks[after] == trace.rollbacks[pulse] \
-        and trace.timeouts[after] == trace.timeouts[pulse], f"{name}: counts unchanged"
-    back = trace.first(TRACK, after)
-    # The dwell runs again from cycle pulse + 1, and the two MSE windows of
-    # 16 cycles after the pulse end well inside it.
-    expected = pulse + STAGE_DWELL + 1
-    assert back == expected, f"{name}: TRACK again in cycle {expected}, seen {back}"
-    assert all(state == STAGE1 for state in trace.states[after:back]), \
-        f"{name}: STAGE1 throughout, seen {sorted(set(trace.states[after:back]))}"
-    assert trace.events[back] == 1, f"{name}: link event in cycle {back}"
-
-
-@cocotb.test()
-async def test_reacquire_from_track(dut):
-    """A pulse in TRACK re-enters STAGE1, and TRACK returns after one dwell."""
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-    marks = {}
-
-    def pulse_rule(cycle, state):
-        if state == TRACK and "track" not in marks:
-            marks["track"] = cycle
-        if marks.get("track") is not None and cycle == marks["track"] + 40:
-            marks["pulse"] = cycle
-            return 1
-        return 0
-
-    trace = await run_reacquire(dut, 1200, pulse_rule)
-    assert "pulse" in marks, f"the lane reaches TRACK, seen {sorted(set(trace.states))}"
-    reacquire_return(trace, marks["pulse"], "TRACK")
-
-
-@cocotb.test()
-async def test_reacquire_in_stage1(dut):
-    """A pulse in STAGE1 restarts the stage dwell."""
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-    marks = {}
-
-    def pulse_rule(cycle, state):
-        if state == STAGE1 and "stage1" not in marks:
-            marks["stage1"] = cycle
-        if marks.get("stage1") is not None and cycle == marks["stage1"] + 60:
-            marks["pulse"] = cycle
-            return 1
-        return 0
-
-    trace = await run_reacquire(dut, 1200, pulse_rule)
-    assert "pulse" in marks, f"the lane reaches STAGE1, seen {sorted(set(trace.states))}"
-    assert trace.states[marks["pulse"]] == STAGE1, "the pulse falls in STAGE1"
-    reacquire_return(trace, marks["pulse"], "STAGE1")
-
-
-@cocotb.test()
-async def test_reacquire_ignored_elsewhere(dut):
-    """A pulse in every cycle outside STAGE1 and TRACK changes nothing."""
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-    trace = await run_reacquire(dut, 600, lambda cycle, state: state not in (STAGE1, TRACK))
-    stage0 = trace.first(STAGE0, 0)
-    stage1 = trace.first(STAGE1, 0)
-    track = trace.first(TRACK, 0)
-    dut._log.info(f"STAGE0 from {stage0}, STAGE1 from {stage1}, TRACK from {track}")
-    assert stage0 is not None and stage1 == stage0 + STAGE_DWELL, \
-        f"STAGE0 lasts one dwell of {STAGE_DWELL}, seen {stage0} to {stage1}"
-    assert track == stage1 + STAGE_DWELL, \
-        f"STAGE1 lasts one dwell of {STAGE_DWELL}, seen {stage1} to {track}"
-    assert not any(trace.snaps[:track]), "no command before TRACK"
-
-
-@cocotb.test()
-async def test_reacquire_below_faults(dut):
-    """A pulse with a loss of lock in TRACK or of the loop in STAGE1 rolls back."""
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-    for fault_state in (TRACK, STAGE1):
-        marks = {}
-
-        def pulse_rule(cycle, state, fault_state=fault_state):
-            if state == fault_state and "seen" not in marks:
-                marks["seen"] = cycle
-            if marks.get("seen") is not None and cycle == marks["seen"] + 20:
-                marks["pulse"] = cycle
-                return 1
-            return 0
-
-        def lock_rule(cycle, state):
-            if cycle == marks.get("pulse"):
-                return (1, 0) if state == TRACK else (0, 1)
-            return 1, 1
-
-        trace = await run_reacquire(dut, 800, pulse_rule, lock_rule)
-        pulse = marks.get("pulse")
-        assert pulse is not None, f"the lane reaches state {fault_state}"
-        after = pulse + 1
-        assert trace.states[after] == CDR and trace.snaps[after] >> RESTORE_BIT & 1, \
-            f"state {fault_state}: the fault wins, rollback to CDR, seen state " \
-            f"{trace.states[after]} command {trace.snaps[after]:#x}"
-        assert trace.rollbacks[after] == trace.rollbacks[pulse] + 1, \
-            f"state {fault_state}: one rollback counted"
 
 
 # -----------------------------------------------------------------------------
@@ -826,7 +672,6 @@ class RandomLane:
 async def run_against_model(dut, scenario, cycles):
     """Drive random inputs and compare every sequencer output with the model."""
     dut.i_rst_n.value = 0
-    dut.i_mode_reacquire.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     lane = RandomLane(dut, scenario)
     lane.draw_config()
