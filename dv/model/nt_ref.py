@@ -33,7 +33,7 @@ SRC_ZERO = 3
 LAT_RXFE = 3
 LAT_FFE = 6
 LAT_DFE = 4
-LAT_DFE_ERR = 5
+LAT_DFE_ERR = LAT_DFE + 1
 LAT_MLSE = 10
 LAT_DEC = 1
 LAT_TX = 3
@@ -212,8 +212,12 @@ class CoefSet:
 
     @classmethod
     def random(cls, rng, mode=MODE_DFE, main_pos=None, tap_scale=24,
-               level_spread=None):
-        """Random legal set: main tap near unity at m, small side taps."""
+               level_spread=None, with_h2=False):
+        """Random legal set: main tap near unity at m, small side taps.
+
+        h2 is drawn last and only with with_h2, so the draws of a seed
+        without it stay as they were.
+        """
         if main_pos is None:
             main_pos = int(rng.integers(0, 8))
         taps = rng.integers(-tap_scale, tap_scale + 1, N_TAPS)
@@ -227,13 +231,16 @@ class CoefSet:
                      outer + int(rng.integers(-8, 9)))
         else:
             level = tuple(int(v) for v in rng.integers(-512, 512, 4))
-        return cls(mode=mode, main_pos=main_pos,
+        coef = cls(mode=mode, main_pos=main_pos,
                    ffe=tuple(int(t) for t in taps),
                    h1=int(rng.integers(-512, 512)),
                    a=int(rng.integers(0, 256)),
                    level=level,
                    vga=int(rng.integers(0, 64)),
                    ctle=int(rng.integers(0, 16)))
+        if with_h2:
+            coef = replace(coef, h2=int(rng.integers(-512, 512)))
+        return coef
 
 
 # Reset set: long-reach preset, the rounded MMSE set of the 25 dB channel class
@@ -292,10 +299,25 @@ def pack_coef(coef):
 
 @lru_cache(maxsize=4096)
 def feedback(coef):
-    """F(p) for p = 0..3 in the mode of the set."""
+    """F(p1, p2) of the set, indexed [p1][p2], exact (s13)."""
     if coef.mode == MODE_DFE:
-        return tuple(coef.h1 * int(s) for s in SYMBOL_VALUE)
-    return tuple(rnd(coef.a * level, 8) for level in coef.level)
+        return tuple(tuple(coef.h1 * int(s1) + coef.h2 * int(s2)
+                           for s2 in SYMBOL_VALUE) for s1 in SYMBOL_VALUE)
+    return tuple((rnd(coef.a * level, 8),) * 4 for level in coef.level)
+
+
+def seed_pair(seed):
+    """(d(-1), d(-2)) of a word. A lone decision is taken as (d, 0)."""
+    if isinstance(seed, (tuple, list, np.ndarray)):
+        return int(seed[0]), int(seed[1])
+    return int(seed), 0
+
+
+def next_seed(decisions, seed):
+    """Seed pair of the next word: the last two decisions of this one."""
+    if len(decisions) >= 2:
+        return int(decisions[-1]), int(decisions[-2])
+    return int(decisions[-1]), seed_pair(seed)[0]
 
 
 # =============================================================================
@@ -371,14 +393,14 @@ def dfe_serial(y, coef, seed):
     t3 = level[2] + level[3]
     decisions = []
     errors = []
-    previous = seed
+    p1, p2 = seed_pair(seed)
     for sample in np.asarray(y).tolist():
-        offset = sample - fb[previous]
+        offset = sample - fb[p1][p2]
         doubled = 2 * offset
         decision = (doubled >= t1) + (doubled >= t2) + (doubled >= t3)
         errors.append(min(max(offset - level[decision], -2048), 2047))
         decisions.append(decision)
-        previous = decision
+        p1, p2 = decision, p1
     return (np.array(decisions, dtype=np.int64),
             np.array(errors, dtype=np.int64))
 
@@ -386,36 +408,50 @@ def dfe_serial(y, coef, seed):
 # =============================================================================
 # DFE (word at a time)
 # =============================================================================
+# state s = 4 d(n-1) + d(n-2); a decision d moves it to 4 d + s // 4
+STATE_P1 = np.arange(16) // 4
+Y_MIN = -512
+Y_MAX = 511
+
+
 @lru_cache(maxsize=4096)
 def dfe_tables(coef):
-    """Feedback, levels and doubled-offset thresholds of a set."""
+    """Feedback by state, levels and the next state of every y and state."""
     level = np.array(coef.level, dtype=np.int64)
+    fb = np.array(feedback(coef), dtype=np.int64).reshape(16)
     thresholds = (level[:-1] + level[1:])[:, None, None]
-    return np.array(feedback(coef), dtype=np.int64), level, thresholds
+    offsets = np.arange(Y_MIN, Y_MAX + 1)[:, None] - fb
+    decided = (2 * offsets >= thresholds).sum(axis=0)
+    next_state = (4 * decided + STATE_P1).astype(np.uint8)
+    return fb, level, next_state
 
 
 def dfe_word(y, coef, seed):
-    """dfe_serial of one word, with the comparisons done for the whole word.
+    """dfe_serial of one word, with the comparisons done once per set.
 
-    Every symbol is decided for each of the four previous decisions at once,
-    so only a table lookup per symbol is left in the chain.
+    The next state of every FFE output value and previous pair is a table
+    of the set, so only one lookup per symbol is left in the chain.
     """
     y = np.asarray(y, dtype=np.int64)
-    fb, level, thresholds = dfe_tables(coef)
-    offsets = y[:, None] - fb
-    table = (2 * offsets >= thresholds).sum(axis=0, dtype=np.uint8).tobytes()
+    if y.size and (y.min() < Y_MIN or y.max() > Y_MAX):
+        return dfe_serial(y, coef, seed)
+    fb, level, next_state = dfe_tables(coef)
+    table = next_state[y - Y_MIN].tobytes()
 
-    # chain of table lookups, four entries a symbol
-    chain = bytearray(len(y))
-    decision = seed
-    for index, row in enumerate(range(0, 4 * len(y), 4)):
-        decision = table[row + decision]
-        chain[index] = decision
-    decisions = np.frombuffer(chain, dtype=np.uint8).astype(np.int64)
+    # chain of state lookups, 16 entries a symbol
+    p1, p2 = seed_pair(seed)
+    state = 4 * p1 + p2
+    chain = []
+    append = chain.append
+    for row in range(0, 16 * len(y), 16):
+        state = table[row + state]
+        append(state)
+    states = np.array(chain, dtype=np.int64)
+    decisions = states >> 2
 
-    previous = np.concatenate(([seed], decisions[:-1]))
-    picked = offsets[np.arange(len(y)), previous]
-    errors = np.minimum(np.maximum(picked - level[decisions], -2048), 2047)
+    previous = np.concatenate(([4 * p1 + p2], states[:-1]))
+    errors = np.minimum(np.maximum(y - fb[previous] - level[decisions], -2048),
+                        2047)
     return decisions, errors
 
 
@@ -565,7 +601,7 @@ class WordRecord:
     y: np.ndarray
     dfe: np.ndarray
     errors: np.ndarray
-    seed: int
+    seed: tuple
     mlse: np.ndarray = None
 
 
@@ -589,7 +625,8 @@ class Lane:
         self.tx_words = []
 
         self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
-        self.seed = 0
+        self.seed = 0               # d(-1) of the next word
+        self.seed_older = 0         # d(-2) of the next word
         self.mlse = MlseDetector()
         self.previous_index = None
         self.dfe_line = {}
@@ -663,9 +700,9 @@ class Lane:
         corrected = rxfe_correct(samples, self.offsets, self.gains)
         self.front[index] = corrected
         y, self.tail = ffe_word(corrected, self.tail, coef.ffe)
-        seed = self.seed
+        seed = (self.seed, self.seed_older)
         decisions, errors = dfe_word(y, coef, seed)
-        self.seed = int(decisions[-1])
+        self.seed, self.seed_older = next_seed(decisions, seed)
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
                                                         decisions)
         # a DFE-mode word is never taken from the MLSE line, so it is not decided
