@@ -13,11 +13,17 @@ LEVELS = np.array([-3.0, -1.0, 1.0, 3.0])
 SYMBOL_POWER = 5.0
 QUANT_NOISE = 1.0 / 12.0
 
-# accuracy operating point: noise is set per mode for a model SER near 1e-4
+# accuracy operating point: noise is set per mode for a model SER near 1e-4,
+# in DFE mode for the one-tap and the two-tap receiver
 CTLE_CODE = 8
 VGA_CODE = 32
 NOISE = {"dfe": 0.042, "mlse": 0.0485}
+NOISE_TWO_TAP = 0.045
 PEAK = 384
+
+# reflection two UI behind the direct path, noise for a two-tap SER near 1e-4
+ECHO_CHANNEL = {"loss_db": 25.0, "echo_ui": 2.0, "echo_gain": 0.5,
+                "noise_rms": 0.040}
 
 # block formats
 TAP_MIN, TAP_MAX = -512, 511
@@ -42,12 +48,14 @@ def noise_lags(channel, ctle_code, vga_code, count=TAPS):
     return out
 
 
-def solve_mmse(response, noise, main, pre, taps=TAPS):
-    """Joint MMSE of the FFE taps and the first post-cursor, unit target.
+def solve_mmse(response, noise, main, pre, taps=TAPS, dfe_taps=1):
+    """Joint MMSE of the FFE taps and dfe_taps post-cursors, unit target.
 
     response[i] is the response i - pre UI after a symbol's main-cursor
-    sample. The result holds the taps, the equalized main cursor, first
-    post-cursor and first pre-cursor, and the unbiased SNR.
+    sample. The result holds the taps, the equalized main cursor, first and
+    second post-cursor and first pre-cursor, and the unbiased SNR. With one
+    DFE tap the second post-cursor is left to the FFE, and post2 is its
+    residual.
     """
     # row k: output n + main sees x(n + main - k); column r: symbol n - r
     span = len(response)
@@ -58,13 +66,15 @@ def solve_mmse(response, noise, main, pre, taps=TAPS):
     cursor = int(np.nonzero(reach == 0)[0][0])
 
     r_xx = SYMBOL_POWER * matrix @ matrix.T + toeplitz(noise[:taps])
-    r_post = SYMBOL_POWER * matrix[:, cursor + 1]
-    gram = np.zeros((taps + 1, taps + 1))
+    size = taps + dfe_taps
+    gram = np.zeros((size, size))
     gram[:taps, :taps] = r_xx
-    gram[:taps, taps] = r_post
-    gram[taps, :taps] = r_post
-    gram[taps, taps] = SYMBOL_POWER
-    cross = np.zeros(taps + 1)
+    for tap in range(dfe_taps):
+        r_post = SYMBOL_POWER * matrix[:, cursor + 1 + tap]
+        gram[:taps, taps + tap] = r_post
+        gram[taps + tap, :taps] = r_post
+        gram[taps + tap, taps + tap] = SYMBOL_POWER
+    cross = np.zeros(size)
     cross[:taps] = SYMBOL_POWER * matrix[:, cursor]
     weights = solve(gram, cross, assume_a="pos")
     taps_out = weights[:taps]
@@ -73,14 +83,15 @@ def solve_mmse(response, noise, main, pre, taps=TAPS):
     main_gain = equalized[cursor]
     post = equalized[cursor + 1]
     residual = equalized.copy()
-    residual[cursor] = 0.0
-    residual[cursor + 1] = 0.0
+    residual[cursor:cursor + 1 + dfe_taps] = 0.0
     distortion = SYMBOL_POWER * np.sum(residual ** 2)
     noise_power = taps_out @ toeplitz(noise[:taps]) @ taps_out
     return {
         "taps": taps_out,
         "main_gain": main_gain,
         "post": post,
+        "post2": equalized[cursor + 2],
+        "dfe_taps": dfe_taps,
         "pre": equalized[cursor - 1],
         "mse": SYMBOL_POWER - cross @ weights,
         "snr_db": 10 * np.log10(main_gain ** 2 * SYMBOL_POWER / (distortion + noise_power)),
@@ -91,7 +102,7 @@ def solve_mmse(response, noise, main, pre, taps=TAPS):
 
 
 def best_setting(channel, ctle_code, vga_code, fir=(0.0, 1.0, 0.0),
-                 phases=None, mains=range(MAIN_POSITIONS)):
+                 phases=None, mains=range(MAIN_POSITIONS), dfe_taps=1):
     """Phase (UI) and main-cursor position with the highest unbiased SNR."""
     phases = np.arange(64) / 64 if phases is None else phases
     noise = noise_lags(channel, ctle_code, vga_code)
@@ -99,7 +110,8 @@ def best_setting(channel, ctle_code, vga_code, fir=(0.0, 1.0, 0.0),
     for phase in phases:
         response = symbol_response(channel, ctle_code, vga_code, phase, fir)
         for main in mains:
-            result = solve_mmse(response, noise, main, channel.PRE)
+            result = solve_mmse(response, noise, main, channel.PRE,
+                                dfe_taps=dfe_taps)
             if best is None or result["snr_db"] > best["snr_db"]:
                 best = dict(result, phase=phase, main=main)
     return best
@@ -143,6 +155,39 @@ def dfe(equalized, main_gain, post, first=0, chunk=1 << 16):
             [np.searchsorted(thresholds, block - feedback[p]) for p in range(4)], axis=1)
 
     return select_chain(equalized, candidates, first, chunk)
+
+
+def select_pairs(equalized, candidates, first=(0, 0), chunk=1 << 16):
+    """Serial decisions from per-symbol candidates, one per previous pair.
+
+    candidates(block) gives an array of shape (len(block), 16) whose column
+    4 p1 + p2 is the decision of each symbol after d(n-1) = p1 and
+    d(n-2) = p2. first is the pair before the first symbol.
+    """
+    older = np.arange(16) // 4
+    out = np.empty(len(equalized), dtype=np.int8)
+    state = 4 * first[0] + first[1]
+    for start in range(0, len(equalized), chunk):
+        block = equalized[start:start + chunk]
+        table = (4 * candidates(block) + older).astype(np.uint8).tobytes()
+        states = bytearray(len(block))
+        for index, row in enumerate(range(0, 16 * len(block), 16)):
+            state = table[row + state]
+            states[index] = state
+        out[start:start + len(block)] = np.frombuffer(bytes(states), dtype=np.uint8) >> 2
+    return out
+
+
+def dfe_two_tap(equalized, main_gain, post, post2, first=(0, 0), chunk=1 << 16):
+    """Serial two-tap DFE, feedback post s(d(n-1)) + post2 s(d(n-2))."""
+    levels = main_gain * LEVELS
+    thresholds = 0.5 * (levels[1:] + levels[:-1])
+    feedback = (post * LEVELS[:, None] + post2 * LEVELS[None, :]).reshape(16)
+
+    def candidates(block):
+        return np.searchsorted(thresholds, np.asarray(block)[:, None] - feedback[None, :])
+
+    return select_pairs(equalized, candidates, first, chunk)
 
 
 def viterbi(equalized, expected, chunk=1 << 16):
@@ -203,6 +248,8 @@ class FloatRx:
         self.main = setting["main"]
         self.main_gain = setting["main_gain"]
         self.post = setting["post"]
+        self.post2 = setting["post2"]
+        self.dfe_taps = setting["dfe_taps"]
 
     def equalize(self, samples):
         """Output n estimates the symbol whose main-cursor sample is x(n)."""
@@ -210,6 +257,10 @@ class FloatRx:
         return full[self.main:]
 
     def detect_dfe(self, samples):
+        """DFE with the tap count that the setting was solved for."""
+        if self.dfe_taps == 2:
+            return dfe_two_tap(self.equalize(samples), self.main_gain, self.post,
+                               self.post2)
         return dfe(self.equalize(samples), self.main_gain, self.post)
 
     def detect_mlse(self, samples):
@@ -217,11 +268,24 @@ class FloatRx:
         return viterbi(self.equalize(samples), expected)
 
 
-def operating_point(mode, noise=None, ctle_code=CTLE_CODE, vga_code=VGA_CODE):
-    """Channel, MMSE setting and PI code of the accuracy runs for a mode."""
-    noise = NOISE[mode] if noise is None else noise
-    channel = Channel(noise_rms=noise)
-    setting = best_setting(channel, ctle_code, vga_code)
+def echo_channel():
+    """Reference channel with a strong second post-cursor."""
+    return Channel(**ECHO_CHANNEL)
+
+
+def operating_point(mode, noise=None, ctle_code=CTLE_CODE, vga_code=VGA_CODE,
+                    dfe_taps=1, channel=None):
+    """Channel, MMSE setting and PI code of the accuracy runs for a mode.
+
+    A given channel, with its own noise, replaces the reference channel.
+    MLSE mode is always solved with one post-cursor, the 1+aD target.
+    """
+    taps = dfe_taps if mode == "dfe" else 1
+    if channel is None:
+        if noise is None:
+            noise = NOISE_TWO_TAP if taps == 2 else NOISE[mode]
+        channel = Channel(noise_rms=noise)
+    setting = best_setting(channel, ctle_code, vga_code, dfe_taps=taps)
     pi_code = int(round(setting["phase"] * 64))
     return channel, setting, pi_code
 
@@ -237,11 +301,14 @@ def round_half_away(value):
 def quantize(setting, peak=PEAK):
     """Block coefficient codes for a setting, largest E(p, q) near peak.
 
-    Returns FFE taps (code / 128), levels and h1 in FFE output LSB, target a
-    (code / 256) and the main-cursor position.
+    Returns FFE taps (code / 128), levels, h1 and h2 in FFE output LSB,
+    target a (code / 256) and the main-cursor position. h2 is zero for a
+    setting solved with one DFE tap. The scale does not include the second
+    post-cursor, so a two-tap set keeps the level spacing of the rule.
     """
     main_gain = setting["main_gain"]
     post = setting["post"]
+    two_tap = setting["dfe_taps"] == 2
     scale = peak / (3.0 * (abs(main_gain) + abs(post)))
     taps = round_half_away(setting["taps"] * scale * 2 ** FFE_SHIFT)
     taps = np.clip(taps, TAP_MIN, TAP_MAX)
@@ -251,11 +318,13 @@ def quantize(setting, peak=PEAK):
     cursor = setting["cursor"]
     levels = round_half_away(equalized[cursor] * LEVELS)
     h1 = int(round_half_away(equalized[cursor + 1]))
+    h2 = int(round_half_away(equalized[cursor + 2])) if two_tap else 0
     target = round_half_away(2 ** A_FRAC * equalized[cursor + 1] / equalized[cursor])
     return {
         "main": int(setting["main"]),
         "ffe": taps,
         "levels": levels,
         "h1": h1,
+        "h2": h2,
         "a": int(np.clip(target, 0, A_MAX)),
     }

@@ -17,8 +17,10 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from nt_adc import SYMS, capture                                  # noqa: E402
 from nt_channel import Channel                                     # noqa: E402
 from nt_fartx import FarTx                                         # noqa: E402
-from nt_floatrx import (CTLE_CODE, NOISE, PEAK, VGA_CODE, FloatRx,  # noqa: E402
-                        operating_point, quantize, round_half_away, select_chain)
+from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_TWO_TAP,  # noqa: E402
+                        PEAK, VGA_CODE, FloatRx, best_setting, echo_channel,
+                        operating_point, quantize, round_half_away, select_chain,
+                        select_pairs)
 
 BLOCK = 16
 LEVEL_COUNT = 4
@@ -68,6 +70,20 @@ def dfe_fixed(equalized, levels, h1, first=0, chunk=1 << 16):
              for p in range(LEVEL_COUNT)], axis=1)
 
     return select_chain(equalized, candidates, first, chunk)
+
+
+def dfe_fixed_two_tap(equalized, levels, h1, h2, first=(0, 0), chunk=1 << 16):
+    """Serial two-tap decisions: F(p1, p2) = h1 s(p1) + h2 s(p2), exact."""
+    levels = np.asarray(levels, np.int64)
+    doubled = levels[1:] + levels[:-1]
+    symbol = np.array([-3, -1, 1, 3])
+    feedback = (h1 * symbol[:, None] + h2 * symbol[None, :]).reshape(16)
+
+    def candidates(block):
+        offset = 2 * (np.asarray(block, np.int64)[:, None] - feedback[None, :])
+        return np.searchsorted(doubled, offset, side="right")
+
+    return select_pairs(equalized, candidates, first, chunk)
 
 
 # -----------------------------------------------------------------------------
@@ -193,6 +209,36 @@ def dfe_point(symbols, seed, noise=None, peak=PEAK):
     return result
 
 
+def two_tap_point(symbols, seed, channel=None, peak=PEAK):
+    """Two-tap float and fixed-point SER, and the one-tap float receiver.
+
+    Without a channel the reference channel at the two-tap noise is used.
+    Both receivers decode the same samples at the phase of the two-tap
+    solution, and the one-tap receiver is solved at that phase.
+    """
+    channel, setting, pi_code = operating_point("dfe", dfe_taps=2, channel=channel)
+    one_tap = best_setting(channel, CTLE_CODE, VGA_CODE, phases=[setting["phase"]])
+    words = -(-symbols // SYMS) + 4
+    tx = FarTx("prbs31", seed=seed)
+    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed)
+    sent = tx.symbol_log()[:len(samples)]
+    codes = quantize(setting, peak)
+    equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
+    fixed = dfe_fixed_two_tap(equalized, codes["levels"], codes["h1"], codes["h2"])
+    result = summary("dfe", channel.noise_rms, pi_code, setting, codes)
+    result.update(
+        symbols=symbols,
+        snr_one_tap_db=round(float(one_tap["snr_db"]), 3),
+        float_two_tap=count_errors(FloatRx(setting).detect_dfe(samples), sent, symbols),
+        fixed_two_tap=count_errors(fixed, sent, symbols),
+        float_one_tap=count_errors(FloatRx(one_tap).detect_dfe(samples), sent, symbols),
+        mean_magnitude=float(np.mean(np.abs(samples))),
+        rail=float(np.mean((samples == -128) | (samples == 127))),
+        saturated=float(np.mean(np.abs(equalized) >= Y_MAX)),
+    )
+    return result
+
+
 def sweep(symbols, seed, noise=None, peak=PEAK, shifts=SHIFTS, widths=WIDTHS):
     """Errors of every S, W pair at the MLSE-mode noise level."""
     samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, noise, peak)
@@ -232,6 +278,8 @@ def run_seed(job):
     seed, symbols, noise, peak = job
     return {"seed": seed,
             "dfe": dfe_point(symbols, seed, None, peak),
+            "two_tap": two_tap_point(symbols, seed, None, peak),
+            "echo": two_tap_point(symbols, seed, echo_channel(), peak),
             "mlse": sweep(symbols, seed, noise, peak)}
 
 
@@ -290,6 +338,20 @@ def main(argv=None):
     for key, name in (("float_dfe", "float DFE SER"), ("fixed_dfe", "fixed DFE SER"),
                       ("float_mlse", "float MLSE SER")):
         print(ser_line(name, dfe[key], dfe["symbols"]))
+
+    for point, title in (("two_tap", f"Two-tap DFE, noise {NOISE_TWO_TAP}"),
+                         ("echo", f"Echo channel {ECHO_CHANNEL}")):
+        run = first[point]
+        print(f"{title}, PI code {run['pi_code']}, m {run['main']}, "
+              f"SNR {run['snr_db']:.2f} dB (one tap {run['snr_one_tap_db']:.2f} dB)")
+        print(f"  codes {run['codes']}")
+        print(f"  mean |x| {run['mean_magnitude']:.2f} ADC LSB, rail fraction "
+              f"{run['rail']:.2e}, FFE outputs at a rail {run['saturated']:.2e}")
+        two = pooled(runs, point, ("float_two_tap", "fixed_two_tap", "float_one_tap"))
+        for key, name in (("float_two_tap", "float two-tap DFE SER"),
+                          ("fixed_two_tap", "fixed two-tap DFE SER"),
+                          ("float_one_tap", "float one-tap DFE SER")):
+            print(ser_line(name, two[key], two["symbols"]))
 
     keys = list(first["mlse"]["table"])
     mlse = pooled(runs, "mlse", ("float_mlse", "float_dfe"))

@@ -11,7 +11,9 @@ import nt_ref_mlse
 from nt_adc import capture
 from nt_channel import Channel
 from nt_fartx import FarTx
-from nt_floatrx import CTLE_CODE, VGA_CODE, FloatRx, best_setting, quantize, viterbi
+from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, VGA_CODE, FloatRx, best_setting, dfe,
+                        dfe_two_tap, echo_channel, noise_lags, quantize, solve_mmse,
+                        symbol_response, viterbi)
 from nt_ref import CoefSet
 from nt_sweep import (branch_metrics, dfe_fixed, expected_values, ffe_fixed,
                       mlse_fixed)
@@ -64,6 +66,108 @@ def test_viterbi_is_maximum_likelihood():
         cost = np.sum((y[None, :] - expected[sequences[:, :-1], sequences[:, 1:]]) ** 2, axis=1)
         best = sequences[np.argmin(cost), 1:]
         assert np.array_equal(viterbi(y, expected), best)
+
+
+# -----------------------------------------------------------------------------
+# Two DFE taps
+# -----------------------------------------------------------------------------
+@pytest.fixture(scope="module")
+def echo():
+    return echo_channel()
+
+
+def least_squares_mmse(response, noise, main, pre, taps, dfe_taps):
+    """The joint MMSE as a stacked least-squares problem.
+
+    The cost P |M' c - e0 - E b|^2 + c' N c is written as the norm of one
+    residual with N = L L', so no normal equation is formed.
+    """
+    span = len(response)
+    reach = np.arange(-taps - pre, span)
+    matrix = np.zeros((taps, len(reach)))
+    for k in range(taps):
+        for column, r in enumerate(reach):
+            index = main - k + r + pre
+            if 0 <= index < span:
+                matrix[k, column] = response[index]
+    cursor = int(np.nonzero(reach == 0)[0][0])
+    power = np.sqrt(5.0)
+    lags = np.arange(taps)
+    chol = np.linalg.cholesky(noise[np.abs(lags[:, None] - lags[None, :])])
+    unit = np.eye(len(reach))
+    system = np.zeros((len(reach) + taps, taps + dfe_taps))
+    system[:len(reach), :taps] = power * matrix.T
+    system[:len(reach), taps:] = -power * unit[:, cursor + 1:cursor + 1 + dfe_taps]
+    system[len(reach):, :taps] = chol.T
+    target = np.concatenate((power * unit[:, cursor], np.zeros(taps)))
+    solution = np.linalg.lstsq(system, target, rcond=None)[0]
+    return solution[:taps], solution[taps:]
+
+
+@pytest.mark.parametrize("dfe_taps", [1, 2])
+@pytest.mark.parametrize("main", [1, 3])
+def test_mmse_against_least_squares(echo, dfe_taps, main):
+    response = symbol_response(echo, CTLE_CODE, VGA_CODE, 38 / 64)
+    noise = noise_lags(echo, CTLE_CODE, VGA_CODE)
+    result = solve_mmse(response, noise, main, echo.PRE, dfe_taps=dfe_taps)
+    taps, post = least_squares_mmse(response, noise, main, echo.PRE, 24, dfe_taps)
+    assert np.allclose(result["taps"], taps, rtol=1e-6, atol=1e-9)
+    assert result["dfe_taps"] == dfe_taps
+    assert result["post"] == pytest.approx(post[0], rel=1e-6)
+    if dfe_taps == 2:
+        assert result["post2"] == pytest.approx(post[1], rel=1e-6)
+
+
+def test_second_tap_raises_snr(echo):
+    phases = np.arange(32, 44) / 64
+    one = best_setting(echo, CTLE_CODE, VGA_CODE, phases=phases, dfe_taps=1)
+    two = best_setting(echo, CTLE_CODE, VGA_CODE, phases=phases, dfe_taps=2)
+    assert two["snr_db"] > one["snr_db"] + 1.0
+    assert two["post2"] > 0.4 * two["main_gain"]
+    assert abs(one["post2"]) < 0.05 * one["main_gain"]
+    assert ECHO_CHANNEL["echo_ui"] == 2.0
+
+
+def test_two_tap_dfe_serial():
+    rng = np.random.default_rng(5)
+    y = rng.normal(0.0, 3.0, 3000)
+    main_gain, post, post2 = 1.1, 0.7, -0.45
+    out = dfe_two_tap(y, main_gain, post, post2, first=(2, 1), chunk=700)
+    levels = main_gain * np.array([-3.0, -1.0, 1.0, 3.0])
+    p1, p2 = 2, 1
+    for n, value in enumerate(y.tolist()):
+        offset = value - post * (2 * p1 - 3) - post2 * (2 * p2 - 3)
+        decision = int(sum(offset > 0.5 * (levels[k - 1] + levels[k]) for k in (1, 2, 3)))
+        assert out[n] == decision
+        p1, p2 = decision, p1
+    assert np.array_equal(dfe_two_tap(y, main_gain, post, 0.0), dfe(y, main_gain, post))
+
+
+def test_noise_free_two_tap(echo):
+    quiet_echo = echo_channel()
+    quiet_echo.noise_rms = 0.0
+    setting = best_setting(quiet_echo, CTLE_CODE, VGA_CODE, phases=np.arange(32, 44) / 64,
+                           dfe_taps=2)
+    pi_code = int(round(setting["phase"] * 64))
+    tx = FarTx("prbs31")
+    samples = capture(quiet_echo, tx, 130, pi_code, VGA_CODE, CTLE_CODE)
+    sent = tx.symbol_log()[:len(samples)]
+    window = slice(320, len(samples) - 64)
+    assert np.array_equal(FloatRx(setting).detect_dfe(samples)[window], sent[window])
+
+
+def test_quantized_two_tap_set(echo, quiet):
+    setting = best_setting(echo, CTLE_CODE, VGA_CODE, phases=[38 / 64], dfe_taps=2)
+    codes = quantize(setting)
+    equalized = codes["ffe"] / 32.0 @ setting["matrix"]
+    cursor = setting["cursor"]
+    assert codes["h1"] == int(np.round(equalized[cursor + 1]))
+    assert codes["h2"] == int(np.round(equalized[cursor + 2]))
+    assert codes["h2"] > 0.4 * codes["levels"][3] / 3
+    scale = 384 / (3 * (setting["main_gain"] + setting["post"]))
+    assert codes["levels"][3] == int(np.round(3 * equalized[cursor]))
+    assert abs(equalized[cursor] / scale - setting["main_gain"]) < 0.01
+    assert quantize(quiet[0])["h2"] == 0
 
 
 # -----------------------------------------------------------------------------
