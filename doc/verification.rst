@@ -48,8 +48,14 @@ The model is organised as follows.
                        ``nt_ref_seq``
    ==================  ===============================================================
 
-The DFE reference is the serial one-symbol-at-a-time DFE of the specification,
-computed with exact integers. The sequence detector follows the numbered steps
+The DFE reference is the serial one-symbol-at-a-time two-tap DFE of the
+specification, computed with exact integers. It carries the seed pair (the
+last two decisions of the previous valid word) from word to word. The word form
+used by the lane model builds, once per set, the next state of every FFE output
+value for each of the 16 previous pairs, so a word costs one table lookup per
+symbol. The detector depths of the model follow the specification: the error
+depth is the decision depth plus one, and the seam length is the MLSE depth
+less the decision depth. The sequence detector follows the numbered steps
 of the specification, including the tree order and the lowest-index argmin on
 ties.
 
@@ -101,6 +107,20 @@ seed given below.
                                     4-symbol segments, both modes, maximum taps,
                                     threshold edges, every seed, the rail case and
                                     12-bit error saturation
+   test_ref_dfe_two_tap             serial two-tap DFE against a 16-state loop-break       4101 to     DFE equality, DR-31,
+                                    formulation (sub-chains reduced by d(n-2) and picked   4181        seed pair across words
+                                    by d(n-1), pair maps of the last two decisions,
+                                    look-ahead tree, pre-cell, post-cell) at 160-way with
+                                    8- and 2-symbol segments and 16-way with 4-symbol
+                                    segments, both modes. The word form against the
+                                    serial form on random sets and at h1, h2 = 511 and
+                                    -512 from every seed pair, threshold edges of all 16
+                                    pairs, h2 = 0 against the one-tap loop break, h2
+                                    ignored in MLSE mode, F(3, 3) = 2,133 of h1 = 511 and
+                                    h2 = 200 with y = 200 giving decision 0 and error
+                                    -1,703, errors of -4,095 to +4,095 exact before the
+                                    12-bit saturation, the seed pair across 40 words and
+                                    in the lane records, and the latency constants
    test_ref_mlse                    every decided block lies on an optimal path of its     51 to 57    sequence detector, DR-8
                                     48-symbol window found by a serial search, clean
                                     target recovered, ties to the lowest state, zero
@@ -189,6 +209,16 @@ seed given below.
                                     words when nothing steps and every 16 + 25 words
                                     when group 6 is the last to move the set (taps
                                     clamped), and a clamped step moves nothing
+   test_floatrx                     the one- and two-tap MMSE solutions against a          2, 3, 5     double-precision
+                                    stacked least-squares solution at m = 1 and 3 on the               receiver
+                                    echo channel, the second tap raising the SNR there by
+                                    more than 1 dB, the two-tap DFE against a written
+                                    loop and with a zero second tap against the one-tap
+                                    DFE, noise-free detection with both, the quantized
+                                    two-tap set (h2 from the rounded taps, h2 = 0 for a
+                                    one-tap setting), the fixed-point FFE, DFE and block
+                                    Viterbi of the sweep against the written algorithm
+                                    and the lane model
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -254,13 +284,25 @@ The test modules are listed below.
    test_loopback       101, 102  host, PRBS-15 and PRBS-31 through loopback with precoding and
                                  polarity on and off, error-free against the sent bits, host
                                  gaps, random TX FIR taps and the DAC rails
-   test_random_ffe     201, 202  random ADC words through random committed sets at main-cursor
-                                 positions 0 to 7 in DFE mode, levels in and out of order
+   test_random_ffe     201-204   random ADC words through random committed sets at main-cursor
+                                 positions 0 to 7 in DFE mode, levels in and out of order, then
+                                 the same with a random h2, positive at even and negative at
+                                 odd positions, and small taps of both signs on ADC words
+                                 within +/-90, where all 16 seed pairs must be carried into
+                                 some word of the model
    test_commit         301, 302  commits at random cycles under loopback traffic with sets that
                                  decide differently, commits two cycles apart
-   test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
+   test_max_tap        401-406   h1 = 511 and -512 with precoding on and off, in loopback and on
                                  random words, and the rail case with the FFE output at +511
-                                 after a +3 and at -512 after a 0 decision
+                                 after a +3 and at -512 after a 0 decision. Then h2 = 511 and
+                                 -512 with h1 = 0, 511 and -512, in loopback (bursts end after
+                                 a clean set) and on random words, with precoding on and off.
+                                 Last, four commits whose first symbol meets a seed pair with
+                                 F past the 12-bit range (F = 2,133, 2,136, -3,072 and 3,069,
+                                 among them the case of DR-31), each after a clean set that
+                                 left that pair, with the model's seed, y, decision and error
+                                 of that symbol checked. The sequencer is off, and
+                                 ``SEQ_STATUS.ROLLBACKS`` must read 0 at the end
    test_reset          501-503   six resets at random cycles and of random length under traffic,
                                  an APB access in the first cycle after each, a reset in the
                                  cycle after a commit write, ports held in a long reset, and
@@ -616,15 +658,33 @@ channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
 Accuracy test
 -------------
 
-``test_ser`` runs the use-case accuracy target in DFE mode (seed 907) and MLSE
-mode (seed 908). The quantized set of each mode is committed, the CDR is off
-and the ADC phase is fixed at the optimum of the double-precision receiver
-(PI code 38), so ``o_pi_code`` must stay at 0. The noise is that of the mode's
-operating point. After 48 settling cycles, 2,000,000 host symbols are compared
-with the far-end stream. The double-precision receiver with the same tap counts
-decodes the same ADC samples, and its errors are counted over the same
-far-end symbols. The hardware SER must be at most 1.2 times the model SER, and
-a model count of zero fails the test.
+``test_ser`` runs the use-case accuracy target. The quantized set of each case
+is committed, the CDR is off and the ADC phase is fixed at the optimum of the
+double-precision receiver (PI code 38), so ``o_pi_code`` must stay at 0. After
+48 settling cycles, 2,000,000 host symbols are compared with the far-end
+stream. The double-precision receiver with the lane's tap counts decodes the
+same ADC samples, and its errors are counted over the same far-end symbols.
+The hardware SER must be at most 1.2 times the model SER, and a model count of
+zero fails the test. The cases are listed below, with the operating points of
+the Channel and Receiver Models document.
+
+.. table:: Accuracy cases (``test_ser``)
+
+   ====================  ====  =====  ===============  ==========================================
+   Test                  Seed  Mode   Channel, noise   Committed set and reference receiver
+   ====================  ====  =====  ===============  ==========================================
+   test_ser_dfe          907   DFE    25 dB, 0.045     two-tap set, 24 FFE and two DFE taps
+   test_ser_dfe_one_tap  907   DFE    25 dB, 0.042     set with h2 = 0, 24 FFE taps and one DFE
+                                                       tap
+   test_ser_mlse         908   MLSE   25 dB, 0.0485    MLSE set, 24 FFE taps and the 1+aD Viterbi
+                                                       detector
+   test_ser_echo_dfe     910   DFE    echo, 0.040      two-tap set, 24 FFE and two DFE taps
+   ====================  ====  =====  ===============  ==========================================
+
+On the echo channel the hardware must also make fewer errors than the
+one-tap double-precision receiver, solved for 24 FFE taps and one DFE tap at
+the same sampling phase and run on the same samples. This shows that the
+second tap does work that the FFE cannot do at the same cost.
 
 Results
 -------

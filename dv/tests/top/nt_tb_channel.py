@@ -45,7 +45,7 @@ def coef_set(mode, quantized, vga, ctle):
                    ffe=tuple(int(tap) for tap in quantized["ffe"]),
                    h1=int(quantized["h1"]), a=int(quantized["a"]),
                    level=tuple(int(level) for level in quantized["levels"]),
-                   vga=vga, ctle=ctle)
+                   vga=vga, ctle=ctle, h2=int(quantized.get("h2", 0)))
 
 
 def results_file(name):
@@ -144,14 +144,16 @@ class ChannelBench(Bench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
-                 ppm=0.0, phase=None, fixed_pi=None, follow=False):
+                 ppm=0.0, phase=None, fixed_pi=None, follow=False, dfe_taps=1,
+                 channel=None):
         super().__init__(dut, test, seed, max_cycles)
         self.follow = follow
         self.forced_step = None
         self.model_words = 0
         if follow:
             self.lane = ClosedLane()
-        self.channel, self.setting, self.pi_optimum = operating_point(mode, noise)
+        self.channel, self.setting, self.pi_optimum = operating_point(
+            mode, noise, dfe_taps=dfe_taps, channel=channel)
         self.quantized = quantize(self.setting)
         self.mode = mode
         self.tx = FarTx(source="prbs31", seed=seed)

@@ -7,7 +7,7 @@ import time
 import cocotb
 import numpy as np
 
-from nt_floatrx import FloatRx
+from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, FloatRx, best_setting, echo_channel
 from nt_ref import N_SYM
 from nt_tb_channel import (WORD_ERROR_LIMIT, ChannelBench, record)
 
@@ -21,14 +21,39 @@ SER_RATIO_LIMIT = 1.2
 FLOAT_SEARCH = 2048
 
 
-async def ser_run(dut, name, mode, seed):
-    bench = ChannelBench(dut, name, seed, max_cycles=WORDS + 400, mode=mode)
+def float_errors(bench, receiver, samples, first, host):
+    """Errors of a double-precision receiver over the counted host symbols."""
+    decisions = receiver.detect_dfe(samples) if bench.mode == "dfe" \
+        else receiver.detect_mlse(samples)
+    line = bench.tx.symbol_log().astype(np.int64)
+    float_offset = RESET_CYCLES * N_SYM
+    probe = decisions[first - float_offset:first - float_offset + N_SYM]
+    probe_errors = int(np.count_nonzero(probe != line[first:first + N_SYM]))
+    bench.expect(probe_errors <= WORD_ERROR_LIMIT,
+                 "double-precision decisions aligned to the far-end symbols",
+                 f"at most {WORD_ERROR_LIMIT} errors", probe_errors)
+    window = decisions[first - float_offset:first - float_offset + len(host)]
+    bench.expect(len(window) == len(host), "double-precision decisions available",
+                 len(host), len(window))
+    return int(np.count_nonzero(window != line[first:first + len(host)]))
+
+
+async def ser_run(dut, name, mode, seed, dfe_taps=1, channel=None, noise=None,
+                  one_tap_bound=False):
+    """Hardware SER within SER_RATIO_LIMIT of the receiver with its tap counts.
+
+    With one_tap_bound the hardware SER must also lie below that of the
+    one-tap double-precision receiver solved at the same sampling phase.
+    """
+    bench = ChannelBench(dut, name, seed, max_cycles=WORDS + 400, mode=mode,
+                         noise=noise, dfe_taps=dfe_taps, channel=channel)
     bench.keep_adc = True
     await bench.start(RESET_CYCLES)
     regs = bench.regs
 
     # committed set, CDR off, ADC phase fixed at the model's optimum
-    await bench.commit_set(bench.committed_set())
+    committed = bench.committed_set()
+    await bench.commit_set(committed)
     await bench.write(regs.addr("CTRL"), regs.put("CTRL", "TX_SRC", 3, 0))
     start = bench.cycle + SETTLE_CYCLES
     while bench.cycle < start - 1:
@@ -62,50 +87,65 @@ async def ser_run(dut, name, mode, seed):
     # double-precision receiver on the same ADC samples
     started = time.monotonic()
     samples = np.concatenate(bench.adc_words).astype(float)
-    receiver = FloatRx(bench.setting)
-    if mode == "dfe":
-        decisions = receiver.detect_dfe(samples)
-    else:
-        decisions = receiver.detect_mlse(samples)
-    line = bench.tx.symbol_log().astype(np.int64)
-    float_offset = RESET_CYCLES * N_SYM
-    probe = decisions[first - float_offset:first - float_offset + N_SYM]
-    probe_errors = int(np.count_nonzero(probe != line[first:first + N_SYM]))
-    bench.expect(probe_errors <= WORD_ERROR_LIMIT,
-                 "double-precision decisions aligned to the far-end symbols",
-                 f"at most {WORD_ERROR_LIMIT} errors", probe_errors)
-    window = decisions[first - float_offset:first - float_offset + len(host)]
-    bench.expect(len(window) == len(host), "double-precision decisions available",
-                 len(host), len(window))
-    float_errors = int(np.count_nonzero(window != line[first:first + len(host)]))
+    model_errors = float_errors(bench, FloatRx(bench.setting), samples, first, host)
+    one_tap_errors = None
+    if one_tap_bound:
+        one_tap = best_setting(bench.channel, CTLE_CODE, VGA_CODE,
+                               phases=[bench.setting["phase"]], dfe_taps=1)
+        one_tap_errors = float_errors(bench, FloatRx(one_tap), samples, first, host)
     model_seconds = time.monotonic() - started
 
     hw_ser = hw_errors / len(host)
-    float_ser = float_errors / len(host)
-    ratio = hw_ser / float_ser if float_errors else float("inf")
-    summary = {"mode": mode, "symbols": len(host), "noise_rms": bench.channel.noise_rms,
-               "pi_code": bench.pi_optimum, "hw_errors": hw_errors,
-               "float_errors": float_errors, "hw_ser": hw_ser, "float_ser": float_ser,
-               "ratio": ratio, "misaligned_words": bad_words,
+    float_ser = model_errors / len(host)
+    ratio = hw_ser / float_ser if model_errors else float("inf")
+    summary = {"mode": mode, "dfe_taps": bench.setting["dfe_taps"],
+               "symbols": len(host), "noise_rms": bench.channel.noise_rms,
+               "echo_gain": bench.channel.echo_gain, "pi_code": bench.pi_optimum,
+               "h1": committed.h1, "h2": committed.h2, "hw_errors": hw_errors,
+               "float_errors": model_errors, "hw_ser": hw_ser, "float_ser": float_ser,
+               "ratio": ratio, "one_tap_float_errors": one_tap_errors,
+               "misaligned_words": bad_words,
                "cycles_per_second": round(rate, 1),
                "model_seconds": round(model_seconds, 1)}
     record(RESULTS, name, summary)
     dut._log.info(f"{name}: {summary}")
 
-    bench.expect(float_errors > 0, f"double-precision {mode.upper()} errors on "
+    taps = bench.setting["dfe_taps"]
+    bench.expect(model_errors > 0, f"double-precision {mode.upper()} errors on "
                  f"{len(host)} symbols", "some, for a ratio", 0)
     bench.expect(ratio <= SER_RATIO_LIMIT,
-                 f"{mode.upper()} hardware SER over the double-precision model",
-                 f"at most {SER_RATIO_LIMIT} (model {float_errors} errors, "
+                 f"{mode.upper()} hardware SER over the double-precision model "
+                 f"({taps} DFE tap{'s' if taps > 1 else ''})",
+                 f"at most {SER_RATIO_LIMIT} (model {model_errors} errors, "
                  f"SER {float_ser:.3g})",
                  f"{ratio:.3f} ({hw_errors} errors, SER {hw_ser:.3g})")
+    if one_tap_bound:
+        bench.expect(hw_errors < one_tap_errors,
+                     "two-tap hardware errors below the one-tap double-precision "
+                     "receiver on the same samples",
+                     f"fewer than {one_tap_errors}", hw_errors)
 
 
 @cocotb.test()
 async def test_ser_dfe(dut):
-    await ser_run(dut, "test_ser_dfe", "dfe", SEED)
+    """Two-tap set against the receiver with 24 FFE and two DFE taps."""
+    await ser_run(dut, "test_ser_dfe", "dfe", SEED, dfe_taps=2)
+
+
+@cocotb.test()
+async def test_ser_dfe_one_tap(dut):
+    """Set with h2 = 0 against the one-tap receiver at its own noise."""
+    await ser_run(dut, "test_ser_dfe_one_tap", "dfe", SEED, dfe_taps=1,
+                  noise=NOISE["dfe"])
 
 
 @cocotb.test()
 async def test_ser_mlse(dut):
     await ser_run(dut, "test_ser_mlse", "mlse", SEED + 1)
+
+
+@cocotb.test()
+async def test_ser_echo_dfe(dut):
+    """Strong second post-cursor: two-tap hardware below the one-tap receiver."""
+    await ser_run(dut, "test_ser_echo_dfe", "dfe", SEED + 3, dfe_taps=2,
+                  channel=echo_channel(), one_tap_bound=True)
