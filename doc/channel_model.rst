@@ -15,8 +15,8 @@ The testbench models everything in front of the ADC port. A far-end
 transmitter sends PAM4 symbols through a lossy copper channel and a CTLE.
 Gaussian noise is added at the CTLE input, a VGA scales the result, and a
 32-slice ADC samples it at the phase set by the interpolator code. A
-double-precision receiver with the lane's tap counts gives the reference SER of
-the accuracy target. A fixed-point copy of the FFE and the sequence detector
+double-precision receiver with the lane's tap counts (24 FFE taps and two DFE
+taps) gives the reference SER of the accuracy target. A fixed-point copy of the FFE and the sequence detector
 measures the SER of every branch-metric scale S and width W.
 
 The models are NumPy classes in ``dv/model``, held in the files below.
@@ -29,9 +29,11 @@ The models are NumPy classes in ``dv/model``, held in the files below.
    ``nt_fartx.py``     far-end transmitter: sources, Gray map, precoder, FIR
    ``nt_channel.py``   channel, CTLE and VGA responses, noise colouring
    ``nt_adc.py``       time-interleaved ADC, interpolator phase, clock offset
-   ``nt_floatrx.py``   MMSE solution, double-precision FFE, DFE and Viterbi,
-                       quantized coefficient set, accuracy operating point
-   ``nt_sweep.py``     fixed-point FFE, DFE and block Viterbi, metric sweep
+   ``nt_floatrx.py``   MMSE solution with one or two DFE taps, double-precision
+                       FFE, one- and two-tap DFE and Viterbi, quantized
+                       coefficient set, accuracy operating points, echo channel
+   ``nt_sweep.py``     fixed-point FFE, one- and two-tap DFE and block Viterbi,
+                       metric sweep, two-tap and echo operating points
    ==================  ===========================================================
 
 Amplitudes in front of the VGA are in TX units, in which the nominal symbols
@@ -80,6 +82,12 @@ interpolated linearly.
 The loss of the kept impulse response at Nyquist is 24.999 dB, as printed by
 ``make sweep``. The model checks in ``make test`` hold it to within 0.05 dB of
 25 dB.
+
+A reflection can be added to the line. An echo of relative height
+``echo_gain``, ``echo_ui`` UI behind the direct path, multiplies the channel
+response by 1 + ``echo_gain`` exp(-j 2 pi f ``echo_ui`` / 53.125 GHz), so an
+echo 2 UI behind adds a scaled copy of the pulse two symbols later and gives a
+strong second post-cursor. The echo channel of section `Echo channel`_ uses it.
 
 The sampled pulse at the accuracy operating point of section
 `Double-precision receiver`_ (CTLE code 8, PI code 38) is listed below, in TX
@@ -210,25 +218,31 @@ Double-precision receiver
 =========================
 
 The reference receiver has the lane's tap counts: a 24-tap symbol-spaced FFE
-with the main cursor at position m, followed by a one-tap DFE or a four-state
+with the main cursor at position m, followed by a two-tap DFE or a four-state
 Viterbi detector for a 1+aD target. It works in double precision on the ADC
 codes, so the ADC quantization is common to the model and the lane, and the
-comparison measures the fixed-point datapath alone.
+comparison measures the fixed-point datapath alone. A receiver with a one-tap
+DFE is kept beside it, for the release figures and for the comparison on the
+echo channel.
 
-The FFE taps c(k) and a post-cursor weight b are solved jointly for minimum mean
-squared error
+The FFE taps c(k) and the post-cursor weights b1 and b2 are solved jointly for
+minimum mean squared error
 
-   E[ ( sum c(k) x(n + m - k) - b a(n-1) - a(n) )^2 ]
+   E[ ( sum c(k) x(n + m - k) - b1 a(n-1) - b2 a(n-2) - a(n) )^2 ]
 
 from the sampled pulse, the noise autocorrelation at the ADC and the ADC
-quantization noise (1/12 LSB^2). The same solution is the MMSE-DFE and the MMSE
-1+aD target, so both modes share the FFE. Detection uses the equalized response
-of the solved taps. With g the response to the main cursor and f1 the response
-to the first post-cursor, the levels are g (-3, -1, +1, +3), the DFE feedback is
-f1 times the previous nominal symbol, and a = f1 / g. The sampling phase (64
-steps of the PI code) and m (0 to 7) with the highest unbiased SNR are used.
+quantization noise (1/12 LSB^2). The one-tap receiver solves the same cost
+without b2, so its FFE also removes the second post-cursor. The one-tap
+solution is also the MMSE 1+aD target, so MLSE mode always uses it. Detection
+uses the equalized response of the solved taps. With g the response to the
+main cursor, f1 the response to the first post-cursor and f2 that to the
+second, the levels are g (-3, -1, +1, +3), the DFE feedback is f1 s(d(n-1)) +
+f2 s(d(n-2)) with two taps and f1 s(d(n-1)) with one, and a = f1 / g. At the
+optimum b1 = f1 and b2 = f2. The sampling phase (64 steps of the PI code) and
+m (0 to 7) with the highest unbiased SNR are used.
 
-The DFE decides serially against thresholds halfway between the levels. The
+The DFE decides serially against thresholds halfway between the levels, from
+the previous decision pair (0, 0). The
 Viterbi detector runs over the whole record with the squared Euclidean metric,
 starts from equal metrics, breaks ties toward the lower state index and traces
 back from the best final state.
@@ -272,9 +286,16 @@ noise. With that scale factor K, the codes in the formats of the specification
 are:
 
 - FFE taps rnd(32 K c(k)), clamped to -512 .. 511;
-- levels rnd(g' s(q)) and h1 = rnd(f1'), where g' and f1' are the responses of
-  the quantized taps;
+- levels rnd(g' s(q)), h1 = rnd(f1') and, for a two-tap set, h2 = rnd(f2'),
+  where g', f1' and f2' are the responses of the quantized taps;
 - a = rnd(256 f1' / g').
+
+A one-tap set has h2 = 0. The scale of a two-tap set is also fixed by
+3 (g + f1), so the largest expected value 3 (g + f1 + f2) of the FFE output
+lies above 384 (about 452 at the two-tap operating point and 505 on the echo
+channel). An output at the rail of 511 or -512 still lies beyond the outer
+threshold for every feedback pair (511 - 3 (h1 + h2) is at least 241 against
+thresholds of at most 157), so the rail changes no decision.
 
 The sets of the two operating points are listed below. The bank also holds the
 CTLE code 8, the VGA code 32 and the main-cursor position 1.
@@ -290,7 +311,46 @@ CTLE code 8, the VGA code 32 and the main-cursor position 1.
    MLSE         FFE 2, -24, 215, 47, -56, -2, -11, -5, -4, -3, -3, -2, -2, -1,
                 -1, -1, -1, -1, -1, -1, -1, -1, 0, -1
                 levels -230, -77, 77, 230, h1 52, a 172
+   DFE, two     FFE 2, -21, 185, 79, -2, -31, -8, -9, -6, -4, -3, -2, -2, -2,
+   taps         -1, -1, -1, -1, -1, -1, -1, -1, -1, -1
+                levels -203, -68, 68, 203, h1 61, h2 23, a 229
+   DFE, two     FFE -1, 4, -27, 222, 36, -41, -77, 18, 26, -14, -18, 3, 6, -4,
+   taps, echo   -5, 0, 1, -1, -2, -1, 0, 0, -1, -1 (m = 2)
+                levels -235, -78, 78, 235, h1 50, h2 40, a 162
    ===========  ==============================================================
+
+The DFE and MLSE sets are those of the one-tap operating point (noise 0.042 and
+0.0485), and the first of them is the reset set. The two-tap sets are those of
+the two-tap operating point (noise 0.045) and of the echo channel.
+
+
+Echo channel
+============
+
+The echo channel tests the second DFE tap where it matters. It is the 25 dB
+line of section `Channel`_ with an echo of height 0.5 two UI behind the direct
+path, at CTLE code 8 and VGA code 32. The echo adds half the main cursor to the
+second post-cursor, so the equalized f2 is 0.51 g against f1 = 0.63 g. A
+one-tap receiver must cancel it with the FFE, which raises the noise, and the
+two-tap MMSE solution is 1.3 dB better in unbiased SNR. Because the echo adds
+in phase at Nyquist, the loss of the line with its echo is 21.48 dB there. The
+sampled pulse at PI code 38 is listed below, in the units and positions of the
+pulse table of section `Channel`_.
+
+.. table:: Sampled pulse of the echo channel at CTLE code 8, PI code 38
+
+   ======  ======  ======  ======  ======  ======  ======
+   -2      -1      0       1       2       3       4
+   ======  ======  ======  ======  ======  ======  ======
+   0.0174  0.1422  0.0777  0.0961  0.0507  0.0251  0.0183
+   ======  ======  ======  ======  ======  ======  ======
+
+The noise of 0.040 TX units RMS puts the two-tap double-precision SER near
+1e-4, where the one-tap receiver is about five times worse, so the case shows
+a clear gain of the second tap while the lane's SER can still be measured over
+2,000,000 symbols. The ADC stays inside its range (mean magnitude 30.6 LSB,
+3e-5 of the samples at a rail). The operating point and its SER are listed in
+section `Double-precision receiver`_.
 
 
 Branch-metric sweep

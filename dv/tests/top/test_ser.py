@@ -8,8 +8,8 @@ import cocotb
 import numpy as np
 
 from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, FloatRx, best_setting, echo_channel
-from nt_ref import N_SYM
-from nt_tb_channel import (WORD_ERROR_LIMIT, ChannelBench, record)
+from nt_ref import N_SYM, Lane
+from nt_tb_channel import (WORD_ERROR_LIMIT, ChannelBench, bit_pairs, record)
 
 RESULTS = "ser.json"
 SEED = 907
@@ -36,6 +36,29 @@ def float_errors(bench, receiver, samples, first, host):
     bench.expect(len(window) == len(host), "double-precision decisions available",
                  len(host), len(window))
     return int(np.count_nonzero(window != line[first:first + len(host)]))
+
+
+def model_mismatch(bench):
+    """The kept ADC words through the lane model, against the host words.
+
+    Returns the number of host words compared and the first difference as
+    (cycle, symbol, expected, seen), or None.
+    """
+    lane = Lane(keep_records=False)
+    expected = {}
+    for cycle, word in enumerate(bench.adc_words):
+        out = lane.step(adc=word, live=bench.banks.live_at(cycle))
+        if out.rx_valid:
+            expected[cycle] = bit_pairs(out.rx_bits)
+    seen = {cycle: symbols for cycle, _, symbols in bench.rx_words}
+    for cycle in sorted(set(expected) | set(seen)):
+        if cycle not in expected or cycle not in seen:
+            return len(seen), (cycle, None, cycle in expected, cycle in seen)
+        if not np.array_equal(expected[cycle], seen[cycle]):
+            symbol = int(np.flatnonzero(expected[cycle] != seen[cycle])[0])
+            return len(seen), (cycle, symbol, int(expected[cycle][symbol]),
+                               int(seen[cycle][symbol]))
+    return len(seen), None
 
 
 async def ser_run(dut, name, mode, seed, dfe_taps=1, channel=None, noise=None,
@@ -93,6 +116,7 @@ async def ser_run(dut, name, mode, seed, dfe_taps=1, channel=None, noise=None,
         one_tap = best_setting(bench.channel, CTLE_CODE, VGA_CODE,
                                phases=[bench.setting["phase"]], dfe_taps=1)
         one_tap_errors = float_errors(bench, FloatRx(one_tap), samples, first, host)
+    compared, mismatch = model_mismatch(bench)
     model_seconds = time.monotonic() - started
 
     hw_ser = hw_errors / len(host)
@@ -104,13 +128,17 @@ async def ser_run(dut, name, mode, seed, dfe_taps=1, channel=None, noise=None,
                "h1": committed.h1, "h2": committed.h2, "hw_errors": hw_errors,
                "float_errors": model_errors, "hw_ser": hw_ser, "float_ser": float_ser,
                "ratio": ratio, "one_tap_float_errors": one_tap_errors,
-               "misaligned_words": bad_words,
+               "misaligned_words": bad_words, "model_words": compared,
+               "model_mismatch": mismatch,
                "cycles_per_second": round(rate, 1),
                "model_seconds": round(model_seconds, 1)}
     record(RESULTS, name, summary)
     dut._log.info(f"{name}: {summary}")
 
     taps = bench.setting["dfe_taps"]
+    bench.expect(mismatch is None and compared >= WORDS,
+                 f"host words against the lane model (cycle, symbol, expected, "
+                 f"seen) over {compared} words", "no difference", mismatch)
     bench.expect(model_errors > 0, f"double-precision {mode.upper()} errors on "
                  f"{len(host)} symbols", "some, for a ratio", 0)
     bench.expect(ratio <= SER_RATIO_LIMIT,
