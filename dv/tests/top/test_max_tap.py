@@ -26,11 +26,12 @@ WIDE_CASES = (
 SEED_SAMPLE = (-128, -40, 40, 127)      # sample that a clean set decides as q
 
 
-def error_words(bench, first_word):
-    """Valid host words that differ from the sent bits."""
+def error_words(bench, first_word, end_word=None):
+    """Valid host words from first_word up to end_word that differ from the
+    sent bits."""
     wrong = 0
     for _, index, data in bench.valid_words():
-        if index < first_word:
+        if index < first_word or (end_word is not None and index >= end_word):
             continue
         sent = int.from_bytes(np.packbits(bench.sent_word(index),
                                           bitorder="little").tobytes(), "little")
@@ -120,11 +121,14 @@ async def test_max_tap_h2_loopback(dut):
         for h1, h2 in H2_PAIRS:
             await bench.set_ctrl(loopback=1, tx_src=SRC_PRBS31,
                                  tx_precode=precode_on, rx_precode=precode_on)
-            await bench.commit(CoefSet(h1=h1, h2=h2))
+            burst = await bench.commit(CoefSet(h1=h1, h2=h2))
             await bench.run(20)
 
             first = await bench.commit(CoefSet())
             await bench.run(40)
+            wrong = error_words(bench, burst + 8, first)
+            bench.expect(wrong > 0, f"erroneous words under h1 {h1}, h2 {h2} "
+                         f"(precode {precode_on})", "> 0", wrong)
             clean = first + 8
             wrong = error_words(bench, clean)
             bench.expect(wrong == 0, f"erroneous words after the clean set "
