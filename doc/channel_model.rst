@@ -470,24 +470,33 @@ Measured lane figures
 
 The full-size ``nt_top`` was run against these models by the closed-loop and
 accuracy tests of the Nitre-DSP Verification Plan. The SER figures below were
-measured by ``test_ser::test_ser_dfe`` and ``test_ser::test_ser_mlse``, run one
-at a time, over 2,000,000 symbols per mode, with the ADC phase fixed at PI code
-38 and the CDR off.
+measured by the four cases of ``test_ser`` (``make test``), run two at a time,
+over 2,000,000 symbols each, with the ADC phase fixed at PI code 38 and the CDR
+off, on the lane with the two-tap DFE. In every case the host words were also
+equal to those of the lane model over the whole run.
 
 .. table:: Lane SER against the double-precision receiver (``test_ser``)
 
-   ==========================  ================  ================
-   Quantity                    DFE mode          MLSE mode
-   ==========================  ================  ================
-   noise RMS (TX units)        0.042             0.0485
-   noise seed                  908               909
-   lane symbol errors          217               274
-   double-precision errors     198               230
-   lane SER                    1.085e-4          1.37e-4
-   double-precision SER        9.9e-5            1.15e-4
-   ratio (limit 1.2)           1.096             1.191
-   simulated cycles per s      427               441
-   ==========================  ================  ================
+   ====================  ======  =====  =======  ======  ========  =====  ========  ===
+   Test                  Noise   Noise  h1, h2   Lane    Model     Ratio  One-tap   CPU
+                         (TX)    seed            errors  errors           model     (s)
+   ====================  ======  =====  =======  ======  ========  =====  ========  ===
+   test_ser_dfe          0.045   908    61, 23   251     215       1.167  --        28
+   test_ser_dfe_one_tap  0.042   908    51, 0    212     194       1.093  --        28
+   test_ser_mlse         0.0485  909    52, 0    280     236       1.186  --        49
+   test_ser_echo_dfe     0.040   911    50, 40   219     189       1.159  1,010     33
+   ====================  ======  =====  =======  ======  ========  =====  ========  ===
+
+The model errors are those of the double-precision receiver with the lane's
+tap counts (two DFE taps in the two-tap cases, one in test_ser_dfe_one_tap and
+the 1+aD Viterbi detector in MLSE mode), and the ratio limit is 1.2. The
+one-tap model column gives the errors of the one-tap receiver on the echo
+channel, which the lane must beat. The lane SER of the four rows is 1.26e-4,
+1.06e-4, 1.40e-4 and 1.10e-4.
+
+All four cases pass. On the one-tap RTL of release 1.0 the two cases with
+h2 = 0 pass as well, while the two-tap cases fail their first alignment,
+because that lane ignores h2.
 
 The clock recovery figures below were measured by ``make cdr-sweep`` with the
 fast-acquire gains and slip detector fields at reset, the reset lock window of

@@ -722,10 +722,31 @@ cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,306, 2,050, 2,562, 3,586,
 budget, because the one-step limit of 97.7 ppm leaves no margin for the
 proportional path.
 
-In ``test_ser`` the lane SER was 1.096 times the double-precision model in DFE
-mode (217 against 198 errors) and 1.191 times in MLSE mode (274 against 230),
-and both tests pass. The full-size top simulated 270 to 490 cycles per second
-with the channel models in the loop.
+The ``test_ser`` results below were measured on the full-size ``nt_top`` with
+the two-tap DFE, two cases at a time. Every case passes, and in every case
+the host words equal those of the lane model over the whole run.
+
+.. table:: Accuracy results (``test_ser``)
+
+   ====================  ======  ============  ============  =====  =============  ========
+   Test                  Result  Lane errors   Model errors  Ratio  One-tap model  CPU time
+   ====================  ======  ============  ============  =====  =============  ========
+   test_ser_dfe          pass    251           215           1.167  --             28 s
+   test_ser_dfe_one_tap  pass    212           194           1.093  --             28 s
+   test_ser_mlse         pass    280           236           1.186  --             49 s
+   test_ser_echo_dfe     pass    219           189           1.159  1,010          33 s
+   ====================  ======  ============  ============  =====  =============  ========
+
+The margin of test_ser_dfe to the limit is small. The same comparison of the
+fixed-point lane model with the double-precision receiver at the two-tap
+operating point, on other noise seeds, gave ratios from 0.97 to 1.25 over
+2,000,000 symbols, because DFE error bursts make the error counts of the two
+receivers differ by more than their Poisson spread. The pooled ratio of
+``make sweep`` is given in the Channel and Receiver Models document. On the
+one-tap RTL of release 1.0, test_ser_dfe_one_tap and test_ser_mlse pass, and
+test_ser_dfe and test_ser_echo_dfe fail at their first host word, which has
+more than 40 symbol errors because that lane ignores h2. The full-size top
+simulated 250 to 580 cycles per second with the channel models in the loop.
 
 
 Cold start and tracking tests

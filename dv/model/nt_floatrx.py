@@ -248,8 +248,8 @@ class FloatRx:
         self.main = setting["main"]
         self.main_gain = setting["main_gain"]
         self.post = setting["post"]
-        self.post2 = setting["post2"]
-        self.dfe_taps = setting["dfe_taps"]
+        self.post2 = setting.get("post2", 0.0)
+        self.dfe_taps = setting.get("dfe_taps", 1)
 
     def equalize(self, samples):
         """Output n estimates the symbol whose main-cursor sample is x(n)."""
@@ -308,7 +308,7 @@ def quantize(setting, peak=PEAK):
     """
     main_gain = setting["main_gain"]
     post = setting["post"]
-    two_tap = setting["dfe_taps"] == 2
+    two_tap = setting.get("dfe_taps", 1) == 2
     scale = peak / (3.0 * (abs(main_gain) + abs(post)))
     taps = round_half_away(setting["taps"] * scale * 2 ** FFE_SHIFT)
     taps = np.clip(taps, TAP_MIN, TAP_MAX)

@@ -414,7 +414,8 @@ Y_MIN = -512
 Y_MAX = 511
 
 
-@lru_cache(maxsize=4096)
+# a table holds 16 KB, and an adapting lane makes a new set at every step
+@lru_cache(maxsize=1024)
 def dfe_tables(coef):
     """Feedback by state, levels and the next state of every y and state."""
     level = np.array(coef.level, dtype=np.int64)
