@@ -324,8 +324,40 @@ The test modules are listed below.
                                  exact seam
    ==================  ========  =============================================================
 
-No result against the RTL is claimed here. The results of a run are those that
-``make test`` reports.
+No result against the RTL is claimed here for the other modules. The results
+of a run are those that ``make test`` reports. The cases of ``test_max_tap``
+and ``test_random_ffe`` were run with ``python3 dv/run.py top -k <module> -j 2``
+on the full-size ``nt_top`` with the two-tap DFE and on the one-tap RTL of
+release 1.0, with the results below.
+
+.. table:: Results of the maximum-tap and random-set cases
+
+   ================================  =========  =========  ========
+   Test                              Two-tap    One-tap    CPU time
+                                     RTL        RTL
+   ================================  =========  =========  ========
+   test_max_tap_loopback             pass       pass       3 s
+   test_max_tap_random               pass       pass       4 s
+   test_max_tap_rails                pass       pass       2 s
+   test_max_tap_h2_loopback          pass       fail       4 s
+   test_max_tap_h2_random            pass       fail       7 s
+   test_max_tap_wide_feedback        pass       pass       3 s
+   test_random_ffe_dfe               pass       pass       4 s
+   test_random_ffe_small_signals     pass       pass       3 s
+   test_random_ffe_h2                pass       fail       4 s
+   test_random_ffe_h2_seed_pairs     pass       fail       4 s
+   ================================  =========  =========  ========
+
+On the one-tap RTL the h2 cases fail at the first word after the commit of a
+set with h2 not zero, because that lane ignores h2.
+test_max_tap_wide_feedback passes there too, because with h1 at its limit the
+decisions alternate between the outer levels whatever h2 is. A lane that
+wrapped F to 12 bits would decide 3 instead of 0 (or 0 instead of 3) on the
+first symbol of each of its four cases, which the case would report. This was
+worked out on the model and not run against a faulty RTL. A lane that
+saturates F decides as the exact one, and its wrong errors are not visible at
+the ports of ``nt_top``, so that fault is left to the unit testbench of
+``nt_lbdfe`` and the model checks.
 
 Loop and monitor tests
 ======================
