@@ -247,34 +247,46 @@ Viterbi detector runs over the whole record with the squared Euclidean metric,
 starts from equal metrics, breaks ties toward the lower state index and traces
 back from the best final state.
 
-The noise is set per mode for a model SER near 1e-4. The operating point and
-the measured SER are listed below. Each SER is counted over 40,000,000 symbols
-of PRBS-31 with precoding off (20,000,000 symbols on each of two noise seeds),
-after two words of start-up. The fixed-point rows use the quantized set of
-section `Quantized coefficient set`_, the DFE-mode rule of the specification
-and, for MLSE, the block-parallel detector with S = 3 and W = 8.
+The noise is set per mode for a model SER near 1e-4, in DFE mode once for the
+two-tap receiver of the accuracy target and once for the one-tap receiver of
+release 1.0. The operating points and the measured SER are listed below. Each
+SER is counted over 40,000,000 symbols of PRBS-31 with precoding off
+(20,000,000 symbols on each of two noise seeds), after two words of start-up.
+The fixed-point rows use the quantized set of section `Quantized coefficient
+set`_, the DFE-mode rule of the specification (with both taps in the two-tap
+columns) and, for MLSE, the block-parallel detector with S = 3 and W = 8.
 
-.. table:: Accuracy operating point (``make sweep``)
+.. table:: Accuracy operating points (``make sweep``)
 
-   ==========================  ================  ================
-   Quantity                    DFE mode          MLSE mode
-   ==========================  ================  ================
-   CTLE code                   8                 8
-   VGA code                    32                32
-   noise RMS (TX units)        0.042             0.0485
-   PI code                     38                38
-   main-cursor position m      1                 1
-   unbiased SNR (dB)           19.26             18.06
-   mean ADC magnitude (LSB)    25.4              25.4
-   ADC samples at a rail       0                 0
-   float DFE SER               9.28e-5           7.98e-4
-   float MLSE SER              6.3e-6            1.02e-4
-   fixed-point DFE SER         9.85e-5           --
-   fixed-point MLSE SER        --                1.12e-4
-   ==========================  ================  ================
+   ===========================  ==========  ==========  ==========  ==========
+   Quantity                     DFE, two    DFE, one    MLSE mode   DFE, two
+                                taps        tap                     taps, echo
+   ===========================  ==========  ==========  ==========  ==========
+   CTLE code                    8           8           8           8
+   VGA code                     32          32          32          32
+   noise RMS (TX units)         0.045       0.042       0.0485      0.040
+   PI code                      38          38          38          38
+   main-cursor position m       1           1           1           2
+   unbiased SNR (dB)            19.21       19.26       18.06       19.20
+   unbiased SNR, one tap (dB)   18.69       19.26       --          17.90
+   mean ADC magnitude (LSB)     25.5        25.4        25.4        30.3
+   ADC samples at a rail        0           0           0           3.3e-6
+   float two-tap DFE SER        9.59e-5     --          --          8.16e-5
+   float one-tap DFE SER        2.82e-4     9.28e-5     7.98e-4     4.94e-4
+   float MLSE SER               --          6.3e-6      1.02e-4     --
+   fixed-point DFE SER          1.044e-4    9.85e-5     --          8.82e-5
+   fixed-point MLSE SER         --          --          1.12e-4     --
+   ===========================  ==========  ==========  ==========  ==========
 
-The fixed-point lane is 1.061 times the double-precision model in DFE mode and
-1.095 times in MLSE mode.
+The fixed-point lane is 1.088 times the double-precision model with two DFE
+taps (1.063 and 1.115 on the two seeds alone), 1.061 times the one-tap model
+with h2 = 0, 1.095 times the Viterbi detector in MLSE mode and 1.081 times
+the two-tap model on the echo channel. On the echo channel the one-tap
+receiver is 6.0 times worse than the two-tap receiver. On the 25 dB line
+without an echo the second tap gains 0.5 dB of unbiased SNR, so at the same
+noise the one-tap receiver is about three times worse. The one-tap column of
+release 1.0 keeps its noise of 0.042. The ``make sweep`` run that measured
+these figures took 31 minutes with its two seeds side by side.
 
 
 Quantized coefficient set
@@ -292,7 +304,7 @@ are:
 
 A one-tap set has h2 = 0. The scale of a two-tap set is also fixed by
 3 (g + f1), so the largest expected value 3 (g + f1 + f2) of the FFE output
-lies above 384 (about 452 at the two-tap operating point and 505 on the echo
+lies above 384 (about 455 at the two-tap operating point and 505 on the echo
 channel). An output at the rail of 511 or -512 still lies beyond the outer
 threshold for every feedback pair (511 - 3 (h1 + h2) is at least 241 against
 thresholds of at most 157), so the rail changes no decision.
@@ -346,11 +358,11 @@ pulse table of section `Channel`_.
    ======  ======  ======  ======  ======  ======  ======
 
 The noise of 0.040 TX units RMS puts the two-tap double-precision SER near
-1e-4, where the one-tap receiver is about five times worse, so the case shows
-a clear gain of the second tap while the lane's SER can still be measured over
-2,000,000 symbols. The ADC stays inside its range (mean magnitude 30.6 LSB,
-3e-5 of the samples at a rail). The operating point and its SER are listed in
-section `Double-precision receiver`_.
+1e-4, where the one-tap receiver is six times worse, so the case shows a clear
+gain of the second tap while the lane's SER can still be measured over
+2,000,000 symbols. The ADC stays inside its range (mean magnitude 30.3 LSB,
+3.3e-6 of the samples at a rail). The operating point and its SER are listed
+in section `Double-precision receiver`_.
 
 
 Branch-metric sweep

@@ -769,12 +769,12 @@ the host words equal those of the lane model over the whole run.
    test_ser_echo_dfe     pass    219           189           1.159  1,010          33 s
    ====================  ======  ============  ============  =====  =============  ========
 
-The margin of test_ser_dfe to the limit is small. The same comparison of the
-fixed-point lane model with the double-precision receiver at the two-tap
-operating point, on other noise seeds, gave ratios from 0.97 to 1.25 over
-2,000,000 symbols, because DFE error bursts make the error counts of the two
-receivers differ by more than their Poisson spread. The pooled ratio of
-``make sweep`` is given in the Channel and Receiver Models document. On the
+The margin of test_ser_dfe to the limit is small. Over 40,000,000 symbols
+``make sweep`` puts the fixed-point lane model at 1.088 times the two-tap
+double-precision receiver (1.063 and 1.115 on its two seeds), and the
+2,000,000 symbols of one test case spread more widely, because the error
+bursts of a DFE make the counts of the two receivers differ by more than their
+Poisson spread. On the
 one-tap RTL of release 1.0, test_ser_dfe_one_tap and test_ser_mlse pass, and
 test_ser_dfe and test_ser_echo_dfe fail at their first host word, which has
 more than 40 symbol errors because that lane ignores h2. The full-size top
