@@ -16,8 +16,9 @@ transmitter sends PAM4 symbols through a lossy copper channel and a CTLE.
 Gaussian noise is added at the CTLE input, a VGA scales the result, and a
 32-slice ADC samples it at the phase set by the interpolator code. A
 double-precision receiver with the lane's tap counts (24 FFE taps and two DFE
-taps) gives the reference SER of the accuracy target. A fixed-point copy of the FFE and the sequence detector
-measures the SER of every branch-metric scale S and width W.
+taps) gives the reference SER of the accuracy target. A fixed-point copy of
+the FFE and the sequence detector measures the SER of every branch-metric
+scale S and width W.
 
 The models are NumPy classes in ``dv/model``, held in the files below.
 
