@@ -734,10 +734,11 @@ def settling(windows, final_windows=FINAL_WINDOWS, band_db=SETTLE_DB):
 # =============================================================================
 # Double-precision receiver on the lane's own samples
 # =============================================================================
-def model_errors(bench, mode, first, last):
+def model_errors(bench, mode, first, last, dfe_taps=1):
     """Symbol errors of the double-precision receiver on the kept ADC words.
 
     first and last bound the far-end symbols that the host words covered.
+    In DFE mode the receiver is solved with dfe_taps DFE taps.
     The receiver is solved at the lane's CTLE code, its most common VGA
     code and its mean sampling phase, and every word is scaled back to that
     VGA code, so the receiver sees the lane's samples at one gain.
@@ -759,7 +760,8 @@ def model_errors(bench, mode, first, last):
     whole = int(np.floor(np.median(relative)))
     phase = float(np.mean(relative - whole))
     setting = best_setting(bench.channel, ctle_codes[-1], reference_vga,
-                           phases=[phase % 1.0])
+                           phases=[phase % 1.0],
+                           dfe_taps=dfe_taps if mode == "dfe" else 1)
     receiver = FloatRx(setting)
     decisions = (receiver.detect_dfe(samples) if mode == "dfe"
                  else receiver.detect_mlse(samples))
@@ -785,15 +787,16 @@ def model_errors(bench, mode, first, last):
     info = {"phase_ui": round(phase + whole, 4), "vga": reference_vga,
             "vga_codes": [int(v) for v in values], "ctle": ctle_codes,
             "main": int(setting["main"]), "snr_db": round(float(setting["snr_db"]), 2),
-            "symbols": len(span)}
+            "dfe_taps": int(setting["dfe_taps"]), "symbols": len(span)}
     return errors, info
 
 
-def record_with_model(bench, result, mode, results, name):
+def record_with_model(bench, result, mode, results, name, dfe_taps=1):
     """Model errors and SER ratio over the checked span, then the record."""
     stream = bench.stream
     if result.errors is not None and stream.first is not None:
-        errors, info = model_errors(bench, mode, stream.first[1], stream.last[1])
+        errors, info = model_errors(bench, mode, stream.first[1], stream.last[1],
+                                    dfe_taps)
         result.model_errors = errors
         result.model = str(info)
         if errors:
