@@ -417,11 +417,13 @@ together S = 2, W = 10 is 1.001 times the best point and 1.053 times the
 double-precision model.
 
 The sweep is run by ``make sweep``, which prints the operating points, the
-coefficient sets and the table and writes them to ``build/sweep/sweep.json``.
-It runs the two seeds as two processes and takes about 21 minutes. The
-detector and the fixed-point FFE of the sweep are checked against the written
-algorithm of the specification and against the lane's reference model in
-``make test``.
+coefficient sets, the SER of the two-tap and echo points and the table and
+writes them to ``build/sweep/sweep.json``. It runs the two seeds as two
+processes. With the two-tap and echo points it took 31 minutes at low priority
+on a shared machine, and the metric table alone had taken about 21 minutes.
+The detector and the fixed-point FFE of the sweep are checked against the
+written algorithm of the specification and against the lane's reference model
+in ``make test``.
 
 
 Timing loop acquisition
