@@ -216,9 +216,9 @@ seed given below.
                                     loop and with a zero second tap against the one-tap
                                     DFE, noise-free detection with both, the quantized
                                     two-tap set (h2 from the rounded taps, h2 = 0 for a
-                                    one-tap setting), the fixed-point FFE, DFE and block
-                                    Viterbi of the sweep against the written algorithm
-                                    and the lane model
+                                    one-tap setting), the fixed-point FFE, one- and
+                                    two-tap DFE and block Viterbi of the sweep against
+                                    the written algorithm and the lane model
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests

@@ -73,7 +73,7 @@ def dfe_fixed(equalized, levels, h1, first=0, chunk=1 << 16):
 
 
 def dfe_fixed_two_tap(equalized, levels, h1, h2, first=(0, 0), chunk=1 << 16):
-    """Serial two-tap decisions: F(p1, p2) = h1 s(p1) + h2 s(p2), exact."""
+    """Serial two-tap decisions for levels in order, F(p1, p2) exact."""
     levels = np.asarray(levels, np.int64)
     doubled = levels[1:] + levels[:-1]
     symbol = np.array([-3, -1, 1, 3])

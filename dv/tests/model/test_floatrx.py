@@ -15,8 +15,9 @@ from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, VGA_CODE, FloatRx, best_setting
                         dfe_two_tap, echo_channel, noise_lags, quantize, solve_mmse,
                         symbol_response, viterbi)
 from nt_ref import CoefSet
-from nt_sweep import (branch_metrics, dfe_fixed, expected_values, ffe_fixed,
-                      mlse_fixed)
+from nt_ref import dfe_serial
+from nt_sweep import (branch_metrics, dfe_fixed, dfe_fixed_two_tap, expected_values,
+                      ffe_fixed, mlse_fixed)
 
 BLOCK = 16
 
@@ -193,6 +194,18 @@ def test_dfe_fixed_serial():
         feedback = h1 * (2 * last - 3)
         last = sum(2 * (value - feedback) >= levels[k - 1] + levels[k] for k in (1, 2, 3))
         assert out[n] == last
+
+
+@pytest.mark.parametrize("h1, h2", [(61, 23), (-512, 511), (511, -512), (47, 0)])
+def test_dfe_fixed_two_tap_against_lane_model(h1, h2):
+    rng = np.random.default_rng(4 + h1 % 7)
+    y = rng.integers(-512, 512, 3000)
+    levels = [-203, -68, 68, 203]
+    out = dfe_fixed_two_tap(y, levels, h1, h2, chunk=1000)
+    coef = CoefSet(h1=h1, h2=h2, level=tuple(levels))
+    assert np.array_equal(out, dfe_serial(y, coef, (0, 0))[0])
+    if h2 == 0:
+        assert np.array_equal(out, dfe_fixed(y, levels, h1))
 
 
 def test_expected_values():
