@@ -12,8 +12,8 @@ from nt_tb import Bench
 
 SEED = 401
 H1_LIMITS = (511, -512)
-TAP_LIMITS = (511, -512)
-H2_PAIRS = tuple((h1, h2) for h1 in (0,) + TAP_LIMITS for h2 in TAP_LIMITS)
+H2_LIMITS = (511, -512)
+H2_PAIRS = tuple((h1, h2) for h1 in (0,) + H1_LIMITS for h2 in H2_LIMITS)
 
 # seed pair left by a clean set, first sample of the next word, h1, h2 and
 # the decision and error of that symbol (y = 4 x with the loopback set)
@@ -165,8 +165,9 @@ async def test_max_tap_wide_feedback(dut):
 
     Every word ends with two samples that the clean set decides as the
     case's seed pair and starts with the case's sample, so the first word
-    of the wide set sees that seed. A saturated or wrapped F decides
-    differently in the cases with decision 3, and gives other errors.
+    of the wide set sees that seed. An F wrapped to 12 bits decides the
+    other outer level in every case, and a saturated one changes the errors
+    only.
     """
     bench = Bench.deferring(dut, "test_max_tap_wide_feedback", SEED + 5,
                             max_cycles=1400)
