@@ -209,8 +209,8 @@ seed given below.
                                     words when nothing steps and every 16 + 25 words
                                     when group 6 is the last to move the set (taps
                                     clamped), and a clamped step moves nothing
-   test_floatrx                     the one- and two-tap MMSE solutions against a          2, 3, 5     double-precision
-                                    stacked least-squares solution at m = 1 and 3 on the               receiver
+   test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
+                                    stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
                                     more than 1 dB, the two-tap DFE against a written
                                     loop and with a zero second tap against the one-tap

@@ -198,7 +198,7 @@ def test_dfe_fixed_serial():
 
 @pytest.mark.parametrize("h1, h2", [(61, 23), (-512, 511), (511, -512), (47, 0)])
 def test_dfe_fixed_two_tap_against_lane_model(h1, h2):
-    rng = np.random.default_rng(4 + h1 % 7)
+    rng = np.random.default_rng(6)
     y = rng.integers(-512, 512, 3000)
     levels = [-203, -68, 68, 203]
     out = dfe_fixed_two_tap(y, levels, h1, h2, chunk=1000)

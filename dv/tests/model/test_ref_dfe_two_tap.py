@@ -130,7 +130,7 @@ def test_latency_constants():
 @pytest.mark.parametrize("size,seg", [(160, 8), (16, 4), (160, 2)])
 @pytest.mark.parametrize("mode", [MODE_DFE, MODE_MLSE])
 def test_serial_equals_loop_break(size, seg, mode):
-    rng = np.random.default_rng(4111 + 2 * size + seg + mode)
+    rng = np.random.default_rng(4111 + 3 * mode + {8: 0, 4: 1, 2: 2}[seg])
     seed_serial = seed_loop = (0, 0)
     for _ in range(200):
         coef = random_set(rng, mode)
@@ -146,7 +146,7 @@ def test_serial_equals_loop_break(size, seg, mode):
 @pytest.mark.parametrize("size", [160, 16])
 @pytest.mark.parametrize("mode", [MODE_DFE, MODE_MLSE])
 def test_word_equals_serial(size, mode):
-    rng = np.random.default_rng(4121 + size + mode)
+    rng = np.random.default_rng(4121 + 2 * (size == 16) + mode)
     for _ in range(400):
         coef = random_set(rng, mode)
         y = random_word(rng, size)
