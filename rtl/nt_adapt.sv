@@ -423,6 +423,13 @@ module nt_adapt
     return bounded;
   endfunction
 
+  // Difference formed one bit wider, so a wrap between the ends is caught
+  function automatic logic h2_one_step(h2_t prior, h2_t next);
+    logic signed [H2_W:0] change;
+    change = (H2_W + 1)'(next) - (H2_W + 1)'(prior);
+    return change inside {-(H2_W + 1)'(1), '0, (H2_W + 1)'(1)};
+  endfunction
+
   // nt_regs holds a commit that meets a restore or fallback
   a_commit_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -440,6 +447,21 @@ module nt_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_taken |=> step_bounded(
       $past(live_r), live_r
   ));
+
+  a_h2_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bank_request |=> h2_one_step(
+      $past(live_r.coef.h2), live_r.coef.h2
+  ));
+
+  a_h2_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snap.restore && !i_snap.fallback |=> live_r.coef.h2 == ($past(
+      i_freeze.h2
+  ) ? $past(
+      i_commit_bank.coef.h2
+  ) : $past(
+      lastgood_r.coef.h2
+  )));
 
   a_live_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bank_request && !step_valid |=> $stable(

@@ -18,7 +18,7 @@ module nt_adapt_corr
     input  sym_t     [ N_SYM-1:0] i_err_dec,
     input  ffe_out_t [ N_SYM-1:0] i_err_y,
     input  logic                  i_err_valid,
-    // Only the mode, h1, a and the levels of the set are read
+    // Only the mode, h1, h2, a and the levels of the set are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  coef_t                 i_err_coef,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,9 +45,12 @@ module nt_adapt_corr
   localparam int MAG_W = ADC_W + 1;
   localparam int VPART_W = MAG_W + $clog2(VGA_GRP);
   localparam int VSUM_W = MAG_W + $clog2(N_SYM) + 1;
-  localparam int IERR_W = FB_W + 2;
+  localparam int YLEV_W = ((Y_W > LVL_W) ? Y_W : LVL_W) + 1;
+  localparam int E2_W = FB_W + 1;
   localparam int PROD_W = A_W + LVL_W + 1;
   localparam int COUNT_W = WIN_EXP_MAX;
+
+  typedef logic signed [YLEV_W-1:0] ylev_t;
 
   // ===========================================================================
   // Regressor sign delay
@@ -98,13 +101,17 @@ module nt_adapt_corr
   // ===========================================================================
   // Stage 1: error word capture
   // ===========================================================================
-  sym_t carry_r;
+  // Last two decisions of the previous valid error word, zero from reset
+  sym_t seed1_r;
+  sym_t seed2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      carry_r <= '0;
+      seed1_r <= '0;
+      seed2_r <= '0;
     end else if (i_err_valid) begin
-      carry_r <= i_err_dec[N_SYM-1];
+      seed1_r <= i_err_dec[N_SYM-1];
+      seed2_r <= i_err_dec[N_SYM-2];
     end
   end
 
@@ -113,9 +120,13 @@ module nt_adapt_corr
   logic      [    REG_W-1:0] regress1_r;
   sym_t      [    N_SYM-1:0] dec1_r;
   sym_t      [    N_SYM-1:0] prev1_r;
+  sym_t      [    N_SYM-1:0] before1_r;
   ffe_out_t  [    N_DEC-1:0] ydec1_r;
   det_mode_e                 mode1_r;
-  h1_t                       h1_1_r;
+  fb_t                       h1_1_r;
+  fb_t                       h1_triple1_r;
+  fb_t                       h2_1_r;
+  fb_t                       h2_triple1_r;
   target_t                   a1_r;
   level_t    [NT_LEVELS-1:0] level1_r;
 
@@ -133,51 +144,57 @@ module nt_adapt_corr
     end
     regress1_r <= regress;
     dec1_r     <= i_err_dec;
-    prev1_r    <= {i_err_dec[N_SYM-2:0], carry_r};
+    prev1_r    <= {i_err_dec[N_SYM-2:0], seed1_r};
+    before1_r  <= {i_err_dec[N_SYM-3:0], seed1_r, seed2_r};
     for (int i = 0; i < N_DEC; i++) begin
       ydec1_r[i] <= i_err_y[DECIM*i+DECIM-1];
     end
-    mode1_r  <= i_err_coef.mode;
-    h1_1_r   <= i_err_coef.h1;
-    a1_r     <= i_err_coef.a;
-    level1_r <= i_err_coef.level;
+    mode1_r      <= i_err_coef.mode;
+    h1_1_r       <= fb_t'(i_err_coef.h1);
+    h1_triple1_r <= fb_t'(i_err_coef.h1) + (fb_t'(i_err_coef.h1) <<< 1);
+    h2_1_r       <= fb_t'(i_err_coef.h2);
+    h2_triple1_r <= fb_t'(i_err_coef.h2) + (fb_t'(i_err_coef.h2) <<< 1);
+    a1_r         <= i_err_coef.a;
+    level1_r     <= i_err_coef.level;
   end
 
   // ===========================================================================
-  // Stage 2: popcounts and inactive feedback table
+  // Stage 2: popcounts and feedback of the taps not in force
   // ===========================================================================
-  logic                      valid2_r;
-  logic      [    CNT_W-1:0] tap_miss2_r [  NT_TAPS];
-  logic      [    CNT_W-1:0] act_miss2_r;
-  logic      [    CNT_W-1:0] lvl_count2_r[NT_LEVELS];
-  logic      [    CNT_W-1:0] lvl_pos2_r  [NT_LEVELS];
-  fb_t       [NT_LEVELS-1:0] fb_inact2_r;
-  ffe_out_t  [    N_DEC-1:0] ydec2_r;
-  sym_t      [    N_DEC-1:0] ddec2_r;
-  sym_t      [    N_DEC-1:0] pdec2_r;
-  det_mode_e                 mode2_r;
-  level_t    [NT_LEVELS-1:0] level2_r;
+  logic                                     valid2_r;
+  logic      [    CNT_W-1:0]                tap_miss2_r    [  NT_TAPS];
+  logic      [    CNT_W-1:0]                prev_miss2_r;
+  logic      [    CNT_W-1:0]                before_miss2_r;
+  logic      [    CNT_W-1:0]                lvl_count2_r   [NT_LEVELS];
+  logic      [    CNT_W-1:0]                lvl_pos2_r     [NT_LEVELS];
+  fb_t       [NT_LEVELS-1:0][NT_LEVELS-1:0] fb_other2_r;
+  ylev_t     [    N_DEC-1:0]                ylev2_r;
+  sym_t      [    N_DEC-1:0]                pdec2_r;
+  sym_t      [    N_DEC-1:0]                bdec2_r;
+  det_mode_e                                mode2_r;
 
-  logic      [    N_SYM-1:0] prev_neg1;
-  fb_t       [NT_LEVELS-1:0] fb_inact;
+  logic      [    N_SYM-1:0]                prev_neg1;
+  logic      [    N_SYM-1:0]                before_neg1;
+  fb_t       [NT_LEVELS-1:0]                fb_target;
+  fb_t       [NT_LEVELS-1:0]                fb_first;
+  fb_t       [NT_LEVELS-1:0]                fb_second;
+  fb_t       [NT_LEVELS-1:0][NT_LEVELS-1:0] fb_other;
 
   always_comb begin
     for (int n = 0; n < N_SYM; n++) begin
-      prev_neg1[n] = !prev1_r[n][1];
+      prev_neg1[n]   = !prev1_r[n][1];
+      before_neg1[n] = !before1_r[n][1];
     end
   end
 
-  // Feedback of the mode that is not in force: a L(p) in DFE mode, h1 s(p)
-  // in MLSE mode
+  // Target feedback rnd(a L(p) / 2^8) and the tap products h1 s(p), h2 s(p)
   always_comb begin
     logic signed [PROD_W-1:0] product;
     // The rounded product lies within -511 .. 509, so its high bits are sign
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [PROD_W-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */
-    fb_t h1_wide;
 
-    h1_wide = fb_t'(h1_1_r);
     for (int p = 0; p < NT_LEVELS; p++) begin
       product = $signed({1'b0, a1_r}) * PROD_W'(level1_r[p]);
       if (product < 0) begin
@@ -185,15 +202,29 @@ module nt_adapt_corr
       end else begin
         rounded = (product + PROD_W'(128)) >>> A_W;
       end
-      if (mode1_r == MODE_DFE) begin
-        fb_inact[p] = fb_t'(rounded);
-      end else begin
-        case (p)
-          0:       fb_inact[p] = -(h1_wide + (h1_wide <<< 1));
-          1:       fb_inact[p] = -h1_wide;
-          2:       fb_inact[p] = h1_wide;
-          default: fb_inact[p] = h1_wide + (h1_wide <<< 1);
-        endcase
+      fb_target[p] = fb_t'(rounded);
+    end
+
+    fb_first[0]  = -h1_triple1_r;
+    fb_first[1]  = -h1_1_r;
+    fb_first[2]  = h1_1_r;
+    fb_first[3]  = h1_triple1_r;
+    fb_second[0] = -h2_triple1_r;
+    fb_second[1] = -h2_1_r;
+    fb_second[2] = h2_1_r;
+    fb_second[3] = h2_triple1_r;
+  end
+
+  // a keeps its one-tap feedback in DFE mode, h1 and h2 share the table in
+  // MLSE mode. The sum is exact because it stays within -3072 .. 3072.
+  always_comb begin
+    for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
+      for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
+        if (mode1_r == MODE_DFE) begin
+          fb_other[p1][p2] = fb_target[p1];
+        end else begin
+          fb_other[p1][p2] = fb_first[p1] + fb_second[p2];
+        end
       end
     end
   end
@@ -210,7 +241,8 @@ module nt_adapt_corr
     for (int k = 0; k < NT_TAPS; k++) begin
       tap_miss2_r[k] <= CNT_W'($countones(err_neg1_r ^ regress1_r[TAIL-k+:N_SYM]));
     end
-    act_miss2_r <= CNT_W'($countones(err_neg1_r ^ prev_neg1));
+    prev_miss2_r   <= CNT_W'($countones(err_neg1_r ^ prev_neg1));
+    before_miss2_r <= CNT_W'($countones(err_neg1_r ^ before_neg1));
     for (int q = 0; q < NT_LEVELS; q++) begin
       logic [N_SYM-1:0] at_level;
       for (int n = 0; n < N_SYM; n++) begin
@@ -219,52 +251,61 @@ module nt_adapt_corr
       lvl_count2_r[q] <= CNT_W'($countones(at_level));
       lvl_pos2_r[q]   <= CNT_W'($countones(at_level & ~err_neg1_r));
     end
-    fb_inact2_r <= fb_inact;
-    ydec2_r     <= ydec1_r;
+    fb_other2_r <= fb_other;
     for (int i = 0; i < N_DEC; i++) begin
-      ddec2_r[i] <= dec1_r[DECIM*i+DECIM-1];
-      pdec2_r[i] <= dec1_r[DECIM*i+DECIM-2];
+      ylev2_r[i] <= ylev_t'(ydec1_r[i]) - ylev_t'(level1_r[dec1_r[DECIM*i+DECIM-1]]);
+      pdec2_r[i] <= prev1_r[DECIM*i+DECIM-1];
+      bdec2_r[i] <= before1_r[DECIM*i+DECIM-1];
     end
-    mode2_r  <= mode1_r;
-    level2_r <= level1_r;
+    mode2_r <= mode1_r;
   end
 
   // ===========================================================================
-  // Stage 3: inactive error and terms
+  // Stage 3: error of the taps not in force and terms
   // ===========================================================================
   logic               valid3_r;
   term_t [N_COEF-1:0] term3_r;
-  logic  [ N_DEC-1:0] inact_miss;
+  logic  [ N_DEC-1:0] other_miss_prev;
+  logic  [ N_DEC-1:0] other_miss_before;
   term_t [N_COEF-1:0] term;
 
+  // e2 = (y - L(d(n))) - F2(d(n-1), d(n-2)), only its sign is kept
   always_comb begin
-    logic signed [IERR_W-1:0] inact_err;
+    logic signed [E2_W-1:0] other_err;
     for (int i = 0; i < N_DEC; i++) begin
-      inact_err = IERR_W'(ydec2_r[i]) - IERR_W'(fb_inact2_r[pdec2_r[i]])
-          - IERR_W'(level2_r[ddec2_r[i]]);
-      inact_miss[i] = inact_err[IERR_W-1] ^ !pdec2_r[i][1];
+      other_err = E2_W'(ylev2_r[i]) - E2_W'(fb_other2_r[pdec2_r[i]][bdec2_r[i]]);
+      other_miss_prev[i] = other_err[E2_W-1] ^ !pdec2_r[i][1];
+      other_miss_before[i] = other_err[E2_W-1] ^ !bdec2_r[i][1];
     end
   end
 
   always_comb begin
-    term_t active;
-    term_t inactive;
-    logic [DCNT_W-1:0] inact_count;
+    term_t active_prev;
+    term_t active_before;
+    term_t other_prev;
+    term_t other_before;
+    logic [DCNT_W-1:0] prev_count;
+    logic [DCNT_W-1:0] before_count;
 
     term = '0;
     for (int k = 0; k < NT_TAPS; k++) begin
       term[k] = (term_t'(tap_miss2_r[k]) <<< 1) - term_t'(N_SYM);
     end
 
-    inact_count = DCNT_W'($countones(inact_miss));
-    active      = term_t'(N_SYM) - (term_t'(act_miss2_r) <<< 1);
-    inactive    = (term_t'(N_DEC) - (term_t'(inact_count) <<< 1)) <<< DECIM_SHIFT;
+    prev_count    = DCNT_W'($countones(other_miss_prev));
+    before_count  = DCNT_W'($countones(other_miss_before));
+    active_prev   = term_t'(N_SYM) - (term_t'(prev_miss2_r) <<< 1);
+    active_before = term_t'(N_SYM) - (term_t'(before_miss2_r) <<< 1);
+    other_prev    = (term_t'(N_DEC) - (term_t'(prev_count) <<< 1)) <<< DECIM_SHIFT;
+    other_before  = (term_t'(N_DEC) - (term_t'(before_count) <<< 1)) <<< DECIM_SHIFT;
     if (mode2_r == MODE_DFE) begin
-      term[IDX_H1] = active;
-      term[IDX_A]  = inactive;
+      term[IDX_H1] = active_prev;
+      term[IDX_H2] = active_before;
+      term[IDX_A]  = other_prev;
     end else begin
-      term[IDX_H1] = inactive;
-      term[IDX_A]  = active;
+      term[IDX_H1] = other_prev;
+      term[IDX_H2] = other_before;
+      term[IDX_A]  = active_prev;
     end
 
     for (int q = 0; q < NT_LEVELS; q++) begin
@@ -423,6 +464,25 @@ module nt_adapt_corr
 
   a_window_min :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_end |-> count_r >= COUNT_W'(15));
+
+  // The settle count assumes these depths from each input to the sums
+  a_corr_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid3_r |-> $past(
+      i_err_valid, CORR_LATENCY
+  ));
+
+  a_vga_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vvalid2_r |-> $past(
+      i_word_valid, VGA_LATENCY
+  ));
+
+  // Seed pair follows the last two decisions of the previous valid word
+  a_seed_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |=> seed1_r == $past(
+      i_err_dec[N_SYM-1]
+  ) && seed2_r == $past(
+      i_err_dec[N_SYM-2]
+  ));
 `endif
 
 endmodule

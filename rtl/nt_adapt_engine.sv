@@ -60,6 +60,7 @@ module nt_adapt_engine
           && !(is_first_pre && i_cdr_en);
     end
     allowed[IDX_H1] = loops_on && all_stages && !i_freeze.h1;
+    allowed[IDX_H2] = loops_on && all_stages && !i_freeze.h2;
     allowed[IDX_A]  = loops_on && all_stages && !i_freeze.a;
     for (int q = 0; q < NT_LEVELS; q++) begin
       allowed[IDX_LEVEL+q] = loops_on && !i_freeze.levels;
@@ -224,6 +225,12 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
       i_main_en
   ) |-> !o_step_up.level[NT_LEVELS-1] && !o_step_down.level[NT_LEVELS-1]);
+
+  // h2 takes the stages of h1
+  a_h2_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+      i_stage
+  ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
 
   a_step_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -29,6 +29,8 @@ module nt_adapt_guard
   localparam tap_t TAP_MIN = tap_t'(-(1 << (TAP_W - 1)));
   localparam h1_t H1_MAX = h1_t'((1 << (H1_W - 1)) - 1);
   localparam h1_t H1_MIN = h1_t'(-(1 << (H1_W - 1)));
+  localparam h2_t H2_MAX = h2_t'((1 << (H2_W - 1)) - 1);
+  localparam h2_t H2_MIN = h2_t'(-(1 << (H2_W - 1)));
   localparam target_t A_MAX = '1;
 
   // ===========================================================================
@@ -68,6 +70,7 @@ module nt_adapt_guard
       end
     end
     if (!i_freeze.h1 && (i_live.h1 == H1_MAX || i_live.h1 == H1_MIN)) clamped = 1'b1;
+    if (!i_freeze.h2 && (i_live.h2 == H2_MAX || i_live.h2 == H2_MIN)) clamped = 1'b1;
     if (!i_freeze.a && i_live.a == A_MAX) clamped = 1'b1;
   end
 

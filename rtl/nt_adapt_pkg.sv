@@ -34,13 +34,20 @@ package nt_adapt_pkg;
   localparam int LEVEL_SHIFT = 2;  // level terms weighted by 4
   localparam int VGA_SHIFT = 4;  // word-level VGA vote weighted by 16
 
-  // Error word of FFE word w leaves the DFE error stage this many cycles after
-  // word w leaves nt_rxfe (FFE 6, DFE errors 5).
-  localparam int ERR_DELAY = 11;
+  // ===========================================================================
+  // Loop depths
+  // ===========================================================================
+  // Every depth that runs through a detector follows from the nt_pkg
+  // latencies, so a DFE with one more stage moves them all together.
+  localparam int CORR_LATENCY = 3;  // error word to window sums
+  localparam int VGA_LATENCY = 2;  // corrected word to window sums
+
+  // Error word of FFE word w leaves the DFE error stage this many cycles
+  // after the corrected word w leaves nt_rxfe
+  localparam int ERR_DELAY = FFE_LATENCY + DFE_ERR_LATENCY;
 
   // Cycles after a bank request whose terms still come from older sets
-  // (rxfe 3, FFE and DFE errors 11, correlator stages 3).
-  localparam int SETTLE = 17;
+  localparam int SETTLE = RXFE_LATENCY + ERR_DELAY + CORR_LATENCY;
   localparam int SETTLE_W = $clog2(SETTLE + 1);
 
   // Accumulator holds the largest level sum over the longest window
