@@ -139,6 +139,7 @@ from the last-good bank.
    mode, main position m        always
    FFE tap k                    ``ADAPT_FREEZE.TAP[k]`` set, or k = m - 1
    h1                           ``ADAPT_FREEZE.H1`` set
+   h2                           ``ADAPT_FREEZE.H2`` set
    a                            ``ADAPT_FREEZE.A`` set
    the four levels              ``ADAPT_FREEZE.LEVELS`` set
    VGA code                     ``ADAPT_FREEZE.VGA`` set
@@ -156,12 +157,12 @@ Engine step
 
 The update engine drives a step request with one mask of coefficients to
 raise and one to lower (``coef_mask_t``, one bit for each FFE tap, h1, a,
-each level and the VGA code), and the core applies the steps to the live bank as it
-stands in that cycle. An engine that read the bank before a commit or restore
+each level, the VGA code and h2), and the core applies the steps to the live
+bank as it stands in that cycle. An engine that read the bank before a commit or restore
 therefore never writes a stale value back. A coefficient moves by one LSB and
 stops at the end of its range, which is the full range of its format:
--512 to 511 for the taps, h1 and the levels, 0 to 255 for a and 0 to 63 for the
-VGA code. Frozen coefficients are not stepped. The engine never raises and
+-512 to 511 for the taps, h1, h2 and the levels, 0 to 255 for a and 0 to 63
+for the VGA code. Frozen coefficients are not stepped. The engine never raises and
 lowers one coefficient in the same request. A step in a cycle with a commit,
 restore or fallback is dropped.
 
@@ -173,22 +174,27 @@ Sign convention
 
 In this section sgn(v) is +1 for v >= 0 and -1 otherwise, N is ``N_SYM``, and
 a word means a word of the DFE error stage with ``i_err_valid`` high. For a
-decision q, the regressor sign r(q) is +1 for q >= 2 and -1 otherwise. Every
-correlation is signed so that a positive sum raises its coefficient.
+decision q, the regressor sign r(q) is +1 for q >= 2 and -1 otherwise, and
+s(q) = 2q - 3 is its nominal symbol. Every correlation is signed so that a
+positive sum raises its coefficient.
 
 Regressor alignment
 -------------------
 
-The error word of FFE word w leaves the DFE error stage 11 cycles after the
-corrected word w left ``nt_rxfe``. The signs of the corrected samples are
-delayed by 11 cycles to meet it. The regressor of tap k for output j is
+The error word of FFE word w leaves the DFE error stage ``ERR_DELAY`` = 11
+cycles after the corrected word w left ``nt_rxfe`` (section Pipeline depths).
+The signs of the corrected samples are delayed by ``ERR_DELAY`` cycles to meet
+it. The regressor of tap k for output j is
 x'(j - k), and an index below zero reaches the last 23 corrected samples
 before word w. Those samples are zero until a valid word has passed, and
 sgn(0) = +1. An assertion checks that the delayed ``i_word_valid`` equals
 ``i_err_valid``.
 
-The previous decision d(n-1) of symbol 0 is the last decision of the previous
-word, and 0 until a valid word has passed.
+The decisions are those of the DFE error stage, which in MLSE mode are the
+decisions of the one-tap tentative DFE. The seed pair (d(-1), d(-2)) of a word
+is the last decision and the one before it of the previous valid word, and
+(0, 0) until a valid word has passed. d(n-1) of symbol 0 and d(n-2) of symbols
+0 and 1 are taken from it.
 
 Word terms
 ----------
@@ -198,25 +204,33 @@ d(n) the decision and y(n) the FFE output of symbol n, all from the error stage.
 
 .. table:: Correlation term of one word
 
-   ===============  ==================================================================
-   Coefficient      Term
-   ===============  ==================================================================
-   FFE tap k        - sum_n sgn(e(n)) sgn(x'(n - k))
-   tap in force     sum_n sgn(e(n)) r(d(n-1))
-   other tap        8 sum_{n mod 8 = 7} sgn(e2(n)) r(d(n-1))
-   level q          4 sum_{n : d(n) = q} sgn(e(n))
-   ===============  ==================================================================
+   ===============  =====  ==================================================================
+   Coefficient      Mode   Term
+   ===============  =====  ==================================================================
+   FFE tap k        both   - sum_n sgn(e(n)) sgn(x'(n - k))
+   h1               DFE    sum_n sgn(e(n)) r(d(n-1))
+   h1               MLSE   8 sum_{n mod 8 = 7} sgn(e2(n)) r(d(n-1))
+   h2               DFE    sum_n sgn(e(n)) r(d(n-2))
+   h2               MLSE   8 sum_{n mod 8 = 7} sgn(e2(n)) r(d(n-2))
+   a                DFE    8 sum_{n mod 8 = 7} sgn(e2(n)) r(d(n-1))
+   a                MLSE   sum_n sgn(e(n)) r(d(n-1))
+   level q          both   4 sum_{n : d(n) = q} sgn(e(n))
+   ===============  =====  ==================================================================
 
-The tap in force is h1 in DFE mode and a in MLSE mode, and the other tap is
-the remaining one, by the mode of the word's own set. The other tap uses its
-own error on every eighth symbol,
+The taps in force are h1 and h2 in DFE mode and a in MLSE mode, by the mode
+of the word's own set, and their terms use the error sample e(n) of every
+symbol. The taps not in force use their own error on every eighth symbol,
 
-   e2(n) = y(n) - F2(d(n-1)) - L(d(n))
+   e2(n) = y(n) - F2(d(n-1), d(n-2)) - L(d(n))
 
-with exact arithmetic, where F2(p) = rnd(a L(p) / 2^8) in DFE mode and
-F2(p) = h1 s(p) in MLSE mode, with the word's own a, h1 and levels. The
-weights 8 and 4 bring the term of the other tap and of a level to the scale of
-a full-word term, so one dead zone serves every coefficient.
+where F2(p1, p2) = rnd(a L(p1) / 2^8) in DFE mode and
+F2(p1, p2) = h1 s(p1) + h2 s(p2) in MLSE mode, with the word's own a, h1, h2
+and levels. In DFE mode a keeps its own one-tap error, without h2, because the
+MLSE target 1+aD has no second tap. F2 reaches 3072 in magnitude at the
+largest taps, so e2 lies within -4095 .. +4095. It is formed exactly at
+14 bits and never saturated, and only its sign is used. The weights 8 and 4
+bring the terms of the taps not in force and of a level to the scale of a
+full-word term, so one dead zone serves every coefficient.
 
 The tap in force and c(m + 1) both act on the first post-cursor, and their
 terms count the same symbols almost alike, so the loops settle where the tap in
@@ -225,6 +239,15 @@ two is set by the rest of the error and is unique only as far as the channel
 makes it so. On a channel with little ISI besides the first post-cursor the
 mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
 of c(m), and the split then depends on the set that adaptation starts from.
+
+In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, so
+only their sum is fixed by the channel, and the split is judged by MSE and
+SER. A set adapted in DFE mode with h2 not zero leaves part of the second
+post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
+removes, so such a set does not suit MLSE mode (Nitre-DSP Lane Interface
+Specification, section Detector mode change). In MLSE mode the error e(n) of
+the tentative DFE has no second tap, so c(m + 2) is driven to remove the whole
+second post-cursor and h2 follows what the FFE leaves.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
@@ -286,10 +309,10 @@ in those cycles. A commit, restore or fallback also ends the visit round of a
 window that has closed (section Update engine). After a commit, restore or
 fallback in cycle c, the terms of error words at the error stage output up to
 cycle c + 14 and of corrected words at ``i_word`` up to cycle c + 15 are
-discarded, because they come from sets older than the new one. The first word
-kept is the first word of the new set.
+discarded, because they come from sets older than the new one (section
+Pipeline depths). The first word kept is the first word of the new set.
 
-A step that changes a coefficient of the set (a tap, h1, a or a level)
+A step that changes a coefficient of the set (a tap, h1, h2, a or a level)
 restarts the window in the same way. The sums and the word count are cleared
 at the end of the cycle in which the bank core applies the step, and the terms
 are discarded as after a commit in that cycle, so the next window holds only
@@ -308,7 +331,7 @@ Update engine
 The engine visits the closed sums in the eight cycles that follow the close,
 one group of four coefficients per cycle in the order of the ``coef_mask_t``
 bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
-1, then levels 2 and 3 and the VGA code). With A the sum of a coefficient and
+1, then levels 2 and 3, the VGA code and h2). With A the sum of a coefficient and
 
    D = Z x 2^(E + 4)
 
@@ -342,7 +365,7 @@ A coefficient is stepped only if it is allowed in the visit cycle.
    c(m)                 loops on, ``ADAPT_CTRL.MAIN_EN`` set, not frozen
    c(m - 1), m > 0      loops on, stage not 0, not frozen, ``i_cdr_en`` low
    other FFE taps       loops on, stage not 0, not frozen
-   h1, a                loops on, stage not 0, not frozen
+   h1, h2, a            loops on, stage not 0, not frozen
    L(0), L(1), L(2)     loops on, ``ADAPT_FREEZE.LEVELS`` clear
    L(3)                 loops on, ``ADAPT_FREEZE.LEVELS`` clear, ``MAIN_EN`` clear
    VGA code             ``i_vga_en`` high, ``i_hold`` low, not frozen
@@ -351,15 +374,16 @@ A coefficient is stepped only if it is allowed in the visit cycle.
 Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
 the levels and the main tap, and stages 1 and 2 allow the same coefficients.
-Both h1 and a are allowed in both detector modes.
+h1, h2 and a are allowed in both detector modes.
 
 Loop timing
 -----------
 
-The term of an error word is added to the sums three cycles after the word
-leaves the error stage, and the VGA term of a corrected word two cycles after
-the word is at ``i_word``. The terms of a word are added 17 cycles after the
-cycle in which the word takes its set from the live bank. The first word of a set that the bank takes at
+The term of an error word is added to the sums ``CORR_LATENCY`` = 3 cycles
+after the word leaves the error stage, and the VGA term of a corrected word
+``VGA_LATENCY`` = 2 cycles after the word is at ``i_word``. The terms of a
+word are added ``SETTLE`` = 17 cycles after the cycle in which the word takes
+its set from the live bank. The first word of a set that the bank takes at
 the end of cycle c therefore leaves the error stage in cycle c + 15 and adds
 its terms in cycle c + 18.
 
@@ -376,16 +400,16 @@ the group (0 to 7) in visit order.
    group g visited                                 C + 1 + g
    request of group g at the bank core             C + 2 + g, acts at its end
    set stepped by group g is the live bank         from C + 3 + g
-   last visit (levels 2 and 3, VGA code)           C + 8
+   last visit (levels 2 and 3, VGA code, h2)       C + 8
    last step acts                                  end of C + 9
    first term kept after a restart by group g      C + 20 + g
    ==============================================  ============================
 
 When the last step that restarts the window comes from group g and every word
 after it is valid, the next window closes in cycle C + 19 + g + 2^(E+4). A
-loop that steps a level of the last group in every window therefore closes its
-windows 2^(E+4) + 26 cycles apart (282 cycles for 256-word windows). Windows
-that no step restarts close every 2^(E+4) valid words.
+loop that steps a level or h2 of the last group in every window therefore
+closes its windows 2^(E+4) + 26 cycles apart (282 cycles for 256-word
+windows). Windows that no step restarts close every 2^(E+4) valid words.
 
 A commit, restore or fallback near the close limits the groups that the window
 steps, as listed below.
@@ -400,6 +424,44 @@ steps, as listed below.
    C + 9                   0 to 6
    C + 10 or later         all
    ======================  ==================================================
+
+Pipeline depths
+---------------
+
+Every cycle count of this document that runs through a detector follows from
+the latencies of the package ``nt_pkg``, which are ``RXFE_LATENCY`` = 3,
+``FFE_LATENCY`` = 6 and ``DFE_ERR_LATENCY`` = ``DFE_LATENCY`` + 1 = 5. The
+correlator adds its own depths ``CORR_LATENCY`` = 3 and ``VGA_LATENCY`` = 2
+from the package ``nt_adapt_pkg``, which do not depend on the detectors.
+``ERR_DELAY`` and ``SETTLE`` are constants of ``nt_adapt_pkg`` formed from
+these, and the other numbers follow from them as listed below. The values
+hold for ``DFE_LATENCY`` = 4, and a DFE with one more stage adds one cycle to
+each of them.
+
+.. table:: Cycle counts derived from the pipeline depths
+
+   ============================================  ======================================================  =================
+   Number                                        Derivation                                              Value
+   ============================================  ======================================================  =================
+   error delay ``ERR_DELAY``                     ``FFE_LATENCY`` + ``DFE_ERR_LATENCY``                   11
+   settle count ``SETTLE``                       ``RXFE_LATENCY`` + ``ERR_DELAY`` + ``CORR_LATENCY``     17
+   last error word discarded after c             c + ``RXFE_LATENCY`` + ``ERR_DELAY``                    c + 14
+   last corrected word discarded after c         c + ``SETTLE`` - ``VGA_LATENCY``                        c + 15
+   first word of the new set leaves the          c + 1 + ``RXFE_LATENCY`` + ``ERR_DELAY``                c + 15
+   error stage
+   first term of the new set added               c + 1 + ``SETTLE``                                      c + 18
+   first term kept after a restart by group g    C + 3 + g + ``SETTLE``                                  C + 20 + g
+   next window after a restart by group g        C + 2 + g + ``SETTLE`` + 2^(E+4)                        C + 19 + g
+                                                                                                         + 2^(E+4)
+   window spacing with a step from group 7       2^(E+4) + 9 + ``SETTLE``                                2^(E+4) + 26
+   ============================================  ======================================================  =================
+
+Here c is the cycle of a commit, restore or fallback, at whose end the bank
+takes the new set, so the first word of that set is presented at the ADC port
+in cycle c + 1. C is the cycle in which the closing term of a window is added,
+and a step of group g acts at the end of cycle C + 2 + g. The settle count is
+loaded at the end of the cycle of the bank request or of the step and holds
+the terms off for the next ``SETTLE`` cycles.
 
 Gain reference
 --------------
@@ -451,14 +513,15 @@ restore or fallback, which clears it.
    MSE                          ``i_mse_valid`` and ``i_mse`` > ``GUARD.MSE_LIMIT``
    clamp                        ``i_mse_valid``, ``i_mse`` > ``GUARD.MSE_LIMIT`` / 2 (rounded
                                 down), and in the live bank of the previous cycle a tap
-                                that may step is at -512 or 511, or an unfrozen h1 at -512 or
-                                511, or an unfrozen a at 255
+                                that may step is at -512 or 511, an unfrozen h1 or h2 at
+                                -512 or 511, or an unfrozen a at 255
    ===========================  ===============================================================
 
 For the clamp test a tap may step unless it is frozen, it is c(m) with
 ``ADAPT_CTRL.MAIN_EN`` clear, or it is c(m - 1) with ``i_cdr_en`` high. A
-committed maximum DFE tap with h1 frozen therefore never counts, and the
-levels and the VGA code have no clamp test.
+committed maximum DFE tap with its freeze bit set (``ADAPT_FREEZE.H1`` for
+h1, ``ADAPT_FREEZE.H2`` for h2) therefore never counts, and the levels and the
+VGA code have no clamp test.
 
 Assertions
 ==========
@@ -475,6 +538,10 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_step_exclusive``        no coefficient raised and lowered in one request
    ``a_step_dropped``          no step taken in a cycle with a bank request
    ``a_step_bounded``          a taken step moves every coefficient by at most one
+   ``a_h2_bounded``            h2 moves by at most one LSB without a bank request, with no
+                               wrap between -512 and 511
+   ``a_h2_restore``            a restore takes h2 from the committed bank while
+                               ``ADAPT_FREEZE.H2`` is set and from last-good otherwise
    ``a_live_hold``             live bank unchanged without a request
    ``a_commit_load``           live and last-good equal the committed bank after a commit
    ``a_fallback_load``         live equals the committed bank after a fallback
@@ -482,6 +549,10 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid
+   ``a_corr_depth``            a term is added ``CORR_LATENCY`` cycles after its error word
+   ``a_vga_depth``             a VGA term is added ``VGA_LATENCY`` cycles after its word
+   ``a_seed_pair``             the seed pair holds the last two decisions of the previous
+                               valid error word
    ``a_sums_pulse``            closed-window strobe lasts one cycle
    ``a_clear_sums``            no window closes and the sums are zero after a bank request
    ``a_window_min``            no window is shorter than 16 words
@@ -489,6 +560,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_first_pre_held``        no step of c(m - 1) while the CDR loop is enabled
    ``a_frozen_held``           no step of a frozen coefficient
    ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
+   ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
