@@ -184,9 +184,8 @@ Regressor alignment
 The error word of FFE word w leaves the DFE error stage ``ERR_DELAY`` = 11
 cycles after the corrected word w left ``nt_rxfe`` (section Pipeline depths).
 The signs of the corrected samples are delayed by ``ERR_DELAY`` cycles to meet
-it. The regressor of tap k for output j is
-x'(j - k), and an index below zero reaches the last 23 corrected samples
-before word w. Those samples are zero until a valid word has passed, and
+it. The regressor of tap k for output j is x'(j - k), and an index below zero
+reaches the last 23 corrected samples before word w. Those samples are zero until a valid word has passed, and
 sgn(0) = +1. An assertion checks that the delayed ``i_word_valid`` equals
 ``i_err_valid``.
 
