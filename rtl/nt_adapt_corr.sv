@@ -215,8 +215,8 @@ module nt_adapt_corr
     fb_second[3] = h2_triple1_r;
   end
 
-  // a keeps its one-tap feedback in DFE mode, h1 and h2 share the table in
-  // MLSE mode. The sum is exact because it stays within -3072 .. 3072.
+  // In DFE mode a keeps its one-tap feedback. In MLSE mode h1 and h2 share
+  // the table, whose sums stay within -3072 .. 3072 and are exact at 13 bits.
   always_comb begin
     for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
       for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
