@@ -160,6 +160,11 @@ module nt_adapt
   coef_mask_t step_up;
   coef_mask_t step_down;
   logic       step_taken;
+  logic       pending_r;
+  logic       pending_nxt;
+  logic       h2_negative;
+
+  assign h2_negative = live_r.coef.h2[H2_W-1];
 
   nt_adapt_engine u_engine (
       .i_clk        (i_clk),
@@ -179,6 +184,8 @@ module nt_adapt
       .i_vga_zone   (i_dead_zone),
       .i_main_pos   (live_r.coef.main_pos),
       .i_vga        (live_r.vga),
+      .i_drain      (pending_r),
+      .i_h2_negative(h2_negative),
       .o_step_valid (step_valid),
       .o_step_up    (step_up),
       .o_step_down  (step_down),
@@ -226,10 +233,20 @@ module nt_adapt
   // stale value.
   coef_mask_t up;
   coef_mask_t down;
+  logic       h2_up;
+  logic       h2_down;
+  logic       h2_drained;
   bank_t      stepped;
 
-  assign up   = step_up & ~frozen;
+  assign up = step_up & ~frozen;
   assign down = step_down & ~frozen;
+
+  // While the switch is pending h2 is never zero and only moves toward zero,
+  // so the step that reaches zero is the one from +1 or -1.
+  assign h2_up = up.h2 && !(pending_r && !h2_negative);
+  assign h2_down = down.h2 && !(pending_r && h2_negative);
+  assign h2_drained = pending_r && ((h2_down && live_r.coef.h2 == h2_t'(1))
+      || (h2_up && live_r.coef.h2 == h2_t'(-1)));
 
   always_comb begin
     stepped = live_r;
@@ -248,10 +265,15 @@ module nt_adapt
       stepped.coef.h1 = live_r.coef.h1 - h1_t'(1);
     end
 
-    if (up.h2 && live_r.coef.h2 != H2_MAX) begin
+    if (h2_up && live_r.coef.h2 != H2_MAX) begin
       stepped.coef.h2 = live_r.coef.h2 + h2_t'(1);
-    end else if (down.h2 && live_r.coef.h2 != H2_MIN) begin
+    end else if (h2_down && live_r.coef.h2 != H2_MIN) begin
       stepped.coef.h2 = live_r.coef.h2 - h2_t'(1);
+    end
+
+    // Pending switch taken with the step that clears h2
+    if (h2_drained) begin
+      stepped.coef.mode = MODE_MLSE;
     end
 
     if (up.a && live_r.coef.a != A_MAX) begin
@@ -321,23 +343,42 @@ module nt_adapt
   // ===========================================================================
   // Live bank arbitration
   // ===========================================================================
-  logic bank_request;
+  // A set in MLSE mode with h2 not zero is loaded in DFE mode with the switch
+  // held pending, because neither the tentative DFE nor the trellis removes
+  // the second post-cursor that h2 cancels. Every other field loads as given.
+  logic  bank_request;
+  bank_t loaded;
+  logic  load_deferred;
 
-  assign bank_request = bank_clear;
-  assign step_taken   = step_valid && !bank_request;
-  assign step_moved   = step_taken && stepped.coef != live_r.coef;
+  assign bank_request  = bank_clear;
+  assign step_taken    = step_valid && !bank_request;
+  assign step_moved    = step_taken && stepped.coef != live_r.coef;
+  assign load_deferred = loaded.coef.mode == MODE_MLSE && loaded.coef.h2 != '0;
 
   always_comb begin
     if (i_snap.fallback) begin
-      live_nxt = i_commit_bank;
+      loaded = i_commit_bank;
     end else if (i_snap.restore) begin
-      live_nxt = restored;
-    end else if (i_commit) begin
-      live_nxt = i_commit_bank;
+      loaded = restored;
+    end else begin
+      loaded = i_commit_bank;
+    end
+  end
+
+  always_comb begin
+    live_nxt    = live_r;
+    pending_nxt = pending_r;
+    if (bank_request) begin
+      live_nxt    = loaded;
+      pending_nxt = load_deferred;
+      if (load_deferred) begin
+        live_nxt.coef.mode = MODE_DFE;
+      end
     end else if (step_taken) begin
       live_nxt = stepped;
-    end else begin
-      live_nxt = live_r;
+      if (h2_drained) begin
+        pending_nxt = 1'b0;
+      end
     end
   end
 
@@ -372,11 +413,13 @@ module nt_adapt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r            <= reset_bank();
+      pending_r         <= 1'b0;
       candidate_r       <= reset_bank();
       candidate_valid_r <= 1'b0;
       lastgood_r        <= reset_bank();
     end else begin
       live_r            <= live_nxt;
+      pending_r         <= pending_nxt;
       candidate_r       <= candidate_nxt;
       candidate_valid_r <= candidate_valid_nxt;
       lastgood_r        <= lastgood_nxt;
@@ -407,8 +450,8 @@ module nt_adapt
 
   function automatic logic step_bounded(bank_t prior, bank_t next);
     logic bounded;
-    bounded = (next.coef.mode == prior.coef.mode) && (next.coef.main_pos == prior.coef.main_pos)
-        && (next.ctle == prior.ctle);
+    bounded = (next.coef.mode == prior.coef.mode || prior.coef.mode == MODE_DFE)
+        && (next.coef.main_pos == prior.coef.main_pos) && (next.ctle == prior.ctle);
     for (int k = 0; k < NT_TAPS; k++) begin
       bounded &= (next.coef.ffe[k] - prior.coef.ffe[k]) inside {tap_t'(-1), tap_t'(0), tap_t'(1)};
     end
@@ -428,6 +471,18 @@ module nt_adapt
     logic signed [H2_W:0] change;
     change = (H2_W + 1)'(next) - (H2_W + 1)'(prior);
     return change inside {-(H2_W + 1)'(1), '0, (H2_W + 1)'(1)};
+  endfunction
+
+  // Committed set as the live bank takes it
+  function automatic bank_t as_loaded(bank_t bank);
+    bank_t live;
+    live = bank;
+    if (bank.coef.mode == MODE_MLSE && bank.coef.h2 != '0) live.coef.mode = MODE_DFE;
+    return live;
+  endfunction
+
+  function automatic logic toward_zero(h2_t prior, h2_t next);
+    return prior < 0 ? (next >= prior && next <= 0) : (next <= prior && next >= 0);
   endfunction
 
   // nt_regs holds a commit that meets a restore or fallback
@@ -469,23 +524,45 @@ module nt_adapt
   ));
 
   a_commit_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> live_r == $past(
-      i_commit_bank
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |=> live_r == as_loaded(
+      $past(i_commit_bank)
   ) && lastgood_r == $past(
       i_commit_bank
   ) && !candidate_valid_r);
 
   a_fallback_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap.fallback |=> live_r == $past(
-      i_commit_bank
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snap.fallback |=> live_r == as_loaded(
+      $past(i_commit_bank)
   ));
 
   a_restore_config :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_snap.restore && !i_snap.fallback |=> live_r.coef.mode == $past(
+    i_snap.restore && !i_snap.fallback |=> live_r.coef.mode == (pending_r ? MODE_DFE : $past(
       i_commit_bank.coef.mode
-  ) && live_r.coef.main_pos == $past(
+  )) && live_r.coef.main_pos == $past(
       i_commit_bank.coef.main_pos
+  ));
+
+  // Pending flag after a load
+  a_drain_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_request |=> pending_r == ($past(
+      i_commit_bank.coef.mode
+  ) == MODE_MLSE && live_r.coef.h2 != '0));
+
+  a_drain_dfe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r |-> live_r.coef.mode == MODE_DFE && live_r.coef.h2 != '0);
+
+  // DFE to MLSE without a load only by the step that clears the flag
+  a_drain_switch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !bank_request && live_r.coef.mode == MODE_DFE |=> live_r.coef.mode == MODE_DFE || ($past(
+      pending_r
+  ) && !pending_r && live_r.coef.h2 == '0));
+
+  a_drain_toward_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r && !bank_request |=> toward_zero(
+      $past(live_r.coef.h2), live_r.coef.h2
   ));
 
   a_lastgood_hold :

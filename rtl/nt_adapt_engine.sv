@@ -27,6 +27,9 @@ module nt_adapt_engine
     // Live values the masks depend on
     input  logic       [MAIN_W-1:0] i_main_pos,
     input  logic       [ VGA_W-1:0] i_vga,
+    // Pending MLSE switch
+    input  logic                    i_drain,
+    input  logic                    i_h2_negative,
     // Step request to the bank
     output logic                    o_step_valid,
     output coef_mask_t              o_step_up,
@@ -38,6 +41,8 @@ module nt_adapt_engine
   localparam logic [VGA_W-1:0] VGA_MAX = '1;
   localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
   localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
+  localparam int H2_GROUP = IDX_H2 / GROUP_SIZE;
+  localparam int H2_SLOT = IDX_H2 % GROUP_SIZE;
 
   // ===========================================================================
   // Coefficients allowed to move
@@ -119,6 +124,12 @@ module nt_adapt_engine
       limit[i]    = (group == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
       due_up[i]   = picked[i] > limit[i];
       due_down[i] = picked[i] < -limit[i];
+    end
+
+    // A pending switch steps h2 toward zero whatever its sum
+    if (i_drain && group == GROUP_W'(H2_GROUP)) begin
+      due_up[H2_SLOT]   = i_h2_negative;
+      due_down[H2_SLOT] = !i_h2_negative;
     end
   end
 
@@ -231,6 +242,15 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
       i_stage
   ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
+
+  a_drain_direction :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+      i_drain
+  ) |-> !(o_step_up.h2 && !$past(
+      i_h2_negative
+  )) && !(o_step_down.h2 && $past(
+      i_h2_negative
+  )));
 
   a_step_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
