@@ -1,0 +1,321 @@
+# =============================================================================
+# test_h2_drain.py : pending MLSE switch and the h2 drain
+# =============================================================================
+
+from dataclasses import replace
+
+import cocotb
+from cocotb.handle import Force, Release
+
+from nt_ref import COMMIT_DELAY, MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_tb import REGS, uint
+from nt_tb_adapt import NORMAL, AdaptBench, freeze_word
+from nt_tb_mon import SNAP_BITS
+
+SEED = 2417
+
+# =============================================================================
+# Constants of the specification
+# =============================================================================
+# Adaptation Unit document, sections Loop timing and Pipeline depths
+SETTLE = 17                 # first term of a set loaded in cycle c: c + 18
+H2_GROUP = 7                # last visit group (levels 2 and 3, VGA, h2)
+VISIT_TO_LIVE = 3           # group g stepped set is live from C + 3 + g
+RESTART = 19                # next close after a step of group g: C + 19 + g + N
+WIN_BASE = 4                # window of 2^(E + 4) words
+
+# Traffic, as the adaptation tests use it
+FIR = {"pre": -1, "main": 14, "post1": 3, "post2": 1}
+SIGMA = 2.0
+ADAPT_WIN = 0               # 16-word windows in both gears
+WINDOW = 1 << (ADAPT_WIN + WIN_BASE)
+SPACING = WINDOW + RESTART + H2_GROUP
+TRACK_DEAD_ZONE = 8         # tracking dead zone 4 with TRK_DZ = 1
+WIDE_DEAD_ZONE = 255        # above every tap, h1, h2 and a sum of a window
+H2_START = 6
+CHECK_WINDOWS = 4           # windows watched after a drain ends
+
+BASE_SET = CoefSet(mode=MODE_DFE, main_pos=2,
+                   ffe=tuple(160 if k == 2 else (-10 if k == 1 else
+                                                 (34 if k == 3 else 0))
+                             for k in range(N_TAPS)),
+                   h1=40, h2=H2_START, a=150,
+                   level=(-480, -160, 160, 480))
+
+
+# =============================================================================
+# Live bank of nt_top, packed from the CTLE code upwards
+# =============================================================================
+LIVE_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
+               ("h2", 10), ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3),
+               ("mode", 1))
+SIGNED = ("level", "h2", "h1", "ffe")
+
+
+def to_signed(value, width):
+    return value - (1 << width) if value >> (width - 1) & 1 else value
+
+
+def live_set(word):
+    fields = {}
+    for name, width, *count in LIVE_FIELDS:
+        values = []
+        for _ in range(count[0] if count else 1):
+            value = word & ((1 << width) - 1)
+            word >>= width
+            values.append(to_signed(value, width) if name in SIGNED else value)
+        fields[name] = tuple(values) if count else values[0]
+    return CoefSet(**fields)
+
+
+# =============================================================================
+# Expected drain
+# =============================================================================
+def toward_zero(h2):
+    return h2 - 1 if h2 > 0 else h2 + 1
+
+
+def drain_steps(first_close, h2):
+    """(cycle from which h2 holds the value, value) of each drain step.
+
+    Every window of the drain steps h2 from the last group, so each window
+    after the first closes SPACING cycles after the one before.
+    """
+    steps = []
+    close = first_close
+    while h2 != 0:
+        h2 = toward_zero(h2)
+        steps.append((close + VISIT_TO_LIVE + H2_GROUP, h2))
+        close += SPACING
+    return steps
+
+
+def first_close(request):
+    """Close of the first window after a bank request or restart in cycle request."""
+    return request + SETTLE + WINDOW
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class DrainBench(AdaptBench):
+    """Loopback traffic with the live bank of nt_top sampled in every cycle.
+
+    The lane model does not drain h2, so only the live bank is compared,
+    with values worked out from the drain rule.
+    """
+
+    def __init__(self, dut, test, seed, max_cycles):
+        super().__init__(dut, test, seed, max_cycles, sigma=SIGMA)
+        self.trace = {}
+        self.snap_forces = {}       # cycle: snapshot bits of nt_top snap
+        self.forced = False
+
+    def compare(self, out, live):
+        self.trace[self.cycle] = live_set(uint(self.dut.live_bank))
+
+    def drive_apb(self):
+        super().drive_apb()
+        if self.forced:
+            self.dut.snap.value = Release()
+            self.forced = False
+        bits = self.snap_forces.pop(self.cycle, None)
+        if bits is not None:
+            self.dut.snap.value = Force(bits)
+            self.forced = True
+
+    def check_span(self, start, end, expect, label):
+        """expect(cycle) gives (mode, h2) for every cycle in start .. end - 1."""
+        for cycle in range(start, end):
+            seen = self.trace[cycle]
+            wanted = expect(cycle)
+            self.expect((seen.mode, seen.h2) == wanted,
+                        f"{label}: live (mode, h2) in cycle {cycle}", wanted,
+                        (seen.mode, seen.h2))
+
+    def check_drain(self, load, end, h2, steps, label):
+        """Live h2 from load to end along steps, DFE until h2 reaches 0."""
+        def expect(cycle):
+            value = h2
+            for begin, step in steps:
+                if cycle >= begin:
+                    value = step
+            return (MODE_MLSE if value == 0 else MODE_DFE, value)
+        self.check_span(load, end, expect, label)
+
+    async def commit_at(self, coef):
+        """Commit coef; returns the cycle of the bank request."""
+        first = await self.commit(coef)
+        return first - 1
+
+    async def read_mode(self, bank):
+        word = await self.read(self.regs.bank(bank, "CFG"))
+        return self.regs.get("BANK_CFG", "MODE", word)
+
+    async def run_to(self, cycle):
+        while self.cycle < cycle:
+            await self.step()
+
+
+async def drain_start(dut, name, dead_zone, trk_dz, freeze):
+    bench = DrainBench(dut, name, SEED, max_cycles=4000)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR)
+    word = regs.put("PROF_ADAPT", "WIN", ADAPT_WIN)
+    word = regs.put("PROF_ADAPT", "DEAD_ZONE", dead_zone, word)
+    word = regs.put("PROF_ADAPT", "SLICE_WIN", 8, word)
+    word = regs.put("PROF_ADAPT", "TRK_DZ", trk_dz, word)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL), word)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze)
+    await bench.commit(BASE_SET)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, adapt_en=1)
+    await bench.run(3 * SPACING)
+    return bench
+
+
+def quiet_freeze(regs, h2=False):
+    """Levels and VGA held, so with the wide dead zone only h2 can step."""
+    word = freeze_word(regs, levels=True, vga=True)
+    if h2:
+        word = regs.put("ADAPT_FREEZE", "H2", 1, word)
+    return word
+
+
+# =============================================================================
+# Drain in the tracking gear
+# =============================================================================
+@cocotb.test()
+async def test_drain_tracking(dut):
+    """A DFE set with h2 = 6 committed again in MLSE mode drains h2 first.
+
+    Every coefficient adapts with the tracking dead zone. h2 steps one LSB
+    toward zero per window whatever its sum, and the mode turns to MLSE in
+    the cycle in which h2 reaches 0.
+    """
+    bench = await drain_start(dut, "test_drain_tracking", TRACK_DEAD_ZONE, 1,
+                              freeze_word(REGS, vga=True))
+    request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
+    load = request + 1
+    steps = drain_steps(first_close(request), H2_START)
+
+    # register view while the switch is pending
+    await bench.run_to(steps[1][0] + 2)
+    live_mode = await bench.read_mode("LIVE")
+    committed_mode = await bench.read_mode("COMMITTED")
+    live_h2 = to_signed(REGS.get("BANK_DFE", "H2", await bench.read(
+        REGS.bank("LIVE", "DFE"))), 10)
+    bench.expect(live_mode == MODE_DFE, "LIVE CFG.MODE while pending",
+                 MODE_DFE, live_mode)
+    bench.expect(committed_mode == MODE_MLSE, "COMMITTED CFG.MODE",
+                 MODE_MLSE, committed_mode)
+    bench.expect(live_h2 == H2_START - 2, "LIVE DFE.H2 after two drain steps",
+                 H2_START - 2, live_h2)
+
+    switch = steps[-1][0]
+    await bench.run_to(switch + 1)
+    bench.check_drain(load, switch + 1, H2_START, steps, "drain")
+
+    # MLSE from the switch on, h2 now adapting by its own sign-sign rule
+    end = switch + CHECK_WINDOWS * SPACING
+    await bench.run_to(end)
+    for cycle in range(switch, end):
+        seen = bench.trace[cycle]
+        bench.expect(seen.mode == MODE_MLSE, f"live mode in cycle {cycle}",
+                     MODE_MLSE, seen.mode)
+        bench.expect(abs(seen.h2) <= CHECK_WINDOWS,
+                     f"live h2 in cycle {cycle}", f"|h2| <= {CHECK_WINDOWS}",
+                     seen.h2)
+
+
+# =============================================================================
+# Frozen h2 holds the lane in DFE mode
+# =============================================================================
+@cocotb.test()
+async def test_drain_frozen(dut):
+    """With ADAPT_FREEZE.H2 set h2 holds and the mode stays DFE.
+
+    Clearing the freeze lets the drain go on from the next visit of h2.
+    """
+    regs = REGS
+    bench = await drain_start(dut, "test_drain_frozen", WIDE_DEAD_ZONE, 0,
+                              quiet_freeze(regs, h2=True))
+    request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
+    load = request + 1
+
+    # no coefficient steps, so windows close every WINDOW words
+    held_until = first_close(request) + 8 * WINDOW
+    await bench.run_to(held_until)
+    bench.check_span(load, held_until, lambda cycle: (MODE_DFE, H2_START),
+                     "h2 frozen")
+
+    release = await bench.write(regs.addr("ADAPT_FREEZE"), quiet_freeze(regs))
+    in_force = release.access_cycle + 1
+    close = first_close(request)
+    while close + H2_GROUP + 1 < in_force:
+        close += WINDOW
+    steps = drain_steps(close, H2_START)
+    switch = steps[-1][0]
+    end = switch + CHECK_WINDOWS * SPACING
+    await bench.run_to(end)
+    bench.check_drain(held_until, end, H2_START, steps, "after the freeze")
+
+
+# =============================================================================
+# Restore during the drain
+# =============================================================================
+@cocotb.test()
+async def test_drain_restore(dut):
+    """A restore during the drain of a negative h2 brings back the pending set.
+
+    Last-good is the committed set, so the restore loads h2 = -4 in DFE mode
+    with the switch pending again, and the drain starts over.
+    """
+    regs = REGS
+    start = -4
+    bench = await drain_start(dut, "test_drain_restore", WIDE_DEAD_ZONE, 0,
+                              quiet_freeze(regs))
+    committed = replace(BASE_SET, h2=start, mode=MODE_MLSE)
+    request = await bench.commit_at(committed)
+    steps = drain_steps(first_close(request), start)
+    restore = steps[1][0] + 5
+    bench.snap_forces[restore] = SNAP_BITS["restore"]
+    await bench.run_to(restore + 1)
+    bench.check_drain(request + 1, restore + 1, start, steps, "before the restore")
+
+    again = drain_steps(first_close(restore), start)
+    switch = again[-1][0]
+    end = switch + CHECK_WINDOWS * SPACING
+    await bench.run_to(end)
+    bench.check_drain(restore + 1, end, start, again, "after the restore")
+    seen = bench.trace[restore + 1]
+    bench.expect(replace(seen, mode=MODE_MLSE, vga=committed.vga,
+                         ctle=committed.ctle) == committed,
+                 "live set after the restore", committed, seen)
+
+
+# =============================================================================
+# Loads that end the pending switch
+# =============================================================================
+@cocotb.test()
+async def test_drain_ended(dut):
+    """A commit of the DFE set ends the drain, and an MLSE set with h2 = 0
+    switches at its load."""
+    regs = REGS
+    bench = await drain_start(dut, "test_drain_ended", WIDE_DEAD_ZONE, 0,
+                              quiet_freeze(regs))
+    request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
+    steps = drain_steps(first_close(request), H2_START)
+    await bench.run_to(steps[1][0] + 3)
+
+    request = await bench.commit_at(BASE_SET)
+    end = request + 1 + 6 * SPACING
+    await bench.run_to(end)
+    bench.check_span(request + 1, end, lambda cycle: (MODE_DFE, H2_START),
+                     "DFE set committed during the drain")
+
+    request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE, h2=0))
+    end = request + 1 + 4 * SPACING
+    await bench.run_to(end)
+    bench.check_span(request + 1, end, lambda cycle: (MODE_MLSE, 0),
+                     "MLSE set with h2 = 0")
