@@ -22,7 +22,8 @@ The unit is built around a bank core that takes four kinds of request: a host
 commit from ``nt_regs``, the snapshot commands of ``nt_seq``, and coefficient
 steps from the update engine. Every bank is a register that is loaded whole
 in one cycle, so a word always sees one complete set. A valid flag marks the
-candidate that may still be promoted.
+candidate that may still be promoted, and a pending flag marks a switch to
+MLSE mode that waits for h2 to reach zero (section Pending MLSE switch).
 
 The loops around the bank are sign-sign LMS. ``nt_adapt_corr`` correlates the
 error samples of the DFE error stage with the delayed signs of the corrected
@@ -76,8 +77,8 @@ The ports of ``nt_adapt`` are listed below.
    ``o_lastgood``       out  ``bank_t``          last-good bank
    ===================  ===  ==================  ==================================================================================
 
-Every bank and the candidate flag reset to the reset set of the
-specification, and the candidate flag to zero.
+Every bank resets to the reset set of the specification, and the candidate
+and pending flags reset to zero.
 
 Requests
 ========
@@ -96,6 +97,13 @@ source, chosen in the order below.
    step          live bank stepped by the masks
    none          unchanged
    ============  ============================================================
+
+The sets of the first three rows are loads. Each is loaded with the mode rule
+of section Pending MLSE switch, so a set in MLSE mode with h2 not zero enters
+the live bank in DFE mode. A preset load reaches the unit as a commit, or with
+a fallback, and a snapshot command or preset load forced at the nets of the
+Nitre-DSP Lane Interface Specification, section Test access, reaches it as the
+sequencer's own, so every load takes the same rule.
 
 ``nt_regs`` holds a commit that meets a restore or fallback, so ``i_commit``
 is never high together with either, and an assertion checks this. A step in a
@@ -150,7 +158,56 @@ Here m is the main position of the committed bank. With m = 0 there is no
 first pre-cursor tap, and every tap follows its freeze bit. The CTLE code is
 set only by the host, so it is taken from the committed bank like the other
 fields that never adapt. The freeze mask is the one in force in the cycle of
-the restore.
+the restore. The merged set is the set that the restore loads, so its mode and
+its h2 decide whether the switch is pending after it.
+
+Pending MLSE switch
+===================
+
+A set in MLSE mode with h2 not zero does not run, because neither the one-tap
+tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
+cancels (Nitre-DSP Lane Interface Specification, section Detector mode
+change). Such a set is loaded in DFE mode with the switch held pending, and
+h2 is drained toward zero by the loops while the FFE tap c(m + 2) takes over
+the second post-cursor. Every field other than the mode is loaded as the load
+gives it. The flag is updated as below, and a load takes priority over a step
+in the same cycle as in section Requests.
+
+.. table:: Pending flag at the end of a cycle
+
+   ===================================================  ======================  ==========
+   Event                                                Live mode               Flag
+   ===================================================  ======================  ==========
+   load of a set in MLSE mode with h2 not zero          DFE                     set
+   load of a set in DFE mode or with h2 = 0             as loaded               cleared
+   step that brings h2 to zero while pending            MLSE                    cleared
+   any other step, or no request                        unchanged               unchanged
+   ===================================================  ======================  ==========
+
+While the switch is pending, h2 is stepped by one LSB toward zero at every
+visit that may step it (section Update engine). The step from +1 or -1
+reaches zero and puts the live set in MLSE mode in the same cycle. It is a
+step of a set coefficient, so it restarts the window (section Window), and the
+new mode travels with the set of the next word, where the decoder's seam
+rules for a switch of a set with h2 = 0 apply. While the loops do not run,
+in adaptation stage 0, or while ``ADAPT_FREEZE.H2`` is set, h2 does not step
+and the lane stays in DFE mode. ``o_link_up`` and the sequencer are not
+involved.
+
+When every visit may step h2 and every word is valid, each window of the
+drain closes 2^(E+4) + 26 cycles after the one before (section Loop timing),
+so the drain takes one window of the gear in force for every LSB of h2. For a
+load in cycle c of a set whose h2 has the magnitude n, the switch acts at the
+end of cycle c + n (2^(E+4) + 26), which is 6 x 282 = 1692 cycles after the
+load for n = 6 and 256-word windows.
+
+The live bank reads the DFE mode while the switch is pending, and the
+committed bank in ``nt_regs`` reads the mode that was committed, so a host
+sees a pending switch as a LIVE ``CFG.MODE`` of DFE beside a COMMITTED
+``CFG.MODE`` of MLSE. A capture during the drain takes the live set with its
+DFE mode and its partly drained h2. A restore takes the mode from the
+committed bank and h2 from last-good, so a restore after the promotion of
+such a candidate loads MLSE mode with that h2 and the drain goes on from it.
 
 Engine step
 ===========
@@ -165,6 +222,13 @@ stops at the end of its range, which is the full range of its format:
 for the VGA code. Frozen coefficients are not stepped. The engine never raises and
 lowers one coefficient in the same request. A step in a cycle with a commit,
 restore or fallback is dropped.
+
+While the MLSE switch is pending, the core applies a step of h2 only toward
+zero, and a requested h2 step away from zero is not taken. The engine never
+requests one, so this holds a forced step (Nitre-DSP Lane Interface
+Specification, section Test access) to the rule as well. The step of h2 from
++1 or -1 to zero also sets the live mode to MLSE and clears the flag, and it
+restarts the window like any step of a set coefficient.
 
 Adaptation rules
 ================
@@ -243,8 +307,8 @@ In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, so
 only their sum is fixed by the channel, and the split is judged by MSE and
 SER. A set adapted in DFE mode with h2 not zero leaves part of the second
 post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
-removes, so such a set does not suit MLSE mode (Nitre-DSP Lane Interface
-Specification, section Detector mode change). In MLSE mode the error e(n) of
+removes, so such a set is put in force in MLSE mode only after h2 has been
+drained (section Pending MLSE switch). In MLSE mode the error e(n) of
 the tentative DFE has no second tap, so c(m + 2) is driven to remove the whole
 second post-cursor and h2 follows what the FFE leaves.
 
@@ -337,7 +401,9 @@ bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
 with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
 of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
-per word. A window that closes in stage 1 and is visited after the sequencer
+per word. While the MLSE switch is pending, the visit of h2 requests one LSB
+toward zero in place of this decision, whatever its sum, and h2 is stepped
+only if it is allowed in the visit cycle, as below. A window that closes in stage 1 and is visited after the sequencer
 has entered tracking is compared against the tracking gear, so its steps are
 mostly withheld. The request of a visit reaches the bank core in the next
 cycle, where the core applies the clamps.
@@ -536,15 +602,26 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_commit_alone``          no commit together with a restore or fallback
    ``a_step_exclusive``        no coefficient raised and lowered in one request
    ``a_step_dropped``          no step taken in a cycle with a bank request
-   ``a_step_bounded``          a taken step moves every coefficient by at most one
+   ``a_step_bounded``          a taken step moves every coefficient by at most one, and
+                               changes no mode but DFE to MLSE
    ``a_h2_bounded``            h2 moves by at most one LSB without a bank request, with no
                                wrap between -512 and 511
    ``a_h2_restore``            a restore takes h2 from the committed bank while
                                ``ADAPT_FREEZE.H2`` is set and from last-good otherwise
    ``a_live_hold``             live bank unchanged without a request
-   ``a_commit_load``           live and last-good equal the committed bank after a commit
-   ``a_fallback_load``         live equals the committed bank after a fallback
-   ``a_restore_config``        mode and m come from the committed bank on a restore
+   ``a_commit_load``           live and last-good equal the committed bank after a commit,
+                               the live mode DFE for an MLSE set with h2 not zero
+   ``a_fallback_load``         live equals the committed bank after a fallback, with the
+                               mode rule of a commit
+   ``a_restore_config``        m comes from the committed bank on a restore, and the mode
+                               too unless the switch is pending
+   ``a_drain_load``            the pending flag after a load is set exactly when the
+                               committed mode is MLSE and the loaded h2 is not zero
+   ``a_drain_dfe``             while pending, the live mode is DFE and live h2 not zero
+   ``a_drain_switch``          the live mode goes from DFE to MLSE only by a load, or by
+                               the step that clears the flag with h2 at zero
+   ``a_drain_toward_zero``     while pending, h2 never moves away from zero without a load
+   ``a_drain_direction``       a pending h2 step request points toward zero
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid
