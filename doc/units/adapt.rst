@@ -206,8 +206,11 @@ committed bank in ``nt_regs`` reads the mode that was committed, so a host
 sees a pending switch as a LIVE ``CFG.MODE`` of DFE beside a COMMITTED
 ``CFG.MODE`` of MLSE. A capture during the drain takes the live set with its
 DFE mode and its partly drained h2. A restore takes the mode from the
-committed bank and h2 from last-good, so a restore after the promotion of
-such a candidate loads MLSE mode with that h2 and the drain goes on from it.
+committed bank and h2 from last-good (from the committed bank while
+``ADAPT_FREEZE.H2`` is set). Until a promotion last-good holds the committed
+set, so a restore starts the drain again from the committed h2. After the
+promotion of a candidate captured during the drain, a restore loads MLSE mode
+with the h2 of that candidate and the drain goes on from there.
 
 Engine step
 ===========
@@ -224,11 +227,11 @@ lowers one coefficient in the same request. A step in a cycle with a commit,
 restore or fallback is dropped.
 
 While the MLSE switch is pending, the core applies a step of h2 only toward
-zero, and a requested h2 step away from zero is not taken. The engine never
-requests one, so this holds a forced step (Nitre-DSP Lane Interface
-Specification, section Test access) to the rule as well. The step of h2 from
-+1 or -1 to zero also sets the live mode to MLSE and clears the flag, and it
-restarts the window like any step of a set coefficient.
+zero, and a requested h2 step away from zero is not taken. The engine
+requests no such step, and the core rule keeps a forced step (Nitre-DSP Lane
+Interface Specification, section Test access) to the drain as well. The step
+of h2 from +1 or -1 to zero also sets the live mode to MLSE and clears the
+flag, and it restarts the window like any step of a set coefficient.
 
 Adaptation rules
 ================
@@ -403,9 +406,9 @@ of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
 toward zero in place of this decision, whatever its sum, and h2 is stepped
-only if it is allowed in the visit cycle, as below. A window that closes in stage 1 and is visited after the sequencer
-has entered tracking is compared against the tracking gear, so its steps are
-mostly withheld. The request of a visit reaches the bank core in the next
+only if it is allowed in the visit cycle, as below. A window that closes in
+stage 1 and is visited after the sequencer has entered tracking is compared
+against the tracking gear, so its steps are mostly withheld. The request of a visit reaches the bank core in the next
 cycle, where the core applies the clamps.
 
 A commit, restore or fallback ends the round in progress. The visit in the

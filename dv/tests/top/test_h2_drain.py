@@ -7,7 +7,7 @@ from dataclasses import replace
 import cocotb
 from cocotb.handle import Force, Release
 
-from nt_ref import COMMIT_DELAY, MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_tb import REGS, uint
 from nt_tb_adapt import NORMAL, AdaptBench, freeze_word
 from nt_tb_mon import SNAP_BITS
@@ -289,9 +289,8 @@ async def test_drain_restore(dut):
     await bench.run_to(end)
     bench.check_drain(restore + 1, end, start, again, "after the restore")
     seen = bench.trace[restore + 1]
-    bench.expect(replace(seen, mode=MODE_MLSE, vga=committed.vga,
-                         ctle=committed.ctle) == committed,
-                 "live set after the restore", committed, seen)
+    bench.expect(replace(seen, mode=MODE_MLSE) == committed,
+                 "live set after the restore but its mode", committed, seen)
 
 
 # =============================================================================
