@@ -243,12 +243,13 @@ module nt_adapt_engine
       i_stage
   ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
 
+  // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
       i_drain
-  ) |-> !(o_step_up.h2 && !$past(
+  ) |-> !(step_up_r.h2 && !$past(
       i_h2_negative
-  )) && !(o_step_down.h2 && $past(
+  )) && !(step_down_r.h2 && $past(
       i_h2_negative
   )));
 

@@ -624,7 +624,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_drain_switch``          the live mode goes from DFE to MLSE only by a load, or by
                                the step that clears the flag with h2 at zero
    ``a_drain_toward_zero``     while pending, h2 never moves away from zero without a load
-   ``a_drain_direction``       a pending h2 step request points toward zero
+   ``a_drain_direction``       a pending h2 step of the engine points toward zero
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid

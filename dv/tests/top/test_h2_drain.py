@@ -34,6 +34,7 @@ TRACK_DEAD_ZONE = 8         # tracking dead zone 4 with TRK_DZ = 1
 WIDE_DEAD_ZONE = 255        # above every tap, h1, h2 and a sum of a window
 H2_START = 6
 CHECK_WINDOWS = 4           # windows watched after a drain ends
+H2_BIT = N_TAPS + 7         # coef_mask_t: taps, h1, a, four levels, VGA, h2
 
 BASE_SET = CoefSet(mode=MODE_DFE, main_pos=2,
                    ffe=tuple(160 if k == 2 else (-10 if k == 1 else
@@ -108,21 +109,20 @@ class DrainBench(AdaptBench):
     def __init__(self, dut, test, seed, max_cycles):
         super().__init__(dut, test, seed, max_cycles, sigma=SIGMA)
         self.trace = {}
-        self.snap_forces = {}       # cycle: snapshot bits of nt_top snap
-        self.forced = False
+        self.forces = {}            # cycle: [(net, value)] forced in it
+        self.forced = []
 
     def compare(self, out, live):
         self.trace[self.cycle] = live_set(uint(self.dut.live_bank))
 
     def drive_apb(self):
         super().drive_apb()
-        if self.forced:
-            self.dut.snap.value = Release()
-            self.forced = False
-        bits = self.snap_forces.pop(self.cycle, None)
-        if bits is not None:
-            self.dut.snap.value = Force(bits)
-            self.forced = True
+        for net in self.forced:
+            net.value = Release()
+        self.forced = []
+        for net, value in self.forces.pop(self.cycle, ()):
+            net.value = Force(value)
+            self.forced.append(net)
 
     def check_span(self, start, end, expect, label):
         """expect(cycle) gives (mode, h2) for every cycle in start .. end - 1."""
@@ -157,7 +157,7 @@ class DrainBench(AdaptBench):
             await self.step()
 
 
-async def drain_start(dut, name, dead_zone, trk_dz, freeze):
+async def drain_start(dut, name, dead_zone, trk_dz, freeze, adapt=True):
     bench = DrainBench(dut, name, SEED, max_cycles=4000)
     await bench.start()
     regs = bench.regs
@@ -169,7 +169,7 @@ async def drain_start(dut, name, dead_zone, trk_dz, freeze):
     await bench.write(regs.addr("PROF_ADAPT", NORMAL), word)
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze)
     await bench.commit(BASE_SET)
-    await bench.set_ctrl(tx_src=SRC_PRBS31, adapt_en=1)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, adapt_en=int(adapt))
     await bench.run(3 * SPACING)
     return bench
 
@@ -279,7 +279,7 @@ async def test_drain_restore(dut):
     request = await bench.commit_at(committed)
     steps = drain_steps(first_close(request), start)
     restore = steps[1][0] + 5
-    bench.snap_forces[restore] = SNAP_BITS["restore"]
+    bench.forces[restore] = [(dut.snap, SNAP_BITS["restore"])]
     await bench.run_to(restore + 1)
     bench.check_drain(request + 1, restore + 1, start, steps, "before the restore")
 
@@ -306,10 +306,13 @@ async def test_drain_ended(dut):
     request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
     steps = drain_steps(first_close(request), H2_START)
     await bench.run_to(steps[1][0] + 3)
+    drained = request
 
     request = await bench.commit_at(BASE_SET)
     end = request + 1 + 6 * SPACING
     await bench.run_to(end)
+    bench.check_drain(drained + 1, request + 1, H2_START, steps,
+                      "drain before the DFE commit")
     bench.check_span(request + 1, end, lambda cycle: (MODE_DFE, H2_START),
                      "DFE set committed during the drain")
 
@@ -318,3 +321,40 @@ async def test_drain_ended(dut):
     await bench.run_to(end)
     bench.check_span(request + 1, end, lambda cycle: (MODE_MLSE, 0),
                      "MLSE set with h2 = 0")
+
+
+# =============================================================================
+# Loops off and forced steps
+# =============================================================================
+@cocotb.test()
+async def test_drain_forced_steps(dut):
+    """With the loops off h2 holds in DFE mode, and forced steps act on it.
+
+    A forced step of h2 away from zero is not taken while the switch is
+    pending, a forced step to zero switches the mode in its cycle, and a
+    step after that is an ordinary step in MLSE mode.
+    """
+    start = 2
+    bench = await drain_start(dut, "test_drain_forced_steps", WIDE_DEAD_ZONE,
+                              0, quiet_freeze(REGS), adapt=False)
+    request = await bench.commit_at(replace(BASE_SET, h2=start,
+                                            mode=MODE_MLSE))
+    adapt = dut.u_adapt
+    held = request + 1 + 6 * SPACING
+    plan = ((held, "step_up", (MODE_DFE, start)),
+            (held + 10, "step_down", (MODE_DFE, start - 1)),
+            (held + 20, "step_down", (MODE_MLSE, 0)),
+            (held + 30, "step_down", (MODE_MLSE, -1)))
+    for cycle, mask, _ in plan:
+        bench.forces[cycle] = [(adapt.step_valid, 1),
+                               (getattr(adapt, mask), 1 << H2_BIT)]
+    end = plan[-1][0] + 10
+    await bench.run_to(end)
+
+    def expect(cycle):
+        value = (MODE_DFE, start)
+        for forced, _, after in plan:
+            if cycle > forced:
+                value = after
+        return value
+    bench.check_span(request + 1, end, expect, "forced steps")
