@@ -262,35 +262,42 @@ async def test_drain_frozen(dut):
 
 
 # =============================================================================
-# Restore during the drain
+# Restore and fallback during the drain
 # =============================================================================
-@cocotb.test()
-async def test_drain_restore(dut):
-    """A restore during the drain of a negative h2 brings back the pending set.
+async def drain_reload(dut, name, kind):
+    """A restore or fallback during the drain of a negative h2.
 
-    Last-good is the committed set, so the restore loads h2 = -4 in DFE mode
-    with the switch pending again, and the drain starts over.
+    Last-good is the committed set, so either command loads h2 = -4 in DFE
+    mode with the switch pending again, and the drain starts over.
     """
-    regs = REGS
     start = -4
-    bench = await drain_start(dut, "test_drain_restore", WIDE_DEAD_ZONE, 0,
-                              quiet_freeze(regs))
+    bench = await drain_start(dut, name, WIDE_DEAD_ZONE, 0, quiet_freeze(REGS))
     committed = replace(BASE_SET, h2=start, mode=MODE_MLSE)
     request = await bench.commit_at(committed)
     steps = drain_steps(first_close(request), start)
-    restore = steps[1][0] + 5
-    bench.forces[restore] = [(dut.snap, SNAP_BITS["restore"])]
-    await bench.run_to(restore + 1)
-    bench.check_drain(request + 1, restore + 1, start, steps, "before the restore")
+    reload = steps[1][0] + 5
+    bench.forces[reload] = [(dut.snap, SNAP_BITS[kind])]
+    await bench.run_to(reload + 1)
+    bench.check_drain(request + 1, reload + 1, start, steps, f"before the {kind}")
 
-    again = drain_steps(first_close(restore), start)
+    again = drain_steps(first_close(reload), start)
     switch = again[-1][0]
     end = switch + CHECK_WINDOWS * SPACING
     await bench.run_to(end)
-    bench.check_drain(restore + 1, end, start, again, "after the restore")
-    seen = bench.trace[restore + 1]
+    bench.check_drain(reload + 1, end, start, again, f"after the {kind}")
+    seen = bench.trace[reload + 1]
     bench.expect(replace(seen, mode=MODE_MLSE) == committed,
-                 "live set after the restore but its mode", committed, seen)
+                 f"live set after the {kind} but its mode", committed, seen)
+
+
+@cocotb.test()
+async def test_drain_restore(dut):
+    await drain_reload(dut, "test_drain_restore", "restore")
+
+
+@cocotb.test()
+async def test_drain_fallback(dut):
+    await drain_reload(dut, "test_drain_fallback", "fallback")
 
 
 # =============================================================================
