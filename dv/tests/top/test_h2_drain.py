@@ -24,7 +24,7 @@ VISIT_TO_LIVE = 3           # group g stepped set is live from C + 3 + g
 RESTART = 19                # next close after a step of group g: C + 19 + g + N
 WIN_BASE = 4                # window of 2^(E + 4) words
 
-# Traffic, as the adaptation tests use it
+# Looped-back traffic of the adaptation cases
 FIR = {"pre": -1, "main": 14, "post1": 3, "post2": 1}
 SIGMA = 2.0
 ADAPT_WIN = 0               # 16-word windows in both gears
@@ -189,9 +189,9 @@ def quiet_freeze(regs, h2=False):
 async def test_drain_tracking(dut):
     """A DFE set with h2 = 6 committed again in MLSE mode drains h2 first.
 
-    Every coefficient adapts with the tracking dead zone. h2 steps one LSB
-    toward zero per window whatever its sum, and the mode turns to MLSE in
-    the cycle in which h2 reaches 0.
+    Every coefficient but the VGA code adapts with the tracking dead zone.
+    h2 steps one LSB toward zero per window whatever its sum, and the mode
+    turns to MLSE in the cycle in which h2 reaches 0.
     """
     bench = await drain_start(dut, "test_drain_tracking", TRACK_DEAD_ZONE, 1,
                               freeze_word(REGS, vga=True))
