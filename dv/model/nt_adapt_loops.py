@@ -7,13 +7,15 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from nt_floatrx import solve_mmse
+from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE
 
 N_SYM = 160
 N_TAPS = 24
 LEVEL_VALUES = np.array([-3, -1, 1, 3], dtype=np.int64)
 
-# word entering nt_rxfe to its terms in the window sums
-TERM_DELAY = 17
+# word entering nt_rxfe to its terms in the window sums, three cycles behind
+# the DFE error stage
+TERM_DELAY = LAT_RXFE + LAT_FFE + LAT_DFE_ERR + 3
 # window close to the bank step of group g
 VISIT_DELAY = 3
 GROUPS = 8
@@ -28,6 +30,13 @@ QUANT_NOISE = 1.0 / 12.0
 MSE_MARGIN_DB = 1.5
 TAP_TOLERANCE = 0.02        # level units of residual first post-cursor
 
+# sum and step index of each coefficient
+H1 = N_TAPS
+A = N_TAPS + 1
+LEVEL = N_TAPS + 2
+H2 = N_TAPS + 6
+N_COEF = N_TAPS + 7
+
 
 @dataclass
 class LoopSet:
@@ -37,9 +46,11 @@ class LoopSet:
     a: int = 0
     level: np.ndarray = field(
         default_factory=lambda: np.array([-504, -168, 168, 504], dtype=np.int64))
+    h2: int = 0
 
     def copy(self):
-        return LoopSet(self.taps.copy(), self.h1, self.a, self.level.copy())
+        return LoopSet(self.taps.copy(), self.h1, self.a, self.level.copy(),
+                       self.h2)
 
 
 # =============================================================================
@@ -112,18 +123,26 @@ def sign(value):
 
 
 def detect(y, level, feedback, seed):
-    """Serial DFE; returns the decisions and the last one."""
+    """Serial DFE with feedback F(p1, p2) from the seed pair (d(-1), d(-2))."""
     thresholds = np.array([level[0] + level[1], level[1] + level[2],
                            level[2] + level[3]])
-    candidates = np.stack(
-        [(2 * (y - feedback[p])[:, None] >= thresholds[None, :]).sum(1)
-         for p in range(4)], axis=1)
+    flat = np.asarray(feedback).reshape(16)
+    candidates = (2 * (y[:, None, None] - flat[None, :, None])
+                  >= thresholds[None, None, :]).sum(2)
     out = np.empty(len(y), dtype=np.int64)
-    last = seed
+    last, before = seed
     for index, row in enumerate(candidates.tolist()):
-        last = row[last]
+        last, before = row[4 * last + before], last
         out[index] = last
     return out
+
+
+def feedback_tables(coef, level):
+    """F(p1, p2) of the two DFE taps and of the 1+aD target, 4 x 4 each."""
+    taps = (coef.h1 * LEVEL_VALUES[:, None]
+            + coef.h2 * LEVEL_VALUES[None, :])
+    target = np.repeat(rnd(coef.a * level, 8)[:, None], 4, axis=1)
+    return taps, target
 
 
 def fir_channel(symbols, fir, sigma, rng):
@@ -162,18 +181,18 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     as well and holds L(3) as the gain reference. track is (cycle, window,
     dead zone) of the tracking gear, which applies to the windows that
     close from that cycle on. restart applies the window restart after a
-    step. frozen lists coefficients (taps 0 to 23, then h1, a and the
-    four levels) that never step. closes, if given, collects the cycles in
+    step. frozen lists coefficients (taps 0 to 23, then h1, a, the four
+    levels and h2) that never step. closes, if given, collects the cycles in
     which windows close.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
     live = start.copy()
     tail = np.zeros(N_TAPS - 1, dtype=np.int64)
-    seed = 0
+    seed = (0, 0)
     pending = []
     in_flight = []
-    sums = np.zeros(N_TAPS + 6)
+    sums = np.zeros(N_COEF)
     count = 0
     discard_until = -1
     mse = []
@@ -184,7 +203,7 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         for landing in [item for item in pending if item[0] <= cycle]:
             _, group, steps = landing
             if apply_group(live, group, steps) and restart:
-                sums = np.zeros(N_TAPS + 6)
+                sums = np.zeros(N_COEF)
                 count = 0
                 discard_until = cycle + TERM_DELAY
         pending = [item for item in pending if item[0] > cycle]
@@ -193,32 +212,36 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         extended = np.concatenate((tail, word))
         tail = extended[-(N_TAPS - 1):]
         y = np.clip(rnd(np.convolve(extended, now.taps, "valid"), 5), -512, 511)
-        tap_fb = now.h1 * LEVEL_VALUES
-        target_fb = rnd(now.a * now.level, 8)
+        tap_fb, target_fb = feedback_tables(now, now.level)
         active = target_fb if mode_mlse else tap_fb
         other = tap_fb if mode_mlse else target_fb
         decisions = detect(y, now.level, active, seed)
-        previous = np.concatenate(([seed], decisions[:-1]))
-        seed = decisions[-1]
-        error = y - active[previous] - now.level[decisions]
+        previous = np.concatenate(([seed[0]], decisions[:-1]))
+        second = np.concatenate((seed[::-1], decisions[:-2]))
+        seed = (int(decisions[-1]), int(decisions[-2]))
+        error = y - active[previous, second] - now.level[decisions]
         mse.append(float(np.mean(np.minimum(np.abs(error[:128]), 255) ** 2)))
 
         # word terms
         error_sign = sign(error)
         prev_sign = np.where(previous >= 2, 1, -1)
-        term = np.zeros(N_TAPS + 6)
+        second_sign = np.where(second >= 2, 1, -1)
+        term = np.zeros(N_COEF)
         # row k holds the regressor of tap k, extended[N_TAPS - 1 - k:][:N_SYM]
         regressors = np.lib.stride_tricks.sliding_window_view(extended, N_SYM)[::-1]
         term[:N_TAPS] = -(sign(regressors) @ error_sign)
         picked = np.arange(DECIMATION - 1, N_SYM, DECIMATION)
-        other_error = (y[picked] - other[previous[picked]]
+        other_error = (y[picked] - other[previous[picked], second[picked]]
                        - now.level[decisions[picked]])
-        inactive = DECIMATION * np.sum(sign(other_error) * prev_sign[picked])
+        other_sign = sign(other_error)
+        inactive = DECIMATION * np.sum(other_sign * prev_sign[picked])
         active_term = np.sum(error_sign * prev_sign)
-        term[N_TAPS] = inactive if mode_mlse else active_term
-        term[N_TAPS + 1] = active_term if mode_mlse else inactive
+        term[H1] = inactive if mode_mlse else active_term
+        term[A] = active_term if mode_mlse else inactive
+        term[H2] = (DECIMATION * np.sum(other_sign * second_sign[picked])
+                    if mode_mlse else np.sum(error_sign * second_sign))
         for q in range(4):
-            term[N_TAPS + 2 + q] = 4 * np.sum(error_sign[decisions == q])
+            term[LEVEL + q] = 4 * np.sum(error_sign[decisions == q])
         in_flight.append((cycle + TERM_DELAY, term))
 
         # window sums, close and visits
@@ -239,36 +262,39 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
             steps = np.where(sums > threshold, 1,
                              np.where(sums < -threshold, -1, 0))
             if main_en:
-                steps[N_TAPS + 2 + 3] = 0
+                steps[LEVEL + 3] = 0
             else:
                 steps[main_pos] = 0
             steps[list(frozen)] = 0
             for group in range(GROUPS):
                 pending.append((arrival + VISIT_DELAY + group, group, steps))
-            sums = np.zeros(N_TAPS + 6)
+            sums = np.zeros(N_COEF)
             count = 0
     return live, np.array(mse)
 
 
 def apply_group(live, group, steps):
-    """Steps of one visit group: four taps, or h1, a and levels.
+    """Steps of one visit group: four taps, h1, a and levels 0 and 1, or
+    levels 2 and 3 and h2 (the VGA code of that group is not modelled).
 
     Returns whether any coefficient of the set moved.
     """
-    taps, h1, a, level = live.taps.copy(), live.h1, live.a, live.level.copy()
+    taps, level = live.taps.copy(), live.level.copy()
+    h1, h2, a = live.h1, live.h2, live.a
     if group < N_TAPS // 4:
         for k in range(4 * group, 4 * group + 4):
             live.taps[k] = np.clip(live.taps[k] + steps[k], *TAP_RANGE)
     elif group == N_TAPS // 4:
-        live.h1 = int(np.clip(live.h1 + steps[N_TAPS], *TAP_RANGE))
-        live.a = int(np.clip(live.a + steps[N_TAPS + 1], *A_RANGE))
+        live.h1 = int(np.clip(live.h1 + steps[H1], *TAP_RANGE))
+        live.a = int(np.clip(live.a + steps[A], *A_RANGE))
         for q in (0, 1):
-            live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
+            live.level[q] = np.clip(live.level[q] + steps[LEVEL + q],
                                     *TAP_RANGE)
     else:
         for q in (2, 3):
-            live.level[q] = np.clip(live.level[q] + steps[N_TAPS + 2 + q],
+            live.level[q] = np.clip(live.level[q] + steps[LEVEL + q],
                                     *TAP_RANGE)
-    return (h1 != live.h1 or a != live.a
+        live.h2 = int(np.clip(live.h2 + steps[H2], *TAP_RANGE))
+    return (h1 != live.h1 or h2 != live.h2 or a != live.a
             or not np.array_equal(taps, live.taps)
             or not np.array_equal(level, live.level))

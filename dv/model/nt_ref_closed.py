@@ -7,11 +7,11 @@ from functools import lru_cache
 
 import numpy as np
 
-from nt_ref import (DFE_DEPTH, MLSE_DEPTH, MODE_DFE, MODE_MLSE, N_SLICE,
-                    N_SYM, N_TAPS, PRESET_TARGETS, PRESETS, RESET_SET,
-                    SYMBOL_VALUE, Banks, CoefSet,
-                    Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
-                    dfe_word, rnd)
+from nt_ref import (DFE_DEPTH, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MLSE_DEPTH,
+                    MODE_DFE, MODE_MLSE, N_SLICE, N_SYM, N_TAPS,
+                    PRESET_TARGETS, PRESETS, RESET_SET, SYMBOL_VALUE, Banks,
+                    CoefSet, Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
+                    rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
                         SlipDetector)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
@@ -24,13 +24,17 @@ from nt_regmap import CONTROL_RESET, PROFILE_RESET, RegMap
 # =============================================================================
 # Pipeline positions, in cycles after the ADC word is presented
 # =============================================================================
-AT_WORD = 3             # corrected word on o_word of nt_rxfe
-AT_ERROR = 14           # error word at the DFE error stage output
-AT_TERMS = 17           # adaptation terms of the error word added
-AT_VGA_TERM = 5         # VGA term of the corrected word added
+# Every position behind the DFE follows the detector depths of the model, so
+# a change of the DFE stage count moves them all together.
+TERM_STAGES = 3         # error stage output to the term in the window sums
+VGA_TERM_STAGES = 2     # corrected word to its VGA term in the window sums
+AT_WORD = LAT_RXFE                          # corrected word on o_word
+AT_ERROR = LAT_RXFE + LAT_FFE + LAT_DFE_ERR  # error word at the error stage
+AT_TERMS = AT_ERROR + TERM_STAGES           # terms of the error word added
+AT_VGA_TERM = AT_WORD + VGA_TERM_STAGES     # VGA term of the word added
+RESTART_DISCARD = AT_TERMS + 1              # bank change in c to first term kept
 SIGDET_DELAY = 3        # last word of a window on o_word to the flag
 LOCK_DELAY = 3          # last counted cycle of a window to the flags
-RESTART_DISCARD = 18    # bank change in c to the first term kept
 KEEP_RECORDS = 24
 
 # coefficient index of the adaptation sums and step masks
@@ -38,7 +42,8 @@ H1 = N_TAPS
 A = N_TAPS + 1
 LEVEL = N_TAPS + 2
 VGA_INDEX = N_TAPS + 6
-N_COEF = N_TAPS + 7
+H2 = N_TAPS + 7
+N_COEF = N_TAPS + 8
 GROUPS = 8
 DECIMATION = 8
 LEVEL_WEIGHT = 4
@@ -49,7 +54,8 @@ A_RANGE = (0, 255)
 VGA_RANGE = (0, 63)
 
 GROUP_MEMBERS = [list(range(4 * group, 4 * group + 4)) for group in range(6)]
-GROUP_MEMBERS += [[H1, A, LEVEL, LEVEL + 1], [LEVEL + 2, LEVEL + 3, VGA_INDEX]]
+GROUP_MEMBERS += [[H1, A, LEVEL, LEVEL + 1],
+                  [LEVEL + 2, LEVEL + 3, VGA_INDEX, H2]]
 
 REGS = RegMap()
 
@@ -107,6 +113,7 @@ class Config:
     freeze_a: int
     freeze_levels: int
     freeze_vga: int
+    freeze_h2: int
     main_en: int
     vga_target: int
     mse_limit: int
@@ -184,6 +191,7 @@ class Registers:
             freeze_a=get("ADAPT_FREEZE", "A"),
             freeze_levels=get("ADAPT_FREEZE", "LEVELS"),
             freeze_vga=get("ADAPT_FREEZE", "VGA"),
+            freeze_h2=get("ADAPT_FREEZE", "H2"),
             main_en=get("ADAPT_CTRL", "MAIN_EN"),
             vga_target=get("ADAPT_CTRL", "VGA_TARGET"),
             mse_limit=get("GUARD", "MSE_LIMIT"),
@@ -442,12 +450,57 @@ def reversed_taps(coef):
 
 
 @lru_cache(maxsize=4096)
+def feedback_table(coef):
+    """F(p1, p2) of the mode of the set, as a 4 x 4 array."""
+    if coef.mode == MODE_DFE:
+        return (coef.h1 * SYMBOL_VALUE[:, None]
+                + coef.h2 * SYMBOL_VALUE[None, :])
+    target = rnd(coef.a * np.array(coef.level, dtype=np.int64), 8)
+    return np.repeat(target[:, None], 4, axis=1)
+
+
+@lru_cache(maxsize=4096)
 def level_tables(coef):
-    """Levels, and the feedback of the tap not in force, as arrays."""
+    """Levels, and the feedback of the taps not in force.
+
+    The second table is F2(p1, p2) of the inactive-mode error: the target
+    term in DFE mode and both DFE taps in MLSE mode.
+    """
     level = np.array(coef.level, dtype=np.int64)
     if coef.mode == MODE_DFE:
-        return level, rnd(coef.a * level, 8)
-    return level, coef.h1 * SYMBOL_VALUE
+        target = rnd(coef.a * level, 8)
+        return level, np.repeat(target[:, None], 4, axis=1)
+    return level, (coef.h1 * SYMBOL_VALUE[:, None]
+                   + coef.h2 * SYMBOL_VALUE[None, :])
+
+
+def dfe_word(y, coef, seed):
+    """Serial two-tap DFE of one word from the seed pair (d(-1), d(-2)).
+
+    Every symbol is compared for all 16 states at once, so the chain is a
+    table lookup per symbol. Returns the decisions and the error samples.
+    """
+    y = np.asarray(y, dtype=np.int64)
+    fb = feedback_table(coef).reshape(16)
+    level = np.array(coef.level, dtype=np.int64)
+    thresholds = (level[:-1] + level[1:])[:, None, None]
+    offsets = y[:, None] - fb[None, :]
+    table = (2 * offsets[None] >= thresholds).sum(axis=0, dtype=np.uint8)
+    table = table.tobytes()
+
+    chain = bytearray(len(y))
+    last, before = seed
+    for index in range(len(y)):
+        decision = table[16 * index + 4 * last + before]
+        chain[index] = decision
+        last, before = decision, last
+    decisions = np.frombuffer(chain, dtype=np.uint8).astype(np.int64)
+
+    first = np.concatenate(([seed[0]], decisions[:-1]))
+    second = np.concatenate((seed[::-1], decisions[:-2]))
+    picked = offsets[np.arange(len(y)), 4 * first + second]
+    errors = np.minimum(np.maximum(picked - level[decisions], -2048), 2047)
+    return decisions, errors
 
 
 def rounded(values, shift):
@@ -460,10 +513,17 @@ def sign(values):
 
 
 def word_signs(record):
-    """Error and decision signs of a word, kept with its record."""
+    """Error and decision signs of a word, kept with its record.
+
+    first and second hold d(n-1) and d(n-2) of every symbol, the seed pair
+    of the word in front.
+    """
     record.error_sign = sign(record.errors)
     record.decision_sign = np.where(record.dfe >= 2, 1, -1)
     record.corrected_sign = sign(record.corrected)
+    seed = np.array(record.seed, dtype=np.int64)
+    record.first = np.concatenate((seed[:1], record.dfe[:-1]))
+    record.second = np.concatenate((seed[::-1], record.dfe[:-2]))
 
 
 def word_vote(record, carry):
@@ -487,20 +547,24 @@ def word_terms(record, tail_sign):
     terms[:N_TAPS] = -np.correlate(extended, error_sign, "valid")[::-1]
 
     decisions = record.dfe
-    decision_sign = record.decision_sign
-    active = (int(np.dot(error_sign[1:], decision_sign[:-1]))
-              + int(error_sign[0]) * (1 if record.seed >= 2 else -1))
+    first_sign = np.where(record.first >= 2, 1, -1)
+    second_sign = np.where(record.second >= 2, 1, -1)
+    active = int(np.dot(error_sign, first_sign))
 
-    # every DECIMATION-th symbol and the decision before it
+    # inactive taps on every DECIMATION-th symbol with their own error
     level, other_feedback = level_tables(coef)
     picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
-    before = slice(DECIMATION - 2, N_SYM - 1, DECIMATION)
-    other_error = (record.y[picked] - other_feedback[decisions[before]]
+    other_error = (record.y[picked]
+                   - other_feedback[record.first[picked], record.second[picked]]
                    - level[decisions[picked]])
-    inactive = DECIMATION * int(np.dot(sign(other_error),
-                                       decision_sign[before]))
-    terms[H1], terms[A] = ((active, inactive) if coef.mode == MODE_DFE
-                           else (inactive, active))
+    other_sign = sign(other_error)
+    inactive = DECIMATION * int(np.dot(other_sign, first_sign[picked]))
+    if coef.mode == MODE_DFE:
+        terms[H1], terms[A] = active, inactive
+        terms[H2] = int(np.dot(error_sign, second_sign))
+    else:
+        terms[H1], terms[A] = inactive, active
+        terms[H2] = DECIMATION * int(np.dot(other_sign, second_sign[picked]))
     terms[LEVEL:LEVEL + 4] = LEVEL_WEIGHT * np.bincount(
         decisions, weights=error_sign, minlength=4).astype(np.int64)
     return terms
@@ -527,6 +591,7 @@ def restore_merge(committed, lastgood, config):
     return replace(
         lastgood, mode=committed.mode, main_pos=main, ffe=taps,
         h1=committed.h1 if config.freeze_h1 else lastgood.h1,
+        h2=committed.h2 if config.freeze_h2 else lastgood.h2,
         a=committed.a if config.freeze_a else lastgood.a,
         level=committed.level if config.freeze_levels else lastgood.level,
         vga=committed.vga if config.freeze_vga else lastgood.vga,
@@ -538,6 +603,8 @@ def frozen(config, index):
         return config.freeze_taps >> index & 1
     if index == H1:
         return config.freeze_h1
+    if index == H2:
+        return config.freeze_h2
     if index == A:
         return config.freeze_a
     if index < VGA_INDEX:
@@ -548,7 +615,8 @@ def frozen(config, index):
 def apply_steps(live, up, down, config):
     """Live set stepped by the masks, and whether a non-VGA field moved."""
     taps = list(live.ffe)
-    h1, a, level, vga = live.h1, live.a, list(live.level), live.vga
+    h1, h2, a = live.h1, live.h2, live.a
+    level, vga = list(live.level), live.vga
     for index in sorted(up | down):
         if frozen(config, index):
             continue
@@ -558,6 +626,8 @@ def apply_steps(live, up, down, config):
                               TAP_RANGE[1])
         elif index == H1:
             h1 = min(max(h1 + delta, TAP_RANGE[0]), TAP_RANGE[1])
+        elif index == H2:
+            h2 = min(max(h2 + delta, TAP_RANGE[0]), TAP_RANGE[1])
         elif index == A:
             a = min(max(a + delta, A_RANGE[0]), A_RANGE[1])
         elif index < VGA_INDEX:
@@ -565,10 +635,10 @@ def apply_steps(live, up, down, config):
             level[q] = min(max(level[q] + delta, TAP_RANGE[0]), TAP_RANGE[1])
         else:
             vga = min(max(vga + delta, VGA_RANGE[0]), VGA_RANGE[1])
-    stepped = replace(live, ffe=tuple(taps), h1=h1, a=a, level=tuple(level),
-                      vga=vga)
-    moved = (stepped.ffe != live.ffe or h1 != live.h1 or a != live.a
-             or stepped.level != live.level)
+    stepped = replace(live, ffe=tuple(taps), h1=h1, h2=h2, a=a,
+                      level=tuple(level), vga=vga)
+    moved = (stepped.ffe != live.ffe or h1 != live.h1 or h2 != live.h2
+             or a != live.a or stepped.level != live.level)
     return stepped, moved
 
 
@@ -709,7 +779,7 @@ class Adaptation:
         if index == VGA_INDEX:
             return (controls.vga_en and not controls.hold
                     and not config.freeze_vga)
-        if index >= LEVEL:
+        if LEVEL <= index < VGA_INDEX:
             if not loops_on or config.freeze_levels:
                 return False
             return index != LEVEL + 3 or not config.main_en
@@ -765,6 +835,8 @@ class Adaptation:
                                                       controls):
                     return True
             if not config.freeze_h1 and live.h1 in TAP_RANGE:
+                return True
+            if not config.freeze_h2 and live.h2 in TAP_RANGE:
                 return True
             if not config.freeze_a and live.a == A_RANGE[1]:
                 return True
@@ -845,6 +917,7 @@ class ClosedLane(Lane):
         self.bank_changes = []
         self.preset_flag = 1
         self.preset_index = 0
+        self.seed = (0, 0)
 
     # -------------------------------------------------------------------------
     # Datapath of one word
@@ -858,7 +931,7 @@ class ClosedLane(Lane):
         self.tail = extended[-(N_TAPS - 1):].copy()
         seed = self.seed
         decisions, errors = dfe_word(y, coef, seed)
-        self.seed = int(decisions[-1])
+        self.seed = (int(decisions[-1]), int(decisions[-2]))
         self.dfe_line[index + DFE_DEPTH] = DetectorWord(index, coef.mode,
                                                         decisions)
         late = self.mlse.push(y, coef)

@@ -428,7 +428,7 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
     """Live set after a restore: fixed fields committed, others last-good.
 
     freeze_taps is the 24-bit tap freeze mask and freeze a dict of the
-    H1, A, LEVELS and VGA freeze bits.
+    H1, A, LEVELS, VGA and H2 freeze bits.
     """
     main = committed.main_pos
     taps = []
@@ -438,6 +438,7 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
     return replace(
         lastgood, mode=committed.mode, main_pos=main, ffe=tuple(taps),
         h1=committed.h1 if freeze.get("H1") else lastgood.h1,
+        h2=committed.h2 if freeze.get("H2") else lastgood.h2,
         a=committed.a if freeze.get("A") else lastgood.a,
         level=committed.level if freeze.get("LEVELS") else lastgood.level,
         vga=committed.vga if freeze.get("VGA") else lastgood.vga,

@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass, replace
 
-from nt_ref import next_preset
+from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE, next_preset
 
 # =============================================================================
 # States, commands and sizes
@@ -28,8 +28,13 @@ PROMOTE = "promote"
 RESTORE = "restore"
 FALLBACK = "fallback"
 
+# ADC word to the DFE error stage, the last m symbols one cycle later
+ERROR_DEPTH = LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR
+LOCK_FLAG_STAGES = 5            # error stage to the lock flag of nt_cdr
+MONITOR_ALLOWANCE = 12          # MSE monitor and divergence guard
+
 STAGE_WINDOWS = 8
-PIPE_DEPTH = 32
+PIPE_DEPTH = ERROR_DEPTH + LOCK_FLAG_STAGES + MONITOR_ALLOWANCE
 DRAIN_CYCLES = 16
 
 TIMER_MAX = (1 << 24) - 1
@@ -82,6 +87,7 @@ class SeqInputs:
     mse_win: int = 0
     lock_win: int = 0
     sd_win: int = 0
+    mode_reacquire: int = 0
 
 
 @dataclass(frozen=True)
@@ -287,12 +293,17 @@ class Sequencer:
             if state == STAGE1:
                 done = (done and self.mse_flag and self.steady
                         and inputs.cdr_lock)
+            reacquire = (state == STAGE1 and inputs.mode_reacquire
+                         and (done or not timed_out(inputs.to_adapt)))
             if los:
                 next_state = LOS
             elif loop_lost:
                 rollback(CDR)
             elif diverged:
                 rollback(STAGE0)
+            elif reacquire:
+                next_state = STAGE1
+                retry = True
             elif done:
                 next_state = STAGE1 if state == STAGE0 else TRACK
             elif timed_out(inputs.to_adapt):
@@ -305,6 +316,8 @@ class Sequencer:
                 rollback(CDR)
             elif diverged:
                 rollback(STAGE0)
+            elif inputs.mode_reacquire:
+                next_state = STAGE1
             else:
                 fault = self.mse_fault
                 if self.pending and fault:

@@ -5,10 +5,12 @@
 import numpy as np
 import pytest
 
-from nt_adapt_loops import (N_SYM, N_TAPS, TAP_TOLERANCE, LoopSet,
-                            apply_group, fir_channel, gear_dead_zone,
-                            gear_window, level_unit, mmse_reference,
-                            mse_limit, post_cursor, run)
+from nt_adapt_loops import (H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
+                            TAP_TOLERANCE, TERM_DELAY, LoopSet, apply_group,
+                            detect, feedback_tables, fir_channel,
+                            gear_dead_zone, gear_window, level_unit,
+                            mmse_reference, mse_limit, post_cursor, run)
+from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, CoefSet, dfe_serial)
 
 FIR = (-1, 14, 3, 1)
 SIGMA = 2.0
@@ -96,26 +98,44 @@ RESTART_CYCLES = 200
 FIRST_CLOSE = 32
 
 
-def restart_closes(start, main_en):
+def restart_closes(start, main_en, frozen=()):
     samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
     closes = []
     live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
-                  main_en=main_en, closes=closes)
+                  main_en=main_en, closes=closes, frozen=frozen)
     return live, closes
 
 
 def test_restart_by_last_moving_group():
-    """Taps clamped at -512, so only group 6 (h1 and L(1)) moves."""
+    """Taps clamped at -512 and h2 frozen, so only group 6 (h1 and L(1))
+    moves."""
     start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
                     level=np.array([-504, -168, 400, 504], dtype=np.int64))
-    live, closes = restart_closes(start, main_en=False)
+    live, closes = restart_closes(start, main_en=False, frozen=(H2,))
     assert (live.taps == start.taps).all() and live.a == 0
     assert live.level[1] > start.level[1] and live.h1 < 0
-    assert (live.level[2:] == start.level[2:]).all()
+    assert (live.level[2:] == start.level[2:]).all() and live.h2 == 0
 
     # C + 19 + g + 2^(E+4) with g = 6
     expected = [FIRST_CLOSE + k * (16 + 19 + 6) for k in range(4)]
     assert closes[:4] == expected
+
+
+def test_restart_by_h2_in_last_group():
+    """As above with h2 free: h2 steps with the last group and restarts."""
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    live, closes = restart_closes(start, main_en=False)
+    assert (live.level[2:] == start.level[2:]).all()
+    assert live.h2 < 0 and live.h1 < 0
+
+    # C + 19 + g + 2^(E+4) with g = 7
+    expected = [FIRST_CLOSE + k * (16 + 19 + 7) for k in range(4)]
+    assert closes[:4] == expected
+
+
+def test_term_delay_from_detector_depths():
+    assert TERM_DELAY == LAT_RXFE + LAT_FFE + LAT_DFE_ERR + 3 == 17
 
 
 def test_windows_without_steps_run_on():
@@ -130,7 +150,7 @@ def test_windows_without_steps_run_on():
 
 
 def test_clamped_step_is_no_move():
-    steps = np.zeros(N_TAPS + 6, dtype=np.int64)
+    steps = np.zeros(N_COEF, dtype=np.int64)
     steps[:4] = (-1, 1, -1, 1)
     steps[N_TAPS:N_TAPS + 4] = (1, -1, 1, -1)
     at_ends = LoopSet(taps=np.tile([-512, 511], N_TAPS // 2), h1=511, a=0,
@@ -144,6 +164,18 @@ def test_clamped_step_is_no_move():
     assert apply_group(inside, 6, steps) and inside.a == 7
 
 
+def test_h2_clamps_in_last_group():
+    steps = np.zeros(N_COEF, dtype=np.int64)
+    for value, step in ((511, 1), (-512, -1)):
+        steps[H2] = step
+        at_end = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64), h2=value)
+        assert not apply_group(at_end, 7, steps) and at_end.h2 == value
+        assert not apply_group(at_end, 6, steps)
+        inside = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64),
+                         h2=value - step)
+        assert apply_group(inside, 7, steps) and inside.h2 == value
+
+
 def test_frozen_steps_leave_window_running():
     """As above with h1 and L(1) frozen, so group 6 moves nothing either."""
     start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
@@ -151,6 +183,70 @@ def test_frozen_steps_leave_window_running():
     samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
     closes = []
     live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
-                  closes=closes, frozen=(N_TAPS, N_TAPS + 3))
-    assert live.h1 == 0 and (live.level == start.level).all()
+                  closes=closes, frozen=(H1, LEVEL + 1, H2))
+    assert live.h1 == 0 and live.h2 == 0 and (live.level == start.level).all()
     assert closes[:6] == [FIRST_CLOSE + 16 * k for k in range(6)]
+
+
+# =============================================================================
+# Second DFE tap
+# =============================================================================
+SYMBOL = (-3, -1, 1, 3)
+
+
+def serial_decisions(y, level, h1, h2, seed):
+    out = []
+    last, before = seed
+    for sample in y.tolist():
+        offset = 2 * (sample - h1 * SYMBOL[last] - h2 * SYMBOL[before])
+        decision = sum(offset >= level[k - 1] + level[k] for k in (1, 2, 3))
+        out.append(decision)
+        last, before = decision, last
+    return out
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_detect_is_the_serial_two_tap_dfe(seed):
+    rng = np.random.default_rng(700 + seed)
+    y = rng.integers(-512, 512, N_SYM)
+    level = np.sort(rng.integers(-512, 512, 4))
+    h1, h2 = (int(v) for v in rng.integers(-512, 512, 2))
+    if seed == 0:
+        h1, h2 = 511, 200
+    start = (int(rng.integers(0, 4)), int(rng.integers(0, 4)))
+    coef = LoopSet(taps=np.zeros(N_TAPS, dtype=np.int64), h1=h1, h2=h2,
+                   level=level)
+    taps, _ = feedback_tables(coef, level)
+    assert detect(y, level, taps, start).tolist() == \
+        serial_decisions(y, level, h1, h2, start)
+    if start == (start[0], 0) and h2 == 0:
+        reference = CoefSet(h1=h1, level=tuple(int(v) for v in level))
+        assert detect(y, level, taps, start).tolist() == \
+            dfe_serial(y, reference, start[0])[0].tolist()
+
+
+# A strong second post-cursor and the FFE frozen at its main tap, so h1 and
+# h2 must take the first and second post-cursors of the FFE output alone.
+H2_FIR = (-1, 13, 3, 3)
+H2_CYCLES = 2500
+
+
+@pytest.mark.parametrize("mode_mlse", [False, True])
+def test_h2_follows_second_post_cursor(mode_mlse):
+    rng = np.random.default_rng(91 + mode_mlse)
+    main_pos = 2
+    taps = np.zeros(N_TAPS, dtype=np.int64)
+    taps[main_pos] = MAIN_GAIN
+    start = LoopSet(taps=taps, h1=0, a=0,
+                    level=np.array([-360, -120, 120, 360], dtype=np.int64))
+    symbols = rng.integers(0, 4, H2_CYCLES * N_SYM)
+    samples = fir_channel(symbols, H2_FIR, SIGMA, rng).reshape(H2_CYCLES, N_SYM)
+    live, _ = run(samples, start, mode_mlse, main_pos, window=16,
+                  dead_zone=8, frozen=tuple(range(N_TAPS)))
+
+    # FFE output per level unit at each lag: c(m) 2 FIR / 32
+    unit = level_unit(live)
+    post1 = MAIN_GAIN * 2 * H2_FIR[2] / 32
+    post2 = MAIN_GAIN * 2 * H2_FIR[3] / 32
+    assert abs(live.h1 - post1) <= TAP_TOLERANCE * unit
+    assert abs(live.h2 - post2) <= TAP_TOLERANCE * unit

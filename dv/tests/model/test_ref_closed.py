@@ -11,7 +11,8 @@ from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
 from nt_ref import N_TAPS, PRESETS, RESET_SET, Lane
-from nt_ref_closed import REGS, Adaptation, ClosedLane, Registers
+from nt_ref_closed import (H2, N_COEF, REGS, VGA_INDEX, Adaptation,
+                            ClosedLane, Registers)
 from nt_ref_seq import (CDR, FALLBACK, LOS, RESTORE, SIGDET, STAGE0, STAGE1,
                         TRACK, VGA, SeqControls)
 
@@ -139,7 +140,8 @@ def test_cdr_timeout_loads_next_preset():
 # allowed coefficient up from the first window, which closes in cycle 15.
 ROUND_CONFIG = replace(Registers().config, adapt_win=0, dead_zone=1, trk_win=0,
                        trk_dz=0, main_en=0, freeze_taps=0, freeze_h1=0,
-                       freeze_a=0, freeze_levels=0, freeze_vga=0)
+                       freeze_a=0, freeze_levels=0, freeze_vga=0,
+                       freeze_h2=0)
 ROUND_CONTROLS = SeqControls(adapt_en=1, stage=2, vga_en=1)
 CLOSE = 15
 ROUND_CYCLES = CLOSE + 40
@@ -148,7 +150,7 @@ ROUND_COMMIT = replace(RESET_SET, vga=20, h1=30)
 VISIT_GROUPS = [[4 * g + i for i in range(4) if 4 * g + i != RESET_SET.main_pos]
                 for g in range(6)]
 VISIT_GROUPS += [list(range(N_TAPS, N_TAPS + 4)),
-                 list(range(N_TAPS + 4, N_TAPS + 7))]
+                 [N_TAPS + 4, N_TAPS + 5, VGA_INDEX, H2]]
 
 
 def raised(groups):
@@ -160,7 +162,8 @@ def raised(groups):
     return replace(RESET_SET, ffe=ffe, level=level,
                    h1=RESET_SET.h1 + (N_TAPS in indices),
                    a=RESET_SET.a + (N_TAPS + 1 in indices),
-                   vga=RESET_SET.vga + (N_TAPS + 6 in indices))
+                   vga=RESET_SET.vga + (VGA_INDEX in indices),
+                   h2=RESET_SET.h2 + (H2 in indices))
 
 
 def run_round(request=None, kind="commit", held=None, vga_term=16):
@@ -171,8 +174,8 @@ def run_round(request=None, kind="commit", held=None, vga_term=16):
     """
     adapt = Adaptation()
     adapt.committed = ROUND_COMMIT
-    terms = np.full(N_TAPS + 7, 4, dtype=np.int64)
-    terms[N_TAPS + 6] = vga_term
+    terms = np.full(N_COEF, 4, dtype=np.int64)
+    terms[VGA_INDEX] = vga_term
     lives, settled = [], []
     for cycle in range(ROUND_CYCLES):
         settled.append(adapt.vga_settled)
