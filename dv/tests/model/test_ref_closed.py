@@ -10,9 +10,14 @@ import pytest
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
-from nt_ref import N_TAPS, PRESETS, RESET_SET, Lane
-from nt_ref_closed import (H2, N_COEF, REGS, VGA_INDEX, Adaptation,
-                            ClosedLane, Registers)
+from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MODE_DFE, MODE_MLSE,
+                    N_SYM, N_TAPS, PRESETS, RESET_SET, CoefSet, Lane,
+                    WordRecord, dfe_serial, rnd)
+from nt_ref_closed import (A, AT_ERROR, AT_TERMS, AT_VGA_TERM, H1, H2, N_COEF,
+                           REGS, RESTART_DISCARD, VGA_INDEX, Adaptation,
+                           ClosedLane, Registers, apply_steps, dfe_word,
+                           restore_merge, word_signs, word_terms)
+from nt_ref_mon import restore_merge as mon_restore
 from nt_ref_seq import (CDR, FALLBACK, LOS, RESTORE, SIGDET, STAGE0, STAGE1,
                         TRACK, VGA, SeqControls)
 
@@ -226,3 +231,199 @@ def test_held_visit_keeps_round():
     lives, settled = run_round(held=CLOSE + 4, vga_term=0)
     assert lives[-1] == replace(raised([0, 1, 2, 4, 5, 6, 7]), vga=RESET_SET.vga)
     assert settled.index(1) == CLOSE + 9
+
+
+# =============================================================================
+# Second DFE tap
+# =============================================================================
+SYMBOL = (-3, -1, 1, 3)
+
+
+def serial_two_tap(y, coef, seed):
+    """Serial DFE of the specification, written out symbol by symbol."""
+    decisions, errors = [], []
+    last, before = seed
+    for sample in y.tolist():
+        if coef.mode == MODE_DFE:
+            feedback = coef.h1 * SYMBOL[last] + coef.h2 * SYMBOL[before]
+        else:
+            feedback = rnd(coef.a * coef.level[last], 8)
+        decision = sum(2 * (sample - feedback) >= coef.level[k - 1]
+                       + coef.level[k] for k in (1, 2, 3))
+        error = sample - feedback - coef.level[decision]
+        decisions.append(decision)
+        errors.append(min(max(error, -2048), 2047))
+        last, before = decision, last
+    return decisions, errors
+
+
+@pytest.mark.parametrize("case", range(8))
+def test_two_tap_word_dfe_is_serial(case):
+    rng = np.random.default_rng(SEED + case)
+    y = rng.integers(-512, 512, N_SYM)
+    coef = replace(CoefSet.random(rng, mode=case % 2),
+                   h2=int(rng.integers(-512, 512)))
+    if case < 4:
+        # largest taps of both signs, F past 12 bits, levels near the rails
+        sign = 1 if case < 2 else -1
+        coef = replace(coef, h1=511 * sign, h2=200 * sign,
+                       level=(-512, -170, 170, 511))
+    seed = (int(rng.integers(0, 4)), int(rng.integers(0, 4)))
+    decisions, errors = dfe_word(y, coef, seed)
+    wanted = serial_two_tap(y, coef, seed)
+    assert decisions.tolist() == wanted[0]
+    assert errors.tolist() == wanted[1]
+
+
+def test_h2_zero_is_one_tap():
+    rng = np.random.default_rng(SEED + 20)
+    for _ in range(20):
+        y = rng.integers(-512, 512, N_SYM)
+        coef = CoefSet.random(rng, mode=int(rng.integers(0, 2)))
+        first = int(rng.integers(0, 4))
+        decisions, errors = dfe_word(y, coef, (first, int(rng.integers(0, 4))))
+        one_tap = dfe_serial(y, coef, first)
+        assert decisions.tolist() == one_tap[0].tolist()
+        assert errors.tolist() == one_tap[1].tolist()
+
+
+def record_of(rng, mode, seed):
+    y = rng.integers(-400, 400, N_SYM)
+    coef = replace(CoefSet.random(rng, mode=mode),
+                   h2=int(rng.integers(-100, 100)))
+    decisions, errors = dfe_word(y, coef, seed)
+    corrected = rng.integers(-128, 128, N_SYM)
+    record = WordRecord(0, coef, corrected, corrected, y, decisions, errors,
+                        seed)
+    word_signs(record)
+    return record
+
+
+@pytest.mark.parametrize("mode", [MODE_DFE, MODE_MLSE])
+def test_h1_and_h2_terms(mode):
+    """Terms of the DFE taps by the word-term table, symbol by symbol."""
+    rng = np.random.default_rng(SEED + 30 + mode)
+    seed = (2, 1)
+    record = record_of(rng, mode, seed)
+    coef = record.coef
+    history = list(seed[::-1]) + record.dfe.tolist()
+    error_sign = lambda value: 1 if value >= 0 else -1      # noqa: E731
+    regressor = lambda q: 1 if q >= 2 else -1               # noqa: E731
+    h1 = h2 = 0
+    for n in range(N_SYM):
+        first, second, decision = history[n + 1], history[n], history[n + 2]
+        if mode == MODE_DFE:
+            h1 += error_sign(record.errors[n]) * regressor(first)
+            h2 += error_sign(record.errors[n]) * regressor(second)
+        elif n % 8 == 7:
+            own = (record.y[n] - coef.h1 * SYMBOL[first]
+                   - coef.h2 * SYMBOL[second] - coef.level[decision])
+            h1 += 8 * error_sign(own) * regressor(first)
+            h2 += 8 * error_sign(own) * regressor(second)
+    terms = word_terms(record, np.ones(N_TAPS - 1, dtype=np.int64))
+    assert (terms[H1], terms[H2]) == (h1, h2)
+    assert terms[VGA_INDEX] == 0
+
+
+def test_target_term_in_dfe_mode_keeps_one_tap_error():
+    rng = np.random.default_rng(SEED + 40)
+    record = record_of(rng, MODE_DFE, (3, 0))
+    coef = record.coef
+    history = [3] + record.dfe.tolist()
+    total = 0
+    for n in range(7, N_SYM, 8):
+        first, decision = history[n], history[n + 1]
+        own = (record.y[n] - rnd(coef.a * coef.level[first], 8)
+               - coef.level[decision])
+        total += 8 * (1 if own >= 0 else -1) * (1 if first >= 2 else -1)
+    terms = word_terms(record, np.ones(N_TAPS - 1, dtype=np.int64))
+    assert terms[A] == total
+
+
+H2_CONFIG = replace(ROUND_CONFIG, freeze_h2=1)
+
+
+def test_restore_takes_h2_by_its_freeze_bit():
+    committed = replace(RESET_SET, h2=-40)
+    lastgood = replace(RESET_SET, h2=25, h1=60)
+    assert restore_merge(committed, lastgood, ROUND_CONFIG).h2 == 25
+    merged = restore_merge(committed, lastgood, H2_CONFIG)
+    assert merged.h2 == -40 and merged.h1 == 60
+    assert mon_restore(committed, lastgood, 0, {"H2": 1}) == merged
+    assert mon_restore(committed, lastgood, 0, {}).h2 == 25
+
+
+def test_h2_steps_clamp_and_move():
+    for value, index_set in ((511, "up"), (-512, "down")):
+        live = replace(RESET_SET, h2=value)
+        masks = ({H2}, set()) if index_set == "up" else (set(), {H2})
+        stepped, moved = apply_steps(live, *masks, ROUND_CONFIG)
+        assert stepped.h2 == value and not moved
+    stepped, moved = apply_steps(RESET_SET, {H2}, set(), ROUND_CONFIG)
+    assert stepped.h2 == 1 and moved
+    stepped, moved = apply_steps(RESET_SET, {H2}, set(), H2_CONFIG)
+    assert stepped == RESET_SET and not moved
+
+
+def test_h2_allowed_like_h1():
+    adapt = Adaptation()
+    for stage, allowed in ((0, False), (1, True), (2, True)):
+        controls = replace(ROUND_CONTROLS, stage=stage)
+        for index in (H1, H2):
+            assert adapt.allowed(index, RESET_SET, ROUND_CONFIG,
+                                 controls) == allowed
+    assert not adapt.allowed(H2, RESET_SET, H2_CONFIG, ROUND_CONTROLS)
+    assert not adapt.allowed(H2, RESET_SET, ROUND_CONFIG,
+                             replace(ROUND_CONTROLS, hold=1))
+    assert not adapt.allowed(H2, RESET_SET, ROUND_CONFIG,
+                             replace(ROUND_CONTROLS, adapt_en=0))
+
+
+@pytest.mark.parametrize("h2", [-512, 511])
+def test_guard_counts_unfrozen_h2_at_clamp(h2):
+    config = replace(ROUND_CONFIG, freeze_taps=(1 << N_TAPS) - 1, freeze_h1=1,
+                     freeze_a=1, freeze_levels=1, mse_limit=1000)
+    adapt = Adaptation()
+    adapt.previous_live = replace(RESET_SET, h2=h2)
+    assert adapt.divergence(config, ROUND_CONTROLS, 501, 1)
+    assert not adapt.divergence(config, ROUND_CONTROLS, 500, 1)
+    assert not adapt.divergence(config, ROUND_CONTROLS, 501, 0)
+    assert not adapt.divergence(replace(config, freeze_h2=1), ROUND_CONTROLS,
+                                501, 1)
+    adapt.previous_live = replace(RESET_SET, h2=h2 - (1 if h2 > 0 else -1))
+    assert not adapt.divergence(config, ROUND_CONTROLS, 501, 1)
+
+
+def test_h2_step_restarts_window():
+    """A window whose only move is h2 restarts at the step of group 7."""
+    config = replace(ROUND_CONFIG, freeze_taps=(1 << N_TAPS) - 1, freeze_h1=1,
+                     freeze_a=1, freeze_levels=1, freeze_vga=1)
+    adapt = Adaptation()
+    terms = np.zeros(N_COEF, dtype=np.int64)
+    terms[H2] = 4
+    for cycle in range(CLOSE + 12):
+        adapt.step(cycle, config, ROUND_CONTROLS, None, None, None,
+                   terms, 0, 0)
+        if cycle == CLOSE + 9:
+            assert adapt.live.h2 == 1 and adapt.count == 0
+            assert adapt.discard_until == cycle + RESTART_DISCARD
+    assert RESTART_DISCARD == AT_TERMS + 1 == 18
+
+
+def test_pipeline_positions_from_detector_depths():
+    assert AT_ERROR == LAT_RXFE + LAT_FFE + LAT_DFE_ERR == 14
+    assert AT_TERMS == 17 and AT_VGA_TERM == 5
+
+
+def test_closed_lane_carries_the_seed_pair():
+    lane = ClosedLane()
+    rng = np.random.default_rng(SEED + 50)
+    coef = replace(RESET_SET, h2=37)
+    for index in range(3):
+        lane.receive(index, rng.integers(-100, 100, N_SYM), coef)
+    records = [lane.records[index] for index in range(3)]
+    for before, after in zip(records, records[1:]):
+        assert after.seed == (int(before.dfe[-1]), int(before.dfe[-2]))
+        wanted = serial_two_tap(after.y, coef, after.seed)
+        assert after.dfe.tolist() == wanted[0]
+    assert records[0].seed == (0, 0)

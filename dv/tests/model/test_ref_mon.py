@@ -9,7 +9,7 @@ import numpy as np
 from nt_ref import CoefSet
 from nt_ref_mon import (BankState, BurstHistogram, EyeScanner, MseEstimator,
                         bank_cycle, burst_class, eye_bins, fixed_log,
-                        snr_estimate)
+                        restore_merge, snr_estimate)
 
 
 def test_eye_bin_edges():
@@ -139,3 +139,20 @@ def test_bank_meetings():
     state = BankState(base, adapted, adapted, base, True)
     state, _ = bank_cycle(state, commit=shadow, promote=True)
     assert state.lastgood == shadow and not state.candidate_valid
+
+
+def test_restore_h2_by_freeze_bit():
+    committed = CoefSet(h1=30, h2=-60, level=(-470, -150, 150, 470))
+    lastgood = CoefSet(h1=44, h2=12, level=(-480, -160, 160, 480))
+    state = BankState(committed, lastgood, lastgood, lastgood)
+    free, _ = bank_cycle(state, restore=True, freeze={"H1": 1})
+    assert free.live.h2 == 12 and free.live.h1 == 30
+    frozen, _ = bank_cycle(state, restore=True, freeze={"H2": 1})
+    assert frozen.live.h2 == -60 and frozen.live.h1 == 44
+    assert frozen.live.level == lastgood.level
+    assert restore_merge(committed, lastgood, 0, {"H2": 1}) == frozen.live
+
+    # the readback words carry h2 in DFE bits 25:16
+    word = frozen.live.bank_words()[24]
+    assert word == (44 & 0x3FF) | ((-60 & 0x3FF) << 16)
+    assert CoefSet.from_bank_words(frozen.live.bank_words()) == frozen.live
