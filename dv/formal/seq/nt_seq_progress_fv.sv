@@ -35,7 +35,8 @@ module nt_seq_progress_fv
     input logic     [MSE_W-1:0] i_mse_limit,
     input logic     [      3:0] i_mse_win,
     input logic     [      3:0] i_lock_win,
-    input logic     [      3:0] i_sd_win
+    input logic     [      3:0] i_sd_win,
+    input logic                 i_mode_reacquire
 );
 
   // Encodings of the States table of the sequencer document
@@ -101,6 +102,7 @@ module nt_seq_progress_fv
       .i_mse_win       (i_mse_win),
       .i_lock_win      (i_lock_win),
       .i_sd_win        (i_sd_win),
+      .i_mode_reacquire(i_mode_reacquire),
       .o_cdr_en        (),
       .o_cdr_track     (),
       .o_hold          (),
@@ -124,7 +126,8 @@ module nt_seq_progress_fv
   // Time in one visit of a state
   // ===========================================================================
   // A visit ends at a change of state, a timeout, a restore, fallback or
-  // preset load (each re-enters its state) and a host restart. The count is the number of
+  // preset load (each re-enters its state), a host restart and a reacquire
+  // pulse in STAGE1, which re-enters STAGE1. The count is the number of
   // cycles since the visit began.
   logic [SEQ_STATE_W-1:0] state_r;
   logic [    COUNT_W-1:0] stay_r;
@@ -133,7 +136,7 @@ module nt_seq_progress_fv
   logic                   visit_ends;
 
   assign visit_ends = state != state_r || timeout_event || snap.restore || snap.fallback
-      || load || i_restart;
+      || load || i_restart || (i_mode_reacquire && state == S_STAGE1);
 
   assign stay = (visit_ends || state == S_IDLE) ? '0 : stay_r;
 
