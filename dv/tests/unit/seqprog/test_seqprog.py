@@ -53,8 +53,8 @@ async def test_random_status(dut):
         "i_search_en": Flag(rng, 0.8, 6000),
     }
     vga_walk = Flag(rng, 0.3, 400)
-    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
-                 "i_manual_adapt", "i_manual_slice"):
+    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
+                 "i_manual_track", "i_manual_adapt", "i_manual_slice"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_max_rollback.value = 3
@@ -99,9 +99,10 @@ STAGE_TIMEOUT = 256
 
 async def start_search(dut, max_rollback, tries):
     """Reset, then run the sequencer on presets with a fixed profile."""
-    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
-                 "i_manual_adapt", "i_manual_slice", "i_diverged", "i_mse",
-                 "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win", "i_profile"):
+    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
+                 "i_manual_track", "i_manual_adapt", "i_manual_slice", "i_diverged",
+                 "i_mse", "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win",
+                 "i_profile"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_sig_det.value = 1
@@ -676,6 +677,7 @@ class RandomLane:
 async def run_against_model(dut, scenario, cycles):
     """Drive random inputs and compare every sequencer output with the model."""
     dut.i_rst_n.value = 0
+    dut.i_mode_reacquire.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     lane = RandomLane(dut, scenario)
     lane.draw_config()
