@@ -35,9 +35,11 @@ def adapt_word(regs, win, dead_zone, slice_win=0):
     return regs.put("PROF_ADAPT", "SLICE_WIN", slice_win, word)
 
 
-def freeze_word(regs, taps=(), h1=False, a=False, levels=False, vga=False):
+def freeze_word(regs, taps=(), h1=False, a=False, levels=False, vga=False,
+                h2=False):
     word = sum(1 << tap for tap in taps)
-    for name, on in (("H1", h1), ("A", a), ("LEVELS", levels), ("VGA", vga)):
+    for name, on in (("H1", h1), ("A", a), ("LEVELS", levels), ("VGA", vga),
+                     ("H2", h2)):
         if on:
             word = regs.put("ADAPT_FREEZE", name, 1, word)
     return word
@@ -48,11 +50,11 @@ def guard_word(regs, mse_limit, min_spacing=32):
     return regs.put("GUARD", "MIN_SPACING", min_spacing, word)
 
 
-def start_set(mode, main_pos, gain, level, h1=0, a=0):
+def start_set(mode, main_pos, gain, level, h1=0, a=0, h2=0):
     taps = [0] * N_TAPS
     taps[main_pos] = gain
     return CoefSet(mode=mode, main_pos=main_pos, ffe=tuple(taps), h1=h1, a=a,
-                   level=tuple(level))
+                   level=tuple(level), h2=h2)
 
 
 # =============================================================================

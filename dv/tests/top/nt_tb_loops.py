@@ -161,8 +161,9 @@ class LoopBench(Bench):
 
 # Bank word fields, packed from the CTLE code upwards
 BANK_FIELDS = (("ctle", 4), ("vga", 6), ("level", 10, 4), ("a", 8),
-               ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3), ("mode", 1))
-SIGNED_FIELDS = ("level", "h1", "ffe")
+               ("h2", 10), ("h1", 10), ("ffe", 10, N_TAPS), ("main_pos", 3),
+               ("mode", 1))
+SIGNED_FIELDS = ("level", "h1", "h2", "ffe")
 
 
 def bank_set(word):

@@ -46,7 +46,7 @@ async def vga_bench(dut, name, seed, max_cycles):
     every_tap = range(N_TAPS)
     await bench.write(regs.addr("ADAPT_FREEZE"),
                       freeze_word(regs, taps=every_tap, h1=True, a=True,
-                                  levels=True))
+                                  levels=True, h2=True))
     await bench.write(regs.addr("ADAPT_CTRL"),
                       regs.put("ADAPT_CTRL", "VGA_TARGET", 255))
     taps = [0] * N_TAPS

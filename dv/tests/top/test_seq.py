@@ -91,7 +91,8 @@ async def test_seq_restart(dut):
     bench = open_bench(dut, "test_seq_restart", SEED, max_cycles=9000)
     await bench.start()
     regs = bench.regs
-    freeze = freeze_word(regs, taps=range(N_TAPS), h1=True, a=True, vga=True)
+    freeze = freeze_word(regs, taps=range(N_TAPS), h1=True, a=True, vga=True,
+                         h2=True)
     await configure(bench, adapt_win=2, timeouts=(8, 8, 16, 32), freeze=freeze)
 
     before = await read_config(bench)

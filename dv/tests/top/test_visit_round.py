@@ -7,8 +7,8 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.handle import Force, Release
 
-from nt_ref import N_TAPS, CoefSet, pack_bits
-from nt_ref_closed import GROUPS, ClosedLane, gear
+from nt_ref import CoefSet, pack_bits
+from nt_ref_closed import GROUPS, N_COEF, ClosedLane, gear
 from nt_ref_seq import (FALLBACK, IDLE, RESTORE, STAGE0, STAGE1,
                         STATE_CONTROLS, STATE_NAME, TRACK)
 from nt_regmap import CONTROL_RESET, PROFILE_RESET
@@ -40,7 +40,7 @@ MODEL_SNAP = {"restore": RESTORE, "fallback": FALLBACK}
 
 
 def mask_set(mask):
-    return {index for index in range(N_TAPS + 7) if mask >> index & 1}
+    return {index for index in range(N_COEF) if mask >> index & 1}
 
 
 def offset_name(offset):
@@ -54,7 +54,7 @@ def offset_name(offset):
 def set_difference(expected, seen):
     """Fields of two coefficient sets that differ, as name: (expected, seen)."""
     out = {}
-    for name in ("mode", "main_pos", "h1", "a", "vga", "ctle"):
+    for name in ("mode", "main_pos", "h1", "h2", "a", "vga", "ctle"):
         if getattr(expected, name) != getattr(seen, name):
             out[name] = (getattr(expected, name), getattr(seen, name))
     for name, label in (("ffe", "c"), ("level", "L")):
