@@ -789,9 +789,12 @@ async def run_script(dut, script, cycles):
     healthy ones, with state the sequencer state in that cycle. Returns the
     state of every cycle from the first cycle after reset.
     """
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
+    dut.i_rst_n.value = 0
     dut.i_profile.value = 0
     dut.i_small_timeouts.value = ALL_TIMEOUTS_256
+    for name in SCRIPT_PORTS:
+        getattr(dut, name).value = getattr(SCRIPT_INPUTS, name[2:])
+    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     seq = Sequencer()
     ports = [getattr(dut.u_seq, name) for name in OUTPUTS]
     states = []
