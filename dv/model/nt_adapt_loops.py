@@ -173,7 +173,7 @@ def gear_dead_zone(dead_zone, track_dead_zone):
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
-        frozen=()):
+        frozen=(), commit=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -183,7 +183,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     close from that cycle on. restart applies the window restart after a
     step. frozen lists coefficients (taps 0 to 23, then h1, a, the four
     levels and h2) that never step. closes, if given, collects the cycles in
-    which windows close.
+    which windows close. commit is (cycle, set, mode_mlse) of a host commit
+    whose set is live from that cycle. The loops do not run before it, and
+    the datapath runs there on start in DFE mode.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
@@ -196,8 +198,17 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     count = 0
     discard_until = -1
     mse = []
+    if commit is not None:
+        first_live, committed, committed_mode = commit
+        mode_mlse = False
+        discard_until = first_live + TERM_DELAY
 
     for cycle, word in enumerate(samples):
+        if commit is not None and cycle == first_live:
+            live = committed.copy()
+            mode_mlse = committed_mode
+            pending = []
+
         # A step that moves the set restarts the window at the end of the
         # cycle before it is live. Clamped and frozen steps leave it running.
         for landing in [item for item in pending if item[0] <= cycle]:

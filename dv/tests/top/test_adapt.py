@@ -2,14 +2,22 @@
 # test_adapt.py : adaptation convergence and the divergence guard
 # =============================================================================
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 
 from nt_adapt_loops import post_cursor
-from nt_ref import MODE_DFE, MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_adc import Adc
+from nt_channel import Channel
+from nt_floatrx import NOISE, symbol_response
+from nt_ref import (MODE_DFE, MODE_MLSE, N_TAPS, RESET_SET, SRC_PRBS31,
+                    CoefSet, to_signed)
 from nt_tb_adapt import (NORMAL, TAP_TOLERANCE, AdaptBench, adapt_word,
                          fir_response, freeze_word, guard_word, level_unit,
                          mmse_reference, mse_limit)
+from nt_tb_channel import ChannelBench
+from nt_tb_mon import force_for_cycle
 
 SEED = 811
 
@@ -353,3 +361,251 @@ async def test_adapt_commit_visit(dut):
                      f"{HOLD_CHECK} cycles after the second commit",
                      f"{COMMIT_VGA} throughout", seen)
         await bench.run(60)
+
+
+# =============================================================================
+# Second DFE tap
+# =============================================================================
+IDX_H2 = 31                 # bit of h2 in coef_mask_t
+ECHO_UI = 2.0
+ECHO_GAIN = 0.25            # reflection two UI behind the direct path
+ECHO_WIN = 2                # 64-word windows
+ECHO_CYCLES = 5000
+FIR_H2 = {"pre": -1, "main": 13, "post1": 3, "post2": 3}
+H2_CYCLES = 3000
+H2_START_H2 = 0
+
+
+def cursor(taps, response, main_pos, lag, pre):
+    """Cursor lag UI after the main one of the FFE output, FFE output LSB.
+
+    response is UI spaced with its main-cursor sample at index pre.
+    """
+    total = 0.0
+    for k, tap in enumerate(taps):
+        index = pre + main_pos - k + lag
+        if 0 <= index < len(response):
+            total += tap * response[index]
+    return total / 32.0
+
+
+@cocotb.test()
+async def test_adapt_h2_echo(dut):
+    """h2 takes the second post-cursor of a reflection that the FFE leaves.
+
+    The FFE is frozen at the reset preset, which was solved without the
+    echo, so the reflection two UI behind the direct path reaches the DFE.
+    The closed-lane model follows every cycle.
+    """
+    seed = SEED + 20
+    bench = ChannelBench(dut, "test_adapt_h2_echo", seed, max_cycles=8000,
+                         mode="dfe", fixed_pi=0, follow=True)
+    channel = Channel(noise_rms=NOISE["dfe"], echo_ui=ECHO_UI,
+                      echo_gain=ECHO_GAIN)
+    phase = bench.setting["phase"]
+    bench.channel = channel
+    bench.adc = Adc(channel, bench.tx, phase=phase, pi_code=0, vga_code=32,
+                    ctle_code=0, seed=seed + 1)
+    await bench.start()
+    regs = bench.regs
+
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, ECHO_WIN, DEAD_ZONE))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, taps=range(N_TAPS), vga=True))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    await bench.set_ctrl(chk_pat=1, chk_en=1, adapt_en=1)
+    await bench.run(ECHO_CYCLES)
+
+    live = CoefSet.from_bank_words(await bench.read_bank("LIVE"))
+    response = symbol_response(channel, RESET_SET.ctle, RESET_SET.vga, phase)
+    cursors = [cursor(live.ffe, response, live.main_pos, lag, channel.PRE)
+               for lag in (0, 1, 2)]
+    unit = level_unit(live)
+    stimulus = (f"channel with an echo of {ECHO_GAIN} at {ECHO_UI} UI, noise "
+                f"{NOISE['dfe']}, phase {phase:.3f} UI, FFE frozen at the reset "
+                f"preset, after {ECHO_CYCLES} cycles")
+    mse = await bench.read(regs.addr("MSE"))
+    dut._log.info(f"{stimulus}: cursors of the FFE output {np.round(cursors, 1)}, "
+                  f"live h1 {live.h1} h2 {live.h2} levels {live.level}, MSE "
+                  f"{mse}")
+    bench.expect(abs(live.h2 - cursors[2]) <= TAP_TOLERANCE * unit + 1,
+                 f"{stimulus}: live h2 against the second post-cursor",
+                 f"{cursors[2]:.1f} +/- {TAP_TOLERANCE * unit + 1:.1f}",
+                 live.h2)
+    bench.expect(abs(live.h1 - cursors[1]) <= TAP_TOLERANCE * unit + 1,
+                 f"{stimulus}: live h1 against the first post-cursor",
+                 f"{cursors[1]:.1f} +/- {TAP_TOLERANCE * unit + 1:.1f}",
+                 live.h1)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_adapt_h2_converge_mlse(dut):
+    """MLSE mode: h1 and h2 on the decimated subset take the post-cursors.
+
+    c(m+2) is frozen at zero, so the second post-cursor stays for h2.
+    """
+    main_pos = 3
+    bench = AdaptBench(dut, "test_adapt_h2_converge_mlse", SEED + 21,
+                       max_cycles=6000, sigma=SIGMA)
+    await bench.start()
+    regs = bench.regs
+    await bench.set_fir(**FIR_H2)
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, taps=(main_pos + 2,), vga=True))
+    await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
+    drawn = random_set(np.random.default_rng(SEED + 21), MODE_MLSE, main_pos)
+    taps = list(drawn.ffe)
+    taps[main_pos + 2] = 0
+    committed = replace(drawn, ffe=tuple(taps), h2=H2_START_H2)
+    await bench.commit(committed)
+    await bench.set_ctrl(tx_src=SRC_PRBS31, adapt_en=1)
+    await bench.run(H2_CYCLES)
+
+    live = await bench.live()
+    response = fir_response(**FIR_H2)
+    unit = level_unit(live)
+    posts = [cursor(live.ffe, response, main_pos, lag, 1) for lag in (1, 2)]
+    stimulus = (f"TX FIR {FIR_H2}, noise {SIGMA} LSB, m = {main_pos}, MLSE "
+                f"mode, c(m+2) frozen at 0, start h1 {committed.h1} h2 "
+                f"{committed.h2}, after {H2_CYCLES} cycles")
+    dut._log.info(f"{stimulus}: live h1 {live.h1} h2 {live.h2} a {live.a}, "
+                  f"post-cursors of the live taps {np.round(posts, 1)}")
+    for name, value, wanted in (("h1", live.h1, posts[0]),
+                                ("h2", live.h2, posts[1])):
+        bench.expect(abs(value - wanted) <= TAP_TOLERANCE * unit,
+                     f"{stimulus}: live {name} against the post-cursor of "
+                     "the live taps", f"{wanted:.1f} +/- "
+                     f"{TAP_TOLERANCE * unit:.1f}", value)
+    bench.expect(live.h2 > posts[1] / 2, f"{stimulus}: h2 moved toward the "
+                 "second post-cursor", f"above {posts[1] / 2:.1f}", live.h2)
+
+
+async def live_h2(bench):
+    word = await bench.read(bench.regs.bank("LIVE", "DFE"))
+    return to_signed(word >> 16 & 0x3FF, 10)
+
+
+@cocotb.test()
+async def test_adapt_h2_clamps(dut):
+    """Forced steps of h2 stop at -512 and 511 and skip a frozen h2."""
+    bench = AdaptBench(dut, "test_adapt_h2_clamps", SEED + 22, max_cycles=3000)
+    bench.force_misses = []
+    await bench.start()
+    regs = bench.regs
+    adapt = dut.u_adapt
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+
+    async def forced(direction):
+        cycle = bench.cycle + 4
+        handle = adapt.step_up if direction > 0 else adapt.step_down
+        tasks = [cocotb.start_soon(force_for_cycle(bench, adapt.step_valid, 1,
+                                                   cycle)),
+                 cocotb.start_soon(force_for_cycle(bench, handle,
+                                                   1 << IDX_H2, cycle))]
+        await bench.run(8)
+        for task in tasks:
+            await task
+        return await live_h2(bench)
+
+    plan = ((509, (1, 1, 1, -1)), (-511, (-1, -1, -1, 1)))
+    for start, directions in plan:
+        committed = CoefSet(h1=20, h2=start)
+        await bench.commit(committed)
+        await bench.run(4)
+        value = start
+        seen, wanted = [], []
+        for direction in directions:
+            value = min(max(value + direction, -512), 511)
+            wanted.append(value)
+            seen.append(await forced(direction))
+        bench.expect(seen == wanted, f"LIVE h2 after forced steps "
+                     f"{directions} from a committed h2 of {start}", wanted,
+                     seen)
+        rest = CoefSet.from_bank_words(await bench.read_bank("LIVE"))
+        bench.expect(replace(rest, h2=start) == committed,
+                     f"LIVE beside h2 after the forced steps from {start}",
+                     committed, rest)
+
+    # a frozen h2 is not stepped
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, vga=True, h2=True))
+    frozen = await live_h2(bench)
+    after = await forced(-1)
+    bench.expect(after == frozen, "LIVE h2 after a forced step with "
+                 "ADAPT_FREEZE.H2 set", frozen, after)
+    bench.expect(not bench.force_misses, "forced nets seen in their cycle",
+                 "all", bench.force_misses)
+    bench.finish()
+
+
+async def clamp_guard(dut, name, seed, value):
+    """h2 at a clamp with the guard armed: quiet while frozen, fires free."""
+    bench = AdaptBench(dut, name, seed, max_cycles=5000)
+    await bench.start()
+    regs = bench.regs
+    window = 128
+
+    # no window closes, so no coefficient steps during the test
+    await bench.write(regs.addr("PROF_ADAPT", NORMAL),
+                      adapt_word(regs, 15, DEAD_ZONE))
+    await bench.write(regs.addr("MON_CTRL"), 3 | 4 << 8)
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, h2=True, vga=True))
+    await bench.commit(CoefSet(mode=MODE_DFE, h2=value))
+    await bench.set_ctrl(tx_src=SRC_PRBS31)
+    await bench.run(2 * window)
+    readings = await bench.mse_windows(4, window)
+
+    low, high = min(readings), max(readings)
+    bench.expect(2 * low > high + 2,
+                 f"MSE windows {readings} with h2 = {value} before the guard "
+                 "runs", "spread below a factor of 2", f"{low} to {high}")
+    limit = min(65535, high + (2 * low - high) // 2)
+    await bench.write(regs.addr("GUARD"), guard_word(regs, limit))
+    await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+    await bench.set_ctrl(adapt_en=1)
+
+    stimulus = (f"committed h2 = {value}, ADAPT_FREEZE.H2 set, "
+                f"GUARD.MSE_LIMIT {limit} (MSE {readings})")
+    seen = []
+    start = bench.cycle
+    while bench.cycle - start < 8 * window:
+        status = await bench.read(regs.addr("STATUS"))
+        seen.append(await bench.read(regs.addr("MSE")))
+        bench.expect(regs.get("STATUS", "DIVERGED", status) == 0,
+                     f"{stimulus}: STATUS.DIVERGED at cycle {bench.cycle}",
+                     0, 1)
+    events = await bench.events()
+    bench.expect(events["DIVERGE"] == 0 and events["ROLLBACK"] == 0,
+                 f"{stimulus}: INT_STATUS.DIVERGE and INT_STATUS.ROLLBACK",
+                 "0, 0", f"{events['DIVERGE']}, {events['ROLLBACK']}")
+    bench.expect(all(limit // 2 < mse <= limit for mse in seen),
+                 f"{stimulus}: MSE while the guard ran, so the clamp test "
+                 f"was armed and the MSE test was not",
+                 f"in ({limit // 2}, {limit}]", sorted(set(seen)))
+
+    # the same state with h2 unfrozen is a clamped tap
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.run(3 * window)
+    status = await bench.read(regs.addr("STATUS"))
+    bench.expect(regs.get("STATUS", "DIVERGED", status) == 1,
+                 f"{stimulus}, then ADAPT_FREEZE.H2 cleared for "
+                 f"{3 * window} cycles: STATUS.DIVERGED", 1, 0)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_adapt_h2_max_guard(dut):
+    """h2 = 511: frozen it never counts, unfrozen it is a clamped tap."""
+    await clamp_guard(dut, "test_adapt_h2_max_guard", SEED + 23, 511)
+
+
+@cocotb.test()
+async def test_adapt_h2_min_guard(dut):
+    """h2 = -512: frozen it never counts, unfrozen it is a clamped tap."""
+    await clamp_guard(dut, "test_adapt_h2_min_guard", SEED + 24, -512)
+

@@ -23,8 +23,10 @@ BANK_WORDS = 32
 CFG_INDEX = 31
 MODE_BIT = 1 << 8
 RAIL_CODES = (-128, 127)
+DFE_WORD = 24
 A_WORD = 25
 LEVEL_WORDS = (26, 27, 28, 29)
+H2_INDEX = 30               # h2 among the coefficients of the loop model
 ADAPT_WINDOW = 2 ** (4 + 4)
 
 
@@ -1407,17 +1409,18 @@ def register_table_reset(regs, name):
 
 def loop_set(coef):
     return LoopSet(np.array(coef.ffe, dtype=np.int64), coef.h1, coef.a,
-                   np.array(coef.level, dtype=np.int64))
+                   np.array(coef.level, dtype=np.int64), coef.h2)
 
 
 def bank_of(live):
     """LIVE words 0 to 29 of a model set."""
     words = [int(tap) & 0x3FF for tap in live.taps]
-    words += [live.h1 & 0x3FF, live.a & 0xFF]
+    words += [(live.h1 & 0x3FF) | (live.h2 & 0x3FF) << 16, live.a & 0xFF]
     return words + [int(level) & 0x3FF for level in live.level]
 
 
-def model_changes(samples, start, window, zone, frozen, field, end):
+def model_changes(samples, start, window, zone, frozen, field, end,
+                  commit=None):
     """Cycles from which a read sees each new value of one LIVE word.
 
     Found by bisection over prefixes of the run, because the loop model
@@ -1425,7 +1428,8 @@ def model_changes(samples, start, window, zone, frozen, field, end):
     """
     def value(count):
         return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
-                           window, zone, frozen=frozen)[0])[field]
+                           window, zone, frozen=frozen,
+                           commit=commit)[0])[field]
     changes = []
     low = 1
     last = value(low)
@@ -1445,12 +1449,14 @@ def model_changes(samples, start, window, zone, frozen, field, end):
     return changes
 
 
-async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
+async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
+                      committed=None):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
     freeze names the ADAPT_FREEZE fields set besides VGA, and frozen the
     same coefficients in the model. LIVE word field is polled every third
-    cycle up to cycle poll_end.
+    cycle up to cycle poll_end. committed, if given, is a set committed
+    before adaptation starts, so the loops start from it in its mode.
     """
     bench = Bench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
@@ -1475,6 +1481,12 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
+    commit = None
+    if committed is not None:
+        await bench.set_fir(-1, 14, 3, 1)
+        first_live = await bench.commit(committed)
+        commit = (first_live, loop_set(committed),
+                  committed.mode == MODE_MLSE)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
     await bench.set_fir(-1, 14, 3, 1)
     window = ADAPT_WINDOW
@@ -1501,7 +1513,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
                         for cycle in range(bench.cycle + 1)])
     start = loop_set(RESET_SET)
     wanted_steps = model_changes(samples, start, window, zone, frozen,
-                                 field, polls[-1].setup_cycle + 1)
+                                 field, polls[-1].setup_cycle + 1, commit)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
                   zip(polls, polls[1:]) if poll.rdata != previous.rdata]
     timeline = [(0, bank_of(start)[field])] + wanted_steps
@@ -1517,10 +1529,10 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
         first, last = reads[0].setup_cycle, reads[-1].setup_cycle
         before = bank_of(run(samples[:first + 1], start, False,
                              RESET_SET.main_pos, window, zone,
-                             frozen=frozen)[0])
-        after = bank_of(run(samples[:last + 1], start, False,
-                            RESET_SET.main_pos, window, zone,
-                            frozen=frozen)[0])
+                             frozen=frozen, commit=commit)[0])
+        final = run(samples[:last + 1], start, False, RESET_SET.main_pos,
+                    window, zone, frozen=frozen, commit=commit)[0]
+        after = bank_of(final)
         for index, read in enumerate(reads):
             if before[index] != after[index]:
                 continue
@@ -1530,7 +1542,8 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
                               hex(read.rdata)))
     closes = []
     run(samples, start, False, RESET_SET.main_pos, window, zone,
-        frozen=frozen, closes=closes)
+        frozen=frozen, closes=closes, commit=commit)
+    bench.model_final = final
     dut._log.info(f"LIVE word {field} steps (first cycle read new, value): "
                   f"model {wanted_steps}, first poll seeing it {seen_steps}; "
                   f"{compared} LIVE reads compared; model windows close in "
@@ -1538,7 +1551,8 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
     bench.expect(not late and not wrong, f"LIVE word {field} polls against "
                  f"the model (setup, model, read) {late[:6]} and LIVE words "
                  "(index, setup, model, read)", "none", wrong[:6])
-    moved = sum(a != b for a, b in zip(bank_of(start), after))
+    origin = start if committed is None else loop_set(committed)
+    moved = sum(a != b for a, b in zip(bank_of(origin), after))
     bench.expect(moved > 4 and compared > 250 and len(wanted_steps) >= 3,
                  f"fields moved, reads compared, steps of word {field}",
                  "> 4, > 250, >= 3", (moved, compared, len(wanted_steps)))
@@ -1563,3 +1577,31 @@ async def test_probe_adapt_frozen_levels(dut):
     bench.expect(len(short) >= 3, "windows closed before the period of a "
                  "restart by group 7", ">= 3", np.diff(closes).tolist())
     bench.finish()
+
+
+async def adapt_h2(dut, name, seed, committed):
+    """DFE word polled, h1 and h2 against the loop model, h2 moved."""
+    _, bench = await adapt_exact(dut, name, seed, (), (), DFE_WORD, 1400,
+                                 committed)
+    start = RESET_SET if committed is None else committed
+    final = bench.model_final
+    bench.expect(final.h2 != start.h2, f"h2 steps in the model run of {name}",
+                 f"other than {start.h2}", final.h2)
+    return bench
+
+
+@cocotb.test()
+async def test_probe_adapt_h2(dut):
+    """DFE mode: h2 is a tap in force and steps on every symbol's term."""
+    bench = await adapt_h2(dut, "test_probe_adapt_h2", SEED + 11, None)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_probe_adapt_h2_mlse(dut):
+    """MLSE mode: h1 and h2 step on every eighth symbol with their error."""
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-6)
+    bench = await adapt_h2(dut, "test_probe_adapt_h2_mlse", SEED + 12,
+                           committed)
+    bench.finish()
+

@@ -12,11 +12,13 @@ from nt_tb_mon import ALL_FROZEN, LOCK_ALWAYS, MonBench
 
 SEED = 1301
 LEVELS_BIT = 1 << 26
+H2_BIT = 1 << 28
+FROZEN = ALL_FROZEN | H2_BIT    # every coefficient frozen
 COMMITTED = CoefSet(level=(-470, -150, 150, 470), a=33)
 HOST_SLICE = (8, 520)           # slice 5 written over APB at the start
 SHIFTED_SLICE = 5
 INTERVAL_OFF = 0xFF             # 65,280 cycles: no capture in the test
-FREEZE_FIELDS = {"H1": 1, "A": 1, "VGA": 1}
+FREEZE_FIELDS = {"H1": 1, "A": 1, "VGA": 1, "H2": 1}
 
 
 class SnapBench(MonBench):
@@ -34,14 +36,14 @@ class SnapBench(MonBench):
         return np.clip(samples, -128, 127).astype(np.int64)
 
 
-async def configure(bench):
+async def configure(bench, committed=COMMITTED, h2=True):
     regs = bench.regs
     bench.check_rx = False
     bench.check_loops = False
     bench.adc_source = bench.snapshot_word
     await bench.write(regs.addr("SLICE", SHIFTED_SLICE), slice_word(*HOST_SLICE))
-    await bench.commit(COMMITTED)
-    await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN & ~LEVELS_BIT)
+    await bench.commit(committed)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_mask(False, h2))
     await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
     await bench.write(regs.addr("CDR_LOCK0"), LOCK_ALWAYS)
     await bench.write(regs.addr("CDR_LOCK1"), 2)
@@ -53,10 +55,14 @@ async def configure(bench):
     await bench.set_ctrl(tx_src=SRC_PRBS31, seq_en=1)
 
 
-async def freeze(bench, levels, slices):
+def freeze_mask(levels, h2):
+    word = FROZEN if levels else FROZEN & ~LEVELS_BIT
+    return word if h2 else word & ~H2_BIT
+
+
+async def freeze(bench, levels, slices, h2=True):
     regs = bench.regs
-    word = ALL_FROZEN if levels else ALL_FROZEN & ~LEVELS_BIT
-    await bench.write(regs.addr("ADAPT_FREEZE"), word)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_mask(levels, h2))
     await bench.write(regs.addr("SLICE_CTRL"), 3 if slices else 0)
 
 
@@ -230,3 +236,85 @@ async def test_promote_after_commit(dut):
     bench.expect(adapted.a == new_set.a and adapted.level != new_set.level,
                  f"LASTGOOD after the next promotion (seen at {third})",
                  "the adapted new set", adapted)
+
+
+# =============================================================================
+# Restore of h2 under traffic
+# =============================================================================
+H2_COMMITTED = CoefSet(level=(-470, -150, 150, 470), a=33, h2=30)
+H2_POST2 = 2                # TX FIR second post-cursor that h2 follows
+
+
+async def read_h2(bench, name):
+    return (await bank(bench, name)).h2
+
+
+async def h2_drifted(bench, away_from, limit):
+    """Run until LIVE h2 is at least 3 LSB away from a value."""
+    start = bench.cycle
+    while bench.cycle - start < limit:
+        await bench.run(100)
+        value = await read_h2(bench, "LIVE")
+        if abs(value - away_from) >= 3:
+            return value
+    bench.fail(f"LIVE h2 drifting away from {away_from}",
+               f"within {limit} cycles", await read_h2(bench, "LIVE"))
+
+
+@cocotb.test()
+async def test_snapshot_h2(dut):
+    """A restore changes h2 under traffic: from last-good, or committed when
+    ADAPT_FREEZE.H2 is set."""
+    bench = SnapBench(dut, "test_snapshot_h2", SEED + 2, 30000)
+    await bench.start()
+    regs = bench.regs
+    await configure(bench, H2_COMMITTED, h2=False)
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "start-up")
+
+    # h2 adapts away from the committed 30 toward the channel, and a
+    # candidate of the moved set is promoted
+    moved = await h2_drifted(bench, H2_COMMITTED.h2, 3000)
+    await freeze(bench, levels=True, slices=True, h2=True)
+    await bench.run(1400)
+    live = await bank(bench, "LIVE")
+    lastgood = await bank(bench, "LASTGOOD")
+    bench.expect(lastgood == live, "LASTGOOD after the promotion of a set "
+                 f"with h2 moved to {moved}", live, lastgood)
+    bench.expect(lastgood.h2 != H2_COMMITTED.h2, "LASTGOOD h2 adapted",
+                 f"other than {H2_COMMITTED.h2}", lastgood.h2)
+
+    # no more captures, h2 follows a second post-cursor of the TX FIR
+    await bench.write(regs.addr("PROF_SNAP", 0), INTERVAL_OFF | 1 << 8)
+    await bench.set_fir(post2=H2_POST2)
+    await freeze(bench, levels=True, slices=True, h2=False)
+    drifted = await h2_drifted(bench, lastgood.h2, 4000)
+    dut._log.info(f"h2 committed {H2_COMMITTED.h2}, last-good {lastgood.h2}, "
+                  f"live before the first restore {drifted}")
+
+    # restore with h2 free: h2 from last-good
+    await signal_cut(bench)
+    await after_rollback(bench)
+    fields = {"H1": 1, "A": 1, "VGA": 1, "LEVELS": 1}
+    wanted = restore_merge(H2_COMMITTED, lastgood, (1 << N_TAPS) - 1, fields)
+    restored = await bank(bench, "LIVE")
+    bench.expect(restored == wanted and restored.h2 != drifted,
+                 f"LIVE after a restore with h2 free (h2 {drifted} before)",
+                 wanted, restored)
+
+    # restore with ADAPT_FREEZE.H2 set: h2 from the committed bank
+    await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "back to TRACK")
+    drifted = await h2_drifted(bench, lastgood.h2, 4000)
+    await freeze(bench, levels=True, slices=True, h2=True)
+    await signal_cut(bench)
+    await after_rollback(bench)
+    wanted = restore_merge(H2_COMMITTED, lastgood, (1 << N_TAPS) - 1,
+                           dict(fields, H2=1))
+    restored = await bank(bench, "LIVE")
+    bench.expect(restored == wanted and restored.h2 == H2_COMMITTED.h2,
+                 f"LIVE after a restore with ADAPT_FREEZE.H2 set (h2 "
+                 f"{drifted} before)", wanted, restored)
+    bench.expect(await read_h2(bench, "LASTGOOD") == lastgood.h2,
+                 "LASTGOOD h2 after the restores", lastgood.h2,
+                 await read_h2(bench, "LASTGOOD"))
+    bench.finish()
+
