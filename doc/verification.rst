@@ -32,17 +32,20 @@ The model is organised as follows.
    ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
                        slice adaptation windows, steps, clamps and gain re-centering
    ``nt_regmap``       register addresses and fields read from the C register header
-   ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
-                       delay and window restart of the Adaptation Unit document, and
-                       the double-precision MMSE reference of the adaptation tests
+   ``nt_adapt_loops``  sign-sign adaptation loops of both DFE taps with the window,
+                       group visits, term delay, window restart and host commit of
+                       the Adaptation Unit document, and the double-precision MMSE
+                       reference of the adaptation tests
    ``nt_ref_seq``      sequencer states and controls, state timer, timeouts, rollback
                        streak and counts, MSE and steady flags, guard arming,
-                       candidate rules, snapshot commands, and the preset search
+                       candidate rules, snapshot commands, the reacquire pulse of a
+                       DFE to MLSE commit, and the preset search
                        with its tries, loads and fit check; its preset ladder
                        drives the same sequencer one decision at a time and keeps
                        the preset index for the SEQ_STATUS word
-   ``nt_ref_closed``   the lane with every loop closed: register mirror, clock
-                       recovery stages with slip and lock detectors, signal detect,
+   ``nt_ref_closed``   the lane with every loop closed: register mirror, two-tap word
+                       DFE, clock recovery stages with slip and lock detectors,
+                       signal detect,
                        MSE estimator, adaptation windows, engine visits, bank core,
                        divergence guard and VGA settled flag, all driven by
                        ``nt_ref_seq``
@@ -62,8 +65,16 @@ the slice copies and the integrator copies. Each unit reads its inputs at the
 pipeline position given in its unit document (error stage at t + 14, adaptation
 terms at t + 17, VGA terms at t + 5 and signal detect at t + 3 for the ADC word
 of cycle t), and each flag that the sequencer reads is the registered value of
-the cycle. The vector DFE of a word was measured slower than the serial loop of
-160 symbols, so the closed lane keeps the serial DFE.
+the cycle. Every position behind the DFE is computed from the detector depths
+of ``nt_ref`` (front end 3, FFE 6 and DFE error stage 5 cycles), as are the
+term delay of ``nt_adapt_loops`` and the pipeline allowance ``PIPE_DEPTH`` of
+``nt_ref_seq`` (error stage with the tail cycle, 5 cycles to the lock flag and
+12 for the monitors, 32 in all), so a change of the DFE stage count moves them
+together. The vector DFE of a word was measured slower than the serial loop of
+160 symbols, so the closed lane keeps a serial chain of its own. It compares
+every symbol against the thresholds of all 16 states (d(n-1), d(n-2)) at once
+and leaves one table lookup per symbol in the chain, with the seed pair of
+each word taken from the last two decisions of the word before.
 
 The cycle-stepped lane counts cycle 0 as the last cycle before the first
 rising edge with ``i_rst_n`` high, so the ADC word presented in cycle t is
@@ -151,14 +162,37 @@ seed given below.
                                     8 above rejected, a fit rejection in CDR ahead of
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
-                                    before the last try
+                                    before the last try. The reacquire pulse takes
+                                    STAGE1 and TRACK to STAGE1 with the state timer
+                                    restarted, the MSE flags cleared, the candidate
+                                    dropped and the streak, counts and found flag kept,
+                                    wins over the stage exit and the candidate rules,
+                                    loses to a loss of signal, lock or loop flag, a
+                                    stage timeout and a restart, and changes nothing in
+                                    VGA, CDR, STAGE0, SIGDET and LOS. ``PIPE_DEPTH``
+                                    is 32 from the detector depths
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
                                     held in LOS with the PI code frozen, restore into
                                     VGA and return to TRACK, and at +200 ppm a CDR
                                     timeout that loads P1 into the banks and its codes
-                                    and zeroes the integrator
+                                    and zeroes the integrator. The two-tap word DFE
+                                    against a serial DFE written out per symbol, at
+                                    random sets and at h1 = 511, h2 = 200 of both
+                                    signs with levels at the rails, in both modes,
+                                    with h2 = 0 equal to the one-tap DFE; the h1 and
+                                    h2 terms against a per-symbol sum (every symbol
+                                    with e(n) in DFE mode, every eighth with e2(n) in
+                                    MLSE mode) and the target term with the one-tap
+                                    error; h2 taken on a restore by its freeze bit,
+                                    stepped and clamped at -512 and 511 in the last
+                                    group, allowed in stages 1 and 2 only, counted by
+                                    the guard at its clamps only when free and the
+                                    window MSE is above half the limit, and its step
+                                    restarting the window; the seed pair carried
+                                    between words, and the pipeline positions from
+                                    the detector depths
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -186,9 +220,17 @@ seed given below.
                                     moved, MSE within the limit) and with the tracking
                                     gear (64 words, dead zone 4) from cycle 1,500.
                                     On zero input, 16-word windows close every 16
-                                    words when nothing steps and every 16 + 25 words
+                                    words when nothing steps, every 16 + 25 words
                                     when group 6 is the last to move the set (taps
-                                    clamped), and a clamped step moves nothing
+                                    clamped, h2 frozen) and every 16 + 26 words when
+                                    h2 steps in group 7, and a clamped step moves
+                                    nothing. The two-tap detector against a serial
+                                    DFE at random sets and at h1 = 511, h2 = 200. On
+                                    the TX FIR (-1, 13, 3, 3) with the FFE frozen at
+                                    c(m) = 160, h1 and h2 within 0.02 level units of
+                                    the first and second post-cursors in DFE mode
+                                    and in MLSE mode, where both are inactive taps
+                                    (seeds 91, 92)
    ===============================  =====================================================  ==========  ==========================
 
 Top-level tests
@@ -1364,7 +1406,10 @@ a counted burst, an MSE update and an SNR update.
 The self-check ``test_ref_mon`` (seeds 81 to 84) compares the burst model with
 a run-length count of the concatenated stream, the SNR estimate with
 160 log10(S / 4M) within 1.3 LSB, the eye bin edges with floor((y + 512) / 16)
-and the bank model with the outcomes of the table of requests that meet.
+and the bank model with the outcomes of the table of requests that meet, and
+with h2 taken on a restore from the committed bank while ``ADAPT_FREEZE.H2`` is
+set and from last-good otherwise, and read back in bits 25:16 of the DFE
+register.
 
 Repeated runs
 -------------

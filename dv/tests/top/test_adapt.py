@@ -491,7 +491,7 @@ async def live_h2(bench):
 
 @cocotb.test()
 async def test_adapt_h2_clamps(dut):
-    """Forced steps of h2 stop at -512 and 511 and skip a frozen h2."""
+    """Forced steps of h2 stop at -512 and 511."""
     bench = AdaptBench(dut, "test_adapt_h2_clamps", SEED + 22, max_cycles=3000)
     bench.force_misses = []
     await bench.start()
@@ -530,13 +530,6 @@ async def test_adapt_h2_clamps(dut):
                      f"LIVE beside h2 after the forced steps from {start}",
                      committed, rest)
 
-    # a frozen h2 is not stepped
-    await bench.write(regs.addr("ADAPT_FREEZE"),
-                      freeze_word(regs, vga=True, h2=True))
-    frozen = await live_h2(bench)
-    after = await forced(-1)
-    bench.expect(after == frozen, "LIVE h2 after a forced step with "
-                 "ADAPT_FREEZE.H2 set", frozen, after)
     bench.expect(not bench.force_misses, "forced nets seen in their cycle",
                  "all", bench.force_misses)
     bench.finish()

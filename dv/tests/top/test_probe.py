@@ -1569,10 +1569,10 @@ async def test_probe_adapt_exact(dut):
 
 @cocotb.test()
 async def test_probe_adapt_frozen_levels(dut):
-    """Levels frozen, so windows restart from group 6 or earlier."""
+    """Levels and h2 frozen, so windows restart from group 6 or earlier."""
     closes, bench = await adapt_exact(dut, "test_probe_adapt_frozen_levels",
-                                      SEED + 10, ("LEVELS",), LEVEL_WORDS,
-                                      A_WORD, 1400)
+                                      SEED + 10, ("LEVELS", "H2"),
+                                      LEVEL_WORDS + (H2_INDEX,), A_WORD, 1400)
     short = [gap for gap in np.diff(closes) if gap < ADAPT_WINDOW + 26]
     bench.expect(len(short) >= 3, "windows closed before the period of a "
                  "restart by group 7", ">= 3", np.diff(closes).tolist())
