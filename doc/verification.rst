@@ -233,6 +233,37 @@ seed given below.
                                     (seeds 91, 92)
    ===============================  =====================================================  ==========  ==========================
 
+Sequencer unit bench
+====================
+
+The bench of ``dv/tests/unit/seqprog`` drives ``nt_seq`` inside the harness
+of its progress proof and steps ``nt_ref_seq`` beside it, comparing every
+output of the unit with the model in every cycle. Its random cases hold the
+loop status, the MSE windows, the VGA codes and the search fields for random
+spells and add restarts, disables, resets and a reacquire pulse on
+``i_mode_reacquire`` with a rate of 0.0008 per cycle in every state. The
+directed cases run healthy inputs through the same comparison and place the
+pulse in chosen states.
+
+.. table:: Sequencer unit bench cases with the reacquire pulse
+
+   ================================  =====  ===========================================================
+   Test                              Seed   Stimulus and checks
+   ================================  =====  ===========================================================
+   test_random_against_model         5210   150,000 cycles of random inputs, every output against the
+                                            model, at least five pulses that take STAGE1 or TRACK to
+                                            STAGE1
+   test_random_against_model_fast    5214   as above with small timeouts and frequent MSE windows
+   test_reacquire_in_track           --     a pulse 40 cycles into TRACK: STAGE1 in the next cycle and
+                                            TRACK again only after a full stage dwell
+   test_reacquire_in_stage1          --     a pulse 100 cycles into STAGE1: the lane stays in STAGE1 for
+                                            a full dwell from the pulse
+   test_reacquire_ignored_elsewhere  --     pulses every third cycle for 30 cycles in VGA, CDR, STAGE0
+                                            and LOS, with the model unchanged by them
+   test_fault_wins_over_reacquire    --     the pulse with a loss of lock in TRACK and with a loss of
+                                            the loop flag in STAGE1: both roll back to CDR
+   ================================  =====  ===========================================================
+
 Top-level tests
 ===============
 
@@ -498,6 +529,27 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
+   test_adapt_h2_echo            831    the channel model with an echo of 0.25 two UI behind the
+                                        direct path and 0.042 TX units RMS of noise, sampled at the
+                                        phase of the accuracy operating point of the DFE mode. The
+                                        reset set with the FFE taps and the VGA code frozen, manual
+                                        adaptation with 64-word windows for 5,000 cycles, and the
+                                        closed-lane model following every cycle. h1 and h2 must lie
+                                        within 0.02 level units plus one LSB of the first and second
+                                        post-cursors of the FFE output on that channel
+   test_adapt_h2_converge_mlse   832    MLSE mode, m = 3, TX FIR (-1, 13, 3, 3), noise 2 LSB, set drawn
+                                        as for the convergence tests with c(m+2) = 0 frozen and h2 = 0,
+                                        3,000 cycles. h1 and h2, both inactive taps, must lie within
+                                        0.02 level units of the first and second post-cursors of the
+                                        live taps
+   test_adapt_h2_clamps          833    steps of h2 forced on the live bank (section Test access of
+                                        the specification) from committed values 509 and -511, three
+                                        toward the clamp and one back. LIVE h2 must read 510, 511,
+                                        511, 510 and -512, -512, -512, -511, with every other LIVE
+                                        field as committed
+   test_adapt_h2_max_guard       834    as ``test_adapt_max_tap_guard`` with a committed h2 = 511 and
+                                        ``ADAPT_FREEZE.H2``, then with ``ADAPT_FREEZE.H2`` cleared
+   test_adapt_h2_min_guard       835    as above with h2 = -512
    test_adapt_gear_window        1901   only the VGA code free, ``VGA_TARGET`` 255, so every window
                                         steps it. With (``WIN``, ``TRK_WIN``) = (0, 2), (1, 0) and
                                         (0, 3) in stage 2 the five gaps between VGA steps must each be
@@ -527,6 +579,15 @@ The limit is that value raised by 1.5 dB, for sign-sign misadjustment and the
 dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
 taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
 windows must be at or below it.
+
+The h2 cases judge the taps against the post-cursors of the FFE output that
+the live taps leave, because c(m+2) and h2 share the second post-cursor. On
+the echo channel the FFE is frozen so that the reflection reaches h2, and in
+MLSE mode only c(m+2) is frozen. The extra LSB of the echo case covers the
+rounding of the taps in force. h2 is not checked in MLSE mode on the echo
+channel, because the tentative one-tap decisions leave the second post-cursor
+in the error and bias both inactive taps (the loop model settles at h2 = 11
+against a post-cursor of 19).
 
 In every convergence test h1 and a must lie within 0.02 level units of the
 first post-cursor of the FFE output formed by the live taps on the test
@@ -1470,10 +1531,15 @@ The monitor and register test modules are listed below.
                                 write in the cycle of a restore and of a fallback, three
                                 command bits in one write, CMD.SEQ_RESTART in the cycle of a
                                 restore, and the forced snapshot meetings
-   test_snapshot     1301-1302  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
+   test_snapshot     1301-1303  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
                                 and promotion in TRACK, a restore with the levels free, a
                                 restore with the levels frozen and a fallback, and a commit
-                                between a capture and its promotion
+                                between a capture and its promotion. With h2 committed at
+                                30 and adapting in TRACK, a promoted set with h2 moved, then
+                                h2 driven away from it by a second post-cursor of the TX FIR
+                                under PRBS-31 traffic, a restore with ``ADAPT_FREEZE.H2``
+                                clear (h2 from last-good) and one with it set (h2 from the
+                                committed bank)
    test_counters     1321-1324  CHK_ERR_BITS, CHK_ERR_WORDS, ADC_SAT_CNT, TX_UNDERRUN_CNT and
                                 BURST from a start value near 2^32 - 1
    ================  =========  ================================================================
@@ -1602,8 +1668,13 @@ last read of the bank. The window sums of the model were also recomputed from
 the word records of ``nt_ref`` and the term table of the Adaptation Unit
 document, and agree.
 
-``test_probe_adapt_frozen_levels`` freezes the four levels, so the last group
-that moves the set is group 6 (h1 and a) or an earlier one. The window period
+The loop model also takes a host commit whose set is live from a given cycle,
+with the loops off before it, so ``test_probe_adapt_h2_mlse`` starts from a
+set committed in MLSE mode. The h2 probes poll the DFE register, which holds
+h1 and h2, and require the model run to step h2.
+
+``test_probe_adapt_frozen_levels`` freezes the four levels and h2, so the
+last group that moves the set is group 6 (h1 and a) or an earlier one. The window period
 then depends on that group, as in section Loop timing of the Adaptation Unit
 document, which the loop model follows.
 
@@ -1710,11 +1781,17 @@ The tests are listed below.
                                          steps in every window, polled every third cycle for 1,000
                                          cycles, then the LIVE bank read every 200 cycles, all against
                                          the loop model
-   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` also
-                                         set, so that no window is restarted by group 7. ``LIVE.A``
+   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` and
+                                         ``ADAPT_FREEZE.H2`` also set, so that no window is restarted
+                                         by group 7. ``LIVE.A``
                                          polled for 1,400 cycles, then the LIVE bank, all against the
                                          loop model with the levels frozen, and at least three windows
                                          closing sooner than 2^8 + 26 cycles after the one before
+   test_probe_adapt_h2             2112  as ``test_probe_adapt_exact`` with the DFE register polled for
+                                         1,400 cycles, h2 stepping in DFE mode as a tap in force
+   test_probe_adapt_h2_mlse        2113  the reset set in MLSE mode with h2 = -40 committed before the
+                                         loops start, the DFE register polled for 1,400 cycles, h1 and
+                                         h2 stepping as inactive taps on every eighth symbol
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with

@@ -1600,7 +1600,7 @@ async def test_probe_adapt_h2(dut):
 @cocotb.test()
 async def test_probe_adapt_h2_mlse(dut):
     """MLSE mode: h1 and h2 step on every eighth symbol with their error."""
-    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-6)
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-40)
     bench = await adapt_h2(dut, "test_probe_adapt_h2_mlse", SEED + 12,
                            committed)
     bench.finish()
