@@ -9,6 +9,7 @@ import cocotb
 import numpy as np
 
 from nt_adapt_loops import LoopSet, run
+from nt_ref_closed import AT_ERROR
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, CoefSet, Lane,
                     word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
@@ -1099,7 +1100,7 @@ async def test_probe_held_commit_seams(dut):
 # =============================================================================
 # Manual timing loop under commits and control changes
 # =============================================================================
-ERROR_DEPTH = 14        # ADC word of cycle w enters nt_cdr in cycle w + 14
+ERROR_DEPTH = AT_ERROR  # ADC word of cycle w enters nt_cdr in cycle w + 14
 CODE_DELAY = 3          # vote word of cycle t is in the PI code of t + 3
 LOCK_DELAY = 3          # flags change 3 cycles after the last counted cycle
 LOCK_MARGIN = 3         # reads this close to a flag change are not compared

@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_MLSE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref_seq import PIPE_DEPTH
 from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, adapt_word, amplitude_drop, bring_up,
                          configure_sequencer, freeze_word, guard_word, recover,
@@ -402,7 +403,7 @@ async def loose_lock(bench):
 
 def clean_period(snap_clean, windows):
     """Clean period P of the sequencer rules from the register fields."""
-    return max(snap_clean * TIMER_UNIT, 2 ** (max(windows) + 5) + 32)
+    return max(snap_clean * TIMER_UNIT, 2 ** (max(windows) + 5) + PIPE_DEPTH)
 
 
 class ProbeBench(AdaptBench):
@@ -783,7 +784,7 @@ class StageBench(ProbeBench):
         start = self.cycle
         while self.cycle - start < limit:
             ends = [window for window in self.windows
-                    if window[0] > since + 32]
+                    if window[0] > since + PIPE_DEPTH]
             if len(ends) >= 2 and ends[-1][1] <= self.mse_limit:
                 return self.cycle
             await self.step()
