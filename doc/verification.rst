@@ -598,6 +598,30 @@ post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
+The h2 cases were run on the two-tap RTL with ``python dv/run.py top -k
+test_adapt``, and their results are listed below.
+
+.. table:: Second-tap adaptation results
+
+   ============================  ======  ======  =============================================
+   Test                          Result  Cycles  Figures
+   ============================  ======  ======  =============================================
+   test_adapt_h2_echo            pass    5,076   cursors of the frozen FFE 76.5, 51.6 and 19.4,
+                                                 live h1 52 and h2 19, MSE 1,198
+   test_adapt_h2_converge_mlse   pass    3,142   post-cursors of the live taps 0.4 and 22.0,
+                                                 live h1 1 and h2 21
+   test_adapt_h2_clamps          pass    288     LIVE h2 as listed above
+   test_adapt_h2_max_guard       pass    2,270   --
+   test_adapt_h2_min_guard       pass    2,270   --
+   ============================  ======  ======  =============================================
+
+In the same run ``test_adapt_converge_mlse`` failed its check of a against
+the first post-cursor of the MMSE solution (30 against 35.4 +/- 5.1), which
+it passed on the one-tap RTL. Its MSE and its check against the post-cursor
+of the live taps pass. h2 is a coefficient of the set in MLSE mode too, so its
+steps restart the windows and move the path of the other loops, and the check
+depends on the split of the first post-cursor between c(m+1) and a.
+
 ``test_fault_campaign`` has three injections on the external loopback. The
 twenty of the requirements run on the channel (section `Fault recovery
 tests`_). The recovery bound is the 30,000 cycles of the requirements, counted
@@ -1563,6 +1587,11 @@ The results below were measured on the full-size ``nt_top`` by ``make test``
 simulation. The seven modules simulated about 50,000 cycles in
 about 2 minutes of test time, the longest case being
 ``test_eye::test_eye_full_scans`` with 5,630 cycles.
+``test_snapshot::test_snapshot_h2`` was run on the two-tap RTL with
+``python dv/run.py top -k test_snapshot`` (5,478 cycles). In it h2 was
+promoted at 2 after its commit at 30, drifted to 5 under the second
+post-cursor, and was restored to 2 with ``ADAPT_FREEZE.H2`` clear and to 30
+with it set.
 
 .. table:: Monitor and register results
 
@@ -1576,6 +1605,7 @@ about 2 minutes of test time, the longest case being
    test_meetings (all 22)                        pass    --
    test_snapshot::test_promote_after_commit      pass    --
    test_snapshot::test_snapshot_readback         pass    --
+   test_snapshot::test_snapshot_h2               pass    --
    test_counters (all four)                      pass    --
    ============================================  ======  ===============================================
 
@@ -1837,10 +1867,21 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     1,400 in the model (polls every third
                                                     cycle), 300 LIVE reads compared, model
                                                     windows 276 then 281 cycles apart
+   test_probe_adapt_h2             pass    4,005    DFE register steps first read at 284, 563,
+                                                    566, 848, 1,127 and 1,130 against 282, 563,
+                                                    564, 846, 1,127 and 1,128 in the model, h1
+                                                    and h2 stepping one cycle apart, 295 LIVE
+                                                    reads compared
+   test_probe_adapt_h2_mlse        pass    4,004    h1 steps in the model at 294, 576, 858 and
+                                                    1,140 and h2 steps one cycle later, first
+                                                    read at 295, 577, 859 and 1,141 (polls
+                                                    every third cycle), 293 LIVE reads compared
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
+The two h2 cases were run on the two-tap RTL and took 85 s and 103 s of CPU
+time.
 
 ``test_probe_adapt_exact`` found that the windows of the design ran 283
 cycles apart against 282 in the Adaptation Unit document (sections Window and
