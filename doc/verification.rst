@@ -264,6 +264,11 @@ pulse in chosen states.
                                             the loop flag in STAGE1: both roll back to CDR
    ================================  =====  ===========================================================
 
+All 16 cases of the bench passed on the two-tap RTL with ``python dv/run.py
+seqprog``. In the two random cases 37 and 33 pulses took STAGE1 or TRACK to
+STAGE1. In the directed cases the lane returned to TRACK 129 cycles after the
+pulse, one stage dwell of 128 cycles and the cycle of the exit.
+
 Top-level tests
 ===============
 
@@ -1972,6 +1977,9 @@ Before the rule was written, the model went on stepping the new live bank with
 the groups left in the round, and every request at k = 1 to 7 differed from
 the design by one LSB in the coefficients of those groups (21 of 30 manual
 and 18 of 36 sequencer placements).
+
+Both tests also passed on the two-tap RTL, where the last group holds levels
+2 and 3, the VGA code and h2, with 10,364 and 66,763 cycles.
 
 
 Coverage
