@@ -102,6 +102,25 @@ module nt_seq
   localparam logic [STREAK_W-1:0] STREAK_MAX = '1;
   localparam logic [SEQ_COUNT_W-1:0] COUNT_MAX = '1;
 
+  // ===========================================================================
+  // Detection depth
+  // ===========================================================================
+  // Cycles from an ADC word to the last health flag that the word can change.
+  // The error samples of the last m symbols of a word leave the DFE one cycle
+  // later than the rest, because those symbols are equalized in the next FFE
+  // word. PIPE_DEPTH is the allowance for this depth in the clean period and
+  // the guard arming, so it must cover it.
+  localparam int ERR_DEPTH = RXFE_LATENCY + FFE_LATENCY + 1 + DFE_ERR_LATENCY;
+  localparam int LOCK_FLAG_DELAY = 5;  // CDR update stage 2, window judgement 3
+  localparam int GUARD_FLAG_DELAY = 6;  // MSE result 5, divergence flag 1
+  localparam int FLAG_DELAY = (LOCK_FLAG_DELAY > GUARD_FLAG_DELAY) ? LOCK_FLAG_DELAY
+                                                                     : GUARD_FLAG_DELAY;
+  localparam int HEALTH_DEPTH = ERR_DEPTH + FLAG_DELAY;
+
+  if (PIPE_DEPTH < HEALTH_DEPTH) begin : g_pipe_depth_short
+    $fatal(1, "PIPE_DEPTH %0d is below the detection depth %0d", PIPE_DEPTH, HEALTH_DEPTH);
+  end
+
   state_e                   state_r;
   state_e                   state_nxt;
 

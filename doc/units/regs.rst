@@ -242,6 +242,16 @@ The unit implements the register map with the details below.
          target is in force.
    12    SEQ_CTRL has MAX_ROLLBACK in bits 3:0, SEARCH_EN in bit 4 and
          SEARCH_TRIES in bits 9:8, reset 0x0000_0114.
+   13    The bank register DFE holds H1 in bits 9:0 and H2 in bits 25:16. A
+         SHADOW write with lanes 0 and 1 strobed writes H1 and one with lanes
+         2 and 3 strobed writes H2, and a field with one of its two lanes
+         strobed takes the unstrobed bits from the shadow bank.
+   14    The SHADOW, LIVE, COMMITTED and LASTGOOD readbacks of DFE show both
+         taps of their bank, each read zero-extended, so the last-good
+         snapshot readback includes h2.
+   15    ADAPT_FREEZE has a write mask of 0x1FFF_FFFF, so H2 in bit 28 is
+         stored and reaches ``nt_adapt`` in ``freeze_t``, and bits 31:29 read
+         zero.
    ====  ======================================================================
 
 Assertions

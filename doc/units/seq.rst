@@ -96,10 +96,20 @@ the first top-level instance.
 
 The module has three parameters. ``STAGE_WINDOWS`` (default 8) is the dwell
 of each adaptation stage in adaptation windows. ``PIPE_DEPTH`` (default 32) is
-the detection pipeline allowance in cycles. It must be at least the delay from
-an ADC word to the last health flag that the word can change. The CDR lock path
-takes 20 cycles (15 to the DFE error stage and 5 to the lock flag), so the
-default leaves 12 cycles for the MSE monitor and the divergence guard.
+the detection pipeline allowance in cycles. It must be at least the detection
+depth H, the delay from an ADC word to the last health flag that the word can
+change, which the unit forms from the package depths:
+
+   H = ``RXFE_LATENCY`` + ``FFE_LATENCY`` + 1 + ``DFE_ERR_LATENCY`` + 6
+
+The first four terms (15 cycles) bring the last error sample of the word out
+of the DFE error stage, the 1 being the cycle that the last m symbols of a
+word spend in the next FFE word. The CDR lock flags follow 5 cycles later (two
+cycles to the update stage, then the flags in the third cycle after the last
+counted cycle of a window), and the divergence flag and the sequencer's MSE
+fault follow 6 cycles later (the MSE result 5 cycles after the last error word
+of its window, then one register). H is 21 cycles, so the default leaves 11
+cycles of margin, and a ``PIPE_DEPTH`` below H stops elaboration with an error.
 ``DRAIN_CYCLES`` (default 16) is the length of RESET. It must be at least the
 longest path from a loop enable to the last update that the loop can still
 make after the enable falls (section `Restart`_).
