@@ -28,13 +28,15 @@ PROMOTE = "promote"
 RESTORE = "restore"
 FALLBACK = "fallback"
 
-# ADC word to the DFE error stage, the last m symbols one cycle later
+# Detection depth H: ADC word to the last error sample of the word at the DFE
+# error stage (the last m symbols one cycle later), then 6 cycles to the
+# divergence flag and the MSE fault, the slowest health flags.
 ERROR_DEPTH = LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR
-LOCK_FLAG_STAGES = 5            # error stage to the lock flag of nt_cdr
-MONITOR_ALLOWANCE = 12          # MSE monitor and divergence guard
+HEALTH_STAGES = 6
+DETECTION_DEPTH = ERROR_DEPTH + HEALTH_STAGES
 
 STAGE_WINDOWS = 8
-PIPE_DEPTH = ERROR_DEPTH + LOCK_FLAG_STAGES + MONITOR_ALLOWANCE
+PIPE_DEPTH = 32
 DRAIN_CYCLES = 16
 
 TIMER_MAX = (1 << 24) - 1
@@ -87,7 +89,6 @@ class SeqInputs:
     mse_win: int = 0
     lock_win: int = 0
     sd_win: int = 0
-    mode_reacquire: int = 0
 
 
 @dataclass(frozen=True)
@@ -135,6 +136,9 @@ class Sequencer:
 
     def __init__(self, pipe_depth=PIPE_DEPTH, drain=DRAIN_CYCLES,
                  stage_windows=STAGE_WINDOWS):
+        if pipe_depth < DETECTION_DEPTH:
+            raise ValueError(f"PIPE_DEPTH {pipe_depth} below the detection "
+                             f"depth {DETECTION_DEPTH}")
         self.pipe_depth = pipe_depth
         self.drain = drain
         self.stage_windows = stage_windows
@@ -293,17 +297,12 @@ class Sequencer:
             if state == STAGE1:
                 done = (done and self.mse_flag and self.steady
                         and inputs.cdr_lock)
-            reacquire = (state == STAGE1 and inputs.mode_reacquire
-                         and (done or not timed_out(inputs.to_adapt)))
             if los:
                 next_state = LOS
             elif loop_lost:
                 rollback(CDR)
             elif diverged:
                 rollback(STAGE0)
-            elif reacquire:
-                next_state = STAGE1
-                retry = True
             elif done:
                 next_state = STAGE1 if state == STAGE0 else TRACK
             elif timed_out(inputs.to_adapt):
@@ -316,8 +315,6 @@ class Sequencer:
                 rollback(CDR)
             elif diverged:
                 rollback(STAGE0)
-            elif inputs.mode_reacquire:
-                next_state = STAGE1
             else:
                 fault = self.mse_fault
                 if self.pending and fault:

@@ -13,7 +13,6 @@ module nt_seq_progress_fv
     input logic                 i_enable,
     input logic                 i_restart,
     input logic                 i_clear,
-    input logic                 i_mode_reacquire,
     input profile_t             i_profile,
     input logic     [      3:0] i_small_timeouts,
     input logic     [      3:0] i_max_rollback,
@@ -80,7 +79,6 @@ module nt_seq_progress_fv
       .i_enable        (i_enable),
       .i_restart       (i_restart),
       .i_clear         (i_clear),
-      .i_mode_reacquire(i_mode_reacquire),
       .i_profile       (profile),
       .i_max_rollback  (i_max_rollback),
       .i_search_en     (i_search_en),
@@ -126,24 +124,21 @@ module nt_seq_progress_fv
   // Time in one visit of a state
   // ===========================================================================
   // A visit ends at a change of state, a timeout, a restore, fallback or
-  // preset load (each re-enters its state), a host restart and a reacquire,
-  // which re-enters STAGE1. The count is the number of cycles since the visit
-  // began.
+  // preset load (each re-enters its state) and a host restart. The count is the number of
+  // cycles since the visit began.
   logic [SEQ_STATE_W-1:0] state_r;
   logic [    COUNT_W-1:0] stay_r;
   logic [    COUNT_W-1:0] stay;
   logic [            1:0] los_r;
-  logic                   reacquire_r;
   logic                   visit_ends;
 
   assign visit_ends = state != state_r || timeout_event || snap.restore || snap.fallback
-      || load || i_restart || u_seq.reacquire;
+      || load || i_restart;
 
   assign stay = (visit_ends || state == S_IDLE) ? '0 : stay_r;
 
   always_ff @(posedge i_clk) begin
     state_r <= state;
-    reacquire_r <= u_seq.reacquire;
     if (!i_rst_n || visit_ends || state == S_IDLE) begin
       stay_r <= '0;
     end else if (stay_r != '1) begin
@@ -259,14 +254,6 @@ module nt_seq_progress_fv
 
   a_track_leaves_on_loss :
   assert property (@(posedge i_clk) !check || los_r <= 2'd1);
-
-  // A reacquire is taken only from STAGE1 or TRACK and always enters STAGE1
-  a_reacquire_from :
-  assert property (@(posedge i_clk)
-      !(check && u_seq.reacquire) || state == S_STAGE1 || state == S_TRACK);
-
-  a_reacquire_enters :
-  assert property (@(posedge i_clk) !(check && check_r && reacquire_r) || state == S_STAGE1);
 
   // A preset load restarts the lane at signal detect
   a_load_restarts :

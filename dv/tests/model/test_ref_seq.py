@@ -7,10 +7,10 @@ from dataclasses import replace
 import pytest
 
 from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE
-from nt_ref_seq import (CAPTURE, CDR, DRAIN_CYCLES, ERROR_DEPTH, FALLBACK,
-                        IDLE, LOS, PIPE_DEPTH, PROMOTE, RESET, RESTORE, SIGDET, STAGE0,
-                        STAGE1, TRACK, VGA, SeqInputs, Sequencer, clean_period,
-                        stage_dwell)
+from nt_ref_seq import (CAPTURE, CDR, DETECTION_DEPTH, DRAIN_CYCLES,
+                        ERROR_DEPTH, FALLBACK, IDLE, LOS, PIPE_DEPTH, PROMOTE,
+                        RESET, RESTORE, SIGDET, STAGE0, STAGE1, TRACK, VGA,
+                        SeqInputs, Sequencer, clean_period, stage_dwell)
 
 WINDOW = 64
 HEALTHY = SeqInputs(enable=1, to_sd=1, to_vga=1, to_cdr=2, to_adapt=8,
@@ -335,127 +335,11 @@ def test_fit_rejection_with_tries_restores():
 
 
 # =============================================================================
-# Reacquire after a DFE to MLSE commit with h2 not zero
+# Detection depth from the detector depths
 # =============================================================================
-def test_pipe_depth_from_detector_depths():
-    assert PIPE_DEPTH == ERROR_DEPTH + 5 + 12 == 32
-    assert ERROR_DEPTH == LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR
-
-
-def pulse_in(seq, inputs, cycle):
-    """One cycle with the reacquire pulse, the MSE window closed or not."""
-    seq.step(replace(inputs, mode_reacquire=1,
-                     mse_valid=int(cycle % WINDOW == WINDOW - 1)), cycle)
-
-
-def test_reacquire_from_track_enters_stage1():
-    seq = Sequencer()
-    inputs = replace(HEALTHY, snap_interval=1, snap_clean=8)
-    to_state(seq, TRACK, inputs)
-    run(seq, inputs, 400)
-    assert seq.pending and seq.state == TRACK
-    streak, rollbacks, found = seq.streak, seq.rollbacks, seq.found
-    pulse_in(seq, inputs, 0)
-    assert seq.state == STAGE1 and not seq.link_up
-    assert seq.timer == 1 and not seq.pending and seq.snap is None
-    assert (seq.streak, seq.rollbacks, seq.found) == (streak, rollbacks, found)
-    assert not seq.mse_flag and not seq.steady
-    assert seq.link_event == 0 and seq.timeout_event == 0
-
-    # the stage runs its whole dwell again before tracking
-    dwell = stage_dwell(inputs.adapt_win)
-    entered = to_state(seq, TRACK, inputs)
-    assert entered >= dwell
-
-
-def test_reacquire_in_stage1_restarts_the_dwell():
-    seq = Sequencer()
-    to_state(seq, STAGE1, HEALTHY)
-    run(seq, HEALTHY, 100)
-    armed = seq.armed
-    assert seq.state == STAGE1 and seq.timer == 101
-    pulse_in(seq, HEALTHY, 0)
-    assert seq.state == STAGE1 and seq.timer == 1
-    assert seq.armed == armed and seq.snap is None
-    assert not seq.mse_flag
-
-
-def test_reacquire_beats_stage_done():
-    seq = Sequencer()
-    to_state(seq, STAGE1, HEALTHY)
-    probe = None
-    for cycle in range(20000):
-        ahead = Sequencer()
-        ahead.__dict__.update({key: (list(value) if isinstance(value, list)
-                                     else value)
-                               for key, value in seq.__dict__.items()})
-        now = replace(HEALTHY, mse_valid=int(cycle % WINDOW == WINDOW - 1))
-        ahead.step(now)
-        if ahead.state == TRACK:
-            probe = now
-            break
-        seq.step(now)
-    assert probe is not None
-    seq.step(replace(probe, mode_reacquire=1))
-    assert seq.state == STAGE1 and seq.timer == 1
-
-
-@pytest.mark.parametrize("state", [VGA, CDR, STAGE0, LOS, SIGDET])
-def test_reacquire_ignored_in_other_states(state):
-    inputs = replace(HEALTHY, to_vga=4, to_cdr=4)
-    held = {VGA: dict(vga_settled=0), CDR: dict(loop_lock=0),
-            STAGE0: dict(), SIGDET: dict(sig_det=0), LOS: dict(sig_det=0)}
-    seq = Sequencer()
-    if state == LOS:
-        to_state(seq, VGA, replace(inputs, vga_settled=0))
-    elif state == SIGDET:
-        to_state(seq, SIGDET, replace(inputs, sig_det=0))
-    else:
-        to_state(seq, state, replace(inputs, **held[state]))
-    if state == LOS:
-        seq.step(replace(inputs, sig_det=0))
-    assert seq.state == state
-    plain, pulsed = Sequencer(), Sequencer()
-    for copy in (plain, pulsed):
-        copy.__dict__.update(dict(seq.__dict__, events=[]))
-    # STAGE0 sees no MSE window, so its guard never arms and it stays
-    for cycle in range(300):
-        window = state != STAGE0 and cycle % WINDOW == WINDOW - 1
-        now = replace(inputs, **held[state], mse_valid=int(window))
-        plain.step(now)
-        pulsed.step(replace(now, mode_reacquire=int(cycle % 7 == 0)))
-        assert plain.__dict__ == pulsed.__dict__
-    assert plain.state == state
-
-
-@pytest.mark.parametrize("fault, action", [
-    (dict(sig_det=0), LOS), (dict(cdr_lock=0), CDR)])
-def test_fault_wins_over_reacquire_in_track(fault, action):
-    seq = Sequencer()
-    to_state(seq, TRACK, HEALTHY)
-    seq.step(replace(HEALTHY, mode_reacquire=1, **fault))
-    assert seq.state == action
-    assert seq.snap == (RESTORE if action == CDR else None)
-
-
-def test_loop_loss_and_timeout_win_over_reacquire_in_stage1():
-    seq = Sequencer()
-    to_state(seq, STAGE1, HEALTHY)
-    seq.step(replace(HEALTHY, mode_reacquire=1, loop_lock=0))
-    assert seq.state == CDR and seq.snap == RESTORE
-
-    # a stage that never arms its guard times out, the pulse in that cycle
-    seq = Sequencer()
-    inputs = replace(HEALTHY, to_adapt=1)
-    to_state(seq, STAGE1, inputs)
-    while seq.timer < 256:
-        seq.step(replace(inputs, mse_valid=0, cdr_lock=0))
-    seq.step(replace(inputs, mse_valid=0, cdr_lock=0, mode_reacquire=1))
-    assert seq.timeout_event and seq.state == STAGE0 and seq.snap == RESTORE
-
-
-def test_restart_wins_over_reacquire():
-    seq = Sequencer()
-    to_state(seq, TRACK, HEALTHY)
-    seq.step(replace(HEALTHY, mode_reacquire=1, restart=1))
-    assert seq.state == RESET
+def test_detection_depth_from_detector_depths():
+    assert ERROR_DEPTH == LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR == 15
+    assert DETECTION_DEPTH == ERROR_DEPTH + 6 == 21 <= PIPE_DEPTH == 32
+    with pytest.raises(ValueError):
+        Sequencer(pipe_depth=DETECTION_DEPTH - 1)
+    Sequencer(pipe_depth=DETECTION_DEPTH)

@@ -4,7 +4,7 @@
 
 import copy
 from collections import deque
-from dataclasses import dataclass, replace
+from dataclasses import dataclass
 
 import cocotb
 import numpy as np
@@ -12,7 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from nt_ref_seq import (CAPTURE, FALLBACK, IDLE, PROMOTE, RESTORE, STATE_NAME,
-                        SeqInputs, Sequencer, stage_dwell)
+                        SeqInputs, Sequencer)
 
 CLOCK_NS = 4
 CYCLES = 60000
@@ -53,8 +53,8 @@ async def test_random_status(dut):
         "i_search_en": Flag(rng, 0.8, 6000),
     }
     vga_walk = Flag(rng, 0.3, 400)
-    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
-                 "i_manual_track", "i_manual_adapt", "i_manual_slice"):
+    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
+                 "i_manual_adapt", "i_manual_slice"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_max_rollback.value = 3
@@ -99,10 +99,9 @@ STAGE_TIMEOUT = 256
 
 async def start_search(dut, max_rollback, tries):
     """Reset, then run the sequencer on presets with a fixed profile."""
-    for name in ("i_restart", "i_clear", "i_mode_reacquire", "i_manual_cdr_en",
-                 "i_manual_track", "i_manual_adapt", "i_manual_slice", "i_diverged",
-                 "i_mse", "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win",
-                 "i_profile"):
+    for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
+                 "i_manual_adapt", "i_manual_slice", "i_diverged", "i_mse",
+                 "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win", "i_profile"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_sig_det.value = 1
@@ -435,7 +434,6 @@ class Scenario:
     healthy: float
     restart_rate: float
     disable_rate: float
-    reacquire_rate: float = 0.0008
 
 
 def model_outputs(seq, inputs):
@@ -459,8 +457,7 @@ def describe(inputs):
             f"mse {inputs.mse_valid}:{inputs.mse}/{inputs.mse_limit} "
             f"vga {inputs.vga_code}/{inputs.committed_vga} "
             f"pre {inputs.preset} sen {inputs.search_en} "
-            f"rb {inputs.max_rollback} tries {inputs.search_tries} "
-            f"reacq {inputs.mode_reacquire}")
+            f"rb {inputs.max_rollback} tries {inputs.search_tries}")
 
 
 def model_registers(seq):
@@ -619,7 +616,6 @@ class RandomLane:
         restart_rate = SETTLED_RESTART if seq.found else scenario.restart_rate
         inputs.restart = int(rng.random() < restart_rate)
         inputs.clear = int(rng.random() < 0.0007)
-        inputs.mode_reacquire = int(rng.random() < scenario.reacquire_rate)
 
         # loop status and manual controls
         healthy = self.regime.step()
@@ -668,8 +664,7 @@ class RandomLane:
                      + MANUAL_INPUTS + ("i_preset", "i_search_en",
                                         "i_max_rollback", "i_search_tries",
                                         "i_committed_vga", "i_vga_code",
-                                        "i_mse_valid", "i_mse", "i_mse_limit",
-                                        "i_mode_reacquire")):
+                                        "i_mse_valid", "i_mse", "i_mse_limit")):
             self.drive(name, getattr(inputs, name[2:]))
         return reset
 
@@ -677,7 +672,6 @@ class RandomLane:
 async def run_against_model(dut, scenario, cycles):
     """Drive random inputs and compare every sequencer output with the model."""
     dut.i_rst_n.value = 0
-    dut.i_mode_reacquire.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     lane = RandomLane(dut, scenario)
     lane.draw_config()
@@ -688,8 +682,7 @@ async def run_against_model(dut, scenario, cycles):
     checked = False
     profile_word = None
     visits = {name: 0 for name in STATE_NAME.values()}
-    commands = {CAPTURE: 0, PROMOTE: 0, RESTORE: 0, FALLBACK: 0, "load": 0,
-                "reacquire": 0}
+    commands = {CAPTURE: 0, PROMOTE: 0, RESTORE: 0, FALLBACK: 0, "load": 0}
 
     for cycle in range(cycles):
         await FallingEdge(dut.i_clk)
@@ -728,11 +721,7 @@ async def run_against_model(dut, scenario, cycles):
             seq.reset()
             checked = True
         else:
-            before = seq.state
             seq.step(inputs)
-            commands["reacquire"] += int(
-                inputs.mode_reacquire and inputs.enable and not inputs.restart
-                and before in (STAGE1, TRACK) and seq.state == STAGE1)
 
     dut._log.info(f"{cycles} cycles, cycles per state {visits}, commands {commands}, "
                   f"counts {seq.rollbacks} {seq.fallbacks} {seq.timeouts}")
@@ -748,8 +737,6 @@ async def test_random_against_model(dut):
     visits, commands = await run_against_model(dut, scenario, RANDOM_CYCLES)
     assert visits["TRACK"] and commands[PROMOTE] and commands["load"], \
         f"the run reaches tracking, a promote and a load, seen {visits} {commands}"
-    assert commands["reacquire"] >= 5, \
-        f"reacquire pulses that act in STAGE1 or TRACK, seen {commands}"
 
 
 @cocotb.test()
@@ -761,169 +748,3 @@ async def test_random_against_model_fast(dut):
     visits, commands = await run_against_model(dut, scenario, RANDOM_CYCLES)
     assert visits["TRACK"] and commands[PROMOTE] and commands["load"], \
         f"the run reaches tracking, a promote and a load, seen {visits} {commands}"
-    assert commands["reacquire"] >= 5, \
-        f"reacquire pulses that act in STAGE1 or TRACK, seen {commands}"
-
-
-# -----------------------------------------------------------------------------
-# Directed reacquire cases against the model
-# -----------------------------------------------------------------------------
-LOS_STATE = 8
-SCRIPT_INPUTS = SeqInputs(enable=1, sig_det=1, loop_lock=1, cdr_lock=1,
-                          vga_settled=1, mse=100, mse_limit=4096, search_en=0,
-                          preset=0, max_rollback=4, search_tries=1,
-                          committed_vga=32, vga_code=32)
-SCRIPT_PORTS = ("i_enable", "i_restart", "i_clear", "i_max_rollback",
-                "i_search_en", "i_search_tries", "i_preset", "i_vga_code",
-                "i_committed_vga", "i_manual_cdr_en", "i_manual_track",
-                "i_manual_adapt", "i_manual_slice", "i_sig_det", "i_loop_lock",
-                "i_cdr_lock", "i_diverged", "i_vga_settled", "i_mse",
-                "i_mse_valid", "i_mse_limit", "i_mse_win", "i_lock_win",
-                "i_sd_win", "i_mode_reacquire")
-
-
-async def run_script(dut, script, cycles):
-    """Scripted inputs with every output compared with the model.
-
-    script(cycle, state, inputs) returns the inputs of a cycle from the
-    healthy ones, with state the sequencer state in that cycle. Returns the
-    state of every cycle from the first cycle after reset.
-    """
-    dut.i_rst_n.value = 0
-    dut.i_profile.value = 0
-    dut.i_small_timeouts.value = ALL_TIMEOUTS_256
-    for name in SCRIPT_PORTS:
-        getattr(dut, name).value = getattr(SCRIPT_INPUTS, name[2:])
-    cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
-    seq = Sequencer()
-    ports = [getattr(dut.u_seq, name) for name in OUTPUTS]
-    states = []
-    history = deque(maxlen=HISTORY)
-    for cycle in range(cycles):
-        await FallingEdge(dut.i_clk)
-        reset = cycle < 3
-        dut.i_rst_n.value = int(not reset)
-        healthy = replace(SCRIPT_INPUTS, mse_valid=int(cycle % MSE_PERIOD == 0))
-        inputs = healthy if reset else script(len(states), seq.state, healthy)
-        for name in SCRIPT_PORTS:
-            getattr(dut, name).value = getattr(inputs, name[2:])
-        await ReadOnly()
-        decode_profile(int(dut.u_seq.i_profile.value), inputs)
-        history.append(f"cycle {cycle}: model {STATE_NAME[seq.state]} "
-                       f"{describe(inputs)}")
-        if not reset:
-            expected = model_outputs(seq, inputs)
-            seen = tuple(int(port.value) for port in ports)
-            if seen != expected:
-                wrong = [f"{name} RTL {rtl} model {model}"
-                         for name, rtl, model in zip(OUTPUTS, seen, expected)
-                         if rtl != model]
-                raise AssertionError(f"cycle {cycle}: {', '.join(wrong)}\n"
-                                     + "\n".join(history))
-            states.append(int(dut.state.value))
-            seq.step(inputs)
-        else:
-            seq.reset()
-    return states
-
-
-def pulse_at(states, state, after=0):
-    """First cycle from after in which the sequencer is in state."""
-    return next(cycle for cycle in range(after, len(states))
-                if states[cycle] == state)
-
-
-@cocotb.test()
-async def test_reacquire_in_track(dut):
-    """A pulse in TRACK: STAGE1 in the next cycle, link down, dwell again."""
-    pulses = []
-
-    def script(cycle, state, inputs):
-        if state == TRACK and not pulses:
-            pulses.append(cycle + 40)
-        return replace(inputs, mode_reacquire=int(cycle in pulses))
-
-    states = await run_script(dut, script, 1600)
-    assert pulses, "TRACK reached"
-    pulse = pulses[0]
-    assert states[pulse] == TRACK and states[pulse + 1] == STAGE1, \
-        f"TRACK then STAGE1 around the pulse, seen {states[pulse - 2:pulse + 3]}"
-    back = pulse_at(states, TRACK, pulse + 1)
-    assert back - (pulse + 1) >= stage_dwell(0), \
-        f"a full stage dwell before TRACK again, back after {back - pulse} cycles"
-    dut._log.info(f"pulse in cycle {pulse}, TRACK again in cycle {back}")
-
-
-@cocotb.test()
-async def test_reacquire_in_stage1(dut):
-    """A pulse in STAGE1 restarts the state timer and the dwell."""
-    pulses = []
-
-    def script(cycle, state, inputs):
-        if state == STAGE1 and not pulses:
-            pulses.append(cycle + 100)
-        return replace(inputs, mode_reacquire=int(cycle in pulses))
-
-    states = await run_script(dut, script, 1600)
-    pulse = pulses[0]
-    entered = pulse_at(states, STAGE1)
-    back = pulse_at(states, TRACK, pulse)
-    assert all(state == STAGE1 for state in states[entered:back])
-    assert back - (pulse + 1) >= stage_dwell(0), \
-        f"the dwell restarts at the pulse, TRACK {back - pulse} cycles after it"
-    dut._log.info(f"STAGE1 from cycle {entered}, pulse in {pulse}, TRACK in {back}")
-
-
-@cocotb.test()
-async def test_reacquire_ignored_elsewhere(dut):
-    """Pulses in VGA, CDR, STAGE0 and LOS change nothing."""
-    held = {VGA: dict(vga_settled=0), CDR: dict(loop_lock=0),
-            LOS_STATE: dict(sig_det=0)}
-    plan = [VGA, CDR, STAGE0, LOS_STATE]
-    seen = []
-
-    def script(cycle, state, inputs):
-        # hold each planned state for 30 cycles with a pulse every 3 cycles
-        target = plan[0] if plan else None
-        if target is None:
-            return inputs
-        if state == target or (target == LOS_STATE and state in (TRACK, LOS_STATE)):
-            seen.append((cycle, state))
-            if sum(1 for _, name in seen if name == state) >= 30:
-                plan.pop(0)
-            pulse = int(cycle % 3 == 0 and state == target)
-            return replace(inputs, **held.get(target, {}), mode_reacquire=pulse)
-        if target == LOS_STATE:
-            return inputs
-        return replace(inputs, **held.get(target, {}))
-
-    states = await run_script(dut, script, 2500)
-    assert not plan, f"every planned state visited, left {plan}"
-    visited = {state for _, state in seen}
-    assert {VGA, CDR, STAGE0, LOS_STATE} <= visited, visited
-    dut._log.info(f"pulses in states {sorted(visited)}, final state {states[-1]}")
-
-
-@cocotb.test()
-async def test_fault_wins_over_reacquire(dut):
-    """Loss of lock with the pulse in TRACK, loss of the loop flag in STAGE1."""
-    marks = {}
-
-    def script(cycle, state, inputs):
-        if state == TRACK and "track" not in marks:
-            marks["track"] = cycle + 20
-        if cycle == marks.get("track"):
-            return replace(inputs, cdr_lock=0, mode_reacquire=1)
-        if "track" in marks and cycle > marks["track"] and state == STAGE1 \
-                and "stage1" not in marks:
-            marks["stage1"] = cycle + 30
-        if cycle == marks.get("stage1"):
-            return replace(inputs, loop_lock=0, mode_reacquire=1)
-        return inputs
-
-    states = await run_script(dut, script, 2500)
-    for name in ("track", "stage1"):
-        cycle = marks[name]
-        assert states[cycle + 1] == CDR, \
-            f"rollback to CDR wins over the pulse in {name}, seen {states[cycle:cycle + 3]}"
-
