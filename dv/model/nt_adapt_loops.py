@@ -47,10 +47,11 @@ class LoopSet:
     level: np.ndarray = field(
         default_factory=lambda: np.array([-504, -168, 168, 504], dtype=np.int64))
     h2: int = 0
+    mode_mlse: bool = False
 
     def copy(self):
         return LoopSet(self.taps.copy(), self.h1, self.a, self.level.copy(),
-                       self.h2)
+                       self.h2, self.mode_mlse)
 
 
 # =============================================================================
@@ -185,7 +186,11 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     levels and h2) that never step. closes, if given, collects the cycles in
     which windows close. commit is (cycle, set, mode_mlse) of a host commit
     whose set is live from that cycle. The loops do not run before it, and
-    the datapath runs there on start in DFE mode.
+    the datapath runs there on start in DFE mode. A set committed in MLSE
+    mode with h2 not zero is live in DFE mode with the switch pending: each
+    visit of h2 steps it one LSB toward zero, and the step that reaches zero
+    puts the live set in MLSE mode. The mode of the final set is in its
+    mode_mlse field.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
@@ -198,6 +203,7 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     count = 0
     discard_until = -1
     mse = []
+    switching = False
     if commit is not None:
         first_live, committed, committed_mode = commit
         mode_mlse = False
@@ -207,17 +213,27 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         if commit is not None and cycle == first_live:
             live = committed.copy()
             mode_mlse = committed_mode
+            switching = bool(committed_mode and live.h2)
+            if switching:
+                mode_mlse = False
             pending = []
 
         # A step that moves the set restarts the window at the end of the
         # cycle before it is live. Clamped and frozen steps leave it running.
         for landing in [item for item in pending if item[0] <= cycle]:
             _, group, steps = landing
+            if switching and group == GROUPS - 1 and H2 not in frozen:
+                steps = steps.copy()
+                steps[H2] = -np.sign(live.h2)
             if apply_group(live, group, steps) and restart:
                 sums = np.zeros(N_COEF)
                 count = 0
                 discard_until = cycle + TERM_DELAY
+            if switching and live.h2 == 0:
+                switching = False
+                mode_mlse = True
         pending = [item for item in pending if item[0] > cycle]
+        live.mode_mlse = mode_mlse
 
         now = live.copy()
         extended = np.concatenate((tail, word))

@@ -642,6 +642,17 @@ def apply_steps(live, up, down, config):
     return stepped, moved
 
 
+def switch_entry(coef):
+    """Live set and pending switch of a set that a bank request loads.
+
+    A set in MLSE mode with h2 not zero is loaded in DFE mode and its MLSE
+    mode is held pending until h2 has been stepped to zero.
+    """
+    if coef.mode == MODE_MLSE and coef.h2 != 0:
+        return replace(coef, mode=MODE_DFE), True
+    return coef, False
+
+
 class Adaptation:
     """nt_adapt: bank core, correlator windows, engine visits and guard."""
 
@@ -666,6 +677,7 @@ class Adaptation:
         self.diverged = 0
         self.vga_settled = 0
         self.commit_applied = False
+        self.switching = False
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
              mse, mse_valid, load=None):
@@ -689,15 +701,20 @@ class Adaptation:
         live = self.live
         committed = self.committed
         moved = False
+        switching = self.switching
         if fallback:
-            new_live = committed
+            new_live, switching = switch_entry(committed)
         elif restore:
-            new_live = restore_merge(committed, self.lastgood, config)
+            new_live, switching = switch_entry(
+                restore_merge(committed, self.lastgood, config))
         elif commit_now:
             committed = pending
-            new_live = pending
+            new_live, switching = switch_entry(pending)
         elif request is not None and (request[0] or request[1]):
             new_live, moved = apply_steps(live, request[0], request[1], config)
+            if switching and new_live.h2 == 0:
+                new_live = replace(new_live, mode=MODE_MLSE)
+                switching = False
         else:
             new_live = live
 
@@ -769,6 +786,7 @@ class Adaptation:
         self.vga_settled = settled
         self.previous_live = live
         self.live = new_live
+        self.switching = switching
         self.committed = committed
         self.lastgood, self.candidate = lastgood, candidate
         self.candidate_valid = valid
@@ -807,6 +825,8 @@ class Adaptation:
                 due = int(direction == 0 or config.freeze_vga
                           or (direction > 0 and live.vga >= VGA_RANGE[1])
                           or (direction < 0 and live.vga <= VGA_RANGE[0]))
+            if index == H2 and self.switching:
+                direction = -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
             if direction and self.allowed(index, live, config, controls):
                 (up if direction > 0 else down).add(index)
         return up, down, due

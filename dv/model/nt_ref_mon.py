@@ -6,7 +6,7 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from nt_ref import PRESET_TARGETS, PRESETS, next_preset
+from nt_ref import MODE_DFE, MODE_MLSE, PRESET_TARGETS, PRESETS, next_preset
 
 STATE_BITS = 31
 WINDOW = 16
@@ -422,6 +422,18 @@ class BankState:
     held_commit: object = None
     preset_flag: bool = True
     preset_index: int = 0
+    switching: bool = False
+
+
+def switch_entry(coef):
+    """Live set and pending switch of a set loaded into the live bank.
+
+    A set in MLSE mode with h2 not zero is loaded in DFE mode, and the MLSE
+    mode is held pending until adaptation has stepped h2 to zero.
+    """
+    if coef.mode == MODE_MLSE and coef.h2 != 0:
+        return replace(coef, mode=MODE_DFE), True
+    return coef, False
 
 
 def restore_merge(committed, lastgood, freeze_taps, freeze):
@@ -466,22 +478,24 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
     valid = state.candidate_valid
     flag = state.preset_flag
     index = state.preset_index
+    switching = state.switching
     held = None
 
     # a host commit, applied or held, and a restore both drop the load
     loading = load and flag and pending is None and not restore
 
     if fallback:
-        live = committed
+        live, switching = switch_entry(committed)
         lastgood = committed
         valid = False
         held = pending
     elif restore:
-        live = restore_merge(committed, lastgood, freeze_taps, freeze)
+        live, switching = switch_entry(
+            restore_merge(committed, lastgood, freeze_taps, freeze))
         held = pending
     elif pending is not None:
         committed = pending
-        live = pending
+        live, switching = switch_entry(pending)
         lastgood = pending
         valid = False
         flag = False
@@ -490,13 +504,16 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
         pass
     elif step is not None:
         live = step
+        if switching and step.h2 == 0:
+            live = replace(step, mode=MODE_MLSE)
+            switching = False
         applied["step"] = True
 
     # the load takes every coefficient bank, also beside a fallback
     if loading:
         index = next_preset(index)
         committed = PRESETS[index]
-        live = committed
+        live, switching = switch_entry(committed)
         lastgood = committed
         valid = False
         applied["load"] = True
@@ -510,7 +527,7 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
             valid = True
     applied["held"] = held is not None
     return BankState(committed, live, candidate, lastgood, valid,
-                     held, flag, index), applied
+                     held, flag, index, switching), applied
 
 
 def vga_target_in_force(state, host_target):

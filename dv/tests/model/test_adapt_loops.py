@@ -250,3 +250,27 @@ def test_h2_follows_second_post_cursor(mode_mlse):
     post2 = MAIN_GAIN * 2 * H2_FIR[3] / 32
     assert abs(live.h1 - post1) <= TAP_TOLERANCE * unit
     assert abs(live.h2 - post2) <= TAP_TOLERANCE * unit
+
+
+def test_mlse_commit_with_h2_drains_first():
+    """A set committed in MLSE mode with h2 = -3 runs in DFE mode until its
+    visits have stepped h2 to zero, one LSB per window."""
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    committed = start.copy()
+    committed.h2 = -3
+    trail = []
+    for count in range(40, RESTART_CYCLES, 10):
+        live, _ = run(samples[:count], start, False, 3, window=16,
+                      dead_zone=8, frozen=(H1, LEVEL + 1),
+                      commit=(5, committed, True))
+        trail.append((live.h2, live.mode_mlse))
+    # zero input pulls h2 down, so every step up is the drain
+    assert trail[0] == (-3, False)
+    assert [step for step in trail if step[1]][0] == (0, True)
+    assert sorted({value for value, mode in trail if not mode}) == [-3, -2, -1]
+
+    frozen, _ = run(samples, start, False, 3, window=16, dead_zone=8,
+                    frozen=(H1, LEVEL + 1, H2), commit=(5, committed, True))
+    assert frozen.h2 == -3 and not frozen.mode_mlse

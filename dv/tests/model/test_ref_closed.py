@@ -427,3 +427,77 @@ def test_closed_lane_carries_the_seed_pair():
         wanted = serial_two_tap(after.y, coef, after.seed)
         assert after.dfe.tolist() == wanted[0]
     assert records[0].seed == (0, 0)
+
+
+# =============================================================================
+# Pending switch to MLSE mode while h2 drains
+# =============================================================================
+def drain_run(committed, config=ROUND_CONFIG, cycles=CLOSE + 140, term=4):
+    """A commit of a set in cycle 0, then windows of constant terms.
+
+    Returns the live set at the end of each cycle.
+    """
+    adapt = Adaptation()
+    terms = np.full(N_COEF, term, dtype=np.int64)
+    terms[VGA_INDEX] = 0
+    lives = []
+    for cycle in range(cycles):
+        commit = committed if cycle == 0 else None
+        adapt.step(cycle, config, ROUND_CONTROLS, None, commit, None,
+                   terms if cycle > RESTART_DISCARD else None, 0, 0)
+        lives.append(adapt.live)
+    return adapt, lives
+
+
+def test_mlse_set_with_h2_drains_in_dfe_mode():
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=2)
+    config = replace(ROUND_CONFIG, freeze_taps=(1 << N_TAPS) - 1, freeze_h1=1,
+                     freeze_a=1, freeze_levels=1, freeze_vga=1)
+    adapt, lives = drain_run(committed, config)
+    assert lives[0] == replace(committed, mode=MODE_DFE)
+    assert adapt.committed == committed
+
+    # one LSB toward zero per window against a term that would raise h2,
+    # and MLSE mode from the step that reaches zero
+    changes = [(cycle, live.h2, live.mode) for cycle, live in enumerate(lives)
+               if cycle and live != lives[cycle - 1]]
+    assert [(h2, mode) for _, h2, mode in changes] == [
+        (1, MODE_DFE), (0, MODE_MLSE), (1, MODE_MLSE)]
+    assert not adapt.switching
+
+    # the first window after the commit closes 16 words after its first term
+    first = RESTART_DISCARD + 1 + 15
+    assert changes[0][0] == first + 9
+
+    # once in MLSE mode h2 follows its own terms again
+    assert lives[-1].h2 > 0 and lives[-1].mode == MODE_MLSE
+
+
+def test_drain_held_while_h2_frozen_and_ended_by_a_dfe_set():
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-3)
+    adapt, lives = drain_run(committed, H2_CONFIG)
+    assert all(live.mode == MODE_DFE and live.h2 == -3 for live in lives)
+    assert adapt.switching
+    adapt.step(len(lives), H2_CONFIG, ROUND_CONTROLS, None, RESET_SET, None,
+               None, 0, 0)
+    assert adapt.live == RESET_SET and not adapt.switching
+    adapt.step(len(lives) + 1, H2_CONFIG, ROUND_CONTROLS, None,
+               replace(committed, h2=0), None, None, 0, 0)
+    assert adapt.live.mode == MODE_MLSE and not adapt.switching
+
+
+def test_restore_and_fallback_enter_the_switch():
+    adapt = Adaptation()
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=0)
+    adapt.step(0, ROUND_CONFIG, ROUND_CONTROLS, None, committed, None, None,
+               0, 0)
+    assert adapt.live.mode == MODE_MLSE and not adapt.switching
+    adapt.lastgood = replace(committed, h2=5)
+    adapt.step(2, ROUND_CONFIG, ROUND_CONTROLS, RESTORE, None, None, None, 0, 0)
+    assert adapt.live.mode == MODE_DFE and adapt.live.h2 == 5
+    assert adapt.switching
+    adapt.committed = replace(committed, h2=-7)
+    adapt.step(4, ROUND_CONFIG, ROUND_CONTROLS, FALLBACK, None, None, None, 0,
+               0)
+    assert adapt.live == replace(committed, h2=-7, mode=MODE_DFE)
+    assert adapt.switching

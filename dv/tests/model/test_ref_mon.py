@@ -2,11 +2,12 @@
 # test_ref_mon.py : monitor and bank model checks
 # =============================================================================
 
+from dataclasses import replace
 from itertools import groupby
 
 import numpy as np
 
-from nt_ref import CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, CoefSet
 from nt_ref_mon import (BankState, BurstHistogram, EyeScanner, MseEstimator,
                         bank_cycle, burst_class, eye_bins, fixed_log,
                         restore_merge, snr_estimate)
@@ -156,3 +157,25 @@ def test_restore_h2_by_freeze_bit():
     word = frozen.live.bank_words()[24]
     assert word == (44 & 0x3FF) | ((-60 & 0x3FF) << 16)
     assert CoefSet.from_bank_words(frozen.live.bank_words()) == frozen.live
+
+
+def test_mlse_set_with_h2_loads_in_dfe_mode():
+    base = CoefSet()
+    draining = CoefSet(mode=MODE_MLSE, h2=4)
+    state = BankState(base, base, base, base)
+    state, applied = bank_cycle(state, commit=draining)
+    assert applied["commit"] and state.switching
+    assert state.live == replace(draining, mode=MODE_DFE)
+    assert state.committed == draining and state.lastgood == draining
+
+    # steps toward zero keep DFE mode until h2 reaches it
+    state, _ = bank_cycle(state, step=replace(state.live, h2=1))
+    assert state.live.mode == MODE_DFE and state.switching
+    state, _ = bank_cycle(state, step=replace(state.live, h2=0))
+    assert state.live.mode == MODE_MLSE and not state.switching
+
+    # a restore with h2 from last-good enters the switch again
+    state, _ = bank_cycle(state, restore=True)
+    assert state.live == replace(draining, mode=MODE_DFE) and state.switching
+    state, _ = bank_cycle(state, commit=replace(draining, h2=0))
+    assert state.live.mode == MODE_MLSE and not state.switching

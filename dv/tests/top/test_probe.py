@@ -9,10 +9,10 @@ import cocotb
 import numpy as np
 
 from nt_adapt_loops import LoopSet, run
-from nt_ref_closed import AT_ERROR
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, CoefSet, Lane,
-                    word_mode)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, N_TAPS, RESET_SET, CoefSet,
+                    Lane, word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
+from nt_ref_closed import AT_ERROR
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
@@ -24,7 +24,10 @@ BANK_WORDS = 32
 CFG_INDEX = 31
 MODE_BIT = 1 << 8
 RAIL_CODES = (-128, 127)
+PROBE_FIR = (-1, 14, 3, 1)
+H2_FIR = (-1, 13, 3, 3)     # a second post-cursor for h2 in MLSE mode
 DFE_WORD = 24
+CFG_WORD = 31
 A_WORD = 25
 LEVEL_WORDS = (26, 27, 28, 29)
 H2_INDEX = 30               # h2 among the coefficients of the loop model
@@ -1451,13 +1454,14 @@ def model_changes(samples, start, window, zone, frozen, field, end,
 
 
 async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
-                      committed=None):
+                      committed=None, fir=PROBE_FIR):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
-    freeze names the ADAPT_FREEZE fields set besides VGA, and frozen the
-    same coefficients in the model. LIVE word field is polled every third
-    cycle up to cycle poll_end. committed, if given, is a set committed
-    before adaptation starts, so the loops start from it in its mode.
+    freeze names the ADAPT_FREEZE fields set besides VGA (an integer for
+    FFE tap k), and frozen the same coefficients in the model. LIVE word
+    field is polled every third cycle up to cycle poll_end. committed, if
+    given, is a set committed before adaptation starts, so the loops start
+    from it in its mode. fir is the TX FIR of the looped-back channel.
     """
     bench = Bench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
@@ -1477,19 +1481,22 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     # arrive (cycle 17)
     freeze_word = regs.put("ADAPT_FREEZE", "VGA", 1)
     for bit in freeze:
-        freeze_word = regs.put("ADAPT_FREEZE", bit, 1, freeze_word)
+        if isinstance(bit, int):
+            freeze_word |= 1 << bit
+        else:
+            freeze_word = regs.put("ADAPT_FREEZE", bit, 1, freeze_word)
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word)
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     commit = None
     if committed is not None:
-        await bench.set_fir(-1, 14, 3, 1)
+        await bench.set_fir(*fir)
         first_live = await bench.commit(committed)
         commit = (first_live, loop_set(committed),
                   committed.mode == MODE_MLSE)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
-    await bench.set_fir(-1, 14, 3, 1)
+    await bench.set_fir(*fir)
     window = ADAPT_WINDOW
     zone = 8 >> 1
 
@@ -1598,11 +1605,53 @@ async def test_probe_adapt_h2(dut):
     bench.finish()
 
 
+def mlse_probe_set(h2):
+    """MLSE set for the H2_FIR channel, c(m) = 160 at m = 1."""
+    taps = [0] * N_TAPS
+    taps[1] = 160
+    return CoefSet(mode=MODE_MLSE, main_pos=1, ffe=tuple(taps),
+                   level=(-390, -130, 130, 390), h2=h2)
+
+
 @cocotb.test()
 async def test_probe_adapt_h2_mlse(dut):
-    """MLSE mode: h1 and h2 step on every eighth symbol with their error."""
-    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-40)
-    bench = await adapt_h2(dut, "test_probe_adapt_h2_mlse", SEED + 12,
-                           committed)
+    """MLSE mode: h1 and h2 step on every eighth symbol with their error.
+
+    c(m+2) is frozen, so the second post-cursor of the channel stays for h2.
+    """
+    committed = mlse_probe_set(0)
+    _, bench = await adapt_exact(dut, "test_probe_adapt_h2_mlse", SEED + 12,
+                                 (3,), (3,), DFE_WORD, 1400, committed,
+                                 H2_FIR)
+    final = bench.model_final
+    bench.expect(final.h2 != 0 and final.mode_mlse, "h2 steps in MLSE mode "
+                 "in the model run", "h2 not 0, MLSE mode",
+                 (final.h2, final.mode_mlse))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_probe_adapt_h2_drain(dut):
+    """A set committed in MLSE mode with h2 = -4 drains h2 in DFE mode.
+
+    Each visit of h2 steps it one LSB toward zero, and the step that
+    reaches zero puts the live set in MLSE mode.
+    """
+    committed = mlse_probe_set(-4)
+    _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,
+                                 (3,), (3,), DFE_WORD, 1400, committed,
+                                 H2_FIR)
+    final = bench.model_final
+    regs = bench.regs
+    mode = regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank("LIVE") + 4 * CFG_WORD))
+    committed_mode = regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank("COMMITTED") + 4 * CFG_WORD))
+    bench.expect(final.h2 == 0 and final.mode_mlse, "h2 drained to zero and "
+                 "MLSE mode in the model run", "h2 0, MLSE mode",
+                 (final.h2, final.mode_mlse))
+    bench.expect((mode, committed_mode) == (MODE_MLSE, MODE_MLSE),
+                 "LIVE and COMMITTED CFG.MODE after the drain", "MLSE, MLSE",
+                 (mode, committed_mode))
     bench.finish()
 
