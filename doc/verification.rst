@@ -33,20 +33,21 @@ The model is organised as follows.
                        slice adaptation windows, steps, clamps and gain re-centering
    ``nt_regmap``       register addresses and fields read from the C register header
    ``nt_adapt_loops``  sign-sign adaptation loops of both DFE taps with the window,
-                       group visits, term delay, window restart and host commit of
-                       the Adaptation Unit document, and the double-precision MMSE
-                       reference of the adaptation tests
+                       group visits, term delay, window restart, host commit and
+                       pending switch to MLSE mode of the Adaptation Unit document,
+                       and the double-precision MMSE reference of the adaptation
+                       tests
    ``nt_ref_seq``      sequencer states and controls, state timer, timeouts, rollback
                        streak and counts, MSE and steady flags, guard arming,
-                       candidate rules, snapshot commands, the reacquire pulse of a
-                       DFE to MLSE commit, and the preset search
+                       candidate rules, snapshot commands, and the preset search
                        with its tries, loads and fit check; its preset ladder
                        drives the same sequencer one decision at a time and keeps
                        the preset index for the SEQ_STATUS word
    ``nt_ref_closed``   the lane with every loop closed: register mirror, two-tap word
                        DFE, clock recovery stages with slip and lock detectors,
                        signal detect,
-                       MSE estimator, adaptation windows, engine visits, bank core,
+                       MSE estimator, adaptation windows, engine visits, bank core
+                       with the pending switch to MLSE mode while h2 drains,
                        divergence guard and VGA settled flag, all driven by
                        ``nt_ref_seq``
    ==================  ===============================================================
@@ -67,10 +68,9 @@ terms at t + 17, VGA terms at t + 5 and signal detect at t + 3 for the ADC word
 of cycle t), and each flag that the sequencer reads is the registered value of
 the cycle. Every position behind the DFE is computed from the detector depths
 of ``nt_ref`` (front end 3, FFE 6 and DFE error stage 5 cycles), as are the
-term delay of ``nt_adapt_loops`` and the pipeline allowance ``PIPE_DEPTH`` of
-``nt_ref_seq`` (error stage with the tail cycle, 5 cycles to the lock flag and
-12 for the monitors, 32 in all), so a change of the DFE stage count moves them
-together. The vector DFE of a word was measured slower than the serial loop of
+term delay of ``nt_adapt_loops`` and the detection depth H = 21 of
+``nt_ref_seq``, below which the sequencer model refuses its pipeline allowance
+``PIPE_DEPTH`` of 32, so a change of the DFE stage count moves them together. The vector DFE of a word was measured slower than the serial loop of
 160 symbols, so the closed lane keeps a serial chain of its own. It compares
 every symbol against the thresholds of all 16 states (d(n-1), d(n-2)) at once
 and leaves one table lookup per symbol in the chain, with the seed pair of
@@ -162,15 +162,9 @@ seed given below.
                                     8 above rejected, a fit rejection in CDR ahead of
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
-                                    before the last try. The reacquire pulse takes
-                                    STAGE1 and TRACK to STAGE1 with the state timer
-                                    restarted, the MSE flags cleared, the candidate
-                                    dropped and the streak, counts and found flag kept,
-                                    wins over the stage exit and the candidate rules,
-                                    loses to a loss of signal, lock or loop flag, a
-                                    stage timeout and a restart, and changes nothing in
-                                    VGA, CDR, STAGE0, SIGDET and LOS. ``PIPE_DEPTH``
-                                    is 32 from the detector depths
+                                    before the last try. The detection depth is 21
+                                    from the detector depths, and an allowance below
+                                    it is refused
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
@@ -192,7 +186,14 @@ seed given below.
                                     window MSE is above half the limit, and its step
                                     restarting the window; the seed pair carried
                                     between words, and the pipeline positions from
-                                    the detector depths
+                                    the detector depths. A set committed in MLSE mode
+                                    with h2 = 2 runs in DFE mode, h2 steps one LSB
+                                    toward zero at its visits against terms that
+                                    would raise it, and the step that reaches zero
+                                    brings MLSE mode, after which h2 follows its
+                                    terms. A frozen h2 holds the switch, a DFE set or
+                                    one with h2 = 0 ends it, and a restore or a
+                                    fallback of such a set enters it
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -230,44 +231,11 @@ seed given below.
                                     c(m) = 160, h1 and h2 within 0.02 level units of
                                     the first and second post-cursors in DFE mode
                                     and in MLSE mode, where both are inactive taps
-                                    (seeds 91, 92)
+                                    (seeds 91, 92). A commit in MLSE mode with h2 =
+                                    -3 on zero input drains h2 in DFE mode through
+                                    -2 and -1 to 0 and then runs in MLSE mode, and
+                                    stays in DFE mode with h2 frozen
    ===============================  =====================================================  ==========  ==========================
-
-Sequencer unit bench
-====================
-
-The bench of ``dv/tests/unit/seqprog`` drives ``nt_seq`` inside the harness
-of its progress proof and steps ``nt_ref_seq`` beside it, comparing every
-output of the unit with the model in every cycle. Its random cases hold the
-loop status, the MSE windows, the VGA codes and the search fields for random
-spells and add restarts, disables, resets and a reacquire pulse on
-``i_mode_reacquire`` with a rate of 0.0008 per cycle in every state. The
-directed cases run healthy inputs through the same comparison and place the
-pulse in chosen states.
-
-.. table:: Sequencer unit bench cases with the reacquire pulse
-
-   ================================  =====  ===========================================================
-   Test                              Seed   Stimulus and checks
-   ================================  =====  ===========================================================
-   test_random_against_model         5210   150,000 cycles of random inputs, every output against the
-                                            model, at least five pulses that take STAGE1 or TRACK to
-                                            STAGE1
-   test_random_against_model_fast    5214   as above with small timeouts and frequent MSE windows
-   test_reacquire_in_track           --     a pulse 40 cycles into TRACK: STAGE1 in the next cycle and
-                                            TRACK again only after a full stage dwell
-   test_reacquire_in_stage1          --     a pulse 100 cycles into STAGE1: the lane stays in STAGE1 for
-                                            a full dwell from the pulse
-   test_reacquire_ignored_elsewhere  --     pulses every third cycle for 30 cycles in VGA, CDR, STAGE0
-                                            and LOS, with the model unchanged by them
-   test_fault_wins_over_reacquire    --     the pulse with a loss of lock in TRACK and with a loss of
-                                            the loop flag in STAGE1: both roll back to CDR
-   ================================  =====  ===========================================================
-
-All 16 cases of the bench passed on the two-tap RTL with ``python dv/run.py
-seqprog``. In the two random cases 37 and 33 pulses took STAGE1 or TRACK to
-STAGE1. In the directed cases the lane returned to TRACK 129 cycles after the
-pulse, one stage dwell of 128 cycles and the cycle of the exit.
 
 Top-level tests
 ===============
@@ -1499,7 +1467,9 @@ a run-length count of the concatenated stream, the SNR estimate with
 and the bank model with the outcomes of the table of requests that meet, and
 with h2 taken on a restore from the committed bank while ``ADAPT_FREEZE.H2`` is
 set and from last-good otherwise, and read back in bits 25:16 of the DFE
-register.
+register. A commit or restore of a set in MLSE mode with h2 not zero puts it
+in the live bank in DFE mode, a step to h2 = 0 brings MLSE mode, and a commit
+in MLSE mode with h2 = 0 is in force at once.
 
 Repeated runs
 -------------
@@ -1704,9 +1674,10 @@ the word records of ``nt_ref`` and the term table of the Adaptation Unit
 document, and agree.
 
 The loop model also takes a host commit whose set is live from a given cycle,
-with the loops off before it, so ``test_probe_adapt_h2_mlse`` starts from a
-set committed in MLSE mode. The h2 probes poll the DFE register, which holds
-h1 and h2, and require the model run to step h2.
+with the loops off before it, so ``test_probe_adapt_h2_mlse`` and
+``test_probe_adapt_h2_drain`` start from a set committed in MLSE mode. The h2
+probes poll the DFE register, which holds h1 and h2, and require the model run
+to step h2.
 
 ``test_probe_adapt_frozen_levels`` freezes the four levels and h2, so the
 last group that moves the set is group 6 (h1 and a) or an earlier one. The window period
@@ -1824,9 +1795,15 @@ The tests are listed below.
                                          closing sooner than 2^8 + 26 cycles after the one before
    test_probe_adapt_h2             2112  as ``test_probe_adapt_exact`` with the DFE register polled for
                                          1,400 cycles, h2 stepping in DFE mode as a tap in force
-   test_probe_adapt_h2_mlse        2113  the reset set in MLSE mode with h2 = -40 committed before the
-                                         loops start, the DFE register polled for 1,400 cycles, h1 and
-                                         h2 stepping as inactive taps on every eighth symbol
+   test_probe_adapt_h2_mlse        2113  TX FIR (-1, 13, 3, 3), a set in MLSE mode with c(1) = 160, levels
+                                         (-390, -130, 130, 390), h1, a and h2 zero committed before the
+                                         loops start, c(3) frozen, the DFE register polled for 1,400
+                                         cycles, h1 and h2 stepping as inactive taps on every eighth
+                                         symbol
+   test_probe_adapt_h2_drain       2114  as above with h2 = -4 committed: the live set runs in DFE
+                                         mode while h2 steps to zero at one LSB a window, then in
+                                         MLSE mode. The DFE register polls against the model, and
+                                         CFG.MODE of LIVE and COMMITTED read MLSE at the end
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
