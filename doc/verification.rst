@@ -1800,9 +1800,9 @@ The tests are listed below.
                                          loops start, c(3) frozen, the DFE register polled for 1,400
                                          cycles, h1 and h2 stepping as inactive taps on every eighth
                                          symbol
-   test_probe_adapt_h2_drain       2114  as above with h2 = -4 committed: the live set runs in DFE
-                                         mode while h2 steps to zero at one LSB a window, then in
-                                         MLSE mode. The DFE register polls against the model, and
+   test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
+                                         mode while h2 steps down to zero at one LSB a window, against
+                                         its terms, which raise it on this channel, then in MLSE mode. The DFE register polls against the model, and
                                          CFG.MODE of LIVE and COMMITTED read MLSE at the end
    ==============================  ====  ===============================================================
 

@@ -1632,12 +1632,13 @@ async def test_probe_adapt_h2_mlse(dut):
 
 @cocotb.test()
 async def test_probe_adapt_h2_drain(dut):
-    """A set committed in MLSE mode with h2 = -4 drains h2 in DFE mode.
+    """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode.
 
-    Each visit of h2 steps it one LSB toward zero, and the step that
-    reaches zero puts the live set in MLSE mode.
+    Each visit of h2 steps it one LSB toward zero, against its own terms,
+    which would raise it on this channel, and the step that reaches zero
+    puts the live set in MLSE mode.
     """
-    committed = mlse_probe_set(-4)
+    committed = mlse_probe_set(4)
     _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,
                                  (3,), (3,), DFE_WORD, 1400, committed,
                                  H2_FIR)
