@@ -1854,16 +1854,23 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     564, 846, 1,127 and 1,128 in the model, h1
                                                     and h2 stepping one cycle apart, 295 LIVE
                                                     reads compared
-   test_probe_adapt_h2_mlse        pass    4,004    h1 steps in the model at 294, 576, 858 and
-                                                    1,140 and h2 steps one cycle later, first
-                                                    read at 295, 577, 859 and 1,141 (polls
-                                                    every third cycle), 293 LIVE reads compared
+   test_probe_adapt_h2_mlse        pass    4,005    h1 steps in the model at 352, 634, 916 and
+                                                    1,198 and h2 steps one cycle later, first
+                                                    read at 353, 635, 917 and 1,199 (polls
+                                                    every third cycle), 286 LIVE reads compared
+   test_probe_adapt_h2_drain       fail    4,005    LIVE h2 reads 5 from cycle 353, where the
+                                                    model steps it down to 3 and runs in DFE
+                                                    mode until h2 is 0 at cycle 1,198
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
-The two h2 cases were run on the two-tap RTL and took 85 s and 103 s of CPU
-time.
+The three h2 cases were run on the two-tap RTL and took 85 s, 103 s and
+110 s of CPU time. ``test_probe_adapt_h2_drain`` fails there, because the
+adaptation unit steps h2 by its sign-sign decision after the commit of a set
+in MLSE mode with h2 not zero, where the Lane Interface Specification, section
+Detector mode change, puts the set in force in DFE mode and steps h2 toward
+zero.
 
 ``test_probe_adapt_exact`` found that the windows of the design ran 283
 cycles apart against 282 in the Adaptation Unit document (sections Window and
