@@ -70,8 +70,9 @@ the cycle. Every position behind the DFE is computed from the detector depths
 of ``nt_ref`` (front end 3, FFE 6 and DFE error stage 5 cycles), as are the
 term delay of ``nt_adapt_loops`` and the detection depth H = 21 of
 ``nt_ref_seq``, below which the sequencer model refuses its pipeline allowance
-``PIPE_DEPTH`` of 32, so a change of the DFE stage count moves them together. The vector DFE of a word was measured slower than the serial loop of
-160 symbols, so the closed lane keeps a serial chain of its own. It compares
+``PIPE_DEPTH`` of 32, so a change of the DFE stage count moves them together.
+The vector DFE of a word was measured slower than the serial loop of 160
+symbols, so the closed lane keeps a serial chain of its own. It compares
 every symbol against the thresholds of all 16 states (d(n-1), d(n-2)) at once
 and leaves one table lookup per symbol in the chain, with the seed pair of
 each word taken from the last two decisions of the word before.
@@ -172,21 +173,21 @@ seed given below.
                                     VGA and return to TRACK, and at +200 ppm a CDR
                                     timeout that loads P1 into the banks and its codes
                                     and zeroes the integrator. The two-tap word DFE
-                                    against a serial DFE written out per symbol, at
+                                    equals a serial DFE written out per symbol at
                                     random sets and at h1 = 511, h2 = 200 of both
                                     signs with levels at the rails, in both modes,
-                                    with h2 = 0 equal to the one-tap DFE; the h1 and
-                                    h2 terms against a per-symbol sum (every symbol
-                                    with e(n) in DFE mode, every eighth with e2(n) in
-                                    MLSE mode) and the target term with the one-tap
-                                    error; h2 taken on a restore by its freeze bit,
-                                    stepped and clamped at -512 and 511 in the last
-                                    group, allowed in stages 1 and 2 only, counted by
-                                    the guard at its clamps only when free and the
-                                    window MSE is above half the limit, and its step
-                                    restarting the window; the seed pair carried
-                                    between words, and the pipeline positions from
-                                    the detector depths. A set committed in MLSE mode
+                                    and the one-tap DFE with h2 = 0. The h1 and h2
+                                    terms equal a per-symbol sum (every symbol with
+                                    e(n) in DFE mode, every eighth with e2(n) in
+                                    MLSE mode), and the target term uses the one-tap
+                                    error. h2 is taken on a restore by its freeze
+                                    bit, stepped and clamped at -512 and 511 in the
+                                    last group, allowed in stages 1 and 2 only,
+                                    counted by the guard at its clamps only when free
+                                    and the window MSE is above half the limit, and
+                                    its step restarts the window. The seed pair is
+                                    carried between words, and the pipeline
+                                    positions follow the detector depths. A set committed in MLSE mode
                                     with h2 = 2 runs in DFE mode, h2 steps one LSB
                                     toward zero at its visits against terms that
                                     would raise it, and the step that reaches zero
