@@ -7,15 +7,14 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from nt_floatrx import solve_mmse
-from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE
+from nt_ref_closed import AT_TERMS
 
 N_SYM = 160
 N_TAPS = 24
 LEVEL_VALUES = np.array([-3, -1, 1, 3], dtype=np.int64)
 
-# word entering nt_rxfe to its terms in the window sums, three cycles behind
-# the DFE error stage
-TERM_DELAY = LAT_RXFE + LAT_FFE + LAT_DFE_ERR + 3
+# word entering nt_rxfe to its terms in the window sums
+TERM_DELAY = AT_TERMS
 # window close to the bank step of group g
 VISIT_DELAY = 3
 GROUPS = 8
