@@ -32,18 +32,22 @@ The model is organised as follows.
    ``nt_ref_slice``    slice banks (live, host, candidate, last-good), SLICE writes,
                        slice adaptation windows, steps, clamps and gain re-centering
    ``nt_regmap``       register addresses and fields read from the C register header
-   ``nt_adapt_loops``  sign-sign adaptation loops with the window, group visits, term
-                       delay and window restart of the Adaptation Unit document, and
-                       the double-precision MMSE reference of the adaptation tests
+   ``nt_adapt_loops``  sign-sign adaptation loops of both DFE taps with the window,
+                       group visits, term delay, window restart, host commit and
+                       pending switch to MLSE mode of the Adaptation Unit document,
+                       and the double-precision MMSE reference of the adaptation
+                       tests
    ``nt_ref_seq``      sequencer states and controls, state timer, timeouts, rollback
                        streak and counts, MSE and steady flags, guard arming,
                        candidate rules, snapshot commands, and the preset search
                        with its tries, loads and fit check; its preset ladder
                        drives the same sequencer one decision at a time and keeps
                        the preset index for the SEQ_STATUS word
-   ``nt_ref_closed``   the lane with every loop closed: register mirror, clock
-                       recovery stages with slip and lock detectors, signal detect,
-                       MSE estimator, adaptation windows, engine visits, bank core,
+   ``nt_ref_closed``   the lane with every loop closed: register mirror, two-tap word
+                       DFE, clock recovery stages with slip and lock detectors,
+                       signal detect,
+                       MSE estimator, adaptation windows, engine visits, bank core
+                       with the pending switch to MLSE mode while h2 drains,
                        divergence guard and VGA settled flag, all driven by
                        ``nt_ref_seq``
    ==================  ===============================================================
@@ -68,8 +72,16 @@ the slice copies and the integrator copies. Each unit reads its inputs at the
 pipeline position given in its unit document (error stage at t + 14, adaptation
 terms at t + 17, VGA terms at t + 5 and signal detect at t + 3 for the ADC word
 of cycle t), and each flag that the sequencer reads is the registered value of
-the cycle. The vector DFE of a word was measured slower than the serial loop of
-160 symbols, so the closed lane keeps the serial DFE.
+the cycle. Every position behind the DFE is computed from the detector depths
+of ``nt_ref`` (front end 3, FFE 6 and DFE error stage 5 cycles), as are the
+term delay of ``nt_adapt_loops`` and the detection depth H = 21 of
+``nt_ref_seq``, below which the sequencer model refuses its pipeline allowance
+``PIPE_DEPTH`` of 32, so a change of the DFE stage count moves them together.
+The vector DFE of a word was measured slower than the serial loop of 160
+symbols, so the closed lane keeps a serial chain of its own. It compares
+every symbol against the thresholds of all 16 states (d(n-1), d(n-2)) at once
+and leaves one table lookup per symbol in the chain, with the seed pair of
+each word taken from the last two decisions of the word before.
 
 The cycle-stepped lane counts cycle 0 as the last cycle before the first
 rising edge with ``i_rst_n`` high, so the ADC word presented in cycle t is
@@ -171,14 +183,38 @@ seed given below.
                                     8 above rejected, a fit rejection in CDR ahead of
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
-                                    before the last try
+                                    before the last try. The detection depth is 21
+                                    from the detector depths, and an allowance below
+                                    it is refused
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
                                     held in LOS with the PI code frozen, restore into
                                     VGA and return to TRACK, and at +200 ppm a CDR
                                     timeout that loads P1 into the banks and its codes
-                                    and zeroes the integrator
+                                    and zeroes the integrator. The two-tap word DFE
+                                    equals a serial DFE written out per symbol at
+                                    random sets and at h1 = 511, h2 = 200 of both
+                                    signs with levels at the rails, in both modes,
+                                    and the one-tap DFE with h2 = 0. The h1 and h2
+                                    terms equal a per-symbol sum (every symbol with
+                                    e(n) in DFE mode, every eighth with e2(n) in
+                                    MLSE mode), and the target term uses the one-tap
+                                    error. h2 is taken on a restore by its freeze
+                                    bit, stepped and clamped at -512 and 511 in the
+                                    last group, allowed in stages 1 and 2 only,
+                                    counted by the guard at its clamps only when free
+                                    and the window MSE is above half the limit, and
+                                    its step restarts the window. The seed pair is
+                                    carried between words, and the pipeline
+                                    positions follow the detector depths. A set committed in MLSE mode
+                                    with h2 = 2 runs in DFE mode, h2 steps one LSB
+                                    toward zero at its visits against terms that
+                                    would raise it, and the step that reaches zero
+                                    brings MLSE mode, after which h2 follows its
+                                    terms. A frozen h2 holds the switch, a DFE set or
+                                    one with h2 = 0 ends it, and a restore or a
+                                    fallback of such a set enters it
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks
@@ -206,9 +242,20 @@ seed given below.
                                     moved, MSE within the limit) and with the tracking
                                     gear (64 words, dead zone 4) from cycle 1,500.
                                     On zero input, 16-word windows close every 16
-                                    words when nothing steps and every 16 + 25 words
+                                    words when nothing steps, every 16 + 25 words
                                     when group 6 is the last to move the set (taps
-                                    clamped), and a clamped step moves nothing
+                                    clamped, h2 frozen) and every 16 + 26 words when
+                                    h2 steps in group 7, and a clamped step moves
+                                    nothing. The two-tap detector against a serial
+                                    DFE at random sets and at h1 = 511, h2 = 200. On
+                                    the TX FIR (-1, 13, 3, 3) with the FFE frozen at
+                                    c(m) = 160, h1 and h2 within 0.02 level units of
+                                    the first and second post-cursors in DFE mode
+                                    and in MLSE mode, where both are inactive taps
+                                    (seeds 91, 92). A commit in MLSE mode with h2 =
+                                    -3 on zero input drains h2 in DFE mode through
+                                    -2 and -1 to 0 and then runs in MLSE mode, and
+                                    stays in DFE mode with h2 frozen
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -530,6 +577,27 @@ set, so the stage is 2 and the CDR loop is open.
                                         eight MSE windows ``STATUS.DIVERGED`` stays low and no
                                         divergence or rollback is recorded. With ``ADAPT_FREEZE.H1``
                                         then cleared the flag must rise within three windows
+   test_adapt_h2_echo            831    the channel model with an echo of 0.25 two UI behind the
+                                        direct path and 0.042 TX units RMS of noise, sampled at the
+                                        phase of the accuracy operating point of the DFE mode. The
+                                        reset set with the FFE taps and the VGA code frozen, manual
+                                        adaptation with 64-word windows for 5,000 cycles, and the
+                                        closed-lane model following every cycle. h1 and h2 must lie
+                                        within 0.02 level units plus one LSB of the first and second
+                                        post-cursors of the FFE output on that channel
+   test_adapt_h2_converge_mlse   832    MLSE mode, m = 3, TX FIR (-1, 13, 3, 3), noise 2 LSB, set drawn
+                                        as for the convergence tests with c(m+2) = 0 frozen and h2 = 0,
+                                        3,000 cycles. h1 and h2, both inactive taps, must lie within
+                                        0.02 level units of the first and second post-cursors of the
+                                        live taps
+   test_adapt_h2_clamps          833    steps of h2 forced on the live bank (section Test access of
+                                        the specification) from committed values 509 and -511, three
+                                        toward the clamp and one back. LIVE h2 must read 510, 511,
+                                        511, 510 and -512, -512, -512, -511, with every other LIVE
+                                        field as committed
+   test_adapt_h2_max_guard       834    as ``test_adapt_max_tap_guard`` with a committed h2 = 511 and
+                                        ``ADAPT_FREEZE.H2``, then with ``ADAPT_FREEZE.H2`` cleared
+   test_adapt_h2_min_guard       835    as above with h2 = -512
    test_adapt_gear_window        1901   only the VGA code free, ``VGA_TARGET`` 255, so every window
                                         steps it. With (``WIN``, ``TRK_WIN``) = (0, 2), (1, 0) and
                                         (0, 3) in stage 2 the five gaps between VGA steps must each be
@@ -560,6 +628,15 @@ dead zone, plus 1/12 LSB squared of output rounding and the rounding of all 24
 taps to their codes (24 E[x^2] (4/128)^2 / 12). Every one of the three MSE
 windows must be at or below it.
 
+The h2 cases judge the taps against the post-cursors of the FFE output that
+the live taps leave, because c(m+2) and h2 share the second post-cursor. On
+the echo channel the FFE is frozen so that the reflection reaches h2, and in
+MLSE mode only c(m+2) is frozen. The extra LSB of the echo case covers the
+rounding of the taps in force. h2 is not checked in MLSE mode on the echo
+channel, because the tentative one-tap decisions leave the second post-cursor
+in the error and bias both inactive taps (the loop model settles at h2 = 11
+against a post-cursor of 19).
+
 In every convergence test h1 and a must lie within 0.02 level units of the
 first post-cursor of the FFE output formed by the live taps on the test
 channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
@@ -568,6 +645,30 @@ unit). At m = 3 they must also lie within 0.02 level units of the first
 post-cursor of the MMSE solution. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
+
+The h2 cases were run on the two-tap RTL with ``python dv/run.py top -k
+test_adapt``, and their results are listed below.
+
+.. table:: Second-tap adaptation results
+
+   ============================  ======  ======  =============================================
+   Test                          Result  Cycles  Figures
+   ============================  ======  ======  =============================================
+   test_adapt_h2_echo            pass    5,076   cursors of the frozen FFE 76.5, 51.6 and 19.4,
+                                                 live h1 52 and h2 19, MSE 1,198
+   test_adapt_h2_converge_mlse   pass    3,142   post-cursors of the live taps 0.4 and 22.0,
+                                                 live h1 1 and h2 21
+   test_adapt_h2_clamps          pass    288     LIVE h2 as listed above
+   test_adapt_h2_max_guard       pass    2,270   --
+   test_adapt_h2_min_guard       pass    2,270   --
+   ============================  ======  ======  =============================================
+
+In the same run ``test_adapt_converge_mlse`` failed its check of a against
+the first post-cursor of the MMSE solution (30 against 35.4 +/- 5.1), which
+it passed on the one-tap RTL. Its MSE and its check against the post-cursor
+of the live taps pass. h2 is a coefficient of the set in MLSE mode too, so its
+steps restart the windows and move the path of the other loops, and the check
+depends on the split of the first post-cursor between c(m+1) and a.
 
 ``test_fault_campaign`` has three injections on the external loopback. The
 twenty of the requirements run on the channel (section `Fault recovery
@@ -1477,7 +1578,12 @@ a counted burst, an MSE update and an SNR update.
 The self-check ``test_ref_mon`` (seeds 81 to 84) compares the burst model with
 a run-length count of the concatenated stream, the SNR estimate with
 160 log10(S / 4M) within 1.3 LSB, the eye bin edges with floor((y + 512) / 16)
-and the bank model with the outcomes of the table of requests that meet.
+and the bank model with the outcomes of the table of requests that meet, and
+with h2 taken on a restore from the committed bank while ``ADAPT_FREEZE.H2`` is
+set and from last-good otherwise, and read back in bits 25:16 of the DFE
+register. A commit or restore of a set in MLSE mode with h2 not zero puts it
+in the live bank in DFE mode, a step to h2 = 0 brings MLSE mode, and a commit
+in MLSE mode with h2 = 0 is in force at once.
 
 Repeated runs
 -------------
@@ -1538,10 +1644,15 @@ The monitor and register test modules are listed below.
                                 write in the cycle of a restore and of a fallback, three
                                 command bits in one write, CMD.SEQ_RESTART in the cycle of a
                                 restore, and the forced snapshot meetings
-   test_snapshot     1301-1302  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
+   test_snapshot     1301-1303  LIVE, COMMITTED, LASTGOOD, SLICE and SLICE_LG after a capture
                                 and promotion in TRACK, a restore with the levels free, a
                                 restore with the levels frozen and a fallback, and a commit
-                                between a capture and its promotion
+                                between a capture and its promotion. With h2 committed at
+                                30 and adapting in TRACK, a promoted set with h2 moved, then
+                                h2 driven away from it by a second post-cursor of the TX FIR
+                                under PRBS-31 traffic, a restore with ``ADAPT_FREEZE.H2``
+                                clear (h2 from last-good) and one with it set (h2 from the
+                                committed bank)
    test_counters     1321-1324  CHK_ERR_BITS, CHK_ERR_WORDS, ADC_SAT_CNT, TX_UNDERRUN_CNT and
                                 BURST from a start value near 2^32 - 1
    ================  =========  ================================================================
@@ -1565,6 +1676,11 @@ The results below were measured on the full-size ``nt_top`` by ``make test``
 simulation. The seven modules simulated about 50,000 cycles in
 about 2 minutes of test time, the longest case being
 ``test_eye::test_eye_full_scans`` with 5,630 cycles.
+``test_snapshot::test_snapshot_h2`` was run on the two-tap RTL with
+``python dv/run.py top -k test_snapshot`` (5,478 cycles). In it h2 was
+promoted at 2 after its commit at 30, drifted to 5 under the second
+post-cursor, and was restored to 2 with ``ADAPT_FREEZE.H2`` clear and to 30
+with it set.
 
 .. table:: Monitor and register results
 
@@ -1578,6 +1694,7 @@ about 2 minutes of test time, the longest case being
    test_meetings (all 22)                        pass    --
    test_snapshot::test_promote_after_commit      pass    --
    test_snapshot::test_snapshot_readback         pass    --
+   test_snapshot::test_snapshot_h2               pass    --
    test_counters (all four)                      pass    --
    ============================================  ======  ===============================================
 
@@ -1670,8 +1787,14 @@ last read of the bank. The window sums of the model were also recomputed from
 the word records of ``nt_ref`` and the term table of the Adaptation Unit
 document, and agree.
 
-``test_probe_adapt_frozen_levels`` freezes the four levels, so the last group
-that moves the set is group 6 (h1 and a) or an earlier one. The window period
+The loop model also takes a host commit whose set is live from a given cycle,
+with the loops off before it, so ``test_probe_adapt_h2_mlse`` and
+``test_probe_adapt_h2_drain`` start from a set committed in MLSE mode. The h2
+probes poll the DFE register, which holds h1 and h2, and require the model run
+to step h2.
+
+``test_probe_adapt_frozen_levels`` freezes the four levels and h2, so the
+last group that moves the set is group 6 (h1 and a) or an earlier one. The window period
 then depends on that group, as in section Loop timing of the Adaptation Unit
 document, which the loop model follows.
 
@@ -1778,11 +1901,23 @@ The tests are listed below.
                                          steps in every window, polled every third cycle for 1,000
                                          cycles, then the LIVE bank read every 200 cycles, all against
                                          the loop model
-   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` also
-                                         set, so that no window is restarted by group 7. ``LIVE.A``
+   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` and
+                                         ``ADAPT_FREEZE.H2`` also set, so that no window is restarted
+                                         by group 7. ``LIVE.A``
                                          polled for 1,400 cycles, then the LIVE bank, all against the
                                          loop model with the levels frozen, and at least three windows
                                          closing sooner than 2^8 + 26 cycles after the one before
+   test_probe_adapt_h2             2112  as ``test_probe_adapt_exact`` with the DFE register polled for
+                                         1,400 cycles, h2 stepping in DFE mode as a tap in force
+   test_probe_adapt_h2_mlse        2113  TX FIR (-1, 13, 3, 3), a set in MLSE mode with c(1) = 160, levels
+                                         (-390, -130, 130, 390), h1, a and h2 zero committed before the
+                                         loops start, c(3) frozen, the DFE register polled for 1,400
+                                         cycles, h1 and h2 stepping as inactive taps on every eighth
+                                         symbol
+   test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
+                                         mode while h2 steps down to zero at one LSB a window, against
+                                         its terms, which raise it on this channel, then in MLSE mode. The DFE register polls against the model, and
+                                         CFG.MODE of LIVE and COMMITTED read MLSE at the end
    ==============================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
@@ -1828,10 +1963,28 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     1,400 in the model (polls every third
                                                     cycle), 300 LIVE reads compared, model
                                                     windows 276 then 281 cycles apart
+   test_probe_adapt_h2             pass    4,005    DFE register steps first read at 284, 563,
+                                                    566, 848, 1,127 and 1,130 against 282, 563,
+                                                    564, 846, 1,127 and 1,128 in the model, h1
+                                                    and h2 stepping one cycle apart, 295 LIVE
+                                                    reads compared
+   test_probe_adapt_h2_mlse        pass    4,005    h1 steps in the model at 352, 634, 916 and
+                                                    1,198 and h2 steps one cycle later, first
+                                                    read at 353, 635, 917 and 1,199 (polls
+                                                    every third cycle), 286 LIVE reads compared
+   test_probe_adapt_h2_drain       fail    4,005    LIVE h2 reads 5 from cycle 353, where the
+                                                    model steps it down to 3 and runs in DFE
+                                                    mode until h2 is 0 at cycle 1,198
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
+The three h2 cases were run on the two-tap RTL and took 85 s, 103 s and
+110 s of CPU time. ``test_probe_adapt_h2_drain`` fails there, because the
+adaptation unit steps h2 by its sign-sign decision after the commit of a set
+in MLSE mode with h2 not zero, where the Lane Interface Specification, section
+Detector mode change, puts the set in force in DFE mode and steps h2 toward
+zero.
 
 ``test_probe_adapt_exact`` found that the windows of the design ran 283
 cycles apart against 282 in the Adaptation Unit document (sections Window and
@@ -1922,6 +2075,9 @@ Before the rule was written, the model went on stepping the new live bank with
 the groups left in the round, and every request at k = 1 to 7 differed from
 the design by one LSB in the coefficients of those groups (21 of 30 manual
 and 18 of 36 sequencer placements).
+
+Both tests also passed on the two-tap RTL, where the last group holds levels
+2 and 3, the VGA code and h2, with 10,364 and 66,763 cycles.
 
 
 Coverage

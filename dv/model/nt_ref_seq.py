@@ -4,7 +4,7 @@
 
 from dataclasses import dataclass, replace
 
-from nt_ref import next_preset
+from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE, next_preset
 
 # =============================================================================
 # States, commands and sizes
@@ -27,6 +27,13 @@ CAPTURE = "capture"
 PROMOTE = "promote"
 RESTORE = "restore"
 FALLBACK = "fallback"
+
+# Detection depth H: ADC word to the last error sample of the word at the DFE
+# error stage (the last m symbols one cycle later), then 6 cycles to the
+# divergence flag and the MSE fault, the slowest health flags.
+ERROR_DEPTH = LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR
+HEALTH_STAGES = 6
+DETECTION_DEPTH = ERROR_DEPTH + HEALTH_STAGES
 
 STAGE_WINDOWS = 8
 PIPE_DEPTH = 32
@@ -129,6 +136,9 @@ class Sequencer:
 
     def __init__(self, pipe_depth=PIPE_DEPTH, drain=DRAIN_CYCLES,
                  stage_windows=STAGE_WINDOWS):
+        if pipe_depth < DETECTION_DEPTH:
+            raise ValueError(f"PIPE_DEPTH {pipe_depth} below the detection "
+                             f"depth {DETECTION_DEPTH}")
         self.pipe_depth = pipe_depth
         self.drain = drain
         self.stage_windows = stage_windows

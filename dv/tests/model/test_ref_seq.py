@@ -6,10 +6,11 @@ from dataclasses import replace
 
 import pytest
 
-from nt_ref_seq import (CAPTURE, CDR, DRAIN_CYCLES, FALLBACK, IDLE, LOS,
-                        PIPE_DEPTH, PROMOTE, RESET, RESTORE, SIGDET, STAGE0,
-                        STAGE1, TRACK, VGA, SeqInputs, Sequencer, clean_period,
-                        stage_dwell)
+from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE
+from nt_ref_seq import (CAPTURE, CDR, DETECTION_DEPTH, DRAIN_CYCLES,
+                        ERROR_DEPTH, FALLBACK, IDLE, LOS, PIPE_DEPTH, PROMOTE,
+                        RESET, RESTORE, SIGDET, STAGE0, STAGE1, TRACK, VGA,
+                        SeqInputs, Sequencer, clean_period, stage_dwell)
 
 WINDOW = 64
 HEALTHY = SeqInputs(enable=1, to_sd=1, to_vga=1, to_cdr=2, to_adapt=8,
@@ -331,3 +332,14 @@ def test_fit_rejection_with_tries_restores():
     seq.step(inputs)
     assert seq.snap == RESTORE and seq.state == VGA and seq.fits == 0
     assert seq.tries == 1
+
+
+# =============================================================================
+# Detection depth from the detector depths
+# =============================================================================
+def test_detection_depth_from_detector_depths():
+    assert ERROR_DEPTH == LAT_RXFE + LAT_FFE + 1 + LAT_DFE_ERR == 15
+    assert DETECTION_DEPTH == ERROR_DEPTH + 6 == 21 <= PIPE_DEPTH == 32
+    with pytest.raises(ValueError):
+        Sequencer(pipe_depth=DETECTION_DEPTH - 1)
+    Sequencer(pipe_depth=DETECTION_DEPTH)

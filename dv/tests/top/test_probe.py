@@ -9,9 +9,10 @@ import cocotb
 import numpy as np
 
 from nt_adapt_loops import LoopSet, run
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, RESET_SET, CoefSet, Lane,
-                    word_mode)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, N_TAPS, RESET_SET, CoefSet,
+                    Lane, word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
+from nt_ref_closed import AT_ERROR
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
@@ -23,8 +24,13 @@ BANK_WORDS = 32
 CFG_INDEX = 31
 MODE_BIT = 1 << 8
 RAIL_CODES = (-128, 127)
+PROBE_FIR = (-1, 14, 3, 1)
+H2_FIR = (-1, 13, 3, 3)     # a second post-cursor for h2 in MLSE mode
+DFE_WORD = 24
+CFG_WORD = 31
 A_WORD = 25
 LEVEL_WORDS = (26, 27, 28, 29)
+H2_INDEX = 30               # h2 among the coefficients of the loop model
 ADAPT_WINDOW = 2 ** (4 + 4)
 
 
@@ -1097,7 +1103,7 @@ async def test_probe_held_commit_seams(dut):
 # =============================================================================
 # Manual timing loop under commits and control changes
 # =============================================================================
-ERROR_DEPTH = 14        # ADC word of cycle w enters nt_cdr in cycle w + 14
+ERROR_DEPTH = AT_ERROR  # ADC word of cycle w enters nt_cdr in cycle w + 14
 CODE_DELAY = 3          # vote word of cycle t is in the PI code of t + 3
 LOCK_DELAY = 3          # flags change 3 cycles after the last counted cycle
 LOCK_MARGIN = 3         # reads this close to a flag change are not compared
@@ -1407,17 +1413,18 @@ def register_table_reset(regs, name):
 
 def loop_set(coef):
     return LoopSet(np.array(coef.ffe, dtype=np.int64), coef.h1, coef.a,
-                   np.array(coef.level, dtype=np.int64))
+                   np.array(coef.level, dtype=np.int64), coef.h2)
 
 
 def bank_of(live):
     """LIVE words 0 to 29 of a model set."""
     words = [int(tap) & 0x3FF for tap in live.taps]
-    words += [live.h1 & 0x3FF, live.a & 0xFF]
+    words += [(live.h1 & 0x3FF) | (live.h2 & 0x3FF) << 16, live.a & 0xFF]
     return words + [int(level) & 0x3FF for level in live.level]
 
 
-def model_changes(samples, start, window, zone, frozen, field, end):
+def model_changes(samples, start, window, zone, frozen, field, end,
+                  commit=None):
     """Cycles from which a read sees each new value of one LIVE word.
 
     Found by bisection over prefixes of the run, because the loop model
@@ -1425,7 +1432,8 @@ def model_changes(samples, start, window, zone, frozen, field, end):
     """
     def value(count):
         return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
-                           window, zone, frozen=frozen)[0])[field]
+                           window, zone, frozen=frozen,
+                           commit=commit)[0])[field]
     changes = []
     low = 1
     last = value(low)
@@ -1445,12 +1453,15 @@ def model_changes(samples, start, window, zone, frozen, field, end):
     return changes
 
 
-async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
+async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
+                      committed=None, fir=PROBE_FIR):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
-    freeze names the ADAPT_FREEZE fields set besides VGA, and frozen the
-    same coefficients in the model. LIVE word field is polled every third
-    cycle up to cycle poll_end.
+    freeze names the ADAPT_FREEZE fields set besides VGA (an integer for
+    FFE tap k), and frozen the same coefficients in the model. LIVE word
+    field is polled every third cycle up to cycle poll_end. committed, if
+    given, is a set committed before adaptation starts, so the loops start
+    from it in its mode. fir is the TX FIR of the looped-back channel.
     """
     bench = Bench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
@@ -1470,13 +1481,22 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
     # arrive (cycle 17)
     freeze_word = regs.put("ADAPT_FREEZE", "VGA", 1)
     for bit in freeze:
-        freeze_word = regs.put("ADAPT_FREEZE", bit, 1, freeze_word)
+        if isinstance(bit, int):
+            freeze_word |= 1 << bit
+        else:
+            freeze_word = regs.put("ADAPT_FREEZE", bit, 1, freeze_word)
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word)
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
+    commit = None
+    if committed is not None:
+        await bench.set_fir(*fir)
+        first_live = await bench.commit(committed)
+        commit = (first_live, loop_set(committed),
+                  committed.mode == MODE_MLSE)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
-    await bench.set_fir(-1, 14, 3, 1)
+    await bench.set_fir(*fir)
     window = ADAPT_WINDOW
     zone = 8 >> 1
 
@@ -1501,7 +1521,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
                         for cycle in range(bench.cycle + 1)])
     start = loop_set(RESET_SET)
     wanted_steps = model_changes(samples, start, window, zone, frozen,
-                                 field, polls[-1].setup_cycle + 1)
+                                 field, polls[-1].setup_cycle + 1, commit)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in
                   zip(polls, polls[1:]) if poll.rdata != previous.rdata]
     timeline = [(0, bank_of(start)[field])] + wanted_steps
@@ -1517,10 +1537,10 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
         first, last = reads[0].setup_cycle, reads[-1].setup_cycle
         before = bank_of(run(samples[:first + 1], start, False,
                              RESET_SET.main_pos, window, zone,
-                             frozen=frozen)[0])
-        after = bank_of(run(samples[:last + 1], start, False,
-                            RESET_SET.main_pos, window, zone,
-                            frozen=frozen)[0])
+                             frozen=frozen, commit=commit)[0])
+        final = run(samples[:last + 1], start, False, RESET_SET.main_pos,
+                    window, zone, frozen=frozen, commit=commit)[0]
+        after = bank_of(final)
         for index, read in enumerate(reads):
             if before[index] != after[index]:
                 continue
@@ -1530,7 +1550,8 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
                               hex(read.rdata)))
     closes = []
     run(samples, start, False, RESET_SET.main_pos, window, zone,
-        frozen=frozen, closes=closes)
+        frozen=frozen, closes=closes, commit=commit)
+    bench.model_final = final
     dut._log.info(f"LIVE word {field} steps (first cycle read new, value): "
                   f"model {wanted_steps}, first poll seeing it {seen_steps}; "
                   f"{compared} LIVE reads compared; model windows close in "
@@ -1538,7 +1559,8 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end):
     bench.expect(not late and not wrong, f"LIVE word {field} polls against "
                  f"the model (setup, model, read) {late[:6]} and LIVE words "
                  "(index, setup, model, read)", "none", wrong[:6])
-    moved = sum(a != b for a, b in zip(bank_of(start), after))
+    origin = start if committed is None else loop_set(committed)
+    moved = sum(a != b for a, b in zip(bank_of(origin), after))
     bench.expect(moved > 4 and compared > 250 and len(wanted_steps) >= 3,
                  f"fields moved, reads compared, steps of word {field}",
                  "> 4, > 250, >= 3", (moved, compared, len(wanted_steps)))
@@ -1555,11 +1577,82 @@ async def test_probe_adapt_exact(dut):
 
 @cocotb.test()
 async def test_probe_adapt_frozen_levels(dut):
-    """Levels frozen, so windows restart from group 6 or earlier."""
+    """Levels and h2 frozen, so windows restart from group 6 or earlier."""
     closes, bench = await adapt_exact(dut, "test_probe_adapt_frozen_levels",
-                                      SEED + 10, ("LEVELS",), LEVEL_WORDS,
-                                      A_WORD, 1400)
+                                      SEED + 10, ("LEVELS", "H2"),
+                                      LEVEL_WORDS + (H2_INDEX,), A_WORD, 1400)
     short = [gap for gap in np.diff(closes) if gap < ADAPT_WINDOW + 26]
     bench.expect(len(short) >= 3, "windows closed before the period of a "
                  "restart by group 7", ">= 3", np.diff(closes).tolist())
     bench.finish()
+
+
+async def adapt_h2(dut, name, seed, committed):
+    """DFE word polled, h1 and h2 against the loop model, h2 moved."""
+    _, bench = await adapt_exact(dut, name, seed, (), (), DFE_WORD, 1400,
+                                 committed)
+    start = RESET_SET if committed is None else committed
+    final = bench.model_final
+    bench.expect(final.h2 != start.h2, f"h2 steps in the model run of {name}",
+                 f"other than {start.h2}", final.h2)
+    return bench
+
+
+@cocotb.test()
+async def test_probe_adapt_h2(dut):
+    """DFE mode: h2 is a tap in force and steps on every symbol's term."""
+    bench = await adapt_h2(dut, "test_probe_adapt_h2", SEED + 11, None)
+    bench.finish()
+
+
+def mlse_probe_set(h2):
+    """MLSE set for the H2_FIR channel, c(m) = 160 at m = 1."""
+    taps = [0] * N_TAPS
+    taps[1] = 160
+    return CoefSet(mode=MODE_MLSE, main_pos=1, ffe=tuple(taps),
+                   level=(-390, -130, 130, 390), h2=h2)
+
+
+@cocotb.test()
+async def test_probe_adapt_h2_mlse(dut):
+    """MLSE mode: h1 and h2 step on every eighth symbol with their error.
+
+    c(m+2) is frozen, so the second post-cursor of the channel stays for h2.
+    """
+    committed = mlse_probe_set(0)
+    _, bench = await adapt_exact(dut, "test_probe_adapt_h2_mlse", SEED + 12,
+                                 (3,), (3,), DFE_WORD, 1400, committed,
+                                 H2_FIR)
+    final = bench.model_final
+    bench.expect(final.h2 != 0 and final.mode_mlse, "h2 steps in MLSE mode "
+                 "in the model run", "h2 not 0, MLSE mode",
+                 (final.h2, final.mode_mlse))
+    bench.finish()
+
+
+@cocotb.test()
+async def test_probe_adapt_h2_drain(dut):
+    """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode.
+
+    Each visit of h2 steps it one LSB toward zero, against its own terms,
+    which would raise it on this channel, and the step that reaches zero
+    puts the live set in MLSE mode.
+    """
+    committed = mlse_probe_set(4)
+    _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,
+                                 (3,), (3,), DFE_WORD, 1400, committed,
+                                 H2_FIR)
+    final = bench.model_final
+    regs = bench.regs
+    mode = regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank("LIVE") + 4 * CFG_WORD))
+    committed_mode = regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank("COMMITTED") + 4 * CFG_WORD))
+    bench.expect(final.h2 == 0 and final.mode_mlse, "h2 drained to zero and "
+                 "MLSE mode in the model run", "h2 0, MLSE mode",
+                 (final.h2, final.mode_mlse))
+    bench.expect((mode, committed_mode) == (MODE_MLSE, MODE_MLSE),
+                 "LIVE and COMMITTED CFG.MODE after the drain", "MLSE, MLSE",
+                 (mode, committed_mode))
+    bench.finish()
+
