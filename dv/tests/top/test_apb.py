@@ -2,16 +2,19 @@
 # test_apb.py : register map over APB4
 # =============================================================================
 
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM
+from nt_ref import N_SYM, RESET_SET, CoefSet
 from nt_regmap import register_table
-from nt_tb import MAPPED, Bench
+from nt_tb import MAPPED, Bench, merge
 
 SEED = 701
 
 TABLE = register_table()
+TABLE_BY_NAME = {register.name: register for register in TABLE}
 UNMAPPED = (0x02C, 0x074, 0x078, 0x07C, 0x09C, 0x0A0, 0x0FC, 0x300, 0x3FC,
             0x500, 0x5FC, 0x700 + 16 * 4, 0x7FC, 0x800, 0xFFC)
 
@@ -277,4 +280,93 @@ async def test_apb_commit_done_and_irq(dut):
            if commit.access_cycle <= entry.cycle <= commit.access_cycle + 5]
     bench.expect(irq == [0, 0, 0, 1, 1, 1], f"o_irq from commit access "
                  f"{commit.access_cycle}", [0, 0, 0, 1, 1, 1], irq)
+    bench.finish()
+
+
+# =============================================================================
+# Second DFE tap
+# =============================================================================
+DFE_FIELDS = {"H1": (0, 0x000003FF), "H2": (16, 0x03FF0000)}
+FREEZE_H2 = 1 << 28
+TAP_EDGES = ((-512, 511), (511, -512), (-1, 1), (0, -512), (5, 511))
+
+
+def dfe_word(h1, h2):
+    return (h1 & 0x3FF) | ((h2 & 0x3FF) << 16)
+
+
+@cocotb.test()
+async def test_apb_bank_dfe(dut):
+    """Bank register DFE with H1 and H2 in every bank, ADAPT_FREEZE.H2."""
+    bench = await open_bench(dut, "test_apb_bank_dfe", SEED + 7, 2400)
+    regs = bench.regs
+
+    # header fields against the bank layout and the freeze register
+    for name, (shift, mask) in DFE_FIELDS.items():
+        seen = regs.field("BANK_DFE", name)
+        bench.expect(seen == (shift, mask), f"BANK_DFE.{name} (shift, mask) "
+                     "in the register header", (shift, hex(mask)),
+                     (seen[0], hex(seen[1])))
+    bench.expect(regs.addr("BANK_DFE") == 0x60, "BANK_DFE offset", "0x60",
+                 hex(regs.addr("BANK_DFE")))
+    bench.expect(regs.mask("ADAPT_FREEZE", "H2") == FREEZE_H2,
+                 "ADAPT_FREEZE.H2 mask", hex(FREEZE_H2),
+                 hex(regs.mask("ADAPT_FREEZE", "H2")))
+
+    # reset value in the four banks: h1 of the reset set, h2 = 0
+    reset = dfe_word(RESET_SET.h1, RESET_SET.h2)
+    for bank in ("SHADOW", "LIVE", "COMMITTED", "LASTGOOD"):
+        seen = await bench.read(regs.bank(bank, "DFE"))
+        bench.expect(seen == reset, f"{bank}.DFE after reset", hex(reset),
+                     hex(seen))
+
+    # every strobe pattern on SHADOW.DFE
+    addr = regs.bank("SHADOW", "DFE")
+    value = reset
+    for strobe in range(16):
+        data = int(bench.rng.integers(0, 1 << 32))
+        await bench.write(addr, data, strobe)
+        value = merge(value, data, strobe, 0x03FF03FF)
+        seen = await bench.read(addr)
+        bench.expect(seen == value, f"SHADOW.DFE after 0x{data:08x} with PSTRB "
+                     f"0b{strobe:04b}", hex(value), hex(seen))
+
+    # h1 and h2 at their limits, committed and read from every bank
+    for h1, h2 in TAP_EDGES:
+        coef = replace(RESET_SET, h1=h1, h2=h2)
+        first = await bench.commit(coef)
+        await bench.run(max(0, first - bench.cycle))
+        wanted = dfe_word(h1, h2)
+        for bank in ("SHADOW", "LIVE", "COMMITTED", "LASTGOOD"):
+            seen = await bench.read(regs.bank(bank, "DFE"))
+            bench.expect(seen == wanted, f"{bank}.DFE after a commit of h1 {h1}, "
+                         f"h2 {h2}", hex(wanted), hex(seen))
+
+    # a whole random set with h2 in every bank
+    coef = replace(CoefSet.random(bench.rng, tap_scale=12),
+                   h2=int(bench.rng.integers(-512, 512)))
+    await bench.commit(coef)
+    await bench.run(4)
+    for bank in ("SHADOW", "LIVE", "COMMITTED", "LASTGOOD"):
+        words = await bench.read_bank(bank)
+        seen = CoefSet.from_bank_words(words)
+        bench.expect(words == coef.bank_words(), f"{bank} bank after a commit of "
+                     f"a random set with h2 {coef.h2}", coef, seen)
+
+    # ADAPT_FREEZE.H2 alone, with the other bits and through byte lane 3
+    freeze = regs.addr("ADAPT_FREEZE")
+    mask = TABLE_BY_NAME["ADAPT_FREEZE"].mask
+    for data, strobe, wanted in ((FREEZE_H2, 0xF, FREEZE_H2),
+                                 (0xFFFFFFFF, 0xF, mask),
+                                 (0, 0x7, mask & ~0x00FFFFFF),
+                                 (0, 0x8, 0),
+                                 (0xFFFFFFFF, 0x8, mask & 0xFF000000),
+                                 (FREEZE_H2 | 0x01000000, 0x8,
+                                  FREEZE_H2 | 0x01000000)):
+        await bench.write(freeze, data, strobe)
+        seen = await bench.read(freeze)
+        bench.expect(seen == wanted, f"ADAPT_FREEZE after 0x{data:08x} with "
+                     f"PSTRB 0b{strobe:04b}", hex(wanted), hex(seen))
+    bench.expect(mask & FREEZE_H2, "ADAPT_FREEZE field mask holds H2",
+                 hex(FREEZE_H2), hex(mask))
     bench.finish()

@@ -2,30 +2,44 @@
 # test_reset.py : hard reset in mid-traffic and the first access after it
 # =============================================================================
 
+from dataclasses import replace
+
 import cocotb
 
 from nt_ref import MODE_MLSE, RESET_SET, SRC_PRBS31, CoefSet
 from nt_tb import Bench, first_rx_cycle, uint
 
 SEED = 501
-RESETS = 6
+RESETS = 7
+FIRST_ACCESSES = 7
+DFE_MASK = 0x03FF03FF
+DFE_INDEX = 24
 
 
 async def first_access(bench, variant):
     """An APB access whose access phase is the first cycle after reset."""
     regs = bench.regs
-    h1_addr = regs.bank("SHADOW", "DFE")
+    dfe_addr = regs.bank("SHADOW", "DFE")
+    freeze_addr = regs.addr("ADAPT_FREEZE")
     if variant == 0:
         transfer = bench.post(regs.addr("ID"))
     elif variant == 1:
         value = int(bench.rng.integers(0, 1024))
-        transfer = bench.post(h1_addr, value)
+        transfer = bench.post(dfe_addr, value)
     elif variant == 2:
         transfer = bench.post(regs.addr("CTRL"))
-    else:
+    elif variant == 3:
         ctrl = regs.put("CTRL", "LOOPBACK", 1)
         ctrl = regs.put("CTRL", "TX_SRC", SRC_PRBS31, ctrl)
         transfer = bench.post(regs.addr("CTRL"), ctrl)
+    elif variant == 4:
+        value = int(bench.rng.integers(0, 1 << 32)) & DFE_MASK
+        transfer = bench.post(dfe_addr, value | regs.mask("BANK_DFE", "H2"))
+    elif variant == 5:
+        transfer = bench.post(regs.bank("LIVE", "DFE"))
+    else:
+        value = regs.mask("ADAPT_FREEZE", "H2") | int(bench.rng.integers(0, 1 << 24))
+        transfer = bench.post(freeze_addr, value)
     await bench.wait(transfer)
     bench.expect(transfer.access_cycle == 1, "access phase of the first "
                  "transfer after reset", "cycle 1", transfer.access_cycle)
@@ -34,29 +48,40 @@ async def first_access(bench, variant):
         wanted = regs.const("ID_VALUE")
         bench.expect(transfer.rdata == wanted, "ID in the first cycle",
                      hex(wanted), hex(transfer.rdata))
-    elif variant == 1:
-        seen = await bench.read(h1_addr)
-        bench.expect(seen == transfer.data, "SHADOW.H1 written in the first "
-                     "cycle", transfer.data, seen)
+    elif variant in (1, 4):
+        seen = await bench.read(dfe_addr)
+        wanted = transfer.data & DFE_MASK
+        bench.expect(seen == wanted, "SHADOW.DFE written in the first cycle",
+                     hex(wanted), hex(seen))
     elif variant == 2:
         bench.expect(transfer.rdata == 0, "CTRL in the first cycle", 0,
                      transfer.rdata)
-    else:
+    elif variant == 3:
         seen = await bench.read(regs.addr("CTRL"))
         bench.expect(seen == transfer.data, "CTRL written in the first cycle",
                      hex(transfer.data), hex(seen))
+    elif variant == 5:
+        wanted = RESET_SET.bank_words()[DFE_INDEX]
+        bench.expect(transfer.rdata == wanted, "LIVE.DFE (h1 and h2 of the "
+                     "reset set) in the first cycle", hex(wanted),
+                     hex(transfer.rdata))
+    else:
+        seen = await bench.read(freeze_addr)
+        bench.expect(seen == transfer.data, "ADAPT_FREEZE with H2 written in "
+                     "the first cycle", hex(transfer.data), hex(seen))
+        await bench.write(freeze_addr, 0)
 
 
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """Resets at random cycles, bit-exact after each, access at once."""
-    bench = Bench.deferring(dut, "test_reset_mid_traffic", SEED, max_cycles=2000)
+    bench = Bench.deferring(dut, "test_reset_mid_traffic", SEED, max_cycles=2400)
     bench.adc_source = lambda cycle: bench.random_adc(-80, 80)
     await bench.start()
 
     for count in range(RESETS):
         mark = len(bench.log)
-        await first_access(bench, count % 4)
+        await first_access(bench, count % FIRST_ACCESSES)
 
         # traffic with non-reset settings so the reset has work to do
         await bench.set_ctrl(loopback=int(count % 2),
@@ -65,8 +90,8 @@ async def test_reset_mid_traffic(dut):
                              rx_invert=int(bench.rng.integers(0, 2)))
         await bench.set_fir(-2, 19, 3, -1)
         mode = MODE_MLSE if count in (2, 5) else 0
-        await bench.commit(CoefSet.random(bench.rng, mode=mode,
-                                          tap_scale=12))
+        coef = CoefSet.random(bench.rng, mode=mode, tap_scale=12)
+        await bench.commit(replace(coef, h2=int(bench.rng.integers(-512, 512))))
         await bench.run(int(bench.rng.integers(20, 90)))
 
         valid = [entry.cycle for entry in bench.log[mark:] if entry.rx_valid]
@@ -76,7 +101,7 @@ async def test_reset_mid_traffic(dut):
 
         # reset on the cycle after a commit write, before the banks change
         if count == 4:
-            bench.post_set(CoefSet(h1=77))
+            bench.post_set(CoefSet(h1=77, h2=-77))
             await bench.wait(bench.post_commit())
         await bench.reset(int(bench.rng.integers(1, 6)))
 
@@ -180,7 +205,7 @@ async def test_reset_apb_in_flight(dut):
     h1_addr = regs.bank("SHADOW", "DFE")
     loopback = regs.put("CTRL", "LOOPBACK", 1)
     loopback = regs.put("CTRL", "TX_SRC", SRC_PRBS31, loopback)
-    reset_h1 = RESET_SET.h1 & 0x3FF
+    reset_h1 = RESET_SET.bank_words()[DFE_INDEX]
     id_value = regs.const("ID_VALUE")
 
     # (address, write data or None, reset value, setup, kept to cycle 1)
@@ -189,9 +214,9 @@ async def test_reset_apb_in_flight(dut):
              (h1_addr, 0x0AA, reset_h1, SETUP_FIRST, False),
              (regs.addr("CTRL"), loopback, 0, SETUP_FIRST, False),
              (regs.addr("ID"), None, id_value, SETUP_BEFORE, False),
-             (h1_addr, 0x133, reset_h1, SETUP_BEFORE, True),
+             (h1_addr, 0x01550133, reset_h1, SETUP_BEFORE, True),
              (regs.addr("ID"), None, id_value, SETUP_BEFORE, True),
-             (h1_addr, 0x1CC, reset_h1, SETUP_LAST, True),
+             (h1_addr, 0x02AA01CC, reset_h1, SETUP_LAST, True),
              (regs.addr("ID"), None, id_value, SETUP_LAST, True))
     logged = []
     for number, (addr, data, reset_value, setup, kept) in enumerate(cases):
