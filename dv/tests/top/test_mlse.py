@@ -162,3 +162,41 @@ async def test_mlse_mode_switch(dut):
             bench.expect(missing == wanted, f"{label}: dropped words",
                          wanted, missing)
         bench.finish()
+
+
+@cocotb.test()
+async def test_mlse_mode_switch_h2(dut):
+    """h2 not zero with the sequencer idle: the plain seam both ways."""
+    bench = await loopback_bench(dut, "test_mlse_mode_switch_h2", SEED + 40,
+                                 900, 0)
+    regs = bench.regs
+
+    # residual second post-cursor of 3 h2 = 24 against a half spacing of 144
+    dfe_set = replace(DFE_SET, h2=8)
+    mlse_set = replace(MLSE_SET, h2=8)
+    await bench.commit(dfe_set)
+    await bench.run(int(bench.rng.integers(25, 40)))
+
+    for coef, dropped in ((mlse_set, [0]),
+                          (dfe_set, list(range(-SEAM_D, SEAM_D + 1)))):
+        since = bench.cycle
+        seam_word = await bench.commit(coef)
+        await bench.run(int(bench.rng.integers(40, 60)))
+        label = f"switch to mode {coef.mode} with h2 {coef.h2} at word {seam_word}"
+
+        window = [entry for entry in bench.log if entry.cycle > since]
+        low = [entry.cycle for entry in window if not entry.rx_valid]
+        bench.expect(len(low) == SEAM_D + 1 and
+                     low == list(range(low[0], low[0] + SEAM_D + 1)),
+                     f"{label}: valid-low cycles", SEAM_D + 1, low)
+        found = check_clean(bench, since + 1, label)
+        indices = [index for _, index in found]
+        missing = sorted(set(range(indices[0], indices[-1] + 1)) - set(indices))
+        wanted = [seam_word + offset for offset in dropped]
+        bench.expect(missing == wanted, f"{label}: dropped words", wanted, missing)
+
+        # no reacquire outside STAGE1 and TRACK, the sequencer stays idle
+        word = await bench.read(regs.addr("SEQ_STATUS"))
+        state = regs.get("SEQ_STATUS", "STATE", word)
+        bench.expect(state == 0, f"{label}: SEQ_STATUS.STATE", "0 (IDLE)", state)
+    bench.finish()
