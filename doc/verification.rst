@@ -256,13 +256,17 @@ The test modules are listed below.
                                  gaps, random TX FIR taps and the DAC rails
    test_random_ffe     201, 202  random ADC words through random committed sets at main-cursor
                                  positions 0 to 7 in DFE mode, levels in and out of order
-   test_commit         301, 302  commits at random cycles under loopback traffic with sets that
-                                 decide differently, commits two cycles apart
-   test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
-                                 random words, and the rail case with the FFE output at +511
-                                 after a +3 and at -512 after a 0 decision
-   test_reset          501-503   six resets at random cycles and of random length under traffic,
-                                 an APB access in the first cycle after each, a reset in the
+   test_commit         301-305   commits at random cycles under loopback traffic with sets that
+                                 decide differently, commits two cycles apart, two-tap sets on
+                                 a FIR with two post-cursor taps (h2 of 0, 12 and 24 and a
+                                 mirrored set), random sets with random h2 back to back with
+                                 an H2-only SHADOW write between two commits and h1 and h2 at
+                                 -512 and 511, and h2 moved by host commits while the lane
+                                 adapts in tracking (section `Two-tap DFE tests`_)
+   test_reset          501-503   seven resets at random cycles and of random length under
+                                 traffic, an APB access in the first cycle after each (ID,
+                                 SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
+                                 ADAPT_FREEZE with H2), a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets across an APB write or read (setup phase before the
                                  reset or in its first or last cycle, access phase dropped at
@@ -272,14 +276,22 @@ The test modules are listed below.
                                  completing in the first cycle after reset with an error and
                                  no write, a setup in the last reset cycle completing normally,
                                  and the register read back after each
-   test_latency        601       marker symbols at m = 0 and 7 in both modes, latency exactly as
-                                 the specification gives it, the same after three resets
-   test_apb            701-707   reset values, RW read-back, RO writes, unmapped and unaligned
+   test_latency        601       marker symbols at m = 0 and 7 in both modes and in DFE mode
+                                 with h1 = h2 = 20, latency exactly as the receive latency
+                                 table gives it from the depths of the model (``LAT_RXFE``,
+                                 ``LAT_FFE``, ``LAT_DFE``, ``LAT_MLSE``, ``LAT_DEC``), within
+                                 16 and 22 cycles, the same after three resets
+   test_apb            701-708   reset values, RW read-back, RO writes, unmapped and unaligned
                                  accesses, every PSTRB pattern, W1C, CMD.CLR_CNT, COMMIT_DONE
-                                 timing and ``o_irq``
-   test_mlse           801-832   MLSE mode through loopback and on random words with precoding on
+                                 timing and ``o_irq``, and the bank register DFE: header fields,
+                                 reset value in the four banks, every PSTRB pattern on
+                                 SHADOW.DFE, h1 and h2 at -512 and 511 read back from SHADOW,
+                                 LIVE, COMMITTED and LASTGOOD, a random set in all four banks,
+                                 ``ADAPT_FREEZE.H2`` alone and through byte lane 3
+   test_mlse           801-841   MLSE mode through loopback and on random words with precoding on
                                  and off, commits under traffic, mode switches both ways with the
-                                 exact seam
+                                 exact seam, and the same seam with h2 = 8 in both sets while
+                                 the sequencer is idle
    ==================  ========  =============================================================
 
 No result against the RTL is claimed here. The results of a run are those that
@@ -729,19 +741,27 @@ Cold start
 ----------
 
 ``test_cold_start`` runs one cold start per clock offset at the noise of the
-DFE operating point (0.042 TX units RMS). A run passes when all of the
-following hold:
+DFE operating point (0.042 TX units RMS), in the reset detector mode (DFE)
+and in MLSE mode. For MLSE mode the host commits the reset set with ``MODE``
+set before the bring-up write. The reset set has h2 = 0, so it suits both
+modes, and the commit clears the preset flag, so the preset search stays off
+and the VGA target in force is the reset ``ADAPT_CTRL.VGA_TARGET``. The
+bring-up bounds are counted from v0, the first VGA cycle of the closed lane
+model. A run passes when all of the following hold:
 
 - the lock cycle is at most 20,000;
 - the settle cycle is at most 20,000;
-- ``o_link_up`` rises once and stays high to the end of the run;
+- ``o_link_up`` rises once, at the latest in cycle v0 + 20,000, and stays
+  high to the end of the run;
+- in DFE mode ``SEQ_STATUS.SEARCH`` reads clear from cycle v0 + 24,096, and in
+  MLSE mode it never reads set;
 - ``STATUS.DIVERGED`` is low in every read and ``INT_STATUS.DIVERGE`` is never
   set;
 - from 64 cycles into the checked span, ``STATUS.CHK_LOCK`` is set in every
   read and ``INT_STATUS.CHK_LOL`` stays clear;
 - every host word of the checked span keeps its alignment (no cycle slip);
 - the host SER over the checked span is at most 1.2 times that of the
-  double-precision receiver on the same samples.
+  double-precision receiver on the same samples, in the run's detector mode.
 
 At this noise the checked span of about 30,000 cycles holds several hundred
 symbol errors even for the double-precision receiver, so the checker cannot
@@ -749,12 +769,14 @@ be error-free. The last two criteria stand in
 for it. A run that reports no lock within 20,000 cycles stops there. The test
 cases are listed below.
 
-.. table:: Cold-start tests (``test_cold_start``, seeds 1101 to 1107)
+.. table:: Cold-start tests (``test_cold_start``, seeds 1101 to 1109)
 
    ================================  =========  ===============================
    Test                              Offset     Expected outcome
    ================================  =========  ===============================
    test_cold_start_0ppm              0          pass
+   test_cold_start_mlse_0ppm         0          pass (MLSE mode)
+   test_cold_start_mlse_plus_90ppm   +90 ppm    pass (MLSE mode)
    test_cold_start_plus_50ppm        +50 ppm    pass
    test_cold_start_minus_50ppm       -50 ppm    pass
    test_cold_start_plus_90ppm        +90 ppm    pass
@@ -871,6 +893,78 @@ the outer level holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The
 cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
 ``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
 ``test_pi_wrap`` at 430 to 830 simulated cycles per second.
+
+
+Two-tap DFE tests
+=================
+
+These tests run the lane with a large second post-cursor in DFE mode and
+switch it between the detector modes and between values of h2 under traffic,
+with the sequencer running. The channel is that of the Channel and Receiver
+Models document with 20 dB of loss at Nyquist and an echo of relative height
+0.15 at 2 UI, at 0.02 TX units RMS of noise. Two sets are solved for it at
+CTLE code 8 and VGA code 32, at the phase and main-cursor position of the
+one-tap solution, and scaled and rounded as the reset set is (Lane Interface
+Specification, section Banks):
+
+- the one-tap set, the MMSE solution for the FFE and h1, in which the FFE
+  cancels the second post-cursor and h2 = 0;
+- the two-tap set, the joint MMSE solution for the FFE, h1 and h2, which
+  leaves 18 FFE output LSB of second post-cursor to h2 against an h1 of 47 and
+  levels of 82 and 245.
+
+The bench makes the bring-up writes of another channel (Lane Interface
+Specification, section Bring-up): the set, ``CMD.COMMIT`` and
+``ADAPT_CTRL.VGA_TARGET`` from the channel's mean ADC magnitude, then the
+sequencer on with the fast-acquire profile, ``CDR_LOCK1.WIN`` 2 and the reset
+``GUARD.MSE_LIMIT``. The closed lane model runs in lockstep, and every host
+word, ``o_rx_valid``, ``o_link_up`` and the loop outputs are compared with it
+in every cycle. A switch commits the LIVE bank back with the new ``MODE`` (and
+h2 where stated). Host words are also compared with the far-end PRBS-31, each
+word at the far-end position of the one before it, searched again within 16
+words where it does not match. A word is wrong when it differs in any symbol,
+and the words of the first 64 cycles of each link-up are not judged, as in the
+link-up rule of section `Link-up integrity tests`_. For a switch applied in
+cycle c, word s = c + 1 is the first with the new set, and the seam cycles
+are s + 14 to s + 20 (section Detector mode change of the specification).
+
+.. table:: Two-tap DFE tests
+
+   =============================  ====  ===============================================================
+   Test                           Seed  Stimulus and checks
+   =============================  ====  ===============================================================
+   test_mode_switch_h2_zero       2301  one-tap set with ``ADAPT_FREEZE.H2`` set, link-up held 2,048
+                                        cycles, then DFE to MLSE, MLSE to DFE, DFE to MLSE and MLSE to
+                                        DFE 1,200 to 1,800 cycles apart, each with h2 = 0 in the
+                                        committed set. At every switch ``o_link_up`` stays high,
+                                        ``o_rx_valid`` is low in exactly the 7 seam cycles, the far-end
+                                        words step by 2 (DFE to MLSE, word s dropped) or 14 (MLSE to
+                                        DFE, words s - 6 to s + 6 dropped) across the seam and by 1
+                                        elsewhere, no word is wrong, and SEQ_STATUS shows TRACK with no
+                                        rollback at the end
+   test_mode_switch_h2_reacquire  2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
+                                        DFE to MLSE with the live h2 (not zero) in the committed set:
+                                        ``o_link_up`` high in cycle c and low from c + 1,
+                                        ``SEQ_STATUS.STATE`` STAGE1 in the first read after it, and
+                                        ``o_link_up`` back by c + 1 + 18,432, then MLSE to DFE with the
+                                        live h2 in the committed set, seamless as above. No word is
+                                        wrong while ``o_link_up`` is high
+   test_commit_h2_adapting        305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
+                                        six commits of the LIVE bank with h2 set 2 to 6 codes below
+                                        and above its adapted value in turn, 400 to 900 cycles apart. ``o_link_up`` and ``o_rx_valid`` stay
+                                        high, the far-end words step by 1, no word is wrong,
+                                        COMMITTED.DFE reads back each commit, and SEQ_STATUS shows
+                                        TRACK with no rollback at the end
+   =============================  ====  ===============================================================
+
+The nt_seq Start-up and Recovery document does not yet give a bound for the
+return of ``o_link_up`` after the reacquire. Until it does, the test takes the
+STAGE1 dwell plus the STAGE1 timeout of the fast-acquire profile at reset,
+8 x 2^(4+4) + 64 x 256 = 18,432 cycles, counted from cycle c + 1. The reset
+``GUARD.MSE_LIMIT`` (4,096) is kept because in MLSE mode the second
+post-cursor that h2 cancelled stays in the error samples until the FFE has
+taken it over, and a lower limit would let the divergence guard restore the
+committed set before it has.
 
 
 Link-up integrity tests

@@ -207,7 +207,7 @@ async def test_commit_h2_back_to_back(dut):
 
 @cocotb.test()
 async def test_commit_h2_adapting(dut):
-    """Lane up on the echo channel, h2 moved by host commits while adapting."""
+    """Lane up on the echo channel, h2 changed by host commits while adapting."""
     name = "test_commit_h2_adapting"
     bench = EchoBench(dut, name, SEED + 4, 40000, two_tap=True)
     enable = await echo_start(bench)
@@ -219,11 +219,15 @@ async def test_commit_h2_adapting(dut):
     rollbacks = (await bench.seq_status())["ROLLBACKS"]
     first = bench.cycle
 
+    # h2 of each commit within 6 codes of the adapted value on either side,
+    # because the tracking window is too long to undo a walk of the steps
     commits = []
-    for _ in range(ADAPT_COMMITS):
+    base = None
+    for number in range(ADAPT_COMMITS):
         live = await bench.live()
-        step = int(bench.rng.integers(2, 7)) * int(bench.rng.choice((-1, 1)))
-        coef = replace(live, h2=live.h2 + step)
+        base = live.h2 if base is None else base
+        step = int(bench.rng.integers(2, 7)) * (1 if number % 2 else -1)
+        coef = replace(live, h2=base + step)
         transfer = await bench.commit_set(coef)
         commits.append((transfer.access_cycle + 1, live.h2, coef.h2))
         await bench.run_cycles(int(bench.rng.integers(400, 900)))
