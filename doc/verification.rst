@@ -946,7 +946,9 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                         DFE to MLSE with the live h2 (not zero) in the committed set:
                                         ``o_link_up`` high in cycle c and low from c + 1,
                                         ``SEQ_STATUS.STATE`` STAGE1 in the first read after it, and
-                                        ``o_link_up`` back by c + 1 + 18,432, then MLSE to DFE with the
+                                        ``o_link_up`` low up to c + 2,048 and high again by c + 16,385
+                                        (section Reacquire of the nt_seq Start-up and Recovery document,
+                                        fast-acquire profile at reset), then MLSE to DFE with the
                                         live h2 in the committed set, seamless as above. No word is
                                         wrong while ``o_link_up`` is high
    test_commit_h2_adapting        305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
@@ -957,11 +959,10 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                         TRACK with no rollback at the end
    =============================  ====  ===============================================================
 
-The nt_seq Start-up and Recovery document does not yet give a bound for the
-return of ``o_link_up`` after the reacquire. Until it does, the test takes the
-STAGE1 dwell plus the STAGE1 timeout of the fast-acquire profile at reset,
-8 x 2^(4+4) + 64 x 256 = 18,432 cycles, counted from cycle c + 1. The reset
-``GUARD.MSE_LIMIT`` (4,096) is kept because in MLSE mode the second
+The bounds of the reacquire are those of the STAGE1 dwell, 8 x 2^(4+4) = 2,048
+cycles, and the STAGE1 timeout, 64 x 256 = 16,384 cycles. A reacquire that
+ends in a STAGE1 timeout fails the test. The reset ``GUARD.MSE_LIMIT`` (4,096)
+is kept because in MLSE mode the second
 post-cursor that h2 cancelled stays in the error samples until the FFE has
 taken it over, and a lower limit would let the divergence guard restore the
 committed set before it has.

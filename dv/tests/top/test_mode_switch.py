@@ -16,10 +16,11 @@ UP_LIMIT = 24000            # cycles from SEQ_EN to link-up on the echo channel
 SETTLED = 2048              # link-up held before the first switch
 BETWEEN = (1200, 1800)      # cycles between switches
 
-# Until the nt_seq Start-up and Recovery document states the bound for the
-# return of o_link_up after a reacquire, the test takes the STAGE1 dwell plus
-# the STAGE1 timeout of the fast-acquire profile, counted from cycle c + 1.
-RETURN_BOUND = STAGE_DWELL + STAGE_TIMEOUT
+# After a reacquire in cycle c, o_link_up is low from c + 1 to c + G and high
+# again by c + T_A + 1, G the stage dwell and T_A the stage timeout of the
+# active profile (nt_seq Start-up and Recovery, section Reacquire)
+RETURN_EARLIEST = STAGE_DWELL + 1
+RETURN_LATEST = STAGE_TIMEOUT + 1
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -153,12 +154,14 @@ async def test_mode_switch_h2_reacquire(dut):
         failures.append(f"SEQ_STATUS.STATE read after the commit applied in "
                         f"{applied}: {STAGE1} (STAGE1), seen {state}")
 
-    # o_link_up back within the bound, counted from c + 1
-    back = await bench.wait_link(1, RETURN_BOUND)
-    if back is None or back > applied + 1 + RETURN_BOUND:
-        failures.append(f"o_link_up back within {RETURN_BOUND} cycles (STAGE1 "
-                        f"dwell {STAGE_DWELL} and timeout {STAGE_TIMEOUT}) of "
-                        f"cycle {applied + 1}: back in {back}")
+    # o_link_up back within the bound of the reacquire
+    back = await bench.wait_link(1, applied + RETURN_LATEST - bench.cycle)
+    if back is None or not (applied + RETURN_EARLIEST <= back
+                            <= applied + RETURN_LATEST):
+        failures.append(f"o_link_up low from c + 1 to c + {STAGE_DWELL} (STAGE1 "
+                        f"dwell) and high again by c + {RETURN_LATEST} (STAGE1 "
+                        f"timeout {STAGE_TIMEOUT} + 1), c = {applied}: back in "
+                        f"{back}")
         finish(bench, name, {"rise": rise, "reacquire": applied, "back": back,
                              "set": describe(coef)},
                failures + common_failures(bench, rise))
