@@ -949,8 +949,9 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                         ``o_link_up`` low up to c + 2,048 and high again by c + 16,385
                                         (section Reacquire of the nt_seq Start-up and Recovery document,
                                         fast-acquire profile at reset), then MLSE to DFE with the
-                                        live h2 in the committed set, seamless as above. No word is
-                                        wrong while ``o_link_up`` is high
+                                        live h2 moved 4 codes away from zero in the committed set,
+                                        seamless as above. No word is wrong while ``o_link_up`` is
+                                        high
    test_commit_h2_adapting        305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
                                         six commits of the LIVE bank with h2 set 2 to 6 codes below
                                         and above its adapted value in turn, 400 to 900 cycles apart. ``o_link_up`` and ``o_rx_valid`` stay

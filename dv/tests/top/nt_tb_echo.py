@@ -246,13 +246,16 @@ class EchoBench(SequencerBench):
     async def live(self):
         return CoefSet.from_bank_words(await self.read_bank("LIVE"))
 
-    async def commit_mode(self, mode, **fields):
+    async def commit_mode(self, mode, h2_away=0):
         """Commit the live set back with a detector mode; returns cycle c.
 
         c is the cycle in which the commit is applied, the cycle after the
-        access phase of CMD.COMMIT.
+        access phase of CMD.COMMIT. h2_away moves h2 that many codes away
+        from zero.
         """
-        coef = replace(await self.live(), mode=mode, **fields)
+        live = await self.live()
+        h2 = live.h2 + (h2_away if live.h2 >= 0 else -h2_away)
+        coef = replace(live, mode=mode, h2=h2)
         transfer = await self.commit_set(coef)
         return transfer.access_cycle + 1, coef
 

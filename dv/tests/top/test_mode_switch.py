@@ -22,6 +22,8 @@ BETWEEN = (1200, 1800)      # cycles between switches
 RETURN_EARLIEST = STAGE_DWELL + 1
 RETURN_LATEST = STAGE_TIMEOUT + 1
 
+H2_AWAY = 4                 # h2 moved from zero in the MLSE to DFE commit
+
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
 
@@ -168,8 +170,13 @@ async def test_mode_switch_h2_reacquire(dut):
         return
     await bench.run_cycles(int(bench.rng.integers(*BETWEEN)) + SETTLED)
 
-    # MLSE to DFE, seamless whatever h2 holds
-    returned, back_set = await bench.commit_mode(MODE_DFE)
+    # MLSE to DFE with h2 not zero, seamless. In MLSE mode the FFE has taken
+    # over the second post-cursor and h2 adapts toward zero, so the commit
+    # moves it away by a few codes, which leaves the eye open.
+    returned, back_set = await bench.commit_mode(MODE_DFE, h2_away=H2_AWAY)
+    if back_set.h2 == 0:
+        failures.append(f"MLSE to DFE switch in cycle {returned} with h2 not "
+                        f"zero in the committed set: {describe(back_set)}")
     await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
     failures += seamless_failures(bench, returned, MODE_DFE, bench.cycle)
     status = await bench.seq_status()
