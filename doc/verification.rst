@@ -930,35 +930,41 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
 
 .. table:: Two-tap DFE tests
 
-   =============================  ====  ===============================================================
-   Test                           Seed  Stimulus and checks
-   =============================  ====  ===============================================================
-   test_mode_switch_h2_zero       2301  one-tap set with ``ADAPT_FREEZE.H2`` set, link-up held 2,048
-                                        cycles, then DFE to MLSE, MLSE to DFE, DFE to MLSE and MLSE to
-                                        DFE 1,200 to 1,800 cycles apart, each with h2 = 0 in the
-                                        committed set. At every switch ``o_link_up`` stays high,
-                                        ``o_rx_valid`` is low in exactly the 7 seam cycles, the far-end
-                                        words step by 2 (DFE to MLSE, word s dropped) or 14 (MLSE to
-                                        DFE, words s - 6 to s + 6 dropped) across the seam and by 1
-                                        elsewhere, no word is wrong, and SEQ_STATUS shows TRACK with no
-                                        rollback at the end
-   test_mode_switch_h2_reacquire  2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
-                                        DFE to MLSE with the live h2 (not zero) in the committed set:
-                                        ``o_link_up`` high in cycle c and low from c + 1,
-                                        ``SEQ_STATUS.STATE`` STAGE1 in the first read after it, and
-                                        ``o_link_up`` low up to c + 2,048 and high again by c + 16,385
-                                        (section Reacquire of the nt_seq Start-up and Recovery document,
-                                        fast-acquire profile at reset), then MLSE to DFE with the
-                                        live h2 moved 4 codes away from zero in the committed set,
-                                        seamless as above. No word is wrong while ``o_link_up`` is
-                                        high
-   test_commit_h2_adapting        305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
-                                        six commits of the LIVE bank with h2 set 2 to 6 codes below
-                                        and above its adapted value in turn, 400 to 900 cycles apart. ``o_link_up`` and ``o_rx_valid`` stay
-                                        high, the far-end words step by 1, no word is wrong,
-                                        COMMITTED.DFE reads back each commit, and SEQ_STATUS shows
-                                        TRACK with no rollback at the end
-   =============================  ====  ===============================================================
+   ====================================  ====  ===============================================================
+   Test                                  Seed  Stimulus and checks
+   ====================================  ====  ===============================================================
+   test_mode_switch_h2_zero              2301  one-tap set with ``ADAPT_FREEZE.H2`` set, link-up held 2,048
+                                               cycles, then DFE to MLSE, MLSE to DFE, DFE to MLSE and MLSE to
+                                               DFE 1,200 to 1,800 cycles apart, each with h2 = 0 in the
+                                               committed set. At every switch ``o_link_up`` stays high,
+                                               ``o_rx_valid`` is low in exactly the 7 seam cycles, the far-end
+                                               words step by 2 (DFE to MLSE, word s dropped) or 14 (MLSE to
+                                               DFE, words s - 6 to s + 6 dropped) across the seam and by 1
+                                               elsewhere, no word is wrong, and SEQ_STATUS shows TRACK with no
+                                               rollback at the end
+   test_mode_switch_h2_reacquire         2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
+                                               DFE to MLSE with the live h2 (not zero) in the committed set:
+                                               ``o_link_up`` high in cycle c and low from c + 1,
+                                               ``SEQ_STATUS.STATE`` STAGE1 in the first read after it, and
+                                               ``o_link_up`` low up to c + 2,048 and high again by c + 16,385
+                                               (section Reacquire of the nt_seq Start-up and Recovery document,
+                                               fast-acquire profile at reset), then MLSE to DFE with the
+                                               live h2 moved 4 codes away from zero in the committed set,
+                                               seamless as above. No word is wrong while ``o_link_up`` is
+                                               high
+   test_mode_switch_h2_reacquire_stage1  2303  as above, but the DFE to MLSE commit comes 600 cycles into the
+                                               STAGE1 of bring-up: STAGE1 in the first read after it,
+                                               ``o_link_up`` low up to c + 2,048 (the dwell runs again) and
+                                               high by c + 16,385, the rollback and timeout counts unchanged,
+                                               and no word wrong while ``o_link_up`` is high
+   test_commit_h2_adapting               305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
+                                               six commits of the LIVE bank with h2 set 2 to 6 codes below
+                                               and above its adapted value in turn, 400 to 900 cycles
+                                               apart. ``o_link_up`` and ``o_rx_valid`` stay high, the
+                                               far-end words step by 1, no word is wrong,
+                                               COMMITTED.DFE reads back each commit, and SEQ_STATUS shows
+                                               TRACK with no rollback at the end
+   ====================================  ====  ===============================================================
 
 The bounds of the reacquire are those of the STAGE1 dwell, 8 x 2^(4+4) = 2,048
 cycles, and the STAGE1 timeout, 64 x 256 = 16,384 cycles. A reacquire that

@@ -23,6 +23,7 @@ RETURN_EARLIEST = STAGE_DWELL + 1
 RETURN_LATEST = STAGE_TIMEOUT + 1
 
 H2_AWAY = 4                 # h2 moved from zero in the MLSE to DFE commit
+STAGE1_INTO = 600           # cycles of STAGE1 before the reacquiring commit
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -189,3 +190,49 @@ async def test_mode_switch_h2_reacquire(dut):
                          "return_cycles": back - applied - 1,
                          "dfe_switch": returned,
                          "dfe_set": describe(back_set)}, failures)
+
+
+@cocotb.test()
+async def test_mode_switch_h2_reacquire_stage1(dut):
+    """Large h2: DFE to MLSE during the STAGE1 of bring-up restarts STAGE1."""
+    name = "test_mode_switch_h2_reacquire_stage1"
+    bench = EchoBench(dut, name, SEED + 2, 48000, two_tap=True)
+    enable = await echo_start(bench)
+    failures = []
+
+    entered = await bench.wait_state({STAGE1}, UP_LIMIT)
+    if entered is None:
+        bench.fail(f"{name}: STAGE1 within {UP_LIMIT} cycles of SEQ_EN in cycle "
+                   f"{enable}", "STAGE1", f"none ({bench.state_trace()[-10:]})")
+    await bench.run_cycles(STAGE1_INTO)
+    before = await bench.seq_status()
+    applied, coef = await bench.commit_mode(MODE_MLSE)
+    if before["STATE"] != STAGE1 or coef.h2 == 0:
+        bench.fail(f"{name}: state and live h2 before the commit applied in "
+                   f"{applied}", "STAGE1 and h2 not zero",
+                   f"{before}, {describe(coef)}")
+    await bench.run_cycles(2)
+    state = await bench.read_state()
+    if state != STAGE1:
+        failures.append(f"SEQ_STATUS.STATE read after the commit applied in "
+                        f"{applied}: {STAGE1} (STAGE1), seen {state}")
+
+    # the dwell runs again from c + 1, so no link-up before c + G + 1
+    back = await bench.wait_link(1, applied + RETURN_LATEST - bench.cycle)
+    early = [cycle for cycle in range(applied, applied + RETURN_EARLIEST)
+             if cycle < len(bench.links) and bench.links[cycle]]
+    if early or back is None or back > applied + RETURN_LATEST:
+        failures.append(f"o_link_up low from c + 1 to c + {STAGE_DWELL} (STAGE1 "
+                        f"dwell run again) and high by c + {RETURN_LATEST}, "
+                        f"c = {applied}: high in {early[:4]}, back in {back}")
+    if back is not None:
+        await bench.run_cycles(SETTLED)
+    status = await bench.seq_status()
+    if status["ROLLBACKS"] != before["ROLLBACKS"] or status["TIMEOUTS"] != before["TIMEOUTS"]:
+        failures.append(f"SEQ_STATUS counts unchanged by the reacquire: "
+                        f"{before} before, {status} after")
+    failures += common_failures(bench, 0)
+    finish(bench, name, {"stage1": entered, "reacquire": applied,
+                         "reacquire_set": describe(coef), "back": back,
+                         "return_cycles": None if back is None else back - applied - 1},
+           failures)
