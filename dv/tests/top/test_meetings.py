@@ -14,6 +14,10 @@ from nt_tb_mon import (ALL_FROZEN, HOST_DELAY, IRQ_DELAY, SNAP_BITS, IrqBench,
 
 SEED = 1281
 VGA_BIT = 1 << 27
+H2_BIT = 1 << 28
+
+# every coefficient but the VGA code frozen, h2 included
+VGA_ONLY = (ALL_FROZEN | H2_BIT) & ~VGA_BIT
 NEW_SET = CoefSet(a=77, vga=10, ctle=5)
 RESET_VGA = RESET_SET.vga
 RESET_CTLE = RESET_SET.ctle
@@ -133,7 +137,7 @@ async def sc_vga_steps(bench):
     regs = bench.regs
     bench.check_loops = False
     bench.adc_source = lambda cycle: bench.random_adc(-100, 100)
-    await bench.write(regs.addr("ADAPT_FREEZE"), ALL_FROZEN & ~VGA_BIT)
+    await bench.write(regs.addr("ADAPT_FREEZE"), VGA_ONLY)
     await bench.write(regs.addr("GUARD"), 0xFFFF | 32 << 16)
     await bench.write(regs.addr("PROF_ADAPT", 0), 0 | 8 << 8 | 8 << 16)
     # a host commit clears the preset flag, so ADAPT_CTRL.VGA_TARGET is in force
@@ -497,7 +501,7 @@ def snapshot_plan(events):
                     restore="restore" in names, fallback="fallback" in names,
                     step=live if live != state.live else None,
                     freeze_taps=(1 << 24) - 1,
-                    freeze={"H1": 1, "A": 1, "LEVELS": 1})
+                    freeze={"H1": 1, "A": 1, "LEVELS": 1, "H2": 1})
             bench.expect(banks["LASTGOOD"].vga == state.lastgood.vga,
                          "LASTGOOD VGA against the bank model",
                          state.lastgood.vga, banks["LASTGOOD"].vga)
