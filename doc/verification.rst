@@ -263,6 +263,9 @@ The test modules are listed below.
                                  an H2-only SHADOW write between two commits and h1 and h2 at
                                  -512 and 511, and h2 moved by host commits while the lane
                                  adapts in tracking (section `Two-tap DFE tests`_)
+   test_max_tap        401-403   h1 = 511 and -512 with precoding on and off, in loopback and on
+                                 random words, and the rail case with the FFE output at +511
+                                 after a +3 and at -512 after a 0 decision
    test_reset          501-503   seven resets at random cycles and of random length under
                                  traffic, an APB access in the first cycle after each (ID,
                                  SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
