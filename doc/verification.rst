@@ -955,11 +955,14 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                live h2 moved 4 codes away from zero in the committed set,
                                                seamless as above. No word is wrong while ``o_link_up`` is
                                                high
-   test_mode_switch_h2_reacquire_stage1  2303  as above, but the DFE to MLSE commit comes 600 cycles into the
-                                               STAGE1 of bring-up: STAGE1 in the first read after it,
-                                               ``o_link_up`` low up to c + 2,048 (the dwell runs again) and
-                                               high by c + 16,385, the rollback and timeout counts unchanged,
-                                               and no word wrong while ``o_link_up`` is high
+   test_mode_switch_h2_reacquire_stage1  2303  one-tap set with ``ADAPT_FREEZE.H2`` set, and 600 cycles into
+                                               the STAGE1 of bring-up a DFE to MLSE commit of the live set
+                                               with h2 = 2, which MLSE mode does not use, so the lane could
+                                               leave STAGE1 at the end of its first dwell. STAGE1 in the
+                                               first read after it, ``o_link_up`` low up to c + 2,048 (the
+                                               dwell runs again) and high by c + 16,385, the rollback and
+                                               timeout counts unchanged, and no word wrong while
+                                               ``o_link_up`` is high
    test_commit_h2_adapting               305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
                                                six commits of the LIVE bank with h2 set 2 to 6 codes below
                                                and above its adapted value in turn, 400 to 900 cycles

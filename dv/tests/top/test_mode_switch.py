@@ -24,6 +24,7 @@ RETURN_LATEST = STAGE_TIMEOUT + 1
 
 H2_AWAY = 4                 # h2 moved from zero in the MLSE to DFE commit
 STAGE1_INTO = 600           # cycles of STAGE1 before the reacquiring commit
+STAGE1_H2 = 2               # h2 of that commit, which MLSE mode does not use
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -194,10 +195,15 @@ async def test_mode_switch_h2_reacquire(dut):
 
 @cocotb.test()
 async def test_mode_switch_h2_reacquire_stage1(dut):
-    """Large h2: DFE to MLSE during the STAGE1 of bring-up restarts STAGE1."""
+    """DFE to MLSE with h2 not zero during the STAGE1 of bring-up.
+
+    The one-tap set suits MLSE mode, so the lane could leave STAGE1 at the
+    end of its first dwell, and only the restarted dwell keeps o_link_up low
+    up to c + G.
+    """
     name = "test_mode_switch_h2_reacquire_stage1"
-    bench = EchoBench(dut, name, SEED + 2, 48000, two_tap=True)
-    enable = await echo_start(bench)
+    bench = EchoBench(dut, name, SEED + 2, 48000, two_tap=False)
+    enable = await echo_start(bench, freeze_h2=True)
     failures = []
 
     entered = await bench.wait_state({STAGE1}, UP_LIMIT)
@@ -206,7 +212,7 @@ async def test_mode_switch_h2_reacquire_stage1(dut):
                    f"{enable}", "STAGE1", f"none ({bench.state_trace()[-10:]})")
     await bench.run_cycles(STAGE1_INTO)
     before = await bench.seq_status()
-    applied, coef = await bench.commit_mode(MODE_MLSE)
+    applied, coef = await bench.commit_mode(MODE_MLSE, h2_away=STAGE1_H2)
     if before["STATE"] != STAGE1 or coef.h2 == 0:
         bench.fail(f"{name}: state and live h2 before the commit applied in "
                    f"{applied}", "STAGE1 and h2 not zero",
