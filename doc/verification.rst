@@ -293,8 +293,10 @@ The test modules are listed below.
                                  ``ADAPT_FREEZE.H2`` alone and through byte lane 3
    test_mlse           801-841   MLSE mode through loopback and on random words with precoding on
                                  and off, commits under traffic, mode switches both ways with the
-                                 exact seam, and the same seam with h2 = 8 in both sets while
-                                 the sequencer is idle
+                                 exact seam, and with the loops off an MLSE set with h2 = 8 held
+                                 in DFE mode (no seam, LIVE in DFE and COMMITTED in MLSE mode),
+                                 then the exact seams of an MLSE set with h2 = 0 and of a DFE
+                                 set with h2 = 8
    ==================  ========  =============================================================
 
 No result against the RTL is claimed here. The results of a run are those that
@@ -945,24 +947,23 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                DFE, words s - 6 to s + 6 dropped) across the seam and by 1
                                                elsewhere, no word is wrong, and SEQ_STATUS shows TRACK with no
                                                rollback at the end
-   test_mode_switch_h2_reacquire         2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
-                                               DFE to MLSE with the live h2 (not zero) in the committed set:
-                                               ``o_link_up`` high in cycle c and low from c + 1,
-                                               ``SEQ_STATUS.STATE`` STAGE1 in the first read after it, and
-                                               ``o_link_up`` low up to c + 2,048 and high again by c + 16,385
-                                               (section Reacquire of the nt_seq Start-up and Recovery document,
-                                               fast-acquire profile at reset), then MLSE to DFE with the
-                                               live h2 moved 4 codes away from zero in the committed set,
-                                               seamless as above. No word is wrong while ``o_link_up`` is
-                                               high
-   test_mode_switch_h2_reacquire_stage1  2303  one-tap set with ``ADAPT_FREEZE.H2`` set, and 600 cycles into
-                                               the STAGE1 of bring-up a DFE to MLSE commit of the live set
-                                               with h2 = 2, which MLSE mode does not use, so the lane could
-                                               leave STAGE1 at the end of its first dwell. STAGE1 in the
-                                               first read after it, ``o_link_up`` low up to c + 2,048 (the
-                                               dwell runs again) and high by c + 16,385, the rollback and
-                                               timeout counts unchanged, and no word wrong while
-                                               ``o_link_up`` is high
+   test_mode_switch_h2_drain             2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
+                                               DFE to MLSE with the live h2 (not zero) in the committed set.
+                                               COMMITTED reads MLSE mode and that h2, and LIVE reads DFE mode.
+                                               LIVE read every 256 cycles shows DFE mode with h2 moving toward
+                                               zero, never away, until a read shows MLSE mode with h2 = 0,
+                                               within |h2| + 1 windows of the tracking gear (1,024 cycles and
+                                               64 for the visit round each) of the commit. ``o_link_up``
+                                               stays high, and the switch is one seam of 7 cycles with one
+                                               word dropped. Then MLSE to DFE with the live h2 moved 4 codes
+                                               away from zero, seamless as above, and SEQ_STATUS in TRACK
+                                               with no rollback. No word is wrong while ``o_link_up`` is high
+   test_mode_switch_h2_frozen            2303  two-tap set with ``ADAPT_FREEZE.H2`` set, link-up held 2,048
+                                               cycles, then DFE to MLSE with h2 not zero: for three tracking
+                                               windows LIVE keeps DFE mode and h2, ``o_link_up`` and
+                                               ``o_rx_valid`` stay high and the far-end words step by 1. Then
+                                               ``ADAPT_FREEZE`` cleared, and h2 drains and the lane switches
+                                               as in ``test_mode_switch_h2_drain``, counted from the write
    test_commit_h2_adapting               305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
                                                six commits of the LIVE bank with h2 set 2 to 6 codes below
                                                and above its adapted value in turn, 400 to 900 cycles
@@ -972,13 +973,12 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                TRACK with no rollback at the end
    ====================================  ====  ===============================================================
 
-The bounds of the reacquire are those of the STAGE1 dwell, 8 x 2^(4+4) = 2,048
-cycles, and the STAGE1 timeout, 64 x 256 = 16,384 cycles. A reacquire that
-ends in a STAGE1 timeout fails the test. The reset ``GUARD.MSE_LIMIT`` (4,096)
-is kept because in MLSE mode the second
-post-cursor that h2 cancelled stays in the error samples until the FFE has
-taken it over, and a lower limit would let the divergence guard restore the
-committed set before it has.
+A set in MLSE mode with h2 not zero is held in DFE mode while h2 drains
+(Lane Interface Specification, section Detector mode change). The
+specification gives the pace, one adaptation window of the gear in force for
+every LSB of h2, and the tests allow one window more and 64 cycles a window
+for the visit round of the update engine. The reset ``GUARD.MSE_LIMIT``
+(4,096) is kept on this channel, as a host would keep it.
 
 
 Link-up integrity tests

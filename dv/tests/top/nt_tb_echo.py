@@ -32,16 +32,16 @@ ECHO_GAIN = 0.15
 ECHO_NOISE = CDR_NOISE
 START_ERROR = 16                # PI steps from the solved phase at start
 
-# Sequencer limits of the fast-acquire profile at reset
+# Adaptation window of the tracking gear of the fast-acquire profile at reset
 FAST = 1
-STAGE_WINDOWS = 8
 ADAPT_WIN = PROFILE_RESET[FAST]["PROF_ADAPT"] & 0xF
-STAGE_DWELL = STAGE_WINDOWS * 2 ** (ADAPT_WIN + 4)
-STAGE_TIMEOUT = 256 * (PROFILE_RESET[FAST]["PROF_TIMEOUT"] >> 24 & 0xFF)
+TRK_WIN = PROFILE_RESET[FAST]["PROF_ADAPT"] >> 20 & 0x7
+TRACK_WINDOW = 2 ** (min(ADAPT_WIN + TRK_WIN, 15) + 4)
 MSE_LIMIT_RESET = CONTROL_RESET["GUARD"] & 0xFFFF
 
-STAGE1 = STATE_CODE["STAGE1"]
 TRACK = STATE_CODE["TRACK"]
+DFE_REG = 24
+CFG_REG = 31
 SEAM_SEARCH = 16 * N_SYM        # a seam moves the time-indexed offset by D words
 
 
@@ -242,6 +242,13 @@ class EchoBench(SequencerBench):
     async def read_state(self):
         word = await self.read(self.regs.addr("SEQ_STATUS"))
         return self.regs.get("SEQ_STATUS", "STATE", word)
+
+    async def bank_mode_h2(self, bank):
+        """(MODE, h2) of a bank from its CFG and DFE registers."""
+        cfg = await self.read(self.regs.bank(bank, "CFG"))
+        dfe = await self.read(self.regs.bank(bank, "DFE"))
+        coef = CoefSet.from_bank_words([0] * DFE_REG + [dfe] + [0] * 6 + [cfg])
+        return coef.mode, coef.h2
 
     async def live(self):
         return CoefSet.from_bank_words(await self.read_bank("LIVE"))

@@ -7,7 +7,7 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import MODE_MLSE, SEAM_D, SRC_PRBS31, CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, SEAM_D, SRC_PRBS31, CoefSet
 from nt_tb import TX_TO_RX, Bench
 
 SEED = 801
@@ -166,18 +166,37 @@ async def test_mlse_mode_switch(dut):
 
 @cocotb.test()
 async def test_mlse_mode_switch_h2(dut):
-    """h2 not zero with the sequencer idle: the plain seam both ways."""
+    """Loops off: MLSE with h2 not zero stays DFE, h2 = 0 switches, and back."""
     bench = await loopback_bench(dut, "test_mlse_mode_switch_h2", SEED + 40,
-                                 900, 0)
+                                 1000, 0)
     regs = bench.regs
 
     # residual second post-cursor of 3 h2 = 24 against a half spacing of 144
     dfe_set = replace(DFE_SET, h2=8)
-    mlse_set = replace(MLSE_SET, h2=8)
     await bench.commit(dfe_set)
     await bench.run(int(bench.rng.integers(25, 40)))
 
-    for coef, dropped in ((mlse_set, [0]),
+    # a set in MLSE mode with h2 not zero is held in DFE mode while no loop runs
+    since = bench.cycle
+    first = await bench.commit(replace(MLSE_SET, h2=8))
+    await bench.run(60)
+    low = [entry.cycle for entry in bench.log
+           if entry.cycle > since and not entry.rx_valid]
+    bench.expect(not low, f"o_rx_valid with the MLSE set of h2 8 committed for "
+                 f"word {first} and the loops off", "high", low)
+    found = check_clean(bench, since + 1, "pending MLSE set")
+    indices = [index for _, index in found]
+    bench.expect(indices == list(range(indices[0], indices[0] + len(indices))),
+                 "consecutive words while the switch is pending", "consecutive",
+                 indices[:8])
+    modes = {bank: regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank(bank, "CFG"))) for bank in ("LIVE", "COMMITTED")}
+    bench.expect(modes == {"LIVE": MODE_DFE, "COMMITTED": MODE_MLSE},
+                 "MODE of LIVE and COMMITTED while the switch is pending",
+                 {"LIVE": MODE_DFE, "COMMITTED": MODE_MLSE}, modes)
+
+    # h2 = 0 switches at once, and the way back with h2 not zero is seamless
+    for coef, dropped in ((MLSE_SET, [0]),
                           (dfe_set, list(range(-SEAM_D, SEAM_D + 1)))):
         since = bench.cycle
         seam_word = await bench.commit(coef)
@@ -194,9 +213,4 @@ async def test_mlse_mode_switch_h2(dut):
         missing = sorted(set(range(indices[0], indices[-1] + 1)) - set(indices))
         wanted = [seam_word + offset for offset in dropped]
         bench.expect(missing == wanted, f"{label}: dropped words", wanted, missing)
-
-        # no reacquire outside STAGE1 and TRACK, the sequencer stays idle
-        word = await bench.read(regs.addr("SEQ_STATUS"))
-        state = regs.get("SEQ_STATUS", "STATE", word)
-        bench.expect(state == 0, f"{label}: SEQ_STATUS.STATE", "0 (IDLE)", state)
     bench.finish()

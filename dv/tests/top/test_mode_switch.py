@@ -6,8 +6,8 @@ import cocotb
 
 from nt_ref import DFE_DEPTH, LAT_DEC, MODE_DFE, MODE_MLSE, SEAM_D
 from nt_tb_channel import record
-from nt_tb_echo import (MODES, STAGE1, STAGE_DWELL, STAGE_TIMEOUT, TRACK,
-                        EchoBench, describe, echo_start)
+from nt_tb_echo import (MODES, TRACK, TRACK_WINDOW, EchoBench, describe,
+                        echo_start)
 from nt_tb_link import LINK_ALLOWANCE
 
 RESULTS = "mode_switch.json"
@@ -15,16 +15,14 @@ SEED = 2301
 UP_LIMIT = 24000            # cycles from SEQ_EN to link-up on the echo channel
 SETTLED = 2048              # link-up held before the first switch
 BETWEEN = (1200, 1800)      # cycles between switches
-
-# After a reacquire in cycle c, o_link_up is low from c + 1 to c + G and high
-# again by c + T_A + 1, G the stage dwell and T_A the stage timeout of the
-# active profile (nt_seq Start-up and Recovery, section Reacquire)
-RETURN_EARLIEST = STAGE_DWELL + 1
-RETURN_LATEST = STAGE_TIMEOUT + 1
-
 H2_AWAY = 4                 # h2 moved from zero in the MLSE to DFE commit
-STAGE1_INTO = 600           # cycles of STAGE1 before the reacquiring commit
-STAGE1_H2 = 2               # h2 of that commit, which MLSE mode does not use
+FROZEN_HOLD = 3 * TRACK_WINDOW
+POLL = 256                  # cycles between LIVE reads while h2 drains
+
+# A pending switch takes one adaptation window of the gear in force for every
+# LSB of h2. The test allows each window 64 cycles for the visit round and
+# one window more for the start.
+DRAIN_WINDOW = TRACK_WINDOW + 64
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -40,21 +38,27 @@ def seam_cycles(applied):
     return list(range(first, first + SEAM_D + 1))
 
 
-def seamless_failures(bench, applied, mode, end):
-    """Failure lines of one seamless switch applied in cycle applied."""
+def seam_failures(bench, label, start, end, mode, wanted=None):
+    """Failure lines of one seamless switch between cycles start and end.
+
+    wanted gives the seam cycles where the cycle of the switch is known.
+    Otherwise the seam must be one run of SEAM_D + 1 cycles.
+    """
     failures = []
-    label = f"switch to {MODES[mode]} applied in cycle {applied}"
-    low = [cycle for cycle in range(applied, end) if not bench.links[cycle]]
+    low = [cycle for cycle in range(start, end) if not bench.links[cycle]]
     if low:
         failures.append(f"{label}: o_link_up high through the switch: low in "
                         f"{low[:4]}")
-    invalid = [cycle for cycle in range(applied, end) if not bench.valids[cycle]]
-    wanted = seam_cycles(applied)
-    if invalid != wanted:
-        failures.append(f"{label}: o_rx_valid low exactly in the {SEAM_D + 1} "
-                        f"seam cycles {wanted[0]} to {wanted[-1]}: low in "
-                        f"{invalid[:12]}")
-    steps = bench.far_word_steps(applied, end)
+    invalid = [cycle for cycle in range(start, end) if not bench.valids[cycle]]
+    if wanted is None and invalid:
+        wanted = list(range(invalid[0], invalid[0] + SEAM_D + 1))
+    if wanted is None or invalid != wanted:
+        failures.append(f"{label}: o_rx_valid low in exactly {SEAM_D + 1} "
+                        f"consecutive seam cycles"
+                        + (f" {wanted[0]} to {wanted[-1]}" if wanted else "")
+                        + f": low in {invalid[:12]}")
+        return failures
+    steps = bench.far_word_steps(start, end)
     after = [number for number, (cycle, _) in enumerate(steps) if cycle > wanted[-1]]
     across = steps[after[0]][1] if after else None
     others = [step for number, step in enumerate(steps)
@@ -66,6 +70,19 @@ def seamless_failures(bench, applied, mode, end):
     if others:
         failures.append(f"{label}: consecutive far-end words elsewhere: "
                         f"(cycle, step) {others[:4]}")
+    return failures
+
+
+def steady_failures(bench, label, start, end):
+    """Failure lines of a stretch with no seam: link, valid and word order."""
+    failures = []
+    low = [cycle for cycle in range(start, end) if not bench.links[cycle]]
+    invalid = [cycle for cycle in range(start, end) if not bench.valids[cycle]]
+    steps = [step for step in bench.far_word_steps(start, end) if step[1] != 1]
+    if low or invalid or steps:
+        failures.append(f"{label}: o_link_up and o_rx_valid high and consecutive "
+                        f"far-end words: link low in {low[:4]}, valid low in "
+                        f"{invalid[:4]}, (cycle, step) {steps[:4]}")
     return failures
 
 
@@ -89,6 +106,41 @@ async def settle_link(bench, enable):
                    f"held {SETTLED} cycles", "link-up",
                    f"none (polled states {bench.state_trace()[-10:]})")
     return rise
+
+
+async def drain(bench, label, since, h2):
+    """Poll LIVE while a pending switch drains h2; returns the failures.
+
+    Every read must show DFE mode and an h2 between the committed one and
+    zero, moving toward zero by at most one LSB per window, until one read
+    shows MLSE mode with h2 = 0, within the bound of the pending switch.
+    """
+    failures = []
+    bound = since + (abs(h2) + 1) * DRAIN_WINDOW
+    reads = []
+    previous = h2
+    while bench.cycle < bound + POLL:
+        await bench.run_cycles(POLL)
+        mode, value = await bench.bank_mode_h2("LIVE")
+        reads.append((bench.cycle, mode, value))
+        if mode == MODE_MLSE:
+            if value != 0:
+                failures.append(f"{label}: LIVE in MLSE mode only with h2 = 0: "
+                                f"h2 {value} in cycle {bench.cycle}")
+            break
+        toward = abs(value) <= abs(previous) and value * h2 >= 0
+        if not toward:
+            failures.append(f"{label}: LIVE h2 from {h2} toward zero while the "
+                            f"switch is pending: {previous} then {value} in cycle "
+                            f"{bench.cycle}")
+            break
+        previous = value
+    done = next((cycle for cycle, mode, _ in reads if mode == MODE_MLSE), None)
+    if done is None or done > bound + POLL:
+        failures.append(f"{label}: LIVE in MLSE mode by {bound} (|h2| + 1 = "
+                        f"{abs(h2) + 1} windows of {DRAIN_WINDOW} cycles after "
+                        f"cycle {since}): reads (cycle, mode, h2) {reads[-4:]}")
+    return failures, reads, done
 
 
 def finish(bench, name, figures, failures):
@@ -124,7 +176,9 @@ async def test_mode_switch_h2_zero(dut):
         if coef.h2 != 0:
             failures.append(f"switch in cycle {applied} with h2 = 0 in the "
                             f"committed set: {describe(coef)}")
-        failures += seamless_failures(bench, applied, mode, end)
+        failures += seam_failures(bench, f"switch to {MODES[mode]} applied in "
+                                  f"cycle {applied}", applied, end, mode,
+                                  seam_cycles(applied))
     if status["STATE"] != TRACK or status["ROLLBACKS"] != rollbacks:
         failures.append(f"SEQ_STATUS after the switches in TRACK with "
                         f"{rollbacks} rollbacks: {status}")
@@ -135,12 +189,13 @@ async def test_mode_switch_h2_zero(dut):
 
 
 @cocotb.test()
-async def test_mode_switch_h2_reacquire(dut):
-    """Large h2: DFE to MLSE reacquires in STAGE1, MLSE to DFE is seamless."""
-    name = "test_mode_switch_h2_reacquire"
+async def test_mode_switch_h2_drain(dut):
+    """Large h2: DFE to MLSE drains h2 in DFE mode, then switches seamlessly."""
+    name = "test_mode_switch_h2_drain"
     bench = EchoBench(dut, name, SEED + 1, 64000, two_tap=True)
     enable = await echo_start(bench)
     rise = await settle_link(bench, enable)
+    rollbacks = (await bench.seq_status())["ROLLBACKS"]
     failures = []
 
     # DFE to MLSE with the adapted h2 in the committed set
@@ -148,97 +203,69 @@ async def test_mode_switch_h2_reacquire(dut):
     if coef.h2 == 0:
         bench.fail(f"{name}: live h2 before the switch in cycle {applied}",
                    "not zero", describe(coef))
-    await bench.run_cycles(2)
-    state = await bench.read_state()
-    if bench.links[applied] != 1 or any(bench.links[applied + 1:bench.cycle + 1]):
-        failures.append(f"o_link_up high in the cycle c = {applied} in which the "
-                        f"commit is applied and low from c + 1: "
-                        f"{bench.links[applied - 1:applied + 6]} from c - 1")
-    if state != STAGE1:
-        failures.append(f"SEQ_STATUS.STATE read after the commit applied in "
-                        f"{applied}: {STAGE1} (STAGE1), seen {state}")
-
-    # o_link_up back within the bound of the reacquire
-    back = await bench.wait_link(1, applied + RETURN_LATEST - bench.cycle)
-    if back is None or not (applied + RETURN_EARLIEST <= back
-                            <= applied + RETURN_LATEST):
-        failures.append(f"o_link_up low from c + 1 to c + {STAGE_DWELL} (STAGE1 "
-                        f"dwell) and high again by c + {RETURN_LATEST} (STAGE1 "
-                        f"timeout {STAGE_TIMEOUT} + 1), c = {applied}: back in "
-                        f"{back}")
-        finish(bench, name, {"rise": rise, "reacquire": applied, "back": back,
-                             "set": describe(coef)},
-               failures + common_failures(bench, rise))
-        return
-    await bench.run_cycles(int(bench.rng.integers(*BETWEEN)) + SETTLED)
-
-    # MLSE to DFE with h2 not zero, seamless. In MLSE mode the FFE has taken
-    # over the second post-cursor and h2 adapts toward zero, so the commit
-    # moves it away by a few codes, which leaves the eye open.
-    returned, back_set = await bench.commit_mode(MODE_DFE, h2_away=H2_AWAY)
-    if back_set.h2 == 0:
-        failures.append(f"MLSE to DFE switch in cycle {returned} with h2 not "
-                        f"zero in the committed set: {describe(back_set)}")
+    committed = await bench.bank_mode_h2("COMMITTED")
+    live = await bench.bank_mode_h2("LIVE")
+    if committed != (MODE_MLSE, coef.h2) or live[0] != MODE_DFE:
+        failures.append(f"COMMITTED (mode, h2) {(MODE_MLSE, coef.h2)} and LIVE "
+                        f"in DFE mode after the commit applied in {applied}: "
+                        f"{committed} and {live}")
+    label = f"pending switch to MLSE from cycle {applied}, h2 {coef.h2}"
+    lines, reads, done = await drain(bench, label, applied, coef.h2)
+    failures += lines
     await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
-    failures += seamless_failures(bench, returned, MODE_DFE, bench.cycle)
+    failures += seam_failures(bench, label, applied, bench.cycle, MODE_MLSE)
+
+    # MLSE to DFE with h2 not zero, seamless
+    returned, back_set = await bench.commit_mode(MODE_DFE, h2_away=H2_AWAY)
+    await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
+    failures += seam_failures(bench, f"switch to DFE with h2 {back_set.h2} applied "
+                              f"in cycle {returned}", returned, bench.cycle,
+                              MODE_DFE, seam_cycles(returned))
     status = await bench.seq_status()
-    if status["STATE"] != TRACK:
-        failures.append(f"SEQ_STATUS.STATE after the MLSE to DFE switch: "
-                        f"TRACK, seen {status}")
+    if status["STATE"] != TRACK or status["ROLLBACKS"] != rollbacks:
+        failures.append(f"SEQ_STATUS after the switches in TRACK with "
+                        f"{rollbacks} rollbacks: {status}")
     failures += common_failures(bench, rise)
-    finish(bench, name, {"rise": rise, "reacquire": applied,
-                         "reacquire_set": describe(coef), "back": back,
-                         "return_cycles": back - applied - 1,
-                         "dfe_switch": returned,
+    finish(bench, name, {"rise": rise, "commit": applied,
+                         "commit_set": describe(coef), "mlse_from": done,
+                         "drain_cycles": None if done is None else done - applied,
+                         "reads": str(reads[::4][:24]), "dfe_switch": returned,
                          "dfe_set": describe(back_set)}, failures)
 
 
 @cocotb.test()
-async def test_mode_switch_h2_reacquire_stage1(dut):
-    """DFE to MLSE with h2 not zero during the STAGE1 of bring-up.
-
-    The one-tap set suits MLSE mode, so the lane could leave STAGE1 at the
-    end of its first dwell, and only the restarted dwell keeps o_link_up low
-    up to c + G.
-    """
-    name = "test_mode_switch_h2_reacquire_stage1"
-    bench = EchoBench(dut, name, SEED + 2, 48000, two_tap=False)
+async def test_mode_switch_h2_frozen(dut):
+    """h2 frozen: a DFE to MLSE commit with h2 not zero stays in DFE mode."""
+    name = "test_mode_switch_h2_frozen"
+    bench = EchoBench(dut, name, SEED + 2, 64000, two_tap=True)
     enable = await echo_start(bench, freeze_h2=True)
+    rise = await settle_link(bench, enable)
+    regs = bench.regs
     failures = []
 
-    entered = await bench.wait_state({STAGE1}, UP_LIMIT)
-    if entered is None:
-        bench.fail(f"{name}: STAGE1 within {UP_LIMIT} cycles of SEQ_EN in cycle "
-                   f"{enable}", "STAGE1", f"none ({bench.state_trace()[-10:]})")
-    await bench.run_cycles(STAGE1_INTO)
-    before = await bench.seq_status()
-    applied, coef = await bench.commit_mode(MODE_MLSE, h2_away=STAGE1_H2)
-    if before["STATE"] != STAGE1 or coef.h2 == 0:
-        bench.fail(f"{name}: state and live h2 before the commit applied in "
-                   f"{applied}", "STAGE1 and h2 not zero",
-                   f"{before}, {describe(coef)}")
-    await bench.run_cycles(2)
-    state = await bench.read_state()
-    if state != STAGE1:
-        failures.append(f"SEQ_STATUS.STATE read after the commit applied in "
-                        f"{applied}: {STAGE1} (STAGE1), seen {state}")
+    applied, coef = await bench.commit_mode(MODE_MLSE)
+    if coef.h2 == 0:
+        bench.fail(f"{name}: live h2 before the switch in cycle {applied}",
+                   "not zero", describe(coef))
+    await bench.run_cycles(FROZEN_HOLD)
+    live = await bench.bank_mode_h2("LIVE")
+    if live != (MODE_DFE, coef.h2):
+        failures.append(f"LIVE (mode, h2) {FROZEN_HOLD} cycles after the commit "
+                        f"applied in {applied} with ADAPT_FREEZE.H2 set: "
+                        f"{(MODE_DFE, coef.h2)}, seen {live}")
+    failures += steady_failures(bench, "pending switch with h2 frozen", applied,
+                                bench.cycle)
 
-    # the dwell runs again from c + 1, so no link-up before c + G + 1
-    back = await bench.wait_link(1, applied + RETURN_LATEST - bench.cycle)
-    early = [cycle for cycle in range(applied, applied + RETURN_EARLIEST)
-             if cycle < len(bench.links) and bench.links[cycle]]
-    if early or back is None or back > applied + RETURN_LATEST:
-        failures.append(f"o_link_up low from c + 1 to c + {STAGE_DWELL} (STAGE1 "
-                        f"dwell run again) and high by c + {RETURN_LATEST}, "
-                        f"c = {applied}: high in {early[:4]}, back in {back}")
-    if back is not None:
-        await bench.run_cycles(SETTLED)
-    status = await bench.seq_status()
-    if status["ROLLBACKS"] != before["ROLLBACKS"] or status["TIMEOUTS"] != before["TIMEOUTS"]:
-        failures.append(f"SEQ_STATUS counts unchanged by the reacquire: "
-                        f"{before} before, {status} after")
-    failures += common_failures(bench, 0)
-    finish(bench, name, {"stage1": entered, "reacquire": applied,
-                         "reacquire_set": describe(coef), "back": back,
-                         "return_cycles": None if back is None else back - applied - 1},
-           failures)
+    # the freeze cleared: h2 drains and the switch follows
+    released = (await bench.write(regs.addr("ADAPT_FREEZE"), 0)).access_cycle + 1
+    label = f"pending switch to MLSE after ADAPT_FREEZE.H2 cleared in {released}"
+    lines, reads, done = await drain(bench, label, released, coef.h2)
+    failures += lines
+    await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
+    failures += seam_failures(bench, label, released, bench.cycle, MODE_MLSE)
+    failures += common_failures(bench, rise)
+    finish(bench, name, {"rise": rise, "commit": applied,
+                         "commit_set": describe(coef), "released": released,
+                         "mlse_from": done,
+                         "drain_cycles": None if done is None else done - released,
+                         "reads": str(reads[::4][:24])}, failures)
