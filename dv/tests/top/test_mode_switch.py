@@ -203,6 +203,9 @@ async def test_mode_switch_h2_drain(dut):
     if coef.h2 == 0:
         bench.fail(f"{name}: live h2 before the switch in cycle {applied}",
                    "not zero", describe(coef))
+
+    # a read shows the banks as they were in its setup cycle
+    await bench.run_cycles(2)
     committed = await bench.bank_mode_h2("COMMITTED")
     live = await bench.bank_mode_h2("LIVE")
     if committed != (MODE_MLSE, coef.h2) or live[0] != MODE_DFE:
