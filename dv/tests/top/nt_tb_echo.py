@@ -40,8 +40,7 @@ TRACK_WINDOW = 2 ** (min(ADAPT_WIN + TRK_WIN, 15) + 4)
 MSE_LIMIT_RESET = CONTROL_RESET["GUARD"] & 0xFFFF
 
 TRACK = STATE_CODE["TRACK"]
-DFE_REG = 24
-CFG_REG = 31
+DFE_REG = 24                    # bank register index of DFE
 SEAM_SEARCH = 16 * N_SYM        # a seam moves the time-indexed offset by D words
 
 
