@@ -7,7 +7,7 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import MODE_MLSE, SEAM_D, SRC_PRBS31, CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, SEAM_D, SRC_PRBS31, CoefSet
 from nt_tb import TX_TO_RX, Bench
 
 SEED = 801
@@ -162,3 +162,55 @@ async def test_mlse_mode_switch(dut):
             bench.expect(missing == wanted, f"{label}: dropped words",
                          wanted, missing)
         bench.finish()
+
+
+@cocotb.test()
+async def test_mlse_mode_switch_h2(dut):
+    """Loops off: MLSE with h2 not zero stays DFE, h2 = 0 switches, and back."""
+    bench = await loopback_bench(dut, "test_mlse_mode_switch_h2", SEED + 40,
+                                 1000, 0)
+    regs = bench.regs
+
+    # residual second post-cursor of 3 h2 = 24 against a half spacing of 144
+    dfe_set = replace(DFE_SET, h2=8)
+    await bench.commit(dfe_set)
+    await bench.run(int(bench.rng.integers(25, 40)))
+
+    # a set in MLSE mode with h2 not zero is held in DFE mode while no loop runs
+    since = bench.cycle
+    first = await bench.commit(replace(MLSE_SET, h2=8))
+    await bench.run(60)
+    low = [entry.cycle for entry in bench.log
+           if entry.cycle > since and not entry.rx_valid]
+    bench.expect(not low, f"o_rx_valid with the MLSE set of h2 8 committed for "
+                 f"word {first} and the loops off", "high", low)
+    found = check_clean(bench, since + 1, "pending MLSE set")
+    indices = [index for _, index in found]
+    bench.expect(indices == list(range(indices[0], indices[0] + len(indices))),
+                 "consecutive words while the switch is pending", "consecutive",
+                 indices[:8])
+    modes = {bank: regs.get("BANK_CFG", "MODE", await bench.read(
+        regs.bank(bank, "CFG"))) for bank in ("LIVE", "COMMITTED")}
+    bench.expect(modes == {"LIVE": MODE_DFE, "COMMITTED": MODE_MLSE},
+                 "MODE of LIVE and COMMITTED while the switch is pending",
+                 {"LIVE": MODE_DFE, "COMMITTED": MODE_MLSE}, modes)
+
+    # h2 = 0 switches at once, and the way back with h2 not zero is seamless
+    for coef, dropped in ((MLSE_SET, [0]),
+                          (dfe_set, list(range(-SEAM_D, SEAM_D + 1)))):
+        since = bench.cycle
+        seam_word = await bench.commit(coef)
+        await bench.run(int(bench.rng.integers(40, 60)))
+        label = f"switch to mode {coef.mode} with h2 {coef.h2} at word {seam_word}"
+
+        window = [entry for entry in bench.log if entry.cycle > since]
+        low = [entry.cycle for entry in window if not entry.rx_valid]
+        bench.expect(len(low) == SEAM_D + 1 and
+                     low == list(range(low[0], low[0] + SEAM_D + 1)),
+                     f"{label}: valid-low cycles", SEAM_D + 1, low)
+        found = check_clean(bench, since + 1, label)
+        indices = [index for _, index in found]
+        missing = sorted(set(range(indices[0], indices[-1] + 1)) - set(indices))
+        wanted = [seam_word + offset for offset in dropped]
+        bench.expect(missing == wanted, f"{label}: dropped words", wanted, missing)
+    bench.finish()
