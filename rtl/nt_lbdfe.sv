@@ -1,13 +1,15 @@
 // =============================================================================
-// nt_lbdfe.sv : one-tap loop-break DFE and error samples
+// nt_lbdfe.sv : two-tap loop-break DFE and error samples
 // =============================================================================
 
 module nt_lbdfe
   import nt_pkg::*;
 #(
-    parameter  int N_SYM = NT_SYMS,
-    parameter  int SEG   = NT_SEG,
-    localparam int NSEG  = N_SYM / SEG
+    parameter  int N_SYM  = NT_SYMS,
+    parameter  int SEG    = NT_SEG,
+    localparam int NSEG   = N_SYM / SEG,
+    localparam int STATES = NT_LEVELS * NT_LEVELS,
+    localparam int PAIR_W = 2 * SYM_W
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
@@ -32,8 +34,8 @@ module nt_lbdfe
   localparam int SET_STAGE = 0;
   localparam int CAND_STAGE = 1;
   localparam int SEG_STAGE = 2;
-  localparam int DEC_STAGE = 4;
-  localparam int ERR_STAGE = 5;
+  localparam int DEC_STAGE = DFE_LATENCY;
+  localparam int ERR_STAGE = DFE_ERR_LATENCY;
 
   localparam int THRESHOLDS = NT_LEVELS - 1;
   localparam int SUM_W = THR_W + 2;
@@ -46,18 +48,21 @@ module nt_lbdfe
 
   typedef logic signed [THR_W-1:0] thr_t;
   typedef thr_t [THRESHOLDS-1:0] thr_set_t;
-  typedef thr_set_t [NT_LEVELS-1:0] thr_table_t;
-  typedef sym_t [NT_LEVELS-1:0] cand_t;
+  typedef thr_set_t [STATES-1:0] thr_table_t;
+  typedef sym_t [STATES-1:0] cand_t;
+  typedef logic [PAIR_W-1:0] pair_t;
 
   // ===========================================================================
   // Arithmetic
   // ===========================================================================
-  // F(p): h1 s(p) in DFE mode, rnd(a L(p) / 2^8) in MLSE mode
-  function automatic fb_t feedback(input det_mode_e mode, input h1_t h1, input target_t a,
-                                   input level_t level, input int index);
+  // F(p1, p2): h1 s(p1) + h2 s(p2) in DFE mode, rnd(a L(p1) / 2^8) in MLSE
+  // mode. F is exact at 13 bits and never saturates.
+  function automatic fb_t feedback(input det_mode_e mode, input h1_t h1, input h2_t h2,
+                                   input target_t a, input level_t level, input int p1,
+                                   input int p2);
     logic signed [PROD_W-1:0] product;
     if (mode == MODE_DFE) begin
-      return fb_t'(h1) * fb_t'(2 * index - 3);
+      return fb_t'(h1) * fb_t'(2 * p1 - 3) + fb_t'(h2) * fb_t'(2 * p2 - 3);
     end
     product = PROD_W'($signed({1'b0, a})) * PROD_W'(level);
     return fb_t'((product + (product < 0 ? HALF - PROD_W'(1) : HALF)) >>> A_W);
@@ -92,7 +97,7 @@ module nt_lbdfe
   // Signals
   // ===========================================================================
   // Set and candidate stages
-  fb_t        [NT_LEVELS-1:0]                         fb_nxt;
+  fb_t        [   STATES-1:0]                         fb_nxt;
   thr_table_t                                         thr_nxt;
   thr_table_t [     NSEG-1:0]                         thr_r;
   cand_t      [    N_SYM-1:0]                         cand_nxt;
@@ -100,25 +105,31 @@ module nt_lbdfe
 
   // Word pipelines
   coef_t                                              coef_r    [ SET_STAGE:ERR_STAGE];
-  fb_t        [NT_LEVELS-1:0]                         fb_r      [ SET_STAGE:DEC_STAGE];
+  fb_t        [   STATES-1:0]                         fb_r      [ SET_STAGE:DEC_STAGE];
   ffe_out_t   [    N_SYM-1:0]                         y_r       [CAND_STAGE:ERR_STAGE];
   logic                                               valid_r   [CAND_STAGE:ERR_STAGE];
   sym_t       [    N_SYM-1:0]                         err_dec_r;
 
   // Segments and select cell
-  sym_t       [     NSEG-1:0][NT_LEVELS-1:0][SEG-1:0] chain;
-  sym_t       [     NSEG-1:0][NT_LEVELS-1:0]          overlap;
-  sym_t                                               word_seed;
+  sym_t       [     NSEG-1:0][   STATES-1:0][SEG-1:0] chain;
+  pair_t      [     NSEG-1:0][   STATES-1:0]          overlap;
+  pair_t                                              word_seed;
 
   // ===========================================================================
   // Set stage
   // ===========================================================================
+  // State {p1, p2} indexes F and the thresholds
   always_comb begin
-    for (int p = 0; p < NT_LEVELS; p++) begin
-      fb_nxt[p] =
-          feedback(i_coef_next.mode, i_coef_next.h1, i_coef_next.a, i_coef_next.level[p], p);
+    for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
+      for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
+        fb_nxt[p1*NT_LEVELS+p2] = feedback(i_coef_next.mode, i_coef_next.h1, i_coef_next.h2,
+                                           i_coef_next.a, i_coef_next.level[p1], p1, p2);
+      end
+    end
+    for (int state = 0; state < STATES; state++) begin
       for (int k = 0; k < THRESHOLDS; k++) begin
-        thr_nxt[p][k] = threshold(i_coef_next.level[k], i_coef_next.level[k+1], fb_nxt[p]);
+        thr_nxt[state][k] =
+            threshold(i_coef_next.level[k], i_coef_next.level[k+1], fb_nxt[state]);
       end
     end
   end
@@ -135,8 +146,8 @@ module nt_lbdfe
   // ===========================================================================
   for (genvar j = 0; j < NSEG; j++) begin : g_slice_seg
     for (genvar i = 0; i < SEG; i++) begin : g_slice_sym
-      for (genvar p = 0; p < NT_LEVELS; p++) begin : g_slice_prev
-        assign cand_nxt[j*SEG+i][p] = candidate(i_y[j*SEG+i], thr_r[j][p]);
+      for (genvar state = 0; state < STATES; state++) begin : g_slice_state
+        assign cand_nxt[j*SEG+i][state] = candidate(i_y[j*SEG+i], thr_r[j][state]);
       end
     end
   end

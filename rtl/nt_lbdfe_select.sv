@@ -5,36 +5,40 @@
 module nt_lbdfe_select
   import nt_pkg::*;
 #(
-    parameter  int N_SYM = NT_SYMS,
-    parameter  int SEG   = NT_SEG,
-    localparam int NSEG  = N_SYM / SEG
+    parameter  int N_SYM  = NT_SYMS,
+    parameter  int SEG    = NT_SEG,
+    localparam int NSEG   = N_SYM / SEG,
+    localparam int STATES = NT_LEVELS * NT_LEVELS,
+    localparam int PAIR_W = 2 * SYM_W
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  sym_t [ NSEG-1:0][NT_LEVELS-1:0][SEG-1:0] i_chain,
-    input  sym_t [ NSEG-1:0][NT_LEVELS-1:0]          i_overlap,
-    input  logic                                     i_valid,
-    output sym_t [N_SYM-1:0]                         o_dec,
-    output sym_t                                     o_seed
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  sym_t [ NSEG-1:0][STATES-1:0][   SEG-1:0]  i_chain,
+    input  logic [ NSEG-1:0][STATES-1:0][PAIR_W-1:0]  i_overlap,
+    input  logic                                      i_valid,
+    output sym_t [N_SYM-1:0]                          o_dec,
+    output logic [PAIR_W-1:0]                         o_seed
 );
 
   // ===========================================================================
   // Sizes and local types
   // ===========================================================================
-  // The seed stage walks the seed of the word through the first SPLIT
-  // segments. The maps of the remaining TAIL segments are composed beside it,
-  // so the decision stage resolves each of their seeds with one mux.
-  localparam int SPLIT = NSEG / 2;
-  localparam int TAIL = NSEG - 1 - SPLIT;
+  // A state is the pair {d(n-1), d(n-2)}. The pre-cell splits the segments
+  // into GROUPS groups of GROUP. The seed stage walks the word seed through
+  // group 0 and composes the maps inside every later group. The decision
+  // stage then carries the seed from group to group, one mux per group.
+  localparam int GROUP = (NSEG + 2) / 3;
+  localparam int GROUPS = (NSEG + GROUP - 1) / GROUP;
   localparam int TREE_DEPTH = $clog2(NSEG);
 
-  typedef sym_t [NT_LEVELS-1:0] seed_map_t;
+  typedef logic [PAIR_W-1:0] pair_t;
+  typedef pair_t [STATES-1:0] seed_map_t;
 
   // Map of the segment pair: the first map applied, then the second
   function automatic seed_map_t compose(input seed_map_t first, input seed_map_t second);
     seed_map_t both;
-    for (int seed = 0; seed < NT_LEVELS; seed++) begin
-      both[seed] = second[first[seed]];
+    for (int state = 0; state < STATES; state++) begin
+      both[state] = second[first[state]];
     end
     return both;
   endfunction
@@ -53,30 +57,43 @@ module nt_lbdfe_select
     return base;
   endfunction
 
+  // First segment and length of a group
+  function automatic int group_first(input int group);
+    return group * GROUP;
+  endfunction
+
+  function automatic int group_size(input int group);
+    return (NSEG - group * GROUP < GROUP) ? NSEG - group * GROUP : GROUP;
+  endfunction
+
   localparam int TREE_NODES = tree_base(TREE_DEPTH + 1);
 
-  seed_map_t [TREE_NODES-1:0]                         tree;
-  seed_map_t                                          word_map;
-  sym_t                                               seed_r;
-  sym_t                                               seed_nxt;
+  // Seed loop
+  seed_map_t [TREE_NODES-1:0]                      tree;
+  seed_map_t                                       word_map;
+  pair_t                                           seed_r;
+  pair_t                                           seed_nxt;
 
   // Pre-cell and post-cell
-  sym_t      [       SPLIT:0]                         head_seed;
-  sym_t      [       SPLIT:0]                         head_seed_r;
-  sym_t      [      NSEG-1:0]                         seg_seed;
-  sym_t      [     N_SYM-1:0]                         dec_nxt;
-  sym_t      [     N_SYM-1:0]                         dec_r;
-  sym_t                                               word_seed_r;
+  pair_t     [     GROUP:0]                        head_seed;
+  pair_t     [     GROUP:0]                        head_seed_r;
+  seed_map_t [    NSEG-1:0]                        prefix_map;
+  seed_map_t [    NSEG-1:0]                        prefix_map_r;
+  pair_t     [    GROUPS:0]                        group_seed;
+  pair_t     [    NSEG-1:0]                        seg_seed;
+  sym_t      [   N_SYM-1:0]                        dec_nxt;
+  sym_t      [   N_SYM-1:0]                        dec_r;
+  pair_t                                           word_seed_r;
 
   // Sub-chains held for the decision stage
-  sym_t      [      NSEG-1:0][NT_LEVELS-1:0][SEG-1:0] chain_r;
+  sym_t      [    NSEG-1:0][STATES-1:0][SEG-1:0]   chain_r;
 
   // ===========================================================================
   // Look-ahead tree
   // ===========================================================================
   // Leaves are the overlap maps in segment order. Each level composes
-  // neighbouring pairs and passes an odd node through, so the root is the
-  // map from the word seed to the last decision of the word.
+  // neighbouring pairs and passes an odd node through, so the root maps the
+  // word seed to the last two decisions of the word.
   always_comb begin
     for (int j = 0; j < NSEG; j++) begin
       tree[j] = i_overlap[j];
@@ -111,46 +128,61 @@ module nt_lbdfe_select
   // ===========================================================================
   // Pre-cell, seed stage
   // ===========================================================================
+  // Mux chain through group 0
   always_comb begin
-    sym_t seed;
+    pair_t seed;
     seed         = seed_r;
     head_seed[0] = seed;
-    for (int j = 0; j < SPLIT; j++) begin
+    for (int j = 0; j < GROUP; j++) begin
       seed           = i_overlap[j][seed];
       head_seed[j+1] = seed;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    head_seed_r <= head_seed;
-    chain_r     <= i_chain;
-  end
-
-  assign seg_seed[SPLIT:0] = head_seed_r;
-
-  // ===========================================================================
-  // Pre-cell, tail segments
-  // ===========================================================================
-  if (TAIL > 0) begin : g_tail
-    seed_map_t [TAIL-1:0] tail_map;
-    seed_map_t [TAIL-1:0] tail_map_r;
-
-    always_comb begin
-      seed_map_t map;
-      map         = i_overlap[SPLIT];
-      tail_map[0] = map;
-      for (int t = 1; t < TAIL; t++) begin
-        map         = compose(map, i_overlap[SPLIT+t]);
-        tail_map[t] = map;
+  // Map chains inside the later groups. prefix_map[j] maps the seed of the
+  // first segment of the group of j to the seed of segment j + 1.
+  always_comb begin
+    seed_map_t map;
+    prefix_map = '0;
+    for (int group = 1; group < GROUPS; group++) begin
+      map = i_overlap[group_first(group)];
+      prefix_map[group_first(group)] = map;
+      for (int t = 1; t < group_size(group); t++) begin
+        map = compose(map, i_overlap[group_first(group)+t]);
+        prefix_map[group_first(group)+t] = map;
       end
     end
+  end
 
-    always_ff @(posedge i_clk) begin
-      tail_map_r <= tail_map;
+  always_ff @(posedge i_clk) begin
+    head_seed_r  <= head_seed;
+    prefix_map_r <= prefix_map;
+    chain_r      <= i_chain;
+  end
+
+  // ===========================================================================
+  // Pre-cell, decision stage
+  // ===========================================================================
+  // Group seeds, one mux per group
+  always_comb begin
+    pair_t seed;
+    seed          = head_seed_r[GROUP];
+    group_seed[0] = head_seed_r[0];
+    group_seed[1] = seed;
+    for (int group = 1; group < GROUPS; group++) begin
+      seed                = prefix_map_r[group_first(group)+group_size(group)-1][seed];
+      group_seed[group+1] = seed;
     end
+  end
 
-    for (genvar t = 0; t < TAIL; t++) begin : g_seed
-      assign seg_seed[SPLIT+1+t] = tail_map_r[t][head_seed_r[SPLIT]];
+  // Segment seeds
+  always_comb begin
+    seg_seed[GROUP-1:0] = head_seed_r[GROUP-1:0];
+    for (int group = 1; group < GROUPS; group++) begin
+      seg_seed[group_first(group)] = group_seed[group];
+      for (int t = 1; t < group_size(group); t++) begin
+        seg_seed[group_first(group)+t] = prefix_map_r[group_first(group)+t-1][group_seed[group]];
+      end
     end
   end
 
@@ -183,14 +215,20 @@ module nt_lbdfe_select
   a_seed_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |=> $stable(seed_r));
 
-  // The loop register and the pre-cell chain agree on the last decision
+  // The loop register and the pre-cell agree on the last two decisions
   a_word_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> dec_nxt[N_SYM-1] == seed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |=> seed_r == {dec_nxt[N_SYM-1], dec_nxt[N_SYM-2]});
 
   for (genvar j = 1; j < NSEG; j++) begin : g_seam
     a_seed_is_last_dec :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_seed[j] == dec_nxt[j*SEG-1]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seg_seed[j] == {dec_nxt[j*SEG-1], dec_nxt[j*SEG-2]});
   end
+
+  a_group_seed_is_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    group_seed[GROUPS] == {dec_nxt[N_SYM-1], dec_nxt[N_SYM-2]});
 `endif
 
 endmodule

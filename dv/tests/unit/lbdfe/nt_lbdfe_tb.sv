@@ -1,5 +1,5 @@
 // =============================================================================
-// nt_lbdfe_tb.sv : nt_lbdfe against a serial DFE reference
+// nt_lbdfe_tb.sv : nt_lbdfe against a serial two-tap DFE
 // =============================================================================
 
 module nt_lbdfe_tb
@@ -24,8 +24,8 @@ module nt_lbdfe_tb
     output logic      [     31:0] o_sva_failures
 );
 
-  localparam int DEC_LAT = 4;
-  localparam int ERR_LAT = 5;
+  localparam int DEC_LAT = DFE_LATENCY;
+  localparam int ERR_LAT = DFE_ERR_LATENCY;
   localparam int ERR_MAX = 2 ** (ERR_W - 1) - 1;
   localparam int ERR_MIN = -(2 ** (ERR_W - 1));
 
@@ -54,10 +54,13 @@ module nt_lbdfe_tb
   // ===========================================================================
   // Serial reference
   // ===========================================================================
-  function automatic int feedback(coef_t coef, sym_t previous);
+  // F(d(n-1), d(n-2)) of the set, exact
+  function automatic int feedback(coef_t coef, sym_t first, sym_t second);
     int product;
-    if (coef.mode == MODE_DFE) return int'(coef.h1) * (2 * int'(previous) - 3);
-    product = int'(coef.a) * int'(coef.level[previous]);
+    if (coef.mode == MODE_DFE) begin
+      return int'(coef.h1) * (2 * int'(first) - 3) + int'(coef.h2) * (2 * int'(second) - 3);
+    end
+    product = int'(coef.a) * int'(coef.level[first]);
     return int'(round_shift(64'(product), A_W));
   endfunction
 
@@ -67,9 +70,12 @@ module nt_lbdfe_tb
     return value;
   endfunction
 
-  // The set of the word on i_y is the one offered on i_coef_next a cycle before
+  // The set of the word on i_y is the one offered on i_coef_next a cycle
+  // before. The seed is (d(-1), d(-2)), the last two decisions of the last
+  // valid word.
   coef_t             coef_r;
-  sym_t              seed_r;
+  sym_t              seed_first_r;
+  sym_t              seed_second_r;
   sym_t  [N_SYM-1:0] ref_dec;
   err_t  [N_SYM-1:0] ref_err;
 
@@ -78,27 +84,32 @@ module nt_lbdfe_tb
   end
 
   always_comb begin
-    sym_t previous;
+    sym_t first;
+    sym_t second;
     int   offset;
     int   count;
-    previous = seed_r;
+    first  = seed_first_r;
+    second = seed_second_r;
     for (int n = 0; n < N_SYM; n++) begin
-      offset = int'(i_y[n]) - feedback(coef_r, previous);
+      offset = int'(i_y[n]) - feedback(coef_r, first, second);
       count  = 0;
       for (int k = 1; k < NT_LEVELS; k++) begin
         if (2 * offset >= int'(coef_r.level[k-1]) + int'(coef_r.level[k])) count++;
       end
       ref_dec[n] = sym_t'(count);
       ref_err[n] = err_t'(saturate_err(offset - int'(coef_r.level[count])));
-      previous   = ref_dec[n];
+      second     = first;
+      first      = ref_dec[n];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seed_r <= '0;
+      seed_first_r  <= '0;
+      seed_second_r <= '0;
     end else if (i_valid) begin
-      seed_r <= ref_dec[N_SYM-1];
+      seed_first_r  <= ref_dec[N_SYM-1];
+      seed_second_r <= ref_dec[N_SYM-2];
     end
   end
 

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_lbdfe.py : nt_lbdfe against the serial DFE of the model
+# test_lbdfe.py : nt_lbdfe against a serial two-tap DFE
 # =============================================================================
 
 from dataclasses import dataclass, replace
@@ -7,16 +7,20 @@ from dataclasses import dataclass, replace
 import cocotb
 import numpy as np
 
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, CoefSet, dfe_serial, feedback,
+from lbdfe_serial import decide, feedback_table, serial_dfe, serial_one_tap
+from nt_ref import (LAT_DFE, LAT_DFE_ERR, MODE_DFE, MODE_MLSE, N_SYM, CoefSet,
                     pack, pack_coef, unpack)
 from nt_unit_bench import Y_MAX, Y_MIN, WordBench, WordEntry, random_set, uniform_y
 
 # =============================================================================
 # Constants
 # =============================================================================
-DEC_LATENCY = 4
-ERR_LATENCY = 5
-TIMEOUT_MS = 600
+DEC_LATENCY = LAT_DFE
+ERR_LATENCY = LAT_DFE_ERR
+TIMEOUT_MS = 900
+PAIRS = [(first, second) for first in range(4) for second in range(4)]
+# Levels of the reset set, which DR-31 of the review is worked on
+PRESET_LEVELS = (-230, -77, 77, 230)
 
 
 # =============================================================================
@@ -24,8 +28,8 @@ TIMEOUT_MS = 600
 # =============================================================================
 def describe_set(coef):
     mode = "MLSE" if coef.mode == MODE_MLSE else "DFE"
-    return (f"{mode} h1 {coef.h1} a {coef.a} levels {list(coef.level)} "
-            f"F {list(feedback(coef))}")
+    return (f"{mode} h1 {coef.h1} h2 {coef.h2} a {coef.a} levels {list(coef.level)} "
+            f"F {feedback_table(coef)}")
 
 
 def thresholds(coef):
@@ -37,62 +41,91 @@ def thresholds(coef):
 # =============================================================================
 # Stimulus
 # =============================================================================
+def with_h2(rng, coef):
+    """A second tap: zero, small or anywhere in its range."""
+    draw = rng.random()
+    if draw < 0.25:
+        h2 = 0
+    elif draw < 0.6:
+        h2 = int(rng.integers(-100, 101))
+    else:
+        h2 = int(rng.integers(-512, 512))
+    return replace(coef, h2=h2)
+
+
+def two_tap_set(rng, mode=None, ordered=True):
+    return with_h2(rng, random_set(rng, mode=mode, ordered=ordered))
+
+
+def any_set(rng):
+    return two_tap_set(rng, ordered=bool(rng.random() < 0.7))
+
+
 def reachable_set(rng, mode):
     """Ordered set with small feedback, so every level can be decided."""
     coef = random_set(rng, mode=mode)
-    return replace(coef, h1=int(rng.integers(-100, 101)),
-                   a=int(rng.integers(0, 65)))
+    return replace(coef, h1=int(rng.integers(-60, 61)),
+                   h2=int(rng.integers(-40, 41)), a=int(rng.integers(0, 65)))
 
 
 def channel_y(rng, coef, seed, noise=40):
     """PAM4 symbols through the set's own feedback, with noise."""
-    fb = feedback(coef)
+    table = feedback_table(coef)
     symbols = rng.integers(0, 4, N_SYM)
-    previous = np.concatenate(([seed], symbols[:-1]))
+    first = np.concatenate(([seed[0]], symbols[:-1]))
+    second = np.concatenate(([seed[1], seed[0]], symbols[:-2]))
     clean = (np.array(coef.level)[symbols]
-             + np.array(fb, dtype=np.int64)[previous])
+             + np.array(table, dtype=np.int64)[4 * first + second])
     noisy = clean + rng.integers(-noise, noise + 1, N_SYM)
     return np.clip(noisy, Y_MIN, Y_MAX)
 
 
+def near_threshold(rng, coef, first, second):
+    """A sample within one LSB of a threshold for (d(n-1), d(n-2))."""
+    k = int(rng.integers(0, 3))
+    # 2 (y - F) >= U meets the threshold at y = F + ceil(U / 2)
+    edge = feedback_table(coef)[4 * first + second] + (thresholds(coef)[k] + 1) // 2
+    return int(np.clip(edge + int(rng.integers(-1, 2)), Y_MIN, Y_MAX))
+
+
 def edge_y(rng, coef, seed):
-    """Every symbol within one LSB of a threshold of its serial previous."""
-    fb = feedback(coef)
-    doubled = thresholds(coef)
+    """Every symbol within one LSB of a threshold of its serial state."""
     out = np.zeros(N_SYM, dtype=np.int64)
-    previous = seed
+    first, second = seed
     for index in range(N_SYM):
-        k = int(rng.integers(0, 3))
-        # 2 (y - F) >= U meets the threshold at y = F + ceil(U / 2)
-        edge = fb[previous] + (doubled[k] + 1) // 2
-        value = int(np.clip(edge + int(rng.integers(-1, 2)), Y_MIN, Y_MAX))
-        out[index] = value
-        decisions, _ = dfe_serial(np.array([value]), coef, previous)
-        previous = int(decisions[0])
+        out[index] = near_threshold(rng, coef, first, second)
+        decision, _ = decide(int(out[index]), coef, first, second)
+        first, second = decision, first
     return out
 
 
 def seed_sensitive_y(rng, coef, seed):
-    """Word whose first symbol sits on a threshold of the carried seed."""
+    """Word whose first two symbols sit on thresholds of the carried seed."""
     y = uniform_y(rng)
-    doubled = thresholds(coef)
-    k = int(rng.integers(0, 3))
-    edge = feedback(coef)[seed] + (doubled[k] + 1) // 2
-    y[0] = int(np.clip(edge + int(rng.integers(-1, 1)), Y_MIN, Y_MAX))
+    first, second = seed
+    y[0] = near_threshold(rng, coef, first, second)
+    decision, _ = decide(int(y[0]), coef, first, second)
+    y[1] = near_threshold(rng, coef, decision, first)
     return y
 
 
 def ending_in(rng, coef, seed, last):
-    """Channel-like word whose last symbol decides level index last."""
+    """Channel-like word whose last two decisions are last = (d(N-1), d(N-2))."""
+    values = range(Y_MIN, Y_MAX + 1, 3)
     for _ in range(200):
         y = channel_y(rng, coef, seed, noise=20)
-        decisions, _ = dfe_serial(y[:-1], coef, seed)
-        previous = int(decisions[-1])
-        for value in range(Y_MIN, Y_MAX + 1, 3):
-            out, _ = dfe_serial(np.array([value]), coef, previous)
-            if int(out[0]) == last:
-                y[-1] = value
-                return y
+        decisions, _ = serial_dfe(y[:-2], coef, seed)
+        first, second = decisions[-1], decisions[-2]
+        ahead = [value for value in values
+                 if decide(value, coef, first, second)[0] == last[1]]
+        if not ahead:
+            continue
+        y[-2] = ahead[int(rng.integers(0, len(ahead)))]
+        final = [value for value in values
+                 if decide(value, coef, last[1], first)[0] == last[0]]
+        if final:
+            y[-1] = final[int(rng.integers(0, len(final)))]
+            return y
     return None
 
 
@@ -101,7 +134,7 @@ def ending_in(rng, coef, seed, last):
 # =============================================================================
 @dataclass
 class Entry(WordEntry):
-    seed: int = 0
+    seed: tuple = (0, 0)
     err: np.ndarray = None
 
 
@@ -114,8 +147,13 @@ class Bench(WordBench):
 
     def __init__(self, dut, test, seed, max_cycles):
         super().__init__(dut, test, seed, max_cycles)
-        self.model_seed = 0
+        self.model_seed = (0, 0)
         self.words = 0
+        self.seeds_seen = set()
+        # With one_tap set, the expected decisions of a word whose set has
+        # h2 = 0 come from the one-tap DFE
+        self.one_tap = False
+        self.one_tap_words = 0
 
     def word_text(self, entry):
         return (f" (word of cycle {entry.cycle}, set {describe_set(entry.coef)},"
@@ -138,11 +176,17 @@ class Bench(WordBench):
         y = np.asarray(y, dtype=np.int64)
         entry = Entry(self.cycle, reset, bool(valid) and not reset, y, coef)
         if reset:
-            self.model_seed = 0
+            self.model_seed = (0, 0)
         elif valid:
             entry.seed = self.model_seed
-            entry.dec, entry.err = dfe_serial(y, coef, self.model_seed)
-            self.model_seed = int(entry.dec[-1])
+            decisions, errors = serial_dfe(y, coef, self.model_seed)
+            if self.one_tap and coef.h2 == 0:
+                decisions = serial_one_tap(y, coef, self.model_seed[0])
+                self.one_tap_words += 1
+            entry.dec = np.array(decisions, dtype=np.int64)
+            entry.err = np.array(errors, dtype=np.int64)
+            self.seeds_seen.add(self.model_seed)
+            self.model_seed = (int(entry.dec[-1]), int(entry.dec[-2]))
             self.words += 1
         self.remember(entry)
 
@@ -215,24 +259,26 @@ class Bench(WordBench):
         if self.words < minimum_words:
             self.fail("valid words driven", f">= {minimum_words}", self.words)
 
+    def finish_pairs(self):
+        missing = [pair for pair in PAIRS if pair not in self.seeds_seen]
+        if missing:
+            self.fail("seed pairs carried into a word", "all 16", f"missing {missing}")
+
 
 # =============================================================================
 # Tests
 # =============================================================================
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_sets_every_word(dut):
-    """Uniform and channel words with a new random set on every word."""
+    """Uniform and channel words with a new set and mode on every word."""
     bench = Bench(dut, "test_random_sets_every_word", 1101, max_cycles=1000)
     await bench.start()
-
-    def any_set(rng):
-        return random_set(rng, ordered=bool(rng.random() < 0.7))
-
     await bench.run(300, sets=any_set)
     await bench.run(300, sets=any_set,
                     y=lambda seed, coef: channel_y(bench.rng, coef, seed))
     await bench.flush()
     bench.finish(590)
+    bench.finish_pairs()
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
@@ -241,7 +287,7 @@ async def test_held_sets(dut):
     bench = Bench(dut, "test_held_sets", 1102, max_cycles=1200)
     await bench.start()
     for index in range(8):
-        coef = random_set(bench.rng, mode=index % 2)
+        coef = two_tap_set(bench.rng, mode=index % 2)
         await bench.step(next_coef=coef)
         await bench.run(25, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
         await bench.run(15, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
@@ -250,74 +296,132 @@ async def test_held_sets(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
-async def test_seed_every_value(dut):
-    """Every seed value carried into the next word, across gaps, both modes."""
-    bench = Bench(dut, "test_seed_every_value", 1103, max_cycles=2000)
+async def test_seed_every_pair(dut):
+    """Every seed pair carried into the next word, across gaps, both modes."""
+    bench = Bench(dut, "test_seed_every_pair", 1103, max_cycles=3000)
     await bench.start()
     cases = 0
     for mode in (MODE_DFE, MODE_MLSE):
-        for last in range(4):
+        for last in PAIRS:
             for gap in (0, 1, 3):
-                for _ in range(3):
-                    first = reachable_set(bench.rng, mode)
-                    second = random_set(bench.rng, mode=mode)
-                    await bench.step(valid=False, next_coef=first)
+                first = reachable_set(bench.rng, mode)
+                second = two_tap_set(bench.rng, mode=mode)
+                await bench.step(valid=False, next_coef=first)
 
-                    def ending(seed, coef, last=last):
-                        y = ending_in(bench.rng, coef, seed, last)
-                        if y is None:
-                            bench.fail(f"word ending in level {last}",
-                                       "a reachable level", describe_set(coef))
-                        return y
+                def ending(seed, coef, last=last):
+                    y = ending_in(bench.rng, coef, seed, last)
+                    if y is None:
+                        bench.fail(f"word ending in pair {last}",
+                                   "a reachable pair", describe_set(coef))
+                    return y
 
-                    await bench.step(y=ending,
-                                     next_coef=first if gap else second)
-                    for index in range(gap):
-                        await bench.step(valid=False, next_coef=(
-                            second if index == gap - 1 else first))
-                    await bench.step(y=lambda seed, coef: seed_sensitive_y(
-                        bench.rng, coef, seed))
-                    cases += 1
+                await bench.step(y=ending, next_coef=first if gap else second)
+                for index in range(gap):
+                    await bench.step(valid=False, next_coef=(
+                        second if index == gap - 1 else first))
+                await bench.step(y=lambda seed, coef: seed_sensitive_y(
+                    bench.rng, coef, seed))
+                cases += 1
     await bench.flush()
-    if cases != 72:
-        bench.fail("seed cases", 72, cases)
+    if cases != 96:
+        bench.fail("seed cases", 96, cases)
+    bench.finish_pairs()
 
-    # random words whose first symbol always depends on the seed
+    # random words whose first two symbols always depend on the seed
     def both_modes(rng):
-        return random_set(rng, ordered=bool(rng.random() < 0.8))
+        return two_tap_set(rng, ordered=bool(rng.random() < 0.8))
 
     await bench.run(200, sets=both_modes, valid_prob=0.8,
                     y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed))
     await bench.flush()
-    bench.finish(300)
+    bench.finish(350)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_max_tap(dut):
-    """h1 = 511 and -512 in DFE mode, large a in MLSE mode."""
-    bench = Bench(dut, "test_max_tap", 1104, max_cycles=1600)
+    """h1 and h2 at -512 and 511 together in DFE mode, large a in MLSE mode."""
+    bench = Bench(dut, "test_max_tap", 1104, max_cycles=2400)
     await bench.start()
     for h1 in (511, -512):
-        for ordered in (True, False):
-            coef = replace(random_set(bench.rng, mode=MODE_DFE, ordered=ordered),
-                           h1=h1)
-            await bench.step(next_coef=coef)
-            await bench.run(20)
-            await bench.run(20, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
-            await bench.run(20, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+        for h2 in (511, -512, 0):
+            for ordered in (True, False):
+                coef = replace(random_set(bench.rng, mode=MODE_DFE, ordered=ordered),
+                               h1=h1, h2=h2)
+                await bench.step(next_coef=coef)
+                await bench.run(12)
+                await bench.run(12, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+                await bench.run(12, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
     for a in (255, 254, 192):
         for outer in (511, -512, 480):
             level = (-abs(outer), -170, 170, min(abs(outer), 511))
             if outer < 0:
                 level = (-512, -511, 511, 510)
             coef = CoefSet(mode=MODE_MLSE, a=a, h1=int(bench.rng.integers(-512, 512)),
-                           level=level)
+                           h2=int(bench.rng.choice([-512, 511])), level=level)
             await bench.step(next_coef=coef)
             await bench.run(12)
             await bench.run(12, y=lambda seed, coef: channel_y(bench.rng, coef, seed))
             await bench.run(12, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
     await bench.flush()
-    bench.finish(400)
+    bench.finish(500)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_feedback_past_12_bits(dut):
+    """h1 = 511, h2 = 200: F(3, 3) = 2133, and y = 200 after (3, 3) gives e = -1703."""
+    bench = Bench(dut, "test_feedback_past_12_bits", 1109, max_cycles=400)
+    await bench.start()
+    plain = CoefSet(level=PRESET_LEVELS)
+    large = CoefSet(h1=511, h2=200, level=PRESET_LEVELS)
+    if feedback_table(large)[15] != 2133:
+        bench.fail("serial F(3, 3)", 2133, feedback_table(large)[15])
+    word = np.full(N_SYM, 200)
+    decision, error = decide(200, large, 3, 3)
+    if (decision, error) != (0, -1703):
+        bench.fail("serial decision and error of y = 200 after (3, 3)", (0, -1703),
+                   (decision, error))
+    for gap in (0, 2):
+        await bench.step(next_coef=plain)
+        await bench.step(y=np.full(N_SYM, Y_MAX), next_coef=plain if gap else large)
+        for index in range(gap):
+            await bench.step(valid=False, next_coef=large if index == gap - 1 else plain)
+        entry_cycle = bench.cycle + 1
+        await bench.step(y=word)
+        entry = bench.history[entry_cycle]
+        if entry.seed != (3, 3) or int(entry.dec[0]) != 0 or int(entry.err[0]) != -1703:
+            bench.fail("expected first symbol after seed (3, 3)", "(3, 3), 0, -1703",
+                       (entry.seed, int(entry.dec[0]), int(entry.err[0])))
+    for h1, h2 in ((511, 511), (-512, -512), (511, -512), (-512, 511), (511, 200)):
+        coef = replace(large, h1=h1, h2=h2)
+        await bench.step(next_coef=plain)
+        await bench.step(y=np.full(N_SYM, Y_MAX), next_coef=coef)
+        await bench.run(6)
+        await bench.step(next_coef=plain)
+        await bench.step(y=np.full(N_SYM, Y_MIN), next_coef=coef)
+        await bench.run(6)
+    await bench.flush()
+    bench.finish(80)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_h2_zero_one_tap(dut):
+    """Sets with h2 = 0 decide as the one-tap DFE, in both modes."""
+    bench = Bench(dut, "test_h2_zero_one_tap", 1110, max_cycles=800)
+    bench.one_tap = True
+    await bench.start()
+
+    def one_tap_set(rng):
+        return random_set(rng, ordered=bool(rng.random() < 0.8))
+
+    await bench.run(200, sets=one_tap_set, valid_prob=0.9)
+    await bench.run(200, sets=one_tap_set, valid_prob=0.9,
+                    y=lambda seed, coef: channel_y(bench.rng, coef, seed))
+    await bench.run(100, sets=one_tap_set,
+                    y=lambda seed, coef: edge_y(bench.rng, coef, seed))
+    await bench.flush()
+    if bench.one_tap_words < 450:
+        bench.fail("words scored against the one-tap DFE", ">= 450", bench.one_tap_words)
+    bench.finish(450)
 
 
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
@@ -331,11 +435,12 @@ async def test_levels_out_of_order(dut):
     for level in directed:
         for mode in (MODE_DFE, MODE_MLSE):
             coef = CoefSet(mode=mode, h1=int(bench.rng.integers(-512, 512)),
+                           h2=int(bench.rng.integers(-512, 512)),
                            a=int(bench.rng.integers(0, 256)), level=level)
             await bench.step(next_coef=coef)
             await bench.run(8)
             await bench.run(8, y=lambda seed, coef: edge_y(bench.rng, coef, seed))
-    await bench.run(300, sets=lambda rng: random_set(rng, ordered=False))
+    await bench.run(300, sets=lambda rng: two_tap_set(rng, ordered=False))
     await bench.flush()
     bench.finish(480)
 
@@ -378,11 +483,11 @@ async def test_valid_gaps(dut):
     for idle in range(6):
         await bench.run(idle, valid_prob=0.0)
         await bench.step(y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed),
-                         next_coef=random_set(bench.rng))
-        await bench.run(20, valid_prob=0.5, sets=random_set,
+                         next_coef=two_tap_set(bench.rng))
+        await bench.run(20, valid_prob=0.5, sets=two_tap_set,
                         y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed))
         await bench.step(reset=True)
-    await bench.run(400, valid_prob=0.7, sets=random_set,
+    await bench.run(400, valid_prob=0.7, sets=two_tap_set,
                     y=lambda seed, coef: channel_y(bench.rng, coef, seed))
     for gap in (7, 13, 31):
         await bench.run(gap, valid_prob=0.0)
@@ -398,14 +503,14 @@ async def test_reset_mid_traffic(dut):
     await bench.start()
     for length in (1, 2, 3):
         for distance in range(1, ERR_LATENCY + 2):
-            await bench.run(8, sets=random_set,
+            await bench.run(8, sets=two_tap_set,
                             y=lambda seed, coef: channel_y(bench.rng, coef, seed))
-            await bench.run(distance, sets=random_set)
+            await bench.run(distance, sets=two_tap_set)
             for _ in range(length):
-                await bench.step(reset=True, next_coef=random_set(bench.rng))
-            # first word after reset must use seed 0
+                await bench.step(reset=True, next_coef=two_tap_set(bench.rng))
+            # first word after reset must use the seed pair (0, 0)
             await bench.step(y=lambda seed, coef: seed_sensitive_y(bench.rng, coef, seed),
-                             next_coef=random_set(bench.rng))
-            await bench.run(4, sets=random_set)
+                             next_coef=two_tap_set(bench.rng))
+            await bench.run(4, sets=two_tap_set)
     await bench.flush()
     bench.finish(280)
