@@ -27,7 +27,7 @@ module nt_lbdfe_select
   // into GROUPS groups of GROUP. The seed stage walks the word seed through
   // group 0 and composes the maps inside every later group. The decision
   // stage then carries the seed from group to group, one mux per group.
-  localparam int GROUP = (NSEG + 2) / 3;
+  localparam int GROUP = (NSEG >= 6) ? NSEG / 3 : 1;
   localparam int GROUPS = (NSEG + GROUP - 1) / GROUP;
   localparam int TREE_DEPTH = $clog2(NSEG);
 

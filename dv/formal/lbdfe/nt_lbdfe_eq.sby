@@ -1,17 +1,12 @@
 # =============================================================================
-# nt_lbdfe_eq.sby : loop-break DFE equals the serial DFE, 16 symbols
+# nt_lbdfe_eq.sby : loop-break DFE equals the serial two-tap DFE, 16 symbols
 # =============================================================================
 #
 # Bounded check, 10 cycles from any initial state, with checks from the cycle
 # after the first reset on. With the 4-cycle decision pipeline the depth
 # spans five words, so every checked word after the first starts from a seed
-# carried across a word boundary, and because the FFE outputs and the set are
-# free that seed takes each of the four levels.
-#
-# Two unbounded attempts did not close: k-induction with a strengthening
-# invariant that ties the seed register of the select cell to the serial
-# DFE's last decision over the words in flight (depth 8, no answer after 50
-# minutes), and abc pdr with the same invariant (no answer after 45 minutes).
+# pair carried across a word boundary, and because the FFE outputs and the
+# set are free that pair takes each of the 16 values.
 
 # The script merges equal logic of the design and the harness before the
 # solver runs (abc fraiging and opt_merge). These steps keep the function of

@@ -1,5 +1,5 @@
 // =============================================================================
-// nt_lbdfe_eq_fv.sv : loop-break DFE against a serial DFE
+// nt_lbdfe_eq_fv.sv : loop-break DFE against a serial two-tap DFE
 // =============================================================================
 
 module nt_lbdfe_eq_fv
@@ -17,8 +17,9 @@ module nt_lbdfe_eq_fv
     input logic signed [     13:0] i_any_threshold
 );
 
-  localparam int DEC_LAT = 4;
-  localparam int ERR_LAT = 5;
+  localparam int DEC_LAT = DFE_LATENCY;
+  localparam int ERR_LAT = DFE_ERR_LATENCY;
+  localparam int STATES = NT_LEVELS * NT_LEVELS;
   localparam int WIDE_W = 14;
   localparam int THR_LIMIT = 1024;
   localparam int ERR_MAX = 2 ** (ERR_W - 1) - 1;
@@ -58,33 +59,38 @@ module nt_lbdfe_eq_fv
   // Set stage
   // ===========================================================================
   // Values derived from the set are formed from i_coef_next and registered
-  // with the word, as the interface convention allows. The doubled threshold
-  // U = L(k-1) + L(k) + 2 F(p) is formed exactly at 14 bits and saturated to
-  // -1024 .. +1024.
-  wide_t [NT_LEVELS-1:0]                feedback;
-  wide_t [NT_LEVELS-1:0][NT_LEVELS-1:1] threshold;
-  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped;
-  coef_t                                coef_r;
-  wide_t [NT_LEVELS-1:0]                feedback_now_r;
-  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped_r;
+  // with the word, as the interface convention allows. State {p1, p2} holds
+  // d(n-1) and d(n-2). The doubled threshold U = L(k-1) + L(k) + 2 F(p1, p2)
+  // is formed exactly at 14 bits and saturated to -1024 .. +1024.
+  wide_t [STATES-1:0]                feedback;
+  wide_t [STATES-1:0][NT_LEVELS-1:1] threshold;
+  fb_t   [STATES-1:0][NT_LEVELS-1:1] clipped;
+  coef_t                             coef_r;
+  wide_t [STATES-1:0]                feedback_now_r;
+  fb_t   [STATES-1:0][NT_LEVELS-1:1] clipped_r;
 
   always_comb begin
     logic signed [LVL_W+A_W:0] product;
-    for (int p = 0; p < NT_LEVELS; p++) begin
-      product = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p];
-      if (i_coef_next.mode == MODE_DFE) begin
-        feedback[p] = wide_t'(i_coef_next.h1) * wide_t'(2 * p - 3);
-      end else if (product < 0) begin
-        feedback[p] = wide_t'((product + 127) >>> A_W);
-      end else begin
-        feedback[p] = wide_t'((product + 128) >>> A_W);
+    for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
+      product = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p1];
+      for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
+        if (i_coef_next.mode == MODE_DFE) begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'(i_coef_next.h1) * wide_t'(2 * p1 - 3)
+              + wide_t'(i_coef_next.h2) * wide_t'(2 * p2 - 3);
+        end else if (product < 0) begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'((product + 127) >>> A_W);
+        end else begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'((product + 128) >>> A_W);
+        end
       end
+    end
+    for (int state = 0; state < STATES; state++) begin
       for (int k = 1; k < NT_LEVELS; k++) begin
-        threshold[p][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
-            + (feedback[p] <<< 1);
-        if (threshold[p][k] > wide_t'(THR_LIMIT)) clipped[p][k] = fb_t'(THR_LIMIT);
-        else if (threshold[p][k] < wide_t'(-THR_LIMIT)) clipped[p][k] = fb_t'(-THR_LIMIT);
-        else clipped[p][k] = fb_t'(threshold[p][k]);
+        threshold[state][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
+            + (feedback[state] <<< 1);
+        if (threshold[state][k] > wide_t'(THR_LIMIT)) clipped[state][k] = fb_t'(THR_LIMIT);
+        else if (threshold[state][k] < wide_t'(-THR_LIMIT)) clipped[state][k] = fb_t'(-THR_LIMIT);
+        else clipped[state][k] = fb_t'(threshold[state][k]);
       end
     end
   end
@@ -98,27 +104,27 @@ module nt_lbdfe_eq_fv
   // ===========================================================================
   // Serial DFE
   // ===========================================================================
-  // The serial decision for previous level p counts the thresholds that 2 y
-  // meets. The count is formed for all four p first and the chain then walks
-  // the previous decisions, which is the same serial DFE. Each comparison
+  // The serial decision for state {p1, p2} counts the thresholds that 2 y
+  // meets. The count is formed for all 16 states first and the chain then
+  // walks the previous decisions, which is the same serial DFE. Each comparison
   // uses the saturated threshold, and a_exact_threshold shows for any FFE
   // output and any 14-bit threshold that saturation never changes the
   // outcome. The comparisons then take the hardware form of the
   // specification, which lets the equivalence sweep of the proof script
   // merge them with the design's own.
-  sym_t [N_SYM-1:0][NT_LEVELS-1:0] candidate;
+  sym_t [N_SYM-1:0][STATES-1:0] candidate;
 
   always_comb begin
     wide_t doubled;
     logic [1:0] count;
     for (int n = 0; n < N_SYM; n++) begin
       doubled = wide_t'(i_y[n]) <<< 1;
-      for (int p = 0; p < NT_LEVELS; p++) begin
+      for (int state = 0; state < STATES; state++) begin
         count = 2'd0;
         for (int k = 1; k < NT_LEVELS; k++) begin
-          if (doubled >= wide_t'(clipped_r[p][k])) count = count + 2'd1;
+          if (doubled >= wide_t'(clipped_r[state][k])) count = count + 2'd1;
         end
-        candidate[n][p] = count;
+        candidate[n][state] = count;
       end
     end
   end
@@ -138,10 +144,10 @@ module nt_lbdfe_eq_fv
   // Reference pipelines
   // ===========================================================================
   logic     [ERR_LAT:1]                               valid_r;
-  sym_t     [DEC_LAT:1][    N_SYM-1:0][NT_LEVELS-1:0] candidate_r;
+  sym_t     [DEC_LAT:1][    N_SYM-1:0][   STATES-1:0] candidate_r;
   ffe_out_t [ERR_LAT:1][    N_SYM-1:0]                y_r;
   coef_t    [ERR_LAT:1]                               word_coef_r;
-  wide_t    [ERR_LAT:1][NT_LEVELS-1:0]                feedback_r;
+  wide_t    [ERR_LAT:1][   STATES-1:0]                feedback_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,36 +167,45 @@ module nt_lbdfe_eq_fv
   // ===========================================================================
   // Serial chain at the output
   // ===========================================================================
-  // The chain runs where the decisions leave. Its seed is the last decision
-  // of the previous valid output word, and zero after reset. Valid words
-  // leave in order and exactly DEC_LAT cycles after they enter (a_dec_valid),
-  // so by induction over the words since reset every valid word equals the
-  // serial DFE of the specification. Each check then spans a single word.
-  sym_t             seed_r;
-  sym_t             word_seed_r;
+  // The chain runs where the decisions leave. Its seed pair is the last two
+  // decisions of the previous valid output word, and zero after reset. Valid
+  // words leave in order and exactly DEC_LAT cycles after they enter
+  // (a_dec_valid), so by induction over the words since reset every valid
+  // word equals the serial DFE of the specification. Each check then spans a
+  // single word.
+  sym_t             seed_first_r;
+  sym_t             seed_second_r;
+  sym_t             word_first_r;
+  sym_t             word_second_r;
   sym_t [N_SYM-1:0] ref_dec;
   sym_t [N_SYM-1:0] dec_r;
 
   always_comb begin
-    sym_t previous;
-    previous = seed_r;
+    sym_t first;
+    sym_t second;
+    first  = seed_first_r;
+    second = seed_second_r;
     for (int n = 0; n < N_SYM; n++) begin
-      ref_dec[n] = candidate_r[DEC_LAT][n][previous];
-      previous   = ref_dec[n];
+      ref_dec[n] = candidate_r[DEC_LAT][n][{first, second}];
+      second     = first;
+      first      = ref_dec[n];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seed_r <= '0;
+      seed_first_r  <= '0;
+      seed_second_r <= '0;
     end else if (dec_valid) begin
-      seed_r <= dec[N_SYM-1];
+      seed_first_r  <= dec[N_SYM-1];
+      seed_second_r <= dec[N_SYM-2];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    word_seed_r <= seed_r;
-    dec_r       <= dec;
+    word_first_r  <= seed_first_r;
+    word_second_r <= seed_second_r;
+    dec_r         <= dec;
   end
 
   // ===========================================================================
@@ -202,10 +217,12 @@ module nt_lbdfe_eq_fv
 
   always_comb begin
     wide_t value;
-    sym_t  previous;
+    sym_t  first;
+    sym_t  second;
     for (int n = 0; n < N_SYM; n++) begin
-      previous = (n == 0) ? word_seed_r : err_dec[n-1];
-      value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][previous]
+      first  = (n == 0) ? word_first_r : err_dec[n-1];
+      second = (n == 0) ? word_second_r : (n == 1) ? word_first_r : err_dec[n-2];
+      value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][{first, second}]
           - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
       if (value > wide_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
       else if (value < wide_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
