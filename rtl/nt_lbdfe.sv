@@ -34,8 +34,8 @@ module nt_lbdfe
   localparam int SET_STAGE = 0;
   localparam int CAND_STAGE = 1;
   localparam int SEG_STAGE = 2;
-  localparam int DEC_STAGE = DFE_LATENCY;
-  localparam int ERR_STAGE = DFE_ERR_LATENCY;
+  localparam int DEC_STAGE = SEG_STAGE + 2;
+  localparam int ERR_STAGE = DEC_STAGE + 1;
 
   localparam int THRESHOLDS = NT_LEVELS - 1;
   localparam int SUM_W = THR_W + 2;
@@ -68,7 +68,7 @@ module nt_lbdfe
     return fb_t'((product + (product < 0 ? HALF - PROD_W'(1) : HALF)) >>> A_W);
   endfunction
 
-  // U = L(k-1) + L(k) + 2 F(p), saturated
+  // U = L(k-1) + L(k) + 2 F(p1, p2), saturated
   function automatic thr_t threshold(input level_t low, input level_t high, input fb_t fb);
     logic signed [SUM_W-1:0] sum;
     sum = SUM_W'(low) + SUM_W'(high) + (SUM_W'(fb) <<< 1);
@@ -97,23 +97,23 @@ module nt_lbdfe
   // Signals
   // ===========================================================================
   // Set and candidate stages
-  fb_t        [   STATES-1:0]                         fb_nxt;
-  thr_table_t                                         thr_nxt;
-  thr_table_t [     NSEG-1:0]                         thr_r;
-  cand_t      [    N_SYM-1:0]                         cand_nxt;
-  cand_t      [    N_SYM-1:0]                         cand_r;
+  fb_t        [STATES-1:0]                      fb_nxt;
+  thr_table_t                                   thr_nxt;
+  thr_table_t [  NSEG-1:0]                      thr_r;
+  cand_t      [ N_SYM-1:0]                      cand_nxt;
+  cand_t      [ N_SYM-1:0]                      cand_r;
 
   // Word pipelines
-  coef_t                                              coef_r    [ SET_STAGE:ERR_STAGE];
-  fb_t        [   STATES-1:0]                         fb_r      [ SET_STAGE:DEC_STAGE];
-  ffe_out_t   [    N_SYM-1:0]                         y_r       [CAND_STAGE:ERR_STAGE];
-  logic                                               valid_r   [CAND_STAGE:ERR_STAGE];
-  sym_t       [    N_SYM-1:0]                         err_dec_r;
+  coef_t                                        coef_r    [ SET_STAGE:ERR_STAGE];
+  fb_t        [STATES-1:0]                      fb_r      [ SET_STAGE:DEC_STAGE];
+  ffe_out_t   [ N_SYM-1:0]                      y_r       [CAND_STAGE:ERR_STAGE];
+  logic                                         valid_r   [CAND_STAGE:ERR_STAGE];
+  sym_t       [ N_SYM-1:0]                      err_dec_r;
 
   // Segments and select cell
-  sym_t       [     NSEG-1:0][   STATES-1:0][SEG-1:0] chain;
-  pair_t      [     NSEG-1:0][   STATES-1:0]          overlap;
-  pair_t                                              word_seed;
+  sym_t       [  NSEG-1:0][STATES-1:0][SEG-1:0] chain;
+  pair_t      [  NSEG-1:0][STATES-1:0]          overlap;
+  pair_t                                        word_seed;
 
   // ===========================================================================
   // Set stage
@@ -122,14 +122,20 @@ module nt_lbdfe
   always_comb begin
     for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
       for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
-        fb_nxt[p1*NT_LEVELS+p2] = feedback(i_coef_next.mode, i_coef_next.h1, i_coef_next.h2,
-                                           i_coef_next.a, i_coef_next.level[p1], p1, p2);
+        fb_nxt[p1*NT_LEVELS+p2] = feedback(
+          i_coef_next.mode,
+          i_coef_next.h1,
+          i_coef_next.h2,
+          i_coef_next.a,
+          i_coef_next.level[p1],
+          p1,
+          p2
+        );
       end
     end
     for (int state = 0; state < STATES; state++) begin
       for (int k = 0; k < THRESHOLDS; k++) begin
-        thr_nxt[state][k] =
-            threshold(i_coef_next.level[k], i_coef_next.level[k+1], fb_nxt[state]);
+        thr_nxt[state][k] = threshold(i_coef_next.level[k], i_coef_next.level[k+1], fb_nxt[state]);
       end
     end
   end
@@ -248,6 +254,11 @@ module nt_lbdfe
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // The depths seen by the other units come from nt_pkg
+  if (DEC_STAGE != DFE_LATENCY || ERR_STAGE != DFE_ERR_LATENCY) begin : g_depth_check
+    $error("nt_lbdfe: DFE_LATENCY and DFE_ERR_LATENCY must match the stages of the unit");
+  end
+
 `ifndef SYNTHESIS
   a_dec_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##DEC_STAGE o_dec_valid);

@@ -45,8 +45,7 @@ module nt_lbdfe_err
   // ===========================================================================
   always_comb begin
     for (int n = 0; n < N_SYM; n++) begin
-      diff[n] = DIFF_W'(i_y[n]) - DIFF_W'(i_fb[{prev[n], prev2[n]}])
-          - DIFF_W'(i_level[i_dec[n]]);
+      diff[n] = DIFF_W'(i_y[n]) - DIFF_W'(i_fb[{prev[n], prev2[n]}]) - DIFF_W'(i_level[i_dec[n]]);
       if (diff[n] > ERR_MAX) begin
         err_nxt[n] = err_t'(ERR_MAX);
       end else if (diff[n] < ERR_MIN) begin

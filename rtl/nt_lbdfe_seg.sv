@@ -9,11 +9,11 @@ module nt_lbdfe_seg
     localparam int STATES = NT_LEVELS * NT_LEVELS,
     localparam int PAIR_W = 2 * SYM_W
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  sym_t [   SEG-1:0][STATES-1:0]                 i_cand,
-    output sym_t [STATES-1:0][   SEG-1:0]                 o_chain,
-    output logic [STATES-1:0][PAIR_W-1:0]                 o_overlap
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  sym_t [   SEG-1:0][STATES-1:0] i_cand,
+    output sym_t [STATES-1:0][   SEG-1:0] o_chain,
+    output logic [STATES-1:0][PAIR_W-1:0] o_overlap
 );
 
   sym_t [STATES-1:0][SEG-1:0] chain_nxt;

@@ -13,10 +13,10 @@ module nt_lbdfe_select
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
-    input  sym_t [ NSEG-1:0][STATES-1:0][   SEG-1:0]  i_chain,
-    input  logic [ NSEG-1:0][STATES-1:0][PAIR_W-1:0]  i_overlap,
+    input  sym_t [  NSEG-1:0][STATES-1:0][   SEG-1:0] i_chain,
+    input  logic [  NSEG-1:0][STATES-1:0][PAIR_W-1:0] i_overlap,
     input  logic                                      i_valid,
-    output sym_t [N_SYM-1:0]                          o_dec,
+    output sym_t [ N_SYM-1:0]                         o_dec,
     output logic [PAIR_W-1:0]                         o_seed
 );
 
@@ -75,18 +75,18 @@ module nt_lbdfe_select
   pair_t                                           seed_nxt;
 
   // Pre-cell and post-cell
-  pair_t     [     GROUP:0]                        head_seed;
-  pair_t     [     GROUP:0]                        head_seed_r;
-  seed_map_t [    NSEG-1:0]                        prefix_map;
-  seed_map_t [    NSEG-1:0]                        prefix_map_r;
-  pair_t     [    GROUPS:0]                        group_seed;
-  pair_t     [    NSEG-1:0]                        seg_seed;
-  sym_t      [   N_SYM-1:0]                        dec_nxt;
-  sym_t      [   N_SYM-1:0]                        dec_r;
+  pair_t     [       GROUP:0]                      head_seed;
+  pair_t     [       GROUP:0]                      head_seed_r;
+  seed_map_t [      NSEG-1:0]                      prefix_map;
+  seed_map_t [      NSEG-1:0]                      prefix_map_r;
+  pair_t     [      GROUPS:0]                      group_seed;
+  pair_t     [      NSEG-1:0]                      seg_seed;
+  sym_t      [     N_SYM-1:0]                      dec_nxt;
+  sym_t      [     N_SYM-1:0]                      dec_r;
   pair_t                                           word_seed_r;
 
   // Sub-chains held for the decision stage
-  sym_t      [    NSEG-1:0][STATES-1:0][SEG-1:0]   chain_r;
+  sym_t      [      NSEG-1:0][STATES-1:0][SEG-1:0] chain_r;
 
   // ===========================================================================
   // Look-ahead tree

@@ -11,37 +11,44 @@ Loop-Break DFE
 Design
 ======
 
-``nt_lbdfe`` is the one-tap decision feedback equalizer of the lane. Its
+``nt_lbdfe`` is the two-tap decision feedback equalizer of the lane. Its
 decisions are those of the serial DFE defined in the Nitre-DSP Lane Interface
 Specification, section Loop-break DFE, on every symbol. The unit also forms the
 error samples of the same section, which feed clock recovery, adaptation and
 the monitors in both detector modes.
 
 A serial chain of 160 decisions cannot close in one cycle, so the feedback loop
-is broken at segment boundaries. The word is split into ``N_SYM``/``SEG`` loop
-segments. Each segment runs four sub-chains, one for every possible decision
-before the segment, and the true seed of each segment is found afterwards by a
-short select chain. Only the seed carried from word to word remains a loop, and
-it is one 4:1 mux.
+is broken at segment boundaries. The state of the DFE is the pair of the last
+two decisions {d(n-1), d(n-2)}, which takes 16 values. The word is split into
+``N_SYM``/``SEG`` loop segments, and each segment runs 16 sub-chains, one for
+every state before the segment. The true state at the start of each segment is
+found afterwards by the select cell. Only the state carried from word to word
+remains a loop, and it is one 16:1 mux.
+
+In MLSE mode the feedback depends on d(n-1) alone (the tentative DFE of the
+1+aD target stays one-tap), so the 16 sub-chains reduce to four distinct ones
+without any change to the structure. With h2 = 0 the decisions are those of
+the one-tap DFE with the same h1.
 
 The unit is built from the modules below.
 
 .. table:: Modules
 
-   ====================  =========================================================
+   ====================  ===========================================================
    Module                Function
-   ====================  =========================================================
+   ====================  ===========================================================
    ``nt_lbdfe``          set stage, candidate stage, word pipelines, assertions
-   ``nt_lbdfe_seg``      one loop segment: four sub-chains and the overlap map
+   ``nt_lbdfe_seg``      one loop segment: 16 sub-chains and the overlap map
    ``nt_lbdfe_select``   look-ahead tree, seed loop, pre-cell and post-cell
    ``nt_lbdfe_err``      error samples
-   ====================  =========================================================
+   ====================  ===========================================================
 
 Ports
 =====
 
 The ports are listed below. ``N_SYM`` (default 160) must be a multiple of
-``SEG`` (default 8) and hold at least two segments.
+``SEG`` (default 8) and hold at least two segments, and ``SEG`` must be at
+least 2.
 
 .. table:: nt_lbdfe ports
 
@@ -53,10 +60,10 @@ The ports are listed below. ``N_SYM`` (default 160) must be a multiple of
    ``i_y``            in   ``ffe_out_t [N_SYM-1:0]``     FFE output word
    ``i_valid``        in   logic                         word valid
    ``i_coef_next``    in   ``coef_t``                    set of the word on ``i_y`` in the next cycle
-   ``o_dec``          out  ``sym_t [N_SYM-1:0]``         decisions, 4 cycles after ``i_y``
+   ``o_dec``          out  ``sym_t [N_SYM-1:0]``         decisions, ``DFE_LATENCY`` (4) cycles after ``i_y``
    ``o_dec_valid``    out  logic                         valid of ``o_dec``
    ``o_dec_mode``     out  ``det_mode_e``                detector mode of the word, DFE while not valid
-   ``o_err``          out  ``err_t [N_SYM-1:0]``         error samples, 5 cycles after ``i_y``
+   ``o_err``          out  ``err_t [N_SYM-1:0]``         error samples, ``DFE_ERR_LATENCY`` (5) cycles after ``i_y``
    ``o_err_dec``      out  ``sym_t [N_SYM-1:0]``         decisions that go with ``o_err``
    ``o_err_y``        out  ``ffe_out_t [N_SYM-1:0]``     FFE outputs that go with ``o_err``
    ``o_err_valid``    out  logic                         valid of ``o_err``
@@ -64,29 +71,30 @@ The ports are listed below. ``N_SYM`` (default 160) must be a multiple of
    =================  ===  ============================  ==================================================
 
 The valid bits, the seed register and nothing else are reset. The seed resets
-to level 0 and is loaded only by valid words, so a word left in the pipeline at
-reset release cannot reach it. The other registers load in every cycle.
-``o_dec``, ``o_err`` and ``o_err_coef`` carry no meaning while their valid bit is
-low.
+to the pair (0, 0) and is loaded only by valid words, so a word left in the
+pipeline at reset release cannot reach it. The other registers load in every
+cycle. ``o_dec``, ``o_err`` and ``o_err_coef`` carry no meaning while their
+valid bit is low.
 
 Pipeline
 ========
 
 A word on ``i_y`` in cycle t passes the stages below. Its set is on
-``i_coef_next`` in cycle t - 1.
+``i_coef_next`` in cycle t - 1. The decision and error depths are the package
+constants ``DFE_LATENCY`` and ``DFE_ERR_LATENCY`` of ``nt_pkg``.
 
 .. table:: Stages
 
-   =====  ======  ===========================================  ========================================
-   Stage  Cycle   Logic                                        Registered at the end of the cycle
-   =====  ======  ===========================================  ========================================
-   set    t - 1   F(p) and the 12 doubled thresholds           thresholds (one copy per segment), F, set
-   1      t       2y against the thresholds                    four candidates per symbol, y
-   2      t + 1   four sub-chains per segment                  sub-chain decisions and overlap maps
-   3      t + 2   look-ahead tree, seed loop, pre-cell chains  seed, segment seeds and maps, sub-chains
-   4      t + 3   last pre-cell mux, post-cell                 ``o_dec``, seen in cycle t + 4
-   5      t + 4   error samples                                ``o_err``, seen in cycle t + 5
-   =====  ======  ===========================================  ========================================
+   =====  ======  ================================================  ==========================================
+   Stage  Cycle   Logic                                             Registered at the end of the cycle
+   =====  ======  ================================================  ==========================================
+   set    t - 1   16 values F(p1, p2) and 48 doubled thresholds     thresholds (one copy per segment), F, set
+   1      t       2y against the thresholds                         16 candidates per symbol, y
+   2      t + 1   16 sub-chains per segment                         sub-chain decisions and overlap maps
+   3      t + 2   look-ahead tree, seed loop, pre-cell chains       seed, group 0 seeds, group maps, sub-chains
+   4      t + 3   group seed chain, segment seeds, post-cell        ``o_dec``, seen in cycle t + 4
+   5      t + 4   error samples                                     ``o_err``, seen in cycle t + 5
+   =====  ======  ================================================  ==========================================
 
 The set, F and y travel beside the word to the error stage, and the set leaves
 on ``o_err_coef``.
@@ -97,84 +105,104 @@ Structure
 Set and candidate stages
 ------------------------
 
-F(p) is h1 s(p) in DFE mode, formed by constant multiples of h1, and
-rnd(a L(p) / 2^8) in MLSE mode, formed by an 8 by 10 multiply, rounding half
-away from zero. The doubled threshold U_k(p) = L(k-1) + L(k) + 2 F(p) is summed
-at 14 bits and saturated to -1024 .. +1024, then held in 12 bits. Each segment
-has its own copy of the 12 thresholds, so a threshold register drives the
-slicers of 8 symbols.
+A state {p1, p2} is held as a 4-bit index with p1 = d(n-1) in the upper two
+bits. F(p1, p2) is h1 s(p1) + h2 s(p2) in DFE mode, formed from constant
+multiples of the taps, and rnd(a L(p1) / 2^8) in MLSE mode, formed by an 8 by
+10 multiply that rounds half away from zero. F is held exactly at 13 bits and
+never saturates. The doubled threshold U_k(p1, p2) = L(k-1) + L(k) + 2 F(p1,
+p2) is summed at 14 bits and saturated to -1024 .. +1024, then held in 12 bits.
+Each segment has its own copy of the 48 thresholds, so a threshold register
+drives the slicers of ``SEG`` symbols.
 
-In stage 1 every symbol compares 2y with the 12 thresholds. The candidate for a
-previous level p is the number of the three thresholds U_1(p) .. U_3(p) that 2y
-meets, which is the serial decision for that p whatever the order of the
-levels.
+In stage 1 every symbol compares 2y with the 48 thresholds. The candidate for
+a state is the number of its three thresholds that 2y meets, which is the
+serial decision for that state whatever the order of the levels.
 
 Segments
 --------
 
-``nt_lbdfe_seg`` holds four sub-chains of ``SEG`` 4:1 muxes. Sub-chain s takes
-the candidate of the first symbol for previous level s, and every later symbol
-takes the candidate selected by the decision before it. The overlap map of the
-segment is the last decision of each sub-chain, indexed by its seed.
+``nt_lbdfe_seg`` holds 16 sub-chains of ``SEG`` symbols. Sub-chain {a, b}
+assumes d(-1) = a and d(-2) = b before the segment. At every symbol the
+decision two places back, which the chain knew one step earlier, first picks
+four of the 16 candidates with four 4:1 muxes, and the decision one place back
+then picks one of the four. The path along the chain is therefore one 4:1 mux
+per symbol plus the first reduction. The overlap map of the segment gives, for
+every seed state, the state after the segment, which is the pair of the last
+two decisions of its sub-chain (4 bits). A segment must hold at least two
+symbols for the map to depend on the segment alone.
 
 Seed loop
 ---------
 
-The look-ahead tree in ``nt_lbdfe_select`` composes the overlap maps of the word
-in segment order, pairing neighbours level by level and passing an odd map
-through, so the root is the map from the word seed to the last decision of the
-word. The full-size tree is five levels deep. The seed register takes
-word_map(seed) on a valid word and holds otherwise. The loop therefore contains
-one 4:1 mux, and the tree sits outside it.
+A map is a function from 16 states to 16 states, and the composition of two
+maps is 16 parallel 16:1 muxes of 4 bits. The look-ahead tree in
+``nt_lbdfe_select`` composes the overlap maps of the word in segment order,
+pairing neighbours level by level and passing an odd map through, so the root
+maps the word seed to the last two decisions of the word. The full-size tree
+is five levels deep. The seed register takes word_map(seed) on a valid word
+and holds otherwise. The loop therefore contains one 16:1 mux, and the tree
+sits outside it.
 
 Select cell
 -----------
 
-The pre-cell finds the true seed of every segment from the seed of the word,
-one 4:1 mux per segment, and is split across stages 3 and 4. In stage 3 a chain
-of muxes walks the seed register through the overlap maps of segments 0 to
-S - 1, with S = ``N_SYM``/``SEG``/2, giving the seeds of segments 0 to S. Beside
-it, a chain of map compositions walks the overlap maps of segments S to the
-end, giving for every later segment the map from the seed of segment S to its
-own seed. Neither chain depends on the other, and at full size each is 10
-mux levels deep. In stage 4 the seed of segment S selects the seed of every
-later segment from its map with one mux, and the post-cell then picks every
+The pre-cell finds the seed state of every segment from the seed of the word
+and is split across stages 3 and 4. The segments are placed in groups of G,
+with G = ``N_SYM``/``SEG``/3 rounded down when the word has at least six
+segments and G = 1 otherwise. The full-size word has four groups (6, 6, 6 and
+2 segments).
+
+In stage 3 a mux chain walks the seed register through the overlap maps of
+group 0, giving the seeds of its segments and of the first segment of group 1.
+Beside it, every later group composes its own overlap maps in a chain, giving
+for each of its segments the map from the seed of the group to the seed of
+that segment. The chains are independent, and at full size each is six
+16:1 muxes deep. In stage 4 a short mux chain carries the seed from group to
+group through the group maps (two muxes at full size), one mux per segment
+then selects the segment seed from its map, and the post-cell picks every
 symbol of a segment from the sub-chain of its seed, all segments in parallel.
 
-A single chain through all the segments in stage 4 would carry the post-cell
-fan-out at every step, so the maps of the later segments are composed in stage
-3 instead.
+A 16:1 mux chain through half of the word, as the one-tap unit used with 4:1
+muxes, left too little margin in stage 3, so the later segments are grouped
+and only the short group chain remains in stage 4.
 
 Error stage
 -----------
 
-``nt_lbdfe_err`` forms e(n) = y(n) - F(d(n-1)) - L(d(n)) at 14 bits and
-saturates it to 12 bits, with F and L from the set of the word. d(-1) of symbol
-0 is the seed of the word, which is the last decision of the previous valid
-word.
+``nt_lbdfe_err`` forms e(n) = y(n) - F(d(n-1), d(n-2)) - L(d(n)) exactly at
+15 bits and saturates it to 12 bits, with F and L from the set of the word. The
+difference lies in -4089 .. +4095 at the largest legal taps. Symbol 0 takes
+(d(-1), d(-2)) and symbol 1 takes d(-1) from the seed of the word, which holds
+the last two decisions of the previous valid word.
 
 Timing and area
 ===============
 
-The full-size unit (``N_SYM`` = 160, ``SEG`` = 8) was synthesized for ASAP7 and
-timed with OpenSTA at the slow corner and 3011.8 ps by ``make synth
-UNIT=nt_lbdfe``. The results are listed below.
+The units were synthesized for ASAP7 and timed with OpenSTA at the slow corner
+and 3011.8 ps by ``make synth``. The results are listed below.
 
-.. table:: Synthesis results, make synth UNIT=nt_lbdfe
+.. table:: Synthesis results
 
-   ===========================  ==========================================
-   Quantity                     Value
-   ===========================  ==========================================
-   cells                        102,455
-   area                         15,236 um^2
-   worst setup slack            +994.5 ps
-   ===========================  ==========================================
+   ===================================  =======================================================  =======  ==========  =========
+   Configuration                        Make target                                              Cells    Area um^2   WNS
+   ===================================  =======================================================  =======  ==========  =========
+   select cell, full size               ``make synth UNIT=nt_lbdfe_select``                      58,518   7,256       +835.1 ps
+   unit, N_SYM 16, SEG 8                ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=16"``        47,619   6,493       +907.7 ps
+   unit, N_SYM 12, SEG 6                ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=12 -G SEG=6"``  37,888   5,344       +1,039.3 ps
+   unit, N_SYM 8, SEG 4                 ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=8 -G SEG=4"``   27,610   4,146       +1,050.9 ps
+   ===================================  =======================================================  =======  ==========  =========
 
-Every path meets the clock, the seed loop included. Yosys merges the per-segment
-threshold copies into one register set, so the figures are for the merged
-netlist. The timing is taken before placement, with ideal clocks, and the
-mapping buffers every net with more than 16 loads, as the Implementation
-document describes.
+The select cell holds the seed loop, the look-ahead tree and both pre-cell
+stages, which are the paths that grow with the 16 states. Timed alone, its
+inputs carry the 300 ps external delay of the port constraints, while in the
+unit they come from the overlap and sub-chain registers, so the figure is
+conservative. The full-size unit has not been synthesized in this form. Layout
+uses ``N_SYM`` = 12 with ``SEG`` = 6 (two segments and every stage), which is
+the largest of the sizes above under 40,000 cells.
+
+The timing is taken before placement, with ideal clocks, and the mapping
+buffers every net with more than 16 loads, as the Implementation document
+describes.
 
 Assertions
 ==========
@@ -184,24 +212,55 @@ The modules carry the concurrent assertions below, which run in Verilator with
 
 .. table:: Concurrent assertions
 
-   ========================  ===============  ======================================================
-   Assertion                 Module           Property
-   ========================  ===============  ======================================================
-   ``a_dec_latency``         nt_lbdfe         a valid word on ``i_y`` gives ``o_dec_valid`` 4 cycles later
-   ``a_dec_no_extra``        nt_lbdfe         an invalid word gives ``o_dec_valid`` low 4 cycles later
-   ``a_err_follows_dec``     nt_lbdfe         a valid decision word gives ``o_err_valid`` one cycle later
-   ``a_err_no_extra``        nt_lbdfe         an invalid decision word gives ``o_err_valid`` low
-   ``a_dec_known``           nt_lbdfe         decisions known while valid
-   ``a_mode_known``          nt_lbdfe         mode known out of reset
-   ``a_chains_merge``        nt_lbdfe_seg     two sub-chains that meet stay together
-   ``a_seed_reset``          nt_lbdfe_select  seed is 0 after a reset cycle
-   ``a_seed_hold``           nt_lbdfe_select  seed unchanged after an invalid word
-   ``a_word_map``            nt_lbdfe_select  seed loop and pre-cell agree on the last decision
-   ``a_seed_is_last_dec``    nt_lbdfe_select  each segment seed is the last decision before it
-   ``a_err_keeps_sign``      nt_lbdfe_err     saturation keeps the sign of the error
-   ========================  ===============  ======================================================
+   ==========================  ===============  =============================================================
+   Assertion                   Module           Property
+   ==========================  ===============  =============================================================
+   ``a_dec_latency``           nt_lbdfe         a valid word on ``i_y`` gives ``o_dec_valid`` ``DFE_LATENCY`` cycles later
+   ``a_dec_no_extra``          nt_lbdfe         an invalid word gives ``o_dec_valid`` low ``DFE_LATENCY`` cycles later
+   ``a_err_follows_dec``       nt_lbdfe         a valid decision word gives ``o_err_valid`` one cycle later
+   ``a_err_no_extra``          nt_lbdfe         an invalid decision word gives ``o_err_valid`` low
+   ``a_dec_known``             nt_lbdfe         decisions known while valid
+   ``a_mode_known``            nt_lbdfe         mode known out of reset
+   ``a_chains_merge``          nt_lbdfe_seg     a sub-chain that meets sub-chain 0 on two decisions stays with it
+   ``a_seed_reset``            nt_lbdfe_select  seed is (0, 0) after a reset cycle
+   ``a_seed_hold``             nt_lbdfe_select  seed unchanged after an invalid word
+   ``a_word_map``              nt_lbdfe_select  seed loop and post-cell agree on the last two decisions
+   ``a_seed_is_last_dec``      nt_lbdfe_select  each segment seed is the pair of the two decisions before it
+   ``a_group_seed_is_final``   nt_lbdfe_select  the group seed chain ends on the last two decisions of the word
+   ``a_err_keeps_sign``        nt_lbdfe_err     saturation keeps the sign of the error
+   ==========================  ===============  =============================================================
+
+Verification
+============
 
 Equality of the decisions and errors with the serial DFE needs a reference,
-so it is asserted in the unit testbench of ``test_lbdfe``, which carries a
-serial DFE beside the unit, and checked at 16 symbols by the bounded proof
-``nt_lbdfe_eq`` (depth 10, five words).
+so it is checked outside the unit. The unit testbench ``test_lbdfe`` carries
+a serial two-tap DFE in SystemVerilog beside the unit, whose comparison runs
+as concurrent assertions, and a serial reference of its own in Python, which
+scores every output word. Both take their seed pair from the previous valid
+word. The cases are listed below.
+
+.. table:: Unit test cases
+
+   ===============================  ===================================================================
+   Case                             Stimulus
+   ===============================  ===================================================================
+   ``test_random_sets_every_word``  uniform and channel words, a new set and mode on every word
+   ``test_held_sets``               random sets held for 40 words, channel words and threshold edges
+   ``test_seed_every_pair``         each of the 16 seed pairs carried into the next word, gaps of 0, 1, 3
+   ``test_max_tap``                 h1 and h2 at -512 and 511 together, large a in MLSE mode
+   ``test_feedback_past_12_bits``   h1 = 511 and h2 = 200 after the pair (3, 3): F = 2133, e = -1703
+   ``test_h2_zero_one_tap``         sets with h2 = 0 scored against a one-tap serial DFE
+   ``test_levels_out_of_order``     reversed, equal and crossed levels in both modes
+   ``test_rail_case``               y at both rails with h1 = 150
+   ``test_valid_gaps``              invalid words after reset and between valid words
+   ``test_reset_mid_traffic``       resets of one to three cycles with words in every stage
+   ===============================  ===================================================================
+
+The proof ``nt_lbdfe_eq`` (``make formal``) shows with SymbiYosys that the
+unit at 16 symbols with 4-symbol segments equals the serial two-tap DFE in
+decisions, errors, valid bits, mode and set. The proof size has four segments
+in four groups of one, so the group seed chain of stage 4 is two muxes long,
+as at full size. It is bounded at depth 10 from any initial state, which spans
+five words, so every checked word after the first starts from a seed pair
+carried across a word boundary.

@@ -143,11 +143,11 @@ module nt_lbdfe_eq_fv
   // ===========================================================================
   // Reference pipelines
   // ===========================================================================
-  logic     [ERR_LAT:1]                               valid_r;
-  sym_t     [DEC_LAT:1][    N_SYM-1:0][   STATES-1:0] candidate_r;
-  ffe_out_t [ERR_LAT:1][    N_SYM-1:0]                y_r;
-  coef_t    [ERR_LAT:1]                               word_coef_r;
-  wide_t    [ERR_LAT:1][   STATES-1:0]                feedback_r;
+  logic     [ERR_LAT:1]                         valid_r;
+  sym_t     [DEC_LAT:1][ N_SYM-1:0][STATES-1:0] candidate_r;
+  ffe_out_t [ERR_LAT:1][ N_SYM-1:0]             y_r;
+  coef_t    [ERR_LAT:1]                         word_coef_r;
+  wide_t    [ERR_LAT:1][STATES-1:0]             feedback_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -220,7 +220,7 @@ module nt_lbdfe_eq_fv
     sym_t  first;
     sym_t  second;
     for (int n = 0; n < N_SYM; n++) begin
-      first  = (n == 0) ? word_first_r : err_dec[n-1];
+      first = (n == 0) ? word_first_r : err_dec[n-1];
       second = (n == 0) ? word_second_r : (n == 1) ? word_first_r : err_dec[n-2];
       value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][{first, second}]
           - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
