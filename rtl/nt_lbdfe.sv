@@ -259,6 +259,11 @@ module nt_lbdfe
     $error("nt_lbdfe: DFE_LATENCY and DFE_ERR_LATENCY must match the stages of the unit");
   end
 
+  // An overlap map needs two decisions of its own segment
+  if (SEG < 2 || NSEG < 2 || NSEG * SEG != N_SYM) begin : g_size_check
+    $error("nt_lbdfe: N_SYM must hold at least two segments of at least two symbols");
+  end
+
 `ifndef SYNTHESIS
   a_dec_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##DEC_STAGE o_dec_valid);

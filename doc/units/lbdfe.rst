@@ -183,14 +183,14 @@ and 3011.8 ps by ``make synth``. The results are listed below.
 
 .. table:: Synthesis results
 
-   ===================================  =======================================================  =======  ==========  =========
-   Configuration                        Make target                                              Cells    Area um^2   WNS
-   ===================================  =======================================================  =======  ==========  =========
-   select cell, full size               ``make synth UNIT=nt_lbdfe_select``                      58,518   7,256       +835.1 ps
-   unit, N_SYM 16, SEG 8                ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=16"``        47,619   6,493       +907.7 ps
-   unit, N_SYM 12, SEG 6                ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=12 -G SEG=6"``  37,888   5,344       +1,039.3 ps
-   unit, N_SYM 8, SEG 4                 ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=8 -G SEG=4"``   27,610   4,146       +1,050.9 ps
-   ===================================  =======================================================  =======  ==========  =========
+   ========================  =======  =========  ===========  =============================================================
+   Configuration             Cells    Area um^2  WNS          Make target
+   ========================  =======  =========  ===========  =============================================================
+   select cell, full size    58,518   7,256      +835.1 ps    ``make synth UNIT=nt_lbdfe_select``
+   unit, N_SYM 16, SEG 8     47,619   6,493      +907.7 ps    ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=16"``
+   unit, N_SYM 12, SEG 6     37,888   5,344      +1,039.3 ps  ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=12 -G SEG=6"``
+   unit, N_SYM 8, SEG 4      27,610   4,146      +1,050.9 ps  ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=8 -G SEG=4"``
+   ========================  =======  =========  ===========  =============================================================
 
 The select cell holds the seed loop, the look-ahead tree and both pre-cell
 stages, which are the paths that grow with the 16 states. Timed alone, its

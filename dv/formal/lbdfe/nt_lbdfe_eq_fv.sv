@@ -165,14 +165,15 @@ module nt_lbdfe_eq_fv
   end
 
   // ===========================================================================
-  // Serial chain at the output
+  // Serial recurrence at the output
   // ===========================================================================
-  // The chain runs where the decisions leave. Its seed pair is the last two
-  // decisions of the previous valid output word, and zero after reset. Valid
-  // words leave in order and exactly DEC_LAT cycles after they enter
-  // (a_dec_valid), so by induction over the words since reset every valid
-  // word equals the serial DFE of the specification. Each check then spans a
-  // single word.
+  // Every decision that leaves must be the serial decision for the two
+  // decisions before it in the output stream. Symbols 0 and 1 take them from
+  // the last valid output word, and (0, 0) after reset. Valid words leave in
+  // order and exactly DEC_LAT cycles after they enter (a_dec_valid), and the
+  // serial DFE is the only stream that meets the recurrence from that seed,
+  // so by induction over the symbols since reset every valid word equals the
+  // serial DFE of the specification. Each check then spans a single symbol.
   sym_t             seed_first_r;
   sym_t             seed_second_r;
   sym_t             word_first_r;
@@ -183,12 +184,10 @@ module nt_lbdfe_eq_fv
   always_comb begin
     sym_t first;
     sym_t second;
-    first  = seed_first_r;
-    second = seed_second_r;
     for (int n = 0; n < N_SYM; n++) begin
+      first      = (n == 0) ? seed_first_r : dec[n-1];
+      second     = (n == 0) ? seed_second_r : (n == 1) ? seed_first_r : dec[n-2];
       ref_dec[n] = candidate_r[DEC_LAT][n][{first, second}];
-      second     = first;
-      first      = ref_dec[n];
     end
   end
 

@@ -64,6 +64,18 @@ module nt_lbdfe_tb
     return int'(round_shift(64'(product), A_W));
   endfunction
 
+  // Serial decision of y for the two decisions before it
+  function automatic sym_t decide(coef_t coef, ffe_out_t y, sym_t first, sym_t second);
+    int offset;
+    int count;
+    offset = int'(y) - feedback(coef, first, second);
+    count  = 0;
+    for (int k = 1; k < NT_LEVELS; k++) begin
+      if (2 * offset >= int'(coef.level[k-1]) + int'(coef.level[k])) count++;
+    end
+    return sym_t'(count);
+  endfunction
+
   function automatic int saturate_err(int value);
     if (value > ERR_MAX) return ERR_MAX;
     if (value < ERR_MIN) return ERR_MIN;
@@ -138,6 +150,35 @@ module nt_lbdfe_tb
   end
 
   // ===========================================================================
+  // Serial recurrence at the output
+  // ===========================================================================
+  // The property of the equivalence proof: every decision that leaves is the
+  // serial decision for the two decisions before it in the output stream
+  sym_t             out_first_r;
+  sym_t             out_second_r;
+  sym_t [N_SYM-1:0] recurrence_dec;
+
+  always_comb begin
+    sym_t first;
+    sym_t second;
+    for (int n = 0; n < N_SYM; n++) begin
+      first             = (n == 0) ? out_first_r : o_dec[n-1];
+      second            = (n == 0) ? out_second_r : (n == 1) ? out_first_r : o_dec[n-2];
+      recurrence_dec[n] = decide(word_coef_r[DEC_LAT], y_r[DEC_LAT][n], first, second);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_first_r  <= '0;
+      out_second_r <= '0;
+    end else if (o_dec_valid) begin
+      out_first_r  <= o_dec[N_SYM-1];
+      out_second_r <= o_dec[N_SYM-2];
+    end
+  end
+
+  // ===========================================================================
   // Failure count
   // ===========================================================================
   // Failing assertions count here instead of stopping the simulation, so the
@@ -174,6 +215,14 @@ module nt_lbdfe_tb
   else begin
     fail_dec_r++;
     $display("%t SVA a_dec_equal: o_dec differs from the serial DFE", $time);
+  end
+
+  a_dec_recurrence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> (o_dec == recurrence_dec))
+  else begin
+    fail_dec_r++;
+    $display("%t SVA a_dec_recurrence: o_dec breaks the serial recurrence", $time);
   end
 
   a_dec_mode :
