@@ -17,7 +17,7 @@ mode bmc
 depth 10
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang nt_pkg.sv nt_lbdfe_err.sv nt_lbdfe_seg.sv nt_lbdfe_select.sv nt_lbdfe.sv nt_lbdfe_eq_fv.sv --top nt_lbdfe_eq_fv

@@ -26,6 +26,7 @@ module nt_lbdfe_eq_fv
   localparam int ERR_MIN = -(2 ** (ERR_W - 1));
 
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [THR_W-1:0] thr_t;
 
   sym_t      [N_SYM-1:0] dec;
   logic                  dec_valid;
@@ -61,13 +62,15 @@ module nt_lbdfe_eq_fv
   // Values derived from the set are formed from i_coef_next and registered
   // with the word, as the interface convention allows. State {p1, p2} holds
   // d(n-1) and d(n-2). The doubled threshold U = L(k-1) + L(k) + 2 F(p1, p2)
-  // is formed exactly at 14 bits and saturated to -1024 .. +1024.
+  // is formed exactly at 14 bits and saturated to -1024 .. +1024. F fits 13
+  // bits and a saturated threshold 12, so the registers take those widths,
+  // which lets the proof script merge them with the design's own.
   wide_t [STATES-1:0]                feedback;
   wide_t [STATES-1:0][NT_LEVELS-1:1] threshold;
-  fb_t   [STATES-1:0][NT_LEVELS-1:1] clipped;
+  thr_t  [STATES-1:0][NT_LEVELS-1:1] clipped;
   coef_t                             coef_r;
-  wide_t [STATES-1:0]                feedback_now_r;
-  fb_t   [STATES-1:0][NT_LEVELS-1:1] clipped_r;
+  fb_t   [STATES-1:0]                feedback_now_r;
+  thr_t  [STATES-1:0][NT_LEVELS-1:1] clipped_r;
 
   always_comb begin
     logic signed [LVL_W+A_W:0] product;
@@ -88,17 +91,19 @@ module nt_lbdfe_eq_fv
       for (int k = 1; k < NT_LEVELS; k++) begin
         threshold[state][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
             + (feedback[state] <<< 1);
-        if (threshold[state][k] > wide_t'(THR_LIMIT)) clipped[state][k] = fb_t'(THR_LIMIT);
-        else if (threshold[state][k] < wide_t'(-THR_LIMIT)) clipped[state][k] = fb_t'(-THR_LIMIT);
-        else clipped[state][k] = fb_t'(threshold[state][k]);
+        if (threshold[state][k] > wide_t'(THR_LIMIT)) clipped[state][k] = thr_t'(THR_LIMIT);
+        else if (threshold[state][k] < wide_t'(-THR_LIMIT)) clipped[state][k] = thr_t'(-THR_LIMIT);
+        else clipped[state][k] = thr_t'(threshold[state][k]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    coef_r         <= i_coef_next;
-    feedback_now_r <= feedback;
-    clipped_r      <= clipped;
+    coef_r <= i_coef_next;
+    for (int state = 0; state < STATES; state++) begin
+      feedback_now_r[state] <= fb_t'(feedback[state]);
+    end
+    clipped_r <= clipped;
   end
 
   // ===========================================================================
@@ -147,7 +152,7 @@ module nt_lbdfe_eq_fv
   sym_t     [DEC_LAT:1][ N_SYM-1:0][STATES-1:0] candidate_r;
   ffe_out_t [ERR_LAT:1][ N_SYM-1:0]             y_r;
   coef_t    [ERR_LAT:1]                         word_coef_r;
-  wide_t    [ERR_LAT:1][STATES-1:0]             feedback_r;
+  fb_t      [ERR_LAT:1][STATES-1:0]             feedback_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -221,7 +226,7 @@ module nt_lbdfe_eq_fv
     for (int n = 0; n < N_SYM; n++) begin
       first = (n == 0) ? word_first_r : err_dec[n-1];
       second = (n == 0) ? word_second_r : (n == 1) ? word_first_r : err_dec[n-2];
-      value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][{first, second}]
+      value = wide_t'(y_r[ERR_LAT][n]) - wide_t'(feedback_r[ERR_LAT][{first, second}])
           - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
       if (value > wide_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
       else if (value < wide_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
