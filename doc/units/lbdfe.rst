@@ -257,10 +257,32 @@ word. The cases are listed below.
    ``test_reset_mid_traffic``       resets of one to three cycles with words in every stage
    ===============================  ===================================================================
 
-The proof ``nt_lbdfe_eq`` (``make formal``) shows with SymbiYosys that the
-unit at 16 symbols with 4-symbol segments equals the serial two-tap DFE in
-decisions, errors, valid bits, mode and set. The proof size has four segments
-in four groups of one, so the group seed chain of stage 4 is two muxes long,
-as at full size. It is bounded at depth 10 from any initial state, which spans
-five words, so every checked word after the first starts from a seed pair
-carried across a word boundary.
+The SymbiYosys proofs below run in ``make formal``. Together they give the
+equivalence with the serial two-tap DFE. ``nt_lbdfe_eq`` shows that every
+decision that leaves is the serial decision, from the thresholds of the
+specification, for the two decisions before it. Inside a segment these are
+decisions of the word, and for the first two symbols of a segment they are
+the seed pair that the select cell chose for it. The seed proofs show that
+every such pair is the last two decisions before the segment in the output
+stream, carried across valid words and (0, 0) after reset. The serial DFE is
+the only stream that meets the recurrence from that seed, so by induction over
+the symbols since reset every valid word equals it. The seed proofs take the
+select cell alone with free sub-chains, whose overlap maps are their last two
+decisions as the segments deliver them, so they hold inside the unit.
+
+.. table:: Proofs
+
+   ========================  ===============================  ===================================================
+   Proof                     Size                             Result
+   ========================  ===============================  ===================================================
+   ``nt_lbdfe_eq``           unit, 16 symbols, SEG 4          RESULT_EQ
+   ``nt_lbdfe_seed``         select cell, 16 symbols, SEG 4   unbounded, k-induction at depth 4
+   ``nt_lbdfe_seed_groups``  select cell, 28 symbols, SEG 2   RESULT_GROUPS
+   ========================  ===============================  ===================================================
+
+``nt_lbdfe_eq`` also checks the errors, the valid bits, the mode and the set
+of every word. At 16 symbols the four segments form four groups of one, so the
+group seed chain of stage 4 is two muxes long, as at full size. At 28 symbols
+the 14 segments form groups of 4, 4, 4 and 2, which also covers the map chains
+inside a group. The unit testbench checks the same recurrence as the
+concurrent assertion ``a_dec_recurrence``, beside the full serial comparison.

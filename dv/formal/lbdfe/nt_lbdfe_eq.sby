@@ -13,11 +13,11 @@
 # every net, and without them the solver stalls on the first checked word.
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang nt_pkg.sv nt_lbdfe_err.sv nt_lbdfe_seg.sv nt_lbdfe_select.sv nt_lbdfe.sv nt_lbdfe_eq_fv.sv --top nt_lbdfe_eq_fv

@@ -173,43 +173,51 @@ module nt_lbdfe_eq_fv
   // Serial recurrence at the output
   // ===========================================================================
   // Every decision that leaves must be the serial decision for the two
-  // decisions before it in the output stream. Symbols 0 and 1 take them from
-  // the last valid output word, and (0, 0) after reset. Valid words leave in
-  // order and exactly DEC_LAT cycles after they enter (a_dec_valid), and the
-  // serial DFE is the only stream that meets the recurrence from that seed,
-  // so by induction over the symbols since reset every valid word equals the
+  // decisions before it. Inside a segment these are the decisions of the
+  // word. The first two symbols of a segment take them from the seed pair
+  // that the select cell chose for the segment, which for segment 0 is the
+  // word seed. The proof nt_lbdfe_seed shows that every such pair is the
+  // last two decisions before the segment in the output stream, carried
+  // across valid words and (0, 0) after reset. Valid words leave in order
+  // and exactly DEC_LAT cycles after they enter (a_dec_valid), and the serial
+  // DFE is the only stream that meets the recurrence from that seed, so by
+  // induction over the symbols since reset every valid word equals the
   // serial DFE of the specification. Each check then spans a single symbol.
-  sym_t             seed_first_r;
-  sym_t             seed_second_r;
-  sym_t             word_first_r;
-  sym_t             word_second_r;
-  sym_t [N_SYM-1:0] ref_dec;
-  sym_t [N_SYM-1:0] dec_r;
+  localparam int NSEG = N_SYM / SEG;
+  localparam int PAIR_W = 2 * SYM_W;
+
+  typedef logic [PAIR_W-1:0] pair_t;
+
+  pair_t [ NSEG-1:0] seg_seed_r;
+  sym_t              word_first_r;
+  sym_t              word_second_r;
+  sym_t  [N_SYM-1:0] ref_dec;
+  sym_t  [N_SYM-1:0] dec_r;
+
+  always_ff @(posedge i_clk) begin
+    seg_seed_r <= u_lbdfe.u_select.seg_seed;
+  end
 
   always_comb begin
     sym_t first;
     sym_t second;
     for (int n = 0; n < N_SYM; n++) begin
-      first      = (n == 0) ? seed_first_r : dec[n-1];
-      second     = (n == 0) ? seed_second_r : (n == 1) ? seed_first_r : dec[n-2];
+      if (n % SEG == 0) begin
+        {first, second} = seg_seed_r[n/SEG];
+      end else if (n % SEG == 1) begin
+        first  = dec[n-1];
+        second = seg_seed_r[n/SEG][PAIR_W-1-:SYM_W];
+      end else begin
+        first  = dec[n-1];
+        second = dec[n-2];
+      end
       ref_dec[n] = candidate_r[DEC_LAT][n][{first, second}];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seed_first_r  <= '0;
-      seed_second_r <= '0;
-    end else if (dec_valid) begin
-      seed_first_r  <= dec[N_SYM-1];
-      seed_second_r <= dec[N_SYM-2];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word_first_r  <= seed_first_r;
-    word_second_r <= seed_second_r;
-    dec_r         <= dec;
+    {word_first_r, word_second_r} <= seg_seed_r[0];
+    dec_r <= dec;
   end
 
   // ===========================================================================
