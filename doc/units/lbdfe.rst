@@ -162,9 +162,9 @@ group through the group maps (two muxes at full size), one mux per segment
 then selects the segment seed from its map, and the post-cell picks every
 symbol of a segment from the sub-chain of its seed, all segments in parallel.
 
-A 16:1 mux chain through half of the word, as the one-tap unit used with 4:1
-muxes, left too little margin in stage 3, so the later segments are grouped
-and only the short group chain remains in stage 4.
+A single chain through half of the word, as the one-tap unit used, would be
+ten 16:1 muxes deep in stage 3 at full size. The later segments are grouped
+instead, and only the short group chain remains in stage 4.
 
 Error stage
 -----------
@@ -178,8 +178,9 @@ the last two decisions of the previous valid word.
 Timing and area
 ===============
 
-The units were synthesized for ASAP7 and timed with OpenSTA at the slow corner
-and 3011.8 ps by ``make synth``. The results are listed below.
+The select cell at full size and the unit at reduced sizes were synthesized
+for ASAP7 and timed with OpenSTA at the slow corner and 3011.8 ps by ``make
+synth``. The results are listed below.
 
 .. table:: Synthesis results
 
@@ -196,8 +197,8 @@ The select cell holds the seed loop, the look-ahead tree and both pre-cell
 stages, which are the paths that grow with the 16 states. Timed alone, its
 inputs carry the 300 ps external delay of the port constraints, while in the
 unit they come from the overlap and sub-chain registers, so the figure is
-conservative. The full-size unit has not been synthesized in this form. Layout
-uses ``N_SYM`` = 12 with ``SEG`` = 6 (two segments and every stage), which is
+conservative. The full-size unit has not been synthesized in this form. The
+layout size is ``N_SYM`` = 12 with ``SEG`` = 6 (two segments and every stage),
 the largest of the sizes above under 40,000 cells.
 
 The timing is taken before placement, with ideal clocks, and the mapping
@@ -275,9 +276,9 @@ decisions as the segments deliver them, so they hold inside the unit.
    ========================  ===============================  ===================================================
    Proof                     Size                             Result
    ========================  ===============================  ===================================================
-   ``nt_lbdfe_eq``           unit, 16 symbols, SEG 4          RESULT_EQ
+   ``nt_lbdfe_eq``           unit, 16 symbols, SEG 4          unbounded, k-induction at depth 6
    ``nt_lbdfe_seed``         select cell, 16 symbols, SEG 4   unbounded, k-induction at depth 4
-   ``nt_lbdfe_seed_groups``  select cell, 28 symbols, SEG 2   RESULT_GROUPS
+   ``nt_lbdfe_seed_groups``  select cell, 28 symbols, SEG 2   unbounded, k-induction at depth 4
    ========================  ===============================  ===================================================
 
 ``nt_lbdfe_eq`` also checks the errors, the valid bits, the mode and the set

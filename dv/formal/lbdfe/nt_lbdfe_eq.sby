@@ -1,12 +1,10 @@
 # =============================================================================
-# nt_lbdfe_eq.sby : loop-break DFE equals the serial two-tap DFE, 16 symbols
+# nt_lbdfe_eq.sby : loop-break DFE meets the serial two-tap recurrence
 # =============================================================================
 #
-# Bounded check, 10 cycles from any initial state, with checks from the cycle
-# after the first reset on. With the 4-cycle decision pipeline the depth
-# spans five words, so every checked word after the first starts from a seed
-# pair carried across a word boundary, and because the FFE outputs and the
-# set are free that pair takes each of the 16 values.
+# Unbounded (k-induction, depth 6) at 16 symbols with 4-symbol segments. The
+# seed pairs that the property takes from the select cell are the subject of
+# nt_lbdfe_seed and nt_lbdfe_seed_groups.
 
 # The script merges equal logic of the design and the harness before the
 # solver runs (abc fraiging and opt_merge). These steps keep the function of

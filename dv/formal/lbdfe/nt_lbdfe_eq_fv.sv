@@ -189,8 +189,6 @@ module nt_lbdfe_eq_fv
   typedef logic [PAIR_W-1:0] pair_t;
 
   pair_t [ NSEG-1:0] seg_seed_r;
-  sym_t              word_first_r;
-  sym_t              word_second_r;
   sym_t  [N_SYM-1:0] ref_dec;
   sym_t  [N_SYM-1:0] dec_r;
 
@@ -216,30 +214,47 @@ module nt_lbdfe_eq_fv
   end
 
   always_ff @(posedge i_clk) begin
-    {word_first_r, word_second_r} <= seg_seed_r[0];
     dec_r <= dec;
   end
 
   // ===========================================================================
   // Expected errors
   // ===========================================================================
-  // The levels are indexed with the decisions that leave beside the errors,
-  // which a_err_dec holds equal to the checked decisions of the word.
+  // The errors of a word are formed when its decisions leave, from those
+  // decisions and the word seed, and are registered to the error stage. The
+  // difference is exact at 15 bits, the width of the hardware, which lets the
+  // proof script merge the two. a_err_dec holds the decisions that leave
+  // beside the errors equal to the checked ones.
+  localparam int DIFF_W = FB_W + 2;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
   err_t [N_SYM-1:0] ref_err;
+  err_t [N_SYM-1:0] ref_err_r;
 
   always_comb begin
-    wide_t value;
+    diff_t value;
     sym_t  first;
     sym_t  second;
     for (int n = 0; n < N_SYM; n++) begin
-      first = (n == 0) ? word_first_r : err_dec[n-1];
-      second = (n == 0) ? word_second_r : (n == 1) ? word_first_r : err_dec[n-2];
-      value = wide_t'(y_r[ERR_LAT][n]) - wide_t'(feedback_r[ERR_LAT][{first, second}])
-          - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
-      if (value > wide_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
-      else if (value < wide_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
+      {first, second} = seg_seed_r[0];
+      if (n == 1) begin
+        second = first;
+        first  = dec[0];
+      end else if (n > 1) begin
+        first  = dec[n-1];
+        second = dec[n-2];
+      end
+      value = diff_t'(y_r[DEC_LAT][n]) - diff_t'(feedback_r[DEC_LAT][{first, second}])
+          - diff_t'(word_coef_r[DEC_LAT].level[dec[n]]);
+      if (value > diff_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
+      else if (value < diff_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
       else ref_err[n] = err_t'(value);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_err_r <= ref_err;
   end
 
   // ===========================================================================
@@ -263,7 +278,7 @@ module nt_lbdfe_eq_fv
         a_dec_equal : assert (dec == ref_dec);
       end
       if (err_valid) begin
-        a_err_equal : assert (err == ref_err);
+        a_err_equal : assert (err == ref_err_r);
         a_err_dec : assert (err_dec == dec_r);
         a_err_y : assert (err_y == y_r[ERR_LAT]);
         a_err_coef : assert (err_coef == word_coef_r[ERR_LAT]);
