@@ -19,7 +19,7 @@ DEC_LATENCY = LAT_DFE
 ERR_LATENCY = LAT_DFE_ERR
 TIMEOUT_MS = 900
 PAIRS = [(first, second) for first in range(4) for second in range(4)]
-# Levels of the reset set, which DR-31 of the review is worked on
+# Levels of the reset set
 PRESET_LEVELS = (-230, -77, 77, 230)
 
 
