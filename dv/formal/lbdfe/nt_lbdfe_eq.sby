@@ -1,25 +1,18 @@
 # =============================================================================
-# nt_lbdfe_eq.sby : loop-break DFE equals the serial DFE, 16 symbols
+# nt_lbdfe_eq.sby : loop-break DFE meets the serial two-tap recurrence
 # =============================================================================
 #
-# Bounded check, 10 cycles from any initial state, with checks from the cycle
-# after the first reset on. With the 4-cycle decision pipeline the depth
-# spans five words, so every checked word after the first starts from a seed
-# carried across a word boundary, and because the FFE outputs and the set are
-# free that seed takes each of the four levels.
-#
-# Two unbounded attempts did not close: k-induction with a strengthening
-# invariant that ties the seed register of the select cell to the serial
-# DFE's last decision over the words in flight (depth 8, no answer after 50
-# minutes), and abc pdr with the same invariant (no answer after 45 minutes).
+# Unbounded (k-induction, depth 6) at 16 symbols with 4-symbol segments. The
+# seed pairs that the property takes from the select cell are the subject of
+# nt_lbdfe_seed and nt_lbdfe_seed_groups.
 
 # The script merges equal logic of the design and the harness before the
 # solver runs (abc fraiging and opt_merge). These steps keep the function of
 # every net, and without them the solver stalls on the first checked word.
 
 [options]
-mode bmc
-depth 10
+mode prove
+depth 6
 
 [engines]
 smtbmc yices

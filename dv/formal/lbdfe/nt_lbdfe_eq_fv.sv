@@ -1,5 +1,5 @@
 // =============================================================================
-// nt_lbdfe_eq_fv.sv : loop-break DFE against a serial DFE
+// nt_lbdfe_eq_fv.sv : loop-break DFE against a serial two-tap DFE
 // =============================================================================
 
 module nt_lbdfe_eq_fv
@@ -17,14 +17,16 @@ module nt_lbdfe_eq_fv
     input logic signed [     13:0] i_any_threshold
 );
 
-  localparam int DEC_LAT = 4;
-  localparam int ERR_LAT = 5;
+  localparam int DEC_LAT = DFE_LATENCY;
+  localparam int ERR_LAT = DFE_ERR_LATENCY;
+  localparam int STATES = NT_LEVELS * NT_LEVELS;
   localparam int WIDE_W = 14;
   localparam int THR_LIMIT = 1024;
   localparam int ERR_MAX = 2 ** (ERR_W - 1) - 1;
   localparam int ERR_MIN = -(2 ** (ERR_W - 1));
 
   typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [THR_W-1:0] thr_t;
 
   sym_t      [N_SYM-1:0] dec;
   logic                  dec_valid;
@@ -58,67 +60,76 @@ module nt_lbdfe_eq_fv
   // Set stage
   // ===========================================================================
   // Values derived from the set are formed from i_coef_next and registered
-  // with the word, as the interface convention allows. The doubled threshold
-  // U = L(k-1) + L(k) + 2 F(p) is formed exactly at 14 bits and saturated to
-  // -1024 .. +1024.
-  wide_t [NT_LEVELS-1:0]                feedback;
-  wide_t [NT_LEVELS-1:0][NT_LEVELS-1:1] threshold;
-  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped;
-  coef_t                                coef_r;
-  wide_t [NT_LEVELS-1:0]                feedback_now_r;
-  fb_t   [NT_LEVELS-1:0][NT_LEVELS-1:1] clipped_r;
+  // with the word, as the interface convention allows. State {p1, p2} holds
+  // d(n-1) and d(n-2). The doubled threshold U = L(k-1) + L(k) + 2 F(p1, p2)
+  // is formed exactly at 14 bits and saturated to -1024 .. +1024. F fits 13
+  // bits and a saturated threshold 12, so the registers take those widths,
+  // which lets the proof script merge them with the design's own.
+  wide_t [STATES-1:0]                feedback;
+  wide_t [STATES-1:0][NT_LEVELS-1:1] threshold;
+  thr_t  [STATES-1:0][NT_LEVELS-1:1] clipped;
+  coef_t                             coef_r;
+  fb_t   [STATES-1:0]                feedback_now_r;
+  thr_t  [STATES-1:0][NT_LEVELS-1:1] clipped_r;
 
   always_comb begin
     logic signed [LVL_W+A_W:0] product;
-    for (int p = 0; p < NT_LEVELS; p++) begin
-      product = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p];
-      if (i_coef_next.mode == MODE_DFE) begin
-        feedback[p] = wide_t'(i_coef_next.h1) * wide_t'(2 * p - 3);
-      end else if (product < 0) begin
-        feedback[p] = wide_t'((product + 127) >>> A_W);
-      end else begin
-        feedback[p] = wide_t'((product + 128) >>> A_W);
+    for (int p1 = 0; p1 < NT_LEVELS; p1++) begin
+      product = $signed({1'b0, i_coef_next.a}) * i_coef_next.level[p1];
+      for (int p2 = 0; p2 < NT_LEVELS; p2++) begin
+        if (i_coef_next.mode == MODE_DFE) begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'(i_coef_next.h1) * wide_t'(2 * p1 - 3)
+              + wide_t'(i_coef_next.h2) * wide_t'(2 * p2 - 3);
+        end else if (product < 0) begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'((product + 127) >>> A_W);
+        end else begin
+          feedback[p1*NT_LEVELS+p2] = wide_t'((product + 128) >>> A_W);
+        end
       end
+    end
+    for (int state = 0; state < STATES; state++) begin
       for (int k = 1; k < NT_LEVELS; k++) begin
-        threshold[p][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
-            + (feedback[p] <<< 1);
-        if (threshold[p][k] > wide_t'(THR_LIMIT)) clipped[p][k] = fb_t'(THR_LIMIT);
-        else if (threshold[p][k] < wide_t'(-THR_LIMIT)) clipped[p][k] = fb_t'(-THR_LIMIT);
-        else clipped[p][k] = fb_t'(threshold[p][k]);
+        threshold[state][k] = wide_t'(i_coef_next.level[k-1]) + wide_t'(i_coef_next.level[k])
+            + (feedback[state] <<< 1);
+        if (threshold[state][k] > wide_t'(THR_LIMIT)) clipped[state][k] = thr_t'(THR_LIMIT);
+        else if (threshold[state][k] < wide_t'(-THR_LIMIT)) clipped[state][k] = thr_t'(-THR_LIMIT);
+        else clipped[state][k] = thr_t'(threshold[state][k]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    coef_r         <= i_coef_next;
-    feedback_now_r <= feedback;
-    clipped_r      <= clipped;
+    coef_r <= i_coef_next;
+    for (int state = 0; state < STATES; state++) begin
+      feedback_now_r[state] <= fb_t'(feedback[state]);
+    end
+    clipped_r <= clipped;
   end
 
   // ===========================================================================
   // Serial DFE
   // ===========================================================================
-  // The serial decision for previous level p counts the thresholds that 2 y
-  // meets. The count is formed for all four p first and the chain then walks
-  // the previous decisions, which is the same serial DFE. Each comparison
+  // The serial decision for state {p1, p2} counts the thresholds that 2 y
+  // meets. The count is formed for all 16 states first and the chain then
+  // walks the previous decisions, which is the same serial DFE. Each comparison
   // uses the saturated threshold, and a_exact_threshold shows for any FFE
   // output and any 14-bit threshold that saturation never changes the
   // outcome. The comparisons then take the hardware form of the
   // specification, which lets the equivalence sweep of the proof script
   // merge them with the design's own.
-  sym_t [N_SYM-1:0][NT_LEVELS-1:0] candidate;
+  sym_t [N_SYM-1:0][STATES-1:0] candidate;
 
   always_comb begin
     wide_t doubled;
     logic [1:0] count;
     for (int n = 0; n < N_SYM; n++) begin
       doubled = wide_t'(i_y[n]) <<< 1;
-      for (int p = 0; p < NT_LEVELS; p++) begin
+      for (int state = 0; state < STATES; state++) begin
         count = 2'd0;
         for (int k = 1; k < NT_LEVELS; k++) begin
-          if (doubled >= wide_t'(clipped_r[p][k])) count = count + 2'd1;
+          if (doubled >= wide_t'(clipped_r[state][k])) count = count + 2'd1;
         end
-        candidate[n][p] = count;
+        candidate[n][state] = count;
       end
     end
   end
@@ -137,11 +148,11 @@ module nt_lbdfe_eq_fv
   // ===========================================================================
   // Reference pipelines
   // ===========================================================================
-  logic     [ERR_LAT:1]                               valid_r;
-  sym_t     [DEC_LAT:1][    N_SYM-1:0][NT_LEVELS-1:0] candidate_r;
-  ffe_out_t [ERR_LAT:1][    N_SYM-1:0]                y_r;
-  coef_t    [ERR_LAT:1]                               word_coef_r;
-  wide_t    [ERR_LAT:1][NT_LEVELS-1:0]                feedback_r;
+  logic     [ERR_LAT:1]                         valid_r;
+  sym_t     [DEC_LAT:1][ N_SYM-1:0][STATES-1:0] candidate_r;
+  ffe_out_t [ERR_LAT:1][ N_SYM-1:0]             y_r;
+  coef_t    [ERR_LAT:1]                         word_coef_r;
+  fb_t      [ERR_LAT:1][STATES-1:0]             feedback_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,58 +170,91 @@ module nt_lbdfe_eq_fv
   end
 
   // ===========================================================================
-  // Serial chain at the output
+  // Serial recurrence at the output
   // ===========================================================================
-  // The chain runs where the decisions leave. Its seed is the last decision
-  // of the previous valid output word, and zero after reset. Valid words
-  // leave in order and exactly DEC_LAT cycles after they enter (a_dec_valid),
-  // so by induction over the words since reset every valid word equals the
-  // serial DFE of the specification. Each check then spans a single word.
-  sym_t             seed_r;
-  sym_t             word_seed_r;
-  sym_t [N_SYM-1:0] ref_dec;
-  sym_t [N_SYM-1:0] dec_r;
+  // Every decision that leaves must be the serial decision for the two
+  // decisions before it. Inside a segment these are the decisions of the
+  // word. The first two symbols of a segment take them from the seed pair
+  // that the select cell chose for the segment, which for segment 0 is the
+  // word seed. The proof nt_lbdfe_seed shows that every such pair is the
+  // last two decisions before the segment in the output stream, carried
+  // across valid words and (0, 0) after reset. Valid words leave in order
+  // and exactly DEC_LAT cycles after they enter (a_dec_valid), and the serial
+  // DFE is the only stream that meets the recurrence from that seed, so by
+  // induction over the symbols since reset every valid word equals the
+  // serial DFE of the specification. Each check then spans a single symbol.
+  localparam int NSEG = N_SYM / SEG;
+  localparam int PAIR_W = 2 * SYM_W;
+
+  typedef logic [PAIR_W-1:0] pair_t;
+
+  pair_t [ NSEG-1:0] seg_seed_r;
+  sym_t  [N_SYM-1:0] ref_dec;
+  sym_t  [N_SYM-1:0] dec_r;
+
+  always_ff @(posedge i_clk) begin
+    seg_seed_r <= u_lbdfe.u_select.seg_seed;
+  end
 
   always_comb begin
-    sym_t previous;
-    previous = seed_r;
+    sym_t first;
+    sym_t second;
     for (int n = 0; n < N_SYM; n++) begin
-      ref_dec[n] = candidate_r[DEC_LAT][n][previous];
-      previous   = ref_dec[n];
+      if (n % SEG == 0) begin
+        {first, second} = seg_seed_r[n/SEG];
+      end else if (n % SEG == 1) begin
+        first  = dec[n-1];
+        second = seg_seed_r[n/SEG][PAIR_W-1-:SYM_W];
+      end else begin
+        first  = dec[n-1];
+        second = dec[n-2];
+      end
+      ref_dec[n] = candidate_r[DEC_LAT][n][{first, second}];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seed_r <= '0;
-    end else if (dec_valid) begin
-      seed_r <= dec[N_SYM-1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    word_seed_r <= seed_r;
-    dec_r       <= dec;
+    dec_r <= dec;
   end
 
   // ===========================================================================
   // Expected errors
   // ===========================================================================
-  // The levels are indexed with the decisions that leave beside the errors,
-  // which a_err_dec holds equal to the checked decisions of the word.
+  // The errors of a word are formed when its decisions leave, from those
+  // decisions and the word seed, and are registered to the error stage. The
+  // difference is exact at 15 bits, the width of the hardware, which lets the
+  // proof script merge the two. a_err_dec holds the decisions that leave
+  // beside the errors equal to the checked ones.
+  localparam int DIFF_W = FB_W + 2;
+
+  typedef logic signed [DIFF_W-1:0] diff_t;
+
   err_t [N_SYM-1:0] ref_err;
+  err_t [N_SYM-1:0] ref_err_r;
 
   always_comb begin
-    wide_t value;
-    sym_t  previous;
+    diff_t value;
+    sym_t  first;
+    sym_t  second;
     for (int n = 0; n < N_SYM; n++) begin
-      previous = (n == 0) ? word_seed_r : err_dec[n-1];
-      value = wide_t'(y_r[ERR_LAT][n]) - feedback_r[ERR_LAT][previous]
-          - wide_t'(word_coef_r[ERR_LAT].level[err_dec[n]]);
-      if (value > wide_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
-      else if (value < wide_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
+      {first, second} = seg_seed_r[0];
+      if (n == 1) begin
+        second = first;
+        first  = dec[0];
+      end else if (n > 1) begin
+        first  = dec[n-1];
+        second = dec[n-2];
+      end
+      value = diff_t'(y_r[DEC_LAT][n]) - diff_t'(feedback_r[DEC_LAT][{first, second}])
+          - diff_t'(word_coef_r[DEC_LAT].level[dec[n]]);
+      if (value > diff_t'(ERR_MAX)) ref_err[n] = err_t'(ERR_MAX);
+      else if (value < diff_t'(ERR_MIN)) ref_err[n] = err_t'(ERR_MIN);
       else ref_err[n] = err_t'(value);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ref_err_r <= ref_err;
   end
 
   // ===========================================================================
@@ -234,7 +278,7 @@ module nt_lbdfe_eq_fv
         a_dec_equal : assert (dec == ref_dec);
       end
       if (err_valid) begin
-        a_err_equal : assert (err == ref_err);
+        a_err_equal : assert (err == ref_err_r);
         a_err_dec : assert (err_dec == dec_r);
         a_err_y : assert (err_y == y_r[ERR_LAT]);
         a_err_coef : assert (err_coef == word_coef_r[ERR_LAT]);
