@@ -28,6 +28,8 @@ module nt_top_cover
   // and through named internal signals only for requests that no port shows.
   localparam int H1_MAX = (1 << (H1_W - 1)) - 1;
   localparam int H1_MIN = -(1 << (H1_W - 1));
+  localparam int H2_MAX = (1 << (H2_W - 1)) - 1;
+  localparam int H2_MIN = -(1 << (H2_W - 1));
   localparam int N_EYE_BINS = 64;
   localparam int N_BURST_BINS = 16;
   localparam int PI_MAX = (1 << PI_W) - 1;
@@ -109,6 +111,52 @@ module nt_top_cover
   c_corner_seed_3 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) seed_word && last_dec_r == 2'd3);
 
+  // Seed pair (d(-1), d(-2)) carried into a two-tap word, one point per pair
+  logic [1:0] prev_dec_r;
+  logic       pair_word;
+  logic [3:0] seed_pair;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) prev_dec_r <= '0;
+    else prev_dec_r <= nt_top.u_lbdfe.o_dec[N_SYM-2];
+  end
+
+  assign pair_word = seed_word && live.h2 != '0;
+  assign seed_pair = {last_dec_r, prev_dec_r};
+
+  c_corner_seed_pair_0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd0);
+  c_corner_seed_pair_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd1);
+  c_corner_seed_pair_2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd2);
+  c_corner_seed_pair_3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd3);
+  c_corner_seed_pair_4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd4);
+  c_corner_seed_pair_5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd5);
+  c_corner_seed_pair_6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd6);
+  c_corner_seed_pair_7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd7);
+  c_corner_seed_pair_8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd8);
+  c_corner_seed_pair_9 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd9);
+  c_corner_seed_pair_10 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd10);
+  c_corner_seed_pair_11 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd11);
+  c_corner_seed_pair_12 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd12);
+  c_corner_seed_pair_13 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd13);
+  c_corner_seed_pair_14 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd14);
+  c_corner_seed_pair_15 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_word && seed_pair == 4'd15);
+
   // Interpolator code wrapping while the coefficients adapt
   logic [PI_W-1:0] pi_r;
 
@@ -143,6 +191,21 @@ module nt_top_cover
   c_corner_max_tap_plain :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     max_words_r == 5'd16 && !nt_top.u_dec.i_precode);
+
+  // Second tap at its clamps in the live bank
+  c_h2_clamp_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) live.h2 == h2_t'(H2_MAX));
+  c_h2_clamp_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) live.h2 == h2_t'(H2_MIN));
+
+  // Pending MLSE switch entered, and ended by the h2 drain under traffic
+  c_drain_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    nt_top.u_adapt.pending_r && !$past(nt_top.u_adapt.pending_r));
+  c_drain_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(nt_top.u_adapt.pending_r) && !nt_top.u_adapt.pending_r && live.mode == MODE_MLSE
+        && o_rx_valid);
 
   // Commit applied while host words flow in both directions
   c_corner_commit_traffic :

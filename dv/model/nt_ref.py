@@ -331,6 +331,15 @@ BANK_MASKS = ([0x3FF] * N_TAPS + [0x3FF03FF, 0xFF] + [0x3FF] * 4
 COMMIT_DELAY = 2
 
 
+def live_load(coef):
+    """The set a load puts in force: an MLSE set with h2 not zero is held in
+    DFE mode with the MLSE mode pending (section Detector mode change). With
+    the loops off, h2 never steps, so the set stays in DFE mode."""
+    if coef.mode == MODE_MLSE and coef.h2 != 0:
+        return replace(coef, mode=MODE_DFE)
+    return coef
+
+
 class Banks:
     """Shadow bank as written over APB, and the live set by cycle."""
 
@@ -352,7 +361,7 @@ class Banks:
 
     def commit(self, access_cycle):
         self.committed = CoefSet.from_bank_words(self.shadow)
-        self.changes.append((access_cycle + COMMIT_DELAY, self.committed))
+        self.changes.append((access_cycle + COMMIT_DELAY, live_load(self.committed)))
 
     def live_at(self, cycle):
         live = self.changes[0][1]
