@@ -171,7 +171,7 @@ Error stage
 
 ``nt_lbdfe_err`` forms e(n) = y(n) - F(d(n-1), d(n-2)) - L(d(n)) exactly at
 15 bits and saturates it to 12 bits, with F and L from the set of the word. The
-difference lies in -4089 .. +4095 at the largest legal taps. Symbol 0 takes
+difference lies in -4095 .. +4095 at the largest legal taps. Symbol 0 takes
 (d(-1), d(-2)) and symbol 1 takes d(-1) from the seed of the word, which holds
 the last two decisions of the previous valid word.
 
