@@ -633,3 +633,101 @@ the gap below before release.
        ``test_visit_round::test_visit_round_sequencer`` (each request in
        rounds of STAGE0, STAGE1 and TRACK), every cycle against the closed
        lane model, and the model tests of ``test_ref_closed``.
+
+The two-tap DFE changed the architecture, so its plan was reviewed in the
+same way before design work, and the specification was read again by a
+reviewer with only the requirements, the plan and the specification. The
+faults found and their fixes are listed below.
+
+.. list-table:: Two-tap DFE review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-30
+     - A lane tracking in DFE mode with h2 = 20, the FFE post-cursor c(m+2)
+       having left the second post-cursor to h2, is switched to MLSE mode by
+       a commit of its live set. Neither the one-tap tentative DFE nor the
+       1+aD trellis removes h2 s(d(n-2)), so about half the error samples
+       pass the eye threshold, lock is lost and the rollback restores the
+       same taps. A cold start in MLSE mode from a preset solved with two DFE
+       taps fails the same way.
+     - high
+     - The reset set and the presets are solved with h2 = 0 and suit both
+       modes. A set in MLSE mode with h2 not zero is loaded in DFE mode with
+       the MLSE mode pending, h2 steps one LSB toward zero at each of its
+       visits while c(m+2) takes the post-cursor over, and the step that
+       reaches zero makes the switch, which is then the seamless switch of a
+       set with h2 = 0 (Lane Interface Specification, section Detector mode
+       change). The plan's fix, a link drop and a STAGE1 re-run in MLSE
+       mode, was built and dropped because of DR-41.
+     - ``test_mode_switch`` (switches in both directions with h2 zero and not
+       zero on the echo channel, with the sequencer running),
+       ``test_h2_drain`` (six cases), ``test_mlse::test_mlse_mode_switch_h2``,
+       ``test_probe::test_probe_adapt_h2_drain`` and
+       ``test_cold_start`` in MLSE mode from the reset set.
+   * - DR-31
+     - h1 = 511 and h2 = 200, both legal and frozen, give F(3, 3) = 2,133,
+       past a 12-bit F. Saturated, the error of y = 200 at d = 0 is -1,617
+       instead of -1,703. Wrapped, every threshold saturates low and the
+       decision is 3 instead of 0.
+     - medium
+     - F is formed at 13 bits and never saturated, and only the thresholds
+       saturate. The error is formed exactly (-4,095 to +4,095) before its
+       12-bit saturation, in ``nt_lbdfe`` and for the inactive-mode error in
+       ``nt_adapt``.
+     - ``test_lbdfe::test_feedback_past_12_bits``,
+       ``test_max_tap::test_max_tap_wide_feedback`` (four commits whose first
+       symbol meets F past 12 bits), the h2 cases of ``test_max_tap`` with
+       precoding on and off and no rollback, and the proof ``nt_lbdfe_eq``.
+   * - DR-32
+     - If the 16-state select cell took its allowed extra stage, the
+       adaptation's error delay and settle count, the seam length and the
+       lock and pipeline-depth bounds of the specification, all typed in,
+       would be one cycle off, and the settle count would admit one word of
+       the old set after every step.
+     - low
+     - The depths are constants of ``nt_pkg`` and every such number is
+       derived from them (``ERR_DELAY``, ``SETTLE``, the seam length of
+       ``nt_dec``, the detection depth of ``nt_seq``, checked at elaboration
+       against ``PIPE_DEPTH``, and the model's depths). ``nt_lbdfe`` checks
+       its stage count against ``DFE_LATENCY`` at elaboration. The select
+       cell met the clock at four stages, so the depths are unchanged.
+     - ``test_probe`` (cycle-exact adaptation probes), the seam cases of
+       ``test_mlse`` and ``test_mode_switch``, ``test_latency``, and a lint of
+       ``nt_adapt`` with the DFE depth raised by one.
+   * - DR-41
+     - The plan's STAGE1 re-run after a DFE to MLSE commit with h2 not zero
+       does not converge. On the reference channel with the normal profile,
+       a lane with h2 = 22 committed in MLSE mode reaches an MSE of 636 at
+       the STAGE1 timeout (32,768 cycles) with the eye share above its lock
+       threshold in every window, so lock never returns. The timeout
+       restores the committed set, which the commit also copied to
+       last-good, and after ``MAX_ROLLBACK`` restores the fallback loads it
+       again, so the lane never links up. The fast-acquire profile fails the
+       same way on the echo channel (h2 = 40).
+     - high
+     - The drain of DR-30 replaces the re-run. The lane stays in DFE mode,
+       where the set works, until h2 has moved to the FFE.
+     - ``test_mode_switch::test_mode_switch_h2_drain`` (link held, no wrong
+       host word) and the drain cases listed under DR-30.
+   * - DR-42
+     - A reacquire rule keyed to a DFE to MLSE change of the live mode misses
+       a commit of an MLSE set with h2 not zero while the lane is already in
+       MLSE mode (a shadow bank left holding a DFE-adapted set), which puts
+       that set in force with the link up until loss of lock, about 518
+       cycles at the reset lock window.
+     - medium
+     - The drain acts on every load of an MLSE set with h2 not zero, whatever
+       the mode before it (commit, restore and fallback). A host that clears
+       h2 of a DFE-adapted set before committing it in MLSE mode commits a
+       set whose FFE does not suit MLSE mode, which the specification does
+       not guard against, and the lane recovers from it as from any set that
+       does not fit.
+     - ``test_h2_drain`` (restore and fallback during the drain) and
+       ``test_mode_switch::test_mode_switch_h2_drain`` (MLSE to DFE with h2
+       not zero).
