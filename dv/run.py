@@ -156,6 +156,8 @@ def known_failures():
     # so a passing test named inside a reason stays checked.
     names = set()
     for item in re.split(r"^- ", match.group(1), flags=re.M)[1:]:
+        if "`:" not in item:
+            continue
         head = item.split("`:", 1)[0]
         names.update(re.findall(r"`(test_\w+::test_\w+)", head))
     return names
