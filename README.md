@@ -30,16 +30,19 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
   signal detect.
 - 24-tap FFE with the main cursor in any of the first 8 positions, radix-8
   Booth products in carry-save form and one carry-propagate add.
-- One-tap loop-break DFE with 20 segments of 8 symbols and 4 sub-chains each,
-  equal to a serial DFE on every symbol, with a one-mux seed loop.
+- Two-tap loop-break DFE with 20 segments of 8 symbols and 16 sub-chains
+  each, one per seed pair of earlier decisions, equal to a serial two-tap DFE
+  on every symbol, with a seed loop of one 16:1 mux and the feedback formed
+  exactly at 13 bits. With h2 = 0 it decides as the one-tap DFE of release
+  1.0.
 - Four-state sequence detector for a 1+aD target with 16-step look-ahead,
   selectable against the DFE per coefficient set.
 - Baud-rate clock recovery: sign-sign Mueller-Muller votes over 160 symbols,
   second-order loop with a one-step PI code, a slip detector that pulls in the
   frequency at either sign while the loop acquires, and a lock detector that
   reports lock only with a settled loop and an open eye.
-- Time-shared sign-sign LMS adaptation of the FFE taps, h1, a, the levels and
-  the VGA code, with freeze masks, a divergence guard armed once the lane
+- Time-shared sign-sign LMS adaptation of the FFE taps, h1, h2, a, the levels
+  and the VGA code, with freeze masks (h2 frozen at reset), a divergence guard armed once the lane
   has converged, a tracking gear that slows the loops once the lane is up,
   and the outer level held as the gain reference while the main tap adapts.
 - Start-up and recovery sequencer with staged adaptation, candidate and
@@ -58,6 +61,9 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
 - PRBS-15/31 generator, 4-tap TX FIR and near-end loopback.
 - APB4 registers with shadow, committed, live, candidate and last-good
   coefficient banks and atomic commit at a word boundary.
+- A set committed in MLSE mode with h2 not zero runs in DFE mode while h2
+  moves one LSB per adaptation window to the FFE, then switches to MLSE mode
+  without a link drop.
 
 ## Repository
 
