@@ -698,8 +698,10 @@ faults found and their fixes are listed below.
        its stage count against ``DFE_LATENCY`` at elaboration. The select
        cell met the clock at four stages, so the depths are unchanged.
      - ``test_probe`` (cycle-exact adaptation probes), the seam cases of
-       ``test_mlse`` and ``test_mode_switch``, ``test_latency``, and a lint of
-       ``nt_adapt`` with the DFE depth raised by one.
+       ``test_mlse`` and ``test_mode_switch``, ``test_latency``, and lints
+       of ``nt_adapt`` and ``nt_seq`` with ``DFE_LATENCY`` raised to 5, which
+       give an error delay of 12, a settle count of 18 and a seam length of
+       5.
    * - DR-41
      - The plan's STAGE1 re-run after a DFE to MLSE commit with h2 not zero
        does not converge. On the reference channel with the normal profile,
