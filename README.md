@@ -143,7 +143,9 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 |---|---|---|---|
 | Latency, DFE mode, worst symbol, m = 0 and 7 | at most 16 cycles | 15 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
 | Latency, MLSE mode, worst symbol | at most 22 cycles | 21 cycles, same after three resets | `test_latency::test_latency_per_symbol` |
-| SER, DFE mode, fixed set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model | 1.093x | `test_ser::test_ser_dfe` |
+| SER, DFE mode, fixed two-tap set, 2,000,000 symbols, 25 dB channel | within 1.2x of the model with 24 FFE and two DFE taps | 1.167x (251 against 215 errors) | `test_ser::test_ser_dfe` |
+| SER, DFE mode, fixed one-tap set, 2,000,000 symbols, 25 dB channel | within 1.2x of the one-tap model | 1.093x (212 against 194) | `test_ser::test_ser_dfe_one_tap` |
+| SER, DFE mode, fixed two-tap set, 2,000,000 symbols, 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model and below the one-tap model | 1.159x (219 against 189); one-tap model 1,010 | `test_ser::test_ser_echo_dfe` |
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.186x | `test_ser::test_ser_mlse` |
 | SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.061x (242 against 228 errors) | `test_ser_closed::test_ser_closed_dfe` |
 | SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.000x (206 against 206) | `test_ser_closed::test_ser_closed_mlse` |
@@ -178,7 +180,9 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 
 | Proof | Property | Size | Result |
 |---|---|---|---|
-| `nt_lbdfe_eq` | loop-break DFE equals a serial DFE, seed carried across words | 16 symbols, 4-symbol segments | bounded, depth 10 (five words); two unbounded attempts did not close |
+| `nt_lbdfe_eq` | two-tap loop-break DFE equals a serial two-tap DFE on every symbol, seed pair carried across words | 16 symbols, 4-symbol segments | unbounded (k-induction, depth 6) |
+| `nt_lbdfe_seed` | every segment seed and word seed of the select cell is the pair of true earlier decisions | 16 symbols, 4-symbol segments, free sub-chains | unbounded (k-induction, depth 4) |
+| `nt_lbdfe_seed_groups` | the same with the pre-cell in groups | 28 symbols, groups of 4, 4, 4 and 2 segments | unbounded (k-induction) |
 | `nt_cdr_step` | the PI code moves at most one step per cycle | 16 symbols | unbounded (abc pdr) |
 | `nt_tx_words` | every host word taken reaches the DAC exactly once and in order, none taken in reset | 4 symbols | unbounded (k-induction, depth 6) |
 | `nt_dec_seam` | at a detector mode change no host word is repeated or reordered, each from its own detector, and none lost away from a seam | 4 symbols | unbounded (abc pdr) |
@@ -202,15 +206,15 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 
 | Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
 |---|---|---|---|---|---|
-| `nt_regs` | full | c9f8232 | 10,290 | 1,393 | +1,965.2 ps |
+| `nt_regs` | full | 1c7c885 | 10,540 | 1,418 | +1,964.3 ps |
 | `nt_seq` | full | 159ab63 | 1,484 | 205 | +1,676.9 ps |
-| `nt_adapt` | full | a0b8c50 | 63,198 | 9,109 | +977.3 ps |
+| `nt_adapt` | full | 12b1af2 | 70,113 | 9,854 | +1,176.4 ps |
 | `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
 | `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
 | `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
 | `nt_cdr` | full | a0b8c50 | 6,541 | 850 | +1,386.0 ps |
 | `nt_mon` | full | a0b8c50 | 67,149 | 9,487 | +1,140.9 ps |
-| `nt_lbdfe` | full | a0b8c50 | 102,455 | 15,236 | +994.5 ps |
+| `nt_lbdfe` | full | 12b1af2 | 416,260 | 50,530 | +966.4 ps |
 | `nt_mlse` | full, split into its 10 modules | 414e728 | 1,026,735 | 141,119 | +1,350.1 ps |
 | `nt_ffe` | full | 2ecf214 | 1,084,470 | 143,041 | +1,625.2 ps |
 | `nt_top` | own logic | a0b8c50 | 22 | 1 | no path |
@@ -377,9 +381,6 @@ Missed targets and open items:
 - A forced tap that stays diverged past its first restore recovers only
   through the adaptation timeout, 23,324 cycles in the campaign, against the
   30,000-cycle bound.
-- The DFE equivalence proof `nt_lbdfe_eq` is bounded at depth 10 (five words).
-  k-induction with an invariant on the seed register (50 minutes) and abc pdr
-  (45 minutes) did not close.
 - The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
   older than the release RTL, whose changes in that unit are only in form. A
   full-size synthesis of the release RTL (414e728 files) was run beside the
