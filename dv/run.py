@@ -38,6 +38,14 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/lbdfe",
     },
+    # Layout form of the DFE: two segments of 6
+    "lbdfe12": {
+        "top": "nt_lbdfe_tb",
+        "filelist": "dv/tests/unit/lbdfe/tb.f",
+        "params": {"N_SYM": 12, "SEG": 6},
+        "env": {"NT_N_SYM": "12"},
+        "tests": "dv/tests/unit/lbdfe",
+    },
     "mlse": {
         "top": "nt_mlse",
         "filelist": "rtl/nt_mlse.f",
