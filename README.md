@@ -339,6 +339,26 @@ Missed targets and open items:
   in force on a window on which an FFE tap steps
   (`test_adapt::test_adapt_converge_mlse` then failed, h1 6 against
   19.9 +/- 2.9, because manual adaptation runs the tracking gear).
+- `ADAPT_FREEZE.H2` is set at reset because h2 and the FFE tap c(m+2) toggle
+  in tracking in the same way as h1 and c(m+1) (item above) when both adapt.
+  With h2 free from reset, measured on the merged two-tap RTL before the
+  reset value changed (the `make test` build of 651f29f), the host SER after
+  a cold start was 1.36 times the double-precision receiver at 0 ppm (884
+  against 649 errors, release 1.0 1.12 times), 1.23 at -50 ppm and 1.55 at
+  +90 ppm, the 25 dB ladder cases at 0 and +90 ppm made 666 against 455 and
+  626 against 410 errors, the 15 dB lane settled its MSE at 27,668 cycles
+  with the window MSE toggling by up to 0.5 dB, and
+  `test_adapt::test_adapt_converge_mlse` saw a = 30 against 35.4 +/- 5.1. The
+  engine changes tried for h1 were not tried for h2. A host clears the bit
+  for a channel with a strong second post-cursor, where h2 adapts to it
+  (`test_adapt` on the echo channel: h2 19 against a post-cursor of 19.4).
+- Closed-loop adaptation does not reach the split of the two-tap MMSE
+  receiver on the 25 dB channel: from the reset set the FFE keeps the second
+  post-cursor and h2 stays near zero, so a closed-loop run with h2 free made
+  218 errors against 96 of the two-tap receiver (2.27 times) in a probe that
+  is not in the suite. Against the one-tap receiver the closed loop stays
+  within 1.2 times (`test_ser_closed`), and a fixed two-tap set meets the
+  target (`test_ser::test_ser_dfe`).
 - A 25 dB lane whose first CDR try fails is loaded with P1 and P2, which the
   fit check rejects, and the specification bounds its return to VGA on P0 by
   v0 + 59,398 cycles only, so in the worst case it misses the 20,000 cycles
