@@ -342,7 +342,7 @@ Missed targets and open items:
 - `ADAPT_FREEZE.H2` is set at reset because h2 and the FFE tap c(m+2) toggle
   in tracking in the same way as h1 and c(m+1) (item above) when both adapt.
   With h2 free from reset, measured on the merged two-tap RTL before the
-  reset value changed (the `make test` build of 651f29f), the host SER after
+  reset value changed (the `make test` build of 8a4f88d), the host SER after
   a cold start was 1.36 times the double-precision receiver at 0 ppm (884
   against 649 errors, release 1.0 1.12 times), 1.23 at -50 ppm and 1.55 at
   +90 ppm, the 25 dB ladder cases at 0 and +90 ppm made 666 against 455 and
