@@ -8,6 +8,7 @@ import numpy as np
 
 from nt_floatrx import solve_mmse
 from nt_ref_closed import AT_TERMS
+from nt_regmap import CONTROL_RESET, RegMap
 
 N_SYM = 160
 N_TAPS = 24
@@ -35,6 +36,7 @@ A = N_TAPS + 1
 LEVEL = N_TAPS + 2
 H2 = N_TAPS + 6
 N_COEF = N_TAPS + 7
+REGS = RegMap()
 
 
 @dataclass
@@ -171,9 +173,27 @@ def gear_dead_zone(dead_zone, track_dead_zone):
     return dead_zone >> track_dead_zone
 
 
+def frozen_of(word):
+    """Coefficients that an ADAPT_FREEZE word holds, by sum index."""
+    frozen = [k for k in range(N_TAPS)
+              if REGS.get("ADAPT_FREEZE", "TAP", word) >> k & 1]
+    if REGS.get("ADAPT_FREEZE", "H1", word):
+        frozen.append(H1)
+    if REGS.get("ADAPT_FREEZE", "A", word):
+        frozen.append(A)
+    if REGS.get("ADAPT_FREEZE", "LEVELS", word):
+        frozen += [LEVEL + q for q in range(4)]
+    if REGS.get("ADAPT_FREEZE", "H2", word):
+        frozen.append(H2)
+    return tuple(frozen)
+
+
+RESET_FROZEN = frozen_of(CONTROL_RESET["ADAPT_FREEZE"])
+
+
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
-        frozen=(), commit=None):
+        frozen=RESET_FROZEN, commit=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -182,7 +202,8 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     dead zone) of the tracking gear, which applies to the windows that
     close from that cycle on. restart applies the window restart after a
     step. frozen lists coefficients (taps 0 to 23, then h1, a, the four
-    levels and h2) that never step. closes, if given, collects the cycles in
+    levels and h2) that never step, by default those of the reset value of
+    ADAPT_FREEZE, so h2 alone. closes, if given, collects the cycles in
     which windows close. commit is (cycle, set, mode_mlse) of a host commit
     whose set is live from that cycle. The loops do not run before it, and
     the datapath runs there on start in DFE mode. A set committed in MLSE
@@ -193,60 +214,103 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
-    live = start.copy()
-    tail = np.zeros(N_TAPS - 1, dtype=np.int64)
-    seed = (0, 0)
-    pending = []
-    in_flight = []
-    sums = np.zeros(N_COEF)
-    count = 0
-    discard_until = -1
-    mse = []
-    switching = False
-    if commit is not None:
-        first_live, committed, committed_mode = commit
-        mode_mlse = False
-        discard_until = first_live + TERM_DELAY
+    loops = Loops(start, mode_mlse, main_pos, window, dead_zone,
+                  restart=restart, main_en=main_en, track=track,
+                  closes=closes, frozen=frozen, commit=commit)
+    for word in samples:
+        loops.step(word)
+    return loops.live, np.array(loops.mse)
 
-    for cycle, word in enumerate(samples):
-        if commit is not None and cycle == first_live:
-            live = committed.copy()
-            mode_mlse = committed_mode
-            switching = bool(committed_mode and live.h2)
-            if switching:
-                mode_mlse = False
-            pending = []
+
+class Loops:
+    """The loops of run(), one cycle at a time.
+
+    begin() puts the set of the next cycle in force, so that its mode is
+    known before the word of that cycle arrives.
+    """
+
+    def __init__(self, start, mode_mlse, main_pos, window, dead_zone,
+                 restart=True, main_en=False, track=None, closes=None,
+                 frozen=RESET_FROZEN, commit=None):
+        self.live = start.copy()
+        self.mode_mlse = mode_mlse
+        self.main_pos = main_pos
+        self.window = window
+        self.dead_zone = dead_zone
+        self.restart = restart
+        self.main_en = main_en
+        self.track = track
+        self.closes = closes
+        self.frozen = frozen
+        self.commit = commit
+        self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
+        self.seed = (0, 0)
+        self.pending = []
+        self.in_flight = []
+        self.sums = np.zeros(N_COEF)
+        self.count = 0
+        self.discard_until = -1
+        self.mse = []
+        self.switching = False
+        self.cycle = 0
+        self.begun = False
+        if commit is not None:
+            self.mode_mlse = False
+            self.discard_until = commit[0] + TERM_DELAY
+
+    def begin(self):
+        if self.begun:
+            return self.live
+        self.begun = True
+        cycle = self.cycle
+        live = self.live
+        if self.commit is not None and cycle == self.commit[0]:
+            _, committed, committed_mode = self.commit
+            live = self.live = committed.copy()
+            self.mode_mlse = committed_mode
+            self.switching = bool(committed_mode and live.h2)
+            if self.switching:
+                self.mode_mlse = False
+            self.pending = []
 
         # A step that moves the set restarts the window at the end of the
         # cycle before it is live. Clamped and frozen steps leave it running.
-        for landing in [item for item in pending if item[0] <= cycle]:
+        for landing in [item for item in self.pending if item[0] <= cycle]:
             _, group, steps = landing
-            if switching and group == GROUPS - 1 and H2 not in frozen:
+            if (self.switching and group == GROUPS - 1
+                    and H2 not in self.frozen):
                 steps = steps.copy()
                 steps[H2] = -np.sign(live.h2)
-            if apply_group(live, group, steps) and restart:
-                sums = np.zeros(N_COEF)
-                count = 0
-                discard_until = cycle + TERM_DELAY
-            if switching and live.h2 == 0:
-                switching = False
-                mode_mlse = True
-        pending = [item for item in pending if item[0] > cycle]
-        live.mode_mlse = mode_mlse
+            if apply_group(live, group, steps) and self.restart:
+                self.sums = np.zeros(N_COEF)
+                self.count = 0
+                self.discard_until = cycle + TERM_DELAY
+            if self.switching and live.h2 == 0:
+                self.switching = False
+                self.mode_mlse = True
+        self.pending = [item for item in self.pending if item[0] > cycle]
+        live.mode_mlse = self.mode_mlse
+        return live
 
-        now = live.copy()
-        extended = np.concatenate((tail, word))
-        tail = extended[-(N_TAPS - 1):]
+    def step(self, word):
+        self.begin()
+        cycle = self.cycle
+        mode_mlse = self.mode_mlse
+        now = self.live.copy()
+        extended = np.concatenate((self.tail, word))
+        self.tail = extended[-(N_TAPS - 1):]
         y = np.clip(rnd(np.convolve(extended, now.taps, "valid"), 5), -512, 511)
         tap_fb, target_fb = feedback_tables(now, now.level)
         active = target_fb if mode_mlse else tap_fb
         other = tap_fb if mode_mlse else target_fb
+        seed = self.seed
         decisions = detect(y, now.level, active, seed)
         previous = np.concatenate(([seed[0]], decisions[:-1]))
         second = np.concatenate((seed[::-1], decisions[:-2]))
-        seed = (int(decisions[-1]), int(decisions[-2]))
+        self.seed = (int(decisions[-1]), int(decisions[-2]))
         error = y - active[previous, second] - now.level[decisions]
-        mse.append(float(np.mean(np.minimum(np.abs(error[:128]), 255) ** 2)))
+        self.mse.append(float(np.mean(np.minimum(np.abs(error[:128]), 255)
+                                      ** 2)))
 
         # word terms
         error_sign = sign(error)
@@ -268,35 +332,37 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
                     if mode_mlse else np.sum(error_sign * second_sign))
         for q in range(4):
             term[LEVEL + q] = 4 * np.sum(error_sign[decisions == q])
-        in_flight.append((cycle + TERM_DELAY, term))
+        self.in_flight.append((cycle + TERM_DELAY, term))
 
         # window sums, close and visits
-        while in_flight and in_flight[0][0] <= cycle:
-            arrival, term = in_flight.pop(0)
-            if arrival < discard_until:
+        while self.in_flight and self.in_flight[0][0] <= cycle:
+            arrival, term = self.in_flight.pop(0)
+            if arrival < self.discard_until:
                 continue
-            sums += term
-            count += 1
-            length, zone = window, dead_zone
-            if track is not None and arrival >= track[0]:
-                length, zone = track[1], track[2]
-            if count < length:
+            self.sums += term
+            self.count += 1
+            length, zone = self.window, self.dead_zone
+            if self.track is not None and arrival >= self.track[0]:
+                length, zone = self.track[1], self.track[2]
+            if self.count < length:
                 continue
-            if closes is not None:
-                closes.append(arrival)
+            if self.closes is not None:
+                self.closes.append(arrival)
             threshold = zone * length
-            steps = np.where(sums > threshold, 1,
-                             np.where(sums < -threshold, -1, 0))
-            if main_en:
+            steps = np.where(self.sums > threshold, 1,
+                             np.where(self.sums < -threshold, -1, 0))
+            if self.main_en:
                 steps[LEVEL + 3] = 0
             else:
-                steps[main_pos] = 0
-            steps[list(frozen)] = 0
+                steps[self.main_pos] = 0
+            steps[list(self.frozen)] = 0
             for group in range(GROUPS):
-                pending.append((arrival + VISIT_DELAY + group, group, steps))
-            sums = np.zeros(N_COEF)
-            count = 0
-    return live, np.array(mse)
+                self.pending.append((arrival + VISIT_DELAY + group, group,
+                                     steps))
+            self.sums = np.zeros(N_COEF)
+            self.count = 0
+        self.cycle += 1
+        self.begun = False
 
 
 def apply_group(live, group, steps):

@@ -341,7 +341,8 @@ def live_load(coef):
 
 
 class Banks:
-    """Shadow bank as written over APB, and the live set by cycle."""
+    """Shadow bank as written over APB, and the live and committed sets by
+    cycle. A commit copies the committed set, as committed, to last-good."""
 
     def __init__(self):
         self.reset()
@@ -350,6 +351,7 @@ class Banks:
         self.shadow = RESET_SET.bank_words()
         self.committed = RESET_SET
         self.changes = [(0, RESET_SET)]
+        self.commits = [(0, RESET_SET)]
 
     def write_shadow(self, index, value, strobe=0xF):
         lanes = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
@@ -362,13 +364,21 @@ class Banks:
     def commit(self, access_cycle):
         self.committed = CoefSet.from_bank_words(self.shadow)
         self.changes.append((access_cycle + COMMIT_DELAY, live_load(self.committed)))
+        self.commits.append((access_cycle + COMMIT_DELAY, self.committed))
 
     def live_at(self, cycle):
-        live = self.changes[0][1]
-        for start, coef in self.changes:
-            if cycle >= start:
-                live = coef
-        return live
+        return in_force(self.changes, cycle)
+
+    def committed_at(self, cycle):
+        return in_force(self.commits, cycle)
+
+
+def in_force(changes, cycle):
+    coef = changes[0][1]
+    for start, value in changes:
+        if cycle >= start:
+            coef = value
+    return coef
 
 
 # =============================================================================

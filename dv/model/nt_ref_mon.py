@@ -7,6 +7,7 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from nt_ref import MODE_DFE, MODE_MLSE, PRESET_TARGETS, PRESETS, next_preset
+from nt_regmap import CONTROL_RESET, RegMap
 
 STATE_BITS = 31
 WINDOW = 16
@@ -436,6 +437,21 @@ def switch_entry(coef):
     return coef, False
 
 
+REGS = RegMap()
+FREEZE_FIELDS = ("H1", "A", "LEVELS", "VGA", "H2")
+
+
+def freeze_fields(word):
+    """Freeze bits of an ADAPT_FREEZE word by field name, taps apart."""
+    return {name: REGS.get("ADAPT_FREEZE", name, word)
+            for name in FREEZE_FIELDS}
+
+
+RESET_FREEZE_TAPS = REGS.get("ADAPT_FREEZE", "TAP",
+                             CONTROL_RESET["ADAPT_FREEZE"])
+RESET_FREEZE = freeze_fields(CONTROL_RESET["ADAPT_FREEZE"])
+
+
 def restore_merge(committed, lastgood, freeze_taps, freeze):
     """Live set after a restore: fixed fields committed, others last-good.
 
@@ -458,15 +474,16 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
 
 
 def bank_cycle(state, commit=None, restore=False, fallback=False,
-               capture=False, promote=False, step=None, freeze_taps=0,
-               freeze=None, load=False):
+               capture=False, promote=False, step=None,
+               freeze_taps=RESET_FREEZE_TAPS, freeze=None, load=False):
     """One cycle of bank requests by the live-bank arbitration.
 
     commit is the shadow set of a CMD.COMMIT in this cycle or None, step the
     live set that an adaptation step would give and load a preset load
-    request. Returns the new state and a dict of what was applied.
+    request. freeze_taps and freeze default to the reset value of
+    ADAPT_FREEZE. Returns the new state and a dict of what was applied.
     """
-    freeze = freeze or {}
+    freeze = RESET_FREEZE if freeze is None else freeze
     applied = {"commit": False, "step": False, "held": False, "load": False}
     pending = state.held_commit
     if commit is not None and pending is None:

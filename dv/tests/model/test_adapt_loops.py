@@ -6,7 +6,8 @@ import numpy as np
 import pytest
 
 from nt_adapt_loops import (H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
-                            TAP_TOLERANCE, TERM_DELAY, LoopSet, apply_group,
+                            RESET_FROZEN, TAP_TOLERANCE, TERM_DELAY, Loops,
+                            LoopSet, apply_group,
                             detect, feedback_tables, fir_channel,
                             gear_dead_zone, gear_window, level_unit,
                             mmse_reference, mse_limit, post_cursor, run)
@@ -274,3 +275,40 @@ def test_mlse_commit_with_h2_drains_first():
     frozen, _ = run(samples, start, False, 3, window=16, dead_zone=8,
                     frozen=(H1, LEVEL + 1, H2), commit=(5, committed, True))
     assert frozen.h2 == -3 and not frozen.mode_mlse
+
+
+def test_h2_frozen_from_reset():
+    """Without a freeze list the loops hold h2, as ADAPT_FREEZE does from
+    reset, and the other coefficients step as with h2 frozen."""
+    assert RESET_FROZEN == (H2,)
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    closes = []
+    live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
+                  closes=closes)
+    frozen, frozen_closes = restart_closes(start, main_en=False, frozen=(H2,))
+    assert live.h2 == 0 and closes == frozen_closes
+    assert live.h1 == frozen.h1 and (live.level == frozen.level).all()
+
+
+def test_loops_give_the_mode_before_the_word():
+    """Cycle by cycle, the mode that begin() gives for a cycle is the mode
+    of run() over the words up to that cycle."""
+    samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
+    start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
+                    level=np.array([-504, -168, 400, 504], dtype=np.int64))
+    committed = start.copy()
+    committed.h2 = -3
+    options = {"frozen": (H1, LEVEL + 1), "commit": (5, committed, True)}
+    loops = Loops(start, False, 3, 16, 8, **options)
+    modes = []
+    for word in samples:
+        modes.append(loops.begin().mode_mlse)
+        loops.step(word)
+    switch = modes.index(True)
+    assert not any(modes[:switch]) and all(modes[switch:])
+    for count in (switch, switch + 1):
+        live, _ = run(samples[:count], start, False, 3, window=16,
+                      dead_zone=8, **options)
+        assert live.mode_mlse == (count > switch)

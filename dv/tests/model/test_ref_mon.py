@@ -159,6 +159,16 @@ def test_restore_h2_by_freeze_bit():
     assert CoefSet.from_bank_words(frozen.live.bank_words()) == frozen.live
 
 
+def test_restore_default_freeze_is_the_reset_value():
+    """ADAPT_FREEZE resets with H2 set, so a restore without a freeze word
+    takes h2 from the committed bank and the rest from last-good."""
+    committed = CoefSet(h1=30, h2=-60, level=(-470, -150, 150, 470))
+    lastgood = CoefSet(h1=44, h2=12, level=(-480, -160, 160, 480))
+    state = BankState(committed, lastgood, lastgood, lastgood)
+    restored, _ = bank_cycle(state, restore=True)
+    assert restored.live.h2 == -60 and restored.live.h1 == 44
+
+
 def test_mlse_set_with_h2_loads_in_dfe_mode():
     base = CoefSet()
     draining = CoefSet(mode=MODE_MLSE, h2=4)

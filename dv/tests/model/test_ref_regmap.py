@@ -61,3 +61,18 @@ def test_register_table():
     assert by_name["SHADOW[31]"].mask == 0x107
     assert by_name["LIVE[0]"].access == "RO"
     assert 0x028 in mapped_addresses() and 0x02C not in mapped_addresses()
+
+
+def test_committed_bank_keeps_the_committed_mode():
+    """An MLSE set with h2 not zero is live in DFE mode, while the committed
+    and last-good banks hold it as committed."""
+    from dataclasses import replace
+
+    from nt_ref import COMMIT_DELAY, MODE_DFE, MODE_MLSE, RESET_SET, Banks
+    banks = Banks()
+    draining = CoefSet(mode=MODE_MLSE, h2=4)
+    banks.write_set(draining)
+    banks.commit(10)
+    assert banks.committed_at(10 + COMMIT_DELAY - 1) == RESET_SET
+    assert banks.committed_at(10 + COMMIT_DELAY) == draining
+    assert banks.live_at(10 + COMMIT_DELAY) == replace(draining, mode=MODE_DFE)

@@ -271,16 +271,17 @@ async def echo_start(bench, freeze_h2=False):
 
     Returns the cycle after the CTRL write. The guard keeps its reset MSE
     limit, so that the MSE of MLSE mode before the FFE has taken over the
-    second post-cursor is no divergence.
+    second post-cursor is no divergence. ADAPT_FREEZE is written either
+    way, because h2 is frozen from reset and the echo channel needs it.
     """
     regs = bench.regs
     await bench.start(3)
     adapt_ctrl = regs.put("ADAPT_CTRL", "VGA_TARGET",
                           vga_target(bench, bench.start_set),
                           CONTROL_RESET["ADAPT_CTRL"])
-    extra = [(regs.addr("ADAPT_CTRL"), adapt_ctrl)]
-    if freeze_h2:
-        extra.append((regs.addr("ADAPT_FREEZE"), regs.mask("ADAPT_FREEZE", "H2")))
+    freeze = regs.put("ADAPT_FREEZE", "H2", int(freeze_h2))
+    extra = [(regs.addr("ADAPT_CTRL"), adapt_ctrl),
+             (regs.addr("ADAPT_FREEZE"), freeze)]
     return await sequencer_start(bench, MSE_LIMIT_RESET, extra=extra, reset=False)
 
 

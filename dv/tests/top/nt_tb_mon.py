@@ -17,7 +17,7 @@ from nt_tb_loops import LoopBench
 FFE_AT_MON = LAT_RXFE + LAT_FFE                 # ADC word to the eye scanner
 ERR_AT_MON = LAT_RXFE + LAT_FFE + LAT_DFE_ERR   # ADC word to the MSE estimator
 HOST_DELAY = DFE_DEPTH + LAT_DEC                # ADC word to the host, m = 0
-ALL_FROZEN = (1 << N_TAPS) - 1 | 0xF << N_TAPS
+ALL_FROZEN = (1 << N_TAPS) - 1 | 0x1F << N_TAPS    # h2 and the VGA code too
 LOCK_ALWAYS = 0xFFFFFFFF        # every lock window good, none bad
 LOCK_NEVER = 0x00000000         # any vote or movement makes a bad window
 IRQ_DELAY = 2                   # a bit set at the end of s drives o_irq from s + 2

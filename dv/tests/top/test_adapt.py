@@ -330,7 +330,7 @@ async def test_adapt_commit_visit(dut):
     await bench.set_fir(**FIR)
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
-    await bench.write(regs.addr("ADAPT_FREEZE"), 0)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs))
     await bench.write(regs.addr("ADAPT_CTRL"),
                       regs.put("ADAPT_CTRL", "VGA_TARGET", 255))
     committed = random_set(np.random.default_rng(SEED + 7), MODE_DFE, 3)
@@ -412,7 +412,8 @@ async def test_adapt_h2_echo(dut):
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ECHO_WIN, DEAD_ZONE))
     await bench.write(regs.addr("ADAPT_FREEZE"),
-                      freeze_word(regs, taps=range(N_TAPS), vga=True))
+                      freeze_word(regs, taps=range(N_TAPS), vga=True,
+                                  h2=False))
     await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
     await bench.set_ctrl(chk_pat=1, chk_en=1, adapt_en=1)
     await bench.run(ECHO_CYCLES)
@@ -455,7 +456,8 @@ async def test_adapt_h2_converge_mlse(dut):
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
     await bench.write(regs.addr("ADAPT_FREEZE"),
-                      freeze_word(regs, taps=(main_pos + 2,), vga=True))
+                      freeze_word(regs, taps=(main_pos + 2,), vga=True,
+                                  h2=False))
     await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
     drawn = random_set(np.random.default_rng(SEED + 21), MODE_MLSE, main_pos)
     taps = list(drawn.ffe)
@@ -497,7 +499,8 @@ async def test_adapt_h2_clamps(dut):
     await bench.start()
     regs = bench.regs
     adapt = dut.u_adapt
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, vga=True, h2=False))
 
     async def forced(direction):
         cycle = bench.cycle + 4
@@ -582,7 +585,8 @@ async def clamp_guard(dut, name, seed, value):
                  f"in ({limit // 2}, {limit}]", sorted(set(seen)))
 
     # the same state with h2 unfrozen is a clamped tap
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, vga=True, h2=False))
     await bench.run(3 * window)
     status = await bench.read(regs.addr("STATUS"))
     bench.expect(regs.get("STATUS", "DIVERGED", status) == 1,

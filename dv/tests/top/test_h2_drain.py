@@ -176,10 +176,7 @@ async def drain_start(dut, name, dead_zone, trk_dz, freeze, adapt=True):
 
 def quiet_freeze(regs, h2=False):
     """Levels and VGA held, so with the wide dead zone only h2 can step."""
-    word = freeze_word(regs, levels=True, vga=True)
-    if h2:
-        word = regs.put("ADAPT_FREEZE", "H2", 1, word)
-    return word
+    return freeze_word(regs, levels=True, vga=True, h2=h2)
 
 
 # =============================================================================
@@ -194,7 +191,7 @@ async def test_drain_tracking(dut):
     turns to MLSE in the cycle in which h2 reaches 0.
     """
     bench = await drain_start(dut, "test_drain_tracking", TRACK_DEAD_ZONE, 1,
-                              freeze_word(REGS, vga=True))
+                              freeze_word(REGS, vga=True, h2=False))
     request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
     load = request + 1
     steps = drain_steps(first_close(request), H2_START)

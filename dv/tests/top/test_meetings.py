@@ -14,10 +14,9 @@ from nt_tb_mon import (ALL_FROZEN, HOST_DELAY, IRQ_DELAY, SNAP_BITS, IrqBench,
 
 SEED = 1281
 VGA_BIT = 1 << 27
-H2_BIT = 1 << 28
 
 # every coefficient but the VGA code frozen, h2 included
-VGA_ONLY = (ALL_FROZEN | H2_BIT) & ~VGA_BIT
+VGA_ONLY = ALL_FROZEN & ~VGA_BIT
 NEW_SET = CoefSet(a=77, vga=10, ctle=5)
 RESET_VGA = RESET_SET.vga
 RESET_CTLE = RESET_SET.ctle

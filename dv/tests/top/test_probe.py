@@ -8,7 +8,7 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_adapt_loops import LoopSet, run
+from nt_adapt_loops import Loops, LoopSet, run
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, N_TAPS, RESET_SET, CoefSet,
                     Lane, word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
@@ -314,9 +314,13 @@ class MirrorBench(Bench):
             return TABLE[addr].reset
         if bank == "SHADOW":
             return self.banks.shadow[(addr - regs.bank("SHADOW")) // 4]
-        if bank in ("LIVE", "COMMITTED", "LASTGOOD"):
+        if bank == "LIVE":
             index = (addr - regs.bank(bank)) // 4
             return self.banks.live_at(setup).bank_words()[index]
+        if bank in ("COMMITTED", "LASTGOOD"):
+            # a pending MLSE switch keeps the committed mode in both
+            index = (addr - regs.bank(bank)) // 4
+            return self.banks.committed_at(setup).bank_words()[index]
         if bank == "SLICE_LG":
             return TABLE[addr].reset
         if name == "STATUS":
@@ -503,8 +507,9 @@ async def start_sequencer(bench, lock_win=0):
     await bench.write(regs.addr("MON_CTRL"), 2)
     await bench.write(regs.addr("GUARD"), regs.put("GUARD", "MSE_LIMIT", 1024,
                                                    0x00200000))
+    freeze = regs.put("ADAPT_FREEZE", "VGA", 1)
     await bench.write(regs.addr("ADAPT_FREEZE"),
-                      regs.put("ADAPT_FREEZE", "VGA", 1))
+                      regs.put("ADAPT_FREEZE", "H2", 1, freeze))
     await bench.write(regs.addr("INT_ENABLE"), 0x7FF)
     await bench.set_ctrl(loopback=1, tx_src=2, chk_pat=1, chk_en=1,
                          profile=FAST, eye_en=1)
@@ -1078,6 +1083,7 @@ async def test_probe_held_commit_seams(dut):
         # the held commit changes the banks one cycle later
         start_cycle, coef = bench.banks.changes[-1]
         bench.banks.changes[-1] = (start_cycle + 1, coef)
+        bench.banks.commits[-1] = (start_cycle + 1, bench.banks.committed)
         held.append((kind, access, coef.mode))
         await bench.wait(third)
         bench.expect(second.access_cycle == access + 4 and
@@ -1453,17 +1459,45 @@ def model_changes(samples, start, window, zone, frozen, field, end,
     return changes
 
 
+class SwitchBench(Bench):
+    """Bench whose live set turns to MLSE mode where the loop model ends a
+    pending MLSE switch, so that o_rx_valid keeps the seam of that switch.
+
+    The mode of a cycle follows from the words before it, so the model
+    catches up on the recorded words before each cycle is compared.
+    """
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.loops = None
+
+    async def tick(self, adc=None, tx=None, reset=False, first=False):
+        if self.loops is not None and not reset:
+            self.follow_switch()
+        await super().tick(adc=adc, tx=tx, reset=reset, first=first)
+
+    def follow_switch(self):
+        loops = self.loops
+        while loops.cycle < self.cycle:
+            loops.step(self.lane.records[loops.cycle].samples)
+        coef = self.banks.live_at(self.cycle)
+        if loops.begin().mode_mlse and coef.mode == MODE_DFE:
+            self.banks.changes.append(
+                (self.cycle, replace(coef, mode=MODE_MLSE, h2=0)))
+
+
 async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
                       committed=None, fir=PROBE_FIR):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
     freeze names the ADAPT_FREEZE fields set besides VGA (an integer for
-    FFE tap k), and frozen the same coefficients in the model. LIVE word
-    field is polled every third cycle up to cycle poll_end. committed, if
-    given, is a set committed before adaptation starts, so the loops start
-    from it in its mode. fir is the TX FIR of the looped-back channel.
+    FFE tap k), and frozen the same coefficients in the model. h2 adapts
+    unless freeze names it. LIVE word field is polled every third cycle up
+    to cycle poll_end. committed, if given, is a set committed before
+    adaptation starts, so the loops start from it in its mode. fir is the
+    TX FIR of the looped-back channel.
     """
-    bench = Bench.deferring(dut, name, seed, 5000)
+    bench = SwitchBench.deferring(dut, name, seed, 5000)
     bench.check_loops = False
     bench.check_rx = False
     regs = bench.regs
@@ -1489,16 +1523,19 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
+    window = ADAPT_WINDOW
+    zone = 8 >> 1
+    start = loop_set(RESET_SET)
     commit = None
     if committed is not None:
         await bench.set_fir(*fir)
         first_live = await bench.commit(committed)
         commit = (first_live, loop_set(committed),
                   committed.mode == MODE_MLSE)
+        bench.loops = Loops(start, False, RESET_SET.main_pos, window, zone,
+                            frozen=frozen, commit=commit)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
     await bench.set_fir(*fir)
-    window = ADAPT_WINDOW
-    zone = 8 >> 1
 
     # the polled word every third cycle
     polls = []
@@ -1519,7 +1556,6 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     # words as presented, through the model from the reset set
     samples = np.array([bench.lane.records[cycle].samples
                         for cycle in range(bench.cycle + 1)])
-    start = loop_set(RESET_SET)
     wanted_steps = model_changes(samples, start, window, zone, frozen,
                                  field, polls[-1].setup_cycle + 1, commit)
     seen_steps = [(poll.setup_cycle, poll.rdata) for previous, poll in

@@ -7,6 +7,7 @@ from dataclasses import replace
 import cocotb
 
 from nt_ref import MODE_MLSE, RESET_SET, SRC_PRBS31, CoefSet
+from nt_regmap import CONTROL_RESET
 from nt_tb import Bench, first_rx_cycle, uint
 
 SEED = 501
@@ -38,7 +39,8 @@ async def first_access(bench, variant):
     elif variant == 5:
         transfer = bench.post(regs.bank("LIVE", "DFE"))
     else:
-        value = regs.mask("ADAPT_FREEZE", "H2") | int(bench.rng.integers(0, 1 << 24))
+        # H2 clear, against its reset value of 1
+        value = int(bench.rng.integers(0, 1 << 28))
         transfer = bench.post(freeze_addr, value)
     await bench.wait(transfer)
     bench.expect(transfer.access_cycle == 1, "access phase of the first "
@@ -67,9 +69,9 @@ async def first_access(bench, variant):
                      hex(transfer.rdata))
     else:
         seen = await bench.read(freeze_addr)
-        bench.expect(seen == transfer.data, "ADAPT_FREEZE with H2 written in "
+        bench.expect(seen == transfer.data, "ADAPT_FREEZE with H2 cleared in "
                      "the first cycle", hex(transfer.data), hex(seen))
-        await bench.write(freeze_addr, 0)
+        await bench.write(freeze_addr, CONTROL_RESET["ADAPT_FREEZE"])
 
 
 @cocotb.test()

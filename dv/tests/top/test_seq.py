@@ -327,7 +327,7 @@ async def test_seq_timeouts(dut):
 
     # VGA that cannot settle within its timeout
     await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5, DEAD_ZONE))
-    await bench.write(regs.addr("ADAPT_FREEZE"), 0)
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs))
     await bench.write(regs.addr("ADAPT_CTRL"), 255 << 8)
     bench.adc_source = bench.loop_word
     await bench.watch(900)

@@ -13,7 +13,7 @@ from nt_tb_mon import ALL_FROZEN, LOCK_ALWAYS, MonBench
 SEED = 1301
 LEVELS_BIT = 1 << 26
 H2_BIT = 1 << 28
-FROZEN = ALL_FROZEN | H2_BIT    # every coefficient frozen
+FROZEN = ALL_FROZEN
 COMMITTED = CoefSet(level=(-470, -150, 150, 470), a=33)
 HOST_SLICE = (8, 520)           # slice 5 written over APB at the start
 SHIFTED_SLICE = 5
