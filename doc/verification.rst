@@ -358,7 +358,7 @@ The test modules are listed below.
    test_reset          501-503   seven resets at random cycles and of random length under
                                  traffic, an APB access in the first cycle after each (ID,
                                  SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
-                                 ADAPT_FREEZE with H2), a reset in the
+                                 ADAPT_FREEZE with H2 cleared), a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets across an APB write or read (setup phase before the
                                  reset or in its first or last cycle, access phase dropped at
@@ -583,7 +583,8 @@ set, so the stage is 2 and the CDR loop is open.
                                         at or below it. The signal is then cut to a quarter, and
                                         ``STATUS.DIVERGED`` must rise within four MSE windows
    test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
-                                        adapting, so that every window visit carries a VGA step. Pairs
+                                        adapting with h2 frozen as from reset, so that every window
+                                        visit carries a VGA step. Pairs
                                         of commits 30 to 51 cycles apart put the second commit in every
                                         cycle of the visit of the window that follows the first.
                                         ``o_vga_code`` must show the committed code 32 from 3 to 32
@@ -597,18 +598,20 @@ set, so the stage is 2 and the CDR loop is open.
    test_adapt_h2_echo            831    the channel model with an echo of 0.25 two UI behind the
                                         direct path and 0.042 TX units RMS of noise, sampled at the
                                         phase of the accuracy operating point of the DFE mode. The
-                                        reset set with the FFE taps and the VGA code frozen, manual
+                                        reset set with the FFE taps and the VGA code frozen and
+                                        ``ADAPT_FREEZE.H2`` cleared, manual
                                         adaptation with 64-word windows for 5,000 cycles, and the
                                         closed-lane model following every cycle. h1 and h2 must lie
                                         within 0.02 level units plus one LSB of the first and second
                                         post-cursors of the FFE output on that channel
    test_adapt_h2_converge_mlse   832    MLSE mode, m = 3, TX FIR (-1, 13, 3, 3), noise 2 LSB, set drawn
                                         as for the convergence tests with c(m+2) = 0 frozen and h2 = 0,
-                                        3,000 cycles. h1 and h2, both inactive taps, must lie within
+                                        ``ADAPT_FREEZE.H2`` cleared, 3,000 cycles. h1 and h2, both inactive taps, must lie within
                                         0.02 level units of the first and second post-cursors of the
                                         live taps
    test_adapt_h2_clamps          833    steps of h2 forced on the live bank (section Test access of
-                                        the specification) from committed values 509 and -511, three
+                                        the specification) with ``ADAPT_FREEZE.H2`` cleared, from
+                                        committed values 509 and -511, three
                                         toward the clamp and one back. LIVE h2 must read 510, 511,
                                         511, 510 and -512, -512, -512, -511, with every other LIVE
                                         field as committed
@@ -1161,7 +1164,8 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                DFE, words s - 6 to s + 6 dropped) across the seam and by 1
                                                elsewhere, no word is wrong, and SEQ_STATUS shows TRACK with no
                                                rollback at the end
-   test_mode_switch_h2_drain             2302  two-tap set with h2 adapting, link-up held 2,048 cycles, then
+   test_mode_switch_h2_drain             2302  two-tap set with ``ADAPT_FREEZE.H2`` cleared, link-up held
+                                               2,048 cycles, then
                                                DFE to MLSE with the live h2 (not zero) in the committed set.
                                                COMMITTED reads MLSE mode and that h2, and LIVE reads DFE mode.
                                                LIVE read every 256 cycles shows DFE mode with h2 moving toward
@@ -1178,7 +1182,8 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                ``o_rx_valid`` stay high and the far-end words step by 1. Then
                                                ``ADAPT_FREEZE`` cleared, and h2 drains and the lane switches
                                                as in ``test_mode_switch_h2_drain``, counted from the write
-   test_commit_h2_adapting               305   two-tap set with h2 adapting, link-up held 2,048 cycles, then
+   test_commit_h2_adapting               305   two-tap set with ``ADAPT_FREEZE.H2`` cleared, link-up held
+                                               2,048 cycles, then
                                                six commits of the LIVE bank with h2 set 2 to 6 codes below
                                                and above its adapted value in turn, 400 to 900 cycles
                                                apart. ``o_link_up`` and ``o_rx_valid`` stay high, the
@@ -1864,7 +1869,11 @@ without rail samples or host gaps, and none follow it for 2 cycles, so no
 count meets the clear (that meeting is in ``test_meetings``). The TX FIR taps
 are drawn so that the DAC codes never saturate, so the near-end loopback gives
 no rail sample. MSE and SNR are not predicted. After a reset the EYE, BURST
-and counter registers must read zero.
+and counter registers must read zero. The COMMITTED and LASTGOOD banks are
+predicted from the set as committed, because a commit copies the committed
+bank to last-good, and LIVE from the set put in force. They differ for a set
+in MLSE mode with h2 not zero, which LIVE shows in DFE mode while the loops
+are off.
 
 Timing loop model
 -----------------
@@ -1900,6 +1909,11 @@ with the loops off before it, so ``test_probe_adapt_h2_mlse`` and
 ``test_probe_adapt_h2_drain`` start from a set committed in MLSE mode. The h2
 probes poll the DFE register, which holds h1 and h2, and require the model run
 to step h2.
+The manual adaptation probes clear ``ADAPT_FREEZE.H2`` unless they name it,
+and the loop model holds h2 only where it is named, so h2 adapts in both. The
+model also runs cycle by cycle beside the bench, and from the cycle in which
+it ends a pending switch the lane model decodes in MLSE mode, so that
+``o_rx_valid`` is compared with the seam of that switch.
 
 ``test_probe_adapt_frozen_levels`` freezes the four levels and h2, so the
 last group that moves the set is group 6 (h1 and a) or an earlier one. The window period
@@ -2024,7 +2038,11 @@ The tests are listed below.
                                          symbol
    test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
                                          mode while h2 steps down to zero at one LSB a window, against
-                                         its terms, which raise it on this channel, then in MLSE mode. The DFE register polls against the model, and
+                                         its terms, which raise it on this channel, then in MLSE mode.
+                                         The DFE register polls against the model, ``o_rx_valid`` in
+                                         every cycle with the seam of the DFE to MLSE switch in the
+                                         cycle in which the model reaches h2 = 0, h2 = 0 in the model at
+                                         that switch (h2 adapts again in MLSE mode after it), and
                                          CFG.MODE of LIVE and COMMITTED read MLSE at the end
    ==============================  ====  ===============================================================
 

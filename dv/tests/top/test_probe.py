@@ -1470,6 +1470,7 @@ class SwitchBench(Bench):
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.loops = None
+        self.switched = None
 
     async def tick(self, adc=None, tx=None, reset=False, first=False):
         if self.loops is not None and not reset:
@@ -1484,6 +1485,7 @@ class SwitchBench(Bench):
         if loops.begin().mode_mlse and coef.mode == MODE_DFE:
             self.banks.changes.append(
                 (self.cycle, replace(coef, mode=MODE_MLSE, h2=0)))
+            self.switched = (self.cycle, loops.live.h2)
 
 
 async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
@@ -1684,9 +1686,14 @@ async def test_probe_adapt_h2_drain(dut):
         regs.bank("LIVE") + 4 * CFG_WORD))
     committed_mode = regs.get("BANK_CFG", "MODE", await bench.read(
         regs.bank("COMMITTED") + 4 * CFG_WORD))
-    bench.expect(final.h2 == 0 and final.mode_mlse, "h2 drained to zero and "
-                 "MLSE mode in the model run", "h2 0, MLSE mode",
-                 (final.h2, final.mode_mlse))
+    # h2 is free, so it adapts again once the set is in MLSE mode
+    switched = bench.switched
+    dut._log.info(f"model switch to MLSE mode (cycle, h2) {switched}, final "
+                  f"h2 {final.h2}")
+    bench.expect(switched is not None and switched[1] == 0
+                 and final.mode_mlse, "h2 at the switch to MLSE mode in the "
+                 "model run, and the final mode", "h2 0, MLSE mode",
+                 (switched, final.mode_mlse))
     bench.expect((mode, committed_mode) == (MODE_MLSE, MODE_MLSE),
                  "LIVE and COMMITTED CFG.MODE after the drain", "MLSE, MLSE",
                  (mode, committed_mode))
