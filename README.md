@@ -124,15 +124,13 @@ changes.
 
 ## Measured results
 
-This is release 1.0 of the lane (the RTL of 159ab63). It has every feature of
-the requirements and comes up alone, with one host write, on the 15, 20 and
-25 dB channels of the testbench at 0 and +/-90 ppm, each on the preset of its
-class and within the bounds of the specification. Every unit is laid out on
-the release RTL, or on an older revision that `make eqy` proves equivalent to
-it, and meets every layout target. The 32-symbol top level of the release RTL
-passes the gate-level checks. The full-size synthesis of `nt_ffe` on the
-release RTL did not finish, and its netlist is of an older revision that
-differs only in form. The 200 ppm cold start conflicts with the
+Release 1.0 of the lane is the RTL of 159ab63, with a one-tap DFE. Main
+adds the first later feature of the requirements, the two-tap loop-break DFE,
+with h2 in the adaptation, the banks, the registers, the models and the
+tests. With h2 = 0 the DFE decides as the one-tap DFE, and h2 is frozen at
+reset, so the closed-loop figures of release 1.0 hold on main, measured
+again where a row names main's tests. The layout and synthesis tables say
+which revision each row is of. The 200 ppm cold start conflicts with the
 one-step limit of the PI code and stays listed as a missed figure, and the
 known issues list the weaknesses that remain.
 
