@@ -2098,19 +2098,23 @@ machine. The cycles are those that ``run.py`` reports for each case.
                                                     1,198 and h2 steps one cycle later, first
                                                     read at 353, 635, 917 and 1,199 (polls
                                                     every third cycle), 286 LIVE reads compared
-   test_probe_adapt_h2_drain       fail    4,005    LIVE h2 reads 5 from cycle 353, where the
-                                                    model steps it down to 3 and runs in DFE
-                                                    mode until h2 is 0 at cycle 1,198
+   test_probe_adapt_h2_drain       pass    4,009    h2 read 3, 2, 1 and 0 from cycles 353,
+                                                    635, 917 and 1,199 as in the model, which
+                                                    switches to MLSE mode in cycle 1,199 with
+                                                    h2 = 0 and ends with h2 = 9, 285 LIVE
+                                                    reads compared
    ==============================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
 The three h2 cases were run on the two-tap RTL and took 85 s, 103 s and
-110 s of CPU time. ``test_probe_adapt_h2_drain`` fails there, because the
-adaptation unit steps h2 by its sign-sign decision after the commit of a set
-in MLSE mode with h2 not zero, where the Lane Interface Specification, section
-Detector mode change, puts the set in force in DFE mode and steps h2 toward
-zero.
+110 s of CPU time. ``test_probe_adapt_h2_drain`` failed on an earlier two-tap
+RTL, which stepped h2 by its sign-sign decision after the commit of a set in
+MLSE mode with h2 not zero. With the drain of the Lane Interface
+Specification, section Detector mode change, in the design and
+``ADAPT_FREEZE.H2`` set at reset, all fourteen cases were run again on the
+full-size ``nt_top``, four at a time, and pass. The drain case took 104 s of
+CPU time.
 
 ``test_probe_adapt_exact`` found that the windows of the design ran 283
 cycles apart against 282 in the Adaptation Unit document (sections Window and
