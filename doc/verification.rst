@@ -2113,8 +2113,7 @@ RTL, which stepped h2 by its sign-sign decision after the commit of a set in
 MLSE mode with h2 not zero. With the drain of the Lane Interface
 Specification, section Detector mode change, in the design and
 ``ADAPT_FREEZE.H2`` set at reset, all fourteen cases were run again on the
-full-size ``nt_top``, four at a time, and pass. The drain case took 104 s of
-CPU time.
+full-size ``nt_top`` and pass. The drain case took 104 s of CPU time.
 
 ``test_probe_adapt_exact`` found that the windows of the design ran 283
 cycles apart against 282 in the Adaptation Unit document (sections Window and
