@@ -606,9 +606,9 @@ set, so the stage is 2 and the CDR loop is open.
                                         post-cursors of the FFE output on that channel
    test_adapt_h2_converge_mlse   832    MLSE mode, m = 3, TX FIR (-1, 13, 3, 3), noise 2 LSB, set drawn
                                         as for the convergence tests with c(m+2) = 0 frozen and h2 = 0,
-                                        ``ADAPT_FREEZE.H2`` cleared, 3,000 cycles. h1 and h2, both inactive taps, must lie within
-                                        0.02 level units of the first and second post-cursors of the
-                                        live taps
+                                        ``ADAPT_FREEZE.H2`` cleared, 3,000 cycles. h1 and h2, both
+                                        inactive taps, must lie within 0.02 level units of the first
+                                        and second post-cursors of the live taps
    test_adapt_h2_clamps          833    steps of h2 forced on the live bank (section Test access of
                                         the specification) with ``ADAPT_FREEZE.H2`` cleared, from
                                         committed values 509 and -511, three
