@@ -128,9 +128,13 @@ Release 1.0 of the lane is the RTL of 159ab63, with a one-tap DFE. Main
 adds the first later feature of the requirements, the two-tap loop-break DFE,
 with h2 in the adaptation, the banks, the registers, the models and the
 tests. With h2 = 0 the DFE decides as the one-tap DFE, and h2 is frozen at
-reset, so the closed-loop figures of release 1.0 hold on main, measured
-again where a row names main's tests. The layout and synthesis tables say
-which revision each row is of. The 200 ppm cold start conflicts with the
+reset. The closed-loop figures below were measured on the release RTL. On
+main the modules that measure them (`test_cold_start`, `test_bringup_ladder`,
+`test_bringup_loss`, `test_bringup_own`, `test_tracking`) pass again with
+every criterion, but their figures were not compared one by one with the
+release figures. The SER, latency and proof rows of the two-tap DFE are
+measured on main. The layout and synthesis tables say which revision each
+row is of. The 200 ppm cold start conflicts with the
 one-step limit of the PI code and stays listed as a missed figure, and the
 known issues list the weaknesses that remain.
 
