@@ -87,15 +87,15 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
    Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
    ==========  ==================  =======  ===========  =========  =============  =======
-   nt_regs     full                c9f8232  10,290       1,393      +1,965.2 ps    0.2 GB
+   nt_regs     full                1c7c885  10,540       1,418      +1,964.3 ps    0.2 GB
    nt_seq      full                159ab63  1,484        205        +1,676.9 ps    0.2 GB
-   nt_adapt    full                a0b8c50  63,198       9,109      +977.3 ps      0.4 GB
+   nt_adapt    full                12b1af2  70,113       9,854      +1,176.4 ps    0.5 GB
    nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                36f837c  182,939      24,362     +674.6 ps      1.3 GB
    nt_dec      full                a0b8c50  3,781        502        +2,104.4 ps    0.2 GB
    nt_cdr      full                a0b8c50  6,541        850        +1,386.0 ps    0.2 GB
    nt_mon      full                a0b8c50  67,149       9,487      +1,140.9 ps    0.6 GB
-   nt_lbdfe    full                a0b8c50  102,455      15,236     +994.5 ps      1.3 GB
+   nt_lbdfe    full                12b1af2  416,260      50,530     +966.4 ps      4.4 GB
    nt_mlse     full, 10 modules    414e728  1,026,735    141,119    +1,350.1 ps    5.1 GB
    nt_ffe      full                2ecf214  1,084,470    143,041    +1,625.2 ps    4.8 GB
    nt_top      own logic           a0b8c50  22           1          no path        0.2 GB
@@ -274,15 +274,15 @@ below with the full-size cell counts of the synthesis results.
    ==========  ==================  ==========================================
    Unit        Cells at full size  Layout form
    ==========  ==================  ==========================================
-   nt_regs     10,224              full
+   nt_regs     10,540              full
    nt_seq      1,236               full
-   nt_adapt    62,633              32 symbols
+   nt_adapt    70,113              32 symbols
    nt_rxfe     183,805             20 symbols in 4 slices (``N_SLICE`` 4)
    nt_dec      3,781               full
    nt_cdr      4,972               full
    nt_mon      67,149              32 symbols
    nt_tx       50,591              32 symbols
-   nt_lbdfe    102,455             32 symbols
+   nt_lbdfe    416,260             12 symbols in two segments (``SEG`` 6)
    nt_mlse     about 960,000       4 symbols in one block (``BLK`` 4)
    nt_ffe      about 1,100,000     4 symbols in one group (``PHASE_GROUP`` 4)
    ==========  ==================  ==========================================
