@@ -170,11 +170,11 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.3 % | `make coverage` |
-| Cover points of the test plan | every point hit | 153 of 154 in the CI run of 42f6e7d; `c_search_step_rollback` hit by the case added after it (`test_bringup_retry`) | `make coverage` |
-| Mutants | 30, each caught, at most two waived | 30 in CI: 29 killed, 1 waived (M16) | `make mutants` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.6 % (288 test cases) | `make coverage` |
+| Cover points of the test plan | every point hit | 174 of 174, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps and the drain | `make coverage` |
+| Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change | 36 in CI: 35 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 40.1 minutes (2,407 s) beside a full-size synthesis and gate-level simulations; 89 minutes held to two CPUs beside a layout; not measured on an unloaded machine | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 51.3 minutes (3,077 s) on 3346442 beside a layout on two threads; not measured on an unloaded machine or on two cores for the two-tap DFE | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -267,28 +267,21 @@ cells, +974.5 ps before placement, `make netlist`), passes
 netlist-test`) and, started from X, leaves reset with every control output
 known (`make netlist-x`).
 
-`bash .ci/run` on a clean clone of 42f6e7d, the release RTL with its tests,
-with an empty HOME on this 8-core machine took 2,407 s while a full-size
-synthesis, the gate-level simulations and other simulations ran beside it:
-lint 55 s, elab 482 s, formal 513 s, the mutants 1,350 s (30 run, 29 killed,
-M16 waived) and the 243 test cases with the coverage report 2,383 s, side by
-side, each step's wall time in `build/ci-times.txt`. Every test case passed
-or failed as listed and line and branch coverage were 99.7 % and 97.3 %, but
-the coverage report failed on one cover point, `c_search_step_rollback` (a
-preset load in place of a restore in a stage), which no case reached once
-the fit check acted in CDR acquisition. The case
-`test_bringup_retry::test_bringup_retry_25db_stage_step` was added for it and
-hits it on the coverage build. The tests cost most, bound by the closed-loop
-cases on the full-size top, which compare every cycle with the closed lane
-model.
+`bash .ci/run` on a clean clone of 3346442 with an empty HOME on this 8-core
+machine took 3,077 s while the `nt_lbdfe` layout ran on two threads beside
+it: lint 36 s, elab 311 s, formal 1,099 s (three new `nt_lbdfe` proofs),
+the mutants 2,615 s (36 run, 35 killed, M16
+waived) and the 288 test cases 3,054 s, side by side, each step's wall time
+in `build/ci-times.txt`. Every test case passed or failed as listed, every
+cover point was hit and line and branch coverage were 99.7 % and 97.6 %, but
+the coverage report failed on one exclusion row whose line the two-tap DFE
+removed. The row was taken out (ae8f7e6) and the report then passed on the
+same coverage data. The tests cost most, bound by the closed-loop cases on
+the full-size top, which compare every cycle with the closed lane model.
 
-Held to two CPUs (`taskset -c 6,7`) on a clean clone of 66f270b with an
-empty HOME, while a layout on three threads and four other simulation jobs
-ran on the other six CPUs, `bash .ci/run` passed in 5,347 s (89 minutes):
-lint 101 s, elab 657 s, formal 690 s, the mutants 3,331 s and the 237 test
-cases with the coverage report 5,327 s, side by side. The bench changes that
-followed cut the CPU time of a cold start by 5 % and of a fault-campaign case
-by 14 %.
+Release 1.0 (42f6e7d) took 2,407 s beside a full-size synthesis, and 5,347 s
+(89 minutes) held to two CPUs (`taskset -c 6,7`) on 66f270b. The two-CPU run
+was not repeated with the two-tap DFE.
 
 ## Known issues
 
@@ -318,11 +311,13 @@ Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
-- CI time: the half hour is not shown on this machine. The best run, on
-  baa0b39, took 29.2 minutes beside two layouts and a synthesis; the run on
-  42f6e7d took 40.1 minutes beside a full-size synthesis and gate-level
-  simulations, and no run was made on an unloaded machine. Held to two CPUs
-  beside a layout, a run took 89 minutes, inside the two hours.
+- CI time: the half hour is not shown on this machine. With the two-tap DFE
+  a run took 51.3 minutes beside a layout on two threads (formal 1,099 s
+  against 513 s in the release run, tests 3,054 s against 2,383 s); release
+  1.0 took 40.1 minutes beside a synthesis, the best run
+  (baa0b39) 29.2 minutes, and no run was made on an unloaded machine. Held to
+  two CPUs a release run took 89 minutes, inside the two hours; that run was
+  not repeated with the two-tap DFE.
 - In tracking, h1 and the FFE tap on the first post-cursor can step on the
   same adaptation window, overshoot the first post-cursor together and then
   toggle by one LSB from window to window. The h1 correlation is the
