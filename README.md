@@ -232,8 +232,9 @@ of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
 corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). Units past
 about 40,000 cells are laid out in a reduced form that keeps every stage
-(`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon`, `nt_tx` and `nt_lbdfe` at
-32 symbols, `nt_rxfe` at 20 symbols in 4 slices (five symbols per slice, as
+(`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon` and `nt_tx` at 32
+symbols, the two-tap `nt_lbdfe` at 12 symbols in two segments of 6 (the
+one-tap unit of release 1.0 was laid out at 32 symbols), `nt_rxfe` at 20 symbols in 4 slices (five symbols per slice, as
 at full size), `nt_mlse` as one 4-symbol block and `nt_ffe` as one 4-symbol
 phase group. The Implementation document gives the revision of each run and
 the eqy check (`make eqy`) of each layout made from an older commit against
@@ -259,7 +260,11 @@ whose RTL `make eqy` proves equivalent to the release RTL at the layout form.
 (414e728, at 30 % utilization) were laid out from the release RTL of the
 unit, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves equivalent to
 the release RTL. The Implementation document gives the commit and the eqy run
-of every row.
+of every row. The table is of release 1.0. The two-tap DFE changed
+`nt_lbdfe`, `nt_adapt` and `nt_regs` and widened the coefficient set that the
+datapath units carry, and of that RTL only the full-size synthesis of the
+three units was run (table above). The layout of the two-tap `nt_lbdfe` at
+12 symbols (37,888 cells at synthesis) did not finish (known issues).
 
 The synthesized 32-symbol top level of 159ab63, the release RTL (573,780
 cells, +974.5 ps before placement, `make netlist`), passes
@@ -403,6 +408,16 @@ Missed targets and open items:
   full-size synthesis of the release RTL (414e728 files) was run beside the
   layouts and did not finish: its ABC mapping was still running after more
   than four hours.
+- The layout of the two-tap `nt_lbdfe` at its 12-symbol form (`make pnr
+  UNIT=nt_lbdfe PNR_SIZE=12 PNR_PARAMS="SEG 6"`, 37,888 cells at synthesis)
+  did not finish: the first run was killed for memory in detailed routing
+  (12.4 GB peak) beside the CI run, and the second, on two threads, was
+  still in its second routing iteration at the stop (10,923 violations after
+  the first, 8,190 halfway through the second). The full-size synthesis of
+  the unit meets the clock (+966.4 ps before placement).
+- The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were not
+  run on the two-tap RTL; the netlist synthesis was stopped for memory. The
+  results in Measured results are of the release RTL.
 - The full-size linked top level (`make synth-link`) was timed on a0b8c50 and
   not linked again on the release RTL. The 32-symbol top level was
   synthesized on the release RTL.
