@@ -345,7 +345,11 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-Every unit in the table meets the targets. ``nt_cdr`` was laid out again with
+Every unit in the table meets the targets. The table is of release 1.0.
+The two-tap ``nt_lbdfe`` is laid out at 12 symbols in two segments of 6
+(37,888 cells at synthesis), and that layout has not finished: one run was
+stopped for memory in detailed routing and the next was still routing when
+these results were written. The ``nt_lbdfe`` row is the one-tap unit. ``nt_cdr`` was laid out again with
 the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
 minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
 revision as in the commit it was laid out from. ``nt_seq`` was laid out from
