@@ -28,6 +28,12 @@ UTILIZATION_nt_cdr         = 27
 UTILIZATION_nt_ffe_4       = 30
 PLACE_DENSITY_nt_ffe_4     = 0.36
 
+# The 12-symbol form of the two-tap nt_lbdfe carries 16 sub-chains and a
+# 16:1 seed mux per segment; at 45 % its detailed routing left thousands of
+# violations after two iterations, so its die is sized for routing.
+UTILIZATION_nt_lbdfe_12    = 35
+PLACE_DENSITY_nt_lbdfe_12  = 0.45
+
 # nt_regs has 5,434 ports. On M4 and M5 alone they need a die of about ten
 # times its cell area, whose detailed routing ran out of memory, so its pins
 # also use M6 and M7. That gives 1.75 times the slots per micron of edge, and
