@@ -338,6 +338,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
    nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
    nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
+   nt_lbdfe    12, SEG 6         31f08ac  40,143       0    +669.6    +43.1    +1,616.9  +11.9    42,076  5,720
    nt_adapt    32                219c3b0  36,948       0    +858.6    +43.4    +1,599.5  +13.0    37,822  5,096
    nt_rxfe     20, N_SLICE 4     83f7c50  31,582       0    +1,244.9  +48.0    +1,993.0  +17.0    32,266  4,115
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
@@ -345,11 +346,20 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
-Every unit in the table meets the targets. The table is of release 1.0.
-The two-tap ``nt_lbdfe`` is laid out at 12 symbols in two segments of 6
-(37,888 cells at synthesis), and that layout has not finished: one run was
-stopped for memory in detailed routing and the next was still routing when
-these results were written. The ``nt_lbdfe`` row is the one-tap unit. ``nt_cdr`` was laid out again with
+Every unit in the table meets the targets. The table is of release 1.0,
+except the second ``nt_lbdfe`` row, which is the two-tap unit laid out at 12
+symbols in two segments of 6 (37,888 cells at synthesis, 42,076 with the
+tap, filler and buffer cells of the layout). The first ``nt_lbdfe`` row is
+the one-tap unit of release 1.0. Two earlier runs of the two-tap form at
+45 % utilization did not finish: one was stopped for memory in detailed
+routing, and the other still had 8,190 violations in its second iteration
+when it was stopped. Its 16 sub-chains and 16:1 seed mux per segment are
+dense in M2 and M3, so the form is laid out at 35 % with a placement density
+of 0.45 (``UTILIZATION_nt_lbdfe_12`` and ``PLACE_DENSITY_nt_lbdfe_12`` in
+``syn/pnr/config.mk``). Detailed routing went from 10,783 violations after
+its first iteration to 0. The worst setup path at the slow corner ends at a
+threshold register of the pre-cell, and the worst hold paths at the feedback
+registers. ``nt_cdr`` was laid out again with
 the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
 minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
 revision as in the commit it was laid out from. ``nt_seq`` was laid out from
@@ -413,6 +423,7 @@ planning further runs.
    nt_mon      4, 2     105 min     9.1 GB
    nt_tx       4        28 min      4.9 GB
    nt_lbdfe    4        98 min      9.3 GB
+   nt_lbdfe    5        63 min      14.7 GB
    nt_adapt    3        87 min      11.0 GB
    nt_rxfe     3        103 min     9.2 GB
    nt_mlse     3        73 min      8.8 GB
