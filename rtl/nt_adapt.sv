@@ -184,6 +184,7 @@ module nt_adapt
       .i_vga_zone   (i_dead_zone),
       .i_main_pos   (live_r.coef.main_pos),
       .i_vga        (live_r.vga),
+      .i_dfe_mode   (live_r.coef.mode == MODE_DFE),
       .i_drain      (pending_r),
       .i_h2_negative(h2_negative),
       .o_step_valid (step_valid),

@@ -27,7 +27,8 @@ module nt_adapt_engine
     // Live values the masks depend on
     input  logic       [MAIN_W-1:0] i_main_pos,
     input  logic       [ VGA_W-1:0] i_vga,
-    // Pending MLSE switch
+    // Detector mode and pending MLSE switch
+    input  logic                    i_dfe_mode,
     input  logic                    i_drain,
     input  logic                    i_h2_negative,
     // Step request to the bank
@@ -43,6 +44,7 @@ module nt_adapt_engine
   localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
   localparam int H2_GROUP = IDX_H2 / GROUP_SIZE;
   localparam int H2_SLOT = IDX_H2 % GROUP_SIZE;
+  localparam int INDEX_W = GROUP_W + 2;
 
   // ===========================================================================
   // Coefficients allowed to move
@@ -118,12 +120,51 @@ module nt_adapt_engine
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
   assign vga_threshold = acc_t'(i_vga_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
 
+  // ===========================================================================
+  // DFE span
+  // ===========================================================================
+  // In DFE mode c(m+1) to c(m+3) are not stepped against a due DFE partner
+  // that may step. The partner sums are held for the round, so they are
+  // compared in the visit cycle of the FFE tap with the dead zone of that cycle.
+  logic                  span_on;
+  logic                  h1_up;
+  logic                  h1_down;
+  logic                  h2_up;
+  logic                  h2_down;
+  logic [   INDEX_W-1:0] first_post;
+  logic [   INDEX_W-1:0] second_post;
+  logic [   INDEX_W-1:0] third_post;
+  logic [GROUP_SIZE-1:0] hold_up;
+  logic [GROUP_SIZE-1:0] hold_down;
+
+  assign span_on     = i_dfe_mode && !i_drain;
+  assign h1_up       = allowed[IDX_H1] && i_sums[IDX_H1] > threshold;
+  assign h1_down     = allowed[IDX_H1] && i_sums[IDX_H1] < -threshold;
+  assign h2_up       = allowed[IDX_H2] && i_sums[IDX_H2] > threshold;
+  assign h2_down     = allowed[IDX_H2] && i_sums[IDX_H2] < -threshold;
+  assign first_post  = INDEX_W'(i_main_pos) + INDEX_W'(1);
+  assign second_post = INDEX_W'(i_main_pos) + INDEX_W'(2);
+  assign third_post  = INDEX_W'(i_main_pos) + INDEX_W'(3);
+
+  always_comb begin
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      logic [INDEX_W-1:0] index;
+      logic               h1_partner;
+      logic               h2_partner;
+      index        = {group, 2'(i)};
+      h1_partner   = index == first_post || index == second_post;
+      h2_partner   = index == second_post || index == third_post;
+      hold_down[i] = span_on && ((h1_partner && h1_up) || (h2_partner && h2_up));
+      hold_up[i]   = span_on && ((h1_partner && h1_down) || (h2_partner && h2_down));
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
       picked[i]   = i_sums[{group, 2'(i)}];
       limit[i]    = (group == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
-      due_up[i]   = picked[i] > limit[i];
-      due_down[i] = picked[i] < -limit[i];
+      due_up[i]   = picked[i] > limit[i] && !hold_up[i];
+      due_down[i] = picked[i] < -limit[i] && !hold_down[i];
     end
 
     // A pending switch steps h2 toward zero whatever its sum
@@ -242,6 +283,36 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
       i_stage
   ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
+
+  // FFE taps on the DFE span never step against a due partner
+  logic [NT_TAPS-1:0] h1_span;
+  logic [NT_TAPS-1:0] h2_span;
+  logic [NT_TAPS-1:0] no_lower;
+  logic [NT_TAPS-1:0] no_raise;
+
+  always_comb begin
+    h1_span = '0;
+    h2_span = '0;
+    h1_span[int'(i_main_pos)+1] = 1'b1;
+    h1_span[int'(i_main_pos)+2] = 1'b1;
+    h2_span[int'(i_main_pos)+2] = 1'b1;
+    h2_span[int'(i_main_pos)+3] = 1'b1;
+    no_lower = '0;
+    no_raise = '0;
+    if (i_dfe_mode && !i_drain) begin
+      if (!i_freeze.h1 && i_sums[IDX_H1] > threshold) no_lower |= h1_span;
+      if (!i_freeze.h1 && i_sums[IDX_H1] < -threshold) no_raise |= h1_span;
+      if (!i_freeze.h2 && i_sums[IDX_H2] > threshold) no_lower |= h2_span;
+      if (!i_freeze.h2 && i_sums[IDX_H2] < -threshold) no_raise |= h2_span;
+    end
+  end
+
+  a_span_give_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_down_r.tap & $past(
+      no_lower
+  )) == '0 && (step_up_r.tap & $past(
+      no_raise
+  )) == '0);
 
   // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :
