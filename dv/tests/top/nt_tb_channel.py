@@ -573,9 +573,10 @@ class LaneWatch(ChannelBench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
-                 ppm=0.0, phase=None, follow=False):
+                 ppm=0.0, phase=None, follow=False, dfe_taps=1, channel=None):
         super().__init__(dut, test, seed, max_cycles, mode=mode, noise=noise,
-                         ppm=ppm, phase=phase, follow=follow)
+                         ppm=ppm, phase=phase, follow=follow, dfe_taps=dfe_taps,
+                         channel=channel)
         self.rotation = list(POLL_REGS)
         self.turn = 0
         self.pending = []
@@ -851,27 +852,36 @@ class ColdStart:
 
 
 def new_watch(dut, test, seed, ppm, noise=None, mode="dfe", max_cycles=None,
-              phase=None, follow=False):
-    """LaneWatch at an offset, with a start phase drawn from the seed."""
+              phase=None, follow=False, dfe_taps=1, channel=None):
+    """LaneWatch at an offset, with a start phase drawn from the seed.
+
+    dfe_taps selects the operating point's noise as in operating_point(),
+    and a given channel brings its own noise.
+    """
     rng = np.random.default_rng(seed + 0x3C)
     start = float(rng.uniform(0.0, 1.0)) if phase is None else phase
     bench = LaneWatch(dut, test, seed, max_cycles or COLD_START_RUN + 4000,
                       mode=mode, noise=noise, ppm=ppm, phase=start,
-                      follow=follow)
+                      follow=follow, dfe_taps=dfe_taps, channel=channel)
     return bench, ColdStart(ppm, bench.channel.noise_rms, start)
 
 
-async def bring_up(bench, main_en=False):
+async def bring_up(bench, main_en=False, free_h2=False):
     """Reset, then the host bring-up write of the long-reach class.
 
     main_en adds ADAPT_CTRL.MAIN_EN before it, so that every coefficient
-    that may adapt does.
+    that may adapt does. free_h2 clears ADAPT_FREEZE.H2 before it and keeps
+    the other bits, so that h2 adapts from the start whatever the reset
+    value of the bit.
     """
     regs = bench.regs
     await bench.start(RESET_CYCLES)
     if main_en:
         word = await bench.read(regs.addr("ADAPT_CTRL"))
         await bench.write(regs.addr("ADAPT_CTRL"), regs.put("ADAPT_CTRL", "MAIN_EN", 1, word))
+    if free_h2:
+        word = await bench.read(regs.addr("ADAPT_FREEZE"))
+        await bench.write(regs.addr("ADAPT_FREEZE"), regs.put("ADAPT_FREEZE", "H2", 0, word))
     await bench.write(regs.addr("CTRL"), host_bring_up_ctrl(regs))
 
 
