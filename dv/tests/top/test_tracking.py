@@ -2,22 +2,32 @@
 # test_tracking.py : long tracking run with the loops closed
 # =============================================================================
 
+from types import SimpleNamespace
+
 import cocotb
 import numpy as np
 
-from nt_tb_channel import (CDR_NOISE, COLD_START_RUN, RESET_CYCLES, bring_up,
-                           checker_failures, finish_figures,
-                           new_watch, record, watch_until)
+from nt_floatrx import NOISE
+from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, COLD_START_RUN, RESET_CYCLES,
+                           bring_up, checker_failures, finish_figures,
+                           model_errors, new_watch, record, watch_until)
+from nt_tb_ladder import (CLASS_BOUNDS, FIRST_VGA, SIGDET_START, WRITE_CYCLES,
+                          v0_of)
+from nt_tb_link import channel_at
 
 RESULTS = "tracking.json"
 SEED = 1401
-TRACK_CYCLES = 100_000      # from link-up
+TRACK_CYCLES = 150_000      # from link-up
 REFERENCE_DELAY = 4096      # link-up to the reference phase and set
 REFERENCE_SPAN = 1024
 READ_PERIOD = 2048
+TAP_PERIOD = 256            # reads of h1, h2, c(m+1) and c(m+2)
+PIECE_READS = 8             # read periods per piece of the receiver count
 PHASE_BOUND = 8             # PI steps from the reference phase
 TAP_BOUND = 16              # codes from the reference set
 VGA_BOUND = 4
+MSE_BAND_DB = 0.5
+DFE_TAPS = 2
 CODE_MIN, CODE_MAX = -512, 511
 A_MAX = 255
 
@@ -27,7 +37,8 @@ def set_failures(reference, seen, cycle):
     if (seen.mode, seen.main_pos) != (reference.mode, reference.main_pos):
         failures.append(f"mode and m at cycle {cycle}: {seen.mode}, {seen.main_pos}")
     pairs = ([(f"c({k})", reference.ffe[k], seen.ffe[k]) for k in range(len(seen.ffe))]
-             + [("h1", reference.h1, seen.h1), ("a", reference.a, seen.a)]
+             + [("h1", reference.h1, seen.h1), ("h2", reference.h2, seen.h2),
+                ("a", reference.a, seen.a)]
              + [(f"L({q})", reference.level[q], seen.level[q]) for q in range(4)])
     for name, old, new in pairs:
         if abs(new - old) > TAP_BOUND:
@@ -41,45 +52,183 @@ def set_failures(reference, seen, cycle):
     return failures
 
 
-async def tracking_run(dut, name, seed, ppm):
-    bench, result = new_watch(dut, name, seed, ppm, noise=CDR_NOISE,
-                              max_cycles=COLD_START_RUN + TRACK_CYCLES + 4000,
+# =============================================================================
+# Taps on the first two post-cursors
+# =============================================================================
+class PostCursorTaps:
+    """h1, h2, c(m+1) and c(m+2) read from the LIVE bank every TAP_PERIOD.
+
+    A tracking window is at least 1,024 cycles, so no tap steps twice
+    between two reads.
+    """
+
+    NAMES = ("h1", "h2", "c(m+1)", "c(m+2)")
+
+    def __init__(self, bench, main_pos):
+        regs = bench.regs
+        self.bench = bench
+        self.addrs = (regs.bank("LIVE", "DFE"),
+                      regs.bank("LIVE", "FFE_TAP", main_pos + 1),
+                      regs.bank("LIVE", "FFE_TAP", main_pos + 2))
+        self.pending = []
+        self.samples = []           # (cycle, h1, h2, c(m+1), c(m+2))
+
+    def __call__(self):
+        bench = self.bench
+        if bench.cycle % TAP_PERIOD == 0:
+            self.pending.append((bench.cycle, [bench.post(addr) for addr in self.addrs]))
+        self.collect()
+        return False
+
+    def collect(self):
+        while self.pending and self.pending[0][1][-1].done:
+            cycle, transfers = self.pending.pop(0)
+            dfe, first, second = (transfer.rdata for transfer in transfers)
+            self.samples.append((cycle, signed(dfe), signed(dfe >> 16), signed(first),
+                                 signed(second)))
+
+    def figures(self):
+        """Final value, steps and step reversals of each tap."""
+        out = {}
+        series = np.asarray([sample[1:] for sample in self.samples], dtype=np.int64)
+        if not len(series):
+            return out
+        for number, name in enumerate(self.NAMES):
+            steps = np.diff(series[:, number])
+            moves = np.sign(steps[steps != 0])
+            out[name] = {"final": int(series[-1, number]),
+                         "steps": int(np.abs(steps).sum()),
+                         "reversals": int(np.count_nonzero(moves[1:] != moves[:-1]))}
+        changed = np.diff(series, axis=0) != 0
+        out["same_read_steps"] = {"h1, c(m+1)": int(np.count_nonzero(changed[:, 0] & changed[:, 2])),
+                                  "h2, c(m+2)": int(np.count_nonzero(changed[:, 1] & changed[:, 3]))}
+        return out
+
+
+def signed(word, bits=10):
+    word &= (1 << bits) - 1
+    return word - (1 << bits) if word >> (bits - 1) else word
+
+
+# =============================================================================
+# Double-precision receiver over the checked span
+# =============================================================================
+class ReceiverCount:
+    """Receiver errors over the checked host words, one piece at a time.
+
+    Each piece is decoded by the receiver solved on its own samples, and
+    its ADC words are then dropped, so a long run keeps a small footprint.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.start = None           # (cycle, far-end index) of the next piece
+        self.errors = 0
+        self.pieces = []            # (first cycle, last cycle, errors)
+        self.failed = []
+
+    def close(self):
+        bench = self.bench
+        stream = bench.stream
+        if stream.last is None:
+            return
+        start = self.start or stream.first
+        end = stream.last
+        if end[0] < start[0]:
+            return
+        low = max(0, start[0] + RESET_CYCLES - ADC_HISTORY - bench.adc_first)
+        high = min(len(bench.adc_words), end[0] + RESET_CYCLES + 2 - bench.adc_first)
+        view = SimpleNamespace(adc=bench.adc, adc_words=bench.adc_words[low:high],
+                               adc_first=bench.adc_first + low, codes=bench.codes,
+                               relative=bench.relative, channel=bench.channel,
+                               tx=bench.tx)
+        errors, info = model_errors(view, "dfe", start[1], end[1], DFE_TAPS)
+        self.pieces.append((start[0], end[0], errors))
+        if errors is None:
+            self.failed.append((start[0], str(info)))
+        else:
+            self.errors += errors
+        self.start = (end[0] + 1, end[1])
+
+        # ADC words before the history of the next piece are no longer needed
+        drop = self.start[0] + RESET_CYCLES - ADC_HISTORY - bench.adc_first
+        if drop > 0:
+            del bench.adc_words[:drop]
+            bench.adc_first += drop
+
+
+# =============================================================================
+# Run
+# =============================================================================
+async def tracking_run(dut, name, seed, ppm, loss_db=25.0, noise=CDR_NOISE,
+                       preset=None):
+    """Cold start with only the bring-up write, then TRACK_CYCLES of tracking.
+
+    Every coefficient but c(m-1) adapts, h2 included. loss_db other than
+    25 replaces the reference channel, and preset is the preset that the
+    lane must come up on and keep.
+    """
+    bounds = CLASS_BOUNDS[loss_db]
+    link_wait = max(COLD_START_RUN, WRITE_CYCLES + FIRST_VGA + SIGDET_START + bounds.link)
+    bench, result = new_watch(dut, name, seed, ppm, noise=noise,
+                              max_cycles=link_wait + TRACK_CYCLES + 4000,
                               follow=True)
+    if loss_db != 25.0:
+        channel_at(bench, loss_db, noise)
+    result.loss_db = loss_db
     regs = bench.regs
-    await bring_up(bench, main_en=True)
-    await watch_until(bench, result, COLD_START_RUN,
+    await bring_up(bench, main_en=True, free_h2=True)
+    await watch_until(bench, result, link_wait,
                       stop=lambda: result.link_cycle is not None)
     failures = []
     sets = []
     seq_start = None
+    counter = ReceiverCount(bench)
+    taps = None
     if result.link_cycle is not None:
         end = result.link_cycle + TRACK_CYCLES
-        await watch_until(bench, result, result.link_cycle + REFERENCE_DELAY)
+        await watch_until(bench, result, result.link_cycle + REFERENCE_DELAY,
+                          keep_adc=True)
         seq_start = await bench.read_now(regs.addr("SEQ_STATUS"))
+        reads = 0
         while bench.cycle < end:
             sets.append((bench.cycle, await bench.live_set()))
-            await watch_until(bench, result, min(end, bench.cycle + READ_PERIOD))
+            if taps is None:
+                taps = PostCursorTaps(bench, sets[0][1].main_pos)
+            await watch_until(bench, result, min(end, bench.cycle + READ_PERIOD),
+                              stop=taps)
+            reads += 1
+            if reads % PIECE_READS == 0:
+                counter.close()
         sets.append((bench.cycle, await bench.live_set()))
         seq_end = await bench.read_now(regs.addr("SEQ_STATUS"))
+        taps.collect()
+        counter.close()
     finish_figures(bench, result)
 
     if result.link_cycle is not None:
-        # sampling phase against the far-end symbols, per ADC word
         reference_cycle = result.link_cycle + REFERENCE_DELAY
+
+        # sampling phase against the far-end symbols, per ADC word
         relative = np.asarray(bench.relative[reference_cycle + RESET_CYCLES:])
         centre = float(np.mean(relative[:REFERENCE_SPAN]))
         excursion = np.abs(relative - centre)
         worst = int(np.argmax(excursion))
         result.phase_centre = round(centre, 2)
         result.phase_excursion = round(float(excursion[worst]), 2)
+        result.phase_range = [round(float(np.min(relative - centre)), 2),
+                              round(float(np.max(relative - centre)), 2)]
         if excursion[worst] > PHASE_BOUND:
             failures.append(f"sampling phase within {PHASE_BOUND} PI steps of "
                             f"{centre:.1f}: {relative[worst]:.1f} at cycle "
                             f"{reference_cycle + worst}")
+
+        # coefficient bounds and the sequencer
         for cycle, seen in sets[1:]:
             failures += set_failures(sets[0][1], seen, cycle)
         result.reference_set = str(sets[0][1])
         result.final_set = str(sets[-1][1])
+        result.post_cursor_taps = taps.figures() if taps is not None else {}
         moved = {}
         for field in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS"):
             moved[field] = (regs.get("SEQ_STATUS", field, seq_end)
@@ -87,22 +236,76 @@ async def tracking_run(dut, name, seed, ppm):
         result.sequencer_events = str(moved)
         if any(moved.values()):
             failures.append(f"no rollback, fallback or timeout in tracking: {moved}")
-        if result.link_rises != 1:
-            failures.append(f"o_link_up stays high: {result.link_rises} rises")
+        if preset is not None:
+            presets = sorted({regs.get("SEQ_STATUS", "PRESET", word)
+                              for cycle, word in bench.polls["SEQ_STATUS"]
+                              if cycle >= result.link_cycle})
+            result.presets = str(presets)
+            if presets != [preset]:
+                failures.append(f"SEQ_STATUS.PRESET {preset} in every read from "
+                                f"link-up: {presets}")
+
+        # lock and link-up held
+        lost = [cycle for cycle, value in bench.field_series("STATUS", "CDR_LOCK")
+                if cycle >= result.link_cycle and not value]
+        result.lock_lost = lost[0] if lost else None
+        if lost:
+            failures.append(f"STATUS.CDR_LOCK set in every read from link-up: clear "
+                            f"at {lost[:4]}")
+        if result.link_rises != 1 or result.link_fall is not None:
+            failures.append(f"o_link_up rises once and stays high: {result.link_rises} "
+                            f"rises, first fall at {result.link_fall}")
         if bench.cycle - result.link_cycle < TRACK_CYCLES:
             failures.append(f"{TRACK_CYCLES} cycles from link-up: {bench.cycle - result.link_cycle}")
-        failures += checker_failures(result, literal=True)
+
+        # window MSE from the settle bound of the class
+        v0 = v0_of(bench)
+        result.v0 = v0
+        band_from = max(reference_cycle, (v0 or 0) + bounds.settle)
+        values = np.array([value for cycle, value in bench.mse_windows()
+                           if cycle >= band_from], dtype=float)
+        result.mse_band_from = band_from
+        result.mse_window_values = [int(value) for value in values]
+        if v0 is None:
+            failures.append("first VGA cycle v0 in the closed lane model: none")
+        if len(values) < 2 or values.min() <= 0:
+            result.mse_band_db = None
+            failures.append(f"MSE windows from cycle {band_from}: {len(values)}")
+        else:
+            result.mse_band_db = round(float(10 * np.log10(values.max() / values.min())), 3)
+            result.mse_band = [int(values.min()), int(values.max())]
+            if result.mse_band_db > MSE_BAND_DB:
+                failures.append(f"window MSE inside a {MSE_BAND_DB} dB band from cycle "
+                                f"{band_from}: {values.min():.0f} to {values.max():.0f}, "
+                                f"{result.mse_band_db} dB")
+
+        # host errors against the receiver over the same words
+        result.model_errors = None if counter.failed else counter.errors
+        result.model_pieces = str(counter.pieces[:24])
+        if counter.failed:
+            failures.append(f"double-precision receiver aligned on every piece of the "
+                            f"checked span: not on {counter.failed[:2]}")
+        elif result.errors is not None and result.errors > counter.errors:
+            failures.append(f"host errors at most those of the double-precision receiver "
+                            f"with {DFE_TAPS} DFE taps over the checked span: "
+                            f"{result.errors} against {counter.errors}")
+        failures += checker_failures(result, literal=noise == CDR_NOISE)
     else:
-        failures.append(f"o_link_up within {COLD_START_RUN} cycles: none "
+        failures.append(f"o_link_up within {link_wait} cycles: none "
                         f"(states {result.states})")
     if result.diverged:
         failures.append(f"divergence guard quiet: set at {result.diverge_cycles}")
     summary = result.summary()
+    summary["post_cursor_taps"] = getattr(result, "post_cursor_taps", {})
+    summary["phase_range"] = getattr(result, "phase_range", None)
+    summary["mse_band"] = getattr(result, "mse_band", None)
+    summary["mse_window_values"] = getattr(result, "mse_window_values", [])
     record(RESULTS, name, summary)
     dut._log.info(f"{name}: {summary}")
     if failures:
-        bench.fail(f"tracking at {ppm:+g} ppm, noise {result.noise} TX units, every "
-                   f"coefficient but c(m-1) adapting, link-up at {result.link_cycle}",
+        bench.fail(f"tracking on the {loss_db:g} dB channel at {ppm:+g} ppm, noise "
+                   f"{result.noise} TX units, every coefficient but c(m-1) adapting, "
+                   f"h2 included, link-up at {result.link_cycle}",
                    "every criterion", "; ".join(failures[:12]))
 
 
@@ -114,3 +317,9 @@ async def test_tracking_plus_90ppm(dut):
 @cocotb.test()
 async def test_tracking_minus_90ppm(dut):
     await tracking_run(dut, "test_tracking_minus_90ppm", SEED + 1, -90.0)
+
+
+@cocotb.test()
+async def test_tracking_15db_0ppm(dut):
+    await tracking_run(dut, "test_tracking_15db_0ppm", SEED + 2, 0.0, loss_db=15.0,
+                       noise=NOISE["dfe"], preset=2)
