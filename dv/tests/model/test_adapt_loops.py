@@ -8,10 +8,11 @@ import pytest
 from nt_adapt_loops import (H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
                             RESET_FROZEN, TAP_TOLERANCE, TERM_DELAY, Loops,
                             LoopSet, apply_group,
-                            detect, feedback_tables, fir_channel,
+                            detect, feedback_tables, fir_channel, frozen_of,
                             gear_dead_zone, gear_window, level_unit,
                             mmse_reference, mse_limit, post_cursor, run)
 from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, CoefSet, dfe_serial)
+from nt_regmap import CONTROL_RESET, RegMap
 
 FIR = (-1, 14, 3, 1)
 SIGMA = 2.0
@@ -277,19 +278,24 @@ def test_mlse_commit_with_h2_drains_first():
     assert frozen.h2 == -3 and not frozen.mode_mlse
 
 
-def test_h2_frozen_from_reset():
-    """Without a freeze list the loops hold h2, as ADAPT_FREEZE does from
-    reset, and the other coefficients step as with h2 frozen."""
-    assert RESET_FROZEN == (H2,)
+def test_default_freeze_is_the_reset_value():
+    """Without a freeze list the loops hold what ADAPT_FREEZE holds from
+    reset, and h2 moves on zero input only where its bit resets clear."""
+    reset_word = CONTROL_RESET["ADAPT_FREEZE"]
+    h2_frozen = bool(RegMap().get("ADAPT_FREEZE", "H2", reset_word))
+    assert RESET_FROZEN == frozen_of(reset_word)
+    assert (H2 in RESET_FROZEN) == h2_frozen
     start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
                     level=np.array([-504, -168, 400, 504], dtype=np.int64))
     samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
     closes = []
     live, _ = run(samples, start, False, 3, window=16, dead_zone=8,
                   closes=closes)
-    frozen, frozen_closes = restart_closes(start, main_en=False, frozen=(H2,))
-    assert live.h2 == 0 and closes == frozen_closes
-    assert live.h1 == frozen.h1 and (live.level == frozen.level).all()
+    given, given_closes = restart_closes(start, main_en=False,
+                                         frozen=frozen_of(reset_word))
+    assert (live.h2 == 0) == h2_frozen and closes == given_closes
+    assert live.h1 == given.h1 and live.h2 == given.h2
+    assert (live.level == given.level).all()
 
 
 def test_loops_give_the_mode_before_the_word():

@@ -8,9 +8,10 @@ from itertools import groupby
 import numpy as np
 
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet
-from nt_ref_mon import (BankState, BurstHistogram, EyeScanner, MseEstimator,
-                        bank_cycle, burst_class, eye_bins, fixed_log,
-                        restore_merge, snr_estimate)
+from nt_ref_mon import (RESET_FREEZE, BankState, BurstHistogram, EyeScanner,
+                        MseEstimator, bank_cycle, burst_class, eye_bins,
+                        fixed_log, restore_merge, snr_estimate)
+from nt_regmap import CONTROL_RESET, RegMap
 
 
 def test_eye_bin_edges():
@@ -160,13 +161,16 @@ def test_restore_h2_by_freeze_bit():
 
 
 def test_restore_default_freeze_is_the_reset_value():
-    """ADAPT_FREEZE resets with H2 set, so a restore without a freeze word
-    takes h2 from the committed bank and the rest from last-good."""
+    """A restore without a freeze word takes the reset value of ADAPT_FREEZE:
+    h2 from the committed bank where H2 resets set, from last-good where it
+    resets clear, and the rest from last-good."""
+    h2_frozen = RegMap().get("ADAPT_FREEZE", "H2", CONTROL_RESET["ADAPT_FREEZE"])
+    assert RESET_FREEZE["H2"] == h2_frozen
     committed = CoefSet(h1=30, h2=-60, level=(-470, -150, 150, 470))
     lastgood = CoefSet(h1=44, h2=12, level=(-480, -160, 160, 480))
     state = BankState(committed, lastgood, lastgood, lastgood)
     restored, _ = bank_cycle(state, restore=True)
-    assert restored.live.h2 == -60 and restored.live.h1 == 44
+    assert restored.live.h2 == (-60 if h2_frozen else 12) and restored.live.h1 == 44
 
 
 def test_mlse_set_with_h2_loads_in_dfe_mode():

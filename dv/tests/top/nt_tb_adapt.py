@@ -37,7 +37,7 @@ def adapt_word(regs, win, dead_zone, slice_win=0):
 
 def freeze_word(regs, taps=(), h1=False, a=False, levels=False, vga=False,
                 h2=True):
-    # h2 stays frozen, as from reset, unless a test lets it adapt
+    # h2 frozen unless a test lets it adapt, whatever its reset value
     word = sum(1 << tap for tap in taps)
     for name, on in (("H1", h1), ("A", a), ("LEVELS", levels), ("VGA", vga),
                      ("H2", h2)):

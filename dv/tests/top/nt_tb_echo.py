@@ -272,7 +272,8 @@ async def echo_start(bench, freeze_h2=False):
     Returns the cycle after the CTRL write. The guard keeps its reset MSE
     limit, so that the MSE of MLSE mode before the FFE has taken over the
     second post-cursor is no divergence. ADAPT_FREEZE is written either
-    way, because h2 is frozen from reset and the echo channel needs it.
+    way, so that h2 is free or frozen as the case asks whatever the reset
+    value of its bit.
     """
     regs = bench.regs
     await bench.start(3)

@@ -39,9 +39,10 @@ async def first_access(bench, variant):
     elif variant == 5:
         transfer = bench.post(regs.bank("LIVE", "DFE"))
     else:
-        # H2 clear, against its reset value of 1
+        # H2 opposite to its reset value
         value = int(bench.rng.integers(0, 1 << 28))
-        transfer = bench.post(freeze_addr, value)
+        h2 = ~CONTROL_RESET["ADAPT_FREEZE"] & regs.mask("ADAPT_FREEZE", "H2")
+        transfer = bench.post(freeze_addr, value | h2)
     await bench.wait(transfer)
     bench.expect(transfer.access_cycle == 1, "access phase of the first "
                  "transfer after reset", "cycle 1", transfer.access_cycle)
@@ -69,8 +70,9 @@ async def first_access(bench, variant):
                      hex(transfer.rdata))
     else:
         seen = await bench.read(freeze_addr)
-        bench.expect(seen == transfer.data, "ADAPT_FREEZE with H2 cleared in "
-                     "the first cycle", hex(transfer.data), hex(seen))
+        bench.expect(seen == transfer.data, "ADAPT_FREEZE with H2 opposite to "
+                     "its reset value in the first cycle", hex(transfer.data),
+                     hex(seen))
         await bench.write(freeze_addr, CONTROL_RESET["ADAPT_FREEZE"])
 
 
