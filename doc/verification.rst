@@ -358,7 +358,7 @@ The test modules are listed below.
    test_reset          501-503   seven resets at random cycles and of random length under
                                  traffic, an APB access in the first cycle after each (ID,
                                  SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
-                                 ADAPT_FREEZE with H2 cleared), a reset in the
+                                 ADAPT_FREEZE with H2 opposite to its reset value), a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets across an APB write or read (setup phase before the
                                  reset or in its first or last cycle, access phase dropped at
@@ -583,7 +583,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         at or below it. The signal is then cut to a quarter, and
                                         ``STATUS.DIVERGED`` must rise within four MSE windows
    test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
-                                        adapting with h2 frozen as from reset, so that every window
+                                        adapting with h2 frozen, so that every window
                                         visit carries a VGA step. Pairs
                                         of commits 30 to 51 cycles apart put the second commit in every
                                         cycle of the visit of the window that follows the first.
@@ -1028,12 +1028,17 @@ two tests cover both directions. Each test requires:
 Long tracking run
 -----------------
 
-``test_tracking`` runs the same bring-up at +90 and -90 ppm (seeds 1401 and
-1402) and then tracks for 100,000 cycles from link-up with every coefficient
-but c(m-1) adapting and the noise at 0.02 TX units RMS. The reference is taken
+``test_tracking`` runs the same bring-up with ``ADAPT_FREEZE.H2`` also
+cleared before the bring-up write, so that every coefficient but c(m-1)
+adapts, h2 included, whatever the reset value of the bit. It tracks for
+150,000 cycles from link-up. The cases are the reference channel at +90 and
+-90 ppm (seeds 1401 and 1402) at 0.02 TX units RMS of noise, and the 15 dB
+channel at 0 ppm (seed 1403) at 0.042 TX units, on which the preset search
+brings the lane up on P2. The reference is taken
 4,096 cycles after link-up: the LIVE bank read there, and the mean sampling
 phase of the 1,024 cycles from there. The LIVE bank is read again every 2,048
-cycles. The specification gives no bounds for tracking, so this plan sets the
+cycles, and LIVE.DFE and the FFE taps c(m+1) and c(m+2) every 256 cycles. The
+specification gives no bounds for tracking, so this plan sets the
 following:
 
 .. table:: Tracking bounds
@@ -1042,31 +1047,66 @@ following:
    Quantity                             Bound
    ===================================  ==========================================
    sampling phase                       within 8 PI steps (1/8 UI) of the reference
-   every FFE tap, h1, a, every level    within 16 codes of the reference set
-   FFE taps, h1 and levels              never at -512 or 511
+   every FFE tap, h1, h2, a and level   within 16 codes of the reference set
+   FFE taps, h1, h2 and levels          never at -512 or 511
    a                                    never at 255
    VGA code                             within 4 codes of the reference set
    mode and m                           unchanged
+   window MSE                           inside a band of 0.5 dB (largest over
+                                        smallest window) from the settle bound
+                                        of the class, v0 + 20,000 cycles on the
+                                        25 dB channel and v0 + 44,580 on the
+                                        15 dB channel, or from the reference if
+                                        that is later
    ===================================  ==========================================
 
-Besides the bounds, the run requires an error-free checked span as in the
-wrap test, no rollback, fallback or timeout counted in SEQ_STATUS between the
-reference and the end, ``o_link_up`` high throughout and the guard quiet.
+Besides the bounds, the run requires ``STATUS.CDR_LOCK`` set in every read
+from link-up, ``o_link_up`` rising once and never falling, no rollback,
+fallback or timeout counted in SEQ_STATUS between the reference and the end,
+the guard quiet, and on the 15 dB channel ``SEQ_STATUS.PRESET`` at 2 in every
+read from link-up. The host words of the checked span may hold no more
+symbol errors than the double-precision receiver with 24 FFE taps and two DFE
+taps (section `Double-precision receiver on the lane's samples`_) makes on the
+same far-end symbols. The receiver is solved and run on pieces of about 16,384
+cycles, each on its own samples. At 0.02 TX units the span must also be
+error-free, with the checker criteria of the wrap test. The results record the
+band of the window MSE, the range of the sampling phase, the errors of the
+lane and the receiver, and the final values, the steps and the step reversals
+of h1, h2, c(m+1) and c(m+2) in the 256-cycle reads, with the number of reads
+in which h1 and c(m+1), or h2 and c(m+2), both moved.
 
 Closed-loop accuracy
 --------------------
 
-``test_ser_closed`` runs the first use case with its loops closed, in DFE mode
-(seed 1301, noise 0.042) and MLSE mode (seed 1302, noise 0.0485). The lane
-comes up from a cold start at 0 ppm in the reset detector mode, DFE. Counting
-starts at the later of 20,000 cycles and 4,096 cycles after link-up. For MLSE
-mode the testbench first reads the LIVE bank and commits it back with
-``MODE`` set, so the adapted set carries on in MLSE mode, and counting starts
-64 cycles after the commit. 2,000,000 host symbols are counted with the CDR
-tracking and adaptation running. The hardware SER must be at most 1.2 times
-that of the double-precision receiver on the same samples, and a model count
-of zero fails the test. The checker, slip and guard criteria of the cold start
-also apply.
+``test_ser_closed`` runs the first use case with its loops closed. The lane
+comes up from a cold start with the bring-up write of section `Cold start`_,
+with ``ADAPT_FREEZE.H2`` also cleared before it, so that h2 adapts from the
+start whatever the reset value of the bit. Counting starts at the later of
+20,000 cycles and 4,096 cycles after link-up, and 2,000,000 host symbols are
+counted with the CDR tracking and adaptation running. In DFE mode the
+reference is the double-precision receiver with 24 FFE taps and two DFE taps,
+at the two-tap operating point of the Channel and Receiver Models document.
+For MLSE mode the testbench first reads the LIVE bank and commits it back
+with ``MODE`` set, so the adapted set carries on in MLSE mode. A set with h2
+not zero stays in DFE mode while h2 drains, so LIVE is read every 64 cycles
+until it shows MLSE mode, within abs(h2) + 1 tracking windows and 64 cycles a
+window of the commit, and counting starts 64 cycles after that read. The
+hardware SER must be at most 1.2 times that of the reference on the same
+samples, and a model count of zero fails the test. The checker, slip and
+guard criteria of the cold start also apply. The cases are listed below.
+
+.. table:: Closed-loop accuracy cases (``test_ser_closed``)
+
+   ===============================  ====  =====  ========  ===============  ===========================
+   Test                             Seed  Mode   Offset    Channel, noise   Reference receiver
+   ===============================  ====  =====  ========  ===============  ===========================
+   test_ser_closed_dfe              1301  DFE    0         25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_plus_90ppm   1303  DFE    +90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_minus_90ppm  1304  DFE    -90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_echo         1305  DFE    0         echo, 0.040      24 FFE and two DFE taps
+   test_ser_closed_mlse             1302  MLSE   0         25 dB, 0.0485    24 FFE taps and the 1+aD
+                                                                            Viterbi detector
+   ===============================  ====  =====  ========  ===============  ===========================
 
 Results
 -------
