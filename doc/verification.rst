@@ -1144,17 +1144,37 @@ within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
    ================================  ======  ================================================
    test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
    test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          pass    phase within 1.57 steps, no error, no rollback
-   test_tracking_minus_90ppm         pass    phase within 1.69 steps, no error, no rollback
-   test_ser_closed_dfe               pass    242 against 228 model errors, ratio 1.061
-   test_ser_closed_mlse              pass    206 against 206 model errors, ratio 1.000
+   test_tracking_plus_90ppm          fail    window MSE 124 to 146 (0.71 dB), phase within
+                                             1.51 steps, no error (receiver none), no
+                                             rollback, 137 reversals of h1 and of c(m+1),
+                                             135 of h2 and 137 of c(m+2)
+   test_tracking_minus_90ppm         pass    window MSE 116 to 122 (0.22 dB), phase within
+                                             1.66 steps, no error (receiver none), no
+                                             rollback, 138 reversals of each of the four
+                                             taps
+   test_tracking_15db_0ppm           fail    on P2, window MSE 110 to 129 (0.69 dB), phase
+                                             within 0.59 steps, no error (receiver none),
+                                             137 reversals of c(m+1), h1, h2 and c(m+2)
+                                             never stepped
+   test_ser_closed_dfe               fail    717 against 262 model errors, ratio 2.737
+   test_ser_closed_dfe_plus_90ppm    fail    600 against 228 model errors, ratio 2.632
+   test_ser_closed_dfe_minus_90ppm   fail    851 against 317 model errors, ratio 2.685
+   test_ser_closed_dfe_echo          fail    no link-up in 41,984 cycles: STAGE1 timed out
+                                             at 27,410 with the window MSE still falling
+                                             (2,543 to 1,332), then P1 and P2
+   test_ser_closed_mlse              pass    228 against 215 model errors, ratio 1.060
    ================================  ======  ================================================
 
-The gain drift that an earlier revision showed in tracking (DR-24) is gone, because
-the outer level holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The
-cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
-``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
-``test_pi_wrap`` at 430 to 830 simulated cycles per second.
+The tracking and closed-loop rows were measured on the RTL of 08a8995 with
+h2 free, on which h1 and c(m+1), and h2 and c(m+2), step on the same
+tracking window. In the tracking cases on the 25 dB channel h1 and c(m+1)
+moved in the same 256-cycle read 134 and 135 times, and the window MSE
+alternates between two values from window to window. The gain drift that an
+earlier revision showed in tracking (DR-24) is gone, because the outer level
+holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The cases took 40 to 90 s
+each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
+320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
+``test_pi_wrap``, at 320 to 830 simulated cycles per second.
 
 
 Two-tap DFE tests
