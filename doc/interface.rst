@@ -1006,14 +1006,19 @@ committed bank on a restore while it is frozen. In DFE mode h2 and the FFE
 post-cursor c(m+2) act on the same second post-cursor, as h1 and c(m+1) act on
 the first, so only their sum is fixed by the channel.
 
-``ADAPT_FREEZE.H2`` is set at reset, so h2 adapts only once a host clears it.
-On the channels of the long-reach class the FFE cancels the second
-post-cursor well, and with h2 free, h2 and c(m+2) step together on the same
-tracking windows and toggle, which raises the tracking MSE by up to 0.5 dB.
-A host clears the bit for a channel with a strong second post-cursor (a
-reflection two symbols behind the main cursor), where h2 removes it without
-the noise that the FFE adds. A set in MLSE mode with h2 not zero reaches MLSE
-mode only once the bit is clear (section `Detector mode change`_).
+``ADAPT_FREEZE.H2`` is clear at reset, so h2 adapts from reset in every stage
+in which h1 adapts, and a lane that comes up alone is a two-tap DFE. In DFE
+mode the FFE taps just behind the main position give way to h1 and h2, which
+act on the same post-cursors. Such a tap is not stepped in the direction that
+cancels more of a post-cursor on a window on which a DFE partner is due to
+cancel more of it, and not in the other direction on a window on which the
+partner is due to cancel less. A change of a post-cursor is thus taken up by
+h1 and h2, and an FFE tap and its DFE partner never overshoot together and
+reverse on every window. The rule acts while the live set is in DFE mode and
+no MLSE switch is pending, and its taps, partners and conditions are given in
+the Adaptation Unit document, section DFE span. A set in MLSE mode with h2 not
+zero reaches MLSE mode only while ``ADAPT_FREEZE.H2`` is clear (section
+`Detector mode change`_).
 
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
@@ -1789,7 +1794,7 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    ADAPT_FREEZE    25     A               0        freeze a
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
-   ADAPT_FREEZE    28     H2              1        freeze h2
+   ADAPT_FREEZE    28     H2              0        freeze h2
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
    ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target, ADC LSB, with the preset flag clear
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit

@@ -306,10 +306,10 @@ makes it so. On a channel with little ISI besides the first post-cursor the
 mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
 of c(m), and the split then depends on the set that adaptation starts from.
 
-In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, so
-only their sum is fixed by the channel, and the split is judged by MSE and
-SER. A set adapted in DFE mode with h2 not zero leaves part of the second
-post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
+In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, and
+the FFE taps on the DFE span give way to h1 and h2 (section DFE span), so a
+change of either post-cursor is taken up by the DFE taps. A set adapted in
+DFE mode with h2 not zero leaves part of the second post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
 removes, so such a set is put in force in MLSE mode only after h2 has been
 drained (section Pending MLSE switch). In MLSE mode the error e(n) of
 the tentative DFE has no second tap, so c(m + 2) is driven to remove the whole
@@ -406,7 +406,8 @@ of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
 toward zero in place of this decision, whatever its sum, and h2 is stepped
-only if it is allowed in the visit cycle, as below. A window that closes in
+only if it is allowed in the visit cycle, as below. In DFE mode the FFE taps
+c(m + 1) to c(m + 3) are further held by the rule of section DFE span. A window that closes in
 stage 1 and is visited after the sequencer has entered tracking is compared
 against the tracking gear, so its steps are mostly withheld. The request of a visit reaches the bank core in the next
 cycle, where the core applies the clamps.
@@ -442,7 +443,53 @@ A coefficient is stepped only if it is allowed in the visit cycle.
 Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
 the levels and the main tap, and stages 1 and 2 allow the same coefficients.
-h1, h2 and a are allowed in both detector modes.
+h1, h2 and a are allowed in both detector modes. The rule of section DFE span
+withholds some steps of allowed FFE taps but does not change which
+coefficients are allowed, so the clamp test of the divergence guard is not
+affected by it.
+
+DFE span
+--------
+
+In DFE mode the FFE taps just behind the main position act on the same
+post-cursors as h1 and h2. The regressor x'(n - m - j) of c(m + j) holds the
+main-cursor sample of symbol n - j. In the reset set and the presets the
+main-cursor sample lies one UI after the peak of the pulse, so c(m + 1) is the
+largest tap and the same regressor also holds the peak of symbol n - j + 1. Each FFE tap below therefore has the
+DFE taps listed as its partners.
+
+.. table:: DFE partners of the FFE taps
+
+   ============  ============
+   FFE tap       Partners
+   ============  ============
+   c(m + 1)      h1
+   c(m + 2)      h1, h2
+   c(m + 3)      h2
+   ============  ============
+
+Raising a DFE tap and lowering an FFE partner both cancel more of the shared
+post-cursor, and both sums see the residual of that post-cursor. A pair that
+steps on one window moves the post-cursor by two steps and overshoots, and it
+steps back on the next window. On the long-reach channels such a pair reverses
+on every tracking window, the window MSE swings with it, and each reversal of
+h1 moves the zero of the clock recovery vote. The FFE taps therefore give way
+to their partners.
+
+While the live bank is in DFE mode and no MLSE switch is pending in the visit
+cycle, an FFE tap of the table is not lowered at its visit if a partner is due up, and not raised
+if a partner is due down. With B the sum of the partner in the same window and
+D the dead zone bound of the visit cycle, the partner is due up for B > D and
+due down for B < -D. A partner counts only if it is allowed in the visit
+cycle, so a frozen h1 or h2 holds no FFE tap. The rule never holds a DFE tap.
+In every other case the FFE tap steps as its own sum gives, so it moves on
+windows on which its partners are inside the dead zone or due in its own
+direction, that is on the part of its correlation that comes from the rest of
+the response. The rule acts in both gears and at every main position.
+
+In MLSE mode, and while an MLSE switch is pending, every FFE tap steps by its
+own sum. During the drain c(m + 2) and c(m + 3) take over the second
+post-cursor that h2 gives up, so they must not give way to h2.
 
 Loop timing
 -----------
@@ -640,6 +687,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_frozen_held``           no step of a frozen coefficient
    ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
+   ``a_span_give_way``         in DFE mode with no switch pending, no step of c(m + 1) to
+                               c(m + 3) against a due partner that is allowed
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
