@@ -2,8 +2,15 @@
 # test_ref_regmap.py : register header reader checks
 # =============================================================================
 
+import re
+from pathlib import Path
+
 from nt_ref import LOOPBACK_SET, CoefSet
-from nt_regmap import RegMap
+from nt_regmap import CONTROL_RESET, RegMap
+
+SPEC = Path(__file__).resolve().parents[3] / "doc" / "interface.rst"
+FIELD_ROW = re.compile(r"^\s+([A-Z][A-Z0-9_]*)\s+(\d+)(?::(\d+))?\s+"
+                       r"([A-Z][A-Z0-9_]*)\s+(\d+)\s")
 
 
 def test_addresses_and_fields():
@@ -76,3 +83,29 @@ def test_committed_bank_keeps_the_committed_mode():
     assert banks.committed_at(10 + COMMIT_DELAY - 1) == RESET_SET
     assert banks.committed_at(10 + COMMIT_DELAY) == draining
     assert banks.live_at(10 + COMMIT_DELAY) == replace(draining, mode=MODE_DFE)
+
+
+def spec_resets():
+    """Reset words of the registers whose field rows name the register.
+
+    Each row gives the register, its bits, the field and its reset value.
+    """
+    words = {}
+    for line in SPEC.read_text().splitlines():
+        match = FIELD_ROW.match(line)
+        if not match or match.group(1) not in CONTROL_RESET:
+            continue
+        name, high, low, _, reset = match.groups()
+        low = int(high) if low is None else int(low)
+        words[name] = words.get(name, 0) | int(reset) << low
+    return words
+
+
+def test_reset_values_follow_the_register_map():
+    """ADAPT_FREEZE resets to 0, so h2 adapts from reset."""
+    words = spec_resets()
+    assert {"ADAPT_FREEZE", "ADAPT_CTRL", "GUARD", "SEQ_CTRL"} <= set(words)
+    for name, word in words.items():
+        assert CONTROL_RESET[name] == word, name
+    freeze = CONTROL_RESET["ADAPT_FREEZE"]
+    assert RegMap().get("ADAPT_FREEZE", "H2", freeze) == 0
