@@ -207,17 +207,32 @@ seed given below.
                                     and the window MSE is above half the limit, and
                                     its step restarts the window. The seed pair is
                                     carried between words, and the pipeline
-                                    positions follow the detector depths. A set committed in MLSE mode
-                                    with h2 = 2 runs in DFE mode, h2 steps one LSB
-                                    toward zero at its visits against terms that
-                                    would raise it, and the step that reaches zero
-                                    brings MLSE mode, after which h2 follows its
-                                    terms. A frozen h2 holds the switch, a DFE set or
-                                    one with h2 = 0 ends it, and a restore or a
-                                    fallback of such a set enters it
+                                    positions follow the detector depths. A set committed
+                                    in MLSE mode with h2 = 2 runs in DFE mode, h2 steps
+                                    one LSB toward zero at its visits against terms that
+                                    would raise it, and the step that reaches zero brings
+                                    MLSE mode, after which h2 follows its terms. A frozen
+                                    h2 holds the switch, a DFE set or one with h2 = 0
+                                    ends it, and a restore or a fallback of such a set
+                                    enters it. In DFE mode with no switch pending,
+                                    c(m + 1) is held against a due, allowed h1, c(m + 2)
+                                    against h1 or h2 and c(m + 3) against h2, each way,
+                                    while c(m - 1), c(m) with MAIN_EN set, c(m + 4), h1
+                                    and h2 step by their own sums. A partner at its
+                                    bound, inside the dead zone, frozen or due in the
+                                    tap's own direction holds nothing. A partner sum of
+                                    100 holds in the acquisition gear (bound 64) and not
+                                    in the tracking gear (bound 128). The rule follows m
+                                    from 0 to 7, holds no index past c(23) at m = 21 to
+                                    23, and is off in MLSE mode and during a drain, and a
+                                    round from the reset set steps the bank by it.
+                                    ADAPT_FREEZE resets to 0 in the closed lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
-                                    with access types, reset values and field masks
+                                    with access types, reset values and field masks, and
+                                    the reset words against the field rows of the
+                                    Nitre-DSP Lane Interface Specification, with
+                                    ADAPT_FREEZE at 0
    test_ref_ladder                  the preset table against its derivation (MMSE set at   --          presets, preset load,
                                     the CTLE code of best SNR, VGA target from 2,000                   preset search
                                     PRBS-31 words of a separate ADC model), the search
@@ -232,8 +247,8 @@ seed given below.
                                     that bring each class to its own preset, the fit
                                     check off after one round, and a fit rejection
                                     that restores with two tries
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
-                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,    81 to 87,   adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE   900 to 907
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
@@ -255,7 +270,20 @@ seed given below.
                                     (seeds 91, 92). A commit in MLSE mode with h2 =
                                     -3 on zero input drains h2 in DFE mode through
                                     -2 and -1 to 0 and then runs in MLSE mode, and
-                                    stays in DFE mode with h2 frozen
+                                    stays in DFE mode with h2 frozen. The MSE cases run
+                                    with h2 frozen, as test_adapt runs them, and with h2
+                                    free, as it resets, where the DFE case at m = 3
+                                    misses the limit (170.9 against 149.1) and is kept as
+                                    an expected failure. On a constant input on which
+                                    every tap is due down and h1 and h2 due up, c(m + 1)
+                                    to c(m + 3) hold while c(m + 4) falls at m = 0, 3 and
+                                    7 and in the tracking gear. A frozen h1 frees
+                                    c(m + 1), a frozen h2 frees c(m + 3), and every tap
+                                    falls with both frozen, in MLSE mode and during the
+                                    drain of a set committed in MLSE mode with h2 = 4. At
+                                    m = 21 to 23 the span ends at c(23). The FFE steps of
+                                    400 random windows (sums, m, freeze bits, mode and
+                                    drain) equal the visits of the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from nt_floatrx import solve_mmse
-from nt_ref_closed import AT_TERMS
+from nt_ref_closed import AT_TERMS, span_held
 from nt_regmap import CONTROL_RESET, RegMap
 
 N_SYM = 160
@@ -197,13 +197,13 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
-    weights and group visits of the Adaptation rules. main_en adapts c(m)
-    as well and holds L(3) as the gain reference. track is (cycle, window,
-    dead zone) of the tracking gear, which applies to the windows that
-    close from that cycle on. restart applies the window restart after a
-    step. frozen lists coefficients (taps 0 to 23, then h1, a, the four
-    levels and h2) that never step, by default those of the reset value of
-    ADAPT_FREEZE, so h2 alone. closes, if given, collects the cycles in
+    weights, group visits and DFE span of the Adaptation rules. main_en
+    adapts c(m) as well and holds L(3) as the gain reference. track is
+    (cycle, window, dead zone) of the tracking gear, which applies to the
+    windows that close from that cycle on. restart applies the window
+    restart after a step. frozen lists coefficients (taps 0 to 23, then h1,
+    a, the four levels and h2) that never step, by default those of the
+    reset value of ADAPT_FREEZE. closes, if given, collects the cycles in
     which windows close. commit is (cycle, set, mode_mlse) of a host commit
     whose set is live from that cycle. The loops do not run before it, and
     the datapath runs there on start in DFE mode. A set committed in MLSE
@@ -356,6 +356,7 @@ class Loops:
             else:
                 steps[self.main_pos] = 0
             steps[list(self.frozen)] = 0
+            self.withhold(steps)
             for group in range(GROUPS):
                 self.pending.append((arrival + VISIT_DELAY + group, group,
                                      steps))
@@ -363,6 +364,22 @@ class Loops:
             self.count = 0
         self.cycle += 1
         self.begun = False
+
+    def withhold(self, steps):
+        """Clears the steps of a closed window that its visits withhold.
+
+        The FFE taps on the DFE span give way to h1 and h2 in DFE mode with
+        no switch pending. steps of a partner is its due direction, zero
+        where it is frozen. The mode cannot change between the close and the
+        visits of the FFE taps, so the mode of the close is that of the
+        visits.
+        """
+        if self.mode_mlse or self.switching:
+            return
+        due = {"h1": int(steps[H1]), "h2": int(steps[H2])}
+        for tap, directions in span_held(self.main_pos, due).items():
+            if int(steps[tap]) in directions:
+                steps[tap] = 0
 
 
 def apply_group(live, group, steps):

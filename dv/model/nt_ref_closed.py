@@ -653,6 +653,33 @@ def switch_entry(coef):
     return coef, False
 
 
+# DFE partners of c(m + 1), c(m + 2) and c(m + 3)
+SPAN_PARTNERS = (("h1",), ("h1", "h2"), ("h2",))
+
+
+def due_direction(value, bound):
+    """+1 for a sum above the dead zone bound, -1 below minus it, else 0."""
+    return 1 if value > bound else (-1 if value < -bound else 0)
+
+
+def span_held(main_pos, partner_due):
+    """Step directions withheld from the FFE taps on the DFE span, by tap.
+
+    partner_due gives +1 for "h1" or "h2" due up, -1 for due down and 0 for
+    a partner inside the dead zone or not allowed. A tap is not lowered while
+    a partner is due up and not raised while one is due down. Offsets that
+    run past the last tap have no tap to hold.
+    """
+    held = {}
+    for offset, partners in enumerate(SPAN_PARTNERS, start=1):
+        tap = main_pos + offset
+        directions = {-partner_due[name] for name in partners
+                      if partner_due[name]}
+        if tap < N_TAPS and directions:
+            held[tap] = directions
+    return held
+
+
 class Adaptation:
     """nt_adapt: bank core, correlator windows, engine visits and guard."""
 
@@ -814,22 +841,41 @@ class Adaptation:
 
     def decide(self, group, sums, live, config, controls):
         exponent, zone = gear(config, controls.stage)
+        bound = zone << (exponent + 4)
+        withheld = self.withheld(sums, bound, live, config, controls)
         up, down = set(), set()
         due = 1
         for index in GROUP_MEMBERS[group]:
-            dead = ((config.dead_zone if index == VGA_INDEX else zone)
-                    << (exponent + 4))
-            value = int(sums[index])
-            direction = 1 if value > dead else (-1 if value < -dead else 0)
+            dead = (config.dead_zone << (exponent + 4) if index == VGA_INDEX
+                    else bound)
+            direction = due_direction(int(sums[index]), dead)
             if index == VGA_INDEX:
                 due = int(direction == 0 or config.freeze_vga
                           or (direction > 0 and live.vga >= VGA_RANGE[1])
                           or (direction < 0 and live.vga <= VGA_RANGE[0]))
             if index == H2 and self.switching:
                 direction = -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
+            if direction in withheld.get(index, ()):
+                direction = 0
             if direction and self.allowed(index, live, config, controls):
                 (up if direction > 0 else down).add(index)
         return up, down, due
+
+    def withheld(self, sums, bound, live, config, controls):
+        """Step directions that a visit withholds from coefficients, by index.
+
+        Only the DFE span rule withholds steps, in DFE mode with no MLSE
+        switch pending in the visit cycle.
+        """
+        if live.mode != MODE_DFE or self.switching:
+            return {}
+        due = {}
+        for name, index in (("h1", H1), ("h2", H2)):
+            if self.allowed(index, live, config, controls):
+                due[name] = due_direction(int(sums[index]), bound)
+            else:
+                due[name] = 0
+        return span_held(live.main_pos, due)
 
     def may_step(self, index, live, config, controls):
         if frozen(config, index):

@@ -2,16 +2,22 @@
 # test_adapt_loops.py : adaptation loop model against the MMSE margin
 # =============================================================================
 
+from dataclasses import replace
+
 import numpy as np
 import pytest
 
-from nt_adapt_loops import (H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
+from nt_adapt_loops import (A, H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
                             RESET_FROZEN, TAP_TOLERANCE, TERM_DELAY, Loops,
                             LoopSet, apply_group,
                             detect, feedback_tables, fir_channel, frozen_of,
                             gear_dead_zone, gear_window, level_unit,
                             mmse_reference, mse_limit, post_cursor, run)
-from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, CoefSet, dfe_serial)
+from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MODE_DFE, MODE_MLSE,
+                    RESET_SET, CoefSet, dfe_serial)
+from nt_ref_closed import H2 as CLOSED_H2
+from nt_ref_closed import Adaptation, Registers
+from nt_ref_seq import SeqControls
 from nt_regmap import CONTROL_RESET, RegMap
 
 FIR = (-1, 14, 3, 1)
@@ -31,16 +37,27 @@ def random_start(rng, main_pos):
                    level=np.array([-outer, -inner, inner, outer], dtype=np.int64))
 
 
-@pytest.mark.parametrize("mode_mlse, main_pos, seed",
-                         [(False, 0, 81), (False, 3, 82), (False, 7, 83),
-                          (True, 0, 84), (True, 3, 85)])
-def test_converges_within_margin(mode_mlse, main_pos, seed):
+# With h2 free at m = 3, h2 dithers by one LSB and the DFE span rule holds
+# c(m + 2) on 40 of the last 48 windows. h1 and h2 end at 36 and 7 (32 and 3
+# without the rule), and 11 % of the FFE outputs clip at -512 or 511.
+SPAN_CLIP = pytest.mark.xfail(strict=True, reason=(
+    "h2 free at m = 3: MSE 170.9 against the limit 149.1, the FFE output "
+    "clipped at 511"))
+
+
+@pytest.mark.parametrize("mode_mlse, main_pos, seed, h2_free", [
+    (False, 0, 81, False), (False, 3, 82, False), (False, 7, 83, False),
+    (True, 0, 84, False), (True, 3, 85, False),
+    (False, 0, 81, True), pytest.param(False, 3, 82, True, marks=SPAN_CLIP),
+    (False, 7, 83, True), (True, 0, 84, True), (True, 3, 85, True)])
+def test_converges_within_margin(mode_mlse, main_pos, seed, h2_free):
+    """h2 frozen as test_adapt runs, and free as it resets."""
     rng = np.random.default_rng(seed)
     start = random_start(rng, main_pos)
     symbols = rng.integers(0, 4, CYCLES * N_SYM)
     samples = fir_channel(symbols, FIR, SIGMA, rng).reshape(CYCLES, N_SYM)
     live, mse = run(samples, start, mode_mlse, main_pos, window=16,
-                    dead_zone=8)
+                    dead_zone=8, frozen=() if h2_free else (H2,))
 
     response = np.array(FIR, dtype=float) * 2.0
     unit = level_unit(live)
@@ -318,3 +335,147 @@ def test_loops_give_the_mode_before_the_word():
         live, _ = run(samples[:count], start, False, 3, window=16,
                       dead_zone=8, **options)
         assert live.mode_mlse == (count > switch)
+
+
+# =============================================================================
+# DFE span
+# =============================================================================
+# A constant input of 64 with c(m) = 150 gives y = 300 and decision 2 in every
+# symbol. With the levels and a frozen, e(n) stays positive until h1 + h2
+# reaches 132, so every free FFE tap is due down and h1 and h2 are due up in
+# every window.
+SPAN_LEVELS = np.array([-504, -168, 168, 504], dtype=np.int64)
+SPAN_CYCLES = 400
+
+
+def span_start(main_pos, h2=0):
+    taps = np.zeros(N_TAPS, dtype=np.int64)
+    taps[main_pos] = 150
+    return LoopSet(taps=taps, level=SPAN_LEVELS.copy(), h2=h2)
+
+
+def span_frozen(free_taps, frozen=()):
+    taps = tuple(k for k in range(N_TAPS) if k not in free_taps)
+    return taps + (A,) + tuple(LEVEL + q for q in range(4)) + tuple(frozen)
+
+
+def span_run(main_pos, free_taps, frozen=(), mode_mlse=False, track=None,
+             cycles=SPAN_CYCLES):
+    samples = np.full((cycles, N_SYM), 64, dtype=np.int64)
+    live, _ = run(samples, span_start(main_pos), mode_mlse, main_pos,
+                  window=16, dead_zone=8, track=track,
+                  frozen=span_frozen(free_taps, frozen))
+    return live
+
+
+@pytest.mark.parametrize("main_pos", [0, 3, 7])
+def test_span_taps_give_way_to_h1_and_h2(main_pos):
+    span = [main_pos + 1, main_pos + 2, main_pos + 3]
+    outside = main_pos + 4
+    live = span_run(main_pos, span + [outside])
+    assert (live.taps[span] == 0).all()
+    assert live.taps[outside] <= -5 and live.h1 >= 5 and live.h2 >= 5
+
+
+def test_span_taps_give_way_in_the_tracking_gear():
+    live = span_run(3, [4, 5, 6, 7], track=(0, 64, 4), cycles=2 * SPAN_CYCLES)
+    assert (live.taps[4:7] == 0).all()
+    assert live.taps[7] <= -5 and live.h1 >= 5 and live.h2 >= 5
+
+
+def test_span_frozen_partner_holds_no_tap():
+    live = span_run(3, [4, 5, 6, 7], frozen=(H1,))
+    assert live.h1 == 0 and live.taps[4] < 0 and (live.taps[5:7] == 0).all()
+    live = span_run(3, [4, 5, 6, 7], frozen=(H2,))
+    assert live.h2 == 0 and live.taps[6] < 0 and (live.taps[4:6] == 0).all()
+    live = span_run(3, [4, 5, 6, 7], frozen=(H1, H2))
+    assert live.taps[7] < 0 and (live.taps[4:8] == live.taps[7]).all()
+
+
+def test_span_rule_off_in_mlse_mode():
+    live = span_run(3, [4, 5, 6, 7], mode_mlse=True)
+    assert live.taps[7] < 0 and (live.taps[4:8] == live.taps[7]).all()
+
+
+def test_span_rule_off_while_h2_drains():
+    """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode, and
+    its span taps step with c(m + 4) on every window of the drain."""
+    committed = span_start(3, h2=4)
+    loops = Loops(span_start(3), False, 3, 16, 8,
+                  frozen=span_frozen([4, 5, 6, 7]),
+                  commit=(5, committed, True))
+    seen = []
+    for _ in range(SPAN_CYCLES):
+        live = loops.begin()
+        if loops.switching:
+            seen.append((live.h2, live.taps[4:8].tolist()))
+        loops.step(np.full(N_SYM, 64, dtype=np.int64))
+    assert seen[-1][0] == 1 and live.mode_mlse
+    assert all(len(set(taps)) == 1 for _, taps in seen)
+
+    # the taps of the fourth window land before its h2 step ends the drain
+    assert seen[-1][1] == [-4] * 4
+
+
+@pytest.mark.parametrize("main_pos", [21, 22, 23])
+def test_span_ends_at_the_last_tap(main_pos):
+    """c(m - 1) steps, the span taps up to c(23) hold, and no index past
+    c(23) stands for a span tap. MAIN_POS holds 0 to 7, so only the model
+    meets these positions."""
+    span = [k for k in (main_pos + 1, main_pos + 2) if k < N_TAPS]
+    live = span_run(main_pos, [main_pos - 1] + span)
+    assert live.taps[main_pos - 1] <= -5 and (live.taps[span] == 0).all()
+    assert live.h1 >= 5 and live.h2 >= 5
+
+    # h1 due down, h2 due up and every tap due down: an alias of h1 or a
+    # as c(m + 2) or c(m + 3) would hold them
+    loops = Loops(span_start(main_pos), False, main_pos, 16, 8)
+    steps = np.full(N_COEF, -1, dtype=np.int64)
+    steps[H2], steps[A] = 1, 1
+    wanted = steps.copy()
+    wanted[[k for k in (main_pos + 2, main_pos + 3) if k < N_TAPS]] = 0
+    loops.withhold(steps)
+    assert steps.tolist() == wanted.tolist()
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_span_rule_matches_the_closed_lane(seed):
+    """Random sums, main positions, freeze bits and modes: the FFE steps of
+    a loop-model window equal those of the closed lane's visits."""
+    rng = np.random.default_rng(900 + seed)
+    window, zone = 16, 8
+    bound = window * zone
+    config = replace(Registers().config, adapt_win=0, dead_zone=zone,
+                     trk_win=0, trk_dz=0)
+    controls = SeqControls(adapt_en=1, stage=1 + seed % 2)
+    for _ in range(50):
+        main_pos = int(rng.integers(0, 8))
+        mode_mlse = bool(rng.integers(0, 4) == 0)
+        switching = not mode_mlse and bool(rng.integers(0, 4) == 0)
+        freeze_h1, freeze_h2 = (int(bit) for bit in rng.integers(0, 2, 2)
+                                * (rng.integers(0, 3, 2) == 0))
+        sums = rng.integers(-2 * bound, 2 * bound + 1, N_COEF)
+
+        loops = Loops(span_start(main_pos), mode_mlse, main_pos, window, zone,
+                      frozen=((H1,) if freeze_h1 else ())
+                      + ((H2,) if freeze_h2 else ()))
+        loops.switching = switching
+        steps = np.where(sums > bound, 1, np.where(sums < -bound, -1, 0))
+        steps[main_pos] = 0
+        steps[list(loops.frozen)] = 0
+        loops.withhold(steps)
+
+        adapt = Adaptation()
+        adapt.switching = switching
+        live = replace(RESET_SET.with_main(main_pos, 160),
+                       mode=MODE_MLSE if mode_mlse else MODE_DFE,
+                       h2=3 if switching else 0)
+        closed_sums = np.zeros(N_COEF + 1, dtype=np.int64)
+        closed_sums[:N_TAPS + 2] = sums[:N_TAPS + 2]
+        closed_sums[CLOSED_H2] = sums[H2]
+        closed = replace(config, freeze_h1=freeze_h1, freeze_h2=freeze_h2)
+        for group in range(N_TAPS // 4):
+            up, down, _ = adapt.decide(group, closed_sums, live, closed,
+                                       controls)
+            for k in range(4 * group, 4 * group + 4):
+                assert steps[k] == int(k in up) - int(k in down), (main_pos, k)

@@ -501,3 +501,191 @@ def test_restore_and_fallback_enter_the_switch():
                0)
     assert adapt.live == replace(committed, h2=-7, mode=MODE_DFE)
     assert adapt.switching
+
+
+# =============================================================================
+# DFE span
+# =============================================================================
+# Acquisition bound 4 x 2^4 = 64 and tracking bound 2 x 2^6 = 128, so a sum
+# of 100 is due in the acquisition gear only.
+SPAN_CONFIG = replace(ROUND_CONFIG, dead_zone=4, trk_win=2, trk_dz=1)
+ACQUIRE = replace(ROUND_CONTROLS, stage=1)
+DUE = 200
+INSIDE = 30
+
+
+def span_visit(wanted, h1=0, h2=0, main_pos=3, mode=MODE_DFE, switching=False,
+               config=SPAN_CONFIG, controls=ACQUIRE):
+    """Steps that the visits request for FFE taps c(m + j).
+
+    wanted maps j to the sum of c(m + j), and h1 and h2 are the partner sums.
+    Returns {j: +1, -1 or 0}.
+    """
+    adapt = Adaptation()
+    adapt.switching = switching
+    live = replace(RESET_SET.with_main(main_pos, 160), mode=mode,
+                   h2=5 if switching else 0)
+    sums = np.zeros(N_COEF, dtype=np.int64)
+    sums[H1], sums[H2] = h1, h2
+    for offset, value in wanted.items():
+        sums[main_pos + offset] = value
+    steps = {}
+    for offset in wanted:
+        tap = main_pos + offset
+        up, down, _ = adapt.decide(tap // 4, sums, live, config, controls)
+        steps[offset] = int(tap in up) - int(tap in down)
+    return steps
+
+
+def span_steps(direction, **options):
+    """Steps of c(m + 1) to c(m + 4) whose own sums are due one way."""
+    steps = span_visit({j: direction * DUE for j in (1, 2, 3, 4)}, **options)
+    return tuple(steps[j] for j in (1, 2, 3, 4))
+
+
+# partner sums (h1, h2), then c(m + 1) to c(m + 4) due down and due up
+SPAN_PARTNER_CASES = [
+    ((DUE, 0), (0, 0, -1, -1), (1, 1, 1, 1)),
+    ((0, DUE), (-1, 0, 0, -1), (1, 1, 1, 1)),
+    ((-DUE, 0), (-1, -1, -1, -1), (0, 0, 1, 1)),
+    ((0, -DUE), (-1, -1, -1, -1), (1, 0, 0, 1)),
+    ((DUE, -DUE), (0, 0, -1, -1), (1, 0, 0, 1)),
+    ((-DUE, DUE), (-1, 0, 0, -1), (0, 0, 1, 1)),
+    ((INSIDE, -INSIDE), (-1, -1, -1, -1), (1, 1, 1, 1)),
+]
+
+
+@pytest.mark.parametrize("partners, down, up", SPAN_PARTNER_CASES)
+def test_span_taps_give_way_to_due_partners(partners, down, up):
+    """c(m + 1) gives way to h1, c(m + 2) to both, c(m + 3) to h2 and
+    c(m + 4) to neither, against a partner due the other way only."""
+    h1, h2 = partners
+    assert span_steps(-1, h1=h1, h2=h2) == down
+    assert span_steps(1, h1=h1, h2=h2) == up
+
+
+def test_span_partner_due_beyond_the_bound():
+    assert span_visit({1: -DUE}, h1=64) == {1: -1}
+    assert span_visit({1: -DUE}, h1=65) == {1: 0}
+    assert span_visit({1: DUE}, h1=-64) == {1: 1}
+    assert span_visit({1: DUE}, h1=-65) == {1: 0}
+
+
+def test_span_partner_due_by_the_gear_of_the_visit():
+    """A partner sum of 100 is due against the acquisition bound of 64 and
+    inside the tracking bound of 128. A due partner holds in both gears."""
+    for controls, steps in ((ACQUIRE, (0, 0, -1, -1)),
+                            (ROUND_CONTROLS, (-1, -1, -1, -1))):
+        assert span_steps(-1, h1=100, controls=controls) == steps
+    for controls in (ACQUIRE, ROUND_CONTROLS):
+        assert span_steps(-1, h1=DUE, h2=DUE,
+                          controls=controls) == (0, 0, 0, -1)
+
+
+def test_span_frozen_partner_holds_no_tap():
+    frozen_h1 = replace(SPAN_CONFIG, freeze_h1=1)
+    frozen_h2 = replace(SPAN_CONFIG, freeze_h2=1)
+    frozen_both = replace(frozen_h1, freeze_h2=1)
+    assert span_steps(-1, h1=DUE, config=frozen_h1) == (-1, -1, -1, -1)
+    assert span_steps(-1, h2=DUE, config=frozen_h2) == (-1, -1, -1, -1)
+    assert span_steps(-1, h1=DUE, h2=DUE, config=frozen_h1) == (-1, 0, 0, -1)
+    assert span_steps(-1, h1=DUE, h2=DUE, config=frozen_h2) == (0, 0, -1, -1)
+    assert span_steps(-1, h1=DUE, h2=DUE,
+                      config=frozen_both) == (-1, -1, -1, -1)
+
+
+@pytest.mark.parametrize("mode, switching", [(MODE_MLSE, False),
+                                             (MODE_DFE, True)])
+def test_span_rule_off_in_mlse_mode_and_drain(mode, switching):
+    for direction in (-1, 1):
+        for h1, h2 in ((DUE, DUE), (-DUE, -DUE), (DUE, -DUE)):
+            assert span_steps(direction, h1=h1, h2=h2, mode=mode,
+                              switching=switching) == (direction,) * 4
+
+
+@pytest.mark.parametrize("main_pos", range(8))
+def test_span_follows_the_main_position(main_pos):
+    """At every main position the three taps behind c(m) give way, while
+    c(m - 1), c(m) with MAIN_EN set and c(m + 4) step by their own sums."""
+    config = replace(SPAN_CONFIG, main_en=1)
+    wanted = {j: -DUE for j in (0, 1, 2, 3, 4)}
+    if main_pos > 0:
+        wanted[-1] = -DUE
+    steps = span_visit(wanted, h1=DUE, h2=DUE, main_pos=main_pos,
+                       config=config)
+    expected = {j: (0 if j in (1, 2, 3) else -1) for j in wanted}
+    assert steps == expected
+
+
+@pytest.mark.parametrize("main_pos", [21, 22, 23])
+def test_span_ends_at_the_last_tap(main_pos):
+    """Past c(23) the span has no tap, and h1 and a, whose indices follow
+    the taps, keep their own steps. MAIN_POS holds 0 to 7, so only the
+    model meets these positions."""
+    adapt = Adaptation()
+    live = RESET_SET.with_main(main_pos, 160)
+    sums = np.zeros(N_COEF, dtype=np.int64)
+    sums[20:N_TAPS] = -DUE
+    sums[H1], sums[A], sums[H2] = -DUE, DUE, DUE
+    taps_up, taps_down, _ = adapt.decide(5, sums, live, SPAN_CONFIG, ACQUIRE)
+    up, down, _ = adapt.decide(6, sums, live, SPAN_CONFIG, ACQUIRE)
+    assert H1 in down and A in up
+    # h1 due down lets c(m + 1) fall, h2 due up holds c(m + 2) and c(m + 3)
+    held = {main_pos + 2, main_pos + 3}
+    expected = {k for k in range(20, N_TAPS)
+                if k != main_pos and k not in held}
+    assert taps_down == expected and not taps_up
+
+
+def test_span_holds_no_dfe_tap():
+    sums = np.zeros(N_COEF, dtype=np.int64)
+    sums[4:8] = DUE
+    sums[H1], sums[H2] = DUE, -DUE
+    live = RESET_SET.with_main(3, 160)
+    adapt = Adaptation()
+    up, down, _ = adapt.decide(6, sums, live, SPAN_CONFIG, ACQUIRE)
+    assert H1 in up
+    up, down, _ = adapt.decide(7, sums, live, SPAN_CONFIG, ACQUIRE)
+    assert H2 in down
+
+
+def span_round(live, terms, config=ROUND_CONFIG, cycles=CLOSE + 12):
+    """One window of constant terms from live and its visit round."""
+    adapt = Adaptation()
+    adapt.live = live
+    for cycle in range(cycles):
+        adapt.step(cycle, config, ROUND_CONTROLS, None, None, None,
+                   terms if cycle <= CLOSE else None, 0, 0)
+    return adapt.live
+
+
+def test_span_round_steps_the_bank():
+    """A window in which every tap is due down and h1 and h2 due up, from
+    the reset set (m = 1): c(2) to c(4) hold, c(1) holds as the main tap,
+    every other tap falls and h1 and h2 rise. In MLSE mode every tap but
+    c(1) falls."""
+    terms = np.zeros(N_COEF, dtype=np.int64)
+    terms[:N_TAPS] = -4
+    terms[H1], terms[H2] = 4, 4
+    config = replace(ROUND_CONFIG, freeze_a=1, freeze_levels=1,
+                     freeze_vga=1)
+    moved = {k for k in range(N_TAPS) if k not in (1, 2, 3, 4)}
+    live = span_round(RESET_SET, terms, config)
+    assert live.ffe == tuple(tap - (k in moved)
+                             for k, tap in enumerate(RESET_SET.ffe))
+    assert (live.h1, live.h2) == (RESET_SET.h1 + 1, RESET_SET.h2 + 1)
+
+    mlse = replace(RESET_SET, mode=MODE_MLSE)
+    live = span_round(mlse, terms, config)
+    assert live.ffe == tuple(tap - (k != 1)
+                             for k, tap in enumerate(RESET_SET.ffe))
+    assert (live.h1, live.h2) == (RESET_SET.h1 + 1, RESET_SET.h2 + 1)
+
+
+def test_adapt_freeze_resets_clear():
+    """h2 adapts from reset in the closed lane."""
+    config = Registers().config
+    assert (config.freeze_h2, config.freeze_h1) == (0, 0)
+    assert config.freeze_taps == 0
+    assert Adaptation().allowed(H2, RESET_SET, config,
+                                replace(ROUND_CONTROLS, stage=1))
