@@ -2370,6 +2370,9 @@ shows. The points are listed below.
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   DFE span              3       an FFE tap held by the DFE span rule at a visit in the
+                                 acquisition gear and in the tracking gear, and c(m + 3),
+                                 whose only partner is h2, held
    Preset search         5       a preset load applied, a load decided in place of a restore in
                                  STAGE0, STAGE1 or tracking, a load decided in VGA for a fit
                                  rejection, the search ending by settling in tracking, the

@@ -361,6 +361,37 @@ module nt_top_cover
     nt_top.u_dec.i_dfe_mode == MODE_DFE);
 
   // ===========================================================================
+  // DFE span
+  // ===========================================================================
+  // span_held marks the FFE taps whose own step the DFE span rule withheld
+  // from the request at the bank core, so the gear and main position of the
+  // visit are those of the cycle before. c(m + 3) has h2 as its only partner.
+  logic [NT_TAPS-1:0] span_held;
+  logic [        1:0] visit_stage;
+  logic [ MAIN_W-1:0] visit_main;
+
+  assign span_held = nt_top.u_adapt.span_held.tap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      visit_stage <= '0;
+      visit_main  <= '0;
+    end else begin
+      visit_stage <= nt_top.u_adapt.i_adapt_stage;
+      visit_main  <= live.main_pos;
+    end
+  end
+
+  c_span_held_acquire :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held != '0 && visit_stage == 2'd1);
+
+  c_span_held_track :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held != '0 && visit_stage == 2'd2);
+
+  c_span_held_h2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held[visit_main+3]);
+
+  // ===========================================================================
   // Requests that meet
   // ===========================================================================
   c_meet_restore_commit :
