@@ -207,17 +207,32 @@ seed given below.
                                     and the window MSE is above half the limit, and
                                     its step restarts the window. The seed pair is
                                     carried between words, and the pipeline
-                                    positions follow the detector depths. A set committed in MLSE mode
-                                    with h2 = 2 runs in DFE mode, h2 steps one LSB
-                                    toward zero at its visits against terms that
-                                    would raise it, and the step that reaches zero
-                                    brings MLSE mode, after which h2 follows its
-                                    terms. A frozen h2 holds the switch, a DFE set or
-                                    one with h2 = 0 ends it, and a restore or a
-                                    fallback of such a set enters it
+                                    positions follow the detector depths. A set committed
+                                    in MLSE mode with h2 = 2 runs in DFE mode, h2 steps
+                                    one LSB toward zero at its visits against terms that
+                                    would raise it, and the step that reaches zero brings
+                                    MLSE mode, after which h2 follows its terms. A frozen
+                                    h2 holds the switch, a DFE set or one with h2 = 0
+                                    ends it, and a restore or a fallback of such a set
+                                    enters it. In DFE mode with no switch pending,
+                                    c(m + 1) is held against a due, allowed h1, c(m + 2)
+                                    against h1 or h2 and c(m + 3) against h2, each way,
+                                    while c(m - 1), c(m) with MAIN_EN set, c(m + 4), h1
+                                    and h2 step by their own sums. A partner at its
+                                    bound, inside the dead zone, frozen or due in the
+                                    tap's own direction holds nothing. A partner sum of
+                                    100 holds in the acquisition gear (bound 64) and not
+                                    in the tracking gear (bound 128). The rule follows m
+                                    from 0 to 7, holds no index past c(23) at m = 21 to
+                                    23, and is off in MLSE mode and during a drain, and a
+                                    round from the reset set steps the bank by it.
+                                    ADAPT_FREEZE resets to 0 in the closed lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
-                                    with access types, reset values and field masks
+                                    with access types, reset values and field masks, and
+                                    the reset words against the field rows of the
+                                    Nitre-DSP Lane Interface Specification, with
+                                    ADAPT_FREEZE at 0
    test_ref_ladder                  the preset table against its derivation (MMSE set at   --          presets, preset load,
                                     the CTLE code of best SNR, VGA target from 2,000                   preset search
                                     PRBS-31 words of a separate ADC model), the search
@@ -232,8 +247,8 @@ seed given below.
                                     that bring each class to its own preset, the fit
                                     check off after one round, and a fit rejection
                                     that restores with two tries
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
-                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,    81 to 87,   adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE   900 to 907
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
@@ -255,7 +270,20 @@ seed given below.
                                     (seeds 91, 92). A commit in MLSE mode with h2 =
                                     -3 on zero input drains h2 in DFE mode through
                                     -2 and -1 to 0 and then runs in MLSE mode, and
-                                    stays in DFE mode with h2 frozen
+                                    stays in DFE mode with h2 frozen. The MSE cases run
+                                    with h2 frozen, as test_adapt runs them, and with h2
+                                    free, as it resets, where the DFE case at m = 3
+                                    misses the limit (170.9 against 149.1) and is kept as
+                                    an expected failure. On a constant input on which
+                                    every tap is due down and h1 and h2 due up, c(m + 1)
+                                    to c(m + 3) hold while c(m + 4) falls at m = 0, 3 and
+                                    7 and in the tracking gear. A frozen h1 frees
+                                    c(m + 1), a frozen h2 frees c(m + 3), and every tap
+                                    falls with both frozen, in MLSE mode and during the
+                                    drain of a set committed in MLSE mode with h2 = 4. At
+                                    m = 21 to 23 the span ends at c(23). The FFE steps of
+                                    400 random windows (sums, m, freeze bits, mode and
+                                    drain) equal the visits of the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -358,7 +386,7 @@ The test modules are listed below.
    test_reset          501-503   seven resets at random cycles and of random length under
                                  traffic, an APB access in the first cycle after each (ID,
                                  SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
-                                 ADAPT_FREEZE with H2 cleared), a reset in the
+                                 ADAPT_FREEZE with H2 opposite to its reset value), a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets across an APB write or read (setup phase before the
                                  reset or in its first or last cycle, access phase dropped at
@@ -583,7 +611,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         at or below it. The signal is then cut to a quarter, and
                                         ``STATUS.DIVERGED`` must rise within four MSE windows
    test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
-                                        adapting with h2 frozen as from reset, so that every window
+                                        adapting with h2 frozen, so that every window
                                         visit carries a VGA step. Pairs
                                         of commits 30 to 51 cycles apart put the second commit in every
                                         cycle of the visit of the window that follows the first.
@@ -1028,12 +1056,17 @@ two tests cover both directions. Each test requires:
 Long tracking run
 -----------------
 
-``test_tracking`` runs the same bring-up at +90 and -90 ppm (seeds 1401 and
-1402) and then tracks for 100,000 cycles from link-up with every coefficient
-but c(m-1) adapting and the noise at 0.02 TX units RMS. The reference is taken
+``test_tracking`` runs the same bring-up with ``ADAPT_FREEZE.H2`` also
+cleared before the bring-up write, so that every coefficient but c(m-1)
+adapts, h2 included, whatever the reset value of the bit. It tracks for
+150,000 cycles from link-up. The cases are the reference channel at +90 and
+-90 ppm (seeds 1401 and 1402) at 0.02 TX units RMS of noise, and the 15 dB
+channel at 0 ppm (seed 1403) at 0.042 TX units, on which the preset search
+brings the lane up on P2. The reference is taken
 4,096 cycles after link-up: the LIVE bank read there, and the mean sampling
 phase of the 1,024 cycles from there. The LIVE bank is read again every 2,048
-cycles. The specification gives no bounds for tracking, so this plan sets the
+cycles, and LIVE.DFE and the FFE taps c(m+1) and c(m+2) every 256 cycles. The
+specification gives no bounds for tracking, so this plan sets the
 following:
 
 .. table:: Tracking bounds
@@ -1042,31 +1075,66 @@ following:
    Quantity                             Bound
    ===================================  ==========================================
    sampling phase                       within 8 PI steps (1/8 UI) of the reference
-   every FFE tap, h1, a, every level    within 16 codes of the reference set
-   FFE taps, h1 and levels              never at -512 or 511
+   every FFE tap, h1, h2, a and level   within 16 codes of the reference set
+   FFE taps, h1, h2 and levels          never at -512 or 511
    a                                    never at 255
    VGA code                             within 4 codes of the reference set
    mode and m                           unchanged
+   window MSE                           inside a band of 0.5 dB (largest over
+                                        smallest window) from the settle bound
+                                        of the class, v0 + 20,000 cycles on the
+                                        25 dB channel and v0 + 44,580 on the
+                                        15 dB channel, or from the reference if
+                                        that is later
    ===================================  ==========================================
 
-Besides the bounds, the run requires an error-free checked span as in the
-wrap test, no rollback, fallback or timeout counted in SEQ_STATUS between the
-reference and the end, ``o_link_up`` high throughout and the guard quiet.
+Besides the bounds, the run requires ``STATUS.CDR_LOCK`` set in every read
+from link-up, ``o_link_up`` rising once and never falling, no rollback,
+fallback or timeout counted in SEQ_STATUS between the reference and the end,
+the guard quiet, and on the 15 dB channel ``SEQ_STATUS.PRESET`` at 2 in every
+read from link-up. The host words of the checked span may hold no more
+symbol errors than the double-precision receiver with 24 FFE taps and two DFE
+taps (section `Double-precision receiver on the lane's samples`_) makes on the
+same far-end symbols. The receiver is solved and run on pieces of about 16,384
+cycles, each on its own samples. At 0.02 TX units the span must also be
+error-free, with the checker criteria of the wrap test. The results record the
+band of the window MSE, the range of the sampling phase, the errors of the
+lane and the receiver, and the final values, the steps and the step reversals
+of h1, h2, c(m+1) and c(m+2) in the 256-cycle reads, with the number of reads
+in which h1 and c(m+1), or h2 and c(m+2), both moved.
 
 Closed-loop accuracy
 --------------------
 
-``test_ser_closed`` runs the first use case with its loops closed, in DFE mode
-(seed 1301, noise 0.042) and MLSE mode (seed 1302, noise 0.0485). The lane
-comes up from a cold start at 0 ppm in the reset detector mode, DFE. Counting
-starts at the later of 20,000 cycles and 4,096 cycles after link-up. For MLSE
-mode the testbench first reads the LIVE bank and commits it back with
-``MODE`` set, so the adapted set carries on in MLSE mode, and counting starts
-64 cycles after the commit. 2,000,000 host symbols are counted with the CDR
-tracking and adaptation running. The hardware SER must be at most 1.2 times
-that of the double-precision receiver on the same samples, and a model count
-of zero fails the test. The checker, slip and guard criteria of the cold start
-also apply.
+``test_ser_closed`` runs the first use case with its loops closed. The lane
+comes up from a cold start with the bring-up write of section `Cold start`_,
+with ``ADAPT_FREEZE.H2`` also cleared before it, so that h2 adapts from the
+start whatever the reset value of the bit. Counting starts at the later of
+20,000 cycles and 4,096 cycles after link-up, and 2,000,000 host symbols are
+counted with the CDR tracking and adaptation running. In DFE mode the
+reference is the double-precision receiver with 24 FFE taps and two DFE taps,
+at the two-tap operating point of the Channel and Receiver Models document.
+For MLSE mode the testbench first reads the LIVE bank and commits it back
+with ``MODE`` set, so the adapted set carries on in MLSE mode. A set with h2
+not zero stays in DFE mode while h2 drains, so LIVE is read every 64 cycles
+until it shows MLSE mode, within abs(h2) + 1 tracking windows and 64 cycles a
+window of the commit, and counting starts 64 cycles after that read. The
+hardware SER must be at most 1.2 times that of the reference on the same
+samples, and a model count of zero fails the test. The checker, slip and
+guard criteria of the cold start also apply. The cases are listed below.
+
+.. table:: Closed-loop accuracy cases (``test_ser_closed``)
+
+   ===============================  ====  =====  ========  ===============  ===========================
+   Test                             Seed  Mode   Offset    Channel, noise   Reference receiver
+   ===============================  ====  =====  ========  ===============  ===========================
+   test_ser_closed_dfe              1301  DFE    0         25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_plus_90ppm   1303  DFE    +90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_minus_90ppm  1304  DFE    -90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_echo         1305  DFE    0         echo, 0.040      24 FFE and two DFE taps
+   test_ser_closed_mlse             1302  MLSE   0         25 dB, 0.0485    24 FFE taps and the 1+aD
+                                                                            Viterbi detector
+   ===============================  ====  =====  ========  ===============  ===========================
 
 Results
 -------
@@ -1104,17 +1172,37 @@ within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
    ================================  ======  ================================================
    test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
    test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          pass    phase within 1.57 steps, no error, no rollback
-   test_tracking_minus_90ppm         pass    phase within 1.69 steps, no error, no rollback
-   test_ser_closed_dfe               pass    242 against 228 model errors, ratio 1.061
-   test_ser_closed_mlse              pass    206 against 206 model errors, ratio 1.000
+   test_tracking_plus_90ppm          fail    window MSE 124 to 146 (0.71 dB), phase within
+                                             1.51 steps, no error (receiver none), no
+                                             rollback, 137 reversals of h1 and of c(m+1),
+                                             135 of h2 and 137 of c(m+2)
+   test_tracking_minus_90ppm         pass    window MSE 116 to 122 (0.22 dB), phase within
+                                             1.66 steps, no error (receiver none), no
+                                             rollback, 138 reversals of each of the four
+                                             taps
+   test_tracking_15db_0ppm           fail    on P2, window MSE 110 to 129 (0.69 dB), phase
+                                             within 0.59 steps, no error (receiver none),
+                                             137 reversals of c(m+1), h1, h2 and c(m+2)
+                                             never stepped
+   test_ser_closed_dfe               fail    717 against 262 model errors, ratio 2.737
+   test_ser_closed_dfe_plus_90ppm    fail    600 against 228 model errors, ratio 2.632
+   test_ser_closed_dfe_minus_90ppm   fail    851 against 317 model errors, ratio 2.685
+   test_ser_closed_dfe_echo          fail    no link-up in 41,984 cycles: STAGE1 timed out
+                                             at 27,410 with the window MSE still falling
+                                             (2,543 to 1,332), then P1 and P2
+   test_ser_closed_mlse              pass    228 against 215 model errors, ratio 1.060
    ================================  ======  ================================================
 
-The gain drift that an earlier revision showed in tracking (DR-24) is gone, because
-the outer level holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The
-cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
-``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
-``test_pi_wrap`` at 430 to 830 simulated cycles per second.
+The tracking and closed-loop rows were measured on the RTL of 08a8995 with
+h2 free, on which h1 and c(m+1), and h2 and c(m+2), step on the same
+tracking window. In the tracking cases on the 25 dB channel h1 and c(m+1)
+moved in the same 256-cycle read 134 and 135 times, and the window MSE
+alternates between two values from window to window. The gain drift that an
+earlier revision showed in tracking (DR-24) is gone, because the outer level
+holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The cases took 40 to 90 s
+each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
+320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
+``test_pi_wrap``, at 320 to 830 simulated cycles per second.
 
 
 Two-tap DFE tests
@@ -2282,6 +2370,9 @@ shows. The points are listed below.
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   DFE span              3       an FFE tap held by the DFE span rule at a visit in the
+                                 acquisition gear and in the tracking gear, and c(m + 3),
+                                 whose only partner is h2, held
    Preset search         5       a preset load applied, a load decided in place of a restore in
                                  STAGE0, STAGE1 or tracking, a load decided in VGA for a fit
                                  rejection, the search ending by settling in tracking, the
