@@ -1003,22 +1003,21 @@ DFE-mode error e2(n) = y(n) - h1 s(d(n-1)) - h2 s(d(n-2)) - L(d(n)), formed
 exactly. h2 has its own freeze bit ``ADAPT_FREEZE.H2`` and clamp (-512 to
 511), steps in adaptation stages 1 and 2 like h1, and is taken from the
 committed bank on a restore while it is frozen. In DFE mode h2 and the FFE
-post-cursor c(m+2) act on the same second post-cursor, as h1 and c(m+1) act on
-the first, so only their sum is fixed by the channel.
+taps behind the cursor act on the same second post-cursor, as h1 and the FFE
+act on the first, so the channel fixes only their sum.
 
 ``ADAPT_FREEZE.H2`` is clear at reset, so h2 adapts from reset in every stage
-in which h1 adapts, and a lane that comes up alone is a two-tap DFE. In DFE
-mode the FFE taps just behind the main position give way to h1 and h2, which
-act on the same post-cursors. Such a tap is not stepped in the direction that
-cancels more of a post-cursor on a window on which a DFE partner is due to
-cancel more of it, and not in the other direction on a window on which the
-partner is due to cancel less. A change of a post-cursor is thus taken up by
-h1 and h2, and an FFE tap and its DFE partner never overshoot together and
-reverse on every window. The rule acts while the live set is in DFE mode and
-no MLSE switch is pending, and its taps, partners and conditions are given in
-the Adaptation Unit document, section DFE span. A set in MLSE mode with h2 not
-zero reaches MLSE mode only while ``ADAPT_FREEZE.H2`` is clear (section
-`Detector mode change`_).
+in which h1 adapts, and a lane that comes up alone is a two-tap DFE. While the
+live set is in DFE mode and no MLSE switch is pending, a rule on the DFE span
+shapes the steps. The FFE tap on the second post-cursor is driven toward zero
+unless its correlation pulls it outward by more than twice the bound, so h2
+takes that post-cursor over. An FFE tap on the first or second post-cursor
+does not step with its DFE partner on one window. In tracking a coefficient
+reverses its last step only when its correlation exceeds four times the
+bound, and the dead zone is ``DEAD_ZONE`` in both gears. The taps, bounds and
+conditions are given in the Adaptation Unit document, section DFE span. A set
+in MLSE mode with h2 not zero reaches MLSE mode only while ``ADAPT_FREEZE.H2``
+is clear (section `Detector mode change`_).
 
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its

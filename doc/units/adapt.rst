@@ -168,7 +168,7 @@ A set in MLSE mode with h2 not zero does not run, because neither the one-tap
 tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
 cancels (Nitre-DSP Lane Interface Specification, section Detector mode
 change). Such a set is loaded in DFE mode with the switch held pending, and
-h2 is drained toward zero by the loops while the FFE tap c(m + 2) takes over
+h2 is drained toward zero by the loops while the FFE takes over
 the second post-cursor. Every field other than the mode is loaded as the load
 gives it. The flag is updated as below, and a load takes priority over a step
 in the same cycle as in section Requests.
@@ -306,14 +306,15 @@ makes it so. On a channel with little ISI besides the first post-cursor the
 mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
 of c(m), and the split then depends on the set that adaptation starts from.
 
-In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, and
-the FFE taps on the DFE span give way to h1 and h2 (section DFE span), so a
-change of either post-cursor is taken up by the DFE taps. A set adapted in
-DFE mode with h2 not zero leaves part of the second post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
-removes, so such a set is put in force in MLSE mode only after h2 has been
-drained (section Pending MLSE switch). In MLSE mode the error e(n) of
-the tentative DFE has no second tap, so c(m + 2) is driven to remove the whole
-second post-cursor and h2 follows what the FFE leaves.
+In DFE mode h2 and the FFE taps behind the cursor share the second
+post-cursor in the same way. The rule of section DFE span hands the second
+post-cursor to h2 and keeps the FFE taps from stepping with h1 and h2. A set
+adapted in DFE mode with h2 not zero leaves part of the second post-cursor to
+h2, which neither the tentative DFE nor the 1+aD trellis removes, so such a set
+is put in force in MLSE mode only after h2 has been drained (section Pending
+MLSE switch). In MLSE mode the error e(n) of the tentative DFE has no second
+tap, so the FFE is driven to remove the whole second post-cursor and h2
+follows what the FFE leaves.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
@@ -406,8 +407,9 @@ of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
 toward zero in place of this decision, whatever its sum, and h2 is stepped
-only if it is allowed in the visit cycle, as below. In DFE mode the FFE taps
-c(m + 1) to c(m + 3) are further held by the rule of section DFE span. A window that closes in
+only if it is allowed in the visit cycle, as below. While the live bank is in
+DFE mode and no switch is pending, the decision is further shaped by the rule
+of section DFE span, which also sets Z of the tracking gear. A window that closes in
 stage 1 and is visited after the sequencer has entered tracking is compared
 against the tracking gear, so its steps are mostly withheld. The request of a visit reaches the bank core in the next
 cycle, where the core applies the clamps.
@@ -444,52 +446,94 @@ Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
 the levels and the main tap, and stages 1 and 2 allow the same coefficients.
 h1, h2 and a are allowed in both detector modes. The rule of section DFE span
-withholds some steps of allowed FFE taps but does not change which
-coefficients are allowed, so the clamp test of the divergence guard is not
-affected by it.
+changes the requests of allowed coefficients but not which coefficients are
+allowed, so the clamp test of the divergence guard is not affected by it.
 
 DFE span
 --------
 
-In DFE mode the FFE taps just behind the main position act on the same
-post-cursors as h1 and h2. The regressor x'(n - m - j) of c(m + j) holds the
-main-cursor sample of symbol n - j. In the reset set and the presets the
-main-cursor sample lies one UI after the peak of the pulse, so c(m + 1) is the
-largest tap and the same regressor also holds the peak of symbol n - j + 1. Each FFE tap below therefore has the
-DFE taps listed as its partners.
+In DFE mode the FFE taps behind the cursor act on the post-cursors that h1
+and h2 cancel. The regressor x'(n - m - j) of c(m + j) holds the main-cursor
+sample of symbol n - j. In the reset set and the presets the main-cursor
+sample lies about one UI after the peak of the pulse, so c(m + 1) is the
+largest tap and c(m) acts as the first pre-cursor tap, and the peaks of
+symbols n - 1 and n - 2 fall on the regressors of c(m + 2) and c(m + 3). These
+two are the span taps of the rule below, each with its DFE partner.
 
-.. table:: DFE partners of the FFE taps
+.. table:: Span taps and their partners
 
-   ============  ============
-   FFE tap       Partners
-   ============  ============
-   c(m + 1)      h1
-   c(m + 2)      h1, h2
-   c(m + 3)      h2
-   ============  ============
+   ============  ================  =========
+   Span tap      Post-cursor       Partner
+   ============  ================  =========
+   c(m + 2)      first             h1
+   c(m + 3)      second            h2
+   ============  ================  =========
 
-Raising a DFE tap and lowering an FFE partner both cancel more of the shared
-post-cursor, and both sums see the residual of that post-cursor. A pair that
-steps on one window moves the post-cursor by two steps and overshoots, and it
-steps back on the next window. On the long-reach channels such a pair reverses
-on every tracking window, the window MSE swings with it, and each reversal of
-h1 moves the zero of the clock recovery vote. The FFE taps therefore give way
-to their partners.
+The rule exists for two reasons. First, the one-tap reset set is close to a
+stationary point of the two-tap loops. Its FFE already cancels the second
+post-cursor, so the correlation of h2 stays inside the dead zone, although the
+two-tap split gains about 0.5 dB on the long-reach class. The mean squared
+error falls steadily along the path from the one-tap to the two-tap split, but
+the correlation along it is below the dead zone of either gear, so plain
+sign-sign loops never leave the one-tap split. Second, a loop whose dead zone is
+narrower than the effect of its own one-LSB step steps back and forth on
+every tracking window. A span tap and its partner also overshoot together when
+both step on one window. Each reversal of h1 moves the zero of the clock
+recovery vote, and the window MSE swings with the set. The rule therefore
+drives the second span tap toward zero, so that h2 takes the second
+post-cursor over, keeps a span tap from stepping with its partner, and lets a
+coefficient reverse its last step in tracking only on a strong correlation.
 
-While the live bank is in DFE mode and no MLSE switch is pending in the visit
-cycle, an FFE tap of the table is not lowered at its visit if a partner is due up, and not raised
-if a partner is due down. With B the sum of the partner in the same window and
-D the dead zone bound of the visit cycle, the partner is due up for B > D and
-due down for B < -D. A partner counts only if it is allowed in the visit
-cycle, so a frozen h1 or h2 holds no FFE tap. The rule never holds a DFE tap.
-In every other case the FFE tap steps as its own sum gives, so it moves on
-windows on which its partners are inside the dead zone or due in its own
-direction, that is on the part of its correlation that comes from the rest of
-the response. The rule acts in both gears and at every main position.
+The rule is active in a visit cycle in which the live bank is in DFE mode and
+no MLSE switch is pending. In MLSE mode and during the drain of a pending
+switch every coefficient steps as section Update engine gives. While the rule
+is active, the dead zone Z of the tracking gear is ``DEAD_ZONE`` (``TRK_DZ`` is
+not applied), and the window exponent of each gear is unchanged. The reversal
+part below holds the set still in tracking, and the transfer needs the wider
+bound. In the following, A is the window sum of the coefficient visited, D is
+the bound of section Update engine with that Z, and T = c(m + 3) is the second
+span tap. The parts apply in the order listed, and each acts on the request
+that the part before it leaves.
 
-In MLSE mode, and while an MLSE switch is pending, every FFE tap steps by its
-own sum. During the drain c(m + 2) and c(m + 3) take over the second
-post-cursor that h2 gives up, so they must not give way to h2.
+.. table:: Parts of the DFE span rule
+
+   ==========  ============  ======================================================================
+   Part        Stages        Request of the coefficient visited
+   ==========  ============  ======================================================================
+   transfer    1 and 2       T not zero, with A' = A for T < 0 and A' = -A for T > 0: one LSB
+                             toward zero for A' >= -2D, none for -4D <= A' < -2D, one LSB away
+                             from zero for A' < -4D. T = 0 steps by its own sum.
+   pair        2             a span tap is not lowered if its partner is due up, and not raised
+                             if its partner is due down. The partner is due up for B > D and due
+                             down for B < -D, with B its sum in the same window, and counts only
+                             if it is allowed in the visit cycle.
+   reversal    2             a request opposite to the recorded direction of the coefficient is
+                             dropped unless \|A\| > 4D. T and the VGA code have no recorded
+                             direction.
+   ==========  ============  ======================================================================
+
+Raising a DFE partner and lowering its span tap both cancel more of the shared
+post-cursor, so the pair part withholds the span tap's step that would double
+the partner's. The rule never holds a DFE tap through the pair part.
+
+Every coefficient of ``coef_mask_t`` but the VGA code and T records the
+direction of its last step request, as a flag and a sign. The direction is
+recorded in the visit cycle from the request of the visit, after every part
+and the allowed mask, whenever the coefficient is requested up or down. All
+directions are cleared at reset, at the end of a cycle with a commit, restore
+or fallback, and in every cycle in which the rule is not active or
+``i_adapt_stage`` is not 2, so the first step in tracking and the first step
+after a bank request are never held. A request that the bank core then drops
+or clamps still records its direction.
+
+The transfer moves T one LSB per window toward zero unless its correlation
+pulls it outward by more than twice the bound, so the second post-cursor that
+T stops cancelling appears at h2, whose sum then passes its dead zone. Where
+the channel needs T, its correlation passes four times the bound and T steps
+outward, and between the two bounds T holds, so T never reverses on
+alternate windows. The span taps and the partners are fixed by m alone. On a
+set whose largest tap is c(m), the rule acts on the second and third
+post-cursor taps, which only slows them.
 
 Loop timing
 -----------
@@ -687,8 +731,14 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_frozen_held``           no step of a frozen coefficient
    ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
-   ``a_span_give_way``         in DFE mode with no switch pending, no step of c(m + 1) to
-                               c(m + 3) against a due partner that is allowed
+   ``a_span_pair``             with the rule active in stage 2, no request of a span tap
+                               against its due, allowed partner
+   ``a_span_transfer``         with the rule active, no request of T away from zero unless
+                               its sum signed toward zero is below -4D
+   ``a_span_reversal``         with the rule active in stage 2, no request opposite to a
+                               recorded direction unless the sum exceeds 4D in magnitude
+   ``a_span_cleared``          no recorded direction after a bank request or in a cycle
+                               with the rule inactive or a stage other than 2
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
