@@ -740,8 +740,7 @@ set into the live bank, ``nt_adapt`` loads it in DFE mode and holds the MLSE
 mode pending. While the switch is pending, the step of h2 at each of its
 visits by the update engine is one LSB toward zero in place of its sign-sign
 decision, with the rules of the Adaptation Unit document for when h2 may step,
-so the FFE post-cursor c(m+2) takes over the second post-cursor at the pace of
-the loops. The step that brings h2 to zero also puts the live set in MLSE mode,
+so the FFE takes the second post-cursor over at the pace of the loops. The step that brings h2 to zero also puts the live set in MLSE mode,
 and from there the switch is the seamless switch of a set with h2 = 0 described
 above. A load of a set in DFE mode or of a set with h2 = 0 ends a pending
 switch. While the loops do not run, or while ``ADAPT_FREEZE.H2`` is set, h2
@@ -981,8 +980,9 @@ frozen ones. A coefficient steps when its window sum A satisfies
 abs(A) > DEAD_ZONE 2^(WIN+4). In tracking (adaptation stage 2, which is also
 the stage of manual adaptation) the loops shift to a tracking gear with the
 window 2^(min(WIN + TRK_WIN, 15)+4) and the dead zone floor(DEAD_ZONE /
-2^TRK_DZ), so the set dithers less around its optimum. The VGA code keeps
-DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
+2^TRK_DZ), so the set dithers less around its optimum, except that the DFE
+span rule below keeps DEAD_ZONE in the tracking gear while it is active. The
+VGA code keeps DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
 in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
@@ -1009,12 +1009,12 @@ act on the first, so the channel fixes only their sum.
 ``ADAPT_FREEZE.H2`` is clear at reset, so h2 adapts from reset in every stage
 in which h1 adapts, and a lane that comes up alone is a two-tap DFE. While the
 live set is in DFE mode and no MLSE switch is pending, a rule on the DFE span
-shapes the steps. The FFE tap on the second post-cursor is driven toward zero
-unless its correlation pulls it outward by more than twice the bound, so h2
-takes that post-cursor over. An FFE tap on the first or second post-cursor
-does not step with its DFE partner on one window. In tracking a coefficient
-reverses its last step only when its correlation exceeds four times the
-bound, and the dead zone is ``DEAD_ZONE`` in both gears. The taps, bounds and
+shapes the steps. While h2 may step, the FFE tap on the second post-cursor is
+driven toward zero unless its correlation pulls it outward by more than twice
+the bound, so h2 takes that post-cursor over. In tracking an FFE tap on the
+first or second post-cursor does not step with its DFE partner on one window,
+a coefficient reverses its last step only when its correlation exceeds four
+times the bound, and the dead zone is ``DEAD_ZONE`` in both gears. The taps, bounds and
 conditions are given in the Adaptation Unit document, section DFE span. A set
 in MLSE mode with h2 not zero reaches MLSE mode only while ``ADAPT_FREEZE.H2``
 is clear (section `Detector mode change`_).

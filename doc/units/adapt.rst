@@ -298,13 +298,15 @@ largest taps, so e2 lies within -4095 .. +4095. It is formed exactly at
 bring the terms of the taps not in force and of a level to the scale of a
 full-word term, so one dead zone serves every coefficient.
 
-The tap in force and c(m + 1) both act on the first post-cursor, and their
-terms count the same symbols almost alike, so the loops settle where the tap in
-force equals the first post-cursor that the FFE leaves. The split between the
-two is set by the rest of the error and is unique only as far as the channel
-makes it so. On a channel with little ISI besides the first post-cursor the
-mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
-of c(m), and the split then depends on the set that adaptation starts from.
+The tap in force and the FFE tap on the first post-cursor both act on that
+post-cursor, and their terms count the same symbols almost alike, so the loops
+settle where the tap in force equals the first post-cursor that the FFE
+leaves. The split between the two is set by the rest of the error and is
+unique only as far as the channel makes it so. On a channel with little ISI
+besides the first post-cursor the mean squared error changes by less than
+0.05 dB when that FFE tap moves by a tenth of the largest tap, and the split
+then depends on the set that adaptation starts from. Which FFE tap acts on
+which post-cursor is given in section DFE span.
 
 In DFE mode h2 and the FFE taps behind the cursor share the second
 post-cursor in the same way. The rule of section DFE span hands the second
@@ -341,7 +343,9 @@ the active profile.
    Gear          E                                Z
    ============  ===============================  ===================================
    acquisition   ``WIN``                          ``DEAD_ZONE``
-   tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``)
+   tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``),
+                                                  ``DEAD_ZONE`` while the DFE span
+                                                  rule is active
    ============  ===============================  ===================================
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
@@ -484,8 +488,9 @@ drives the second span tap toward zero, so that h2 takes the second
 post-cursor over, keeps a span tap from stepping with its partner, and lets a
 coefficient reverse its last step in tracking only on a strong correlation.
 
-The rule is active in a visit cycle in which the live bank is in DFE mode and
-no MLSE switch is pending. In MLSE mode and during the drain of a pending
+The rule is active in every cycle in which the live bank is in DFE mode and
+no MLSE switch is pending, and it shapes the requests of the visits in those
+cycles. In MLSE mode and during the drain of a pending
 switch every coefficient steps as section Update engine gives. While the rule
 is active, the dead zone Z of the tracking gear is ``DEAD_ZONE`` (``TRK_DZ`` is
 not applied), and the window exponent of each gear is unchanged. The reversal
@@ -500,9 +505,10 @@ that the part before it leaves.
    ==========  ============  ======================================================================
    Part        Stages        Request of the coefficient visited
    ==========  ============  ======================================================================
-   transfer    1 and 2       T not zero, with A' = A for T < 0 and A' = -A for T > 0: one LSB
-                             toward zero for A' >= -2D, none for -4D <= A' < -2D, one LSB away
-                             from zero for A' < -4D. T = 0 steps by its own sum.
+   transfer    1 and 2       h2 allowed in the visit cycle. T not zero, with A' = A for T < 0
+                             and A' = -A for T > 0: one LSB toward zero for A' >= -2D, none for
+                             -4D <= A' < -2D, one LSB away from zero for A' < -4D. T = 0: one
+                             LSB up for A > 4D, one LSB down for A < -4D, none otherwise.
    pair        2             a span tap is not lowered if its partner is due up, and not raised
                              if its partner is due down. The partner is due up for B > D and due
                              down for B < -D, with B its sum in the same window, and counts only
@@ -528,7 +534,9 @@ or clamps still records its direction.
 
 The transfer moves T one LSB per window toward zero unless its correlation
 pulls it outward by more than twice the bound, so the second post-cursor that
-T stops cancelling appears at h2, whose sum then passes its dead zone. Where
+T stops cancelling appears at h2, whose sum then passes its dead zone. It
+acts only while h2 may step, so a lane with ``ADAPT_FREEZE.H2`` set keeps T as
+the plain rule gives it. Where
 the channel needs T, its correlation passes four times the bound and T steps
 outward, and between the two bounds T holds, so T never reverses on
 alternate windows. The span taps and the partners are fixed by m alone. On a
@@ -733,8 +741,9 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
    ``a_span_pair``             with the rule active in stage 2, no request of a span tap
                                against its due, allowed partner
-   ``a_span_transfer``         with the rule active, no request of T away from zero unless
-                               its sum signed toward zero is below -4D
+   ``a_span_transfer``         with the rule active and h2 allowed, no request of T away
+                               from zero unless its sum signed toward zero is below -4D,
+                               and none of T = 0 unless \|A\| > 4D
    ``a_span_reversal``         with the rule active in stage 2, no request opposite to a
                                recorded direction unless the sum exceeds 4D in magnitude
    ``a_span_cleared``          no recorded direction after a bank request or in a cycle
