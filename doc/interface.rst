@@ -981,7 +981,8 @@ abs(A) > DEAD_ZONE 2^(WIN+4). In tracking (adaptation stage 2, which is also
 the stage of manual adaptation) the loops shift to a tracking gear with the
 window 2^(min(WIN + TRK_WIN, 15)+4) and the dead zone floor(DEAD_ZONE /
 2^TRK_DZ), so the set dithers less around its optimum, except that the DFE
-span rule below keeps DEAD_ZONE in the tracking gear while it is active. The
+span rule below keeps DEAD_ZONE in the tracking gear while it acts with the
+link up. The
 VGA code keeps DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
@@ -1011,10 +1012,11 @@ in which h1 adapts, and a lane that comes up alone is a two-tap DFE. While the
 live set is in DFE mode and no MLSE switch is pending, a rule on the DFE span
 shapes the steps. While h2 may step, the FFE tap on the second post-cursor is
 driven toward zero unless its correlation pulls it outward by more than twice
-the bound, so h2 takes that post-cursor over. In tracking an FFE tap on the
-first or second post-cursor does not step with its DFE partner on one window,
-a coefficient reverses its last step only when its correlation exceeds four
-times the bound, and the dead zone is ``DEAD_ZONE`` in both gears. The taps, bounds and
+the bound, so h2 takes that post-cursor over. While ``o_link_up`` is high an
+FFE tap on the first or second post-cursor does not step with its DFE partner
+on one window, a coefficient reverses its last step only when its
+correlation exceeds four times the bound, and the dead zone is ``DEAD_ZONE``
+in both gears. Manual adaptation keeps the plain tracking gear. The taps, bounds and
 conditions are given in the Adaptation Unit document, section DFE span. A set
 in MLSE mode with h2 not zero reaches MLSE mode only while ``ADAPT_FREEZE.H2``
 is clear (section `Detector mode change`_).

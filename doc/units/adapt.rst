@@ -52,6 +52,7 @@ The ports of ``nt_adapt`` are listed below.
    ``i_adapt_stage``    in   logic [1:0]         ``nt_seq`` ``o_adapt_stage``
    ``i_vga_en``         in   logic               ``nt_seq`` ``o_vga_en``
    ``i_cdr_en``         in   logic               ``nt_seq`` ``o_cdr_en``
+   ``i_link_up``        in   logic               ``nt_seq`` ``o_link_up``
    ``i_hold``           in   logic               ``nt_seq`` ``o_hold``
    ``i_freeze``         in   ``freeze_t``        fields of ``ADAPT_FREEZE``
    ``i_adapt_ctrl``     in   ``adapt_ctrl_t``    fields of ``ADAPT_CTRL``
@@ -344,8 +345,8 @@ the active profile.
    ============  ===============================  ===================================
    acquisition   ``WIN``                          ``DEAD_ZONE``
    tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``),
-                                                  ``DEAD_ZONE`` while the DFE span
-                                                  rule is active
+                                                  ``DEAD_ZONE`` while the link is up
+                                                  and the DFE span rule is active
    ============  ===============================  ===================================
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
@@ -491,11 +492,16 @@ coefficient reverse its last step in tracking only on a strong correlation.
 The rule is active in every cycle in which the live bank is in DFE mode and
 no MLSE switch is pending, and it shapes the requests of the visits in those
 cycles. In MLSE mode and during the drain of a pending
-switch every coefficient steps as section Update engine gives. While the rule
-is active, the dead zone Z of the tracking gear is ``DEAD_ZONE`` (``TRK_DZ`` is
+switch every coefficient steps as section Update engine gives. The pair and
+reversal parts act only while the rule is active and ``i_link_up`` is high,
+that is in the tracking state of the sequencer, which runs stage 2. While
+they act, the dead zone Z of the tracking gear is ``DEAD_ZONE`` (``TRK_DZ`` is
 not applied), and the window exponent of each gear is unchanged. The reversal
-part below holds the set still in tracking, and the transfer needs the wider
-bound. In the following, A is the window sum of the coefficient visited, D is
+part holds the set still, and the transfer needs the wider bound. Manual
+adaptation, which also runs stage 2 but with ``i_link_up`` low, keeps the
+plain tracking gear and only the transfer part. It starts from any set, and a
+reversal bound there would hold each coefficient that overshoots on its way
+to the optimum, so the set would climb away from it. In the following, A is the window sum of the coefficient visited, D is
 the bound of section Update engine with that Z, and T = c(m + 3) is the second
 span tap. The parts apply in the order listed, and each acts on the request
 that the part before it leaves.
@@ -503,17 +509,17 @@ that the part before it leaves.
 .. table:: Parts of the DFE span rule
 
    ==========  ============  ======================================================================
-   Part        Stages        Request of the coefficient visited
+   Part        Acts in       Request of the coefficient visited
    ==========  ============  ======================================================================
    transfer    1 and 2       h2 allowed in the visit cycle. T not zero, with A' = A for T < 0
                              and A' = -A for T > 0: one LSB toward zero for A' >= -2D, none for
                              -4D <= A' < -2D, one LSB away from zero for A' < -4D. T = 0: one
                              LSB up for A > 4D, one LSB down for A < -4D, none otherwise.
-   pair        2             a span tap is not lowered if its partner is due up, and not raised
+   pair        link up       a span tap is not lowered if its partner is due up, and not raised
                              if its partner is due down. The partner is due up for B > D and due
                              down for B < -D, with B its sum in the same window, and counts only
                              if it is allowed in the visit cycle.
-   reversal    2             a request opposite to the recorded direction of the coefficient is
+   reversal    link up       a request opposite to the recorded direction of the coefficient is
                              dropped unless \|A\| > 4D. T and the VGA code have no recorded
                              direction.
    ==========  ============  ======================================================================
@@ -528,8 +534,8 @@ recorded in the visit cycle from the request of the visit, after every part
 and the allowed mask, whenever the coefficient is requested up or down. All
 directions are cleared at reset, at the end of a cycle with a commit, restore
 or fallback, and in every cycle in which the rule is not active or
-``i_adapt_stage`` is not 2, so the first step in tracking and the first step
-after a bank request are never held. A request that the bank core then drops
+``i_link_up`` is low, so the first step in tracking and the first step after
+a bank request are never held. A request that the bank core then drops
 or clamps still records its direction.
 
 The transfer moves T one LSB per window toward zero unless its correlation
@@ -739,15 +745,15 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_frozen_held``           no step of a frozen coefficient
    ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
-   ``a_span_pair``             with the rule active in stage 2, no request of a span tap
+   ``a_span_pair``             with the rule active and the link up, no request of a span tap
                                against its due, allowed partner
    ``a_span_transfer``         with the rule active and h2 allowed, no request of T away
                                from zero unless its sum signed toward zero is below -4D,
                                and none of T = 0 unless \|A\| > 4D
-   ``a_span_reversal``         with the rule active in stage 2, no request opposite to a
+   ``a_span_reversal``         with the rule active and the link up, no request opposite to a
                                recorded direction unless the sum exceeds 4D in magnitude
    ``a_span_cleared``          no recorded direction after a bank request or in a cycle
-                               with the rule inactive or a stage other than 2
+                               with the rule inactive or the link down
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
