@@ -79,6 +79,15 @@ module nt_adapt
   bank_t lastgood_nxt;
 
   // ===========================================================================
+  // Pending MLSE switch and DFE span rule
+  // ===========================================================================
+  logic  pending_r;
+  logic  pending_nxt;
+  logic  span_on;
+
+  assign span_on = live_r.coef.mode == MODE_DFE && !pending_r;
+
+  // ===========================================================================
   // Gear
   // ===========================================================================
   // Tracking (stage 2) runs longer windows with a smaller dead zone, so the
@@ -86,7 +95,10 @@ module nt_adapt
   // the acquisition dead zone, because a VGA step moves every level at once
   // and the levels take many tracking windows to follow it. The slice window
   // of nt_rxfe shifts with the same gear, because its offset dead zone is far
-  // below the noise of a short window and the offsets would wander.
+  // below the noise of a short window and the offsets would wander. While the
+  // DFE span rule is on, the tracking dead zone stays at DEAD_ZONE, because
+  // the rule's reversal bound already holds the set still and its transfer
+  // needs the wider bound.
   localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [WIN_EXP_W-1:0] WIN_FIELD_MAX = WIN_EXP_W'(WIN_EXP_MAX - WIN_BASE);
 
@@ -107,7 +119,7 @@ module nt_adapt
     slice_win = i_slice_win;
     if (tracking) begin
       adapt_win = (trk_win_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_win_sum);
-      dead_zone = i_dead_zone >> i_gear.trk_dz;
+      dead_zone = span_on ? i_dead_zone : i_dead_zone >> i_gear.trk_dz;
       slice_win = (trk_slice_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_slice_sum);
     end
   end
@@ -156,41 +168,44 @@ module nt_adapt
   // ===========================================================================
   // Update engine
   // ===========================================================================
-  logic       step_valid;
-  coef_mask_t step_up;
-  coef_mask_t step_down;
-  logic       step_taken;
-  logic       pending_r;
-  logic       pending_nxt;
-  logic       h2_negative;
+  logic                  step_valid;
+  coef_mask_t            step_up;
+  coef_mask_t            step_down;
+  logic                  step_taken;
+  logic                  h2_negative;
+  logic       [MAIN_W:0] transfer_index;
+  tap_t                  transfer_tap;
 
-  assign h2_negative = live_r.coef.h2[H2_W-1];
+  assign h2_negative    = live_r.coef.h2[H2_W-1];
+  assign transfer_index = (MAIN_W + 1)'(live_r.coef.main_pos) + (MAIN_W + 1)'(3);
+  assign transfer_tap   = live_r.coef.ffe[transfer_index];
 
   nt_adapt_engine u_engine (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sums       (sums),
-      .i_sums_valid (sums_valid),
-      .i_clear      (bank_clear),
-      .i_adapt_en   (i_adapt_en),
-      .i_stage      (i_adapt_stage),
-      .i_vga_en     (i_vga_en),
-      .i_cdr_en     (i_cdr_en),
-      .i_hold       (i_hold),
-      .i_main_en    (i_adapt_ctrl.main_en),
-      .i_freeze     (i_freeze),
-      .i_win        (adapt_win),
-      .i_dead_zone  (dead_zone),
-      .i_vga_zone   (i_dead_zone),
-      .i_main_pos   (live_r.coef.main_pos),
-      .i_vga        (live_r.vga),
-      .i_dfe_mode   (live_r.coef.mode == MODE_DFE),
-      .i_drain      (pending_r),
-      .i_h2_negative(h2_negative),
-      .o_step_valid (step_valid),
-      .o_step_up    (step_up),
-      .o_step_down  (step_down),
-      .o_vga_settled(o_vga_settled)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sums        (sums),
+      .i_sums_valid  (sums_valid),
+      .i_clear       (bank_clear),
+      .i_adapt_en    (i_adapt_en),
+      .i_stage       (i_adapt_stage),
+      .i_vga_en      (i_vga_en),
+      .i_cdr_en      (i_cdr_en),
+      .i_hold        (i_hold),
+      .i_main_en     (i_adapt_ctrl.main_en),
+      .i_freeze      (i_freeze),
+      .i_win         (adapt_win),
+      .i_dead_zone   (dead_zone),
+      .i_vga_zone    (i_dead_zone),
+      .i_main_pos    (live_r.coef.main_pos),
+      .i_vga         (live_r.vga),
+      .i_span_on     (span_on),
+      .i_transfer_tap(transfer_tap),
+      .i_drain       (pending_r),
+      .i_h2_negative (h2_negative),
+      .o_step_valid  (step_valid),
+      .o_step_up     (step_up),
+      .o_step_down   (step_down),
+      .o_vga_settled (o_vga_settled)
   );
 
   // ===========================================================================

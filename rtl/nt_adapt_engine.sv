@@ -28,7 +28,8 @@ module nt_adapt_engine
     input  logic       [MAIN_W-1:0] i_main_pos,
     input  logic       [ VGA_W-1:0] i_vga,
     // Detector mode and pending MLSE switch
-    input  logic                    i_dfe_mode,
+    input  logic                    i_span_on,
+    input  tap_t                    i_transfer_tap,
     input  logic                    i_drain,
     input  logic                    i_h2_negative,
     // Step request to the bank
@@ -39,6 +40,7 @@ module nt_adapt_engine
 );
 
   localparam logic [1:0] STAGE_LEVELS = 2'd0;
+  localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [VGA_W-1:0] VGA_MAX = '1;
   localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
   localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
@@ -108,63 +110,34 @@ module nt_adapt_engine
   // ===========================================================================
   // Dead zone compare, one group per cycle
   // ===========================================================================
+  // The sums of a round are held until the next close, so the partner and
+  // transfer sums are read straight from them beside the visited group.
   acc_t                  threshold;
+  acc_t                  double_threshold;
+  acc_t                  quad_threshold;
   acc_t                  vga_threshold;
   acc_t [GROUP_SIZE-1:0] limit;
   acc_t [GROUP_SIZE-1:0] picked;
   logic [GROUP_SIZE-1:0] due_up;
   logic [GROUP_SIZE-1:0] due_down;
-  logic [    N_COEF-1:0] up;
-  logic [    N_COEF-1:0] down;
+  logic [GROUP_SIZE-1:0] beyond;
+  logic [    N_COEF-1:0] own_up;
+  logic [    N_COEF-1:0] own_down;
+  logic [    N_COEF-1:0] beyond_quad;
 
+  // 4D of the longest window and the widest dead zone still fits acc_t
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+  assign double_threshold = threshold <<< 1;
+  assign quad_threshold = threshold <<< 2;
   assign vga_threshold = acc_t'(i_vga_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
-
-  // ===========================================================================
-  // DFE span
-  // ===========================================================================
-  // In DFE mode c(m+1) to c(m+3) are not stepped against a due DFE partner
-  // that may step. The partner sums are held for the round, so they are
-  // compared in the visit cycle of the FFE tap with the dead zone of that cycle.
-  logic                  span_on;
-  logic                  h1_up;
-  logic                  h1_down;
-  logic                  h2_up;
-  logic                  h2_down;
-  logic [   INDEX_W-1:0] first_post;
-  logic [   INDEX_W-1:0] second_post;
-  logic [   INDEX_W-1:0] third_post;
-  logic [GROUP_SIZE-1:0] hold_up;
-  logic [GROUP_SIZE-1:0] hold_down;
-
-  assign span_on     = i_dfe_mode && !i_drain;
-  assign h1_up       = allowed[IDX_H1] && i_sums[IDX_H1] > threshold;
-  assign h1_down     = allowed[IDX_H1] && i_sums[IDX_H1] < -threshold;
-  assign h2_up       = allowed[IDX_H2] && i_sums[IDX_H2] > threshold;
-  assign h2_down     = allowed[IDX_H2] && i_sums[IDX_H2] < -threshold;
-  assign first_post  = INDEX_W'(i_main_pos) + INDEX_W'(1);
-  assign second_post = INDEX_W'(i_main_pos) + INDEX_W'(2);
-  assign third_post  = INDEX_W'(i_main_pos) + INDEX_W'(3);
-
-  always_comb begin
-    for (int i = 0; i < GROUP_SIZE; i++) begin
-      logic [INDEX_W-1:0] index;
-      logic               h1_partner;
-      logic               h2_partner;
-      index        = {group, 2'(i)};
-      h1_partner   = index == first_post || index == second_post;
-      h2_partner   = index == second_post || index == third_post;
-      hold_down[i] = span_on && ((h1_partner && h1_up) || (h2_partner && h2_up));
-      hold_up[i]   = span_on && ((h1_partner && h1_down) || (h2_partner && h2_down));
-    end
-  end
 
   always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
       picked[i]   = i_sums[{group, 2'(i)}];
       limit[i]    = (group == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
-      due_up[i]   = picked[i] > limit[i] && !hold_up[i];
-      due_down[i] = picked[i] < -limit[i] && !hold_down[i];
+      due_up[i]   = picked[i] > limit[i];
+      due_down[i] = picked[i] < -limit[i];
+      beyond[i]   = picked[i] > quad_threshold || picked[i] < -quad_threshold;
     end
 
     // A pending switch steps h2 toward zero whatever its sum
@@ -175,14 +148,143 @@ module nt_adapt_engine
   end
 
   always_comb begin
-    up   = '0;
-    down = '0;
+    own_up      = '0;
+    own_down    = '0;
+    beyond_quad = '0;
     for (int i = 0; i < GROUP_SIZE; i++) begin
-      up[{group, 2'(i)}]   = visiting && due_up[i];
-      down[{group, 2'(i)}] = visiting && due_down[i];
+      own_up[{group, 2'(i)}]      = visiting && due_up[i];
+      own_down[{group, 2'(i)}]    = visiting && due_down[i];
+      beyond_quad[{group, 2'(i)}] = beyond[i];
     end
-    up   = up & allowed;
-    down = down & allowed;
+  end
+
+  // ===========================================================================
+  // DFE span
+  // ===========================================================================
+  // The parts act in turn on the request of the visit: the transfer drives
+  // T = c(m+3) toward zero, the pair keeps c(m+2) and T from stepping with h1
+  // and h2, and the reversal holds a coefficient's last direction in tracking.
+  logic               span_track;
+  logic               span_acquire;
+  logic [INDEX_W-1:0] second_post;
+  logic [INDEX_W-1:0] third_post;
+  logic [ N_COEF-1:0] span_mask;
+  logic [ N_COEF-1:0] transfer_mask;
+  logic [ N_COEF-1:0] recordable;
+  logic               h1_due_up;
+  logic               h1_due_down;
+  logic               h2_due_up;
+  logic               h2_due_down;
+  logic [ N_COEF-1:0] pair_no_lower;
+  logic [ N_COEF-1:0] pair_no_raise;
+
+  assign span_track   = i_span_on && i_stage == STAGE_TRACK;
+  assign span_acquire = i_span_on && i_stage != STAGE_LEVELS;
+  assign second_post  = INDEX_W'(i_main_pos) + INDEX_W'(2);
+  assign third_post   = INDEX_W'(i_main_pos) + INDEX_W'(3);
+  assign h1_due_up    = allowed[IDX_H1] && i_sums[IDX_H1] > threshold;
+  assign h1_due_down  = allowed[IDX_H1] && i_sums[IDX_H1] < -threshold;
+  assign h2_due_up    = allowed[IDX_H2] && i_sums[IDX_H2] > threshold;
+  assign h2_due_down  = allowed[IDX_H2] && i_sums[IDX_H2] < -threshold;
+
+  always_comb begin
+    span_mask                  = '0;
+    transfer_mask              = '0;
+    span_mask[second_post]     = 1'b1;
+    span_mask[third_post]      = 1'b1;
+    transfer_mask[third_post]  = 1'b1;
+    recordable                 = ~transfer_mask;
+    recordable[IDX_VGA]        = 1'b0;
+    pair_no_lower              = '0;
+    pair_no_raise              = '0;
+    pair_no_lower[second_post] = h1_due_up;
+    pair_no_raise[second_post] = h1_due_down;
+    pair_no_lower[third_post]  = h2_due_up;
+    pair_no_raise[third_post]  = h2_due_down;
+  end
+
+  // Transfer, stages 1 and 2
+  acc_t transfer_sum;
+  logic transfer_visit;
+  logic transfer_negative;
+  logic transfer_toward;
+  logic transfer_outward;
+  logic [N_COEF-1:0] transfer_up;
+  logic [N_COEF-1:0] transfer_down;
+
+  assign transfer_sum = i_sums[third_post];
+  assign transfer_negative = i_transfer_tap[TAP_W-1];
+  assign transfer_visit    = span_acquire && visiting && i_transfer_tap != '0
+      && group == third_post[INDEX_W-1:2];
+
+  always_comb begin
+    if (transfer_negative) begin
+      transfer_toward  = transfer_visit && !(transfer_sum < -double_threshold);
+      transfer_outward = transfer_visit && transfer_sum < -quad_threshold;
+    end else begin
+      transfer_toward  = transfer_visit && !(transfer_sum > double_threshold);
+      transfer_outward = transfer_visit && transfer_sum > quad_threshold;
+    end
+  end
+
+  always_comb begin
+    transfer_up   = own_up;
+    transfer_down = own_down;
+    if (transfer_visit) begin
+      transfer_up[third_post]   = transfer_negative ? transfer_toward : transfer_outward;
+      transfer_down[third_post] = transfer_negative ? transfer_outward : transfer_toward;
+    end
+  end
+
+  // Pair, stage 2
+  logic [N_COEF-1:0] pair_held;
+  logic [N_COEF-1:0] pair_up;
+  logic [N_COEF-1:0] pair_down;
+
+  assign pair_held = {N_COEF{span_track}} & span_mask
+      & ((transfer_down & pair_no_lower) | (transfer_up & pair_no_raise));
+  assign pair_up = transfer_up & ~pair_held;
+  assign pair_down = transfer_down & ~pair_held;
+
+  // Reversal, stage 2
+  logic [N_COEF-1:0] recorded_r;
+  logic [N_COEF-1:0] recorded_nxt;
+  logic [N_COEF-1:0] recorded_down_r;
+  logic [N_COEF-1:0] recorded_down_nxt;
+  logic [N_COEF-1:0] reversal_held;
+  logic [N_COEF-1:0] up;
+  logic [N_COEF-1:0] down;
+
+  assign reversal_held = {N_COEF{span_track}} & recorded_r & ~beyond_quad
+      & ((recorded_down_r & pair_up) | (~recorded_down_r & pair_down));
+
+  assign up = pair_up & ~reversal_held & allowed;
+  assign down = pair_down & ~reversal_held & allowed;
+
+  // Recorded directions
+  always_comb begin
+    recorded_nxt      = recorded_r;
+    recorded_down_nxt = recorded_down_r;
+    for (int k = 0; k < N_COEF; k++) begin
+      if (recordable[k] && (up[k] || down[k])) begin
+        recorded_nxt[k]      = 1'b1;
+        recorded_down_nxt[k] = down[k];
+      end
+    end
+    if (i_clear || !span_track) begin
+      recorded_nxt      = '0;
+      recorded_down_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recorded_r      <= '0;
+      recorded_down_r <= '0;
+    end else begin
+      recorded_r      <= recorded_nxt;
+      recorded_down_r <= recorded_down_nxt;
+    end
   end
 
   // ===========================================================================
@@ -284,35 +386,75 @@ module nt_adapt_engine
       i_stage
   ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
 
-  // FFE taps on the DFE span never step against a due partner
-  logic [NT_TAPS-1:0] h1_span;
-  logic [NT_TAPS-1:0] h2_span;
-  logic [NT_TAPS-1:0] no_lower;
-  logic [NT_TAPS-1:0] no_raise;
+  // DFE span rule, from the sums of the visit cycle
+  acc_t              bound;
+  logic [N_COEF-1:0] span_barred_up;
+  logic [N_COEF-1:0] span_barred_down;
+  logic [N_COEF-1:0] transfer_barred_up;
+  logic [N_COEF-1:0] transfer_barred_down;
+  logic [N_COEF-1:0] reversal_barred_up;
+  logic [N_COEF-1:0] reversal_barred_down;
 
   always_comb begin
-    h1_span = '0;
-    h2_span = '0;
-    h1_span[int'(i_main_pos)+1] = 1'b1;
-    h1_span[int'(i_main_pos)+2] = 1'b1;
-    h2_span[int'(i_main_pos)+2] = 1'b1;
-    h2_span[int'(i_main_pos)+3] = 1'b1;
-    no_lower = '0;
-    no_raise = '0;
-    if (i_dfe_mode && !i_drain) begin
-      if (!i_freeze.h1 && i_sums[IDX_H1] > threshold) no_lower |= h1_span;
-      if (!i_freeze.h1 && i_sums[IDX_H1] < -threshold) no_raise |= h1_span;
-      if (!i_freeze.h2 && i_sums[IDX_H2] > threshold) no_lower |= h2_span;
-      if (!i_freeze.h2 && i_sums[IDX_H2] < -threshold) no_raise |= h2_span;
+    logic [INDEX_W-1:0] span_first;
+    logic [INDEX_W-1:0] span_second;
+    logic               h1_free;
+    logic               h2_free;
+    bound = acc_t'(i_dead_zone) <<< (int'(i_win) + WIN_BASE);
+    span_first = INDEX_W'(i_main_pos) + INDEX_W'(2);
+    span_second = INDEX_W'(i_main_pos) + INDEX_W'(3);
+    h1_free = loops_on && !i_freeze.h1;
+    h2_free = loops_on && !i_freeze.h2;
+    span_barred_up = '0;
+    span_barred_down = '0;
+    transfer_barred_up = '0;
+    transfer_barred_down = '0;
+    reversal_barred_up = '0;
+    reversal_barred_down = '0;
+    if (i_span_on && i_stage == STAGE_TRACK) begin
+      span_barred_down[span_first]  = h1_free && i_sums[IDX_H1] > bound;
+      span_barred_up[span_first]    = h1_free && i_sums[IDX_H1] < -bound;
+      span_barred_down[span_second] = h2_free && i_sums[IDX_H2] > bound;
+      span_barred_up[span_second]   = h2_free && i_sums[IDX_H2] < -bound;
+      for (int k = 0; k < N_COEF; k++) begin
+        if (recorded_r[k] && i_sums[k] <= 4 * bound && i_sums[k] >= -4 * bound) begin
+          reversal_barred_up[k]   = recorded_down_r[k];
+          reversal_barred_down[k] = !recorded_down_r[k];
+        end
+      end
+    end
+    if (i_span_on && i_transfer_tap > 0 && !(i_sums[span_second] > 4 * bound)) begin
+      transfer_barred_up[span_second] = 1'b1;
+    end
+    if (i_span_on && i_transfer_tap < 0 && !(i_sums[span_second] < -4 * bound)) begin
+      transfer_barred_down[span_second] = 1'b1;
     end
   end
 
-  a_span_give_way :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_down_r.tap & $past(
-      no_lower
-  )) == '0 && (step_up_r.tap & $past(
-      no_raise
+  a_span_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      span_barred_up
+  )) == '0 && (step_down_r & $past(
+      span_barred_down
   )) == '0);
+
+  a_span_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      transfer_barred_up
+  )) == '0 && (step_down_r & $past(
+      transfer_barred_down
+  )) == '0);
+
+  a_span_reversal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      reversal_barred_up
+  )) == '0 && (step_down_r & $past(
+      reversal_barred_down
+  )) == '0);
+
+  a_span_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || !i_span_on || i_stage != STAGE_TRACK
+      |=> recorded_r == '0);
 
   // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :
