@@ -20,6 +20,7 @@ module nt_adapt
     input  logic        [      1:0] i_adapt_stage,
     input  logic                    i_vga_en,
     input  logic                    i_cdr_en,
+    input  logic                    i_link_up,
     input  logic                    i_hold,
     // Configuration
     input  freeze_t                 i_freeze,
@@ -96,9 +97,9 @@ module nt_adapt
   // and the levels take many tracking windows to follow it. The slice window
   // of nt_rxfe shifts with the same gear, because its offset dead zone is far
   // below the noise of a short window and the offsets would wander. While the
-  // DFE span rule is on, the tracking dead zone stays at DEAD_ZONE, because
-  // the rule's reversal bound already holds the set still and its transfer
-  // needs the wider bound.
+  // DFE span rule is on with the link up, the tracking dead zone stays at
+  // DEAD_ZONE, because the rule's reversal bound already holds the set still
+  // and its transfer needs the wider bound.
   localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [WIN_EXP_W-1:0] WIN_FIELD_MAX = WIN_EXP_W'(WIN_EXP_MAX - WIN_BASE);
 
@@ -119,7 +120,7 @@ module nt_adapt
     slice_win = i_slice_win;
     if (tracking) begin
       adapt_win = (trk_win_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_win_sum);
-      dead_zone = span_on ? i_dead_zone : i_dead_zone >> i_gear.trk_dz;
+      dead_zone = (span_on && i_link_up) ? i_dead_zone : i_dead_zone >> i_gear.trk_dz;
       slice_win = (trk_slice_sum > WIN_FIELD_MAX) ? 4'(WIN_FIELD_MAX) : 4'(trk_slice_sum);
     end
   end
@@ -199,6 +200,7 @@ module nt_adapt
       .i_main_pos    (live_r.coef.main_pos),
       .i_vga         (live_r.vga),
       .i_span_on     (span_on),
+      .i_link_up     (i_link_up),
       .i_transfer_tap(transfer_tap),
       .i_drain       (pending_r),
       .i_h2_negative (h2_negative),

@@ -29,6 +29,7 @@ module nt_adapt_engine
     input  logic       [ VGA_W-1:0] i_vga,
     // Detector mode and pending MLSE switch
     input  logic                    i_span_on,
+    input  logic                    i_link_up,
     input  tap_t                    i_transfer_tap,
     input  logic                    i_drain,
     input  logic                    i_h2_negative,
@@ -40,7 +41,6 @@ module nt_adapt_engine
 );
 
   localparam logic [1:0] STAGE_LEVELS = 2'd0;
-  localparam logic [1:0] STAGE_TRACK = 2'd2;
   localparam logic [VGA_W-1:0] VGA_MAX = '1;
   localparam int VGA_GROUP = IDX_VGA / GROUP_SIZE;
   localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
@@ -163,7 +163,8 @@ module nt_adapt_engine
   // ===========================================================================
   // The parts act in turn on the request of the visit: the transfer drives
   // T = c(m+3) toward zero, the pair keeps c(m+2) and T from stepping with h1
-  // and h2, and the reversal holds a coefficient's last direction in tracking.
+  // and h2, and the reversal holds a coefficient's last direction while the
+  // link is up.
   logic               span_track;
   logic               span_acquire;
   logic [INDEX_W-1:0] second_post;
@@ -178,8 +179,8 @@ module nt_adapt_engine
   logic [ N_COEF-1:0] pair_no_lower;
   logic [ N_COEF-1:0] pair_no_raise;
 
-  assign span_track   = i_span_on && i_stage == STAGE_TRACK;
-  assign span_acquire = i_span_on && i_stage != STAGE_LEVELS;
+  assign span_track   = i_span_on && i_link_up;
+  assign span_acquire = i_span_on && allowed[IDX_H2];
   assign second_post  = INDEX_W'(i_main_pos) + INDEX_W'(2);
   assign third_post   = INDEX_W'(i_main_pos) + INDEX_W'(3);
   assign h1_due_up    = allowed[IDX_H1] && i_sums[IDX_H1] > threshold;
@@ -203,27 +204,36 @@ module nt_adapt_engine
     pair_no_raise[third_post]  = h2_due_down;
   end
 
-  // Transfer, stages 1 and 2
+  // Transfer, while h2 may step
   acc_t transfer_sum;
   logic transfer_visit;
+  logic transfer_zero;
   logic transfer_negative;
   logic transfer_toward;
   logic transfer_outward;
+  logic transfer_raise;
+  logic transfer_lower;
   logic [N_COEF-1:0] transfer_up;
   logic [N_COEF-1:0] transfer_down;
 
   assign transfer_sum = i_sums[third_post];
+  assign transfer_zero = i_transfer_tap == '0;
   assign transfer_negative = i_transfer_tap[TAP_W-1];
-  assign transfer_visit    = span_acquire && visiting && i_transfer_tap != '0
-      && group == third_post[INDEX_W-1:2];
+  assign transfer_visit = span_acquire && visiting && group == third_post[INDEX_W-1:2];
 
+  // T at zero leaves only on the outer bound, so it never toggles around zero
   always_comb begin
-    if (transfer_negative) begin
+    transfer_raise = transfer_sum > quad_threshold;
+    transfer_lower = transfer_sum < -quad_threshold;
+    if (transfer_zero) begin
+      transfer_toward  = 1'b0;
+      transfer_outward = transfer_visit && (transfer_raise || transfer_lower);
+    end else if (transfer_negative) begin
       transfer_toward  = transfer_visit && !(transfer_sum < -double_threshold);
-      transfer_outward = transfer_visit && transfer_sum < -quad_threshold;
+      transfer_outward = transfer_visit && transfer_lower;
     end else begin
       transfer_toward  = transfer_visit && !(transfer_sum > double_threshold);
-      transfer_outward = transfer_visit && transfer_sum > quad_threshold;
+      transfer_outward = transfer_visit && transfer_raise;
     end
   end
 
@@ -231,12 +241,17 @@ module nt_adapt_engine
     transfer_up   = own_up;
     transfer_down = own_down;
     if (transfer_visit) begin
-      transfer_up[third_post]   = transfer_negative ? transfer_toward : transfer_outward;
-      transfer_down[third_post] = transfer_negative ? transfer_outward : transfer_toward;
+      if (transfer_zero) begin
+        transfer_up[third_post]   = transfer_raise;
+        transfer_down[third_post] = transfer_lower;
+      end else begin
+        transfer_up[third_post]   = transfer_negative ? transfer_toward : transfer_outward;
+        transfer_down[third_post] = transfer_negative ? transfer_outward : transfer_toward;
+      end
     end
   end
 
-  // Pair, stage 2
+  // Pair, link up
   logic [N_COEF-1:0] pair_held;
   logic [N_COEF-1:0] pair_up;
   logic [N_COEF-1:0] pair_down;
@@ -246,7 +261,7 @@ module nt_adapt_engine
   assign pair_up = transfer_up & ~pair_held;
   assign pair_down = transfer_down & ~pair_held;
 
-  // Reversal, stage 2
+  // Reversal, link up
   logic [N_COEF-1:0] recorded_r;
   logic [N_COEF-1:0] recorded_nxt;
   logic [N_COEF-1:0] recorded_down_r;
@@ -403,15 +418,15 @@ module nt_adapt_engine
     bound = acc_t'(i_dead_zone) <<< (int'(i_win) + WIN_BASE);
     span_first = INDEX_W'(i_main_pos) + INDEX_W'(2);
     span_second = INDEX_W'(i_main_pos) + INDEX_W'(3);
-    h1_free = loops_on && !i_freeze.h1;
-    h2_free = loops_on && !i_freeze.h2;
+    h1_free = loops_on && all_stages && !i_freeze.h1;
+    h2_free = loops_on && all_stages && !i_freeze.h2;
     span_barred_up = '0;
     span_barred_down = '0;
     transfer_barred_up = '0;
     transfer_barred_down = '0;
     reversal_barred_up = '0;
     reversal_barred_down = '0;
-    if (i_span_on && i_stage == STAGE_TRACK) begin
+    if (i_span_on && i_link_up) begin
       span_barred_down[span_first]  = h1_free && i_sums[IDX_H1] > bound;
       span_barred_up[span_first]    = h1_free && i_sums[IDX_H1] < -bound;
       span_barred_down[span_second] = h2_free && i_sums[IDX_H2] > bound;
@@ -423,10 +438,10 @@ module nt_adapt_engine
         end
       end
     end
-    if (i_span_on && i_transfer_tap > 0 && !(i_sums[span_second] > 4 * bound)) begin
+    if (i_span_on && h2_free && i_transfer_tap >= 0 && !(i_sums[span_second] > 4 * bound)) begin
       transfer_barred_up[span_second] = 1'b1;
     end
-    if (i_span_on && i_transfer_tap < 0 && !(i_sums[span_second] < -4 * bound)) begin
+    if (i_span_on && h2_free && i_transfer_tap <= 0 && !(i_sums[span_second] < -4 * bound)) begin
       transfer_barred_down[span_second] = 1'b1;
     end
   end
@@ -453,7 +468,7 @@ module nt_adapt_engine
   )) == '0);
 
   a_span_cleared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || !i_span_on || i_stage != STAGE_TRACK
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || !i_span_on || !i_link_up
       |=> recorded_r == '0);
 
   // On the step registers, which a forced request at the outputs does not reach

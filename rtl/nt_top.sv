@@ -199,6 +199,7 @@ module nt_top
       .i_adapt_stage (seq_adapt_stage),
       .i_vga_en      (seq_vga_en),
       .i_cdr_en      (seq_cdr_en),
+      .i_link_up     (seq_link_up),
       .i_hold        (seq_hold),
       .i_freeze      (cfg.freeze),
       .i_adapt_ctrl  (cfg.adapt_ctrl),
