@@ -7,7 +7,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from nt_floatrx import solve_mmse
-from nt_ref_closed import AT_TERMS, span_held
+from nt_ref_closed import (AT_TERMS, due_direction, span_partners,
+                           span_request, transfer_tap)
 from nt_regmap import CONTROL_RESET, RegMap
 
 N_SYM = 160
@@ -193,14 +194,18 @@ RESET_FROZEN = frozen_of(CONTROL_RESET["ADAPT_FREEZE"])
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
-        frozen=RESET_FROZEN, commit=None):
+        frozen=RESET_FROZEN, commit=None, stage=2, span_zone=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
     weights, group visits and DFE span of the Adaptation rules. main_en
     adapts c(m) as well and holds L(3) as the gain reference. track is
     (cycle, window, dead zone) of the tracking gear, which applies to the
-    windows that close from that cycle on. restart applies the window
+    windows that close from that cycle on, in stage 2. stage is the
+    adaptation stage (1 or 2) of the windows before that, and 2 for manual
+    adaptation. span_zone is DEAD_ZONE, the dead zone of both gears while
+    the DFE span rule is active (DFE mode, no switch pending), by default
+    dead_zone. restart applies the window
     restart after a step. frozen lists coefficients (taps 0 to 23, then h1,
     a, the four levels and h2) that never step, by default those of the
     reset value of ADAPT_FREEZE. closes, if given, collects the cycles in
@@ -216,7 +221,8 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     """
     loops = Loops(start, mode_mlse, main_pos, window, dead_zone,
                   restart=restart, main_en=main_en, track=track,
-                  closes=closes, frozen=frozen, commit=commit)
+                  closes=closes, frozen=frozen, commit=commit, stage=stage,
+                  span_zone=span_zone)
     for word in samples:
         loops.step(word)
     return loops.live, np.array(loops.mse)
@@ -226,12 +232,14 @@ class Loops:
     """The loops of run(), one cycle at a time.
 
     begin() puts the set of the next cycle in force, so that its mode is
-    known before the word of that cycle arrives.
+    known before the word of that cycle arrives. The steps of a window are
+    decided when it closes, with the mode, stage and recorded directions of
+    that cycle, which hold until its last visit.
     """
 
     def __init__(self, start, mode_mlse, main_pos, window, dead_zone,
                  restart=True, main_en=False, track=None, closes=None,
-                 frozen=RESET_FROZEN, commit=None):
+                 frozen=RESET_FROZEN, commit=None, stage=2, span_zone=None):
         self.live = start.copy()
         self.mode_mlse = mode_mlse
         self.main_pos = main_pos
@@ -243,6 +251,9 @@ class Loops:
         self.closes = closes
         self.frozen = frozen
         self.commit = commit
+        self.stage = stage
+        self.span_zone = dead_zone if span_zone is None else span_zone
+        self.directions = {}
         self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
         self.seed = (0, 0)
         self.pending = []
@@ -272,6 +283,7 @@ class Loops:
             if self.switching:
                 self.mode_mlse = False
             self.pending = []
+            self.directions = {}
 
         # A step that moves the set restarts the window at the end of the
         # cycle before it is live. Clamped and frozen steps leave it running.
@@ -341,22 +353,14 @@ class Loops:
                 continue
             self.sums += term
             self.count += 1
-            length, zone = self.window, self.dead_zone
+            length, zone, stage = self.window, self.dead_zone, self.stage
             if self.track is not None and arrival >= self.track[0]:
-                length, zone = self.track[1], self.track[2]
+                length, zone, stage = self.track[1], self.track[2], 2
             if self.count < length:
                 continue
             if self.closes is not None:
                 self.closes.append(arrival)
-            threshold = zone * length
-            steps = np.where(self.sums > threshold, 1,
-                             np.where(self.sums < -threshold, -1, 0))
-            if self.main_en:
-                steps[LEVEL + 3] = 0
-            else:
-                steps[self.main_pos] = 0
-            steps[list(self.frozen)] = 0
-            self.withhold(steps)
+            steps = self.decide(self.sums, length, zone, stage)
             for group in range(GROUPS):
                 self.pending.append((arrival + VISIT_DELAY + group, group,
                                      steps))
@@ -365,21 +369,51 @@ class Loops:
         self.cycle += 1
         self.begun = False
 
-    def withhold(self, steps):
-        """Clears the steps of a closed window that its visits withhold.
+    def allowed(self):
+        """Coefficients that may step, by sum index."""
+        allowed = np.ones(N_COEF, dtype=bool)
+        allowed[LEVEL + 3 if self.main_en else self.main_pos] = False
+        allowed[list(self.frozen)] = False
+        return allowed
 
-        The FFE taps on the DFE span give way to h1 and h2 in DFE mode with
-        no switch pending. steps of a partner is its due direction, zero
-        where it is frozen. The mode cannot change between the close and the
-        visits of the FFE taps, so the mode of the close is that of the
-        visits.
+    def decide(self, sums, length, zone, stage):
+        """Steps of a closed window, one direction per sum index.
+
+        With the DFE span rule active the dead zone is span_zone, and the
+        directions of the requests are recorded in stage 2. Every other
+        close clears them.
         """
-        if self.mode_mlse or self.switching:
-            return
-        due = {"h1": int(steps[H1]), "h2": int(steps[H2])}
-        for tap, directions in span_held(self.main_pos, due).items():
-            if int(steps[tap]) in directions:
-                steps[tap] = 0
+        active = not self.mode_mlse and not self.switching
+        if active:
+            zone = self.span_zone
+        bound = zone * length
+        steps = np.where(sums > bound, 1, np.where(sums < -bound, -1, 0))
+        allowed = self.allowed()
+        if not active or stage != 2:
+            self.directions = {}
+        if active:
+            transfer = transfer_tap(self.main_pos)
+            for index in range(N_COEF):
+                partner_due = 0
+                partner = {"h1": H1, "h2": H2}.get(
+                    span_partners(self.main_pos).get(index))
+                if partner is not None and allowed[partner]:
+                    partner_due = due_direction(int(sums[partner]), bound)
+                is_transfer = index == transfer
+                steps[index] = span_request(
+                    int(steps[index]), int(sums[index]), bound, stage,
+                    transfer=int(self.live.taps[index]) if is_transfer
+                    else None,
+                    partner_due=partner_due,
+                    recorded=0 if is_transfer
+                    else self.directions.get(index, 0))
+        steps[~allowed] = 0
+        if active and stage == 2:
+            transfer = transfer_tap(self.main_pos)
+            for index in np.flatnonzero(steps):
+                if index != transfer:
+                    self.directions[int(index)] = int(steps[index])
+        return steps
 
 
 def apply_group(live, group, steps):

@@ -653,8 +653,12 @@ def switch_entry(coef):
     return coef, False
 
 
-# DFE partners of c(m + 1), c(m + 2) and c(m + 3)
-SPAN_PARTNERS = (("h1",), ("h1", "h2"), ("h2",))
+# span taps c(m + 2) and c(m + 3) by offset from m, with their DFE partners
+SPAN_PARTNERS = {2: "h1", 3: "h2"}
+TRANSFER_OFFSET = 3
+TRANSFER_HOLD = 2           # bound multiples where T holds and steps out
+TRANSFER_OUT = 4
+REVERSAL_BOUND = 4
 
 
 def due_direction(value, bound):
@@ -662,22 +666,49 @@ def due_direction(value, bound):
     return 1 if value > bound else (-1 if value < -bound else 0)
 
 
-def span_held(main_pos, partner_due):
-    """Step directions withheld from the FFE taps on the DFE span, by tap.
+def span_partners(main_pos):
+    """DFE partner name of each span tap, by tap index.
 
-    partner_due gives +1 for "h1" or "h2" due up, -1 for due down and 0 for
-    a partner inside the dead zone or not allowed. A tap is not lowered while
-    a partner is due up and not raised while one is due down. Offsets that
-    run past the last tap have no tap to hold.
+    Offsets that run past the last tap have no tap.
     """
-    held = {}
-    for offset, partners in enumerate(SPAN_PARTNERS, start=1):
-        tap = main_pos + offset
-        directions = {-partner_due[name] for name in partners
-                      if partner_due[name]}
-        if tap < N_TAPS and directions:
-            held[tap] = directions
-    return held
+    return {main_pos + offset: name for offset, name in SPAN_PARTNERS.items()
+            if main_pos + offset < N_TAPS}
+
+
+def transfer_tap(main_pos):
+    """Index of T = c(m + 3), or None past the last tap."""
+    tap = main_pos + TRANSFER_OFFSET
+    return tap if tap < N_TAPS else None
+
+
+def span_request(direction, total, bound, stage, transfer=None,
+                 partner_due=0, recorded=0):
+    """Request of one coefficient with the DFE span rule active.
+
+    direction is the request of the coefficient's own sum total against
+    bound. transfer is the value of T when the coefficient is T, partner_due
+    the due direction of an allowed DFE partner of a span tap (0 when none
+    is due), and recorded the direction of the coefficient's last request
+    (0 when none is recorded). The transfer, pair and reversal parts apply
+    in that order, before the allowed mask.
+    """
+    if transfer and stage in (1, 2):
+        toward = -1 if transfer > 0 else 1
+        pulled = total * toward
+        if pulled >= -TRANSFER_HOLD * bound:
+            direction = toward
+        elif pulled >= -TRANSFER_OUT * bound:
+            direction = 0
+        else:
+            direction = -toward
+    if stage != 2:
+        return direction
+    if partner_due and direction == -partner_due:
+        direction = 0
+    if (recorded and direction == -recorded
+            and abs(total) <= REVERSAL_BOUND * bound):
+        direction = 0
+    return direction
 
 
 class Adaptation:
@@ -705,6 +736,7 @@ class Adaptation:
         self.vga_settled = 0
         self.commit_applied = False
         self.switching = False
+        self.directions = {}
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
              mse, mse_valid, load=None):
@@ -771,6 +803,9 @@ class Adaptation:
                 settled = due
         if not controls.vga_en or controls.hold or bank_change:
             settled = 0
+        if (bank_change or controls.stage != 2
+                or not self.span_active(live)):
+            self.directions = {}
 
         # window
         running = (controls.adapt_en or controls.vga_en) and not controls.hold
@@ -839,10 +874,24 @@ class Adaptation:
             return not controls.cdr_en
         return True
 
+    def span_active(self, live):
+        """DFE span rule in force: live bank in DFE mode, no switch pending."""
+        return live.mode == MODE_DFE and not self.switching
+
     def decide(self, group, sums, live, config, controls):
+        """Masks of one visit, and the VGA settled flag.
+
+        With the DFE span rule active the dead zone is DEAD_ZONE in both
+        gears, and the visit records the direction of every request but
+        those of the VGA code and T.
+        """
+        active = self.span_active(live)
         exponent, zone = gear(config, controls.stage)
+        if active:
+            zone = config.dead_zone
         bound = zone << (exponent + 4)
-        withheld = self.withheld(sums, bound, live, config, controls)
+        partners = span_partners(live.main_pos)
+        transfer = transfer_tap(live.main_pos)
         up, down = set(), set()
         due = 1
         for index in GROUP_MEMBERS[group]:
@@ -855,27 +904,30 @@ class Adaptation:
                           or (direction < 0 and live.vga <= VGA_RANGE[0]))
             if index == H2 and self.switching:
                 direction = -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
-            if direction in withheld.get(index, ()):
-                direction = 0
+            if active and index != VGA_INDEX:
+                direction = self.span_direction(
+                    index, direction, sums, bound, live, config, controls,
+                    partners, transfer)
             if direction and self.allowed(index, live, config, controls):
                 (up if direction > 0 else down).add(index)
+                if (active and controls.stage == 2 and index != VGA_INDEX
+                        and index != transfer):
+                    self.directions[index] = direction
         return up, down, due
 
-    def withheld(self, sums, bound, live, config, controls):
-        """Step directions that a visit withholds from coefficients, by index.
-
-        Only the DFE span rule withholds steps, in DFE mode with no MLSE
-        switch pending in the visit cycle.
-        """
-        if live.mode != MODE_DFE or self.switching:
-            return {}
-        due = {}
-        for name, index in (("h1", H1), ("h2", H2)):
-            if self.allowed(index, live, config, controls):
-                due[name] = due_direction(int(sums[index]), bound)
-            else:
-                due[name] = 0
-        return span_held(live.main_pos, due)
+    def span_direction(self, index, direction, sums, bound, live, config,
+                       controls, partners, transfer):
+        partner_due = 0
+        partner = {"h1": H1, "h2": H2}.get(partners.get(index))
+        if partner is not None and self.allowed(partner, live, config,
+                                                controls):
+            partner_due = due_direction(int(sums[partner]), bound)
+        is_transfer = index == transfer
+        return span_request(
+            direction, int(sums[index]), bound, controls.stage,
+            transfer=live.ffe[index] if is_transfer else None,
+            partner_due=partner_due,
+            recorded=0 if is_transfer else self.directions.get(index, 0))
 
     def may_step(self, index, live, config, controls):
         if frozen(config, index):

@@ -13,8 +13,9 @@ from nt_floatrx import operating_point
 from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MODE_DFE, MODE_MLSE,
                     N_SYM, N_TAPS, PRESETS, RESET_SET, CoefSet, Lane,
                     WordRecord, dfe_serial, rnd)
-from nt_ref_closed import (A, AT_ERROR, AT_TERMS, AT_VGA_TERM, H1, H2, N_COEF,
-                           REGS, RESTART_DISCARD, VGA_INDEX, Adaptation,
+from nt_ref_closed import (A, AT_ERROR, AT_TERMS, AT_VGA_TERM, GROUP_MEMBERS,
+                           H1, H2, LEVEL, N_COEF, REGS, RESTART_DISCARD,
+                           VGA_INDEX, Adaptation,
                            ClosedLane, Registers, apply_steps, dfe_word,
                            restore_merge, word_signs, word_terms)
 from nt_ref_mon import restore_merge as mon_restore
@@ -506,115 +507,285 @@ def test_restore_and_fallback_enter_the_switch():
 # =============================================================================
 # DFE span
 # =============================================================================
-# Acquisition bound 4 x 2^4 = 64 and tracking bound 2 x 2^6 = 128, so a sum
-# of 100 is due in the acquisition gear only.
+# DEAD_ZONE 4, TRK_WIN 2, TRK_DZ 1: the bound is 4 x 2^4 = 64 in stage 1 and,
+# with the rule active, 4 x 2^6 = 256 in stage 2. In MLSE mode the tracking
+# bound is 2 x 2^6 = 128.
 SPAN_CONFIG = replace(ROUND_CONFIG, dead_zone=4, trk_win=2, trk_dz=1)
 ACQUIRE = replace(ROUND_CONTROLS, stage=1)
-DUE = 200
-INSIDE = 30
+TRACK_GEAR = ROUND_CONTROLS
+SPAN_BOUND = {1: 64, 2: 256}
 
 
-def span_visit(wanted, h1=0, h2=0, main_pos=3, mode=MODE_DFE, switching=False,
-               config=SPAN_CONFIG, controls=ACQUIRE):
-    """Steps that the visits request for FFE taps c(m + j).
+def span_live(main_pos=3, transfer=0, mode=MODE_DFE, h2=0):
+    """Set with c(m) = 160, T = c(m + 3) = transfer and every other tap 0."""
+    live = RESET_SET.with_main(main_pos, 160)
+    taps = list(live.ffe)
+    if main_pos + 3 < N_TAPS:
+        taps[main_pos + 3] = transfer
+    return replace(live, ffe=tuple(taps), mode=mode, h2=h2)
 
-    wanted maps j to the sum of c(m + j), and h1 and h2 are the partner sums.
-    Returns {j: +1, -1 or 0}.
-    """
-    adapt = Adaptation()
-    adapt.switching = switching
-    live = replace(RESET_SET.with_main(main_pos, 160), mode=mode,
-                   h2=5 if switching else 0)
+
+def visit(adapt, index, sums, live, config=SPAN_CONFIG, controls=TRACK_GEAR):
+    """Request of one coefficient at the visit of its group: +1, -1 or 0."""
+    group = next(g for g, members in enumerate(GROUP_MEMBERS)
+                 if index in members)
+    up, down, _ = adapt.decide(group, sums, live, config, controls)
+    return int(index in up) - int(index in down)
+
+
+def sums_of(values):
     sums = np.zeros(N_COEF, dtype=np.int64)
-    sums[H1], sums[H2] = h1, h2
-    for offset, value in wanted.items():
-        sums[main_pos + offset] = value
-    steps = {}
-    for offset in wanted:
-        tap = main_pos + offset
-        up, down, _ = adapt.decide(tap // 4, sums, live, config, controls)
-        steps[offset] = int(tap in up) - int(tap in down)
-    return steps
+    for index, value in values.items():
+        sums[index] = value
+    return sums
 
 
-def span_steps(direction, **options):
-    """Steps of c(m + 1) to c(m + 4) whose own sums are due one way."""
-    steps = span_visit({j: direction * DUE for j in (1, 2, 3, 4)}, **options)
-    return tuple(steps[j] for j in (1, 2, 3, 4))
+def transfer_step(transfer, total, controls=TRACK_GEAR, **options):
+    live = span_live(transfer=transfer, **options)
+    return visit(Adaptation(), 6, sums_of({6: total}), live,
+                 controls=controls)
 
 
-# partner sums (h1, h2), then c(m + 1) to c(m + 4) due down and due up
-SPAN_PARTNER_CASES = [
-    ((DUE, 0), (0, 0, -1, -1), (1, 1, 1, 1)),
-    ((0, DUE), (-1, 0, 0, -1), (1, 1, 1, 1)),
-    ((-DUE, 0), (-1, -1, -1, -1), (0, 0, 1, 1)),
-    ((0, -DUE), (-1, -1, -1, -1), (1, 0, 0, 1)),
-    ((DUE, -DUE), (0, 0, -1, -1), (1, 0, 0, 1)),
-    ((-DUE, DUE), (-1, 0, 0, -1), (0, 0, 1, 1)),
-    ((INSIDE, -INSIDE), (-1, -1, -1, -1), (1, 1, 1, 1)),
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR])
+def test_span_transfer_bounds(controls):
+    """A' = -A for T > 0 and A for T < 0: toward zero for A' >= -2D, held
+    for -4D <= A' < -2D, away from zero below -4D."""
+    bound = SPAN_BOUND[controls.stage]
+    for transfer, toward in ((5, -1), (-5, 1)):
+        for pulled, wanted in ((0, toward), (bound, toward),
+                               (-2 * bound, toward), (-2 * bound - 1, 0),
+                               (-4 * bound, 0), (-4 * bound - 1, -toward)):
+            total = pulled * toward
+            assert transfer_step(transfer, total, controls) == wanted, (
+                transfer, pulled)
+
+
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR])
+def test_span_transfer_zero_steps_by_own_sum(controls):
+    bound = SPAN_BOUND[controls.stage]
+    for total, wanted in ((bound, 0), (bound + 1, 1), (-bound, 0),
+                          (-bound - 1, -1)):
+        assert transfer_step(0, total, controls) == wanted
+
+
+def test_span_transfer_needs_t_allowed():
+    """A frozen T holds, and in stage 0 T is not allowed."""
+    frozen = replace(SPAN_CONFIG, freeze_taps=1 << 6)
+    live = span_live(transfer=5)
+    assert visit(Adaptation(), 6, sums_of({6: 0}), live,
+                 config=frozen) == 0
+    stage0 = replace(TRACK_GEAR, stage=0)
+    assert visit(Adaptation(), 6, sums_of({6: 0}), live,
+                 controls=stage0) == 0
+
+
+@pytest.mark.parametrize("main_pos", [0, 3, 7])
+def test_span_taps_follow_the_main_position(main_pos):
+    """T is c(m + 3) and the pair part holds c(m + 2) against h1 and
+    c(m + 3) against h2. c(m + 1) and c(m + 4) step by their own sums."""
+    live = span_live(main_pos)
+    due = 2 * SPAN_BOUND[2]
+    sums = sums_of({main_pos + j: -due for j in (1, 2, 3, 4)})
+    sums[H1], sums[H2] = due, due
+    steps = [visit(Adaptation(), main_pos + j, sums, live)
+             for j in (1, 2, 3, 4)]
+    assert steps == [-1, 0, 0, -1]
+
+    transferred = span_live(main_pos, transfer=-3)
+    assert [visit(Adaptation(), main_pos + j, sums_of({}), transferred)
+            for j in (2, 3, 4)] == [0, 1, 0]
+
+
+# partner sums (h1, h2), then c(m + 2) and c(m + 3) due down and due up
+SPAN_PAIR_CASES = [
+    ((257, 0), (0, -1), (1, 1)),
+    ((0, 257), (-1, 0), (1, 1)),
+    ((-257, 0), (-1, -1), (0, 1)),
+    ((0, -257), (-1, -1), (1, 0)),
+    ((256, -256), (-1, -1), (1, 1)),
+    ((-257, 257), (-1, 0), (0, 1)),
 ]
 
 
-@pytest.mark.parametrize("partners, down, up", SPAN_PARTNER_CASES)
-def test_span_taps_give_way_to_due_partners(partners, down, up):
-    """c(m + 1) gives way to h1, c(m + 2) to both, c(m + 3) to h2 and
-    c(m + 4) to neither, against a partner due the other way only."""
+@pytest.mark.parametrize("partners, down, up", SPAN_PAIR_CASES)
+def test_span_pair_against_a_due_partner(partners, down, up):
+    """In stage 2 a span tap is not lowered while its partner is due up and
+    not raised while it is due down, the partner due beyond D = 256."""
     h1, h2 = partners
-    assert span_steps(-1, h1=h1, h2=h2) == down
-    assert span_steps(1, h1=h1, h2=h2) == up
+    live = span_live()
+    for direction, wanted in ((-1, down), (1, up)):
+        sums = sums_of({5: direction * 300, 6: direction * 300,
+                        H1: h1, H2: h2})
+        steps = tuple(visit(Adaptation(), tap, sums, live) for tap in (5, 6))
+        assert steps == wanted, direction
 
 
-def test_span_partner_due_beyond_the_bound():
-    assert span_visit({1: -DUE}, h1=64) == {1: -1}
-    assert span_visit({1: -DUE}, h1=65) == {1: 0}
-    assert span_visit({1: DUE}, h1=-64) == {1: 1}
-    assert span_visit({1: DUE}, h1=-65) == {1: 0}
+def test_span_pair_only_in_stage_2():
+    live = span_live()
+    sums = sums_of({5: -100, 6: -100, H1: 100, H2: 100})
+    assert [visit(Adaptation(), tap, sums, live, controls=ACQUIRE)
+            for tap in (5, 6)] == [-1, -1]
 
 
-def test_span_partner_due_by_the_gear_of_the_visit():
-    """A partner sum of 100 is due against the acquisition bound of 64 and
-    inside the tracking bound of 128. A due partner holds in both gears."""
-    for controls, steps in ((ACQUIRE, (0, 0, -1, -1)),
-                            (ROUND_CONTROLS, (-1, -1, -1, -1))):
-        assert span_steps(-1, h1=100, controls=controls) == steps
-    for controls in (ACQUIRE, ROUND_CONTROLS):
-        assert span_steps(-1, h1=DUE, h2=DUE,
-                          controls=controls) == (0, 0, 0, -1)
+def test_span_pair_partner_frozen():
+    """A frozen partner is not allowed, so it holds no span tap."""
+    live = span_live()
+    sums = sums_of({5: -300, 6: -300, H1: 300, H2: 300})
+    for config, wanted in (
+            (replace(SPAN_CONFIG, freeze_h1=1), [-1, 0]),
+            (replace(SPAN_CONFIG, freeze_h2=1), [0, -1]),
+            (replace(SPAN_CONFIG, freeze_h1=1, freeze_h2=1), [-1, -1])):
+        assert [visit(Adaptation(), tap, sums, live, config=config)
+                for tap in (5, 6)] == wanted
 
 
-def test_span_frozen_partner_holds_no_tap():
-    frozen_h1 = replace(SPAN_CONFIG, freeze_h1=1)
-    frozen_h2 = replace(SPAN_CONFIG, freeze_h2=1)
-    frozen_both = replace(frozen_h1, freeze_h2=1)
-    assert span_steps(-1, h1=DUE, config=frozen_h1) == (-1, -1, -1, -1)
-    assert span_steps(-1, h2=DUE, config=frozen_h2) == (-1, -1, -1, -1)
-    assert span_steps(-1, h1=DUE, h2=DUE, config=frozen_h1) == (-1, 0, 0, -1)
-    assert span_steps(-1, h1=DUE, h2=DUE, config=frozen_h2) == (0, 0, -1, -1)
-    assert span_steps(-1, h1=DUE, h2=DUE,
-                      config=frozen_both) == (-1, -1, -1, -1)
+def test_span_pair_acts_on_the_transfer():
+    """T = 5 is requested toward zero, which h2 due up withholds."""
+    live = span_live(transfer=5)
+    assert visit(Adaptation(), 6, sums_of({H2: 300}), live) == 0
+    assert visit(Adaptation(), 6, sums_of({H2: -300}), live) == -1
+
+
+def test_span_holds_no_dfe_tap_by_the_pair():
+    live = span_live()
+    sums = sums_of({5: 300, 6: 300, H1: 300, H2: -300})
+    assert visit(Adaptation(), H1, sums, live) == 1
+    assert visit(Adaptation(), H2, sums, live) == -1
+
+
+def reversal_pair(index, second, live=None, first=300, config=SPAN_CONFIG):
+    """Request of a second visit after a first one that was due up."""
+    live = span_live() if live is None else live
+    adapt = Adaptation()
+    visit(adapt, index, sums_of({index: first}), live, config=config)
+    return visit(adapt, index, sums_of({index: second}), live, config=config)
+
+
+@pytest.mark.parametrize("index", [5, H1, A, LEVEL + 1])
+def test_span_reversal_needs_four_times_the_bound(index):
+    """After a request up, a request down needs |A| > 4D = 1024."""
+    assert reversal_pair(index, -1024) == 0
+    assert reversal_pair(index, -1025) == -1
+    assert reversal_pair(index, 300) == 1
+
+
+def test_span_reversal_of_ffe_taps_at_every_position():
+    config = replace(SPAN_CONFIG, main_en=1)
+    for index in (0, 2, 3, 4, 7, 12, 23):
+        assert reversal_pair(index, -300, config=config) == 0, index
+
+
+def test_span_reversal_records_the_allowed_request():
+    """A frozen coefficient records nothing, and a dropped request leaves the
+    recorded direction."""
+    adapt = Adaptation()
+    live = span_live()
+    frozen = replace(SPAN_CONFIG, freeze_h1=1)
+    visit(adapt, H1, sums_of({H1: 300}), live, config=frozen)
+    assert H1 not in adapt.directions
+    visit(adapt, H1, sums_of({H1: 300}), live)
+    assert visit(adapt, H1, sums_of({H1: -300}), live) == 0
+    assert adapt.directions[H1] == 1
+
+
+def test_span_reversal_not_for_t_and_vga():
+    adapt = Adaptation()
+    live = span_live(transfer=0)
+    config = replace(SPAN_CONFIG, dead_zone=4)
+    controls = replace(TRACK_GEAR, vga_en=1)
+    visit(adapt, 6, sums_of({6: 300, VGA_INDEX: 300}), live, config,
+          controls)
+    assert adapt.directions == {}
+    assert visit(adapt, 6, sums_of({6: -300}), live, config, controls) == -1
+
+
+def test_span_reversal_not_in_stage_1():
+    adapt = Adaptation()
+    live = span_live()
+    visit(adapt, H1, sums_of({H1: 300}), live, controls=ACQUIRE)
+    assert adapt.directions == {}
+    assert visit(adapt, H1, sums_of({H1: -100}), live,
+                 controls=ACQUIRE) == -1
 
 
 @pytest.mark.parametrize("mode, switching", [(MODE_MLSE, False),
                                              (MODE_DFE, True)])
 def test_span_rule_off_in_mlse_mode_and_drain(mode, switching):
-    for direction in (-1, 1):
-        for h1, h2 in ((DUE, DUE), (-DUE, -DUE), (DUE, -DUE)):
-            assert span_steps(direction, h1=h1, h2=h2, mode=mode,
-                              switching=switching) == (direction,) * 4
+    """Every part off, and the tracking bound is TRK_DZ's 128."""
+    adapt = Adaptation()
+    adapt.switching = switching
+    live = span_live(transfer=5, mode=mode, h2=3 if switching else 0)
+    assert visit(adapt, 6, sums_of({6: 129}), live) == 1
+    assert visit(adapt, 6, sums_of({6: 128}), live) == 0
+    assert visit(adapt, 5, sums_of({5: -300, H1: 300}), live) == -1
+    visit(adapt, H1, sums_of({H1: 300}), live)
+    assert adapt.directions == {}
+    assert visit(adapt, H1, sums_of({H1: -300}), live) == -1
 
 
-@pytest.mark.parametrize("main_pos", range(8))
-def test_span_follows_the_main_position(main_pos):
-    """At every main position the three taps behind c(m) give way, while
-    c(m - 1), c(m) with MAIN_EN set and c(m + 4) step by their own sums."""
-    config = replace(SPAN_CONFIG, main_en=1)
-    wanted = {j: -DUE for j in (0, 1, 2, 3, 4)}
-    if main_pos > 0:
-        wanted[-1] = -DUE
-    steps = span_visit(wanted, h1=DUE, h2=DUE, main_pos=main_pos,
-                       config=config)
-    expected = {j: (0 if j in (1, 2, 3) else -1) for j in wanted}
-    assert steps == expected
+def test_span_dead_zone_of_the_tracking_gear():
+    """With the rule active, DEAD_ZONE in both gears."""
+    live = span_live()
+    assert visit(Adaptation(), 4, sums_of({4: 256}), live) == 0
+    assert visit(Adaptation(), 4, sums_of({4: 257}), live) == 1
+    assert visit(Adaptation(), 4, sums_of({4: 65}), live,
+                 controls=ACQUIRE) == 1
+
+
+def span_cycles(adapt, cycles, controls=TRACK_GEAR, config=SPAN_CONFIG,
+                commit=None, start=0):
+    for cycle in range(start, start + cycles):
+        adapt.step(cycle, config, controls, None,
+                   commit if cycle == start else None, None, None, 0, 0)
+
+
+def recorded_adapt():
+    adapt = Adaptation()
+    adapt.live = span_live()
+    visit(adapt, H1, sums_of({H1: 300}), adapt.live)
+    visit(adapt, 5, sums_of({5: -300}), adapt.live)
+    assert adapt.directions == {H1: 1, 5: -1}
+    return adapt
+
+
+def test_span_directions_held_in_stage_2():
+    adapt = recorded_adapt()
+    span_cycles(adapt, 20)
+    assert adapt.directions == {H1: 1, 5: -1}
+
+
+def test_span_directions_cleared_by_a_bank_request():
+    adapt = recorded_adapt()
+    span_cycles(adapt, 1, commit=span_live())
+    assert adapt.directions == {}
+    assert visit(adapt, H1, sums_of({H1: -300}), adapt.live) == -1
+
+
+def test_span_directions_cleared_by_a_stage_change():
+    adapt = recorded_adapt()
+    span_cycles(adapt, 1, controls=ACQUIRE)
+    assert adapt.directions == {}
+    adapt = recorded_adapt()
+    span_cycles(adapt, 1, controls=replace(TRACK_GEAR, stage=0))
+    assert adapt.directions == {}
+
+
+def test_span_directions_cleared_with_the_rule_inactive():
+    adapt = recorded_adapt()
+    adapt.live = replace(adapt.live, mode=MODE_MLSE)
+    span_cycles(adapt, 1)
+    assert adapt.directions == {}
+    adapt = recorded_adapt()
+    adapt.switching = True
+    adapt.live = replace(adapt.live, h2=2)
+    span_cycles(adapt, 1)
+    assert adapt.directions == {}
+
+
+def test_span_directions_kept_while_the_loops_do_not_run():
+    adapt = recorded_adapt()
+    span_cycles(adapt, 5, controls=replace(TRACK_GEAR, adapt_en=0))
+    assert adapt.directions == {H1: 1, 5: -1}
 
 
 @pytest.mark.parametrize("main_pos", [21, 22, 23])
@@ -623,30 +794,17 @@ def test_span_ends_at_the_last_tap(main_pos):
     the taps, keep their own steps. MAIN_POS holds 0 to 7, so only the
     model meets these positions."""
     adapt = Adaptation()
-    live = RESET_SET.with_main(main_pos, 160)
+    live = span_live(main_pos)
     sums = np.zeros(N_COEF, dtype=np.int64)
-    sums[20:N_TAPS] = -DUE
-    sums[H1], sums[A], sums[H2] = -DUE, DUE, DUE
-    taps_up, taps_down, _ = adapt.decide(5, sums, live, SPAN_CONFIG, ACQUIRE)
-    up, down, _ = adapt.decide(6, sums, live, SPAN_CONFIG, ACQUIRE)
+    sums[20:N_TAPS] = -300
+    sums[H1], sums[A], sums[H2] = -300, 300, 300
+    taps_up, taps_down, _ = adapt.decide(5, sums, live, SPAN_CONFIG, TRACK_GEAR)
+    up, down, _ = adapt.decide(6, sums, live, SPAN_CONFIG, TRACK_GEAR)
     assert H1 in down and A in up
-    # h1 due down lets c(m + 1) fall, h2 due up holds c(m + 2) and c(m + 3)
-    held = {main_pos + 2, main_pos + 3}
+    held = {main_pos + 3}
     expected = {k for k in range(20, N_TAPS)
                 if k != main_pos and k not in held}
     assert taps_down == expected and not taps_up
-
-
-def test_span_holds_no_dfe_tap():
-    sums = np.zeros(N_COEF, dtype=np.int64)
-    sums[4:8] = DUE
-    sums[H1], sums[H2] = DUE, -DUE
-    live = RESET_SET.with_main(3, 160)
-    adapt = Adaptation()
-    up, down, _ = adapt.decide(6, sums, live, SPAN_CONFIG, ACQUIRE)
-    assert H1 in up
-    up, down, _ = adapt.decide(7, sums, live, SPAN_CONFIG, ACQUIRE)
-    assert H2 in down
 
 
 def span_round(live, terms, config=ROUND_CONFIG, cycles=CLOSE + 12):
@@ -656,30 +814,38 @@ def span_round(live, terms, config=ROUND_CONFIG, cycles=CLOSE + 12):
     for cycle in range(cycles):
         adapt.step(cycle, config, ROUND_CONTROLS, None, None, None,
                    terms if cycle <= CLOSE else None, 0, 0)
-    return adapt.live
+    return adapt
 
 
 def test_span_round_steps_the_bank():
     """A window in which every tap is due down and h1 and h2 due up, from
-    the reset set (m = 1): c(2) to c(4) hold, c(1) holds as the main tap,
-    every other tap falls and h1 and h2 rise. In MLSE mode every tap but
-    c(1) falls."""
+    the reset set (m = 1, T = c(4) = -57): c(3) holds against h1, T holds
+    with A' = -4D, c(1) holds as the main tap and every other tap falls.
+    In MLSE mode every tap but c(1) falls. The round records directions in
+    DFE mode only."""
     terms = np.zeros(N_COEF, dtype=np.int64)
     terms[:N_TAPS] = -4
     terms[H1], terms[H2] = 4, 4
     config = replace(ROUND_CONFIG, freeze_a=1, freeze_levels=1,
                      freeze_vga=1)
-    moved = {k for k in range(N_TAPS) if k not in (1, 2, 3, 4)}
-    live = span_round(RESET_SET, terms, config)
-    assert live.ffe == tuple(tap - (k in moved)
-                             for k, tap in enumerate(RESET_SET.ffe))
-    assert (live.h1, live.h2) == (RESET_SET.h1 + 1, RESET_SET.h2 + 1)
+    change = [-1] * N_TAPS
+    change[1], change[3], change[4] = 0, 0, 0
+    adapt = span_round(RESET_SET, terms, config)
+    assert adapt.live.ffe == tuple(tap + step for tap, step
+                                   in zip(RESET_SET.ffe, change))
+    assert (adapt.live.h1, adapt.live.h2) == (RESET_SET.h1 + 1,
+                                              RESET_SET.h2 + 1)
+    recorded = {k: -1 for k in range(N_TAPS) if k not in (1, 3, 4)}
+    recorded.update({H1: 1, H2: 1})
+    assert adapt.directions == recorded
 
     mlse = replace(RESET_SET, mode=MODE_MLSE)
-    live = span_round(mlse, terms, config)
-    assert live.ffe == tuple(tap - (k != 1)
-                             for k, tap in enumerate(RESET_SET.ffe))
-    assert (live.h1, live.h2) == (RESET_SET.h1 + 1, RESET_SET.h2 + 1)
+    adapt = span_round(mlse, terms, config)
+    assert adapt.live.ffe == tuple(tap - (k != 1)
+                                   for k, tap in enumerate(RESET_SET.ffe))
+    assert (adapt.live.h1, adapt.live.h2) == (RESET_SET.h1 + 1,
+                                              RESET_SET.h2 + 1)
+    assert adapt.directions == {}
 
 
 def test_adapt_freeze_resets_clear():
