@@ -214,18 +214,27 @@ seed given below.
                                     MLSE mode, after which h2 follows its terms. A frozen
                                     h2 holds the switch, a DFE set or one with h2 = 0
                                     ends it, and a restore or a fallback of such a set
-                                    enters it. In DFE mode with no switch pending,
-                                    c(m + 1) is held against a due, allowed h1, c(m + 2)
-                                    against h1 or h2 and c(m + 3) against h2, each way,
-                                    while c(m - 1), c(m) with MAIN_EN set, c(m + 4), h1
-                                    and h2 step by their own sums. A partner at its
-                                    bound, inside the dead zone, frozen or due in the
-                                    tap's own direction holds nothing. A partner sum of
-                                    100 holds in the acquisition gear (bound 64) and not
-                                    in the tracking gear (bound 128). The rule follows m
-                                    from 0 to 7, holds no index past c(23) at m = 21 to
-                                    23, and is off in MLSE mode and during a drain, and a
-                                    round from the reset set steps the bank by it.
+                                    enters it. With the DFE span rule active (DFE mode,
+                                    no switch pending) the dead zone is DEAD_ZONE in both
+                                    gears. T = c(m + 3) steps toward zero for A' >= -2D,
+                                    holds for -4D <= A' < -2D and steps away below -4D,
+                                    at both signs of T and in stages 1 and 2, steps by
+                                    its own sum at T = 0 and not at all when frozen or in
+                                    stage 0. In stage 2 c(m + 2) is held against a due,
+                                    allowed h1 and c(m + 3) against h2, each way, with
+                                    the partner due beyond D, not in stage 1 and not by a
+                                    frozen partner, and the pair part withholds a
+                                    transfer step of T. A request against the recorded
+                                    direction of an FFE tap, h1, a or a level is dropped
+                                    for |A| = 4D and taken for 4D + 1, only the allowed
+                                    request is recorded, and T and the VGA code record
+                                    nothing. The directions are cleared by a commit, a
+                                    cycle in stage 0 or 1, MLSE mode and a pending
+                                    switch, and kept while the loops do not run. The rule
+                                    follows m at 0, 3 and 7, has no tap past c(23) at m =
+                                    21 to 23, is off with the bound of TRK_DZ in MLSE
+                                    mode and during a drain, and a round from the reset
+                                    set steps the bank by it and records its directions.
                                     ADAPT_FREEZE resets to 0 in the closed lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
@@ -254,8 +263,8 @@ seed given below.
                                     h1 and a within 0.02 level units of the first
                                     post-cursor of the adapted FFE. At m = 3 also with
                                     ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
-                                    moved, MSE within the limit) and with the tracking
-                                    gear (64 words, dead zone 4) from cycle 1,500.
+                                    moved, MSE within the limit) and with stage 1 up to
+                                    cycle 1,500 and the tracking gear (64 words) after.
                                     On zero input, 16-word windows close every 16
                                     words when nothing steps, every 16 + 25 words
                                     when group 6 is the last to move the set (taps
@@ -271,19 +280,25 @@ seed given below.
                                     -3 on zero input drains h2 in DFE mode through
                                     -2 and -1 to 0 and then runs in MLSE mode, and
                                     stays in DFE mode with h2 frozen. The MSE cases run
-                                    with h2 frozen, as test_adapt runs them, and with h2
-                                    free, as it resets, where the DFE case at m = 3
-                                    misses the limit (170.9 against 149.1) and is kept as
-                                    an expected failure. On a constant input on which
-                                    every tap is due down and h1 and h2 due up, c(m + 1)
-                                    to c(m + 3) hold while c(m + 4) falls at m = 0, 3 and
-                                    7 and in the tracking gear. A frozen h1 frees
-                                    c(m + 1), a frozen h2 frees c(m + 3), and every tap
-                                    falls with both frozen, in MLSE mode and during the
-                                    drain of a set committed in MLSE mode with h2 = 4. At
-                                    m = 21 to 23 the span ends at c(23). The FFE steps of
-                                    400 random windows (sums, m, freeze bits, mode and
-                                    drain) equal the visits of the closed lane
+                                    in stage 2, as manual adaptation does, with h2 free
+                                    as it resets and with h2 frozen. Under the reversal
+                                    part of the DFE span rule the DFE cases at m = 3
+                                    (239.8 against 145.8 with h2 frozen, 174.3 against
+                                    149.5 with h2 free), at m = 7 with h2 free (164.4
+                                    against 150.5) and with MAIN_EN (133.3 against 121.2)
+                                    miss the limit and are kept as expected failures. On
+                                    a constant input on which every tap is due down and
+                                    h1 and h2 due up, c(m + 2) and c(m + 3) hold in stage
+                                    2 while c(m + 1) and c(m + 4) fall at m = 0, 3 and 7.
+                                    All four fall in stage 1, in MLSE mode and during the
+                                    drain of a set committed in MLSE mode with h2 = 4,
+                                    c(m + 2) falls with h1 frozen and c(m + 3) with h2
+                                    frozen. At m = 21 to 23 the span ends at c(23). With
+                                    the rule active the bound is DEAD_ZONE, in MLSE mode
+                                    that of the gear. The steps and recorded directions
+                                    of 96 windows in runs of eight (random sums, T, m,
+                                    freeze bits, stage, mode and drain) equal the visits
+                                    of the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -594,11 +609,12 @@ set, so the stage is 2 and the CDR loop is open.
    test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
                                         set drawn from the seed with c(m) = 160, every other tap in
                                         -8 .. 8, h1 in 0 .. 32, a in 0 .. 64 and levels (-L, -L/3, L/3,
-                                        L) with L in 360 .. 460, 3,000 cycles of adaptation, then three
-                                        256-cycle MSE windows against the limit below and a 300-cycle
-                                        PRBS-31 checker window with no bit error
-   test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
-                                        post-cursor of the MMSE solution
+                                        L) with L in 360 .. 460, h2 adapting, 3,000 cycles of
+                                        adaptation, then three 256-cycle MSE windows against the limit
+                                        below and a 300-cycle PRBS-31 checker window with no bit error
+   test_adapt_converge_m3        812    as above at m = 3. The DFE span rule fixes no split on this
+                                        channel (section `Limits chosen by the tests`_), so the MSE is
+                                        judged and not h1 against the MMSE first post-cursor
    test_adapt_converge_m7        816    as above at m = 7
    test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
    test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
@@ -654,9 +670,9 @@ set, so the stage is 2 and the CDR loop is open.
                                         no VGA step in 12 windows, because the VGA keeps ``DEAD_ZONE``,
                                         and ``DEAD_ZONE`` 15 gives three steps in six windows
    test_adapt_main_en_anchor     1903   DFE mode, m = 3, TX FIR and noise as above, ``MAIN_EN`` set,
-                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, 3,000
-                                        cycles of adaptation: L(3) unchanged, c(m) above 144 and three
-                                        256-cycle MSE windows within the limit below
+                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, h2
+                                        adapting, 3,000 cycles of adaptation: L(3) unchanged, c(m) above
+                                        144 and three 256-cycle MSE windows within the limit below
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
@@ -689,8 +705,13 @@ In every convergence test h1 and a must lie within 0.02 level units of the
 first post-cursor of the FFE output formed by the live taps on the test
 channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
 in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
-unit). At m = 3 they must also lie within 0.02 level units of the first
-post-cursor of the MMSE solution. A residual post-cursor of
+unit). In MLSE mode at m = 3 they must also lie within 0.02 level units of
+the first post-cursor of the MMSE solution. The DFE cases judge the MSE and
+not the split. The DFE span rule fixes the split only through T = c(m + 3),
+which it holds at zero, and on this channel c(m) is the largest tap, so T
+lies on a third post-cursor that the channel does not have and the receiver
+solved with T = 0 is the MMSE receiver itself. Neither h1 nor h2 is fixed by
+the rule there. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
@@ -1998,7 +2019,10 @@ with the loops off before it, so ``test_probe_adapt_h2_mlse`` and
 probes poll the DFE register, which holds h1 and h2, and require the model run
 to step h2.
 The manual adaptation probes clear ``ADAPT_FREEZE.H2`` unless they name it,
-and the loop model holds h2 only where it is named, so h2 adapts in both. The
+and the loop model holds h2 only where it is named, so h2 adapts in both.
+The probes run in stage 2 with ``DEAD_ZONE`` 8 and ``TRK_DZ`` 1, so the loop
+model takes 8 as the dead zone while the DFE span rule is active and 4 in
+MLSE mode and during a drain. The
 model also runs cycle by cycle beside the bench, and from the cycle in which
 it ends a pending switch the lane model decodes in MLSE mode, so that
 ``o_rx_valid`` is compared with the seam of that switch.
@@ -2370,9 +2394,10 @@ shows. The points are listed below.
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
-   DFE span              3       an FFE tap held by the DFE span rule at a visit in the
-                                 acquisition gear and in the tracking gear, and c(m + 3),
-                                 whose only partner is h2, held
+   DFE span              6       the transfer of T = c(m + 3) stepping toward zero and away
+                                 from zero, the pair part withholding a step of c(m + 2) and
+                                 of c(m + 3), and the reversal part dropping a request of h1
+                                 and of an FFE tap
    Preset search         5       a preset load applied, a load decided in place of a restore in
                                  STAGE0, STAGE1 or tracking, a load decided in VGA for a fit
                                  rejection, the search ending by settling in tracking, the

@@ -363,33 +363,35 @@ module nt_top_cover
   // ===========================================================================
   // DFE span
   // ===========================================================================
-  // span_held marks the FFE taps whose own step the DFE span rule withheld
-  // from the request at the bank core, so the gear and main position of the
-  // visit are those of the cycle before. c(m + 3) has h2 as its only partner.
-  logic [NT_TAPS-1:0] span_held;
-  logic [        1:0] visit_stage;
-  logic [ MAIN_W-1:0] visit_main;
+  // The engine's rule signals hold in the visit cycle, indexed like the window
+  // sums, and the main position of that cycle is the live one.
+  logic                            transfer_toward;
+  logic                            transfer_outward;
+  logic [nt_adapt_pkg::N_COEF-1:0] pair_held;
+  logic [nt_adapt_pkg::N_COEF-1:0] reversal_held;
 
-  assign span_held = nt_top.u_adapt.span_held.tap;
+  assign transfer_toward  = nt_top.u_adapt.u_engine.transfer_toward;
+  assign transfer_outward = nt_top.u_adapt.u_engine.transfer_outward;
+  assign pair_held        = nt_top.u_adapt.u_engine.pair_held;
+  assign reversal_held    = nt_top.u_adapt.u_engine.reversal_held;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      visit_stage <= '0;
-      visit_main  <= '0;
-    end else begin
-      visit_stage <= nt_top.u_adapt.i_adapt_stage;
-      visit_main  <= live.main_pos;
-    end
-  end
+  c_span_transfer_toward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transfer_toward);
 
-  c_span_held_acquire :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held != '0 && visit_stage == 2'd1);
+  c_span_transfer_outward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transfer_outward);
 
-  c_span_held_track :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held != '0 && visit_stage == 2'd2);
+  c_span_pair_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_held[live.main_pos+2]);
 
-  c_span_held_h2 :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) span_held[visit_main+3]);
+  c_span_pair_second :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_held[live.main_pos+3]);
+
+  c_span_reversal_h1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reversal_held[nt_adapt_pkg::IDX_H1]);
+
+  c_span_reversal_tap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reversal_held[NT_TAPS-1:0] != '0);
 
   // ===========================================================================
   // Requests that meet

@@ -36,8 +36,7 @@ def adapt_word(regs, win, dead_zone, slice_win=0):
 
 
 def freeze_word(regs, taps=(), h1=False, a=False, levels=False, vga=False,
-                h2=True):
-    # h2 frozen unless a test lets it adapt, whatever its reset value
+                h2=False):
     word = sum(1 << tap for tap in taps)
     for name, on in (("H1", h1), ("A", a), ("LEVELS", levels), ("VGA", vga),
                      ("H2", h2)):
@@ -146,7 +145,8 @@ async def configure_sequencer(bench, snap_interval, snap_clean, mse_win,
     await bench.write(regs.addr("SIGDET"), 0 | 16 << 8 | 8 << 16)
     await bench.write(regs.addr("CDR_LOCK1"), 0)
     await bench.write(regs.addr("MON_CTRL"), mse_win | 4 << 8)
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, vga=True, h2=True))
     await bench.write(regs.addr("GUARD"), guard_word(regs, mse_limit_value))
     await bench.write(regs.addr("SEQ_CTRL"), max_rollback)
     await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)

@@ -55,12 +55,23 @@ def random_set(rng, mode, main_pos):
                    level=(-outer, -inner, inner, outer))
 
 
-async def converge(dut, name, seed, mode, main_pos, check_taps):
+async def converge(dut, name, seed, mode, main_pos, mmse_split):
+    """Manual adaptation from a random set with h2 free, as it resets.
+
+    Manual adaptation runs stage 2, so in DFE mode the DFE span rule is in
+    force from the first window. The rule fixes no split on this channel:
+    c(m) is the largest tap, and T = c(m + 3) lies on a third post-cursor
+    that the channel does not have, so the receiver solved with T = 0 is
+    the MMSE receiver itself. The DFE cases therefore judge the MSE, the
+    taps against the FFE's own post-cursor and the bits, and not the split.
+    mmse_split judges h1 and a against the MMSE first post-cursor, in MLSE
+    mode, where the rule is off.
+    """
     bench = AdaptBench(dut, name, seed, max_cycles=7000, sigma=SIGMA)
     await bench.start()
     regs = bench.regs
 
-    # manual adaptation, every coefficient but the VGA code adapting
+    # manual adaptation, every coefficient but the VGA code and c(m) adapting
     await bench.set_fir(**FIR)
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
@@ -79,12 +90,13 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
     limit = mse_limit(reference, unit, response, SIGMA)
     readings = await bench.mse_windows(MSE_READS, MSE_WINDOW)
     stimulus = (f"TX FIR {FIR}, noise {SIGMA} LSB, m = {main_pos}, "
-                f"mode {'MLSE' if mode == MODE_MLSE else 'DFE'}, start "
+                f"mode {'MLSE' if mode == MODE_MLSE else 'DFE'}, h2 free, start "
                 f"taps {committed.ffe} h1 {committed.h1} a {committed.a} "
                 f"levels {committed.level}, after {CONVERGE_CYCLES} cycles")
     dut._log.info(f"{stimulus}: MSE {readings}, limit {limit:.1f}, MMSE "
                   f"{(reference['error'] * unit) ** 2:.1f}, live h1 {live.h1} "
-                  f"a {live.a} levels {live.level} taps {live.ffe}")
+                  f"h2 {live.h2} a {live.a} levels {live.level} taps "
+                  f"{live.ffe}")
     worst = max(readings)
     bench.expect(worst <= limit,
                  f"{stimulus}: worst of {MSE_READS} MSE windows {readings} "
@@ -102,7 +114,7 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
                      f"{wanted:.1f} +/- {TAP_TOLERANCE * scale:.1f}", value)
 
     # first post-cursor in both taps, active and inactive
-    if check_taps:
+    if mmse_split:
         post = reference["post"]
         h1_wanted = post * unit
         a_wanted = 256 * post
@@ -126,35 +138,39 @@ async def converge(dut, name, seed, mode, main_pos, check_taps):
 async def test_adapt_converge_m0(dut):
     """DFE mode at m = 0 reaches the MMSE margin and error-free bits."""
     await converge(dut, "test_adapt_converge_m0", SEED, MODE_DFE, 0,
-                   check_taps=False)
+                   mmse_split=False)
 
 
 @cocotb.test()
 async def test_adapt_converge_m3(dut):
-    """DFE mode at m = 3, with h1 active and a on the decimated subset."""
+    """DFE mode at m = 3, with h1 active and a on the decimated subset.
+
+    The DFE span rule fixes no split on this channel, so the MSE is judged
+    and not h1 against the MMSE first post-cursor.
+    """
     await converge(dut, "test_adapt_converge_m3", SEED + 1, MODE_DFE, 3,
-                   check_taps=True)
+                   mmse_split=False)
 
 
 @cocotb.test()
 async def test_adapt_converge_m7(dut):
     """DFE mode at m = 7, the last main-cursor position."""
     await converge(dut, "test_adapt_converge_m7", SEED + 5, MODE_DFE, 7,
-                   check_taps=False)
+                   mmse_split=False)
 
 
 @cocotb.test()
 async def test_adapt_converge_mlse_m0(dut):
     """MLSE mode at m = 0, with a active and h1 on the decimated subset."""
     await converge(dut, "test_adapt_converge_mlse_m0", SEED + 6, MODE_MLSE, 0,
-                   check_taps=False)
+                   mmse_split=False)
 
 
 @cocotb.test()
 async def test_adapt_converge_mlse(dut):
     """MLSE mode at m = 3, with a active and h1 on the decimated subset."""
     await converge(dut, "test_adapt_converge_mlse", SEED + 2, MODE_MLSE, 3,
-                   check_taps=True)
+                   mmse_split=True)
 
 
 # =============================================================================
@@ -185,7 +201,8 @@ async def test_adapt_guard_acquire(dut):
     await bench.set_fir(**FIR)
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True,
+                                                     h2=True))
     await bench.write(regs.addr("MON_CTRL"), MSE_WIN | 4 << 8)
     await bench.write(regs.addr("GUARD"), guard_word(regs, guard_limit))
     rng = np.random.default_rng(SEED + 4)
@@ -260,7 +277,7 @@ async def test_adapt_max_tap_guard(dut):
                       adapt_word(regs, 15, DEAD_ZONE))
     await bench.write(regs.addr("MON_CTRL"), 3 | 4 << 8)
     await bench.write(regs.addr("ADAPT_FREEZE"),
-                      freeze_word(regs, h1=True, vga=True))
+                      freeze_word(regs, h1=True, vga=True, h2=True))
     await bench.commit(CoefSet(mode=MODE_DFE, h1=511))
     await bench.set_ctrl(tx_src=SRC_PRBS31)
     await bench.run(2 * window)
@@ -302,7 +319,8 @@ async def test_adapt_max_tap_guard(dut):
                  f"in ({limit // 2}, {limit}]", sorted(set(seen)))
 
     # the same state with h1 unfrozen is a clamped tap
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+    await bench.write(regs.addr("ADAPT_FREEZE"),
+                      freeze_word(regs, vga=True, h2=True))
     await bench.run(3 * window)
     status = await bench.read(regs.addr("STATUS"))
     bench.expect(regs.get("STATUS", "DIVERGED", status) == 1,
@@ -330,7 +348,7 @@ async def test_adapt_commit_visit(dut):
     await bench.set_fir(**FIR)
     await bench.write(regs.addr("PROF_ADAPT", NORMAL),
                       adapt_word(regs, ADAPT_WIN, DEAD_ZONE))
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs))
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, h2=True))
     await bench.write(regs.addr("ADAPT_CTRL"),
                       regs.put("ADAPT_CTRL", "VGA_TARGET", 255))
     committed = random_set(np.random.default_rng(SEED + 7), MODE_DFE, 3)

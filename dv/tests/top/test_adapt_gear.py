@@ -118,7 +118,11 @@ async def test_adapt_gear_vga_zone(dut):
 
 @cocotb.test()
 async def test_adapt_main_en_anchor(dut):
-    """With MAIN_EN the outer level holds while c(m) takes the gain."""
+    """With MAIN_EN the outer level holds while c(m) takes the gain.
+
+    h2 adapts as it resets. The DFE span rule fixes no split on this
+    channel, so the MSE is judged.
+    """
     main_pos = 3
     bench = AdaptBench(dut, "test_adapt_main_en_anchor", SEED + 2,
                        max_cycles=7000, sigma=SIGMA)
@@ -148,8 +152,9 @@ async def test_adapt_main_en_anchor(dut):
                       level_unit(live), response, SIGMA)
     readings = await bench.mse_windows(3, 256)
     stimulus = (f"TX FIR {FIR}, noise {SIGMA} LSB, m = {main_pos}, MAIN_EN set, "
-                f"start c(m) 144, levels {committed.level}, after 3000 cycles "
-                f"(live taps {live.ffe}, levels {live.level})")
+                f"h2 free, start c(m) 144, levels {committed.level}, after "
+                f"3000 cycles (live taps {live.ffe}, h1 {live.h1}, h2 "
+                f"{live.h2}, levels {live.level})")
     bench.expect(live.level[3] == committed.level[3], f"{stimulus}: L(3)",
                  committed.level[3], live.level[3])
     bench.expect(live.ffe[main_pos] > committed.ffe[main_pos],

@@ -247,7 +247,8 @@ async def start_search(bench, seq_ctrl, vga_timeout=4, cdr_timeout=1,
     if seq_ctrl is not None:
         await bench.write(regs.addr("SEQ_CTRL"), seq_ctrl)
     if freeze_vga:
-        await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, vga=True))
+        await bench.write(regs.addr("ADAPT_FREEZE"),
+                          freeze_word(regs, vga=True, h2=True))
     if host_target is not None:
         word = await bench.read(regs.addr("ADAPT_CTRL"))
         await bench.write(regs.addr("ADAPT_CTRL"),

@@ -174,7 +174,7 @@ async def test_seq_commit_rollback(dut):
     await bench.commit_loopback_set()
     regs = bench.regs
     await configure(bench, adapt_win=0, timeouts=(8, 8, 16, 32),
-                    freeze=freeze_word(regs, vga=True))
+                    freeze=freeze_word(regs, vga=True, h2=True))
     await bench.set_ctrl(seq_en=1)
     await bench.wait_state({STATE_CODE["TRACK"]}, 4000, "start-up")
 
@@ -192,7 +192,7 @@ async def test_seq_commit_rollback(dut):
 
     # commit a set with other mode, m, frozen taps and c(m-1)
     coef = committed_set()
-    freeze = freeze_word(regs, taps=(5, 9), h1=True, vga=True)
+    freeze = freeze_word(regs, taps=(5, 9), h1=True, vga=True, h2=True)
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze)
     await bench.commit(coef)
     await bench.run(2)
@@ -308,7 +308,7 @@ async def test_seq_timeouts(dut):
     await bench.commit_loopback_set()
     regs = bench.regs
     zeros = np.zeros(160, dtype=np.int64)
-    freeze_vga = freeze_word(regs, vga=True)
+    freeze_vga = freeze_word(regs, vga=True, h2=True)
     await configure(bench, adapt_win=0, timeouts=(1, 1, 1, 1),
                     freeze=freeze_vga, max_rollback=2)
 
@@ -327,7 +327,7 @@ async def test_seq_timeouts(dut):
 
     # VGA that cannot settle within its timeout
     await bench.write(regs.addr("PROF_ADAPT", FAST), adapt_word(regs, 5, DEAD_ZONE))
-    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs))
+    await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word(regs, h2=True))
     await bench.write(regs.addr("ADAPT_CTRL"), 255 << 8)
     bench.adc_source = bench.loop_word
     await bench.watch(900)
