@@ -194,7 +194,8 @@ RESET_FROZEN = frozen_of(CONTROL_RESET["ADAPT_FREEZE"])
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
-        frozen=RESET_FROZEN, commit=None, stage=2, span_zone=None):
+        frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
+        span_zone=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -203,8 +204,10 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     (cycle, window, dead zone) of the tracking gear, which applies to the
     windows that close from that cycle on, in stage 2. stage is the
     adaptation stage (1 or 2) of the windows before that, and 2 for manual
-    adaptation. span_zone is DEAD_ZONE, the dead zone of both gears while
-    the DFE span rule is active (DFE mode, no switch pending), by default
+    adaptation. link_up sets i_link_up high in the windows of stage 2, as
+    in the tracking state of the sequencer, and leaves it low otherwise, as
+    in manual adaptation. span_zone is DEAD_ZONE, the dead zone of both
+    gears while the DFE span rule is active and the link is up, by default
     dead_zone. restart applies the window
     restart after a step. frozen lists coefficients (taps 0 to 23, then h1,
     a, the four levels and h2) that never step, by default those of the
@@ -222,7 +225,7 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     loops = Loops(start, mode_mlse, main_pos, window, dead_zone,
                   restart=restart, main_en=main_en, track=track,
                   closes=closes, frozen=frozen, commit=commit, stage=stage,
-                  span_zone=span_zone)
+                  link_up=link_up, span_zone=span_zone)
     for word in samples:
         loops.step(word)
     return loops.live, np.array(loops.mse)
@@ -233,13 +236,16 @@ class Loops:
 
     begin() puts the set of the next cycle in force, so that its mode is
     known before the word of that cycle arrives. The steps of a window are
-    decided when it closes, with the mode, stage and recorded directions of
-    that cycle, which hold until its last visit.
+    decided when it closes, with the mode, stage, link and recorded
+    directions of that cycle, which hold until its last visit. The
+    directions are cleared in every cycle in which the rule is not active
+    or the link is down.
     """
 
     def __init__(self, start, mode_mlse, main_pos, window, dead_zone,
                  restart=True, main_en=False, track=None, closes=None,
-                 frozen=RESET_FROZEN, commit=None, stage=2, span_zone=None):
+                 frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
+                 span_zone=None):
         self.live = start.copy()
         self.mode_mlse = mode_mlse
         self.main_pos = main_pos
@@ -252,6 +258,7 @@ class Loops:
         self.frozen = frozen
         self.commit = commit
         self.stage = stage
+        self.link_up = link_up
         self.span_zone = dead_zone if span_zone is None else span_zone
         self.directions = {}
         self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
@@ -302,6 +309,8 @@ class Loops:
                 self.mode_mlse = True
         self.pending = [item for item in self.pending if item[0] > cycle]
         live.mode_mlse = self.mode_mlse
+        if not self.span_active() or not self.link_at(cycle):
+            self.directions = {}
         return live
 
     def step(self, word):
@@ -353,14 +362,13 @@ class Loops:
                 continue
             self.sums += term
             self.count += 1
-            length, zone, stage = self.window, self.dead_zone, self.stage
-            if self.track is not None and arrival >= self.track[0]:
-                length, zone, stage = self.track[1], self.track[2], 2
+            length, zone, _ = self.gear_at(arrival)
             if self.count < length:
                 continue
             if self.closes is not None:
                 self.closes.append(arrival)
-            steps = self.decide(self.sums, length, zone, stage)
+            steps = self.decide(self.sums, length, zone,
+                                self.link_at(arrival))
             for group in range(GROUPS):
                 self.pending.append((arrival + VISIT_DELAY + group, group,
                                      steps))
@@ -369,6 +377,19 @@ class Loops:
         self.cycle += 1
         self.begun = False
 
+    def gear_at(self, cycle):
+        """Window length, dead zone and stage of the windows of a cycle."""
+        if self.track is not None and cycle >= self.track[0]:
+            return self.track[1], self.track[2], 2
+        return self.window, self.dead_zone, self.stage
+
+    def link_at(self, cycle):
+        return self.link_up and self.gear_at(cycle)[2] == 2
+
+    def span_active(self):
+        """DFE span rule in force: DFE mode, no switch pending."""
+        return not self.mode_mlse and not self.switching
+
     def allowed(self):
         """Coefficients that may step, by sum index."""
         allowed = np.ones(N_COEF, dtype=bool)
@@ -376,39 +397,42 @@ class Loops:
         allowed[list(self.frozen)] = False
         return allowed
 
-    def decide(self, sums, length, zone, stage):
+    def decide(self, sums, length, zone, link_up):
         """Steps of a closed window, one direction per sum index.
 
-        With the DFE span rule active the dead zone is span_zone, and the
-        directions of the requests are recorded in stage 2. Every other
-        close clears them.
+        With the DFE span rule active the transfer acts while h2 may step.
+        With the link up as well the dead zone is span_zone, the pair and
+        reversal parts act and the directions of the requests are recorded.
+        Every other close clears them.
         """
-        active = not self.mode_mlse and not self.switching
-        if active:
+        active = self.span_active()
+        holding = active and link_up
+        if holding:
             zone = self.span_zone
         bound = zone * length
         steps = np.where(sums > bound, 1, np.where(sums < -bound, -1, 0))
         allowed = self.allowed()
-        if not active or stage != 2:
+        if not holding:
             self.directions = {}
         if active:
             transfer = transfer_tap(self.main_pos)
+            partners = span_partners(self.main_pos)
             for index in range(N_COEF):
                 partner_due = 0
-                partner = {"h1": H1, "h2": H2}.get(
-                    span_partners(self.main_pos).get(index))
+                partner = {"h1": H1, "h2": H2}.get(partners.get(index))
                 if partner is not None and allowed[partner]:
                     partner_due = due_direction(int(sums[partner]), bound)
                 is_transfer = index == transfer
+                shifting = is_transfer and allowed[H2]
                 steps[index] = span_request(
-                    int(steps[index]), int(sums[index]), bound, stage,
-                    transfer=int(self.live.taps[index]) if is_transfer
+                    int(steps[index]), int(sums[index]), bound, link_up,
+                    transfer=int(self.live.taps[index]) if shifting
                     else None,
                     partner_due=partner_due,
                     recorded=0 if is_transfer
                     else self.directions.get(index, 0))
         steps[~allowed] = 0
-        if active and stage == 2:
+        if holding:
             transfer = transfer_tap(self.main_pos)
             for index in np.flatnonzero(steps):
                 if index != transfer:

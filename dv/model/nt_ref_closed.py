@@ -681,27 +681,32 @@ def transfer_tap(main_pos):
     return tap if tap < N_TAPS else None
 
 
-def span_request(direction, total, bound, stage, transfer=None,
+def span_request(direction, total, bound, link_up, transfer=None,
                  partner_due=0, recorded=0):
     """Request of one coefficient with the DFE span rule active.
 
     direction is the request of the coefficient's own sum total against
-    bound. transfer is the value of T when the coefficient is T, partner_due
-    the due direction of an allowed DFE partner of a span tap (0 when none
-    is due), and recorded the direction of the coefficient's last request
-    (0 when none is recorded). The transfer, pair and reversal parts apply
-    in that order, before the allowed mask.
+    bound. transfer is the value of T when the coefficient is T and h2 is
+    allowed, else None. partner_due is the due direction of an allowed DFE
+    partner of a span tap (0 when none is due), and recorded the direction
+    of the coefficient's last request (0 when none is recorded). The
+    transfer, pair and reversal parts apply in that order, before the
+    allowed mask, the last two only with link_up.
     """
-    if transfer and stage in (1, 2):
-        toward = -1 if transfer > 0 else 1
-        pulled = total * toward
-        if pulled >= -TRANSFER_HOLD * bound:
-            direction = toward
-        elif pulled >= -TRANSFER_OUT * bound:
-            direction = 0
+    if transfer is not None:
+        outer = TRANSFER_OUT * bound
+        if transfer == 0:
+            direction = 1 if total > outer else (-1 if total < -outer else 0)
         else:
-            direction = -toward
-    if stage != 2:
+            toward = -1 if transfer > 0 else 1
+            pulled = total * toward
+            if pulled >= -TRANSFER_HOLD * bound:
+                direction = toward
+            elif pulled >= -outer:
+                direction = 0
+            else:
+                direction = -toward
+    if not link_up:
         return direction
     if partner_due and direction == -partner_due:
         direction = 0
@@ -803,7 +808,7 @@ class Adaptation:
                 settled = due
         if not controls.vga_en or controls.hold or bank_change:
             settled = 0
-        if (bank_change or controls.stage != 2
+        if (bank_change or not controls.link_up
                 or not self.span_active(live)):
             self.directions = {}
 
@@ -881,13 +886,14 @@ class Adaptation:
     def decide(self, group, sums, live, config, controls):
         """Masks of one visit, and the VGA settled flag.
 
-        With the DFE span rule active the dead zone is DEAD_ZONE in both
-        gears, and the visit records the direction of every request but
-        those of the VGA code and T.
+        With the DFE span rule active and the link up the dead zone is
+        DEAD_ZONE in both gears, and the visit records the direction of
+        every request but those of the VGA code and T.
         """
         active = self.span_active(live)
+        holding = active and controls.link_up
         exponent, zone = gear(config, controls.stage)
-        if active:
+        if holding:
             zone = config.dead_zone
         bound = zone << (exponent + 4)
         partners = span_partners(live.main_pos)
@@ -910,8 +916,7 @@ class Adaptation:
                     partners, transfer)
             if direction and self.allowed(index, live, config, controls):
                 (up if direction > 0 else down).add(index)
-                if (active and controls.stage == 2 and index != VGA_INDEX
-                        and index != transfer):
+                if holding and index != VGA_INDEX and index != transfer:
                     self.directions[index] = direction
         return up, down, due
 
@@ -923,9 +928,10 @@ class Adaptation:
                                                 controls):
             partner_due = due_direction(int(sums[partner]), bound)
         is_transfer = index == transfer
+        shifting = is_transfer and self.allowed(H2, live, config, controls)
         return span_request(
-            direction, int(sums[index]), bound, controls.stage,
-            transfer=live.ffe[index] if is_transfer else None,
+            direction, int(sums[index]), bound, controls.link_up,
+            transfer=live.ffe[index] if shifting else None,
             partner_due=partner_due,
             recorded=0 if is_transfer else self.directions.get(index, 0))
 

@@ -100,9 +100,11 @@ class SeqControls:
     stage: int = 0
     vga_en: int = 0
     slice_en: int = 0
+    link_up: int = 0
 
 
-# cdr_en, track, hold, adapt, stage, vga, slice of the states after IDLE
+# cdr_en, track, hold, adapt, stage, vga, slice and link of the states after
+# IDLE
 STATE_CONTROLS = {
     RESET: SeqControls(),
     SIGDET: SeqControls(),
@@ -110,7 +112,7 @@ STATE_CONTROLS = {
     CDR: SeqControls(cdr_en=1, vga_en=1, slice_en=1),
     STAGE0: SeqControls(1, 1, 0, 1, 0, 1, 1),
     STAGE1: SeqControls(1, 1, 0, 1, 1, 1, 1),
-    TRACK: SeqControls(1, 1, 0, 1, 2, 1, 1),
+    TRACK: SeqControls(1, 1, 0, 1, 2, 1, 1, 1),
     LOS: SeqControls(hold=1, vga_en=1, slice_en=1),
 }
 

@@ -37,32 +37,18 @@ def random_start(rng, main_pos):
                    level=np.array([-outer, -inner, inner, outer], dtype=np.int64))
 
 
-# In manual adaptation every window is in stage 2, so the reversal part of the
-# DFE span rule holds each coefficient against a reversal inside 4D. At m = 3
-# h1 and c(m + 1) then climb together on this channel, and at m = 7 with h2
-# free the span taps settle off their MMSE values.
-SPAN_REVERSAL = "the reversal part of the DFE span rule in stage 2: MSE {} against the limit {}"
-
-
-def span_failure(mse, limit):
-    return pytest.mark.xfail(strict=True,
-                             reason=SPAN_REVERSAL.format(mse, limit))
-
-
 @pytest.mark.parametrize("mode_mlse, main_pos, seed, h2_free", [
-    (False, 0, 81, False),
-    pytest.param(False, 3, 82, False, marks=span_failure(239.8, 145.8)),
-    (False, 7, 83, False), (True, 0, 84, False), (True, 3, 85, False),
-    (False, 0, 81, True),
-    pytest.param(False, 3, 82, True, marks=span_failure(174.3, 149.5)),
-    pytest.param(False, 7, 83, True, marks=span_failure(164.4, 150.5)),
+    (False, 0, 81, False), (False, 3, 82, False), (False, 7, 83, False),
+    (True, 0, 84, False), (True, 3, 85, False),
+    (False, 0, 81, True), (False, 3, 82, True), (False, 7, 83, True),
     (True, 0, 84, True), (True, 3, 85, True)])
 def test_converges_within_margin(mode_mlse, main_pos, seed, h2_free):
     """h2 free as it resets and as test_adapt runs, and frozen.
 
-    Manual adaptation runs stage 2. The DFE span rule fixes no split on this
-    channel, whose largest tap is c(m), so only the MSE and the taps against
-    the FFE's own post-cursor are judged.
+    Manual adaptation runs stage 2 with the link down, so the DFE span rule
+    acts only through the transfer. It fixes no split on this channel, whose
+    largest tap is c(m), so only the MSE and the taps against the FFE's own
+    post-cursor are judged.
     """
     rng = np.random.default_rng(seed)
     start = random_start(rng, main_pos)
@@ -83,7 +69,6 @@ def test_converges_within_margin(mode_mlse, main_pos, seed, h2_free):
     assert abs(live.a / 256 - post) <= TAP_TOLERANCE
 
 
-@span_failure(133.3, 121.2)
 def test_main_en_holds_outer_level():
     """With MAIN_EN the outer level holds the gain and c(m) adapts to it."""
     rng = np.random.default_rng(86)
@@ -103,8 +88,11 @@ def test_main_en_holds_outer_level():
     assert mse[-TAIL:].mean() <= limit
 
 
-def test_tracking_gear_within_margin():
-    """A longer window and a finer dead zone after acquisition."""
+@pytest.mark.parametrize("link_up", [False, True])
+def test_tracking_gear_within_margin(link_up):
+    """A longer window and a finer dead zone after acquisition. With the
+    link up, as in the tracking state of the sequencer, the DFE span rule
+    keeps DEAD_ZONE and adds the pair and reversal parts."""
     rng = np.random.default_rng(87)
     main_pos = 3
     start = random_start(rng, main_pos)
@@ -113,7 +101,7 @@ def test_tracking_gear_within_margin():
     window = 1 << (gear_window(0, 2) + 4)
     live, mse = run(samples, start, False, main_pos, window=16, dead_zone=8,
                     track=(CYCLES // 2, window, gear_dead_zone(8, 1)),
-                    stage=1)
+                    stage=1, link_up=link_up)
 
     response = np.array(FIR, dtype=float) * 2.0
     unit = level_unit(live)
@@ -374,18 +362,19 @@ def span_frozen(free_taps, frozen=()):
 
 
 def span_run(main_pos, free_taps, frozen=(), mode_mlse=False, stage=2,
-             cycles=SPAN_CYCLES):
+             link_up=True, cycles=SPAN_CYCLES):
     samples = np.full((cycles, N_SYM), 64, dtype=np.int64)
     live, _ = run(samples, span_start(main_pos), mode_mlse, main_pos,
-                  window=16, dead_zone=8, stage=stage,
+                  window=16, dead_zone=8, stage=stage, link_up=link_up,
                   frozen=span_frozen(free_taps, frozen))
     return live
 
 
 @pytest.mark.parametrize("main_pos", [0, 3, 7])
 def test_span_pair_in_tracking(main_pos):
-    """c(m + 2) and c(m + 3) hold against h1 and h2 due up, while c(m + 1)
-    and c(m + 4) fall. T = c(m + 3) is zero and steps by its own sum."""
+    """With the link up c(m + 2) and c(m + 3) hold against h1 and h2 due
+    up, while c(m + 1) and c(m + 4) fall. T = c(m + 3) is zero, and its
+    sum of 160 a word passes 4D."""
     free = [main_pos + j for j in (1, 2, 3, 4)]
     live = span_run(main_pos, free)
     assert live.taps[main_pos + 2] == 0 and live.taps[main_pos + 3] == 0
@@ -393,11 +382,15 @@ def test_span_pair_in_tracking(main_pos):
     assert live.h1 >= 5 and live.h2 >= 5
 
 
-def test_span_no_pair_in_acquisition():
-    """In stage 1 the span taps fall with the others. T leaves zero by its
-    own sum and is then pulled away from zero beyond 4D."""
-    live = span_run(3, [4, 5, 6, 7], stage=1)
+@pytest.mark.parametrize("stage", [1, 2])
+def test_span_no_pair_with_the_link_down(stage):
+    """In stage 1 and in manual adaptation the span taps fall with the
+    others. T leaves zero beyond 4D and is then pulled away from zero
+    beyond 4D."""
+    live = span_run(3, [4, 5, 6, 7], stage=stage, link_up=False)
     assert live.taps[7] <= -5 and (live.taps[4:8] == live.taps[7]).all()
+    assert span_run(3, [4, 5, 6, 7], stage=1).taps.tolist() == \
+        live.taps.tolist()
 
 
 def test_span_frozen_partner_holds_no_tap():
@@ -414,12 +407,60 @@ def test_span_rule_off_in_mlse_mode():
     assert live.taps[7] < 0 and (live.taps[4:8] == live.taps[7]).all()
 
 
+def transfer_steps(transfer, totals, link_up, frozen=()):
+    """Requests of T = c(6) at m = 3 for each sum, with D = 128 either way."""
+    start = span_start(3)
+    start.taps[6] = transfer
+    steps = []
+    for total in totals:
+        loops = Loops(start, False, 3, 16, 8, frozen=frozen, link_up=link_up)
+        sums = np.zeros(N_COEF, dtype=np.int64)
+        sums[6] = total
+        steps.append(int(loops.decide(sums, 16, 8, link_up)[6]))
+    return steps
+
+
+@pytest.mark.parametrize("link_up", [False, True])
+def test_span_transfer_zero_beyond_four_times_the_bound(link_up):
+    """T = 0 steps only for |A| > 4D = 512, T = 5 toward zero down to
+    A' = -2D, held to -4D and outward below."""
+    totals = (129, -129, 512, -512, 513, -513)
+    assert transfer_steps(0, totals, link_up) == [0, 0, 0, 0, 1, -1]
+    totals = (0, 256, 257, 512, 513)
+    assert transfer_steps(5, totals, link_up) == [-1, -1, 0, 0, 1]
+    assert transfer_steps(-5, [-total for total in totals],
+                          link_up) == [1, 1, 0, 0, -1]
+
+
+def test_span_transfer_off_with_h2_frozen():
+    """T steps by its own sum against D = 128."""
+    totals = (0, 128, 129, -129, 513)
+    assert transfer_steps(0, totals, True, (H2,)) == [0, 0, 1, -1, 1]
+    assert transfer_steps(5, totals, False, (H2,)) == [0, 0, 1, -1, 1]
+
+
+def test_span_directions_cleared_when_the_link_falls():
+    """Recorded at a close with the link up, kept over the cycles after it,
+    and cleared by the first cycle with the link down."""
+    loops = Loops(span_start(3), False, 3, 16, 8, link_up=True,
+                  frozen=span_frozen([4, 5, 6, 7]))
+    word = np.full(N_SYM, 64, dtype=np.int64)
+    while not loops.directions:
+        loops.step(word)
+    recorded = dict(loops.directions)
+    loops.step(word)
+    assert loops.directions == recorded
+    loops.link_up = False
+    loops.begin()
+    assert loops.directions == {}
+
+
 def test_span_rule_off_while_h2_drains():
     """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode, and
-    its span taps step with c(m + 1) and c(m + 4) on every window of the
-    drain."""
+    with the link up its span taps step with c(m + 1) and c(m + 4) on every
+    window of the drain."""
     committed = span_start(3, h2=4)
-    loops = Loops(span_start(3), False, 3, 16, 8,
+    loops = Loops(span_start(3), False, 3, 16, 8, link_up=True,
                   frozen=span_frozen([4, 5, 6, 7]),
                   commit=(5, committed, True))
     seen = []
@@ -437,13 +478,17 @@ def test_span_rule_off_while_h2_drains():
 
 
 def test_span_dead_zone_in_tracking():
-    """With the rule active the bound is span_zone times the window, in MLSE
-    mode the dead zone of the gear."""
+    """With the rule active and the link up the bound is span_zone times
+    the window. With the link down and in MLSE mode it is the dead zone of
+    the gear."""
     sums = np.zeros(N_COEF, dtype=np.int64)
     sums[8], sums[9] = 16 * 8, 16 * 8 + 1
-    for mode_mlse, wanted in ((False, [0, 1]), (True, [1, 1])):
-        loops = Loops(span_start(3), mode_mlse, 3, 16, 4, span_zone=8)
-        assert loops.decide(sums, 16, 4, 2)[8:10].tolist() == wanted
+    for mode_mlse, link_up, wanted in ((False, True, [0, 1]),
+                                       (False, False, [1, 1]),
+                                       (True, True, [1, 1])):
+        loops = Loops(span_start(3), mode_mlse, 3, 16, 4, span_zone=8,
+                      link_up=link_up)
+        assert loops.decide(sums, 16, 4, link_up)[8:10].tolist() == wanted
 
 
 @pytest.mark.parametrize("main_pos", [21, 22, 23])
@@ -466,7 +511,7 @@ def test_span_ends_at_the_last_tap(main_pos):
     wanted[main_pos] = 0
     if main_pos + 2 < N_TAPS:
         wanted[main_pos + 2] = 0
-    assert loops.decide(sums, 16, 8, 2).tolist() == wanted.tolist()
+    assert loops.decide(sums, 16, 8, True).tolist() == wanted.tolist()
 
 
 def closed_steps(adapt, sums, live, config, controls):
@@ -488,14 +533,15 @@ def closed_steps(adapt, sums, live, config, controls):
 
 @pytest.mark.parametrize("seed", range(8))
 def test_span_rule_matches_the_closed_lane(seed):
-    """Random sums, T, main positions, freeze bits, stages and modes over
-    runs of windows: the steps of a loop-model window equal those of the
-    closed lane's visits, and both record the same directions."""
+    """Random sums, T, main positions, freeze bits, stages, links and modes
+    over runs of windows: the steps of a loop-model window equal those of
+    the closed lane's visits, and both record the same directions. TRK_DZ
+    is 1, so the dead zone of stage 2 depends on the link."""
     rng = np.random.default_rng(900 + seed)
     window, zone = 16, 8
     bound = window * zone
     config = replace(Registers().config, adapt_win=0, dead_zone=zone,
-                     trk_win=0, trk_dz=0, main_en=0, freeze_taps=0,
+                     trk_win=0, trk_dz=1, main_en=0, freeze_taps=0,
                      freeze_a=0, freeze_levels=0)
     for _ in range(12):
         main_pos = int(rng.integers(0, 8))
@@ -514,7 +560,9 @@ def test_span_rule_matches_the_closed_lane(seed):
         closed = replace(config, freeze_h1=freeze_h1, freeze_h2=freeze_h2)
         for cycle in range(8):
             stage = 1 if rng.integers(0, 4) == 0 else 2
-            controls = SeqControls(adapt_en=1, stage=stage)
+            link_up = stage == 2 and bool(rng.integers(0, 2))
+            controls = SeqControls(adapt_en=1, stage=stage,
+                                   link_up=int(link_up))
             live = replace(CoefSet(), mode=MODE_MLSE if mode_mlse
                            else MODE_DFE, main_pos=main_pos,
                            ffe=tuple(int(tap) for tap in loops.live.taps),
@@ -522,11 +570,13 @@ def test_span_rule_matches_the_closed_lane(seed):
             adapt.live = live
             adapt.step(cycle, closed, controls, None, None, None, None, 0, 0)
             sums = rng.integers(-5 * bound, 5 * bound + 1, N_COEF)
-            steps = loops.decide(sums, window, zone, stage)
+            steps = loops.decide(sums, window, zone >> (stage - 1),
+                                 link_up)
             if switching:
                 steps[H2] = -np.sign(live.h2) if not freeze_h2 else 0
             wanted = closed_steps(adapt, sums, live, closed, controls)
-            assert steps.tolist() == wanted.tolist(), (main_pos, stage)
+            assert steps.tolist() == wanted.tolist(), (main_pos, stage,
+                                                       link_up)
             directions = {CLOSED_H2 if index == H2 else index: value
                           for index, value in loops.directions.items()}
             assert directions == adapt.directions

@@ -50,6 +50,7 @@ class Loop:
                        vga_code=32, ctle_code=0, seed=SEED + 1)
         self.lane = ClosedLane()
         self.states = []
+        self.recorded = {0: 0, 1: 0}
 
     def run(self, cycles, writes=None, fault=None):
         writes = writes or {}
@@ -61,6 +62,7 @@ class Loop:
             if fault is not None:
                 word = fault(word)
             out = lane.step_closed(word, writes.get(cycle))
+            self.recorded[out.link_up] += bool(lane.adapt.directions)
             if not self.states or self.states[-1][1] != out.state:
                 self.states.append((cycle, out.state))
         return out
@@ -102,6 +104,13 @@ def test_cold_start_reaches_track(tracking):
     seq = tracking.lane.seq
     assert (seq.rollbacks, seq.fallbacks) == (0, 0)
     assert tracking.lane.cdr.lock and tracking.lane.sigdet.flag
+
+
+def test_span_directions_recorded_only_with_the_link_up(tracking):
+    """The sequencer's own link: no direction is left at the end of a cycle
+    with o_link_up low, and tracking records some."""
+    assert tracking.recorded[0] == 0
+    assert tracking.recorded[1] > 0
 
 
 def test_signal_loss_restores_into_vga(tracking):
@@ -507,13 +516,15 @@ def test_restore_and_fallback_enter_the_switch():
 # =============================================================================
 # DFE span
 # =============================================================================
-# DEAD_ZONE 4, TRK_WIN 2, TRK_DZ 1: the bound is 4 x 2^4 = 64 in stage 1 and,
-# with the rule active, 4 x 2^6 = 256 in stage 2. In MLSE mode the tracking
-# bound is 2 x 2^6 = 128.
+# DEAD_ZONE 4, TRK_WIN 2, TRK_DZ 1: the bound is 4 x 2^4 = 64 in stage 1,
+# 4 x 2^6 = 256 in stage 2 with the link up and the rule active, and
+# 2 x 2^6 = 128 in stage 2 with the link down (manual adaptation) or the
+# rule inactive.
 SPAN_CONFIG = replace(ROUND_CONFIG, dead_zone=4, trk_win=2, trk_dz=1)
 ACQUIRE = replace(ROUND_CONTROLS, stage=1)
-TRACK_GEAR = ROUND_CONTROLS
-SPAN_BOUND = {1: 64, 2: 256}
+TRACK_GEAR = replace(ROUND_CONTROLS, link_up=1)
+MANUAL = ROUND_CONTROLS
+SPAN_BOUND = {ACQUIRE: 64, TRACK_GEAR: 256, MANUAL: 128}
 
 
 def span_live(main_pos=3, transfer=0, mode=MODE_DFE, h2=0):
@@ -540,17 +551,19 @@ def sums_of(values):
     return sums
 
 
-def transfer_step(transfer, total, controls=TRACK_GEAR, **options):
+def transfer_step(transfer, total, controls=TRACK_GEAR, config=SPAN_CONFIG,
+                  **options):
     live = span_live(transfer=transfer, **options)
-    return visit(Adaptation(), 6, sums_of({6: total}), live,
+    return visit(Adaptation(), 6, sums_of({6: total}), live, config=config,
                  controls=controls)
 
 
-@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR])
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR, MANUAL])
 def test_span_transfer_bounds(controls):
     """A' = -A for T > 0 and A for T < 0: toward zero for A' >= -2D, held
-    for -4D <= A' < -2D, away from zero below -4D."""
-    bound = SPAN_BOUND[controls.stage]
+    for -4D <= A' < -2D, away from zero below -4D, with D of the gear and
+    link in force."""
+    bound = SPAN_BOUND[controls]
     for transfer, toward in ((5, -1), (-5, 1)):
         for pulled, wanted in ((0, toward), (bound, toward),
                                (-2 * bound, toward), (-2 * bound - 1, 0),
@@ -560,12 +573,44 @@ def test_span_transfer_bounds(controls):
                 transfer, pulled)
 
 
-@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR])
-def test_span_transfer_zero_steps_by_own_sum(controls):
-    bound = SPAN_BOUND[controls.stage]
-    for total, wanted in ((bound, 0), (bound + 1, 1), (-bound, 0),
-                          (-bound - 1, -1)):
-        assert transfer_step(0, total, controls) == wanted
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR, MANUAL])
+def test_span_transfer_zero_steps_beyond_four_times_the_bound(controls):
+    """T = 0 holds up to |A| = 4D, where its own sum would step it."""
+    bound = SPAN_BOUND[controls]
+    for total, wanted in ((bound + 1, 0), (-bound - 1, 0), (4 * bound, 0),
+                          (-4 * bound, 0), (4 * bound + 1, 1),
+                          (-4 * bound - 1, -1)):
+        assert transfer_step(0, total, controls) == wanted, total
+
+
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR, MANUAL])
+def test_span_transfer_off_with_h2_frozen(controls):
+    """With h2 frozen T steps by its own sum against D."""
+    bound = SPAN_BOUND[controls]
+    frozen = replace(SPAN_CONFIG, freeze_h2=1)
+    for transfer, total, wanted in ((5, 0, 0), (5, bound, 0),
+                                    (5, bound + 1, 1), (-5, -bound - 1, -1),
+                                    (-5, 2 * bound, 1), (0, bound + 1, 1),
+                                    (0, -bound - 1, -1), (0, bound, 0)):
+        assert transfer_step(transfer, total, controls,
+                             config=frozen) == wanted, (transfer, total)
+
+
+def test_span_transfer_off_in_stage_0():
+    """h2 is not allowed in stage 0, so T's request before the allowed
+    mask is that of its own sum. T is not allowed there either."""
+    adapt = Adaptation()
+    live = span_live(transfer=5)
+    stage0 = replace(MANUAL, stage=0)
+    bound = 64
+    for total, wanted in ((0, 0), (bound + 1, 1), (-bound - 1, -1)):
+        own = 1 if total > bound else (-1 if total < -bound else 0)
+        request = adapt.span_direction(
+            6, own, sums_of({6: total}), bound, live, SPAN_CONFIG, stage0,
+            {5: "h1", 6: "h2"}, 6)
+        assert request == wanted, total
+    assert visit(adapt, 6, sums_of({6: 0}), live, controls=stage0) == 0
+    assert visit(adapt, 6, sums_of({6: 0}), live, controls=MANUAL) == -1
 
 
 def test_span_transfer_needs_t_allowed():
@@ -584,7 +629,7 @@ def test_span_taps_follow_the_main_position(main_pos):
     """T is c(m + 3) and the pair part holds c(m + 2) against h1 and
     c(m + 3) against h2. c(m + 1) and c(m + 4) step by their own sums."""
     live = span_live(main_pos)
-    due = 2 * SPAN_BOUND[2]
+    due = 2 * SPAN_BOUND[TRACK_GEAR]
     sums = sums_of({main_pos + j: -due for j in (1, 2, 3, 4)})
     sums[H1], sums[H2] = due, due
     steps = [visit(Adaptation(), main_pos + j, sums, live)
@@ -609,28 +654,34 @@ SPAN_PAIR_CASES = [
 
 @pytest.mark.parametrize("partners, down, up", SPAN_PAIR_CASES)
 def test_span_pair_against_a_due_partner(partners, down, up):
-    """In stage 2 a span tap is not lowered while its partner is due up and
-    not raised while it is due down, the partner due beyond D = 256."""
+    """With the link up a span tap is not lowered while its partner is due
+    up and not raised while it is due down, the partner due beyond
+    D = 256. T's sum of 4D + 1 in magnitude steps it from zero."""
     h1, h2 = partners
     live = span_live()
     for direction, wanted in ((-1, down), (1, up)):
-        sums = sums_of({5: direction * 300, 6: direction * 300,
+        sums = sums_of({5: direction * 300, 6: direction * 1025,
                         H1: h1, H2: h2})
         steps = tuple(visit(Adaptation(), tap, sums, live) for tap in (5, 6))
         assert steps == wanted, direction
 
 
-def test_span_pair_only_in_stage_2():
+@pytest.mark.parametrize("controls", [ACQUIRE, MANUAL])
+def test_span_pair_only_with_the_link_up(controls):
+    """In stage 1 and in manual adaptation the span taps fall with their
+    partners due up."""
     live = span_live()
-    sums = sums_of({5: -100, 6: -100, H1: 100, H2: 100})
-    assert [visit(Adaptation(), tap, sums, live, controls=ACQUIRE)
+    due = SPAN_BOUND[controls] + 1
+    sums = sums_of({5: -due, 6: -4 * due, H1: due, H2: due})
+    assert [visit(Adaptation(), tap, sums, live, controls=controls)
             for tap in (5, 6)] == [-1, -1]
 
 
 def test_span_pair_partner_frozen():
-    """A frozen partner is not allowed, so it holds no span tap."""
+    """A frozen partner is not allowed, so it holds no span tap. With h2
+    frozen T steps by its own sum."""
     live = span_live()
-    sums = sums_of({5: -300, 6: -300, H1: 300, H2: 300})
+    sums = sums_of({5: -300, 6: -1025, H1: 300, H2: 300})
     for config, wanted in (
             (replace(SPAN_CONFIG, freeze_h1=1), [-1, 0]),
             (replace(SPAN_CONFIG, freeze_h2=1), [0, -1]),
@@ -644,6 +695,8 @@ def test_span_pair_acts_on_the_transfer():
     live = span_live(transfer=5)
     assert visit(Adaptation(), 6, sums_of({H2: 300}), live) == 0
     assert visit(Adaptation(), 6, sums_of({H2: -300}), live) == -1
+    assert visit(Adaptation(), 6, sums_of({H2: 300}), live,
+                 controls=MANUAL) == -1
 
 
 def test_span_holds_no_dfe_tap_by_the_pair():
@@ -653,12 +706,15 @@ def test_span_holds_no_dfe_tap_by_the_pair():
     assert visit(Adaptation(), H2, sums, live) == -1
 
 
-def reversal_pair(index, second, live=None, first=300, config=SPAN_CONFIG):
+def reversal_pair(index, second, live=None, first=300, config=SPAN_CONFIG,
+                  controls=TRACK_GEAR):
     """Request of a second visit after a first one that was due up."""
     live = span_live() if live is None else live
     adapt = Adaptation()
-    visit(adapt, index, sums_of({index: first}), live, config=config)
-    return visit(adapt, index, sums_of({index: second}), live, config=config)
+    visit(adapt, index, sums_of({index: first}), live, config=config,
+          controls=controls)
+    return visit(adapt, index, sums_of({index: second}), live, config=config,
+                 controls=controls)
 
 
 @pytest.mark.parametrize("index", [5, H1, A, LEVEL + 1])
@@ -691,27 +747,34 @@ def test_span_reversal_records_the_allowed_request():
 def test_span_reversal_not_for_t_and_vga():
     adapt = Adaptation()
     live = span_live(transfer=0)
-    config = replace(SPAN_CONFIG, dead_zone=4)
     controls = replace(TRACK_GEAR, vga_en=1)
-    visit(adapt, 6, sums_of({6: 300, VGA_INDEX: 300}), live, config,
-          controls)
+    visit(adapt, 6, sums_of({6: 1025, VGA_INDEX: 300}), live,
+          controls=controls)
     assert adapt.directions == {}
-    assert visit(adapt, 6, sums_of({6: -300}), live, config, controls) == -1
+    assert visit(adapt, 6, sums_of({6: -1025}), live,
+                 controls=controls) == -1
 
 
-def test_span_reversal_not_in_stage_1():
+@pytest.mark.parametrize("controls", [ACQUIRE, MANUAL])
+def test_span_reversal_only_with_the_link_up(controls):
+    """Stage 1 and manual adaptation record no direction and reverse on a
+    sum just past D."""
     adapt = Adaptation()
     live = span_live()
-    visit(adapt, H1, sums_of({H1: 300}), live, controls=ACQUIRE)
-    assert adapt.directions == {}
-    assert visit(adapt, H1, sums_of({H1: -100}), live,
-                 controls=ACQUIRE) == -1
+    bound = SPAN_BOUND[controls]
+    for index in (H1, 5):
+        visit(adapt, index, sums_of({index: 300}), live, controls=controls)
+        assert adapt.directions == {}
+        assert visit(adapt, index, sums_of({index: -bound - 1}), live,
+                     controls=controls) == -1
+    assert reversal_pair(H1, -bound - 1, controls=controls) == -1
 
 
 @pytest.mark.parametrize("mode, switching", [(MODE_MLSE, False),
                                              (MODE_DFE, True)])
 def test_span_rule_off_in_mlse_mode_and_drain(mode, switching):
-    """Every part off, and the tracking bound is TRK_DZ's 128."""
+    """Every part off with the link up, and the tracking bound is TRK_DZ's
+    128."""
     adapt = Adaptation()
     adapt.switching = switching
     live = span_live(transfer=5, mode=mode, h2=3 if switching else 0)
@@ -724,10 +787,15 @@ def test_span_rule_off_in_mlse_mode_and_drain(mode, switching):
 
 
 def test_span_dead_zone_of_the_tracking_gear():
-    """With the rule active, DEAD_ZONE in both gears."""
+    """DEAD_ZONE in both gears with the link up and the rule active, the
+    plain tracking gear with the link down."""
     live = span_live()
     assert visit(Adaptation(), 4, sums_of({4: 256}), live) == 0
     assert visit(Adaptation(), 4, sums_of({4: 257}), live) == 1
+    assert visit(Adaptation(), 4, sums_of({4: 128}), live,
+                 controls=MANUAL) == 0
+    assert visit(Adaptation(), 4, sums_of({4: 129}), live,
+                 controls=MANUAL) == 1
     assert visit(Adaptation(), 4, sums_of({4: 65}), live,
                  controls=ACQUIRE) == 1
 
@@ -748,7 +816,7 @@ def recorded_adapt():
     return adapt
 
 
-def test_span_directions_held_in_stage_2():
+def test_span_directions_held_with_the_link_up():
     adapt = recorded_adapt()
     span_cycles(adapt, 20)
     assert adapt.directions == {H1: 1, 5: -1}
@@ -761,13 +829,17 @@ def test_span_directions_cleared_by_a_bank_request():
     assert visit(adapt, H1, sums_of({H1: -300}), adapt.live) == -1
 
 
-def test_span_directions_cleared_by_a_stage_change():
-    adapt = recorded_adapt()
-    span_cycles(adapt, 1, controls=ACQUIRE)
-    assert adapt.directions == {}
-    adapt = recorded_adapt()
-    span_cycles(adapt, 1, controls=replace(TRACK_GEAR, stage=0))
-    assert adapt.directions == {}
+def test_span_directions_cleared_when_the_link_falls():
+    """One cycle with the link down clears them, in stage 2 as in the
+    other stages."""
+    for controls in (MANUAL, ACQUIRE, replace(MANUAL, stage=0),
+                     replace(MANUAL, hold=1, adapt_en=0)):
+        adapt = recorded_adapt()
+        span_cycles(adapt, 3)
+        span_cycles(adapt, 1, controls=controls, start=3)
+        assert adapt.directions == {}, controls
+        span_cycles(adapt, 1, start=4)
+        assert visit(adapt, H1, sums_of({H1: -300}), adapt.live) == -1
 
 
 def test_span_directions_cleared_with_the_rule_inactive():
@@ -807,22 +879,23 @@ def test_span_ends_at_the_last_tap(main_pos):
     assert taps_down == expected and not taps_up
 
 
-def span_round(live, terms, config=ROUND_CONFIG, cycles=CLOSE + 12):
+def span_round(live, terms, config=ROUND_CONFIG, cycles=CLOSE + 12,
+               controls=replace(ROUND_CONTROLS, link_up=1)):
     """One window of constant terms from live and its visit round."""
     adapt = Adaptation()
     adapt.live = live
     for cycle in range(cycles):
-        adapt.step(cycle, config, ROUND_CONTROLS, None, None, None,
+        adapt.step(cycle, config, controls, None, None, None,
                    terms if cycle <= CLOSE else None, 0, 0)
     return adapt
 
 
 def test_span_round_steps_the_bank():
     """A window in which every tap is due down and h1 and h2 due up, from
-    the reset set (m = 1, T = c(4) = -57): c(3) holds against h1, T holds
-    with A' = -4D, c(1) holds as the main tap and every other tap falls.
-    In MLSE mode every tap but c(1) falls. The round records directions in
-    DFE mode only."""
+    the reset set (m = 1, T = c(4) = -57). With the link up c(3) holds
+    against h1, T holds with A' = -4D, c(1) holds as the main tap and every
+    other tap falls. With the link down c(3) falls as well and no direction
+    is recorded. In MLSE mode every tap but c(1) falls."""
     terms = np.zeros(N_COEF, dtype=np.int64)
     terms[:N_TAPS] = -4
     terms[H1], terms[H2] = 4, 4
@@ -838,6 +911,12 @@ def test_span_round_steps_the_bank():
     recorded = {k: -1 for k in range(N_TAPS) if k not in (1, 3, 4)}
     recorded.update({H1: 1, H2: 1})
     assert adapt.directions == recorded
+
+    change[3] = -1
+    adapt = span_round(RESET_SET, terms, config, controls=ROUND_CONTROLS)
+    assert adapt.live.ffe == tuple(tap + step for tap, step
+                                   in zip(RESET_SET.ffe, change))
+    assert adapt.directions == {}
 
     mlse = replace(RESET_SET, mode=MODE_MLSE)
     adapt = span_round(mlse, terms, config)

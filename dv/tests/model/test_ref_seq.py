@@ -76,6 +76,15 @@ def test_disable_goes_idle_with_manual_controls():
     controls = seq.controls(manual)
     assert (controls.cdr_en, controls.adapt_en, controls.vga_en,
             controls.stage, controls.slice_en) == (1, 1, 1, 2, 0)
+    assert controls.link_up == 0 == seq.link_up
+
+
+@pytest.mark.parametrize("state", [RESET, SIGDET, VGA, CDR, STAGE0, STAGE1,
+                                   TRACK, LOS])
+def test_link_up_control_only_in_track(state):
+    seq = Sequencer()
+    seq.state = state
+    assert seq.controls(HEALTHY).link_up == seq.link_up == int(state == TRACK)
 
 
 # =============================================================================
