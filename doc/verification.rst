@@ -185,7 +185,8 @@ seed given below.
                                     of three loads, and a fit rejection that restores
                                     before the last try. The detection depth is 21
                                     from the detector depths, and an allowance below
-                                    it is refused
+                                    it is refused. The link-up output of the loop
+                                    controls is high in TRACK only, as o_link_up
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
@@ -215,26 +216,37 @@ seed given below.
                                     h2 holds the switch, a DFE set or one with h2 = 0
                                     ends it, and a restore or a fallback of such a set
                                     enters it. With the DFE span rule active (DFE mode,
-                                    no switch pending) the dead zone is DEAD_ZONE in both
-                                    gears. T = c(m + 3) steps toward zero for A' >= -2D,
-                                    holds for -4D <= A' < -2D and steps away below -4D,
-                                    at both signs of T and in stages 1 and 2, steps by
-                                    its own sum at T = 0 and not at all when frozen or in
-                                    stage 0. In stage 2 c(m + 2) is held against a due,
+                                    no switch pending) and o_link_up high the dead zone
+                                    is DEAD_ZONE in both gears, and with o_link_up low
+                                    (manual adaptation) that of the plain tracking gear.
+                                    While h2 may step, T = c(m + 3) steps toward zero for
+                                    A' >= -2D, holds for -4D <= A' < -2D and steps away
+                                    below -4D, at both signs of T, in stages 1 and 2 and
+                                    with the link up or down, and T = 0 holds up to |A| =
+                                    4D and steps at 4D + 1. With h2 frozen or in stage 0
+                                    T steps by its own sum, and a frozen T does not step.
+                                    With the link up c(m + 2) is held against a due,
                                     allowed h1 and c(m + 3) against h2, each way, with
-                                    the partner due beyond D, not in stage 1 and not by a
-                                    frozen partner, and the pair part withholds a
-                                    transfer step of T. A request against the recorded
+                                    the partner due beyond D, not by a frozen partner,
+                                    and the pair part withholds a transfer step of T.
+                                    With the link up a request against the recorded
                                     direction of an FFE tap, h1, a or a level is dropped
                                     for |A| = 4D and taken for 4D + 1, only the allowed
                                     request is recorded, and T and the VGA code record
-                                    nothing. The directions are cleared by a commit, a
-                                    cycle in stage 0 or 1, MLSE mode and a pending
-                                    switch, and kept while the loops do not run. The rule
+                                    nothing. In stage 1 and in manual adaptation neither
+                                    part acts and nothing is recorded. The directions are
+                                    cleared by a commit, by one cycle with the link down
+                                    (stage 0, 1 or 2, or LOS), by MLSE mode and by a
+                                    pending switch, and kept while the loops do not run
+                                    with the link up. In the cold start no direction is
+                                    left at the end of a cycle with o_link_up low, and
+                                    tracking records some. The rule
                                     follows m at 0, 3 and 7, has no tap past c(23) at m =
                                     21 to 23, is off with the bound of TRK_DZ in MLSE
                                     mode and during a drain, and a round from the reset
-                                    set steps the bank by it and records its directions.
+                                    set steps the bank by it, with c(m + 2) held and the
+                                    directions recorded with the link up and neither with
+                                    the link down.
                                     ADAPT_FREEZE resets to 0 in the closed lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
@@ -281,24 +293,29 @@ seed given below.
                                     -2 and -1 to 0 and then runs in MLSE mode, and
                                     stays in DFE mode with h2 frozen. The MSE cases run
                                     in stage 2, as manual adaptation does, with h2 free
-                                    as it resets and with h2 frozen. Under the reversal
-                                    part of the DFE span rule the DFE cases at m = 3
-                                    (239.8 against 145.8 with h2 frozen, 174.3 against
-                                    149.5 with h2 free), at m = 7 with h2 free (164.4
-                                    against 150.5) and with MAIN_EN (133.3 against 121.2)
-                                    miss the limit and are kept as expected failures. On
-                                    a constant input on which every tap is due down and
-                                    h1 and h2 due up, c(m + 2) and c(m + 3) hold in stage
-                                    2 while c(m + 1) and c(m + 4) fall at m = 0, 3 and 7.
-                                    All four fall in stage 1, in MLSE mode and during the
-                                    drain of a set committed in MLSE mode with h2 = 4,
-                                    c(m + 2) falls with h1 frozen and c(m + 3) with h2
-                                    frozen. At m = 21 to 23 the span ends at c(23). With
-                                    the rule active the bound is DEAD_ZONE, in MLSE mode
-                                    that of the gear. The steps and recorded directions
-                                    of 96 windows in runs of eight (random sums, T, m,
-                                    freeze bits, stage, mode and drain) equal the visits
-                                    of the closed lane
+                                    as it resets and with h2 frozen, with o_link_up low,
+                                    so the DFE span rule acts through its transfer part
+                                    only, and all of them meet the limit. The case with
+                                    the tracking gear runs with the link down and with it
+                                    up from the tracking gear on. On a constant input on which
+                                    every tap is due down and h1 and h2 due up, c(m + 2)
+                                    and c(m + 3) hold with the link up while c(m + 1) and
+                                    c(m + 4) fall at m = 0, 3 and 7. All four fall with
+                                    the link down in stage 1 and in stage 2, in MLSE mode
+                                    and during the drain of a set committed in MLSE mode
+                                    with h2 = 4, c(m + 2) falls with h1 frozen and
+                                    c(m + 3) with h2 frozen. T = 0 holds up to |A| = 4D and
+                                    steps at 4D + 1, T = 5 and -5 follow the transfer
+                                    bounds with the link up and down, and with h2 frozen
+                                    T steps by its own sum. Directions recorded with the
+                                    link up are cleared by the first cycle with it down.
+                                    At m = 21 to 23 the span ends at c(23). With the rule
+                                    active and the link up the bound is DEAD_ZONE, with
+                                    the link down or in MLSE mode that of the gear. The
+                                    steps and recorded directions of 96 windows in runs
+                                    of eight (random sums, T, m, freeze bits, stage,
+                                    link, mode and drain, TRK_DZ 1) equal the visits of
+                                    the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -2020,10 +2037,10 @@ probes poll the DFE register, which holds h1 and h2, and require the model run
 to step h2.
 The manual adaptation probes clear ``ADAPT_FREEZE.H2`` unless they name it,
 and the loop model holds h2 only where it is named, so h2 adapts in both.
-The probes run in stage 2 with ``DEAD_ZONE`` 8 and ``TRK_DZ`` 1, so the loop
-model takes 8 as the dead zone while the DFE span rule is active and 4 in
-MLSE mode and during a drain. The
-model also runs cycle by cycle beside the bench, and from the cycle in which
+The probes run in stage 2 with ``DEAD_ZONE`` 8, ``TRK_DZ`` 1 and
+``o_link_up`` low, so the loop model takes the plain tracking dead zone of 4
+in every mode, and in DFE mode the DFE span rule acts only through its
+transfer part. The model also runs cycle by cycle beside the bench, and from the cycle in which
 it ends a pending switch the lane model decodes in MLSE mode, so that
 ``o_rx_valid`` is compared with the seam of that switch.
 

@@ -58,8 +58,9 @@ def random_set(rng, mode, main_pos):
 async def converge(dut, name, seed, mode, main_pos, mmse_split):
     """Manual adaptation from a random set with h2 free, as it resets.
 
-    Manual adaptation runs stage 2, so in DFE mode the DFE span rule is in
-    force from the first window. The rule fixes no split on this channel:
+    Manual adaptation runs stage 2 with o_link_up low, so in DFE mode the
+    DFE span rule acts from the first window, through its transfer part
+    only. The rule fixes no split on this channel:
     c(m) is the largest tap, and T = c(m + 3) lies on a third post-cursor
     that the channel does not have, so the receiver solved with T = 0 is
     the MMSE receiver itself. The DFE cases therefore judge the MSE, the

@@ -1412,9 +1412,10 @@ async def test_probe_cdr_lock(dut):
 # =============================================================================
 # Manual adaptation against the cycle-level loop model
 # =============================================================================
-# DEAD_ZONE of PROF_ADAPT0 at reset, the dead zone of stage 2 while the DFE
-# span rule is active. TRK_DZ = 1 halves it otherwise.
-SPAN_ZONE = 8
+# DEAD_ZONE and TRK_DZ of PROF_ADAPT0 at reset. Manual adaptation runs with
+# o_link_up low, so the loops keep the plain tracking gear and the DFE span
+# rule adds only its transfer part.
+TRACK_ZONE = 8 >> 1
 
 
 def register_table_reset(regs, name):
@@ -1443,8 +1444,8 @@ def model_changes(samples, start, window, zone, frozen, field, end,
     """
     def value(count):
         return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
-                           window, zone, frozen=frozen, commit=commit,
-                           span_zone=SPAN_ZONE)[0])[field]
+                           window, zone, frozen=frozen,
+                           commit=commit)[0])[field]
     changes = []
     low = 1
     last = value(low)
@@ -1531,7 +1532,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     window = ADAPT_WINDOW
-    zone = SPAN_ZONE >> 1
+    zone = TRACK_ZONE
     start = loop_set(RESET_SET)
     commit = None
     if committed is not None:
@@ -1540,7 +1541,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
         commit = (first_live, loop_set(committed),
                   committed.mode == MODE_MLSE)
         bench.loops = Loops(start, False, RESET_SET.main_pos, window, zone,
-                            frozen=frozen, commit=commit, span_zone=SPAN_ZONE)
+                            frozen=frozen, commit=commit)
     await bench.set_ctrl(tx_src=2, adapt_en=1)
     await bench.set_fir(*fir)
 
@@ -1580,11 +1581,9 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
         first, last = reads[0].setup_cycle, reads[-1].setup_cycle
         before = bank_of(run(samples[:first + 1], start, False,
                              RESET_SET.main_pos, window, zone,
-                             frozen=frozen, commit=commit,
-                             span_zone=SPAN_ZONE)[0])
+                             frozen=frozen, commit=commit)[0])
         final = run(samples[:last + 1], start, False, RESET_SET.main_pos,
-                    window, zone, frozen=frozen, commit=commit,
-                    span_zone=SPAN_ZONE)[0]
+                    window, zone, frozen=frozen, commit=commit)[0]
         after = bank_of(final)
         for index, read in enumerate(reads):
             if before[index] != after[index]:
@@ -1595,7 +1594,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
                               hex(read.rdata)))
     closes = []
     run(samples, start, False, RESET_SET.main_pos, window, zone,
-        frozen=frozen, closes=closes, commit=commit, span_zone=SPAN_ZONE)
+        frozen=frozen, closes=closes, commit=commit)
     bench.model_final = final
     dut._log.info(f"LIVE word {field} steps (first cycle read new, value): "
                   f"model {wanted_steps}, first poll seeing it {seen_steps}; "
