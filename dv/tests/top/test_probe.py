@@ -1412,6 +1412,12 @@ async def test_probe_cdr_lock(dut):
 # =============================================================================
 # Manual adaptation against the cycle-level loop model
 # =============================================================================
+# DEAD_ZONE and TRK_DZ of PROF_ADAPT0 at reset. Manual adaptation runs with
+# o_link_up low, so the loops keep the plain tracking gear and the DFE span
+# rule adds only its transfer part.
+TRACK_ZONE = 8 >> 1
+
+
 def register_table_reset(regs, name):
     return next(register.reset for register in register_table(regs)
                 if register.name == name)
@@ -1526,7 +1532,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     window = ADAPT_WINDOW
-    zone = 8 >> 1
+    zone = TRACK_ZONE
     start = loop_set(RESET_SET)
     commit = None
     if committed is not None:
