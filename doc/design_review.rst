@@ -733,3 +733,108 @@ faults found and their fixes are listed below.
      - ``test_h2_drain`` (restore and fallback during the drain) and
        ``test_mode_switch::test_mode_switch_h2_drain`` (MLSE to DFE with h2
        not zero).
+
+The rule that shares the post-cursors between the FFE and the DFE taps in DFE
+mode changed how the loops adapt, so its specification was read by two
+reviewers with only the requirements and the specification, first in an
+earlier form in which the FFE taps only gave way to their DFE partners and
+then in its final form. A verification finding from the loop model is
+included. The faults and their fixes are listed below.
+
+.. list-table:: DFE span review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-43
+     - On the 25 dB line in tracking, a residual of 0.29 LSB of the first
+       post-cursor already passes the dead zone of h1, while one LSB of h1
+       moves the residual by a full LSB. h1 steps up on one window and back
+       on the next, on every tracking window, and each reversal moves the
+       zero of the clock recovery vote. The same holds for h2, and a rule that
+       only keeps the FFE taps from stepping with their partners leaves it.
+     - high
+     - Reversal part of the DFE span rule. While the link is up, a
+       coefficient reverses its last step only when its sum exceeds four
+       times the bound, and the dead zone of the tracking gear is
+       ``DEAD_ZONE``. The directions are cleared on every bank request and
+       whenever the link is down. A direction left from an old step holds
+       its coefficient only inside four times the bound (listed as a
+       weakness in the known issues).
+     - ``test_tracking`` (15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm,
+       150,000 cycles, step reversals of h1, h2 and their FFE partners in the
+       results), the assertion ``a_span_reversal`` and the model tests of
+       ``test_adapt_loops`` and ``test_ref_closed``.
+   * - DR-44
+     - From the reset set, whose FFE cancels the second post-cursor, the sum
+       of h2 stays inside its dead zone, so the loops never leave the one-tap
+       split (218 errors against 96 of the two-tap receiver). A rule that only
+       withholds FFE steps creates no drive.
+     - high
+     - Transfer part. T = c(m + 3) steps toward zero unless its sum pulls it
+       outward by more than twice the bound, so h2 takes the second
+       post-cursor over. One LSB per window is still too slow to reach the
+       two-tap split before the SER count of the cold start, so the 1.2 times
+       figure is missed (known issues).
+     - ``test_ser_closed`` DFE cases at 0, +90 and -90 ppm (listed as known
+       failures with their figures), the assertion ``a_span_transfer`` and
+       the model tests.
+   * - DR-45
+     - c(m + 2) paired with both h1 and h2 is held in both directions on
+       every window on which h1 and h2 step in opposite senses. T at zero
+       stepped by the plain bound goes to -1 on a sum in [-2D, -D) and the
+       transfer brings it back on the next window.
+     - medium
+     - Each span tap has one partner (c(m + 2) with h1, T with h2). T at zero
+       steps only beyond four times the bound.
+     - Model tests of the pair and of T at zero at exactly 4D, and
+       ``a_span_pair`` and ``a_span_transfer``.
+   * - DR-46
+     - With h2 free from reset, a set promoted in MLSE mode carries h2 not
+       zero, so a restore loads it in DFE mode with the switch pending, and
+       a lane that came up alone and whose live set is committed in MLSE mode
+       drains h2 while the FFE takes the second post-cursor back.
+     - medium
+     - None. This is the drain of DR-30 acting on every load, as specified,
+       and the lane stays linked in DFE mode during it.
+     - ``test_h2_drain``, ``test_mode_switch`` and
+       ``test_ser_closed::test_ser_closed_mlse``, which commits the adapted
+       live set in MLSE mode and counts from the switch.
+   * - DR-47
+     - The rule was defined as active in a visit cycle, so the directions,
+       cleared in every cycle in which it is not active, would be cleared
+       between rounds, and the text also paired the wrong FFE taps with h1
+       and h2 in two places and left the tracking dead zone without its
+       exception. A partner's due is judged at the visit of the FFE tap with
+       the gear in force then.
+     - low
+     - The rule is active per cycle, the pairings and the dead zone are
+       stated once, and the due of a partner at the span tap's own visit is
+       stated as the rule.
+     - The assertions ``a_span_cleared`` and ``a_span_pair`` and the model
+       tests that compare the two models over random windows.
+   * - DR-48
+     - With ``ADAPT_FREEZE.H2`` set, the transfer still drives T toward zero
+       and nothing takes the second post-cursor over.
+     - medium
+     - The transfer acts only while h2 may step in the visit cycle.
+     - Model tests with h2 frozen and in stage 0, and ``a_span_transfer``.
+   * - DR-49
+     - Manual adaptation runs stage 2 from its first window. With the
+       reversal part acting there, a coefficient that overshoots on its way
+       from a random set is held, and the set climbs away from the optimum
+       (``test_adapt_converge_m7`` reached an MSE of 172 against a limit of
+       154.2). The span taps and partners also assume the alignment of the
+       presets, in which the largest tap is c(m + 1).
+     - high
+     - The pair and reversal parts and the tracking dead zone act only while
+       the link is up, once the sequencer has converged the lane. Manual
+       adaptation keeps the plain tracking gear and the transfer. The
+       alignment is stated, and on a set whose largest tap is c(m) the rule
+       only slows the second and third post-cursor taps.
+     - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode and
+       ``test_adapt_gear::test_adapt_main_en_anchor``.
