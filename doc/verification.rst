@@ -1113,7 +1113,7 @@ following:
    Quantity                             Bound
    ===================================  ==========================================
    sampling phase                       within 8 PI steps (1/8 UI) of the reference
-   every FFE tap, h1, h2, a and level   within 16 codes of the reference set
+   c(k) for k < m + 2, a and level      within 16 codes of the reference set
    FFE taps, h1, h2 and levels          never at -512 or 511
    a                                    never at 255
    VGA code                             within 4 codes of the reference set
@@ -1125,6 +1125,13 @@ following:
                                         15 dB channel, or from the reference if
                                         that is later
    ===================================  ==========================================
+
+The FFE taps from c(m+2) on, h1 and h2 have no code bound, because the
+transfer of the DFE span rule (Adaptation Unit document, section DFE span)
+goes on moving the second post-cursor from the FFE to h2 after link-up and
+reshapes the FFE behind the cursor as it does. On the reference channel at
++90 ppm T = c(m+3) went from -47 to 0 and c(m+4) from -2 to -26 while h2 rose
+to 19. These coefficients are held to the window MSE band and the clamps.
 
 Besides the bounds, the run requires ``STATUS.CDR_LOCK`` set in every read
 from link-up, ``o_link_up`` rising once and never falling, no rollback,

@@ -40,8 +40,12 @@ def set_failures(reference, seen, cycle):
              + [("h1", reference.h1, seen.h1), ("h2", reference.h2, seen.h2),
                 ("a", reference.a, seen.a)]
              + [(f"L({q})", reference.level[q], seen.level[q]) for q in range(4)])
+    # The transfer of the DFE span rule goes on handing the second
+    # post-cursor to h2 after link-up, which reshapes the FFE from c(m+2) on
+    # and moves h1 and h2, so those are held to the MSE band, not to the bound.
+    reshaped = {f"c({k})" for k in range(reference.main_pos + 2, len(seen.ffe))} | {"h1", "h2"}
     for name, old, new in pairs:
-        if abs(new - old) > TAP_BOUND:
+        if name not in reshaped and abs(new - old) > TAP_BOUND:
             failures.append(f"{name} at cycle {cycle}: {new} against {old} at the reference")
         if name != "a" and new in (CODE_MIN, CODE_MAX):
             failures.append(f"{name} at its clamp at cycle {cycle}: {new}")
