@@ -124,6 +124,7 @@ module nt_adapt_engine
   logic [    N_COEF-1:0] own_up;
   logic [    N_COEF-1:0] own_down;
   logic [    N_COEF-1:0] beyond_quad;
+  logic                  drain_waits;
 
   // 4D of the longest window and the widest dead zone still fits acc_t
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
@@ -140,10 +141,11 @@ module nt_adapt_engine
       beyond[i]   = picked[i] > quad_threshold || picked[i] < -quad_threshold;
     end
 
-    // A pending switch steps h2 toward zero whatever its sum
+    // A pending switch steps h2 toward zero whatever its sum, once T has
+    // taken up the last step
     if (i_drain && group == GROUP_W'(H2_GROUP)) begin
-      due_up[H2_SLOT]   = i_h2_negative;
-      due_down[H2_SLOT] = !i_h2_negative;
+      due_up[H2_SLOT]   = i_h2_negative && !drain_waits;
+      due_down[H2_SLOT] = !i_h2_negative && !drain_waits;
     end
   end
 
@@ -217,6 +219,8 @@ module nt_adapt_engine
   logic [N_COEF-1:0] transfer_down;
 
   assign transfer_sum = i_sums[third_post];
+  assign drain_waits = allowed[third_post]
+      && (transfer_sum > threshold || transfer_sum < -threshold);
   assign transfer_zero = i_transfer_tap == '0;
   assign transfer_negative = i_transfer_tap[TAP_W-1];
   assign transfer_visit = span_acquire && visiting && group == third_post[INDEX_W-1:2];
@@ -470,6 +474,18 @@ module nt_adapt_engine
   a_span_cleared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || !i_span_on || !i_link_up
       |=> recorded_r == '0);
+
+  // The drain waits for T, judged on the sums of the visit cycle
+  logic drain_barred;
+
+  assign drain_barred = i_drain && visiting && group == GROUP_W'(H2_GROUP)
+      && allowed[int'(i_main_pos)+3]
+      && (i_sums[int'(i_main_pos)+3] > bound || i_sums[int'(i_main_pos)+3] < -bound);
+
+  a_drain_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
+      drain_barred
+  ) |-> !step_up_r.h2 && !step_down_r.h2);
 
   // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :

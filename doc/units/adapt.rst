@@ -186,7 +186,11 @@ in the same cycle as in section Requests.
    ===================================================  ======================  ==========
 
 While the switch is pending, h2 is stepped by one LSB toward zero at every
-visit that may step it (section Update engine). The step from +1 or -1
+visit that may step it (section Update engine), except on a window on which
+the FFE tap T = c(m + 3) (section DFE span) is allowed and due, that is
+with \|A\| > D for its own sum A. h2 then waits, so it gives up the second
+post-cursor only as fast as the FFE takes it over, and the lane keeps its
+margin through the drain and at the switch. The step from +1 or -1
 reaches zero and puts the live set in MLSE mode in the same cycle. It is a
 step of a set coefficient, so it restarts the window (section Window), and the
 new mode travels with the set of the next word, where the decoder's seam
@@ -195,12 +199,13 @@ in adaptation stage 0, or while ``ADAPT_FREEZE.H2`` is set, h2 does not step
 and the lane stays in DFE mode. ``o_link_up`` and the sequencer are not
 involved.
 
-When every visit may step h2 and every word is valid, each window of the
-drain closes 2^(E+4) + 26 cycles after the one before (section Loop timing),
-so the drain takes one window of the gear in force for every LSB of h2. For a
-load in cycle c of a set whose h2 has the magnitude n, the switch acts at the
-end of cycle c + n (2^(E+4) + 26), which is 6 x 282 = 1692 cycles after the
-load for n = 6 and 256-word windows.
+When every visit may step h2, T is never due and every word is valid, each
+window of the drain closes 2^(E+4) + 26 cycles after the one before (section
+Loop timing), so the drain takes one window of the gear in force for every
+LSB of h2. For a load in cycle c of a set whose h2 has the magnitude n, the
+switch then acts at the end of cycle c + n (2^(E+4) + 26), which is
+6 x 282 = 1692 cycles after the load for n = 6 and 256-word windows. Every
+window on which T is due adds one window, so that is the earliest switch.
 
 The live bank reads the DFE mode while the switch is pending, and the
 committed bank in ``nt_regs`` reads the mode that was committed, so a host
@@ -411,8 +416,9 @@ with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
 of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
-toward zero in place of this decision, whatever its sum, and h2 is stepped
-only if it is allowed in the visit cycle, as below. While the live bank is in
+toward zero in place of this decision, whatever its sum, unless T = c(m + 3)
+is allowed and due in the same window (section Pending MLSE switch), and h2
+is stepped only if it is allowed in the visit cycle, as below. While the live bank is in
 DFE mode and no switch is pending, the decision is further shaped by the rule
 of section DFE span, which also sets Z of the tracking gear. A window that closes in
 stage 1 and is visited after the sequencer has entered tracking is compared
@@ -730,6 +736,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
                                the step that clears the flag with h2 at zero
    ``a_drain_toward_zero``     while pending, h2 never moves away from zero without a load
    ``a_drain_direction``       a pending h2 step of the engine points toward zero
+   ``a_drain_paced``           no pending h2 step of the engine on a window on which
+                               T is allowed and due
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid
