@@ -216,8 +216,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     whose set is live from that cycle. The loops do not run before it, and
     the datapath runs there on start in DFE mode. A set committed in MLSE
     mode with h2 not zero is live in DFE mode with the switch pending: each
-    visit of h2 steps it one LSB toward zero, and the step that reaches zero
-    puts the live set in MLSE mode. The mode of the final set is in its
+    visit of h2 steps it one LSB toward zero unless T = c(m + 3) is allowed
+    and due in that window, and the step that reaches zero puts the live set
+    in MLSE mode. The mode of the final set is in its
     mode_mlse field.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
@@ -296,10 +297,6 @@ class Loops:
         # cycle before it is live. Clamped and frozen steps leave it running.
         for landing in [item for item in self.pending if item[0] <= cycle]:
             _, group, steps = landing
-            if (self.switching and group == GROUPS - 1
-                    and H2 not in self.frozen):
-                steps = steps.copy()
-                steps[H2] = -np.sign(live.h2)
             if apply_group(live, group, steps) and self.restart:
                 self.sums = np.zeros(N_COEF)
                 self.count = 0
@@ -431,6 +428,8 @@ class Loops:
                     partner_due=partner_due,
                     recorded=0 if is_transfer
                     else self.directions.get(index, 0))
+        if self.switching:
+            steps[H2] = self.drain_step(sums, bound, allowed)
         steps[~allowed] = 0
         if holding:
             transfer = transfer_tap(self.main_pos)
@@ -438,6 +437,16 @@ class Loops:
                 if index != transfer:
                     self.directions[int(index)] = int(steps[index])
         return steps
+
+
+    def drain_step(self, sums, bound, allowed):
+        """Step of h2 while the switch is pending: one LSB toward zero,
+        except on a window on which T is allowed and due."""
+        transfer = transfer_tap(self.main_pos)
+        if (transfer is not None and allowed[transfer]
+                and due_direction(int(sums[transfer]), bound)):
+            return 0
+        return -int(np.sign(self.live.h2))
 
 
 def apply_group(live, group, steps):

@@ -909,7 +909,8 @@ class Adaptation:
                           or (direction > 0 and live.vga >= VGA_RANGE[1])
                           or (direction < 0 and live.vga <= VGA_RANGE[0]))
             if index == H2 and self.switching:
-                direction = -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
+                direction = self.drain_direction(sums, bound, live, config,
+                                                 controls)
             if active and index != VGA_INDEX:
                 direction = self.span_direction(
                     index, direction, sums, bound, live, config, controls,
@@ -919,6 +920,19 @@ class Adaptation:
                 if holding and index != VGA_INDEX and index != transfer:
                     self.directions[index] = direction
         return up, down, due
+
+    def drain_direction(self, sums, bound, live, config, controls):
+        """Request of h2 while the switch is pending.
+
+        One LSB toward zero, except on a window on which T is allowed in the
+        visit cycle and due against the plain bound.
+        """
+        transfer = transfer_tap(live.main_pos)
+        if (transfer is not None
+                and self.allowed(transfer, live, config, controls)
+                and due_direction(int(sums[transfer]), bound)):
+            return 0
+        return -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
 
     def span_direction(self, index, direction, sums, bound, live, config,
                        controls, partners, transfer):

@@ -275,7 +275,8 @@ def test_h2_follows_second_post_cursor(mode_mlse):
 
 def test_mlse_commit_with_h2_drains_first():
     """A set committed in MLSE mode with h2 = -3 runs in DFE mode until its
-    visits have stepped h2 to zero, one LSB per window."""
+    visits have stepped h2 to zero, one LSB per window while T = c(6) is
+    frozen. With T free its sum is due on every window and h2 waits."""
     samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
     start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
                     level=np.array([-504, -168, 400, 504], dtype=np.int64))
@@ -284,7 +285,7 @@ def test_mlse_commit_with_h2_drains_first():
     trail = []
     for count in range(40, RESTART_CYCLES, 10):
         live, _ = run(samples[:count], start, False, 3, window=16,
-                      dead_zone=8, frozen=(H1, LEVEL + 1),
+                      dead_zone=8, frozen=(H1, LEVEL + 1, 6),
                       commit=(5, committed, True))
         trail.append((live.h2, live.mode_mlse))
     # zero input pulls h2 down, so every step up is the drain
@@ -292,9 +293,39 @@ def test_mlse_commit_with_h2_drains_first():
     assert [step for step in trail if step[1]][0] == (0, True)
     assert sorted({value for value, mode in trail if not mode}) == [-3, -2, -1]
 
+    closes = []
+    waiting, _ = run(samples, start, False, 3, window=16, dead_zone=8,
+                     frozen=(H1, LEVEL + 1), commit=(5, committed, True),
+                     closes=closes)
+    assert waiting.h2 == -3 and not waiting.mode_mlse and len(closes) > 4
+
     frozen, _ = run(samples, start, False, 3, window=16, dead_zone=8,
-                    frozen=(H1, LEVEL + 1, H2), commit=(5, committed, True))
+                    frozen=(H1, LEVEL + 1, 6, H2),
+                    commit=(5, committed, True))
     assert frozen.h2 == -3 and not frozen.mode_mlse
+
+
+def test_drain_step_against_t():
+    """h2 steps toward zero unless T = c(m + 3) is allowed and its sum is
+    beyond the bound of the gear, 128 here. h2's own sum plays no part."""
+    for main_pos in (0, 3, 7):
+        transfer = main_pos + 3
+        for h2, toward in ((2, -1), (-2, 1)):
+            for total, wanted in ((0, toward), (128, toward),
+                                  (-128, toward), (129, 0), (-129, 0)):
+                loops = Loops(span_start(main_pos, h2=h2), False, main_pos,
+                              16, 8, frozen=())
+                loops.switching = True
+                sums = np.zeros(N_COEF, dtype=np.int64)
+                sums[transfer], sums[H2] = total, -toward * 1000
+                steps = loops.decide(sums, 16, 8, True)
+                assert steps[H2] == wanted, (main_pos, h2, total)
+            loops = Loops(span_start(main_pos, h2=h2), False, main_pos, 16,
+                          8, frozen=(transfer,))
+            loops.switching = True
+            sums = np.zeros(N_COEF, dtype=np.int64)
+            sums[transfer] = 1000
+            assert loops.decide(sums, 16, 8, True)[H2] == toward
 
 
 def test_default_freeze_is_the_reset_value():
@@ -325,7 +356,7 @@ def test_loops_give_the_mode_before_the_word():
                     level=np.array([-504, -168, 400, 504], dtype=np.int64))
     committed = start.copy()
     committed.h2 = -3
-    options = {"frozen": (H1, LEVEL + 1), "commit": (5, committed, True)}
+    options = {"frozen": (H1, LEVEL + 1, 6), "commit": (5, committed, True)}
     loops = Loops(start, False, 3, 16, 8, **options)
     modes = []
     for word in samples:
@@ -455,13 +486,11 @@ def test_span_directions_cleared_when_the_link_falls():
     assert loops.directions == {}
 
 
-def test_span_rule_off_while_h2_drains():
-    """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode, and
-    with the link up its span taps step with c(m + 1) and c(m + 4) on every
-    window of the drain."""
+def drain_trail(free_taps):
+    """h2 and c(4) to c(7) in every cycle of a pending switch of h2 = 4."""
     committed = span_start(3, h2=4)
     loops = Loops(span_start(3), False, 3, 16, 8, link_up=True,
-                  frozen=span_frozen([4, 5, 6, 7]),
+                  frozen=span_frozen(free_taps),
                   commit=(5, committed, True))
     seen = []
     for _ in range(SPAN_CYCLES):
@@ -470,11 +499,30 @@ def test_span_rule_off_while_h2_drains():
             seen.append((live.h2, live.taps[4:8].tolist()))
             assert loops.directions == {}
         loops.step(np.full(N_SYM, 64, dtype=np.int64))
+    return seen, live
+
+
+def test_span_rule_off_while_h2_drains():
+    """A set committed in MLSE mode with h2 = 4 and T = c(6) frozen drains
+    h2 in DFE mode, and with the link up its span tap c(5) steps with c(4)
+    and c(7) on every window of the drain."""
+    seen, live = drain_trail([4, 5, 7])
     assert seen[-1][0] == 1 and live.mode_mlse
-    assert all(len(set(taps)) == 1 for _, taps in seen)
+    assert all(taps[2] == 0 and len({taps[0], taps[1], taps[3]}) == 1
+               for _, taps in seen)
 
     # the taps of the fourth window land before its h2 step ends the drain
-    assert seen[-1][1] == [-4] * 4
+    assert seen[-1][1] == [-4, -4, 0, -4]
+
+
+def test_drain_waits_on_a_due_t():
+    """With T = c(6) free its sum is due down on every window, so the span
+    taps fall together while h2 holds at 4 and the switch stays pending."""
+    seen, live = drain_trail([4, 5, 6, 7])
+    assert {h2 for h2, _ in seen} == {4}
+    assert not live.mode_mlse and live.h2 == 4
+    assert all(len(set(taps)) == 1 for _, taps in seen)
+    assert seen[-1][1][0] < -4
 
 
 def test_span_dead_zone_in_tracking():
@@ -570,10 +618,9 @@ def test_span_rule_matches_the_closed_lane(seed):
             adapt.live = live
             adapt.step(cycle, closed, controls, None, None, None, None, 0, 0)
             sums = rng.integers(-5 * bound, 5 * bound + 1, N_COEF)
+            loops.live.h2 = live.h2
             steps = loops.decide(sums, window, zone >> (stage - 1),
                                  link_up)
-            if switching:
-                steps[H2] = -np.sign(live.h2) if not freeze_h2 else 0
             wanted = closed_steps(adapt, sums, live, closed, controls)
             assert steps.tolist() == wanted.tolist(), (main_pos, stage,
                                                        link_up)

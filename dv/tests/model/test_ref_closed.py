@@ -442,14 +442,18 @@ def test_closed_lane_carries_the_seed_pair():
 # =============================================================================
 # Pending switch to MLSE mode while h2 drains
 # =============================================================================
-def drain_run(committed, config=ROUND_CONFIG, cycles=CLOSE + 140, term=4):
+def drain_run(committed, config=ROUND_CONFIG, cycles=CLOSE + 140, term=4,
+              transfer_term=None):
     """A commit of a set in cycle 0, then windows of constant terms.
 
-    Returns the live set at the end of each cycle.
+    transfer_term, if given, is the term of T = c(m + 3). Returns the live
+    set at the end of each cycle.
     """
     adapt = Adaptation()
     terms = np.full(N_COEF, term, dtype=np.int64)
     terms[VGA_INDEX] = 0
+    if transfer_term is not None:
+        terms[committed.main_pos + 3] = transfer_term
     lives = []
     for cycle in range(cycles):
         commit = committed if cycle == 0 else None
@@ -494,6 +498,40 @@ def test_drain_held_while_h2_frozen_and_ended_by_a_dfe_set():
     adapt.step(len(lives) + 1, H2_CONFIG, ROUND_CONTROLS, None,
                replace(committed, h2=0), None, None, 0, 0)
     assert adapt.live.mode == MODE_MLSE and not adapt.switching
+
+
+def drain_changes(lives):
+    return [(cycle, live.h2, live.mode) for cycle, live in enumerate(lives)
+            if cycle and live.h2 != lives[cycle - 1].h2]
+
+
+def test_drain_waits_while_t_is_due():
+    """D is 16 words x DEAD_ZONE 1. T's sum of 64 is due on every window,
+    so h2 holds while the other coefficients step and restart the window.
+    A sum of exactly 16 is not due, and h2 drains one LSB per window."""
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=2)
+    adapt, lives = drain_run(committed, transfer_term=4)
+    assert all(live.h2 == 2 and live.mode == MODE_DFE for live in lives)
+    assert adapt.switching
+    taps = [live.ffe for live in lives]
+    assert len(set(taps)) > 3
+
+    adapt, lives = drain_run(committed, transfer_term=1)
+    first = RESTART_DISCARD + 1 + 15
+    changes = drain_changes(lives)
+    assert changes[:2] == [(first + 9, 1, MODE_DFE),
+                           (changes[1][0], 0, MODE_MLSE)]
+    assert not adapt.switching
+
+
+def test_drain_steps_when_t_is_frozen():
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=-2)
+    config = replace(ROUND_CONFIG,
+                     freeze_taps=1 << (committed.main_pos + 3))
+    adapt, lives = drain_run(committed, config, transfer_term=4)
+    assert [(h2, mode) for _, h2, mode in drain_changes(lives)][:2] == [
+        (-1, MODE_DFE), (0, MODE_MLSE)]
+    assert not adapt.switching
 
 
 def test_restore_and_fallback_enter_the_switch():
@@ -784,6 +822,55 @@ def test_span_rule_off_in_mlse_mode_and_drain(mode, switching):
     visit(adapt, H1, sums_of({H1: 300}), live)
     assert adapt.directions == {}
     assert visit(adapt, H1, sums_of({H1: -300}), live) == -1
+
+
+def drain_visit(sums, h2, config=SPAN_CONFIG, controls=TRACK_GEAR,
+                main_pos=3):
+    adapt = Adaptation()
+    adapt.switching = True
+    return visit(adapt, H2, sums, span_live(main_pos, h2=h2), config=config,
+                 controls=controls)
+
+
+@pytest.mark.parametrize("controls", [ACQUIRE, TRACK_GEAR, MANUAL])
+def test_drain_request_against_t(controls):
+    """The plain bound of the gear in force counts, since the DFE span rule
+    is off during the drain: 64 in stage 1 and 128 in stage 2 whatever the
+    link. h2's own sum plays no part."""
+    bound = SPAN_BOUND[MANUAL if controls == TRACK_GEAR else controls]
+    for h2, toward in ((3, -1), (-3, 1), (1, -1), (-1, 1)):
+        for total, wanted in ((0, toward), (bound, toward), (-bound, toward),
+                              (bound + 1, 0), (-bound - 1, 0),
+                              (5 * bound, 0)):
+            sums = sums_of({6: total, H2: -toward * 5 * bound})
+            assert drain_visit(sums, h2, controls=controls) == wanted, (
+                h2, total)
+
+
+def test_drain_request_with_t_not_allowed():
+    """A frozen T is not allowed, so h2 steps whatever T's sum. In stage 0
+    neither is allowed and h2 holds."""
+    sums = sums_of({6: 1000})
+    frozen = replace(SPAN_CONFIG, freeze_taps=1 << 6)
+    assert drain_visit(sums, 3, config=frozen) == -1
+    assert drain_visit(sums, -3, config=frozen) == 1
+    assert drain_visit(sums, 3, config=replace(SPAN_CONFIG,
+                                               freeze_taps=1 << 5)) == 0
+    assert drain_visit(sums, 3, controls=replace(TRACK_GEAR, stage=0)) == 0
+    assert drain_visit(sums, 3, controls=replace(TRACK_GEAR, hold=1)) == 0
+
+
+@pytest.mark.parametrize("main_pos", [0, 7, 21])
+def test_drain_request_follows_the_main_position(main_pos):
+    """T is c(m + 3), and past c(23) there is none, so h2 steps."""
+    transfer = main_pos + 3
+    for index in range(N_TAPS):
+        wanted = 0 if index == transfer else -1
+        config = replace(SPAN_CONFIG, main_en=1)
+        assert drain_visit(sums_of({index: 1000}), 2, config=config,
+                           main_pos=main_pos) == wanted, index
+    assert drain_visit(sums_of({N_TAPS - 1: 1000}), 2,
+                       main_pos=22) == -1
 
 
 def test_span_dead_zone_of_the_tracking_gear():
