@@ -271,6 +271,7 @@ class Loops:
         self.discard_until = -1
         self.mse = []
         self.switching = False
+        self.drain_waits = 0
         self.cycle = 0
         self.begun = False
         if commit is not None:
@@ -438,13 +439,14 @@ class Loops:
                     self.directions[int(index)] = int(steps[index])
         return steps
 
-
     def drain_step(self, sums, bound, allowed):
         """Step of h2 while the switch is pending: one LSB toward zero,
-        except on a window on which T is allowed and due."""
+        except on a window on which T is allowed and due. drain_waits
+        counts the windows so held on which h2 may step."""
         transfer = transfer_tap(self.main_pos)
         if (transfer is not None and allowed[transfer]
                 and due_direction(int(sums[transfer]), bound)):
+            self.drain_waits += int(allowed[H2])
             return 0
         return -int(np.sign(self.live.h2))
 

@@ -742,6 +742,7 @@ class Adaptation:
         self.commit_applied = False
         self.switching = False
         self.directions = {}
+        self.drain_waits = 0
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
              mse, mse_valid, load=None):
@@ -925,12 +926,14 @@ class Adaptation:
         """Request of h2 while the switch is pending.
 
         One LSB toward zero, except on a window on which T is allowed in the
-        visit cycle and due against the plain bound.
+        visit cycle and due against the plain bound. drain_waits counts
+        the visits so held that would have stepped h2.
         """
         transfer = transfer_tap(live.main_pos)
         if (transfer is not None
                 and self.allowed(transfer, live, config, controls)
                 and due_direction(int(sums[transfer]), bound)):
+            self.drain_waits += int(self.allowed(H2, live, config, controls))
             return 0
         return -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
 

@@ -499,15 +499,15 @@ def drain_trail(free_taps):
             seen.append((live.h2, live.taps[4:8].tolist()))
             assert loops.directions == {}
         loops.step(np.full(N_SYM, 64, dtype=np.int64))
-    return seen, live
+    return seen, live, loops.drain_waits
 
 
 def test_span_rule_off_while_h2_drains():
     """A set committed in MLSE mode with h2 = 4 and T = c(6) frozen drains
     h2 in DFE mode, and with the link up its span tap c(5) steps with c(4)
     and c(7) on every window of the drain."""
-    seen, live = drain_trail([4, 5, 7])
-    assert seen[-1][0] == 1 and live.mode_mlse
+    seen, live, waits = drain_trail([4, 5, 7])
+    assert seen[-1][0] == 1 and live.mode_mlse and waits == 0
     assert all(taps[2] == 0 and len({taps[0], taps[1], taps[3]}) == 1
                for _, taps in seen)
 
@@ -518,8 +518,8 @@ def test_span_rule_off_while_h2_drains():
 def test_drain_waits_on_a_due_t():
     """With T = c(6) free its sum is due down on every window, so the span
     taps fall together while h2 holds at 4 and the switch stays pending."""
-    seen, live = drain_trail([4, 5, 6, 7])
-    assert {h2 for h2, _ in seen} == {4}
+    seen, live, waits = drain_trail([4, 5, 6, 7])
+    assert {h2 for h2, _ in seen} == {4} and waits > 4
     assert not live.mode_mlse and live.h2 == 4
     assert all(len(set(taps)) == 1 for _, taps in seen)
     assert seen[-1][1][0] < -4

@@ -512,7 +512,7 @@ def test_drain_waits_while_t_is_due():
     committed = replace(RESET_SET, mode=MODE_MLSE, h2=2)
     adapt, lives = drain_run(committed, transfer_term=4)
     assert all(live.h2 == 2 and live.mode == MODE_DFE for live in lives)
-    assert adapt.switching
+    assert adapt.switching and adapt.drain_waits >= 3
     taps = [live.ffe for live in lives]
     assert len(set(taps)) > 3
 
@@ -521,7 +521,7 @@ def test_drain_waits_while_t_is_due():
     changes = drain_changes(lives)
     assert changes[:2] == [(first + 9, 1, MODE_DFE),
                            (changes[1][0], 0, MODE_MLSE)]
-    assert not adapt.switching
+    assert not adapt.switching and adapt.drain_waits == 0
 
 
 def test_drain_steps_when_t_is_frozen():
