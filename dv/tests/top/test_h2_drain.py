@@ -32,9 +32,18 @@ WINDOW = 1 << (ADAPT_WIN + WIN_BASE)
 SPACING = WINDOW + RESTART + H2_GROUP
 TRACK_DEAD_ZONE = 8         # tracking dead zone 4 with TRK_DZ = 1
 WIDE_DEAD_ZONE = 255        # above every tap, h1, h2 and a sum of a window
+PACED_DEAD_ZONE = 2         # T = c(m + 3) due on noise in many windows
 H2_START = 6
 CHECK_WINDOWS = 4           # windows watched after a drain ends
 H2_BIT = N_TAPS + 7         # coef_mask_t: taps, h1, a, four levels, VGA, h2
+
+TRANSFER = 5                # T = c(m + 3) of BASE_SET
+T_GROUP = TRANSFER // 4     # visit group of T, H2_GROUP - T_GROUP cycles before h2
+
+# A pending h2 step waits on a window on which T is allowed and due. A tap
+# term is at most N_SYM = 160 a word, 2560 a window, below the bound 4080 of
+# WIDE_DEAD_ZONE, so T is never due there and h2 steps on every window. The
+# tracking case freezes T for the same reason.
 
 BASE_SET = CoefSet(mode=MODE_DFE, main_pos=2,
                    ffe=tuple(160 if k == 2 else (-10 if k == 1 else
@@ -157,8 +166,9 @@ class DrainBench(AdaptBench):
             await self.step()
 
 
-async def drain_start(dut, name, dead_zone, trk_dz, freeze, adapt=True):
-    bench = DrainBench(dut, name, SEED, max_cycles=4000)
+async def drain_start(dut, name, dead_zone, trk_dz, freeze, adapt=True,
+                      max_cycles=4000):
+    bench = DrainBench(dut, name, SEED, max_cycles=max_cycles)
     await bench.start()
     regs = bench.regs
     await bench.set_fir(**FIR)
@@ -186,12 +196,12 @@ def quiet_freeze(regs, h2=False):
 async def test_drain_tracking(dut):
     """A DFE set with h2 = 6 committed again in MLSE mode drains h2 first.
 
-    Every coefficient but the VGA code adapts with the tracking dead zone.
-    h2 steps one LSB toward zero per window whatever its sum, and the mode
-    turns to MLSE in the cycle in which h2 reaches 0.
+    Every coefficient but the VGA code and T adapts with the tracking dead
+    zone. h2 steps one LSB toward zero per window whatever its sum, and the
+    mode turns to MLSE in the cycle in which h2 reaches 0.
     """
     bench = await drain_start(dut, "test_drain_tracking", TRACK_DEAD_ZONE, 1,
-                              freeze_word(REGS, vga=True, h2=False))
+                              freeze_word(REGS, taps=(TRANSFER,), vga=True))
     request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
     load = request + 1
     steps = drain_steps(first_close(request), H2_START)
@@ -223,6 +233,69 @@ async def test_drain_tracking(dut):
         bench.expect(abs(seen.h2) <= CHECK_WINDOWS,
                      f"live h2 in cycle {cycle}", f"|h2| <= {CHECK_WINDOWS}",
                      seen.h2)
+
+
+# =============================================================================
+# Drain paced by T
+# =============================================================================
+@cocotb.test()
+async def test_drain_paced(dut):
+    """With T free and a narrow dead zone, h2 waits on the windows on which
+    T is due.
+
+    In the drain T steps by its own sum, so a step of T is a window on which
+    T was due, and it lands H2_GROUP - T_GROUP cycles before the h2 step of
+    that window would. h2 never steps in such a round. The drain takes at
+    least one window per LSB, and each interval between h2 steps longer than
+    one window holds a step of T.
+    """
+    bench = await drain_start(dut, "test_drain_paced", PACED_DEAD_ZONE, 0,
+                              freeze_word(REGS, vga=True),
+                              max_cycles=1000 + 9 * (H2_START + 1) * SPACING)
+    request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
+    load = request + 1
+    limit = load + 8 * (H2_START + 1) * SPACING
+    while bench.cycle < limit and bench.trace[max(bench.trace)].mode == MODE_DFE:
+        await bench.step()
+    end = max(bench.trace)
+
+    trace = [bench.trace[cycle] for cycle in range(load, end + 1)]
+    h2_steps, t_steps = [], []
+    for offset, (before, after) in enumerate(zip(trace, trace[1:])):
+        cycle = load + 1 + offset
+        if after.h2 != before.h2:
+            h2_steps.append((cycle, before.h2, after.h2, after.mode))
+        if after.ffe[TRANSFER] != before.ffe[TRANSFER]:
+            t_steps.append(cycle)
+    switch = h2_steps[-1][0] if h2_steps else None
+    waited = [t for t in t_steps if switch is not None and t < switch]
+    dut._log.info(f"test_drain_paced: load {load}, switch {switch}, "
+                  f"{switch - load if switch else None} cycles, h2 steps "
+                  f"{[step[0] for step in h2_steps]}, T steps {waited}")
+    wrong = [step for step in h2_steps
+             if step[2] != toward_zero(step[1])
+             or step[3] != (MODE_MLSE if step[2] == 0 else MODE_DFE)]
+    bench.expect(not wrong and len(h2_steps) == H2_START,
+                 "h2 steps of one LSB toward zero, MLSE mode with h2 = 0",
+                 f"{H2_START} steps", h2_steps)
+    lag = H2_GROUP - T_GROUP
+    paired = [cycle for cycle, *_ in h2_steps if cycle - lag in t_steps]
+    bench.expect(not paired, "no h2 step in a round with a step of T",
+                 "none", paired)
+    starts = [first_close(request) + VISIT_TO_LIVE + H2_GROUP] + [
+        cycle + SPACING for cycle, *_ in h2_steps[:-1]]
+    early = [(begin, step[0]) for begin, step in zip(starts, h2_steps)
+             if step[0] < begin]
+    unpaced = [(begin, step[0]) for begin, step in zip(starts, h2_steps)
+               if step[0] > begin
+               and not any(begin - lag <= t < step[0] for t in t_steps)]
+    bench.expect(not early and not unpaced,
+                 "each h2 step at least one window after the one before, "
+                 "later only after a step of T", "none",
+                 f"early {early}, without a step of T {unpaced}")
+    bench.expect(switch is not None and waited, "switch within "
+                 f"{8 * (H2_START + 1)} windows, with T due on some window",
+                 "both", (switch, waited))
 
 
 # =============================================================================
