@@ -1679,8 +1679,9 @@ async def test_probe_adapt_h2_drain(dut):
     """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode.
 
     Each visit of h2 steps it one LSB toward zero, against its own terms,
-    which would raise it on this channel, and the step that reaches zero
-    puts the live set in MLSE mode.
+    which would raise it on this channel, except on a window on which T =
+    c(4) is due, and the step that reaches zero puts the live set in MLSE
+    mode. The loop model gives the cycle of the switch.
     """
     committed = mlse_probe_set(4)
     _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,
@@ -1694,8 +1695,9 @@ async def test_probe_adapt_h2_drain(dut):
         regs.bank("COMMITTED") + 4 * CFG_WORD))
     # h2 is free, so it adapts again once the set is in MLSE mode
     switched = bench.switched
-    dut._log.info(f"model switch to MLSE mode (cycle, h2) {switched}, final "
-                  f"h2 {final.h2}")
+    dut._log.info(f"model switch to MLSE mode (cycle, h2) {switched}, "
+                  f"windows on which h2 waited for T {bench.loops.drain_waits}, "
+                  f"final h2 {final.h2}")
     bench.expect(switched is not None and switched[1] == 0
                  and final.mode_mlse, "h2 at the switch to MLSE mode in the "
                  "model run, and the final mode", "h2 0, MLSE mode",
