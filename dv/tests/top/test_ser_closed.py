@@ -22,22 +22,38 @@ MODE_DELAY = 64             # MLSE mode in force to the first counted word
 DFE_TAPS = 2                # DFE taps of the reference receiver in DFE mode
 DRAIN_POLL = 64
 DRAIN_VISIT = 64            # visit round of the update engine, per window
+DRAIN_SPACING = TRACK_WINDOW + DRAIN_VISIT
+DRAIN_PER_LSB = 4           # windows allowed for every LSB of h2, and one more
+
+# A pending switch steps h2 by one LSB on every window on which T = c(m + 3)
+# is not due, so the drain takes at least |h2| windows and one more for every
+# window on which T is due. The specification sets no upper bound. The limit
+# that catches a drain that never ends allows three windows with T due for
+# every LSB of h2, and is a choice of this test.
+
+
+def drain_limit(h2):
+    return DRAIN_PER_LSB * (abs(h2) + 1) * DRAIN_SPACING
 
 
 async def mlse_in_force(bench, result, live):
     """Commit the live set in MLSE mode; returns the cycle LIVE reads it.
 
-    A set with h2 not zero runs in DFE mode while h2 drains, one LSB per
-    tracking window, so LIVE is read until it shows MLSE mode. Returns
-    None if it does not within |h2| + 1 windows and their visit rounds.
+    A set with h2 not zero runs in DFE mode while h2 drains, so LIVE is read
+    until it shows MLSE mode. Returns None if it does not within the drain
+    limit. The watchdog is moved on by the limit, which the cold-start
+    budget does not hold.
     """
     regs = bench.regs
     await bench.commit_set(replace(live, mode=MODE_MLSE))
     result.commit_cycle = bench.cycle
-    limit = bench.cycle + (abs(live.h2) + 1) * (TRACK_WINDOW + DRAIN_VISIT)
+    limit = bench.cycle + drain_limit(live.h2)
+    bench.max_cycles += drain_limit(live.h2)
     while bench.cycle <= limit:
         word = await bench.read_now(regs.bank("LIVE", "CFG"))
         if regs.get("BANK_CFG", "MODE", word) == MODE_MLSE:
+            result.drain_cycles = bench.cycle - result.commit_cycle
+            result.drain_windows = round(result.drain_cycles / DRAIN_SPACING, 1)
             return bench.cycle
         await watch_until(bench, result, bench.cycle + DRAIN_POLL)
     return None
@@ -76,9 +92,14 @@ async def closed_run(dut, name, seed, mode, ppm=0.0, channel=None):
     if mode == "mlse":
         result.mlse_cycle = await mlse_in_force(bench, result, adapted)
         if result.mlse_cycle is None:
-            failures.append(f"LIVE in MLSE mode within {abs(adapted.h2) + 1} windows "
-                            f"of the commit in {result.commit_cycle} (h2 {adapted.h2}): "
+            failures.append(f"LIVE in MLSE mode within {drain_limit(adapted.h2)} "
+                            f"cycles ({DRAIN_PER_LSB} x (|h2| + 1) windows) of the "
+                            f"commit in {result.commit_cycle} (h2 {adapted.h2}): "
                             f"still DFE mode")
+        elif result.drain_cycles < abs(adapted.h2) * TRACK_WINDOW:
+            failures.append(f"drain of h2 {adapted.h2} at least |h2| windows of "
+                            f"{TRACK_WINDOW} words: MLSE mode read "
+                            f"{result.drain_cycles} cycles after the commit")
     result.check_from = bench.cycle + MODE_DELAY
     end = bench.cycle + MODE_DELAY + SYMBOLS // N_SYM + 200
     await watch_until(bench, result, end, keep_adc=True,
