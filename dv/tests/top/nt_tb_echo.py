@@ -177,6 +177,7 @@ class EchoBench(SequencerBench):
         self.ages = []
         self.valids = []
         self.counts = []
+        self.model_live = []        # (mode, h2, drain waits) of the model
         self._count = None
         check = self.stream.check
 
@@ -199,6 +200,9 @@ class EchoBench(SequencerBench):
                          int(self.link_up))
         self.valids.append(self.rx_valid)
         self.counts.append(self._count if self.rx_valid else None)
+        adapt = self.lane.adapt
+        self.model_live.append((adapt.live.mode, adapt.live.h2,
+                                adapt.drain_waits))
 
     # -------------------------------------------------------------------------
     # Queries by cycle after reset

@@ -20,9 +20,14 @@ FROZEN_HOLD = 3 * TRACK_WINDOW
 POLL = 256                  # cycles between LIVE reads while h2 drains
 
 # A pending switch takes one adaptation window of the gear in force for every
-# LSB of h2. The test allows each window 64 cycles for the visit round and
-# one window more for the start.
+# LSB of h2 and one more for every window on which T = c(m + 3) is due. The
+# test allows each window 64 cycles for the visit round and one window more
+# for the start, with the windows on which T was due in the closed lane model.
+# The specification sets no upper bound, so a drain that never ends is caught
+# by a limit of DRAIN_PER_LSB windows for every LSB of h2 and one more, a
+# choice of this test.
 DRAIN_WINDOW = TRACK_WINDOW + 64
+DRAIN_PER_LSB = 4
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -108,21 +113,51 @@ async def settle_link(bench, enable):
     return rise
 
 
+def model_span(bench, first, last):
+    """(modes, h2 values) of the closed lane model in cycles first to last."""
+    states = bench.model_live[first:last + 1]
+    return {mode for mode, _, _ in states}, {h2 for _, h2, _ in states}
+
+
+def model_drain(bench, since, h2):
+    """(switch cycle or None, windows on which h2 waited) of the model."""
+    trace = bench.model_live
+    switch = next((cycle for cycle in range(since, len(trace))
+                   if trace[cycle][0] == MODE_MLSE), None)
+    end = len(trace) - 1 if switch is None else switch
+    return switch, trace[end][2] - trace[min(since, end)][2]
+
+
 async def drain(bench, label, since, h2):
     """Poll LIVE while a pending switch drains h2; returns the failures.
 
     Every read must show DFE mode and an h2 between the committed one and
-    zero, moving toward zero by at most one LSB per window, until one read
-    shows MLSE mode with h2 = 0, within the bound of the pending switch.
+    zero, moving toward zero, and the mode and h2 of the closed lane model
+    in one of the cycles of the read, until one read shows MLSE mode with
+    h2 = 0. The model's switch comes at least |h2| windows after since, and
+    within |h2| + 1 windows and one for each window on which its h2 waited.
     """
     failures = []
-    bound = since + (abs(h2) + 1) * DRAIN_WINDOW
+    cap = since + DRAIN_PER_LSB * (abs(h2) + 1) * DRAIN_WINDOW
+    bench.max_cycles += cap - since
     reads = []
     previous = h2
-    while bench.cycle < bound + POLL:
+    while True:
+        switch, waits = model_drain(bench, since, h2)
+        bound = min(since + (abs(h2) + waits + 1) * DRAIN_WINDOW, cap)
+        if bench.cycle >= bound + POLL:
+            break
         await bench.run_cycles(POLL)
+        first = bench.cycle
         mode, value = await bench.bank_mode_h2("LIVE")
         reads.append((bench.cycle, mode, value))
+        modes, values = model_span(bench, first, bench.cycle)
+        if mode not in modes or value not in values:
+            failures.append(f"{label}: LIVE (mode, h2) read in cycles {first} to "
+                            f"{bench.cycle} against the closed lane model: modes "
+                            f"{sorted(modes)}, h2 {sorted(values)}, read "
+                            f"{(mode, value)}")
+            break
         if mode == MODE_MLSE:
             if value != 0:
                 failures.append(f"{label}: LIVE in MLSE mode only with h2 = 0: "
@@ -136,11 +171,17 @@ async def drain(bench, label, since, h2):
             break
         previous = value
     done = next((cycle for cycle, mode, _ in reads if mode == MODE_MLSE), None)
-    if done is None or done > bound + POLL:
-        failures.append(f"{label}: LIVE in MLSE mode by {bound} (|h2| + 1 = "
-                        f"{abs(h2) + 1} windows of {DRAIN_WINDOW} cycles after "
-                        f"cycle {since}): reads (cycle, mode, h2) {reads[-4:]}")
-    return failures, reads, done
+    switch, waits = model_drain(bench, since, h2)
+    if done is None or switch is None:
+        failures.append(f"{label}: LIVE and the model in MLSE mode by {bound} "
+                        f"(|h2| + 1 = {abs(h2) + 1} windows and {waits} on which "
+                        f"T was due, at most {DRAIN_PER_LSB} x (|h2| + 1), of "
+                        f"{DRAIN_WINDOW} cycles after cycle {since}): model switch "
+                        f"{switch}, reads (cycle, mode, h2) {reads[-4:]}")
+    elif switch - since < abs(h2) * TRACK_WINDOW:
+        failures.append(f"{label}: model switch at least |h2| = {abs(h2)} windows "
+                        f"of {TRACK_WINDOW} words after cycle {since}: {switch}")
+    return failures, reads, done, (switch, waits)
 
 
 def finish(bench, name, figures, failures):
@@ -213,7 +254,8 @@ async def test_mode_switch_h2_drain(dut):
                         f"in DFE mode after the commit applied in {applied}: "
                         f"{committed} and {live}")
     label = f"pending switch to MLSE from cycle {applied}, h2 {coef.h2}"
-    lines, reads, done = await drain(bench, label, applied, coef.h2)
+    lines, reads, done, (switch, waits) = await drain(bench, label, applied,
+                                                      coef.h2)
     failures += lines
     await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
     failures += seam_failures(bench, label, applied, bench.cycle, MODE_MLSE)
@@ -232,6 +274,7 @@ async def test_mode_switch_h2_drain(dut):
     finish(bench, name, {"rise": rise, "commit": applied,
                          "commit_set": describe(coef), "mlse_from": done,
                          "drain_cycles": None if done is None else done - applied,
+                         "model_switch": switch, "drain_waits": waits,
                          "reads": str(reads[::4][:24]), "dfe_switch": returned,
                          "dfe_set": describe(back_set)}, failures)
 
@@ -262,7 +305,8 @@ async def test_mode_switch_h2_frozen(dut):
     # the freeze cleared: h2 drains and the switch follows
     released = (await bench.write(regs.addr("ADAPT_FREEZE"), 0)).access_cycle + 1
     label = f"pending switch to MLSE after ADAPT_FREEZE.H2 cleared in {released}"
-    lines, reads, done = await drain(bench, label, released, coef.h2)
+    lines, reads, done, (switch, waits) = await drain(bench, label, released,
+                                                      coef.h2)
     failures += lines
     await bench.run_cycles(int(bench.rng.integers(*BETWEEN)))
     failures += seam_failures(bench, label, released, bench.cycle, MODE_MLSE)
@@ -271,4 +315,5 @@ async def test_mode_switch_h2_frozen(dut):
                          "commit_set": describe(coef), "released": released,
                          "mlse_from": done,
                          "drain_cycles": None if done is None else done - released,
+                         "model_switch": switch, "drain_waits": waits,
                          "reads": str(reads[::4][:24])}, failures)
