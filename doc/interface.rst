@@ -740,9 +740,10 @@ set into the live bank, ``nt_adapt`` loads it in DFE mode and holds the MLSE
 mode pending. While the switch is pending, the step of h2 at each of its
 visits by the update engine is one LSB toward zero in place of its sign-sign
 decision, with the rules of the Adaptation Unit document for when h2 may step.
-h2 waits on every window on which the FFE tap on the second post-cursor is
-still due to step, so the FFE takes the second post-cursor over before h2
-gives it up. The step that brings h2 to zero also puts the live set in MLSE mode,
+h2 waits on a window on which the FFE tap on the second post-cursor is still
+due to step, but never on two windows in a row, so the FFE takes the second
+post-cursor over about as fast as h2 gives it up, and the drain of an h2 of
+magnitude n takes between n and 2n windows. The step that brings h2 to zero also puts the live set in MLSE mode,
 and from there the switch is the seamless switch of a set with h2 = 0 described
 above. A load of a set in DFE mode or of a set with h2 = 0 ends a pending
 switch. While the loops do not run, or while ``ADAPT_FREEZE.H2`` is set, h2

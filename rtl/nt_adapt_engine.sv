@@ -125,6 +125,7 @@ module nt_adapt_engine
   logic [    N_COEF-1:0] own_down;
   logic [    N_COEF-1:0] beyond_quad;
   logic                  drain_waits;
+  logic                  drain_waited_r;
 
   // 4D of the longest window and the widest dead zone still fits acc_t
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
@@ -219,8 +220,21 @@ module nt_adapt_engine
   logic [N_COEF-1:0] transfer_down;
 
   assign transfer_sum = i_sums[third_post];
-  assign drain_waits = allowed[third_post]
+  assign drain_waits = allowed[third_post] && !drain_waited_r
       && (transfer_sum > threshold || transfer_sum < -threshold);
+
+  // Wait flag of the drain, so h2 never waits on two windows in a row
+  logic drain_visit;
+
+  assign drain_visit = i_drain && visiting && group == GROUP_W'(H2_GROUP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_drain) begin
+      drain_waited_r <= 1'b0;
+    end else if (drain_visit) begin
+      drain_waited_r <= drain_waits;
+    end
+  end
   assign transfer_zero = i_transfer_tap == '0;
   assign transfer_negative = i_transfer_tap[TAP_W-1];
   assign transfer_visit = span_acquire && visiting && group == third_post[INDEX_W-1:2];
@@ -478,14 +492,17 @@ module nt_adapt_engine
   // The drain waits for T, judged on the sums of the visit cycle
   logic drain_barred;
 
-  assign drain_barred = i_drain && visiting && group == GROUP_W'(H2_GROUP)
-      && allowed[int'(i_main_pos)+3]
+  assign drain_barred = drain_visit && !drain_waited_r && allowed[int'(i_main_pos)+3]
       && (i_sums[int'(i_main_pos)+3] > bound || i_sums[int'(i_main_pos)+3] < -bound);
 
   a_drain_paced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
       drain_barred
   ) |-> !step_up_r.h2 && !step_down_r.h2);
+
+  a_drain_wait_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_visit && drain_waited_r
+      |-> !drain_waits);
 
   // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :

@@ -188,9 +188,16 @@ in the same cycle as in section Requests.
 While the switch is pending, h2 is stepped by one LSB toward zero at every
 visit that may step it (section Update engine), except on a window on which
 the FFE tap T = c(m + 3) (section DFE span) is allowed and due, that is
-with \|A\| > D for its own sum A. h2 then waits, so it gives up the second
-post-cursor only as fast as the FFE takes it over, and the lane keeps its
-margin through the drain and at the switch. The step from +1 or -1
+with \|A\| > D for its own sum A, and h2 did not wait at its visit of the
+window before. h2 then waits, so it gives up the second post-cursor about as
+fast as the FFE takes it over, and the lane keeps its margin through the
+drain and at the switch. It never waits twice in a row, because T can step
+back and forth on every window in the plain tracking gear, and a wait on
+every such window would hold the drain for ever. A wait flag records the
+wait. It is set at a visit of h2 in which h2 waits, cleared at a visit in
+which it does not, and cleared at reset, at the end of a cycle with a
+commit, restore or fallback and in every cycle in which no switch is
+pending. The step from +1 or -1
 reaches zero and puts the live set in MLSE mode in the same cycle. It is a
 step of a set coefficient, so it restarts the window (section Window), and the
 new mode travels with the set of the next word, where the decoder's seam
@@ -205,7 +212,8 @@ Loop timing), so the drain takes one window of the gear in force for every
 LSB of h2. For a load in cycle c of a set whose h2 has the magnitude n, the
 switch then acts at the end of cycle c + n (2^(E+4) + 26), which is
 6 x 282 = 1692 cycles after the load for n = 6 and 256-word windows. Every
-window on which T is due adds one window, so that is the earliest switch.
+window on which h2 waits adds one window, and h2 waits at most once per LSB,
+so the drain takes between n and 2n windows.
 
 The live bank reads the DFE mode while the switch is pending, and the
 committed bank in ``nt_regs`` reads the mode that was committed, so a host
@@ -416,8 +424,8 @@ with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
 of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
-toward zero in place of this decision, whatever its sum, unless T = c(m + 3)
-is allowed and due in the same window (section Pending MLSE switch), and h2
+toward zero in place of this decision, whatever its sum, unless it waits
+for T = c(m + 3) (section Pending MLSE switch), and h2
 is stepped only if it is allowed in the visit cycle, as below. While the live bank is in
 DFE mode and no switch is pending, the decision is further shaped by the rule
 of section DFE span, which also sets Z of the tracking gear. A window that closes in
@@ -737,7 +745,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_drain_toward_zero``     while pending, h2 never moves away from zero without a load
    ``a_drain_direction``       a pending h2 step of the engine points toward zero
    ``a_drain_paced``           no pending h2 step of the engine on a window on which
-                               T is allowed and due
+                               T is allowed and due unless h2 waited at its last visit,
+                               and never two waits in a row
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid
