@@ -129,6 +129,17 @@ TEST_ACCESS = [
     'public_flat_rw -module "nt_tx" -var "underrun_cnt_r"\n',
 ]
 
+# The nets of nt_top are read-only to VPI apart from its inputs and the forced
+# nets. Verilator takes a net that VPI may write for an input, so with every
+# net writable the logic behind them ran again in every evaluation of the
+# model, and a closed-loop case took about half as long again.
+TOP_PUBLIC = [
+    'public_flat_rd -module "nt_top" -var "*"\n',
+    'public_flat_rw -module "nt_top" -var "i_*"\n',
+    'public_flat_rw -module "nt_top" -var "snap"\n',
+    'public_flat_rw -module "nt_top" -var "preset_load"\n',
+]
+
 # Verilator warnings are the lint target's business
 VERILATOR_ARGS = [
     "--assert",
@@ -183,10 +194,11 @@ def build(name, coverage=False):
     build_dir = build_dir_of(name, coverage)
     build_dir.mkdir(parents=True, exist_ok=True)
     control = build_dir / "public.vlt"
+    top = config["top"] == "nt_top"
     control.write_text(
         "`verilator_config\n"
-        f'public_flat_rw -module "{config["top"]}" -var "*"\n'
-        + "".join(TEST_ACCESS if config["top"] == "nt_top" else [])
+        + "".join(TOP_PUBLIC + TEST_ACCESS if top
+                  else [f'public_flat_rw -module "{config["top"]}" -var "*"\n'])
         + "".join(config.get("access", []))
     )
     libs = cocotb_tools.config.libs_dir
