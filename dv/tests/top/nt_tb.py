@@ -8,6 +8,7 @@ from dataclasses import dataclass, field
 import numpy as np
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SLICE,
@@ -218,13 +219,19 @@ class Bench:
         # one clock per test, shared by the benches a test opens in turn
         task = CLOCK_TASK.get("task")
         if task is None or task.done():
-            dut.i_rst_n.value = 0
-            dut.i_adc_data.value = 0
-            dut.i_tx_data.value = 0
-            dut.i_tx_valid.value = 0
+            dut.i_rst_n.value = Immediate(0)
+            dut.i_adc_data.value = Immediate(0)
+            dut.i_tx_data.value = Immediate(0)
+            dut.i_tx_valid.value = Immediate(0)
             self.drive_apb_idle()
+
+            # The clock toggles inside the simulator and every input is
+            # written without delay, so the model is evaluated once per clock
+            # edge rather than again after the writes of the edge. The inputs
+            # above are set before the first rising edge.
             CLOCK_TASK["task"] = cocotb.start_soon(
-                Clock(dut.i_clk, CLOCK_NS, unit="ns").start())
+                Clock(dut.i_clk, CLOCK_NS, unit="ns", impl="gpi",
+                      set_action=Immediate).start())
         await self.reset(reset_cycles)
 
     async def reset(self, cycles=3):
@@ -273,7 +280,7 @@ class Bench:
             return
         else:
             handle = held[0]
-        handle.value = value
+        handle.value = Immediate(value)
         self.driven[name] = (handle, value)
 
     def drive_apb_idle(self):
