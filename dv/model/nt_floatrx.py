@@ -25,6 +25,9 @@ PEAK = 384
 ECHO_CHANNEL = {"loss_db": 25.0, "echo_ui": 2.0, "echo_gain": 0.5,
                 "noise_rms": 0.040}
 
+# segment length of the serial decision chains
+SEGMENT = 64
+
 # block formats
 TAP_MIN, TAP_MAX = -512, 511
 FFE_SHIFT = 5
@@ -125,6 +128,38 @@ def ffe(samples, taps):
     return np.convolve(samples, taps)[:len(samples)]
 
 
+def chain_states(table, state):
+    """States after each row of a next-state table, from a start state.
+
+    table[n, s] is the state after row n from state s before it. Segments of
+    SEGMENT rows are followed from every start state at once, then joined
+    one after the other, so the Python loop runs once per segment instead of
+    once per row.
+    """
+    count, width = table.shape
+    segments = -(-count // SEGMENT)
+    padded = np.empty((segments * SEGMENT, width), dtype=np.int64)
+    padded[:count] = table
+    padded[count:] = np.arange(width)
+    by_row = padded.reshape(segments, SEGMENT, width).transpose(1, 0, 2).copy()
+
+    # states of every segment from each of its start states
+    offset = (width * np.arange(segments))[:, None]
+    paths = np.empty((SEGMENT, segments, width), dtype=np.int64)
+    current = offset + np.arange(width)
+    for row in range(SEGMENT):
+        paths[row] = by_row[row].ravel()[current]
+        current = offset + paths[row]
+
+    # start state of each segment from the end of the one before
+    starts = np.empty(segments, dtype=np.int64)
+    ends = paths[-1].tolist()
+    for segment in range(segments):
+        starts[segment] = state
+        state = ends[segment][state]
+    return paths[:, np.arange(segments), starts].T.reshape(-1)[:count]
+
+
 def select_chain(equalized, candidates, first=0, chunk=1 << 16):
     """Serial decisions from per-symbol candidates, one per previous decision.
 
@@ -136,11 +171,9 @@ def select_chain(equalized, candidates, first=0, chunk=1 << 16):
     last = first
     for start in range(0, len(equalized), chunk):
         block = equalized[start:start + chunk]
-        decided = []
-        for row in candidates(block).tolist():
-            last = row[last]
-            decided.append(last)
+        decided = chain_states(np.asarray(candidates(block)), last)
         out[start:start + len(block)] = decided
+        last = int(decided[-1])
     return out
 
 
@@ -169,12 +202,9 @@ def select_pairs(equalized, candidates, first=(0, 0), chunk=1 << 16):
     state = 4 * first[0] + first[1]
     for start in range(0, len(equalized), chunk):
         block = equalized[start:start + chunk]
-        table = (4 * candidates(block) + older).astype(np.uint8).tobytes()
-        states = bytearray(len(block))
-        for index, row in enumerate(range(0, 16 * len(block), 16)):
-            state = table[row + state]
-            states[index] = state
-        out[start:start + len(block)] = np.frombuffer(bytes(states), dtype=np.uint8) >> 2
+        states = chain_states(4 * np.asarray(candidates(block)) + older, state)
+        out[start:start + len(block)] = states >> 2
+        state = int(states[-1])
     return out
 
 
