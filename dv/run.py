@@ -12,7 +12,8 @@ import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor, as_completed
+from concurrent.futures import (FIRST_COMPLETED, ProcessPoolExecutor, ThreadPoolExecutor,
+                                wait)
 from pathlib import Path
 
 import cocotb_tools.config
@@ -254,15 +255,17 @@ def build(name, coverage=False):
 TEST_DEF = re.compile(r"^@cocotb\.test\b.*?\n(?:@[^\n]*\n)*async def (\w+)", re.M | re.S)
 CLOCK_NS = 4
 
-# Modules of the closed-loop benches, tens of thousands of cycles a case, in
-# the order they start when the build has no timings yet (a clean clone). The
-# module with the longest case leads, so that no long case starts last.
+# Modules with the longest cases, in the order they start when the build has
+# no timings yet (a clean clone): by the CPU time of the longest case of each
+# in a full run, so that no long case starts last.
 LONG_MODULES = [
-    "test_bringup_ladder", "test_fault_campaign_d", "test_tracking",
-    "test_fault_campaign_c", "test_fault_campaign_a", "test_fault_campaign_b",
-    "test_bringup_own", "test_cold_start", "test_bringup_loss", "test_faults",
-    "test_fault_campaign_e", "test_ser_closed", "test_link_slip", "test_probe",
-    "test_seq", "test_cdr_loop", "test_pi_wrap",
+    "test_tracking", "test_fault_campaign_a", "test_fault_campaign_d",
+    "test_bringup_ladder", "test_fault_campaign_b", "test_bringup_retry",
+    "test_fault_campaign_c", "test_cold_start", "test_visit_round",
+    "test_bringup_loss", "test_bringup_own", "test_mode_switch", "test_faults",
+    "test_probe", "test_ser_closed", "test_fault_campaign_e", "test_link_slip",
+    "test_ser", "test_commit", "test_cdr_loop", "test_pi_wrap", "test_adapt",
+    "test_seq",
 ]
 
 
@@ -381,16 +384,15 @@ def main():
             else:
                 work += [(name, module, case) for case in cases]
 
-    # Configurations build side by side, each with its share of the jobs
-    if builds and not args.no_build:
-        with ThreadPoolExecutor(max_workers=len(builds)) as pool:
-            for future in [pool.submit(build, name, args.coverage) for name in builds]:
-                future.result()
-
     if not work:
         print("run.py: no test modules found")
         return 1
+
+    # Configurations build side by side, each with its share of the jobs
     if args.build_only:
+        with ThreadPoolExecutor(max_workers=len(builds)) as pool:
+            for future in [pool.submit(build, name, args.coverage) for name in builds]:
+                future.result()
         return 0
 
     # Longest cases first, by the times of the last run, so the long cases do
@@ -418,24 +420,37 @@ def main():
 
     expected = known_failures()
     outcome = []
-    with ProcessPoolExecutor(max_workers=args.jobs, max_tasks_per_child=1) as pool:
-        futures = {pool.submit(run_case, name, module, case, args.seed, args.coverage): name
-                   for name, module, case in work}
-        for future in as_completed(futures):
-            if future.cancelled():
-                continue
-            rows = future.result()
-            for test_name, status, detail, seconds, cycles, cpu in rows:
-                # a module run as a whole shares its CPU time among its cases
-                cpu /= len(rows)
-                if status == "pass":
-                    detail += f", {cpu:.0f} s CPU"
-                outcome.append((futures[future], test_name, status, detail, seconds, cycles,
-                                cpu))
-                timings[test_name] = seconds
-                if args.first_fail and status != "pass" and test_name not in expected:
-                    for other in futures:
-                        other.cancel()
+    queue = list(work)
+    with ThreadPoolExecutor(max_workers=len(builds)) as builder, \
+            ProcessPoolExecutor(max_workers=args.jobs, max_tasks_per_child=1) as pool:
+        # The cases of a configuration start as soon as its own build is
+        # done, so the short builds do not wait for the longest one
+        building = {} if args.no_build else {
+            builder.submit(build, name, args.coverage): name for name in builds}
+        built = set() if building else {build_dir_of(name) for name in builds}
+        running = {}
+        while queue or running or building:
+            for future in [future for future in building if future.done()]:
+                future.result()
+                built.add(build_dir_of(building.pop(future)))
+            for item in [item for item in queue if build_dir_of(item[0]) in built]:
+                if len(running) == args.jobs:
+                    break
+                queue.remove(item)
+                running[pool.submit(run_case, *item, args.seed, args.coverage)] = item[0]
+            finished, _ = wait(list(running) + list(building), return_when=FIRST_COMPLETED)
+            for future in [future for future in finished if future in running]:
+                name = running.pop(future)
+                rows = future.result()
+                for test_name, status, detail, seconds, cycles, cpu in rows:
+                    # a module run as a whole shares its CPU time among its cases
+                    cpu /= len(rows)
+                    if status == "pass":
+                        detail += f", {cpu:.0f} s CPU"
+                    outcome.append((name, test_name, status, detail, seconds, cycles, cpu))
+                    timings[test_name] = seconds
+                    if args.first_fail and status != "pass" and test_name not in expected:
+                        queue.clear()
     timings_file.parent.mkdir(parents=True, exist_ok=True)
     partial = timings_file.with_suffix(".part")
     partial.write_text(json.dumps(timings, indent=1, sort_keys=True))
