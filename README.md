@@ -42,9 +42,15 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
   frequency at either sign while the loop acquires, and a lock detector that
   reports lock only with a settled loop and an open eye.
 - Time-shared sign-sign LMS adaptation of the FFE taps, h1, h2, a, the levels
-  and the VGA code, with freeze masks (h2 frozen at reset), a divergence guard armed once the lane
+  and the VGA code, with freeze masks, a divergence guard armed once the lane
   has converged, a tracking gear that slows the loops once the lane is up,
   and the outer level held as the gain reference while the main tap adapts.
+  h2 adapts from reset.
+- A rule on the DFE span in DFE mode: the FFE tap on the second post-cursor
+  is driven toward zero so that h2 takes that post-cursor over, and once the
+  link is up an FFE tap does not step with its DFE partner on one window and
+  a coefficient reverses its last step only on a strong correlation, so no
+  coefficient toggles from window to window in tracking.
 - Start-up and recovery sequencer with staged adaptation, candidate and
   last-good snapshots, rollback and fallback to the committed set. Link-up
   needs lock, an open eye and a steady MSE, and a slip or a closed eye in
@@ -127,16 +133,16 @@ changes.
 Release 1.0 of the lane is the RTL of 159ab63, with a one-tap DFE. Main
 adds the first later feature of the requirements, the two-tap loop-break DFE,
 with h2 in the adaptation, the banks, the registers, the models and the
-tests. With h2 = 0 the DFE decides as the one-tap DFE, and h2 is frozen at
-reset. The closed-loop figures below were measured on the release RTL. On
-main the modules that measure them (`test_cold_start`, `test_bringup_ladder`,
-`test_bringup_loss`, `test_bringup_own`, `test_tracking`) pass again with
-every criterion, but their figures were not compared one by one with the
-release figures. The SER, latency and proof rows of the two-tap DFE are
-measured on main. The layout and synthesis tables say which revision each
-row is of. The 200 ppm cold start conflicts with the
-one-step limit of the PI code and stays listed as a missed figure, and the
-known issues list the weaknesses that remain.
+tests, and h2 adapting from reset under the DFE span rule of the Adaptation
+Unit document. With h2 = 0 the DFE decides as the one-tap DFE. The
+closed-loop figures below (cold start, ladder, bring-up, tracking, link slip,
+fault campaign) were measured again with h2 adapting from reset, in a
+`make test` run of 2db796a, whose RTL differs from main only in the drain of
+a pending MLSE switch, which none of those cases enters. The rows of the
+closed-loop SER, the mode switches and the drain were measured on main. The
+layout and synthesis tables say which revision each row is of. The 200 ppm
+cold start conflicts with the one-step limit of the PI code and stays listed
+as a missed figure, and the known issues list the weaknesses that remain.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -149,26 +155,27 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, DFE mode, fixed one-tap set, 2,000,000 symbols, 25 dB channel | within 1.2x of the one-tap model | 1.093x (212 against 194) | `test_ser::test_ser_dfe_one_tap` |
 | SER, DFE mode, fixed two-tap set, 2,000,000 symbols, 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model and below the one-tap model | 1.159x (219 against 189); one-tap model 1,010 | `test_ser::test_ser_echo_dfe` |
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.186x | `test_ser::test_ser_mlse` |
-| SER, DFE mode, loops closed after a cold start, 2,000,000 symbols | within 1.2x of the model | 1.061x (242 against 228 errors) | `test_ser_closed::test_ser_closed_dfe` |
-| SER, MLSE mode, loops closed after a cold start | within 1.2x of the model | 1.000x (206 against 206) | `test_ser_closed::test_ser_closed_mlse` |
+| SER, DFE mode, loops closed after a cold start from the reset set, h2 adapting, 2,000,000 symbols, 25 dB channel | within 1.2x of the model with 24 FFE and two DFE taps | missed: 0 ppm 1.46x (365 against 250 errors), +90 ppm 1.61x (349 against 217), -90 ppm 1.49x (450 against 303); before the DFE span rule about 2.7x | `test_ser_closed::test_ser_closed_dfe`, `_plus_90ppm`, `_minus_90ppm` |
+| The same on the 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model | missed: no link-up from the reset set | `test_ser_closed::test_ser_closed_dfe_echo` |
+| SER, MLSE mode, loops closed after a cold start, the adapted set committed in MLSE mode (h2 drained first) | within 1.2x of the model | @MLSE@ | `test_ser_closed::test_ser_closed_mlse` |
 | Largest frequency offset that locks | 200 ppm | +90 and -95 ppm | `make cdr-sweep` |
-| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 11,284 / 5,650; +50 ppm 3,602 / 7,188 / 7,698; -50 ppm 3,602 / 13,332 / 7,698; +90 ppm 4,114 / 9,236 / 8,210; -90 ppm 3,090 / 8,212 / 7,186; +/-200 ppm no lock | `test_cold_start` |
-| Cold start, host SER after link-up | within 1.2x of the model | 0 ppm 1.123x, +50 0.982x, -50 1.046x, +90 1.068x, -90 1.069x | `test_cold_start` |
+| Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,650; +50 ppm 3,602 / 7,188 / 7,698; -50 ppm 3,602 / 4,116 / 7,698; +90 ppm 4,114 / 8,212 / 8,210; -90 ppm 3,090 / 6,164 / 7,186; +/-200 ppm no lock | `test_cold_start` |
+| Cold start, host SER after link-up | within 1.2x of the one-tap model | 0 ppm 0.642x, +50 0.644x, -50 0.659x, +90 0.552x, -90 0.685x; MLSE 0 ppm 1.037x, +90 0.972x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
-| Tracking 100,000 cycles, every coefficient but c(m-1) adapting | bounds of the test plan | +90 and -90 ppm met, phase within 1.57 and 1.69 steps, no error | `test_tracking` |
-| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,291 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
+| Tracking 150,000 cycles, every coefficient but c(m-1) adapting, h2 included | no loss of lock or link, no host error beyond the receiver's, window MSE in a 0.5 dB band, bounds of the test plan | 15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm met: MSE band 0.077, 0.263 and 0.085 dB, phase within -0.78 to +0.22, -0.53 to +1.75 and -0.58 to +0.63 steps, no host or receiver error, no step reversal of any coefficient in tracking | `test_tracking` |
+| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,958 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
 | Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
-| Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 3,092 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 14,356 / 17,197, -90 6,958 / 8,212 / 11,054; 15 dB on P2: 0 ppm 4,938 / 10,260 / 9,034, +90 15,690 / 21,524 / 19,785, -90 9,290 / 10,260 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
-| Cold start on the 20 dB channel at 0 ppm for 87,040 cycles | host SER within 1.2x of the double-precision receiver | on P1, 0 host errors against 2 of the receiver | `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long` |
-| Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks, settles and links up with no error; latest 15 dB +90 ppm, lock 15,690, MSE settled 17,428, link-up 19,785 | `test_bringup_loss` |
-| Cold start on the 25 dB channel whose first try fails (+150 ppm step in CDR acquisition, or in STAGE0 after lock) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections; back on P0 at 12,876 and 6,220, lock 15,206 and 8,298, link-up 19,476 and 12,392, MSE settled 18,452 and 56,340; one link-up each, no wrong host word | `test_bringup_retry` |
+| Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 2,068 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 16,404 / 17,197, -90 6,958 / 10,260 / 11,054; 15 dB on P2: 0 ppm 4,938 / 7,188 / 9,034, +90 15,690 / 18,452 / 19,785, -90 9,290 / 11,284 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
+| Cold start on the 20 dB channel at 0 ppm for 87,040 cycles | host SER within 1.2x of the double-precision receiver | on P1, 0 host errors against 0 of the receiver | `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long` |
+| Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks, settles and links up with no error; latest 15 dB +90 ppm, lock 15,690, MSE settled 18,452, link-up 19,785 | `test_bringup_loss` |
+| Cold start on the 25 dB channel whose first try fails (+150 ppm step in CDR acquisition, or in STAGE0 after lock) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections; back on P0 at 12,876 and 6,220, lock 15,206 and 8,298, link-up 19,476 and 12,392, MSE settled 20,500 and 12,308; one link-up each, no wrong host word | `test_bringup_retry` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
 | SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
 | SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
 | Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any case of the modules named (the cases that fail do so on other criteria) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_bringup_ladder`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `e` |
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
-| Adaptation from random sets, MSE against the MMSE margin | within the margin | m = 0, 3, 7 and MLSE m = 0, 3 within it | `test_adapt` |
+| Adaptation from random sets with h2 adapting (manual adaptation), MSE against the MMSE margin, the split against the receiver where the rule fixes it | within the margin | m = 0, 3, 7 and MLSE m = 0 within it; MLSE m = 3 within the MSE margin, its split check missed (a 30 against 35.4 +/- 5.1) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.6 % (288 test cases) | `make coverage` |
 | Cover points of the test plan | every point hit | 174 of 174, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps and the drain | `make coverage` |
@@ -210,7 +217,7 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 |---|---|---|---|---|---|
 | `nt_regs` | full | 1c7c885 | 10,540 | 1,418 | +1,964.3 ps |
 | `nt_seq` | full | 159ab63 | 1,484 | 205 | +1,676.9 ps |
-| `nt_adapt` | full | 12b1af2 | 70,113 | 9,854 | +1,176.4 ps |
+| `nt_adapt` | full | 5bcc62e | 72,465 | 10,104 | +827.4 ps |
 | `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
 | `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
 | `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
@@ -248,6 +255,7 @@ the final RTL.
 | `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
 | `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
 | `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
+| `nt_lbdfe`, two-tap | 12, two segments of 6 | 40,143 | 0 | +669.6 ps | +43.1 ps | +1,616.9 ps | +11.9 ps | 42,076 |
 | `nt_adapt` | 32 | 36,948 | 0 | +858.6 ps | +43.4 ps | +1,599.5 ps | +13.0 ps | 37,822 |
 | `nt_rxfe` | 20, 4 slices | 31,582 | 0 | +1,244.9 ps | +48.0 ps | +1,993.0 ps | +17.0 ps | 32,266 |
 | `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
@@ -260,17 +268,21 @@ whose RTL `make eqy` proves equivalent to the release RTL at the layout form.
 (414e728, at 30 % utilization) were laid out from the release RTL of the
 unit, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves equivalent to
 the release RTL. The Implementation document gives the commit and the eqy run
-of every row. The table is of release 1.0. The two-tap DFE changed
-`nt_lbdfe`, `nt_adapt` and `nt_regs` and widened the coefficient set that the
-datapath units carry, and of that RTL only the full-size synthesis of the
-three units was run (table above). The layout of the two-tap `nt_lbdfe` at
-12 symbols (37,888 cells at synthesis) did not finish (known issues).
+of every row. The table is of release 1.0 except the two-tap `nt_lbdfe` row,
+which is the 12-symbol form of the unit on main (31f08ac, 37,888 cells at
+synthesis, 42,076 with the layout's tap, filler and buffer cells), laid out at
+35 % utilization with a placement density of 0.45 (`syn/pnr/config.mk`)
+after two runs at 45 % did not finish routing. @ADAPT_LAYOUT@ The two-tap DFE
+also changed `nt_regs` and widened the coefficient set that the datapath
+units carry, and of that RTL only the full-size synthesis was run (table
+above).
 
-The synthesized 32-symbol top level of 159ab63, the release RTL (573,780
-cells, +974.5 ps before placement, `make netlist`), passes
+The synthesized 32-symbol top level of 08a8995, the two-tap DFE before the
+DFE span rule (638,975 cells, 86,102 um2, +941.7 ps before placement, 25
+minutes and 5.8 GB, `make netlist`), passes
 `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
-netlist-test`) and, started from X, leaves reset with every control output
-known (`make netlist-x`).
+netlist-test`, 1,239 s) and, started from X, leaves reset with every control
+output known (`make netlist-x`). The release RTL passed the same checks.
 
 `bash .ci/run` on a clean clone of 3346442 with an empty HOME on this 8-core
 machine took 3,077 s while the `nt_lbdfe` layout ran on two threads beside
@@ -304,13 +316,33 @@ Failing tests:
   cold-start requirement. The two requirements conflict, and the one-step
   limit is kept until the customer rules. The integrator reaches its
   +/-200 ppm values (the unit test test_integrator_200ppm passes).
-- `test_adapt::test_adapt_converge_m3`: the MSE is within the margin, but the
-  check of h1 against the MMSE first post-cursor fails (31 against
-  19.4 +/- 2.8) because c(m+1) and h1 trade the first post-cursor at almost no
-  MSE cost on the test channel (0.045 dB), so the split has no unique
-  solution. Holding c(m+1) would not give the MMSE split either, and on the
-  long-reach preset c(m+1) is the peak tap. The MLSE case of the same check
-  passes by 0.1 LSB (h1 17 against a lower bound of 16.9) for the same reason.
+- `test_ser_closed::test_ser_closed_dfe`,
+  `test_ser_closed::test_ser_closed_dfe_plus_90ppm` and
+  `test_ser_closed::test_ser_closed_dfe_minus_90ppm`: after a cold start from
+  the reset set with h2 adapting, the host SER is 1.46, 1.61 and 1.49 times
+  that of the receiver with 24 FFE taps and two DFE taps, against 1.2. The
+  one-tap reset set is close to a stationary point of the two-tap loops, and
+  the transfer of the DFE span rule moves the second post-cursor from the FFE
+  to h2 at one LSB per window (c(m+3) from -57 to about -36 by the start of
+  the count and -24 by its end, h2 to 7 and 11). In the closed lane model
+  even a set limited only by that rate stays about 0.17 dB short of the
+  two-tap optimum at the start of the count (1.4 to 1.5 times), and a set
+  started at the two-tap split holds 1.14 to 1.29 times. Two designs of the
+  rule were built (a give-way rule alone gave 2.9 to 3.3 times), and before
+  the rule h2 adapting gave 2.6 to 2.7 times. Against the one-tap receiver
+  the cold starts are at 0.55 to 0.69 times (`test_cold_start`).
+- `test_ser_closed::test_ser_closed_dfe_echo`: on the 25 dB channel with a
+  0.5 echo two symbols behind, the reset set leaves an SNR of about 4.9 dB,
+  so the eye stays closed, the CDR never locks, the preset search walks its
+  ladder and the lane never links up. Every rule variant studied fails the
+  same way. Such a channel needs a preset of its own class, which the ladder
+  does not have; with a committed two-tap set the lane runs within 1.2 times
+  (`test_ser::test_ser_echo_dfe`).
+- `test_adapt::test_adapt_converge_mlse`: with h2 adapting, the MSE is within
+  the margin but a ends at 30 against the MMSE target 35.4 +/- 5.1. In MLSE
+  mode the DFE span rule does not act, and h1 and h2 adapt on the decimated
+  subset; every step of h2 restarts the window, so a gets fewer full
+  windows. With h2 frozen, as before h2 adapted from reset, the case passed.
 
 Missed targets and open items:
 
@@ -323,44 +355,22 @@ Missed targets and open items:
   (baa0b39) 29.2 minutes, and no run was made on an unloaded machine. Held to
   two CPUs a release run took 89 minutes, inside the two hours; that run was
   not repeated with the two-tap DFE.
-- In tracking, h1 and the FFE tap on the first post-cursor can step on the
-  same adaptation window, overshoot the first post-cursor together and then
-  toggle by one LSB from window to window. The h1 correlation is the
-  post-cursor half of the Mueller-Muller vote, so on a channel with little
-  noise each toggle moves the zero of the vote by about 1.4 PI steps (15 dB
-  channel at 0 ppm on P2), the tracking loop lags and overshoots, and the
-  block balance of the lock detector can reach `BAL_UNLOCK` (33 against 32).
-  Before the fit check acted in CDR acquisition, this took the 15 dB lane at
-  0 ppm down at 12,618 cycles, and on P2 again at 154,530 in a longer run.
-  The present ladder cases do not show it. Three changes of the adaptation
-  engine were tried and not built, because each failed a test that passes
-  today: holding the FFE taps whenever the tap in force is due in tracking
-  (the 25 dB lane at 0 ppm then made 756 host errors against 572 of the
-  receiver), giving the tracking windows in turn to the tap in force and the
-  FFE taps (`test_tracking` then failed at both offsets), and holding the tap
-  in force on a window on which an FFE tap steps
-  (`test_adapt::test_adapt_converge_mlse` then failed, h1 6 against
-  19.9 +/- 2.9, because manual adaptation runs the tracking gear).
-- `ADAPT_FREEZE.H2` is set at reset because h2 and the FFE tap c(m+2) toggle
-  in tracking in the same way as h1 and c(m+1) (item above) when both adapt.
-  With h2 free from reset, measured on the merged two-tap RTL before the
-  reset value changed (the `make test` build of 8a4f88d), the host SER after
-  a cold start was 1.36 times the double-precision receiver at 0 ppm (884
-  against 649 errors, release 1.0 1.12 times), 1.23 at -50 ppm and 1.55 at
-  +90 ppm, the 25 dB ladder cases at 0 and +90 ppm made 666 against 455 and
-  626 against 410 errors, the 15 dB lane settled its MSE at 27,668 cycles
-  with the window MSE toggling by up to 0.5 dB, and
-  `test_adapt::test_adapt_converge_mlse` saw a = 30 against 35.4 +/- 5.1. The
-  engine changes tried for h1 were not tried for h2. A host clears the bit
-  for a channel with a strong second post-cursor, where h2 adapts to it
-  (`test_adapt` on the echo channel: h2 19 against a post-cursor of 19.4).
-- Closed-loop adaptation does not reach the split of the two-tap MMSE
-  receiver on the 25 dB channel: from the reset set the FFE keeps the second
-  post-cursor and h2 stays near zero, so a closed-loop run with h2 free made
-  218 errors against 96 of the two-tap receiver (2.27 times) in a probe that
-  is not in the suite. Against the one-tap receiver the closed loop stays
-  within 1.2 times (`test_ser_closed`), and a fixed two-tap set meets the
-  target (`test_ser::test_ser_dfe`).
+- The pair and reversal parts of the DFE span rule act only while the link
+  is up. Manual adaptation (sequencer idle, stage 2) keeps the plain tracking
+  gear, so there h1 and the FFE tap on the first post-cursor can still step
+  on one window and toggle, as in release 1.0. With the parts acting in
+  manual adaptation, sets adapted from random starts climbed away from the
+  optimum (design review, DR-49).
+- A recorded direction of the reversal part lasts until the link falls or a
+  bank request. A coefficient whose last step was up is then held on every
+  later window whose sum lies between -4D and -D, so after a short excursion
+  (a VGA step, say) it can rest up to that band away from its optimum. The
+  150,000-cycle tracking runs show a lower and steadier window MSE than
+  without the rule, but no case drives such an excursion.
+- The span taps of the rule are c(m+2) and c(m+3), because in the reset set
+  and the presets the main-cursor sample lies one UI after the pulse peak.
+  On a host set whose largest tap is c(m) the rule acts on the second and
+  third post-cursor taps, which only slows them.
 - A 25 dB lane whose first CDR try fails is loaded with P1 and P2, which the
   fit check rejects, and the specification bounds its return to VGA on P0 by
   v0 + 59,398 cycles only, so in the worst case it misses the 20,000 cycles
@@ -408,16 +418,10 @@ Missed targets and open items:
   full-size synthesis of the release RTL (414e728 files) was run beside the
   layouts and did not finish: its ABC mapping was still running after more
   than four hours.
-- The layout of the two-tap `nt_lbdfe` at its 12-symbol form (`make pnr
-  UNIT=nt_lbdfe PNR_SIZE=12 PNR_PARAMS="SEG 6"`, 37,888 cells at synthesis)
-  did not finish: the first run was killed for memory in detailed routing
-  (12.4 GB peak) beside the CI run, and the second, on two threads, was
-  still in its second routing iteration at the stop (10,923 violations after
-  the first, 8,190 halfway through the second). The full-size synthesis of
-  the unit meets the clock (+966.4 ps before placement).
-- The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were not
-  run on the two-tap RTL; the netlist synthesis was stopped for memory. The
-  results in Measured results are of the release RTL.
+- The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were run
+  on 08a8995, the two-tap DFE before the DFE span rule, and not again on
+  main, whose `nt_adapt`, `nt_regs` reset value and testbench clocking
+  differ.
 - The full-size linked top level (`make synth-link`) was timed on a0b8c50 and
   not linked again on the release RTL. The 32-symbol top level was
   synthesized on the release RTL.
