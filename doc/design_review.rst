@@ -797,13 +797,22 @@ included. The faults and their fixes are listed below.
      - With h2 free from reset, a set promoted in MLSE mode carries h2 not
        zero, so a restore loads it in DFE mode with the switch pending, and
        a lane that came up alone and whose live set is committed in MLSE mode
-       drains h2 while the FFE takes the second post-cursor back.
+       drains h2 while the FFE takes the second post-cursor back. h2 drains at
+       one LSB per window, and T = c(m + 3), which the transfer had moved
+       toward zero, needs about three of its LSB for each. After the switch
+       the FFE still lacks part of the second post-cursor: the MLSE SER after
+       a cold start and a switch rose to 1.50 times the model, and on the echo
+       channel a switch back to DFE mode with h2 = 5 lost the link.
      - medium
-     - None. This is the drain of DR-30 acting on every load, as specified,
-       and the lane stays linked in DFE mode during it.
-     - ``test_h2_drain``, ``test_mode_switch`` and
-       ``test_ser_closed::test_ser_closed_mlse``, which commits the adapted
-       live set in MLSE mode and counts from the switch.
+     - The drain waits for T. h2 does not step on a window on which T is
+       allowed and due. A first form that waited on every such window never
+       ended on the echo channel, where T stepped on every window, so h2
+       never waits twice in a row and a drain of n LSB takes between n and 2n
+       windows.
+     - ``test_h2_drain::test_drain_paced``, ``test_mode_switch``,
+       ``test_ser_closed::test_ser_closed_mlse`` (0.977 times the model with
+       the first form), the assertions ``a_drain_paced`` and
+       ``a_drain_wait_once`` and the model tests.
    * - DR-47
      - The rule was defined as active in a visit cycle, so the directions,
        cleared in every cycle in which it is not active, would be cleared
