@@ -116,10 +116,14 @@ Test command: `make ci`
 every core below, and `make mutants` runs two rows at a time from four cores
 up and one row below (`TEST_JOBS` and `MUT_JOBS` override the counts). The
 coverage build is compiled at `-O2`, because it runs every test case, and the
-other builds at `-O1`. Where no earlier run has left its case times, as on a
-clean clone, the modules of the closed-loop testbenches start first, the one
-with the longest case leading, and a case new to the recorded times starts
-ahead of the timed ones. Each case line of `dv/run.py` gives the CPU time of
+other builds at `-O1`. The cases of a configuration start as soon as its own
+build is done, so the unit cases run while the top level still compiles.
+Where no earlier run has left its case times, as on a clean clone, the
+modules of the closed-loop testbenches start first, the one with the longest
+case leading, and a case new to the recorded times starts ahead of the timed
+ones. Only the inputs of `nt_top` and the nets of the test access are
+writable from the testbench, and the clock runs inside the simulator, so the
+Verilated model is evaluated twice per cycle. Each case line of `dv/run.py` gives the CPU time of
 its simulation beside the wall time, and the summary gives the CPU time of
 the whole run, the figure that compares runs on a loaded machine.
 
@@ -180,7 +184,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.6 % (288 test cases) | `make coverage` |
 | Cover points of the test plan | every point hit | 174 of 174, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps and the drain | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change | 36 in CI: 35 killed, 1 waived (M16) | `make mutants` |
-| Simulation speed, full-size top | | 170 to 830 cycles per second per test | `make test` log |
+| Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 51.3 minutes (3,077 s) on 3346442 beside a layout on two threads; not measured on an unloaded machine or on two cores for the two-tap DFE | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
@@ -428,13 +432,11 @@ Missed targets and open items:
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
-- The full-size top simulates at 170 to 830 cycles per second per test case,
-  so closed-loop runs take minutes. A cold start at 0 ppm takes about 2.2 to
-  2.7 ms of CPU time per cycle on this machine under load. A sampled profile
-  of one puts 48 % of it in the Verilated model, 16 % of the whole in the
-  logic fed straight from the input ports, which is evaluated again whenever
-  an input changes, and the rest in Python and NumPy (channel and ADC models,
-  closed lane model and scoreboard). Verilator threads are not used, because
+- The full-size top simulates at about 390 to 780 cycles per second per test
+  case, so closed-loop runs take minutes (a 150,000-cycle tracking case about
+  290 s of CPU time). A sampled profile of a tracking case puts 42 % in the
+  Verilated model, 27 % in the closed lane model, 14 % in the ADC model and
+  about 17 % in the bench and cocotb. Verilator threads are not used, because
   CI runs one simulation per core.
 - Two meetings of the specification (a promote and a capture in one cycle,
   a fallback with a capture or promote) arise only when commands are forced
