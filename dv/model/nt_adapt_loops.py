@@ -217,9 +217,9 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     the datapath runs there on start in DFE mode. A set committed in MLSE
     mode with h2 not zero is live in DFE mode with the switch pending: each
     visit of h2 steps it one LSB toward zero unless T = c(m + 3) is allowed
-    and due in that window, and the step that reaches zero puts the live set
-    in MLSE mode. The mode of the final set is in its
-    mode_mlse field.
+    and due in that window and h2 did not wait at its visit before, and the
+    step that reaches zero puts the live set in MLSE mode. The mode of the
+    final set is in its mode_mlse field.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
@@ -271,6 +271,7 @@ class Loops:
         self.discard_until = -1
         self.mse = []
         self.switching = False
+        self.drain_wait = False
         self.drain_waits = 0
         self.cycle = 0
         self.begun = False
@@ -289,6 +290,7 @@ class Loops:
             live = self.live = committed.copy()
             self.mode_mlse = committed_mode
             self.switching = bool(committed_mode and live.h2)
+            self.drain_wait = False
             if self.switching:
                 self.mode_mlse = False
             self.pending = []
@@ -304,6 +306,7 @@ class Loops:
                 self.discard_until = cycle + TERM_DELAY
             if self.switching and live.h2 == 0:
                 self.switching = False
+                self.drain_wait = False
                 self.mode_mlse = True
         self.pending = [item for item in self.pending if item[0] > cycle]
         live.mode_mlse = self.mode_mlse
@@ -441,11 +444,15 @@ class Loops:
 
     def drain_step(self, sums, bound, allowed):
         """Step of h2 while the switch is pending: one LSB toward zero,
-        except on a window on which T is allowed and due. drain_waits
-        counts the windows so held on which h2 may step."""
+        except on a window on which T is allowed and due while the wait
+        flag is clear. The visit sets the flag if h2 waits and clears it
+        otherwise. drain_waits counts the waits on which h2 may step."""
         transfer = transfer_tap(self.main_pos)
-        if (transfer is not None and allowed[transfer]
-                and due_direction(int(sums[transfer]), bound)):
+        wait = (not self.drain_wait and transfer is not None
+                and bool(allowed[transfer])
+                and bool(due_direction(int(sums[transfer]), bound)))
+        self.drain_wait = wait
+        if wait:
             self.drain_waits += int(allowed[H2])
             return 0
         return -int(np.sign(self.live.h2))

@@ -742,6 +742,7 @@ class Adaptation:
         self.commit_applied = False
         self.switching = False
         self.directions = {}
+        self.drain_wait = False
         self.drain_waits = 0
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
@@ -812,6 +813,8 @@ class Adaptation:
         if (bank_change or not controls.link_up
                 or not self.span_active(live)):
             self.directions = {}
+        if bank_change or not self.switching:
+            self.drain_wait = False
 
         # window
         running = (controls.adapt_en or controls.vga_en) and not controls.hold
@@ -926,13 +929,16 @@ class Adaptation:
         """Request of h2 while the switch is pending.
 
         One LSB toward zero, except on a window on which T is allowed in the
-        visit cycle and due against the plain bound. drain_waits counts
-        the visits so held that would have stepped h2.
+        visit cycle and due against the plain bound while the wait flag is
+        clear. The visit sets the flag if h2 waits and clears it otherwise.
+        drain_waits counts the waits of visits that would have stepped h2.
         """
         transfer = transfer_tap(live.main_pos)
-        if (transfer is not None
+        wait = (not self.drain_wait and transfer is not None
                 and self.allowed(transfer, live, config, controls)
-                and due_direction(int(sums[transfer]), bound)):
+                and bool(due_direction(int(sums[transfer]), bound)))
+        self.drain_wait = wait
+        if wait:
             self.drain_waits += int(self.allowed(H2, live, config, controls))
             return 0
         return -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)

@@ -8,7 +8,8 @@ import numpy as np
 import pytest
 
 from nt_adapt_loops import (A, GROUPS, H1, H2, LEVEL, N_COEF, N_SYM, N_TAPS,
-                            RESET_FROZEN, TAP_TOLERANCE, TERM_DELAY, Loops,
+                            RESET_FROZEN, TAP_TOLERANCE, TERM_DELAY,
+                            VISIT_DELAY, Loops,
                             LoopSet, apply_group,
                             detect, feedback_tables, fir_channel, frozen_of,
                             gear_dead_zone, gear_window, level_unit,
@@ -276,7 +277,8 @@ def test_h2_follows_second_post_cursor(mode_mlse):
 def test_mlse_commit_with_h2_drains_first():
     """A set committed in MLSE mode with h2 = -3 runs in DFE mode until its
     visits have stepped h2 to zero, one LSB per window while T = c(6) is
-    frozen. With T free its sum is due on every window and h2 waits."""
+    frozen. With T free its sum is due on every window, and h2 waits on
+    every other one."""
     samples = np.zeros((RESTART_CYCLES, N_SYM), dtype=np.int64)
     start = LoopSet(taps=np.full(N_TAPS, -512, dtype=np.int64), h1=0, a=0,
                     level=np.array([-504, -168, 400, 504], dtype=np.int64))
@@ -293,11 +295,22 @@ def test_mlse_commit_with_h2_drains_first():
     assert [step for step in trail if step[1]][0] == (0, True)
     assert sorted({value for value, mode in trail if not mode}) == [-3, -2, -1]
 
+    # the taps step and restart every window, so the switch comes with the
+    # sixth close
     closes = []
-    waiting, _ = run(samples, start, False, 3, window=16, dead_zone=8,
-                     frozen=(H1, LEVEL + 1), commit=(5, committed, True),
-                     closes=closes)
-    assert waiting.h2 == -3 and not waiting.mode_mlse and len(closes) > 4
+    loops = Loops(start, False, 3, 16, 8, frozen=(H1, LEVEL + 1),
+                  commit=(5, committed, True), closes=closes)
+    levels = []
+    for word in samples:
+        live = loops.begin()
+        levels.append(live.h2)
+        loops.step(word)
+    assert live.h2 == 0 and live.mode_mlse and loops.drain_waits == 3
+    assert len(closes) == 6
+    changes = [cycle for cycle in range(6, len(levels))
+               if levels[cycle] != levels[cycle - 1]]
+    assert changes == [close + VISIT_DELAY + GROUPS - 1
+                       for close in closes[1::2]]
 
     frozen, _ = run(samples, start, False, 3, window=16, dead_zone=8,
                     frozen=(H1, LEVEL + 1, 6, H2),
@@ -516,13 +529,56 @@ def test_span_rule_off_while_h2_drains():
 
 
 def test_drain_waits_on_a_due_t():
-    """With T = c(6) free its sum is due down on every window, so the span
-    taps fall together while h2 holds at 4 and the switch stays pending."""
+    """With T = c(6) free its sum is due down on every window, so h2 waits
+    on every other window, and the span taps fall together on each of the
+    eight windows of the drain."""
     seen, live, waits = drain_trail([4, 5, 6, 7])
-    assert {h2 for h2, _ in seen} == {4} and waits > 4
-    assert not live.mode_mlse and live.h2 == 4
+    held = [h2 for h2, _ in seen]
+    assert [held.count(h2) > 0 for h2 in (4, 3, 2, 1)] == [True] * 4
+    assert held[-1] == 1 and live.mode_mlse and waits == 4
     assert all(len(set(taps)) == 1 for _, taps in seen)
-    assert seen[-1][1][0] < -4
+    assert seen[-1][1] == [-8] * 4
+    assert [taps[0] for h2, taps in seen if h2 == 1][0] == -6
+
+
+def test_drain_never_waits_twice_in_a_row():
+    """A wait sets the flag and the next visit steps h2 whatever T's sum. A
+    visit that steps clears it, so a due T holds h2 again at the visit after
+    a step."""
+    loops = Loops(span_start(3, h2=5), False, 3, 16, 8, frozen=())
+    loops.switching = True
+    seen = []
+    for total in (1000, 1000, 1000, 0, 1000, -1000, 0, 0, -1000):
+        sums = np.zeros(N_COEF, dtype=np.int64)
+        sums[6] = total
+        seen.append((int(loops.decide(sums, 16, 8, True)[H2]),
+                     loops.drain_wait))
+    assert seen == [(0, True), (-1, False), (0, True), (-1, False),
+                    (0, True), (-1, False), (-1, False), (-1, False),
+                    (0, True)]
+    assert loops.drain_waits == 4
+
+
+def test_drain_wait_cleared_by_the_load_and_the_end():
+    """The commit that enters the switch clears a set flag, and so does the
+    step that ends it."""
+    committed = span_start(3, h2=1)
+    loops = Loops(span_start(3), False, 3, 16, 8, frozen=(),
+                  commit=(5, committed, True))
+    for _ in range(5):
+        loops.step(np.zeros(N_SYM, dtype=np.int64))
+    loops.drain_wait = True
+    loops.begin()
+    assert loops.switching and not loops.drain_wait
+
+    steps = np.zeros(N_COEF, dtype=np.int64)
+    steps[H2] = -1
+    loops.step(np.zeros(N_SYM, dtype=np.int64))
+    loops.pending.append((loops.cycle, GROUPS - 1, steps))
+    loops.drain_wait = True
+    live = loops.begin()
+    assert live.h2 == 0 and live.mode_mlse
+    assert not loops.switching and not loops.drain_wait
 
 
 def test_span_dead_zone_in_tracking():
@@ -627,6 +683,7 @@ def test_span_rule_matches_the_closed_lane(seed):
             directions = {CLOSED_H2 if index == H2 else index: value
                           for index, value in loops.directions.items()}
             assert directions == adapt.directions
+            assert loops.drain_wait == adapt.drain_wait
             apply_group_all(loops.live, steps)
 
 

@@ -443,13 +443,13 @@ def test_closed_lane_carries_the_seed_pair():
 # Pending switch to MLSE mode while h2 drains
 # =============================================================================
 def drain_run(committed, config=ROUND_CONFIG, cycles=CLOSE + 140, term=4,
-              transfer_term=None):
+              transfer_term=None, adapt=None):
     """A commit of a set in cycle 0, then windows of constant terms.
 
-    transfer_term, if given, is the term of T = c(m + 3). Returns the live
-    set at the end of each cycle.
+    transfer_term, if given, is the term of T = c(m + 3). Returns the
+    adaptation and the live set at the end of each cycle.
     """
-    adapt = Adaptation()
+    adapt = Adaptation() if adapt is None else adapt
     terms = np.full(N_COEF, term, dtype=np.int64)
     terms[VGA_INDEX] = 0
     if transfer_term is not None:
@@ -505,23 +505,96 @@ def drain_changes(lives):
             if cycle and live.h2 != lives[cycle - 1].h2]
 
 
+def drain_requests(adapt):
+    """Requests of h2 at the visits of a pending switch, in order."""
+    requests = []
+    decide = adapt.drain_direction
+
+    def recorded(*arguments):
+        requests.append(decide(*arguments))
+        return requests[-1]
+
+    adapt.drain_direction = recorded
+    return requests
+
+
 def test_drain_waits_while_t_is_due():
     """D is 16 words x DEAD_ZONE 1. T's sum of 64 is due on every window,
-    so h2 holds while the other coefficients step and restart the window.
-    A sum of exactly 16 is not due, and h2 drains one LSB per window."""
+    so h2 waits on every other window while the other coefficients step and
+    restart the window. A sum of exactly 16 is not due, and h2 drains one
+    LSB per window."""
     committed = replace(RESET_SET, mode=MODE_MLSE, h2=2)
-    adapt, lives = drain_run(committed, transfer_term=4)
-    assert all(live.h2 == 2 and live.mode == MODE_DFE for live in lives)
-    assert adapt.switching and adapt.drain_waits >= 3
+    adapt = Adaptation()
+    requests = drain_requests(adapt)
+    adapt, lives = drain_run(committed, transfer_term=4, cycles=CLOSE + 300,
+                             adapt=adapt)
+    assert requests == [0, -1, 0, -1] and adapt.drain_waits == 2
+    assert [(h2, mode) for _, h2, mode in drain_changes(lives)][:2] == [
+        (1, MODE_DFE), (0, MODE_MLSE)]
+    assert not adapt.switching and not adapt.drain_wait
     taps = [live.ffe for live in lives]
     assert len(set(taps)) > 3
 
-    adapt, lives = drain_run(committed, transfer_term=1)
+    adapt = Adaptation()
+    requests = drain_requests(adapt)
+    adapt, lives = drain_run(committed, transfer_term=1, adapt=adapt)
     first = RESTART_DISCARD + 1 + 15
     changes = drain_changes(lives)
     assert changes[:2] == [(first + 9, 1, MODE_DFE),
                            (changes[1][0], 0, MODE_MLSE)]
+    assert requests == [-1, -1]
     assert not adapt.switching and adapt.drain_waits == 0
+
+
+def test_drain_never_waits_twice_in_a_row():
+    """A wait sets the flag and the next visit steps h2 whatever T's sum. A
+    visit that steps clears it, so a due T holds h2 again at the visit after
+    a step."""
+    adapt = Adaptation()
+    adapt.switching = True
+    live = span_live(3, h2=5)
+    due, idle = sums_of({6: 1000}), sums_of({6: 0})
+    seen = []
+    for sums in (due, due, due, idle, due, due, idle, idle, due):
+        seen.append((visit(adapt, H2, sums, live), adapt.drain_wait))
+    assert seen == [(0, True), (-1, False), (0, True), (-1, False),
+                    (0, True), (-1, False), (-1, False), (-1, False),
+                    (0, True)]
+    assert adapt.drain_waits == 4
+
+
+@pytest.mark.parametrize("snap", [None, RESTORE, FALLBACK])
+def test_drain_wait_cleared_by_a_bank_change(snap):
+    """A commit, restore or fallback that enters a new switch clears the
+    flag, so T holds the first visit of the new drain."""
+    adapt = Adaptation()
+    adapt.committed = adapt.lastgood = replace(RESET_SET, mode=MODE_MLSE,
+                                               h2=4)
+    adapt.live = replace(adapt.committed, mode=MODE_DFE)
+    adapt.switching = adapt.drain_wait = True
+    commit = adapt.committed if snap is None else None
+    adapt.step(0, ROUND_CONFIG, ROUND_CONTROLS, snap, commit, None, None, 0,
+               0)
+    assert adapt.switching and not adapt.drain_wait
+    transfer = adapt.live.main_pos + 3
+    assert visit(adapt, H2, sums_of({transfer: 1000}), adapt.live) == 0
+
+
+def test_drain_wait_cleared_without_a_switch():
+    """The flag clears in a cycle with no switch pending, and a visit that
+    ends the drain clears it."""
+    adapt = Adaptation()
+    adapt.drain_wait = True
+    adapt.step(0, ROUND_CONFIG, ROUND_CONTROLS, None, None, None, None, 0, 0)
+    assert not adapt.drain_wait
+
+    committed = replace(RESET_SET, mode=MODE_MLSE, h2=1)
+    adapt = Adaptation()
+    requests = drain_requests(adapt)
+    adapt, lives = drain_run(committed, transfer_term=4, adapt=adapt)
+    assert requests[:2] == [0, -1] and adapt.drain_waits == 1
+    assert not adapt.switching and not adapt.drain_wait
+    assert lives[-1].mode == MODE_MLSE
 
 
 def test_drain_steps_when_t_is_frozen():
