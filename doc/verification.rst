@@ -1163,11 +1163,10 @@ For MLSE mode the testbench first reads the LIVE bank and commits it back
 with ``MODE`` set, so the adapted set carries on in MLSE mode. A set with h2
 not zero stays in DFE mode while h2 drains, so LIVE is read every 64 cycles
 until it shows MLSE mode, and counting starts 64 cycles after that read. The
-drain takes at least abs(h2) tracking windows and one more for every window on
-which c(m + 3) is due, and the specification sets no upper bound. The read
-must show MLSE mode no earlier than abs(h2) windows and within
-4 (abs(h2) + 1) windows of 1,024 words and 64 cycles of the commit. The second
-limit is a choice of the test, which catches a drain that never ends. The
+drain takes between abs(h2) and 2 abs(h2) tracking windows, since h2 waits for
+c(m + 3) on at most every other window. The read must show MLSE mode no
+earlier than abs(h2) windows and within 2 abs(h2) windows of 1,024 words and
+64 cycles, and one poll, of the commit. The
 hardware SER must be at most 1.2 times that of the reference on the same
 samples, and a model count of zero fails the test. The checker, slip and
 guard criteria of the cold start also apply. The cases are listed below.
@@ -1308,11 +1307,11 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                LIVE read every 256 cycles shows DFE mode with h2 moving toward
                                                zero, never away, and the mode and h2 of the closed lane
                                                model in one cycle of the read, until a read shows MLSE mode
-                                               with h2 = 0, within |h2| + 1 windows of the tracking gear
-                                               (1,024 cycles and 64 for the visit round each) and one more
-                                               for every window on which h2 waited for c(m + 3) in the
-                                               model, and within 4 (|h2| + 1) windows of the commit. The
-                                               model switches at least |h2| windows after it. ``o_link_up``
+                                               with h2 = 0, within 2 |h2| windows of the tracking gear
+                                               (1,024 cycles and 64 for the visit round and settle each)
+                                               of the commit. The model switches at least |h2| windows
+                                               after it, and its h2 waits for c(m + 3) on at most |h2|
+                                               windows. ``o_link_up``
                                                stays high, and the switch is one seam of 7 cycles with one
                                                word dropped. Then MLSE to DFE with the live h2 moved 4 codes
                                                away from zero, seamless as above, and SEQ_STATUS in TRACK
@@ -1336,12 +1335,11 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
 A set in MLSE mode with h2 not zero is held in DFE mode while h2 drains
 (Lane Interface Specification, section Detector mode change). The
 specification gives the pace, one adaptation window of the gear in force for
-every LSB of h2 and one more for every window on which c(m + 3) is due, and
-the tests allow one window more and 64 cycles a window for the visit round of
-the update engine. The windows on which c(m + 3) was due are counted by the
-closed lane model, which runs in lockstep. The specification sets no upper
-bound, so a limit of 4 (|h2| + 1) windows, a choice of the tests, catches a
-drain that never ends. The reset ``GUARD.MSE_LIMIT``
+every LSB of h2 and one more for every window on which h2 waits for
+c(m + 3), which it never does on two windows in a row, so the drain takes
+between |h2| and 2 |h2| windows. The tests allow 64 cycles a window for the
+visit round and settle of the update engine. The waits are counted by the
+closed lane model, which runs in lockstep. The reset ``GUARD.MSE_LIMIT``
 (4,096) is kept on this channel, as a host would keep it.
 
 
@@ -2187,7 +2185,7 @@ The tests are listed below.
    test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
                                          mode while h2 steps down to zero at one LSB a window, against
                                          its terms, which raise it on this channel, except on windows
-                                         on which c(4) is due in the model, then in MLSE mode.
+                                         on which h2 waits for c(4) in the model, then in MLSE mode.
                                          The DFE register polls against the model, ``o_rx_valid`` in
                                          every cycle with the seam of the DFE to MLSE switch in the
                                          cycle in which the model reaches h2 = 0, h2 = 0 in the model at

@@ -240,22 +240,25 @@ async def test_drain_tracking(dut):
 # =============================================================================
 @cocotb.test()
 async def test_drain_paced(dut):
-    """With T free and a narrow dead zone, h2 waits on the windows on which
-    T is due.
+    """With T free and a narrow dead zone, h2 waits on windows on which T is
+    due, never on two in a row.
 
     In the drain T steps by its own sum, so a step of T is a window on which
     T was due, and it lands H2_GROUP - T_GROUP cycles before the h2 step of
-    that window would. h2 never steps in such a round. The drain takes at
-    least one window per LSB, and each interval between h2 steps longer than
-    one window holds a step of T.
+    that window would. Every window of the drain steps T or h2, so the rounds
+    are read from the steps. h2 waits in a round with a step of T unless it
+    waited in the round before, and steps in every other round. The drain
+    takes between H2_START and 2 H2_START windows.
     """
+    windows = 2 * H2_START
     bench = await drain_start(dut, "test_drain_paced", PACED_DEAD_ZONE, 0,
                               freeze_word(REGS, vga=True),
-                              max_cycles=1000 + 9 * (H2_START + 1) * SPACING)
+                              max_cycles=1000 + (windows + 3) * SPACING)
     request = await bench.commit_at(replace(BASE_SET, mode=MODE_MLSE))
     load = request + 1
-    limit = load + 8 * (H2_START + 1) * SPACING
-    while bench.cycle < limit and bench.trace[max(bench.trace)].mode == MODE_DFE:
+    limit = (first_close(request) + (windows - 1) * SPACING + VISIT_TO_LIVE
+             + H2_GROUP)
+    while bench.cycle <= limit and bench.trace[max(bench.trace)].mode == MODE_DFE:
         await bench.step()
     end = max(bench.trace)
 
@@ -268,34 +271,44 @@ async def test_drain_paced(dut):
         if after.ffe[TRANSFER] != before.ffe[TRANSFER]:
             t_steps.append(cycle)
     switch = h2_steps[-1][0] if h2_steps else None
-    waited = [t for t in t_steps if switch is not None and t < switch]
+    lag = H2_GROUP - T_GROUP
+    stepped = {cycle for cycle, *_ in h2_steps}
+    rounds = sorted(stepped | {t + lag for t in t_steps
+                               if switch is not None and t + lag <= switch})
+    waits = [cycle for cycle in rounds if cycle not in stepped]
     dut._log.info(f"test_drain_paced: load {load}, switch {switch}, "
-                  f"{switch - load if switch else None} cycles, h2 steps "
-                  f"{[step[0] for step in h2_steps]}, T steps {waited}")
+                  f"{switch - load if switch else None} cycles, rounds "
+                  f"{len(rounds)}, h2 steps {sorted(stepped)}, waits {waits}")
     wrong = [step for step in h2_steps
              if step[2] != toward_zero(step[1])
              or step[3] != (MODE_MLSE if step[2] == 0 else MODE_DFE)]
     bench.expect(not wrong and len(h2_steps) == H2_START,
                  "h2 steps of one LSB toward zero, MLSE mode with h2 = 0",
                  f"{H2_START} steps", h2_steps)
-    lag = H2_GROUP - T_GROUP
-    paired = [cycle for cycle, *_ in h2_steps if cycle - lag in t_steps]
-    bench.expect(not paired, "no h2 step in a round with a step of T",
-                 "none", paired)
+
+    # the wait flag, clear at the load
+    waited = False
+    broken = []
+    for cycle in rounds:
+        wait = cycle - lag in t_steps and not waited
+        if wait == (cycle in stepped):
+            broken.append((cycle, "wait" if wait else "step"))
+        waited = wait
+    bench.expect(not broken, "h2 waits in a round with a step of T unless it "
+                 "waited in the round before, and steps otherwise",
+                 "none broken", f"(round, expected) {broken}")
+    # a round restarts the window from its last group that steps, h2's
+    # group or at least T's
     starts = [first_close(request) + VISIT_TO_LIVE + H2_GROUP] + [
-        cycle + SPACING for cycle, *_ in h2_steps[:-1]]
-    early = [(begin, step[0]) for begin, step in zip(starts, h2_steps)
-             if step[0] < begin]
-    unpaced = [(begin, step[0]) for begin, step in zip(starts, h2_steps)
-               if step[0] > begin
-               and not any(begin - lag <= t < step[0] for t in t_steps)]
-    bench.expect(not early and not unpaced,
-                 "each h2 step at least one window after the one before, "
-                 "later only after a step of T", "none",
-                 f"early {early}, without a step of T {unpaced}")
-    bench.expect(switch is not None and waited, "switch within "
-                 f"{8 * (H2_START + 1)} windows, with T due on some window",
-                 "both", (switch, waited))
+        cycle + (SPACING if cycle in stepped else SPACING - lag)
+        for cycle in rounds[:-1]]
+    early = [(begin, cycle) for begin, cycle in zip(starts, rounds)
+             if cycle < begin]
+    bench.expect(not early, "each round at least one window after the one "
+                 "before", "none", f"(earliest, seen) {early}")
+    bench.expect(switch is not None and switch <= limit and waits,
+                 f"switch within {windows} windows, by cycle {limit}, with "
+                 "h2 waiting on some window", "both", (switch, waits))
 
 
 # =============================================================================

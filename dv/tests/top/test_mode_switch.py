@@ -20,14 +20,12 @@ FROZEN_HOLD = 3 * TRACK_WINDOW
 POLL = 256                  # cycles between LIVE reads while h2 drains
 
 # A pending switch takes one adaptation window of the gear in force for every
-# LSB of h2 and one more for every window on which T = c(m + 3) is due. The
-# test allows each window 64 cycles for the visit round and one window more
-# for the start, with the windows on which T was due in the closed lane model.
-# The specification sets no upper bound, so a drain that never ends is caught
-# by a limit of DRAIN_PER_LSB windows for every LSB of h2 and one more, a
-# choice of this test.
+# LSB of h2 and one more for every window on which h2 waits for T = c(m + 3).
+# h2 never waits twice in a row, so the drain takes at most DRAIN_PER_LSB
+# windows for every LSB of h2. The test allows each window 64 cycles for the
+# visit round and settle.
 DRAIN_WINDOW = TRACK_WINDOW + 64
-DRAIN_PER_LSB = 4
+DRAIN_PER_LSB = 2
 
 # Words dropped by a single seamless switch at word s, Detector mode change
 DROPPED = {MODE_MLSE: 1, MODE_DFE: 2 * SEAM_D + 1}
@@ -134,19 +132,15 @@ async def drain(bench, label, since, h2):
     Every read must show DFE mode and an h2 between the committed one and
     zero, moving toward zero, and the mode and h2 of the closed lane model
     in one of the cycles of the read, until one read shows MLSE mode with
-    h2 = 0. The model's switch comes at least |h2| windows after since, and
-    within |h2| + 1 windows and one for each window on which its h2 waited.
+    h2 = 0 within 2 |h2| windows of since. The model's switch comes at least
+    |h2| windows after since, and its h2 waits on at most |h2| windows.
     """
     failures = []
-    cap = since + DRAIN_PER_LSB * (abs(h2) + 1) * DRAIN_WINDOW
-    bench.max_cycles += cap - since
+    bound = since + DRAIN_PER_LSB * abs(h2) * DRAIN_WINDOW
+    bench.max_cycles += bound + POLL - since
     reads = []
     previous = h2
-    while True:
-        switch, waits = model_drain(bench, since, h2)
-        bound = min(since + (abs(h2) + waits + 1) * DRAIN_WINDOW, cap)
-        if bench.cycle >= bound + POLL:
-            break
+    while bench.cycle < bound + POLL:
         await bench.run_cycles(POLL)
         first = bench.cycle
         mode, value = await bench.bank_mode_h2("LIVE")
@@ -172,15 +166,18 @@ async def drain(bench, label, since, h2):
         previous = value
     done = next((cycle for cycle, mode, _ in reads if mode == MODE_MLSE), None)
     switch, waits = model_drain(bench, since, h2)
-    if done is None or switch is None:
+    if done is None or switch is None or switch > bound:
         failures.append(f"{label}: LIVE and the model in MLSE mode by {bound} "
-                        f"(|h2| + 1 = {abs(h2) + 1} windows and {waits} on which "
-                        f"T was due, at most {DRAIN_PER_LSB} x (|h2| + 1), of "
-                        f"{DRAIN_WINDOW} cycles after cycle {since}): model switch "
-                        f"{switch}, reads (cycle, mode, h2) {reads[-4:]}")
+                        f"({DRAIN_PER_LSB} x |h2| = {DRAIN_PER_LSB * abs(h2)} "
+                        f"windows of {DRAIN_WINDOW} cycles after cycle {since}): "
+                        f"model switch {switch} after {waits} waits, reads "
+                        f"(cycle, mode, h2) {reads[-4:]}")
     elif switch - since < abs(h2) * TRACK_WINDOW:
         failures.append(f"{label}: model switch at least |h2| = {abs(h2)} windows "
                         f"of {TRACK_WINDOW} words after cycle {since}: {switch}")
+    if waits > abs(h2):
+        failures.append(f"{label}: model h2 waits for T at most |h2| = {abs(h2)} "
+                        f"times: {waits}")
     return failures, reads, done, (switch, waits)
 
 

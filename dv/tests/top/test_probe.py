@@ -1680,8 +1680,9 @@ async def test_probe_adapt_h2_drain(dut):
 
     Each visit of h2 steps it one LSB toward zero, against its own terms,
     which would raise it on this channel, except on a window on which T =
-    c(4) is due, and the step that reaches zero puts the live set in MLSE
-    mode. The loop model gives the cycle of the switch.
+    c(4) is due and h2 did not wait at its visit before, and the step that
+    reaches zero puts the live set in MLSE mode. The loop model gives the
+    cycle of the switch.
     """
     committed = mlse_probe_set(4)
     _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,

@@ -23,17 +23,16 @@ DFE_TAPS = 2                # DFE taps of the reference receiver in DFE mode
 DRAIN_POLL = 64
 DRAIN_VISIT = 64            # visit round of the update engine, per window
 DRAIN_SPACING = TRACK_WINDOW + DRAIN_VISIT
-DRAIN_PER_LSB = 4           # windows allowed for every LSB of h2, and one more
+DRAIN_PER_LSB = 2           # windows at most for every LSB of h2
 
-# A pending switch steps h2 by one LSB on every window on which T = c(m + 3)
-# is not due, so the drain takes at least |h2| windows and one more for every
-# window on which T is due. The specification sets no upper bound. The limit
-# that catches a drain that never ends allows three windows with T due for
-# every LSB of h2, and is a choice of this test.
+# A pending switch steps h2 by one LSB at every visit but those on which it
+# waits for T = c(m + 3), and it never waits twice in a row, so the drain
+# takes between |h2| and 2 |h2| windows. Each window is allowed DRAIN_VISIT
+# cycles for its visit round and settle, and the last read one poll more.
 
 
 def drain_limit(h2):
-    return DRAIN_PER_LSB * (abs(h2) + 1) * DRAIN_SPACING
+    return DRAIN_PER_LSB * abs(h2) * DRAIN_SPACING + DRAIN_POLL
 
 
 async def mlse_in_force(bench, result, live):
@@ -93,9 +92,9 @@ async def closed_run(dut, name, seed, mode, ppm=0.0, channel=None):
         result.mlse_cycle = await mlse_in_force(bench, result, adapted)
         if result.mlse_cycle is None:
             failures.append(f"LIVE in MLSE mode within {drain_limit(adapted.h2)} "
-                            f"cycles ({DRAIN_PER_LSB} x (|h2| + 1) windows) of the "
-                            f"commit in {result.commit_cycle} (h2 {adapted.h2}): "
-                            f"still DFE mode")
+                            f"cycles ({DRAIN_PER_LSB} x |h2| windows and a poll) "
+                            f"of the commit in {result.commit_cycle} (h2 "
+                            f"{adapted.h2}): still DFE mode")
         elif result.drain_cycles < abs(adapted.h2) * TRACK_WINDOW:
             failures.append(f"drain of h2 {adapted.h2} at least |h2| windows of "
                             f"{TRACK_WINDOW} words: MLSE mode read "
