@@ -68,8 +68,9 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
 - APB4 registers with shadow, committed, live, candidate and last-good
   coefficient banks and atomic commit at a word boundary.
 - A set committed in MLSE mode with h2 not zero runs in DFE mode while h2
-  moves one LSB per adaptation window to the FFE, then switches to MLSE mode
-  without a link drop.
+  moves one LSB per adaptation window to the FFE, waiting at most one window
+  at a time for the FFE tap on the second post-cursor, then switches to MLSE
+  mode.
 
 ## Repository
 
@@ -161,7 +162,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.186x | `test_ser::test_ser_mlse` |
 | SER, DFE mode, loops closed after a cold start from the reset set, h2 adapting, 2,000,000 symbols, 25 dB channel | within 1.2x of the model with 24 FFE and two DFE taps | missed: 0 ppm 1.46x (365 against 250 errors), +90 ppm 1.61x (349 against 217), -90 ppm 1.49x (450 against 303); before the DFE span rule about 2.7x | `test_ser_closed::test_ser_closed_dfe`, `_plus_90ppm`, `_minus_90ppm` |
 | The same on the 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model | missed: no link-up from the reset set | `test_ser_closed::test_ser_closed_dfe_echo` |
-| SER, MLSE mode, loops closed after a cold start, the adapted set committed in MLSE mode (h2 drained first) | within 1.2x of the model | @MLSE@ | `test_ser_closed::test_ser_closed_mlse` |
+| SER, MLSE mode, loops closed after a cold start, the adapted set committed in MLSE mode (h2 drained first) | within 1.2x of the model | 1.163x (242 against 208 errors), h2 = 7 drained in 14,720 cycles | `test_ser_closed::test_ser_closed_mlse` |
 | Largest frequency offset that locks | 200 ppm | +90 and -95 ppm | `make cdr-sweep` |
 | Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,650; +50 ppm 3,602 / 7,188 / 7,698; -50 ppm 3,602 / 4,116 / 7,698; +90 ppm 4,114 / 8,212 / 8,210; -90 ppm 3,090 / 6,164 / 7,186; +/-200 ppm no lock | `test_cold_start` |
 | Cold start, host SER after link-up | within 1.2x of the one-tap model | 0 ppm 0.642x, +50 0.644x, -50 0.659x, +90 0.552x, -90 0.685x; MLSE 0 ppm 1.037x, +90 0.972x | `test_cold_start` |
@@ -342,6 +343,17 @@ Failing tests:
   same way. Such a channel needs a preset of its own class, which the ladder
   does not have; with a committed two-tap set the lane runs within 1.2 times
   (`test_ser::test_ser_echo_dfe`).
+- `test_mode_switch::test_mode_switch_h2_drain` and
+  `test_mode_switch::test_mode_switch_h2_frozen`: on the echo channel a live
+  set adapted in DFE mode with h2 = 22 (18 in the frozen case, drained once
+  the freeze is released) is committed in MLSE mode. The transfer of the DFE
+  span rule had moved c(m+3) toward zero before the commit, and the drain,
+  which waits for c(m+3) at most one window per LSB of h2, outpaces it: the
+  link falls at h2 = 1 (at h2 = 12 in the frozen case) and the rollback
+  reloads the committed h2. Every cycle equals the closed lane model. Before
+  the DFE span rule both cases passed, and on the reference channel the
+  same switch passes (`test_ser_closed::test_ser_closed_mlse`). A drain that
+  waited on every window on which c(m+3) was due never ended on this channel.
 - `test_adapt::test_adapt_converge_mlse`: with h2 adapting, the MSE is within
   the margin but a ends at 30 against the MMSE target 35.4 +/- 5.1. In MLSE
   mode the DFE span rule does not act, and h1 and h2 adapt on the decimated
