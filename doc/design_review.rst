@@ -809,10 +809,12 @@ included. The faults and their fixes are listed below.
        ended on the echo channel, where T stepped on every window, so h2
        never waits twice in a row and a drain of n LSB takes between n and 2n
        windows.
-     - ``test_h2_drain::test_drain_paced``, ``test_mode_switch``,
-       ``test_ser_closed::test_ser_closed_mlse`` (0.977 times the model with
-       the first form), the assertions ``a_drain_paced`` and
-       ``a_drain_wait_once`` and the model tests.
+     - ``test_h2_drain::test_drain_paced``,
+       ``test_ser_closed::test_ser_closed_mlse`` (1.163 times the model, 0.977
+       with the first form), the assertions ``a_drain_paced`` and
+       ``a_drain_wait_once`` and the model tests. On the echo channel
+       ``test_mode_switch::test_mode_switch_h2_drain`` and ``_h2_frozen``
+       still lose the link during the drain and are listed as known failures.
    * - DR-47
      - The rule was defined as active in a visit cycle, so the directions,
        cleared in every cycle in which it is not active, would be cleared
