@@ -360,6 +360,14 @@ Failing tests:
   subset; every step of h2 restarts the window, so a gets fewer full
   windows. With h2 frozen, as before h2 adapted from reset, the case passed.
 
+Cover points not hit:
+
+- `cover:c_trans_stage1_lol`: no case takes the lock away while the sequencer
+  is in STAGE1. Before h2 adapted from reset a closed-loop case lost its lock
+  in STAGE1 unprompted and hit the point, and since then none does. The
+  transition is checked by the sequencer model tests and the progress proof,
+  but no top-level case drives it.
+
 Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
