@@ -1148,6 +1148,20 @@ lane and the receiver, and the final values, the steps and the step reversals
 of h1, h2, c(m+1) and c(m+2) in the 256-cycle reads, with the number of reads
 in which h1 and c(m+1), or h2 and c(m+2), both moved.
 
+``test_tracking_pair_frozen_partner`` (seed 1404) checks the pair part of the
+DFE span rule with a partner that is not allowed. The lane comes up as in the
+tracking cases on the reference channel at 0 ppm. 3,072 cycles after link-up
+the testbench reads the LIVE bank, sets ``ADAPT_FREEZE.H1`` and commits the
+live set with h1 lowered by 12 codes, so h1 would be due up and the residual
+first post-cursor drives c(m+2) down. A frozen h1 holds nothing, so c(m+2)
+must stay free to step. The run goes on for 12,600 cycles after the commit
+(twelve 1,024-word windows) with the closed lane model compared in every
+cycle, and LIVE.DFE and c(m+2) are read every 256 cycles and compared with
+the model's live bank. The case requires every LIVE read to match the model,
+h1 at its committed value in every read after the commit, at least two down
+steps of c(m+2) after the commit and ``o_link_up`` rising once and never
+falling.
+
 Closed-loop accuracy
 --------------------
 
@@ -1216,31 +1230,36 @@ within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
 
 .. table:: Wrap, tracking and closed-loop results
 
-   ================================  ======  ================================================
-   Test                              Result  Figures
-   ================================  ======  ================================================
-   test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
-   test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          fail    window MSE 124 to 146 (0.71 dB), phase within
-                                             1.51 steps, no error (receiver none), no
-                                             rollback, 137 reversals of h1 and of c(m+1),
-                                             135 of h2 and 137 of c(m+2)
-   test_tracking_minus_90ppm         pass    window MSE 116 to 122 (0.22 dB), phase within
-                                             1.66 steps, no error (receiver none), no
-                                             rollback, 138 reversals of each of the four
-                                             taps
-   test_tracking_15db_0ppm           fail    on P2, window MSE 110 to 129 (0.69 dB), phase
-                                             within 0.59 steps, no error (receiver none),
-                                             137 reversals of c(m+1), h1, h2 and c(m+2)
-                                             never stepped
-   test_ser_closed_dfe               fail    717 against 262 model errors, ratio 2.737
-   test_ser_closed_dfe_plus_90ppm    fail    600 against 228 model errors, ratio 2.632
-   test_ser_closed_dfe_minus_90ppm   fail    851 against 317 model errors, ratio 2.685
-   test_ser_closed_dfe_echo          fail    no link-up in 41,984 cycles: STAGE1 timed out
-                                             at 27,410 with the window MSE still falling
-                                             (2,543 to 1,332), then P1 and P2
-   test_ser_closed_mlse              pass    228 against 215 model errors, ratio 1.060
-   ================================  ======  ================================================
+   =================================  ======  ================================================
+   Test                               Result  Figures
+   =================================  ======  ================================================
+   test_pi_wrap_plus_90ppm            pass    30 wraps 0 to 127, 665,600 symbols, no error
+   test_pi_wrap_minus_90ppm           pass    30 wraps 127 to 0, 665,600 symbols, no error
+   test_tracking_plus_90ppm           fail    window MSE 124 to 146 (0.71 dB), phase within
+                                              1.51 steps, no error (receiver none), no
+                                              rollback, 137 reversals of h1 and of c(m+1),
+                                              135 of h2 and 137 of c(m+2)
+   test_tracking_minus_90ppm          pass    window MSE 116 to 122 (0.22 dB), phase within
+                                              1.66 steps, no error (receiver none), no
+                                              rollback, 138 reversals of each of the four
+                                              taps
+   test_tracking_15db_0ppm            fail    on P2, window MSE 110 to 129 (0.69 dB), phase
+                                              within 0.59 steps, no error (receiver none),
+                                              137 reversals of c(m+1), h1, h2 and c(m+2)
+                                              never stepped
+   test_tracking_pair_frozen_partner  fail    CDR lock lost 165 cycles after the commit,
+                                              o_link_up fell at 10,002 and rose again, as
+                                              in the model. c(m+2) 47 to 35 in 12 down
+                                              steps, h1 held at 39, LIVE reads match the
+                                              model
+   test_ser_closed_dfe                fail    717 against 262 model errors, ratio 2.737
+   test_ser_closed_dfe_plus_90ppm     fail    600 against 228 model errors, ratio 2.632
+   test_ser_closed_dfe_minus_90ppm    fail    851 against 317 model errors, ratio 2.685
+   test_ser_closed_dfe_echo           fail    no link-up in 41,984 cycles: STAGE1 timed out
+                                              at 27,410 with the window MSE still falling
+                                              (2,543 to 1,332), then P1 and P2
+   test_ser_closed_mlse               pass    228 against 215 model errors, ratio 1.060
+   =================================  ======  ================================================
 
 The tracking and closed-loop rows were measured on the RTL of 08a8995 with
 h2 free, on which h1 and c(m+1), and h2 and c(m+2), step on the same
@@ -1252,6 +1271,13 @@ holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The cases took 40 to 90 s
 each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
 320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
 ``test_pi_wrap``, at 320 to 830 simulated cycles per second.
+
+``test_tracking_pair_frozen_partner`` was run by itself on the RTL of 3b00f88
+and took 25 s for 22,440 cycles. The sequencer left tracking for CDR
+acquisition, the rollback of a lost CDR lock, and the model did the same in
+the same cycle, so the failure lies in the stimulus of the case, not in a
+difference from the model. All 12 down steps of c(m+2) came after the fall of
+``o_link_up``, where the pair part does not act.
 
 
 Two-tap DFE tests

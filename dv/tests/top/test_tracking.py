@@ -2,6 +2,7 @@
 # test_tracking.py : long tracking run with the loops closed
 # =============================================================================
 
+from dataclasses import replace
 from types import SimpleNamespace
 
 import cocotb
@@ -30,6 +31,14 @@ MSE_BAND_DB = 0.5
 DFE_TAPS = 2
 CODE_MIN, CODE_MAX = -512, 511
 A_MAX = 255
+
+# Pair rule with a frozen h1
+PAIR_SEED = SEED + 3
+PAIR_SETTLE = 3072          # link-up to the commit, three tracking windows
+PAIR_CYCLES = 12_600        # commit to the end, twelve 1,024-word windows
+H1_LOWERED = 12
+SPAN_DOWN_STEPS = 2         # least down steps of c(m+2) after the commit
+COMMIT_LIMIT = 400          # cycles for the freeze, shadow and commit writes
 
 
 def set_failures(reference, seen, cycle):
@@ -313,6 +322,133 @@ async def tracking_run(dut, name, seed, ppm, loss_db=25.0, noise=CDR_NOISE,
                    "every criterion", "; ".join(failures[:12]))
 
 
+# =============================================================================
+# Pair rule with a frozen partner
+# =============================================================================
+class SpanTapReads:
+    """LIVE.DFE and c(m+2) read every TAP_PERIOD against the closed lane model.
+
+    Called every cycle, it records the model's live h1, h2 and c(m+2) after
+    the cycle, and a read must match the model in some cycle from the one
+    before its setup phase to its access phase.
+    """
+
+    def __init__(self, bench, main_pos):
+        regs = bench.regs
+        self.bench = bench
+        self.tap = main_pos + 2
+        self.addrs = (regs.bank("LIVE", "DFE"), regs.bank("LIVE", "FFE_TAP", self.tap))
+        self.model = {}             # cycle: (h1, h2, c(m+2))
+        self.pending = []
+        self.samples = []           # (setup cycle, h1, h2, c(m+2))
+        self.mismatches = []
+
+    def __call__(self):
+        bench = self.bench
+        self.record()
+        if bench.cycle % TAP_PERIOD == 0:
+            self.pending.append([bench.post(addr) for addr in self.addrs])
+        self.collect()
+        return False
+
+    def record(self):
+        live = self.bench.lane.adapt.live
+        self.model[self.bench.cycle] = (live.h1, live.h2, live.ffe[self.tap])
+
+    def collect(self):
+        while self.pending and self.pending[0][-1].done:
+            dfe, tap = self.pending.pop(0)
+            seen = (signed(dfe.rdata), signed(dfe.rdata >> 16), signed(tap.rdata))
+            self.samples.append((dfe.setup_cycle,) + seen)
+            for name, transfer, fields in (("LIVE.DFE (h1, h2)", dfe, slice(0, 2)),
+                                           ("LIVE c(m+2)", tap, slice(2, 3))):
+                wanted = {self.model[cycle][fields]
+                          for cycle in range(transfer.setup_cycle - 1,
+                                             transfer.access_cycle + 1)
+                          if cycle in self.model}
+                if seen[fields] not in wanted:
+                    self.mismatches.append((transfer.setup_cycle, name, sorted(wanted),
+                                            seen[fields]))
+
+
+async def pair_frozen_run(dut, name, seed):
+    """Tracking, then ADAPT_FREEZE.H1 and a commit of the live set with h1 lowered."""
+    bounds = CLASS_BOUNDS[25.0]
+    link_wait = max(COLD_START_RUN, WRITE_CYCLES + FIRST_VGA + SIGDET_START + bounds.link)
+    bench, result = new_watch(dut, name, seed, 0.0,
+                              max_cycles=link_wait + PAIR_SETTLE + PAIR_CYCLES + 4000,
+                              follow=True)
+    regs = bench.regs
+    await bring_up(bench, main_en=True, free_h2=True)
+    await watch_until(bench, result, link_wait,
+                      stop=lambda: result.link_cycle is not None)
+    failures = []
+    reads = None
+    if result.link_cycle is not None:
+        await watch_until(bench, result, result.link_cycle + PAIR_SETTLE)
+        before = await bench.live_set()
+        reads = SpanTapReads(bench, before.main_pos)
+
+        # h1 frozen, then the live set committed with h1 lowered
+        freeze = await bench.read_now(regs.addr("ADAPT_FREEZE"))
+        bench.post(regs.addr("ADAPT_FREEZE"), regs.put("ADAPT_FREEZE", "H1", 1, freeze))
+        committed = replace(before, h1=before.h1 - H1_LOWERED)
+        bench.post_set(committed)
+        commit = bench.post_commit()
+        await watch_until(bench, result, bench.cycle + COMMIT_LIMIT,
+                          stop=lambda: reads() or commit.done)
+        if not commit.done:
+            bench.fail("commit of the live set with h1 lowered", f"within {COMMIT_LIMIT} "
+                       "cycles", "not done")
+        commit_cycle = commit.access_cycle
+        result.commit_cycle = commit_cycle
+        await watch_until(bench, result, commit_cycle + PAIR_CYCLES, stop=reads)
+        while reads.pending:
+            await bench.cycle_once()
+            reads.record()
+            reads.collect()
+    finish_figures(bench, result)
+
+    if reads is not None:
+        after = [sample for sample in reads.samples if sample[0] > commit_cycle + 1]
+        series = [committed.ffe[reads.tap]] + [sample[3] for sample in after]
+        steps = np.diff(series)
+        result.span_tap_before = committed.ffe[reads.tap]
+        result.span_tap_after = series[-1]
+        result.span_tap_down_steps = int(np.count_nonzero(steps < 0))
+        result.span_tap_up_steps = int(np.count_nonzero(steps > 0))
+        result.h1_committed = committed.h1
+        result.h1_reads = str(sorted({sample[1] for sample in after}))
+        result.h2_range = str((min(s[2] for s in after), max(s[2] for s in after))
+                              if after else None)
+        result.live_reads = len(reads.samples)
+        if reads.mismatches:
+            failures.append(f"LIVE reads of h1, h2 and c(m+2) against the closed lane "
+                            f"model: {len(reads.mismatches)} differ, first (setup cycle, "
+                            f"read, expected, seen) {reads.mismatches[:3]}")
+        if result.span_tap_down_steps < SPAN_DOWN_STEPS:
+            failures.append(f"c(m+2) lowered at least {SPAN_DOWN_STEPS} times after the "
+                            f"commit: {result.span_tap_down_steps} down steps from "
+                            f"{result.span_tap_before} to {result.span_tap_after}")
+        if any(sample[1] != committed.h1 for sample in after):
+            failures.append(f"frozen h1 at the committed {committed.h1} in every read "
+                            f"after the commit: {result.h1_reads}")
+        if result.link_rises != 1 or result.link_fall is not None:
+            failures.append(f"o_link_up rises once and stays high: {result.link_rises} "
+                            f"rises, first fall at {result.link_fall}")
+    else:
+        failures.append(f"o_link_up within {link_wait} cycles: none "
+                        f"(states {result.states})")
+    summary = result.summary()
+    record(RESULTS, name, summary)
+    dut._log.info(f"{name}: {summary}")
+    if failures:
+        bench.fail(f"tracking on the 25 dB channel at 0 ppm with ADAPT_FREEZE.H1 set "
+                   f"and the live set committed with h1 lowered by {H1_LOWERED}, "
+                   f"link-up at {result.link_cycle}",
+                   "every criterion", "; ".join(failures[:8]))
+
+
 @cocotb.test()
 async def test_tracking_plus_90ppm(dut):
     await tracking_run(dut, "test_tracking_plus_90ppm", SEED, 90.0)
@@ -327,3 +463,8 @@ async def test_tracking_minus_90ppm(dut):
 async def test_tracking_15db_0ppm(dut):
     await tracking_run(dut, "test_tracking_15db_0ppm", SEED + 2, 0.0, loss_db=15.0,
                        noise=NOISE["dfe"], preset=2)
+
+
+@cocotb.test()
+async def test_tracking_pair_frozen_partner(dut):
+    await pair_frozen_run(dut, "test_tracking_pair_frozen_partner", PAIR_SEED)
