@@ -1152,7 +1152,7 @@ in which h1 and c(m+1), or h2 and c(m+2), both moved.
 DFE span rule with a partner that is not allowed. The lane comes up as in the
 tracking cases on the reference channel at 0 ppm. 3,072 cycles after link-up
 the testbench reads the LIVE bank, sets ``ADAPT_FREEZE.H1`` and commits the
-live set with h1 lowered by 12 codes, so h1 would be due up and the residual
+live set with h1 lowered by 6 codes, so h1 would be due up and the residual
 first post-cursor drives c(m+2) down. A frozen h1 holds nothing, so c(m+2)
 must stay free to step. The run goes on for 12,600 cycles after the commit
 (twelve 1,024-word windows) with the closed lane model compared in every
@@ -1246,11 +1246,9 @@ within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
                                               within 0.59 steps, no error (receiver none),
                                               137 reversals of c(m+1), h1, h2 and c(m+2)
                                               never stepped
-   test_tracking_pair_frozen_partner  fail    CDR lock lost 165 cycles after the commit,
-                                              o_link_up fell at 10,002 and rose again, as
-                                              in the model. c(m+2) 47 to 35 in 12 down
-                                              steps, h1 held at 39, LIVE reads match the
-                                              model
+   test_tracking_pair_frozen_partner  pass    h1 lowered by 6 and frozen: link held, c(m+2)
+                                              47 to 38 in 9 down steps, h1 held at 45,
+                                              LIVE reads match the model
    test_ser_closed_dfe                fail    717 against 262 model errors, ratio 2.737
    test_ser_closed_dfe_plus_90ppm     fail    600 against 228 model errors, ratio 2.632
    test_ser_closed_dfe_minus_90ppm    fail    851 against 317 model errors, ratio 2.685
@@ -1271,12 +1269,12 @@ each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
 320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
 ``test_pi_wrap``, at 320 to 830 simulated cycles per second.
 
-``test_tracking_pair_frozen_partner`` was run by itself on the RTL of 3b00f88
-and took 25 s for 22,440 cycles. The sequencer left tracking for CDR
-acquisition, the rollback of a lost CDR lock, and the model did the same in
-the same cycle, so the failure lies in the stimulus of the case, not in a
-difference from the model. All 12 down steps of c(m+2) came after the fall of
-``o_link_up``, where the pair part does not act.
+A first form of ``test_tracking_pair_frozen_partner`` lowered h1 by 12
+codes. The lane then lost its CDR lock 165 cycles after the commit, as the
+closed lane model did in the same cycle, before the first window of the new
+set closed, so the pair part never acted with the link up and the case
+tested nothing of it. With h1 lowered by 6 codes the link holds and c(m+2)
+steps down while h1 is frozen.
 
 
 Two-tap DFE tests

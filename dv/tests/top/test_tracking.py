@@ -36,7 +36,9 @@ A_MAX = 255
 PAIR_SEED = SEED + 3
 PAIR_SETTLE = 3072          # link-up to the commit, three tracking windows
 PAIR_CYCLES = 12_600        # commit to the end, twelve 1,024-word windows
-H1_LOWERED = 12
+# A larger offset takes the CDR lock away before the first window after the
+# commit closes, and the pair part does not act with the link down
+H1_LOWERED = 6
 SPAN_DOWN_STEPS = 2         # least down steps of c(m+2) after the commit
 COMMIT_LIMIT = 400          # cycles for the freeze, shadow and commit writes
 
