@@ -277,7 +277,7 @@ of every row. The table is of release 1.0 except the two-tap `nt_lbdfe` row,
 which is the 12-symbol form of the unit on main (31f08ac, 37,888 cells at
 synthesis, 42,076 with the layout's tap, filler and buffer cells), laid out at
 35 % utilization with a placement density of 0.45 (`syn/pnr/config.mk`)
-after two runs at 45 % did not finish routing. @ADAPT_LAYOUT@ The two-tap DFE
+after two runs at 45 % did not finish routing. The `nt_adapt` row is of release 1.0; the layout of the unit with the DFE span rule is listed in the known issues. The two-tap DFE
 also changed `nt_regs` and widened the coefficient set that the datapath
 units carry, and of that RTL only the full-size synthesis was run (table
 above).
@@ -442,6 +442,10 @@ Missed targets and open items:
   full-size synthesis of the release RTL (414e728 files) was run beside the
   layouts and did not finish: its ABC mapping was still running after more
   than four hours.
+- The layout of `nt_adapt` at 32 symbols with the DFE span rule (`make pnr
+  UNIT=nt_adapt PNR_SIZE=32`, on ec343eb) was still running at the time of
+  this revision; the `nt_adapt` row of the layout table is of release 1.0.
+  Its full-size synthesis meets the clock (+827.4 ps before placement).
 - The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were run
   on 08a8995, the two-tap DFE before the DFE span rule, and not again on
   main, whose `nt_adapt`, `nt_regs` reset value and testbench clocking
