@@ -739,9 +739,11 @@ leaves that post-cursor to h2. When a commit, restore or fallback loads such a
 set into the live bank, ``nt_adapt`` loads it in DFE mode and holds the MLSE
 mode pending. While the switch is pending, the step of h2 at each of its
 visits by the update engine is one LSB toward zero in place of its sign-sign
-decision, with the rules of the Adaptation Unit document for when h2 may step,
-so the FFE post-cursor c(m+2) takes over the second post-cursor at the pace of
-the loops. The step that brings h2 to zero also puts the live set in MLSE mode,
+decision, with the rules of the Adaptation Unit document for when h2 may step.
+h2 waits on a window on which the FFE tap on the second post-cursor is still
+due to step, but never on two windows in a row, so the FFE takes the second
+post-cursor over about as fast as h2 gives it up, and the drain of an h2 of
+magnitude n takes between n and 2n windows. The step that brings h2 to zero also puts the live set in MLSE mode,
 and from there the switch is the seamless switch of a set with h2 = 0 described
 above. A load of a set in DFE mode or of a set with h2 = 0 ends a pending
 switch. While the loops do not run, or while ``ADAPT_FREEZE.H2`` is set, h2
@@ -981,8 +983,10 @@ frozen ones. A coefficient steps when its window sum A satisfies
 abs(A) > DEAD_ZONE 2^(WIN+4). In tracking (adaptation stage 2, which is also
 the stage of manual adaptation) the loops shift to a tracking gear with the
 window 2^(min(WIN + TRK_WIN, 15)+4) and the dead zone floor(DEAD_ZONE /
-2^TRK_DZ), so the set dithers less around its optimum. The VGA code keeps
-DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
+2^TRK_DZ), so the set dithers less around its optimum, except that the DFE
+span rule below keeps DEAD_ZONE in the tracking gear while it acts with the
+link up. The
+VGA code keeps DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
 symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
 terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
 in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
@@ -1003,17 +1007,22 @@ DFE-mode error e2(n) = y(n) - h1 s(d(n-1)) - h2 s(d(n-2)) - L(d(n)), formed
 exactly. h2 has its own freeze bit ``ADAPT_FREEZE.H2`` and clamp (-512 to
 511), steps in adaptation stages 1 and 2 like h1, and is taken from the
 committed bank on a restore while it is frozen. In DFE mode h2 and the FFE
-post-cursor c(m+2) act on the same second post-cursor, as h1 and c(m+1) act on
-the first, so only their sum is fixed by the channel.
+taps behind the cursor act on the same second post-cursor, as h1 and the FFE
+act on the first, so the channel fixes only their sum.
 
-``ADAPT_FREEZE.H2`` is set at reset, so h2 adapts only once a host clears it.
-On the channels of the long-reach class the FFE cancels the second
-post-cursor well, and with h2 free, h2 and c(m+2) step together on the same
-tracking windows and toggle, which raises the tracking MSE by up to 0.5 dB.
-A host clears the bit for a channel with a strong second post-cursor (a
-reflection two symbols behind the main cursor), where h2 removes it without
-the noise that the FFE adds. A set in MLSE mode with h2 not zero reaches MLSE
-mode only once the bit is clear (section `Detector mode change`_).
+``ADAPT_FREEZE.H2`` is clear at reset, so h2 adapts from reset in every stage
+in which h1 adapts, and a lane that comes up alone is a two-tap DFE. While the
+live set is in DFE mode and no MLSE switch is pending, a rule on the DFE span
+shapes the steps. While h2 may step, the FFE tap on the second post-cursor is
+driven toward zero unless its correlation pulls it outward by more than twice
+the bound, so h2 takes that post-cursor over. While ``o_link_up`` is high an
+FFE tap on the first or second post-cursor does not step with its DFE partner
+on one window, a coefficient reverses its last step only when its
+correlation exceeds four times the bound, and the dead zone is ``DEAD_ZONE``
+in both gears. Manual adaptation keeps the plain tracking gear. The taps, bounds and
+conditions are given in the Adaptation Unit document, section DFE span. A set
+in MLSE mode with h2 not zero reaches MLSE mode only while ``ADAPT_FREEZE.H2``
+is clear (section `Detector mode change`_).
 
 The divergence guard flags levels out of order, adjacent levels closer than
 ``GUARD.MIN_SPACING``, or a window MSE above ``GUARD.MSE_LIMIT``. A tap at its
@@ -1789,7 +1798,7 @@ The fields of the adaptation, sequencer and monitor registers are listed below.
    ADAPT_FREEZE    25     A               0        freeze a
    ADAPT_FREEZE    26     LEVELS          0        freeze the four levels
    ADAPT_FREEZE    27     VGA             0        freeze the VGA code
-   ADAPT_FREEZE    28     H2              1        freeze h2
+   ADAPT_FREEZE    28     H2              0        freeze h2
    ADAPT_CTRL      0      MAIN_EN         0        adapt the main-cursor tap
    ADAPT_CTRL      15:8   VGA_TARGET      26       VGA target, ADC LSB, with the preset flag clear
    GUARD           15:0   MSE_LIMIT       4096     divergence MSE limit

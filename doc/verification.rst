@@ -185,7 +185,8 @@ seed given below.
                                     of three loads, and a fit rejection that restores
                                     before the last try. The detection depth is 21
                                     from the detector depths, and an allowance below
-                                    it is refused
+                                    it is refused. The link-up output of the loop
+                                    controls is high in TRACK only, as o_link_up
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
@@ -207,17 +208,52 @@ seed given below.
                                     and the window MSE is above half the limit, and
                                     its step restarts the window. The seed pair is
                                     carried between words, and the pipeline
-                                    positions follow the detector depths. A set committed in MLSE mode
-                                    with h2 = 2 runs in DFE mode, h2 steps one LSB
-                                    toward zero at its visits against terms that
-                                    would raise it, and the step that reaches zero
-                                    brings MLSE mode, after which h2 follows its
-                                    terms. A frozen h2 holds the switch, a DFE set or
-                                    one with h2 = 0 ends it, and a restore or a
-                                    fallback of such a set enters it
+                                    positions follow the detector depths. A set committed
+                                    in MLSE mode with h2 = 2 runs in DFE mode, h2 steps
+                                    one LSB toward zero at its visits against terms that
+                                    would raise it, and the step that reaches zero brings
+                                    MLSE mode, after which h2 follows its terms. A frozen
+                                    h2 holds the switch, a DFE set or one with h2 = 0
+                                    ends it, and a restore or a fallback of such a set
+                                    enters it. With the DFE span rule active (DFE mode,
+                                    no switch pending) and o_link_up high the dead zone
+                                    is DEAD_ZONE in both gears, and with o_link_up low
+                                    (manual adaptation) that of the plain tracking gear.
+                                    While h2 may step, T = c(m + 3) steps toward zero for
+                                    A' >= -2D, holds for -4D <= A' < -2D and steps away
+                                    below -4D, at both signs of T, in stages 1 and 2 and
+                                    with the link up or down, and T = 0 holds up to |A| =
+                                    4D and steps at 4D + 1. With h2 frozen or in stage 0
+                                    T steps by its own sum, and a frozen T does not step.
+                                    With the link up c(m + 2) is held against a due,
+                                    allowed h1 and c(m + 3) against h2, each way, with
+                                    the partner due beyond D, not by a frozen partner,
+                                    and the pair part withholds a transfer step of T.
+                                    With the link up a request against the recorded
+                                    direction of an FFE tap, h1, a or a level is dropped
+                                    for |A| = 4D and taken for 4D + 1, only the allowed
+                                    request is recorded, and T and the VGA code record
+                                    nothing. In stage 1 and in manual adaptation neither
+                                    part acts and nothing is recorded. The directions are
+                                    cleared by a commit, by one cycle with the link down
+                                    (stage 0, 1 or 2, or LOS), by MLSE mode and by a
+                                    pending switch, and kept while the loops do not run
+                                    with the link up. In the cold start no direction is
+                                    left at the end of a cycle with o_link_up low, and
+                                    tracking records some. The rule
+                                    follows m at 0, 3 and 7, has no tap past c(23) at m =
+                                    21 to 23, is off with the bound of TRK_DZ in MLSE
+                                    mode and during a drain, and a round from the reset
+                                    set steps the bank by it, with c(m + 2) held and the
+                                    directions recorded with the link up and neither with
+                                    the link down.
+                                    ADAPT_FREEZE resets to 0 in the closed lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
-                                    with access types, reset values and field masks
+                                    with access types, reset values and field masks, and
+                                    the reset words against the field rows of the
+                                    Nitre-DSP Lane Interface Specification, with
+                                    ADAPT_FREEZE at 0
    test_ref_ladder                  the preset table against its derivation (MMSE set at   --          presets, preset load,
                                     the CTLE code of best SNR, VGA target from 2,000                   preset search
                                     PRBS-31 words of a separate ADC model), the search
@@ -232,15 +268,15 @@ seed given below.
                                     that bring each class to its own preset, the fit
                                     check off after one round, and a fit rejection
                                     that restores with two tries
-   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,     81 to 87    adaptation rules
-                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE
+   test_adapt_loops                 adaptation from a random set on the TX FIR (-1, 14,    81 to 87,   adaptation rules
+                                    3, 1) channel with 2 LSB noise at m = 0, 3, 7 in DFE   900 to 907
                                     mode and m = 0, 3 in MLSE mode: the MSE of the last
                                     768 words within the limit of the adaptation tests,
                                     h1 and a within 0.02 level units of the first
                                     post-cursor of the adapted FFE. At m = 3 also with
                                     ``MAIN_EN`` from c(m) = 144 (L(3) unchanged, c(m)
-                                    moved, MSE within the limit) and with the tracking
-                                    gear (64 words, dead zone 4) from cycle 1,500.
+                                    moved, MSE within the limit) and with stage 1 up to
+                                    cycle 1,500 and the tracking gear (64 words) after.
                                     On zero input, 16-word windows close every 16
                                     words when nothing steps, every 16 + 25 words
                                     when group 6 is the last to move the set (taps
@@ -255,7 +291,31 @@ seed given below.
                                     (seeds 91, 92). A commit in MLSE mode with h2 =
                                     -3 on zero input drains h2 in DFE mode through
                                     -2 and -1 to 0 and then runs in MLSE mode, and
-                                    stays in DFE mode with h2 frozen
+                                    stays in DFE mode with h2 frozen. The MSE cases run
+                                    in stage 2, as manual adaptation does, with h2 free
+                                    as it resets and with h2 frozen, with o_link_up low,
+                                    so the DFE span rule acts through its transfer part
+                                    only, and all of them meet the limit. The case with
+                                    the tracking gear runs with the link down and with it
+                                    up from the tracking gear on. On a constant input on which
+                                    every tap is due down and h1 and h2 due up, c(m + 2)
+                                    and c(m + 3) hold with the link up while c(m + 1) and
+                                    c(m + 4) fall at m = 0, 3 and 7. All four fall with
+                                    the link down in stage 1 and in stage 2, in MLSE mode
+                                    and during the drain of a set committed in MLSE mode
+                                    with h2 = 4, c(m + 2) falls with h1 frozen and
+                                    c(m + 3) with h2 frozen. T = 0 holds up to |A| = 4D and
+                                    steps at 4D + 1, T = 5 and -5 follow the transfer
+                                    bounds with the link up and down, and with h2 frozen
+                                    T steps by its own sum. Directions recorded with the
+                                    link up are cleared by the first cycle with it down.
+                                    At m = 21 to 23 the span ends at c(23). With the rule
+                                    active and the link up the bound is DEAD_ZONE, with
+                                    the link down or in MLSE mode that of the gear. The
+                                    steps and recorded directions of 96 windows in runs
+                                    of eight (random sums, T, m, freeze bits, stage,
+                                    link, mode and drain, TRK_DZ 1) equal the visits of
+                                    the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -358,7 +418,7 @@ The test modules are listed below.
    test_reset          501-503   seven resets at random cycles and of random length under
                                  traffic, an APB access in the first cycle after each (ID,
                                  SHADOW.DFE with h1 and with h2, CTRL read and write, LIVE.DFE,
-                                 ADAPT_FREEZE with H2 cleared), a reset in the
+                                 ADAPT_FREEZE with H2 opposite to its reset value), a reset in the
                                  cycle after a commit write, ports held in a long reset, and
                                  resets across an APB write or read (setup phase before the
                                  reset or in its first or last cycle, access phase dropped at
@@ -566,11 +626,12 @@ set, so the stage is 2 and the CDR loop is open.
    test_adapt_converge_m0        811    DFE mode, m = 0, TX FIR (-1, 14, 3, 1), noise 2 LSB, committed
                                         set drawn from the seed with c(m) = 160, every other tap in
                                         -8 .. 8, h1 in 0 .. 32, a in 0 .. 64 and levels (-L, -L/3, L/3,
-                                        L) with L in 360 .. 460, 3,000 cycles of adaptation, then three
-                                        256-cycle MSE windows against the limit below and a 300-cycle
-                                        PRBS-31 checker window with no bit error
-   test_adapt_converge_m3        812    as above at m = 3, also h1 and a (inactive) against the first
-                                        post-cursor of the MMSE solution
+                                        L) with L in 360 .. 460, h2 adapting, 3,000 cycles of
+                                        adaptation, then three 256-cycle MSE windows against the limit
+                                        below and a 300-cycle PRBS-31 checker window with no bit error
+   test_adapt_converge_m3        812    as above at m = 3. The DFE span rule fixes no split on this
+                                        channel (section `Limits chosen by the tests`_), so the MSE is
+                                        judged and not h1 against the MMSE first post-cursor
    test_adapt_converge_m7        816    as above at m = 7
    test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
    test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
@@ -583,7 +644,7 @@ set, so the stage is 2 and the CDR loop is open.
                                         at or below it. The signal is then cut to a quarter, and
                                         ``STATUS.DIVERGED`` must rise within four MSE windows
    test_adapt_commit_visit       818    DFE mode, m = 3, ``ADAPT_CTRL.VGA_TARGET`` 255 and the VGA code
-                                        adapting with h2 frozen as from reset, so that every window
+                                        adapting with h2 frozen, so that every window
                                         visit carries a VGA step. Pairs
                                         of commits 30 to 51 cycles apart put the second commit in every
                                         cycle of the visit of the window that follows the first.
@@ -626,9 +687,9 @@ set, so the stage is 2 and the CDR loop is open.
                                         no VGA step in 12 windows, because the VGA keeps ``DEAD_ZONE``,
                                         and ``DEAD_ZONE`` 15 gives three steps in six windows
    test_adapt_main_en_anchor     1903   DFE mode, m = 3, TX FIR and noise as above, ``MAIN_EN`` set,
-                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, 3,000
-                                        cycles of adaptation: L(3) unchanged, c(m) above 144 and three
-                                        256-cycle MSE windows within the limit below
+                                        c(m) = 144 and levels (-430, -143, 143, 430) committed, h2
+                                        adapting, 3,000 cycles of adaptation: L(3) unchanged, c(m) above
+                                        144 and three 256-cycle MSE windows within the limit below
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
@@ -661,8 +722,13 @@ In every convergence test h1 and a must lie within 0.02 level units of the
 first post-cursor of the FFE output formed by the live taps on the test
 channel, sum over k of c(k) r(m - k + 1) / 32 with r the looped-back response
 in ADC LSB per level unit (h1 in FFE output LSB, a times 256 over the level
-unit). At m = 3 they must also lie within 0.02 level units of the first
-post-cursor of the MMSE solution. A residual post-cursor of
+unit). In MLSE mode at m = 3 they must also lie within 0.02 level units of
+the first post-cursor of the MMSE solution. The DFE cases judge the MSE and
+not the split. The DFE span rule fixes the split only through T = c(m + 3),
+which it holds at zero, and on this channel c(m) is the largest tap, so T
+lies on a third post-cursor that the channel does not have and the receiver
+solved with T = 0 is the MMSE receiver itself. Neither h1 nor h2 is fixed by
+the rule there. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
@@ -1028,12 +1094,17 @@ two tests cover both directions. Each test requires:
 Long tracking run
 -----------------
 
-``test_tracking`` runs the same bring-up at +90 and -90 ppm (seeds 1401 and
-1402) and then tracks for 100,000 cycles from link-up with every coefficient
-but c(m-1) adapting and the noise at 0.02 TX units RMS. The reference is taken
+``test_tracking`` runs the same bring-up with ``ADAPT_FREEZE.H2`` also
+cleared before the bring-up write, so that every coefficient but c(m-1)
+adapts, h2 included, whatever the reset value of the bit. It tracks for
+150,000 cycles from link-up. The cases are the reference channel at +90 and
+-90 ppm (seeds 1401 and 1402) at 0.02 TX units RMS of noise, and the 15 dB
+channel at 0 ppm (seed 1403) at 0.042 TX units, on which the preset search
+brings the lane up on P2. The reference is taken
 4,096 cycles after link-up: the LIVE bank read there, and the mean sampling
 phase of the 1,024 cycles from there. The LIVE bank is read again every 2,048
-cycles. The specification gives no bounds for tracking, so this plan sets the
+cycles, and LIVE.DFE and the FFE taps c(m+1) and c(m+2) every 256 cycles. The
+specification gives no bounds for tracking, so this plan sets the
 following:
 
 .. table:: Tracking bounds
@@ -1042,31 +1113,90 @@ following:
    Quantity                             Bound
    ===================================  ==========================================
    sampling phase                       within 8 PI steps (1/8 UI) of the reference
-   every FFE tap, h1, a, every level    within 16 codes of the reference set
-   FFE taps, h1 and levels              never at -512 or 511
+   c(k) for k < m + 2, a and level      within 16 codes of the reference set
+   FFE taps, h1, h2 and levels          never at -512 or 511
    a                                    never at 255
    VGA code                             within 4 codes of the reference set
    mode and m                           unchanged
+   window MSE                           inside a band of 0.5 dB (largest over
+                                        smallest window) from the settle bound
+                                        of the class, v0 + 20,000 cycles on the
+                                        25 dB channel and v0 + 44,580 on the
+                                        15 dB channel, or from the reference if
+                                        that is later
    ===================================  ==========================================
 
-Besides the bounds, the run requires an error-free checked span as in the
-wrap test, no rollback, fallback or timeout counted in SEQ_STATUS between the
-reference and the end, ``o_link_up`` high throughout and the guard quiet.
+The FFE taps from c(m+2) on, h1 and h2 have no code bound, because the
+transfer of the DFE span rule (Adaptation Unit document, section DFE span)
+goes on moving the second post-cursor from the FFE to h2 after link-up and
+reshapes the FFE behind the cursor as it does. On the reference channel at
++90 ppm T = c(m+3) went from -47 to 0 and c(m+4) from -2 to -26 while h2 rose
+to 19. These coefficients are held to the window MSE band and the clamps.
+
+Besides the bounds, the run requires ``STATUS.CDR_LOCK`` set in every read
+from link-up, ``o_link_up`` rising once and never falling, no rollback,
+fallback or timeout counted in SEQ_STATUS between the reference and the end,
+the guard quiet, and on the 15 dB channel ``SEQ_STATUS.PRESET`` at 2 in every
+read from link-up. The host words of the checked span may hold no more
+symbol errors than the double-precision receiver with 24 FFE taps and two DFE
+taps (section `Double-precision receiver on the lane's samples`_) makes on the
+same far-end symbols. The receiver is solved and run on pieces of about 16,384
+cycles, each on its own samples. At 0.02 TX units the span must also be
+error-free, with the checker criteria of the wrap test. The results record the
+band of the window MSE, the range of the sampling phase, the errors of the
+lane and the receiver, and the final values, the steps and the step reversals
+of h1, h2, c(m+1) and c(m+2) in the 256-cycle reads, with the number of reads
+in which h1 and c(m+1), or h2 and c(m+2), both moved.
+
+``test_tracking_pair_frozen_partner`` (seed 1404) checks the pair part of the
+DFE span rule with a partner that is not allowed. The lane comes up as in the
+tracking cases on the reference channel at 0 ppm. 3,072 cycles after link-up
+the testbench reads the LIVE bank, sets ``ADAPT_FREEZE.H1`` and commits the
+live set with h1 lowered by 6 codes, so h1 would be due up and the residual
+first post-cursor drives c(m+2) down. A frozen h1 holds nothing, so c(m+2)
+must stay free to step. The run goes on for 12,600 cycles after the commit
+(twelve 1,024-word windows) with the closed lane model compared in every
+cycle, and LIVE.DFE and c(m+2) are read every 256 cycles and compared with
+the model's live bank. The case requires every LIVE read to match the model,
+h1 at its committed value in every read after the commit, at least two down
+steps of c(m+2) after the commit and ``o_link_up`` rising once and never
+falling.
 
 Closed-loop accuracy
 --------------------
 
-``test_ser_closed`` runs the first use case with its loops closed, in DFE mode
-(seed 1301, noise 0.042) and MLSE mode (seed 1302, noise 0.0485). The lane
-comes up from a cold start at 0 ppm in the reset detector mode, DFE. Counting
-starts at the later of 20,000 cycles and 4,096 cycles after link-up. For MLSE
-mode the testbench first reads the LIVE bank and commits it back with
-``MODE`` set, so the adapted set carries on in MLSE mode, and counting starts
-64 cycles after the commit. 2,000,000 host symbols are counted with the CDR
-tracking and adaptation running. The hardware SER must be at most 1.2 times
-that of the double-precision receiver on the same samples, and a model count
-of zero fails the test. The checker, slip and guard criteria of the cold start
-also apply.
+``test_ser_closed`` runs the first use case with its loops closed. The lane
+comes up from a cold start with the bring-up write of section `Cold start`_,
+with ``ADAPT_FREEZE.H2`` also cleared before it, so that h2 adapts from the
+start whatever the reset value of the bit. Counting starts at the later of
+20,000 cycles and 4,096 cycles after link-up, and 2,000,000 host symbols are
+counted with the CDR tracking and adaptation running. In DFE mode the
+reference is the double-precision receiver with 24 FFE taps and two DFE taps,
+at the two-tap operating point of the Channel and Receiver Models document.
+For MLSE mode the testbench first reads the LIVE bank and commits it back
+with ``MODE`` set, so the adapted set carries on in MLSE mode. A set with h2
+not zero stays in DFE mode while h2 drains, so LIVE is read every 64 cycles
+until it shows MLSE mode, and counting starts 64 cycles after that read. The
+drain takes between abs(h2) and 2 abs(h2) tracking windows, since h2 waits for
+c(m + 3) on at most every other window. The read must show MLSE mode no
+earlier than abs(h2) windows and within 2 abs(h2) windows of 1,024 words and
+64 cycles, and one poll, of the commit. The
+hardware SER must be at most 1.2 times that of the reference on the same
+samples, and a model count of zero fails the test. The checker, slip and
+guard criteria of the cold start also apply. The cases are listed below.
+
+.. table:: Closed-loop accuracy cases (``test_ser_closed``)
+
+   ===============================  ====  =====  ========  ===============  ===========================
+   Test                             Seed  Mode   Offset    Channel, noise   Reference receiver
+   ===============================  ====  =====  ========  ===============  ===========================
+   test_ser_closed_dfe              1301  DFE    0         25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_plus_90ppm   1303  DFE    +90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_minus_90ppm  1304  DFE    -90 ppm   25 dB, 0.045     24 FFE and two DFE taps
+   test_ser_closed_dfe_echo         1305  DFE    0         echo, 0.040      24 FFE and two DFE taps
+   test_ser_closed_mlse             1302  MLSE   0         25 dB, 0.0485    24 FFE taps and the 1+aD
+                                                                            Viterbi detector
+   ===============================  ====  =====  ========  ===============  ===========================
 
 Results
 -------
@@ -1099,22 +1229,52 @@ within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
 
 .. table:: Wrap, tracking and closed-loop results
 
-   ================================  ======  ================================================
-   Test                              Result  Figures
-   ================================  ======  ================================================
-   test_pi_wrap_plus_90ppm           pass    30 wraps 0 to 127, 665,600 symbols, no error
-   test_pi_wrap_minus_90ppm          pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm          pass    phase within 1.57 steps, no error, no rollback
-   test_tracking_minus_90ppm         pass    phase within 1.69 steps, no error, no rollback
-   test_ser_closed_dfe               pass    242 against 228 model errors, ratio 1.061
-   test_ser_closed_mlse              pass    206 against 206 model errors, ratio 1.000
-   ================================  ======  ================================================
+   =================================  ======  ================================================
+   Test                               Result  Figures
+   =================================  ======  ================================================
+   test_pi_wrap_plus_90ppm            pass    30 wraps 0 to 127, 665,600 symbols, no error
+   test_pi_wrap_minus_90ppm           pass    30 wraps 127 to 0, 665,600 symbols, no error
+   test_tracking_plus_90ppm           fail    window MSE 124 to 146 (0.71 dB), phase within
+                                              1.51 steps, no error (receiver none), no
+                                              rollback, 137 reversals of h1 and of c(m+1),
+                                              135 of h2 and 137 of c(m+2)
+   test_tracking_minus_90ppm          pass    window MSE 116 to 122 (0.22 dB), phase within
+                                              1.66 steps, no error (receiver none), no
+                                              rollback, 138 reversals of each of the four
+                                              taps
+   test_tracking_15db_0ppm            fail    on P2, window MSE 110 to 129 (0.69 dB), phase
+                                              within 0.59 steps, no error (receiver none),
+                                              137 reversals of c(m+1), h1, h2 and c(m+2)
+                                              never stepped
+   test_tracking_pair_frozen_partner  pass    h1 lowered by 6 and frozen: link held, c(m+2)
+                                              47 to 38 in 9 down steps, h1 held at 45,
+                                              LIVE reads match the model
+   test_ser_closed_dfe                fail    717 against 262 model errors, ratio 2.737
+   test_ser_closed_dfe_plus_90ppm     fail    600 against 228 model errors, ratio 2.632
+   test_ser_closed_dfe_minus_90ppm    fail    851 against 317 model errors, ratio 2.685
+   test_ser_closed_dfe_echo           fail    no link-up in 41,984 cycles: STAGE1 timed out
+                                              at 27,410 with the window MSE still falling
+                                              (2,543 to 1,332), then P1 and P2
+   test_ser_closed_mlse               pass    228 against 215 model errors, ratio 1.060
+   =================================  ======  ================================================
 
-The gain drift that an earlier revision showed in tracking (DR-24) is gone, because
-the outer level holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The
-cases took 40 to 90 s each in ``test_cold_start``, 150 s each in
-``test_tracking``, 45 s each in ``test_ser_closed`` and 15 s each in
-``test_pi_wrap`` at 430 to 830 simulated cycles per second.
+The tracking and closed-loop rows were measured on the RTL of 08a8995 with
+h2 free, on which h1 and c(m+1), and h2 and c(m+2), step on the same
+tracking window. In the tracking cases on the 25 dB channel h1 and c(m+1)
+moved in the same 256-cycle read 134 and 135 times, and the window MSE
+alternates between two values from window to window. The gain drift that an
+earlier revision showed in tracking (DR-24) is gone, because the outer level
+holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The cases took 40 to 90 s
+each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
+320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
+``test_pi_wrap``, at 320 to 830 simulated cycles per second.
+
+A first form of ``test_tracking_pair_frozen_partner`` lowered h1 by 12
+codes. The lane then lost its CDR lock 165 cycles after the commit, as the
+closed lane model did in the same cycle, before the first window of the new
+set closed, so the pair part never acted with the link up and the case
+tested nothing of it. With h1 lowered by 6 codes the link holds and c(m+2)
+steps down while h1 is frozen.
 
 
 Two-tap DFE tests
@@ -1169,9 +1329,13 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                DFE to MLSE with the live h2 (not zero) in the committed set.
                                                COMMITTED reads MLSE mode and that h2, and LIVE reads DFE mode.
                                                LIVE read every 256 cycles shows DFE mode with h2 moving toward
-                                               zero, never away, until a read shows MLSE mode with h2 = 0,
-                                               within |h2| + 1 windows of the tracking gear (1,024 cycles and
-                                               64 for the visit round each) of the commit. ``o_link_up``
+                                               zero, never away, and the mode and h2 of the closed lane
+                                               model in one cycle of the read, until a read shows MLSE mode
+                                               with h2 = 0, within 2 |h2| windows of the tracking gear
+                                               (1,024 cycles and 64 for the visit round and settle each)
+                                               of the commit. The model switches at least |h2| windows
+                                               after it, and its h2 waits for c(m + 3) on at most |h2|
+                                               windows. ``o_link_up``
                                                stays high, and the switch is one seam of 7 cycles with one
                                                word dropped. Then MLSE to DFE with the live h2 moved 4 codes
                                                away from zero, seamless as above, and SEQ_STATUS in TRACK
@@ -1195,8 +1359,11 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
 A set in MLSE mode with h2 not zero is held in DFE mode while h2 drains
 (Lane Interface Specification, section Detector mode change). The
 specification gives the pace, one adaptation window of the gear in force for
-every LSB of h2, and the tests allow one window more and 64 cycles a window
-for the visit round of the update engine. The reset ``GUARD.MSE_LIMIT``
+every LSB of h2 and one more for every window on which h2 waits for
+c(m + 3), which it never does on two windows in a row, so the drain takes
+between |h2| and 2 |h2| windows. The tests allow 64 cycles a window for the
+visit round and settle of the update engine. The waits are counted by the
+closed lane model, which runs in lockstep. The reset ``GUARD.MSE_LIMIT``
 (4,096) is kept on this channel, as a host would keep it.
 
 
@@ -1910,8 +2077,11 @@ with the loops off before it, so ``test_probe_adapt_h2_mlse`` and
 probes poll the DFE register, which holds h1 and h2, and require the model run
 to step h2.
 The manual adaptation probes clear ``ADAPT_FREEZE.H2`` unless they name it,
-and the loop model holds h2 only where it is named, so h2 adapts in both. The
-model also runs cycle by cycle beside the bench, and from the cycle in which
+and the loop model holds h2 only where it is named, so h2 adapts in both.
+The probes run in stage 2 with ``DEAD_ZONE`` 8, ``TRK_DZ`` 1 and
+``o_link_up`` low, so the loop model takes the plain tracking dead zone of 4
+in every mode, and in DFE mode the DFE span rule acts only through its
+transfer part. The model also runs cycle by cycle beside the bench, and from the cycle in which
 it ends a pending switch the lane model decodes in MLSE mode, so that
 ``o_rx_valid`` is compared with the seam of that switch.
 
@@ -2038,7 +2208,8 @@ The tests are listed below.
                                          symbol
    test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
                                          mode while h2 steps down to zero at one LSB a window, against
-                                         its terms, which raise it on this channel, then in MLSE mode.
+                                         its terms, which raise it on this channel, except on windows
+                                         on which h2 waits for c(4) in the model, then in MLSE mode.
                                          The DFE register polls against the model, ``o_rx_valid`` in
                                          every cycle with the seam of the DFE to MLSE switch in the
                                          cycle in which the model reaches h2 = 0, h2 = 0 in the model at
@@ -2282,6 +2453,10 @@ shows. The points are listed below.
    Transitions           28      every row of the sequencer's transition table, each timeout and
                                  rollback to the same state, a fallback, a disable and a restart
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   DFE span              6       the transfer of T = c(m + 3) stepping toward zero and away
+                                 from zero, the pair part withholding a step of c(m + 2) and
+                                 of c(m + 3), and the reversal part dropping a request of h1
+                                 and of an FFE tap
    Preset search         5       a preset load applied, a load decided in place of a restore in
                                  STAGE0, STAGE1 or tracking, a load decided in VGA for a fit
                                  rejection, the search ending by settling in tracking, the

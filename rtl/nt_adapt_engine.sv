@@ -27,7 +27,10 @@ module nt_adapt_engine
     // Live values the masks depend on
     input  logic       [MAIN_W-1:0] i_main_pos,
     input  logic       [ VGA_W-1:0] i_vga,
-    // Pending MLSE switch
+    // Detector mode and pending MLSE switch
+    input  logic                    i_span_on,
+    input  logic                    i_link_up,
+    input  tap_t                    i_transfer_tap,
     input  logic                    i_drain,
     input  logic                    i_h2_negative,
     // Step request to the bank
@@ -43,6 +46,7 @@ module nt_adapt_engine
   localparam int VGA_SLOT = IDX_VGA % GROUP_SIZE;
   localparam int H2_GROUP = IDX_H2 / GROUP_SIZE;
   localparam int H2_SLOT = IDX_H2 % GROUP_SIZE;
+  localparam int INDEX_W = GROUP_W + 2;
 
   // ===========================================================================
   // Coefficients allowed to move
@@ -106,16 +110,27 @@ module nt_adapt_engine
   // ===========================================================================
   // Dead zone compare, one group per cycle
   // ===========================================================================
+  // The sums of a round are held until the next close, so the partner and
+  // transfer sums are read straight from them beside the visited group.
   acc_t                  threshold;
+  acc_t                  double_threshold;
+  acc_t                  quad_threshold;
   acc_t                  vga_threshold;
   acc_t [GROUP_SIZE-1:0] limit;
   acc_t [GROUP_SIZE-1:0] picked;
   logic [GROUP_SIZE-1:0] due_up;
   logic [GROUP_SIZE-1:0] due_down;
-  logic [    N_COEF-1:0] up;
-  logic [    N_COEF-1:0] down;
+  logic [GROUP_SIZE-1:0] beyond;
+  logic [    N_COEF-1:0] own_up;
+  logic [    N_COEF-1:0] own_down;
+  logic [    N_COEF-1:0] beyond_quad;
+  logic                  drain_waits;
+  logic                  drain_waited_r;
 
+  // 4D of the longest window and the widest dead zone still fits acc_t
   assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+  assign double_threshold = threshold <<< 1;
+  assign quad_threshold = threshold <<< 2;
   assign vga_threshold = acc_t'(i_vga_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
 
   always_comb begin
@@ -124,24 +139,185 @@ module nt_adapt_engine
       limit[i]    = (group == GROUP_W'(VGA_GROUP) && i == VGA_SLOT) ? vga_threshold : threshold;
       due_up[i]   = picked[i] > limit[i];
       due_down[i] = picked[i] < -limit[i];
+      beyond[i]   = picked[i] > quad_threshold || picked[i] < -quad_threshold;
     end
 
-    // A pending switch steps h2 toward zero whatever its sum
+    // A pending switch steps h2 toward zero whatever its sum, once T has
+    // taken up the last step
     if (i_drain && group == GROUP_W'(H2_GROUP)) begin
-      due_up[H2_SLOT]   = i_h2_negative;
-      due_down[H2_SLOT] = !i_h2_negative;
+      due_up[H2_SLOT]   = i_h2_negative && !drain_waits;
+      due_down[H2_SLOT] = !i_h2_negative && !drain_waits;
     end
   end
 
   always_comb begin
-    up   = '0;
-    down = '0;
+    own_up      = '0;
+    own_down    = '0;
+    beyond_quad = '0;
     for (int i = 0; i < GROUP_SIZE; i++) begin
-      up[{group, 2'(i)}]   = visiting && due_up[i];
-      down[{group, 2'(i)}] = visiting && due_down[i];
+      own_up[{group, 2'(i)}]      = visiting && due_up[i];
+      own_down[{group, 2'(i)}]    = visiting && due_down[i];
+      beyond_quad[{group, 2'(i)}] = beyond[i];
     end
-    up   = up & allowed;
-    down = down & allowed;
+  end
+
+  // ===========================================================================
+  // DFE span
+  // ===========================================================================
+  // The parts act in turn on the request of the visit: the transfer drives
+  // T = c(m+3) toward zero, the pair keeps c(m+2) and T from stepping with h1
+  // and h2, and the reversal holds a coefficient's last direction while the
+  // link is up.
+  logic               span_track;
+  logic               span_acquire;
+  logic [INDEX_W-1:0] second_post;
+  logic [INDEX_W-1:0] third_post;
+  logic [ N_COEF-1:0] span_mask;
+  logic [ N_COEF-1:0] transfer_mask;
+  logic [ N_COEF-1:0] recordable;
+  logic               h1_due_up;
+  logic               h1_due_down;
+  logic               h2_due_up;
+  logic               h2_due_down;
+  logic [ N_COEF-1:0] pair_no_lower;
+  logic [ N_COEF-1:0] pair_no_raise;
+
+  assign span_track   = i_span_on && i_link_up;
+  assign span_acquire = i_span_on && allowed[IDX_H2];
+  assign second_post  = INDEX_W'(i_main_pos) + INDEX_W'(2);
+  assign third_post   = INDEX_W'(i_main_pos) + INDEX_W'(3);
+  assign h1_due_up    = allowed[IDX_H1] && i_sums[IDX_H1] > threshold;
+  assign h1_due_down  = allowed[IDX_H1] && i_sums[IDX_H1] < -threshold;
+  assign h2_due_up    = allowed[IDX_H2] && i_sums[IDX_H2] > threshold;
+  assign h2_due_down  = allowed[IDX_H2] && i_sums[IDX_H2] < -threshold;
+
+  always_comb begin
+    span_mask                  = '0;
+    transfer_mask              = '0;
+    span_mask[second_post]     = 1'b1;
+    span_mask[third_post]      = 1'b1;
+    transfer_mask[third_post]  = 1'b1;
+    recordable                 = ~transfer_mask;
+    recordable[IDX_VGA]        = 1'b0;
+    pair_no_lower              = '0;
+    pair_no_raise              = '0;
+    pair_no_lower[second_post] = h1_due_up;
+    pair_no_raise[second_post] = h1_due_down;
+    pair_no_lower[third_post]  = h2_due_up;
+    pair_no_raise[third_post]  = h2_due_down;
+  end
+
+  // Transfer, while h2 may step
+  acc_t transfer_sum;
+  logic transfer_visit;
+  logic transfer_zero;
+  logic transfer_negative;
+  logic transfer_toward;
+  logic transfer_outward;
+  logic transfer_raise;
+  logic transfer_lower;
+  logic [N_COEF-1:0] transfer_up;
+  logic [N_COEF-1:0] transfer_down;
+
+  assign transfer_sum = i_sums[third_post];
+  assign drain_waits = allowed[third_post] && !drain_waited_r
+      && (transfer_sum > threshold || transfer_sum < -threshold);
+
+  // Wait flag of the drain, so h2 never waits on two windows in a row
+  logic drain_visit;
+
+  assign drain_visit = i_drain && visiting && group == GROUP_W'(H2_GROUP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || !i_drain) begin
+      drain_waited_r <= 1'b0;
+    end else if (drain_visit) begin
+      drain_waited_r <= drain_waits;
+    end
+  end
+  assign transfer_zero = i_transfer_tap == '0;
+  assign transfer_negative = i_transfer_tap[TAP_W-1];
+  assign transfer_visit = span_acquire && visiting && group == third_post[INDEX_W-1:2];
+
+  // T at zero leaves only on the outer bound, so it never toggles around zero
+  always_comb begin
+    transfer_raise = transfer_sum > quad_threshold;
+    transfer_lower = transfer_sum < -quad_threshold;
+    if (transfer_zero) begin
+      transfer_toward  = 1'b0;
+      transfer_outward = transfer_visit && (transfer_raise || transfer_lower);
+    end else if (transfer_negative) begin
+      transfer_toward  = transfer_visit && !(transfer_sum < -double_threshold);
+      transfer_outward = transfer_visit && transfer_lower;
+    end else begin
+      transfer_toward  = transfer_visit && !(transfer_sum > double_threshold);
+      transfer_outward = transfer_visit && transfer_raise;
+    end
+  end
+
+  always_comb begin
+    transfer_up   = own_up;
+    transfer_down = own_down;
+    if (transfer_visit) begin
+      if (transfer_zero) begin
+        transfer_up[third_post]   = transfer_raise;
+        transfer_down[third_post] = transfer_lower;
+      end else begin
+        transfer_up[third_post]   = transfer_negative ? transfer_toward : transfer_outward;
+        transfer_down[third_post] = transfer_negative ? transfer_outward : transfer_toward;
+      end
+    end
+  end
+
+  // Pair, link up
+  logic [N_COEF-1:0] pair_held;
+  logic [N_COEF-1:0] pair_up;
+  logic [N_COEF-1:0] pair_down;
+
+  assign pair_held = {N_COEF{span_track}} & span_mask
+      & ((transfer_down & pair_no_lower) | (transfer_up & pair_no_raise));
+  assign pair_up = transfer_up & ~pair_held;
+  assign pair_down = transfer_down & ~pair_held;
+
+  // Reversal, link up
+  logic [N_COEF-1:0] recorded_r;
+  logic [N_COEF-1:0] recorded_nxt;
+  logic [N_COEF-1:0] recorded_down_r;
+  logic [N_COEF-1:0] recorded_down_nxt;
+  logic [N_COEF-1:0] reversal_held;
+  logic [N_COEF-1:0] up;
+  logic [N_COEF-1:0] down;
+
+  assign reversal_held = {N_COEF{span_track}} & recorded_r & ~beyond_quad
+      & ((recorded_down_r & pair_up) | (~recorded_down_r & pair_down));
+
+  assign up = pair_up & ~reversal_held & allowed;
+  assign down = pair_down & ~reversal_held & allowed;
+
+  // Recorded directions
+  always_comb begin
+    recorded_nxt      = recorded_r;
+    recorded_down_nxt = recorded_down_r;
+    for (int k = 0; k < N_COEF; k++) begin
+      if (recordable[k] && (up[k] || down[k])) begin
+        recorded_nxt[k]      = 1'b1;
+        recorded_down_nxt[k] = down[k];
+      end
+    end
+    if (i_clear || !span_track) begin
+      recorded_nxt      = '0;
+      recorded_down_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recorded_r      <= '0;
+      recorded_down_r <= '0;
+    end else begin
+      recorded_r      <= recorded_nxt;
+      recorded_down_r <= recorded_down_nxt;
+    end
   end
 
   // ===========================================================================
@@ -242,6 +418,91 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
       i_stage
   ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
+
+  // DFE span rule, from the sums of the visit cycle
+  acc_t              bound;
+  logic [N_COEF-1:0] span_barred_up;
+  logic [N_COEF-1:0] span_barred_down;
+  logic [N_COEF-1:0] transfer_barred_up;
+  logic [N_COEF-1:0] transfer_barred_down;
+  logic [N_COEF-1:0] reversal_barred_up;
+  logic [N_COEF-1:0] reversal_barred_down;
+
+  always_comb begin
+    logic [INDEX_W-1:0] span_first;
+    logic [INDEX_W-1:0] span_second;
+    logic               h1_free;
+    logic               h2_free;
+    bound = acc_t'(i_dead_zone) <<< (int'(i_win) + WIN_BASE);
+    span_first = INDEX_W'(i_main_pos) + INDEX_W'(2);
+    span_second = INDEX_W'(i_main_pos) + INDEX_W'(3);
+    h1_free = loops_on && all_stages && !i_freeze.h1;
+    h2_free = loops_on && all_stages && !i_freeze.h2;
+    span_barred_up = '0;
+    span_barred_down = '0;
+    transfer_barred_up = '0;
+    transfer_barred_down = '0;
+    reversal_barred_up = '0;
+    reversal_barred_down = '0;
+    if (i_span_on && i_link_up) begin
+      span_barred_down[span_first]  = h1_free && i_sums[IDX_H1] > bound;
+      span_barred_up[span_first]    = h1_free && i_sums[IDX_H1] < -bound;
+      span_barred_down[span_second] = h2_free && i_sums[IDX_H2] > bound;
+      span_barred_up[span_second]   = h2_free && i_sums[IDX_H2] < -bound;
+      for (int k = 0; k < N_COEF; k++) begin
+        if (recorded_r[k] && i_sums[k] <= 4 * bound && i_sums[k] >= -4 * bound) begin
+          reversal_barred_up[k]   = recorded_down_r[k];
+          reversal_barred_down[k] = !recorded_down_r[k];
+        end
+      end
+    end
+    if (i_span_on && h2_free && i_transfer_tap >= 0 && !(i_sums[span_second] > 4 * bound)) begin
+      transfer_barred_up[span_second] = 1'b1;
+    end
+    if (i_span_on && h2_free && i_transfer_tap <= 0 && !(i_sums[span_second] < -4 * bound)) begin
+      transfer_barred_down[span_second] = 1'b1;
+    end
+  end
+
+  a_span_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      span_barred_up
+  )) == '0 && (step_down_r & $past(
+      span_barred_down
+  )) == '0);
+
+  a_span_transfer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      transfer_barred_up
+  )) == '0 && (step_down_r & $past(
+      transfer_barred_down
+  )) == '0);
+
+  a_span_reversal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> (step_up_r & $past(
+      reversal_barred_up
+  )) == '0 && (step_down_r & $past(
+      reversal_barred_down
+  )) == '0);
+
+  a_span_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || !i_span_on || !i_link_up
+      |=> recorded_r == '0);
+
+  // The drain waits for T, judged on the sums of the visit cycle
+  logic drain_barred;
+
+  assign drain_barred = drain_visit && !drain_waited_r && allowed[int'(i_main_pos)+3]
+      && (i_sums[int'(i_main_pos)+3] > bound || i_sums[int'(i_main_pos)+3] < -bound);
+
+  a_drain_paced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
+      drain_barred
+  ) |-> !step_up_r.h2 && !step_down_r.h2);
+
+  a_drain_wait_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_visit && drain_waited_r
+      |-> !drain_waits);
 
   // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :

@@ -52,6 +52,7 @@ The ports of ``nt_adapt`` are listed below.
    ``i_adapt_stage``    in   logic [1:0]         ``nt_seq`` ``o_adapt_stage``
    ``i_vga_en``         in   logic               ``nt_seq`` ``o_vga_en``
    ``i_cdr_en``         in   logic               ``nt_seq`` ``o_cdr_en``
+   ``i_link_up``        in   logic               ``nt_seq`` ``o_link_up``
    ``i_hold``           in   logic               ``nt_seq`` ``o_hold``
    ``i_freeze``         in   ``freeze_t``        fields of ``ADAPT_FREEZE``
    ``i_adapt_ctrl``     in   ``adapt_ctrl_t``    fields of ``ADAPT_CTRL``
@@ -168,7 +169,7 @@ A set in MLSE mode with h2 not zero does not run, because neither the one-tap
 tentative DFE nor the 1+aD trellis removes the second post-cursor that h2
 cancels (Nitre-DSP Lane Interface Specification, section Detector mode
 change). Such a set is loaded in DFE mode with the switch held pending, and
-h2 is drained toward zero by the loops while the FFE tap c(m + 2) takes over
+h2 is drained toward zero by the loops while the FFE takes over
 the second post-cursor. Every field other than the mode is loaded as the load
 gives it. The flag is updated as below, and a load takes priority over a step
 in the same cycle as in section Requests.
@@ -185,7 +186,18 @@ in the same cycle as in section Requests.
    ===================================================  ======================  ==========
 
 While the switch is pending, h2 is stepped by one LSB toward zero at every
-visit that may step it (section Update engine). The step from +1 or -1
+visit that may step it (section Update engine), except on a window on which
+the FFE tap T = c(m + 3) (section DFE span) is allowed and due, that is
+with \|A\| > D for its own sum A, and h2 did not wait at its visit of the
+window before. h2 then waits, so it gives up the second post-cursor about as
+fast as the FFE takes it over, and the lane keeps its margin through the
+drain and at the switch. It never waits twice in a row, because T can step
+back and forth on every window in the plain tracking gear, and a wait on
+every such window would hold the drain for ever. A wait flag records the
+wait. It is set at a visit of h2 in which h2 waits, cleared at a visit in
+which it does not, and cleared at reset, at the end of a cycle with a
+commit, restore or fallback and in every cycle in which no switch is
+pending. The step from +1 or -1
 reaches zero and puts the live set in MLSE mode in the same cycle. It is a
 step of a set coefficient, so it restarts the window (section Window), and the
 new mode travels with the set of the next word, where the decoder's seam
@@ -194,12 +206,14 @@ in adaptation stage 0, or while ``ADAPT_FREEZE.H2`` is set, h2 does not step
 and the lane stays in DFE mode. ``o_link_up`` and the sequencer are not
 involved.
 
-When every visit may step h2 and every word is valid, each window of the
-drain closes 2^(E+4) + 26 cycles after the one before (section Loop timing),
-so the drain takes one window of the gear in force for every LSB of h2. For a
-load in cycle c of a set whose h2 has the magnitude n, the switch acts at the
-end of cycle c + n (2^(E+4) + 26), which is 6 x 282 = 1692 cycles after the
-load for n = 6 and 256-word windows.
+When every visit may step h2, T is never due and every word is valid, each
+window of the drain closes 2^(E+4) + 26 cycles after the one before (section
+Loop timing), so the drain takes one window of the gear in force for every
+LSB of h2. For a load in cycle c of a set whose h2 has the magnitude n, the
+switch then acts at the end of cycle c + n (2^(E+4) + 26), which is
+6 x 282 = 1692 cycles after the load for n = 6 and 256-word windows. Every
+window on which h2 waits adds one window, and h2 waits at most once per LSB,
+so the drain takes between n and 2n windows.
 
 The live bank reads the DFE mode while the switch is pending, and the
 committed bank in ``nt_regs`` reads the mode that was committed, so a host
@@ -298,22 +312,25 @@ largest taps, so e2 lies within -4095 .. +4095. It is formed exactly at
 bring the terms of the taps not in force and of a level to the scale of a
 full-word term, so one dead zone serves every coefficient.
 
-The tap in force and c(m + 1) both act on the first post-cursor, and their
-terms count the same symbols almost alike, so the loops settle where the tap in
-force equals the first post-cursor that the FFE leaves. The split between the
-two is set by the rest of the error and is unique only as far as the channel
-makes it so. On a channel with little ISI besides the first post-cursor the
-mean squared error changes by less than 0.05 dB when c(m + 1) moves by a tenth
-of c(m), and the split then depends on the set that adaptation starts from.
+The tap in force and the FFE tap on the first post-cursor both act on that
+post-cursor, and their terms count the same symbols almost alike, so the loops
+settle where the tap in force equals the first post-cursor that the FFE
+leaves. The split between the two is set by the rest of the error and is
+unique only as far as the channel makes it so. On a channel with little ISI
+besides the first post-cursor the mean squared error changes by less than
+0.05 dB when that FFE tap moves by a tenth of the largest tap, and the split
+then depends on the set that adaptation starts from. Which FFE tap acts on
+which post-cursor is given in section DFE span.
 
-In DFE mode h2 and c(m + 2) share the second post-cursor in the same way, so
-only their sum is fixed by the channel, and the split is judged by MSE and
-SER. A set adapted in DFE mode with h2 not zero leaves part of the second
-post-cursor to h2, which neither the tentative DFE nor the 1+aD trellis
-removes, so such a set is put in force in MLSE mode only after h2 has been
-drained (section Pending MLSE switch). In MLSE mode the error e(n) of
-the tentative DFE has no second tap, so c(m + 2) is driven to remove the whole
-second post-cursor and h2 follows what the FFE leaves.
+In DFE mode h2 and the FFE taps behind the cursor share the second
+post-cursor in the same way. The rule of section DFE span hands the second
+post-cursor to h2 and keeps the FFE taps from stepping with h1 and h2. A set
+adapted in DFE mode with h2 not zero leaves part of the second post-cursor to
+h2, which neither the tentative DFE nor the 1+aD trellis removes, so such a set
+is put in force in MLSE mode only after h2 has been drained (section Pending
+MLSE switch). In MLSE mode the error e(n) of the tentative DFE has no second
+tap, so the FFE is driven to remove the whole second post-cursor and h2
+follows what the FFE leaves.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N corrected samples (the
@@ -340,7 +357,9 @@ the active profile.
    Gear          E                                Z
    ============  ===============================  ===================================
    acquisition   ``WIN``                          ``DEAD_ZONE``
-   tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``)
+   tracking      min(``WIN`` + ``TRK_WIN``, 15)   floor(``DEAD_ZONE`` / 2^``TRK_DZ``),
+                                                  ``DEAD_ZONE`` while the link is up
+                                                  and the DFE span rule is active
    ============  ===============================  ===================================
 
 The VGA code uses ``DEAD_ZONE`` in both gears. A VGA step moves every level
@@ -405,8 +424,11 @@ with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
 of Z for the VGA code), the coefficient is raised by one LSB if A > D and
 lowered if A < -D. The dead zone is therefore a bound on the mean correlation
 per word. While the MLSE switch is pending, the visit of h2 requests one LSB
-toward zero in place of this decision, whatever its sum, and h2 is stepped
-only if it is allowed in the visit cycle, as below. A window that closes in
+toward zero in place of this decision, whatever its sum, unless it waits
+for T = c(m + 3) (section Pending MLSE switch), and h2
+is stepped only if it is allowed in the visit cycle, as below. While the live bank is in
+DFE mode and no switch is pending, the decision is further shaped by the rule
+of section DFE span, which also sets Z of the tracking gear. A window that closes in
 stage 1 and is visited after the sequencer has entered tracking is compared
 against the tracking gear, so its steps are mostly withheld. The request of a visit reaches the bank core in the next
 cycle, where the core applies the clamps.
@@ -442,7 +464,104 @@ A coefficient is stepped only if it is allowed in the visit cycle.
 Here loops on means ``i_adapt_en`` high and ``i_hold`` low, m is the main
 position of the live bank, and the stage is ``i_adapt_stage``. Stage 0 adapts
 the levels and the main tap, and stages 1 and 2 allow the same coefficients.
-h1, h2 and a are allowed in both detector modes.
+h1, h2 and a are allowed in both detector modes. The rule of section DFE span
+changes the requests of allowed coefficients but not which coefficients are
+allowed, so the clamp test of the divergence guard is not affected by it.
+
+DFE span
+--------
+
+In DFE mode the FFE taps behind the cursor act on the post-cursors that h1
+and h2 cancel. The regressor x'(n - m - j) of c(m + j) holds the main-cursor
+sample of symbol n - j. In the reset set and the presets the main-cursor
+sample lies about one UI after the peak of the pulse, so c(m + 1) is the
+largest tap and c(m) acts as the first pre-cursor tap, and the peaks of
+symbols n - 1 and n - 2 fall on the regressors of c(m + 2) and c(m + 3). These
+two are the span taps of the rule below, each with its DFE partner.
+
+.. table:: Span taps and their partners
+
+   ============  ================  =========
+   Span tap      Post-cursor       Partner
+   ============  ================  =========
+   c(m + 2)      first             h1
+   c(m + 3)      second            h2
+   ============  ================  =========
+
+The rule exists for two reasons. First, the one-tap reset set is close to a
+stationary point of the two-tap loops. Its FFE already cancels the second
+post-cursor, so the correlation of h2 stays inside the dead zone, although the
+two-tap split gains about 0.5 dB on the long-reach class. The mean squared
+error falls steadily along the path from the one-tap to the two-tap split, but
+the correlation along it is below the dead zone of either gear, so plain
+sign-sign loops never leave the one-tap split. Second, a loop whose dead zone is
+narrower than the effect of its own one-LSB step steps back and forth on
+every tracking window. A span tap and its partner also overshoot together when
+both step on one window. Each reversal of h1 moves the zero of the clock
+recovery vote, and the window MSE swings with the set. The rule therefore
+drives the second span tap toward zero, so that h2 takes the second
+post-cursor over, keeps a span tap from stepping with its partner, and lets a
+coefficient reverse its last step in tracking only on a strong correlation.
+
+The rule is active in every cycle in which the live bank is in DFE mode and
+no MLSE switch is pending, and it shapes the requests of the visits in those
+cycles. In MLSE mode and during the drain of a pending
+switch every coefficient steps as section Update engine gives. The pair and
+reversal parts act only while the rule is active and ``i_link_up`` is high,
+that is in the tracking state of the sequencer, which runs stage 2. While
+they act, the dead zone Z of the tracking gear is ``DEAD_ZONE`` (``TRK_DZ`` is
+not applied), and the window exponent of each gear is unchanged. The reversal
+part holds the set still, and the transfer needs the wider bound. Manual
+adaptation, which also runs stage 2 but with ``i_link_up`` low, keeps the
+plain tracking gear and only the transfer part. It starts from any set, and a
+reversal bound there would hold each coefficient that overshoots on its way
+to the optimum, so the set would climb away from it. In the following, A is the window sum of the coefficient visited, D is
+the bound of section Update engine with that Z, and T = c(m + 3) is the second
+span tap. The parts apply in the order listed, and each acts on the request
+that the part before it leaves.
+
+.. table:: Parts of the DFE span rule
+
+   ==========  ============  ======================================================================
+   Part        Acts in       Request of the coefficient visited
+   ==========  ============  ======================================================================
+   transfer    1 and 2       h2 allowed in the visit cycle. T not zero, with A' = A for T < 0
+                             and A' = -A for T > 0: one LSB toward zero for A' >= -2D, none for
+                             -4D <= A' < -2D, one LSB away from zero for A' < -4D. T = 0: one
+                             LSB up for A > 4D, one LSB down for A < -4D, none otherwise.
+   pair        link up       a span tap is not lowered if its partner is due up, and not raised
+                             if its partner is due down. The partner is due up for B > D and due
+                             down for B < -D, with B its sum in the same window, and counts only
+                             if it is allowed in the visit cycle.
+   reversal    link up       a request opposite to the recorded direction of the coefficient is
+                             dropped unless \|A\| > 4D. T and the VGA code have no recorded
+                             direction.
+   ==========  ============  ======================================================================
+
+Raising a DFE partner and lowering its span tap both cancel more of the shared
+post-cursor, so the pair part withholds the span tap's step that would double
+the partner's. The rule never holds a DFE tap through the pair part.
+
+Every coefficient of ``coef_mask_t`` but the VGA code and T records the
+direction of its last step request, as a flag and a sign. The direction is
+recorded in the visit cycle from the request of the visit, after every part
+and the allowed mask, whenever the coefficient is requested up or down. All
+directions are cleared at reset, at the end of a cycle with a commit, restore
+or fallback, and in every cycle in which the rule is not active or
+``i_link_up`` is low, so the first step in tracking and the first step after
+a bank request are never held. A request that the bank core then drops
+or clamps still records its direction.
+
+The transfer moves T one LSB per window toward zero unless its correlation
+pulls it outward by more than twice the bound, so the second post-cursor that
+T stops cancelling appears at h2, whose sum then passes its dead zone. It
+acts only while h2 may step, so a lane with ``ADAPT_FREEZE.H2`` set keeps T as
+the plain rule gives it. Where
+the channel needs T, its correlation passes four times the bound and T steps
+outward, and between the two bounds T holds, so T never reverses on
+alternate windows. The span taps and the partners are fixed by m alone. On a
+set whose largest tap is c(m), the rule acts on the second and third
+post-cursor taps, which only slows them.
 
 Loop timing
 -----------
@@ -625,6 +744,9 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
                                the step that clears the flag with h2 at zero
    ``a_drain_toward_zero``     while pending, h2 never moves away from zero without a load
    ``a_drain_direction``       a pending h2 step of the engine points toward zero
+   ``a_drain_paced``           no pending h2 step of the engine on a window on which
+                               T is allowed and due unless h2 waited at its last visit,
+                               and never two waits in a row
    ``a_lastgood_hold``         last-good changes only on a commit or a valid promotion
    ``a_lastgood_committed``    last-good equals the committed bank before a promotion
    ``a_err_aligned``           delayed sample valid equals the error word valid
@@ -640,6 +762,15 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_frozen_held``           no step of a frozen coefficient
    ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
+   ``a_span_pair``             with the rule active and the link up, no request of a span tap
+                               against its due, allowed partner
+   ``a_span_transfer``         with the rule active and h2 allowed, no request of T away
+                               from zero unless its sum signed toward zero is below -4D,
+                               and none of T = 0 unless \|A\| > 4D
+   ``a_span_reversal``         with the rule active and the link up, no request opposite to a
+                               recorded direction unless the sum exceeds 4D in magnitude
+   ``a_span_cleared``          no recorded direction after a bank request or in a cycle
+                               with the rule inactive or the link down
    ``a_step_known``            step strobe and settled flag are never unknown
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag

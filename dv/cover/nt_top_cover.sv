@@ -361,6 +361,39 @@ module nt_top_cover
     nt_top.u_dec.i_dfe_mode == MODE_DFE);
 
   // ===========================================================================
+  // DFE span
+  // ===========================================================================
+  // The engine's rule signals hold in the visit cycle, indexed like the window
+  // sums, and the main position of that cycle is the live one.
+  logic                            transfer_toward;
+  logic                            transfer_outward;
+  logic [nt_adapt_pkg::N_COEF-1:0] pair_held;
+  logic [nt_adapt_pkg::N_COEF-1:0] reversal_held;
+
+  assign transfer_toward  = nt_top.u_adapt.u_engine.transfer_toward;
+  assign transfer_outward = nt_top.u_adapt.u_engine.transfer_outward;
+  assign pair_held        = nt_top.u_adapt.u_engine.pair_held;
+  assign reversal_held    = nt_top.u_adapt.u_engine.reversal_held;
+
+  c_span_transfer_toward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transfer_toward);
+
+  c_span_transfer_outward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) transfer_outward);
+
+  c_span_pair_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_held[live.main_pos+2]);
+
+  c_span_pair_second :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pair_held[live.main_pos+3]);
+
+  c_span_reversal_h1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reversal_held[nt_adapt_pkg::IDX_H1]);
+
+  c_span_reversal_tap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reversal_held[NT_TAPS-1:0] != '0);
+
+  // ===========================================================================
   // Requests that meet
   // ===========================================================================
   c_meet_restore_commit :

@@ -7,7 +7,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from nt_floatrx import solve_mmse
-from nt_ref_closed import AT_TERMS
+from nt_ref_closed import (AT_TERMS, due_direction, span_partners,
+                           span_request, transfer_tap)
 from nt_regmap import CONTROL_RESET, RegMap
 
 N_SYM = 160
@@ -193,30 +194,39 @@ RESET_FROZEN = frozen_of(CONTROL_RESET["ADAPT_FREEZE"])
 
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
-        frozen=RESET_FROZEN, commit=None):
+        frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
+        span_zone=None):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
-    weights and group visits of the Adaptation rules. main_en adapts c(m)
-    as well and holds L(3) as the gain reference. track is (cycle, window,
-    dead zone) of the tracking gear, which applies to the windows that
-    close from that cycle on. restart applies the window restart after a
-    step. frozen lists coefficients (taps 0 to 23, then h1, a, the four
-    levels and h2) that never step, by default those of the reset value of
-    ADAPT_FREEZE, so h2 alone. closes, if given, collects the cycles in
+    weights, group visits and DFE span of the Adaptation rules. main_en
+    adapts c(m) as well and holds L(3) as the gain reference. track is
+    (cycle, window, dead zone) of the tracking gear, which applies to the
+    windows that close from that cycle on, in stage 2. stage is the
+    adaptation stage (1 or 2) of the windows before that, and 2 for manual
+    adaptation. link_up sets i_link_up high in the windows of stage 2, as
+    in the tracking state of the sequencer, and leaves it low otherwise, as
+    in manual adaptation. span_zone is DEAD_ZONE, the dead zone of both
+    gears while the DFE span rule is active and the link is up, by default
+    dead_zone. restart applies the window
+    restart after a step. frozen lists coefficients (taps 0 to 23, then h1,
+    a, the four levels and h2) that never step, by default those of the
+    reset value of ADAPT_FREEZE. closes, if given, collects the cycles in
     which windows close. commit is (cycle, set, mode_mlse) of a host commit
     whose set is live from that cycle. The loops do not run before it, and
     the datapath runs there on start in DFE mode. A set committed in MLSE
     mode with h2 not zero is live in DFE mode with the switch pending: each
-    visit of h2 steps it one LSB toward zero, and the step that reaches zero
-    puts the live set in MLSE mode. The mode of the final set is in its
-    mode_mlse field.
+    visit of h2 steps it one LSB toward zero unless T = c(m + 3) is allowed
+    and due in that window and h2 did not wait at its visit before, and the
+    step that reaches zero puts the live set in MLSE mode. The mode of the
+    final set is in its mode_mlse field.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
     loops = Loops(start, mode_mlse, main_pos, window, dead_zone,
                   restart=restart, main_en=main_en, track=track,
-                  closes=closes, frozen=frozen, commit=commit)
+                  closes=closes, frozen=frozen, commit=commit, stage=stage,
+                  link_up=link_up, span_zone=span_zone)
     for word in samples:
         loops.step(word)
     return loops.live, np.array(loops.mse)
@@ -226,12 +236,17 @@ class Loops:
     """The loops of run(), one cycle at a time.
 
     begin() puts the set of the next cycle in force, so that its mode is
-    known before the word of that cycle arrives.
+    known before the word of that cycle arrives. The steps of a window are
+    decided when it closes, with the mode, stage, link and recorded
+    directions of that cycle, which hold until its last visit. The
+    directions are cleared in every cycle in which the rule is not active
+    or the link is down.
     """
 
     def __init__(self, start, mode_mlse, main_pos, window, dead_zone,
                  restart=True, main_en=False, track=None, closes=None,
-                 frozen=RESET_FROZEN, commit=None):
+                 frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
+                 span_zone=None):
         self.live = start.copy()
         self.mode_mlse = mode_mlse
         self.main_pos = main_pos
@@ -243,6 +258,10 @@ class Loops:
         self.closes = closes
         self.frozen = frozen
         self.commit = commit
+        self.stage = stage
+        self.link_up = link_up
+        self.span_zone = dead_zone if span_zone is None else span_zone
+        self.directions = {}
         self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
         self.seed = (0, 0)
         self.pending = []
@@ -252,6 +271,8 @@ class Loops:
         self.discard_until = -1
         self.mse = []
         self.switching = False
+        self.drain_wait = False
+        self.drain_waits = 0
         self.cycle = 0
         self.begun = False
         if commit is not None:
@@ -269,27 +290,28 @@ class Loops:
             live = self.live = committed.copy()
             self.mode_mlse = committed_mode
             self.switching = bool(committed_mode and live.h2)
+            self.drain_wait = False
             if self.switching:
                 self.mode_mlse = False
             self.pending = []
+            self.directions = {}
 
         # A step that moves the set restarts the window at the end of the
         # cycle before it is live. Clamped and frozen steps leave it running.
         for landing in [item for item in self.pending if item[0] <= cycle]:
             _, group, steps = landing
-            if (self.switching and group == GROUPS - 1
-                    and H2 not in self.frozen):
-                steps = steps.copy()
-                steps[H2] = -np.sign(live.h2)
             if apply_group(live, group, steps) and self.restart:
                 self.sums = np.zeros(N_COEF)
                 self.count = 0
                 self.discard_until = cycle + TERM_DELAY
             if self.switching and live.h2 == 0:
                 self.switching = False
+                self.drain_wait = False
                 self.mode_mlse = True
         self.pending = [item for item in self.pending if item[0] > cycle]
         live.mode_mlse = self.mode_mlse
+        if not self.span_active() or not self.link_at(cycle):
+            self.directions = {}
         return live
 
     def step(self, word):
@@ -341,21 +363,13 @@ class Loops:
                 continue
             self.sums += term
             self.count += 1
-            length, zone = self.window, self.dead_zone
-            if self.track is not None and arrival >= self.track[0]:
-                length, zone = self.track[1], self.track[2]
+            length, zone, _ = self.gear_at(arrival)
             if self.count < length:
                 continue
             if self.closes is not None:
                 self.closes.append(arrival)
-            threshold = zone * length
-            steps = np.where(self.sums > threshold, 1,
-                             np.where(self.sums < -threshold, -1, 0))
-            if self.main_en:
-                steps[LEVEL + 3] = 0
-            else:
-                steps[self.main_pos] = 0
-            steps[list(self.frozen)] = 0
+            steps = self.decide(self.sums, length, zone,
+                                self.link_at(arrival))
             for group in range(GROUPS):
                 self.pending.append((arrival + VISIT_DELAY + group, group,
                                      steps))
@@ -363,6 +377,85 @@ class Loops:
             self.count = 0
         self.cycle += 1
         self.begun = False
+
+    def gear_at(self, cycle):
+        """Window length, dead zone and stage of the windows of a cycle."""
+        if self.track is not None and cycle >= self.track[0]:
+            return self.track[1], self.track[2], 2
+        return self.window, self.dead_zone, self.stage
+
+    def link_at(self, cycle):
+        return self.link_up and self.gear_at(cycle)[2] == 2
+
+    def span_active(self):
+        """DFE span rule in force: DFE mode, no switch pending."""
+        return not self.mode_mlse and not self.switching
+
+    def allowed(self):
+        """Coefficients that may step, by sum index."""
+        allowed = np.ones(N_COEF, dtype=bool)
+        allowed[LEVEL + 3 if self.main_en else self.main_pos] = False
+        allowed[list(self.frozen)] = False
+        return allowed
+
+    def decide(self, sums, length, zone, link_up):
+        """Steps of a closed window, one direction per sum index.
+
+        With the DFE span rule active the transfer acts while h2 may step.
+        With the link up as well the dead zone is span_zone, the pair and
+        reversal parts act and the directions of the requests are recorded.
+        Every other close clears them.
+        """
+        active = self.span_active()
+        holding = active and link_up
+        if holding:
+            zone = self.span_zone
+        bound = zone * length
+        steps = np.where(sums > bound, 1, np.where(sums < -bound, -1, 0))
+        allowed = self.allowed()
+        if not holding:
+            self.directions = {}
+        if active:
+            transfer = transfer_tap(self.main_pos)
+            partners = span_partners(self.main_pos)
+            for index in range(N_COEF):
+                partner_due = 0
+                partner = {"h1": H1, "h2": H2}.get(partners.get(index))
+                if partner is not None and allowed[partner]:
+                    partner_due = due_direction(int(sums[partner]), bound)
+                is_transfer = index == transfer
+                shifting = is_transfer and allowed[H2]
+                steps[index] = span_request(
+                    int(steps[index]), int(sums[index]), bound, link_up,
+                    transfer=int(self.live.taps[index]) if shifting
+                    else None,
+                    partner_due=partner_due,
+                    recorded=0 if is_transfer
+                    else self.directions.get(index, 0))
+        if self.switching:
+            steps[H2] = self.drain_step(sums, bound, allowed)
+        steps[~allowed] = 0
+        if holding:
+            transfer = transfer_tap(self.main_pos)
+            for index in np.flatnonzero(steps):
+                if index != transfer:
+                    self.directions[int(index)] = int(steps[index])
+        return steps
+
+    def drain_step(self, sums, bound, allowed):
+        """Step of h2 while the switch is pending: one LSB toward zero,
+        except on a window on which T is allowed and due while the wait
+        flag is clear. The visit sets the flag if h2 waits and clears it
+        otherwise. drain_waits counts the waits on which h2 may step."""
+        transfer = transfer_tap(self.main_pos)
+        wait = (not self.drain_wait and transfer is not None
+                and bool(allowed[transfer])
+                and bool(due_direction(int(sums[transfer]), bound)))
+        self.drain_wait = wait
+        if wait:
+            self.drain_waits += int(allowed[H2])
+            return 0
+        return -int(np.sign(self.live.h2))
 
 
 def apply_group(live, group, steps):

@@ -653,6 +653,69 @@ def switch_entry(coef):
     return coef, False
 
 
+# span taps c(m + 2) and c(m + 3) by offset from m, with their DFE partners
+SPAN_PARTNERS = {2: "h1", 3: "h2"}
+TRANSFER_OFFSET = 3
+TRANSFER_HOLD = 2           # bound multiples where T holds and steps out
+TRANSFER_OUT = 4
+REVERSAL_BOUND = 4
+
+
+def due_direction(value, bound):
+    """+1 for a sum above the dead zone bound, -1 below minus it, else 0."""
+    return 1 if value > bound else (-1 if value < -bound else 0)
+
+
+def span_partners(main_pos):
+    """DFE partner name of each span tap, by tap index.
+
+    Offsets that run past the last tap have no tap.
+    """
+    return {main_pos + offset: name for offset, name in SPAN_PARTNERS.items()
+            if main_pos + offset < N_TAPS}
+
+
+def transfer_tap(main_pos):
+    """Index of T = c(m + 3), or None past the last tap."""
+    tap = main_pos + TRANSFER_OFFSET
+    return tap if tap < N_TAPS else None
+
+
+def span_request(direction, total, bound, link_up, transfer=None,
+                 partner_due=0, recorded=0):
+    """Request of one coefficient with the DFE span rule active.
+
+    direction is the request of the coefficient's own sum total against
+    bound. transfer is the value of T when the coefficient is T and h2 is
+    allowed, else None. partner_due is the due direction of an allowed DFE
+    partner of a span tap (0 when none is due), and recorded the direction
+    of the coefficient's last request (0 when none is recorded). The
+    transfer, pair and reversal parts apply in that order, before the
+    allowed mask, the last two only with link_up.
+    """
+    if transfer is not None:
+        outer = TRANSFER_OUT * bound
+        if transfer == 0:
+            direction = 1 if total > outer else (-1 if total < -outer else 0)
+        else:
+            toward = -1 if transfer > 0 else 1
+            pulled = total * toward
+            if pulled >= -TRANSFER_HOLD * bound:
+                direction = toward
+            elif pulled >= -outer:
+                direction = 0
+            else:
+                direction = -toward
+    if not link_up:
+        return direction
+    if partner_due and direction == -partner_due:
+        direction = 0
+    if (recorded and direction == -recorded
+            and abs(total) <= REVERSAL_BOUND * bound):
+        direction = 0
+    return direction
+
+
 class Adaptation:
     """nt_adapt: bank core, correlator windows, engine visits and guard."""
 
@@ -678,6 +741,9 @@ class Adaptation:
         self.vga_settled = 0
         self.commit_applied = False
         self.switching = False
+        self.directions = {}
+        self.drain_wait = False
+        self.drain_waits = 0
 
     def step(self, cycle, config, controls, snap, commit, forced, terms,
              mse, mse_valid, load=None):
@@ -744,6 +810,11 @@ class Adaptation:
                 settled = due
         if not controls.vga_en or controls.hold or bank_change:
             settled = 0
+        if (bank_change or not controls.link_up
+                or not self.span_active(live)):
+            self.directions = {}
+        if bank_change or not self.switching:
+            self.drain_wait = False
 
         # window
         running = (controls.adapt_en or controls.vga_en) and not controls.hold
@@ -812,24 +883,80 @@ class Adaptation:
             return not controls.cdr_en
         return True
 
+    def span_active(self, live):
+        """DFE span rule in force: live bank in DFE mode, no switch pending."""
+        return live.mode == MODE_DFE and not self.switching
+
     def decide(self, group, sums, live, config, controls):
+        """Masks of one visit, and the VGA settled flag.
+
+        With the DFE span rule active and the link up the dead zone is
+        DEAD_ZONE in both gears, and the visit records the direction of
+        every request but those of the VGA code and T.
+        """
+        active = self.span_active(live)
+        holding = active and controls.link_up
         exponent, zone = gear(config, controls.stage)
+        if holding:
+            zone = config.dead_zone
+        bound = zone << (exponent + 4)
+        partners = span_partners(live.main_pos)
+        transfer = transfer_tap(live.main_pos)
         up, down = set(), set()
         due = 1
         for index in GROUP_MEMBERS[group]:
-            dead = ((config.dead_zone if index == VGA_INDEX else zone)
-                    << (exponent + 4))
-            value = int(sums[index])
-            direction = 1 if value > dead else (-1 if value < -dead else 0)
+            dead = (config.dead_zone << (exponent + 4) if index == VGA_INDEX
+                    else bound)
+            direction = due_direction(int(sums[index]), dead)
             if index == VGA_INDEX:
                 due = int(direction == 0 or config.freeze_vga
                           or (direction > 0 and live.vga >= VGA_RANGE[1])
                           or (direction < 0 and live.vga <= VGA_RANGE[0]))
             if index == H2 and self.switching:
-                direction = -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
+                direction = self.drain_direction(sums, bound, live, config,
+                                                 controls)
+            if active and index != VGA_INDEX:
+                direction = self.span_direction(
+                    index, direction, sums, bound, live, config, controls,
+                    partners, transfer)
             if direction and self.allowed(index, live, config, controls):
                 (up if direction > 0 else down).add(index)
+                if holding and index != VGA_INDEX and index != transfer:
+                    self.directions[index] = direction
         return up, down, due
+
+    def drain_direction(self, sums, bound, live, config, controls):
+        """Request of h2 while the switch is pending.
+
+        One LSB toward zero, except on a window on which T is allowed in the
+        visit cycle and due against the plain bound while the wait flag is
+        clear. The visit sets the flag if h2 waits and clears it otherwise.
+        drain_waits counts the waits of visits that would have stepped h2.
+        """
+        transfer = transfer_tap(live.main_pos)
+        wait = (not self.drain_wait and transfer is not None
+                and self.allowed(transfer, live, config, controls)
+                and bool(due_direction(int(sums[transfer]), bound)))
+        self.drain_wait = wait
+        if wait:
+            self.drain_waits += int(self.allowed(H2, live, config, controls))
+            return 0
+        return -1 if live.h2 > 0 else (1 if live.h2 < 0 else 0)
+
+    def span_direction(self, index, direction, sums, bound, live, config,
+                       controls, partners, transfer):
+        partner_due = 0
+        partner = {"h1": H1, "h2": H2}.get(partners.get(index))
+        if partner is not None and self.allowed(partner, live, config,
+                                                controls):
+            partner_due = due_direction(int(sums[partner]), bound)
+        is_transfer = index == transfer
+        shifting = is_transfer and self.allowed(H2, live, config, controls)
+        return span_request(
+            direction, int(sums[index]), bound, controls.link_up,
+            transfer=live.ffe[index] if shifting else None,
+            partner_due=partner_due,
+            recorded=0 if is_transfer else self.directions.get(index, 0))
 
     def may_step(self, index, live, config, controls):
         if frozen(config, index):

@@ -177,6 +177,7 @@ class EchoBench(SequencerBench):
         self.ages = []
         self.valids = []
         self.counts = []
+        self.model_live = []        # (mode, h2, drain waits) of the model
         self._count = None
         check = self.stream.check
 
@@ -199,6 +200,9 @@ class EchoBench(SequencerBench):
                          int(self.link_up))
         self.valids.append(self.rx_valid)
         self.counts.append(self._count if self.rx_valid else None)
+        adapt = self.lane.adapt
+        self.model_live.append((adapt.live.mode, adapt.live.h2,
+                                adapt.drain_waits))
 
     # -------------------------------------------------------------------------
     # Queries by cycle after reset
@@ -272,7 +276,8 @@ async def echo_start(bench, freeze_h2=False):
     Returns the cycle after the CTRL write. The guard keeps its reset MSE
     limit, so that the MSE of MLSE mode before the FFE has taken over the
     second post-cursor is no divergence. ADAPT_FREEZE is written either
-    way, because h2 is frozen from reset and the echo channel needs it.
+    way, so that h2 is free or frozen as the case asks whatever the reset
+    value of its bit.
     """
     regs = bench.regs
     await bench.start(3)

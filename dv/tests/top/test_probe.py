@@ -1412,6 +1412,12 @@ async def test_probe_cdr_lock(dut):
 # =============================================================================
 # Manual adaptation against the cycle-level loop model
 # =============================================================================
+# DEAD_ZONE and TRK_DZ of PROF_ADAPT0 at reset. Manual adaptation runs with
+# o_link_up low, so the loops keep the plain tracking gear and the DFE span
+# rule adds only its transfer part.
+TRACK_ZONE = 8 >> 1
+
+
 def register_table_reset(regs, name):
     return next(register.reset for register in register_table(regs)
                 if register.name == name)
@@ -1526,7 +1532,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
                      register_table_reset(regs, "PROF_ADAPT0"))
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     window = ADAPT_WINDOW
-    zone = 8 >> 1
+    zone = TRACK_ZONE
     start = loop_set(RESET_SET)
     commit = None
     if committed is not None:
@@ -1673,8 +1679,10 @@ async def test_probe_adapt_h2_drain(dut):
     """A set committed in MLSE mode with h2 = 4 drains h2 in DFE mode.
 
     Each visit of h2 steps it one LSB toward zero, against its own terms,
-    which would raise it on this channel, and the step that reaches zero
-    puts the live set in MLSE mode.
+    which would raise it on this channel, except on a window on which T =
+    c(4) is due and h2 did not wait at its visit before, and the step that
+    reaches zero puts the live set in MLSE mode. The loop model gives the
+    cycle of the switch.
     """
     committed = mlse_probe_set(4)
     _, bench = await adapt_exact(dut, "test_probe_adapt_h2_drain", SEED + 13,
@@ -1688,8 +1696,9 @@ async def test_probe_adapt_h2_drain(dut):
         regs.bank("COMMITTED") + 4 * CFG_WORD))
     # h2 is free, so it adapts again once the set is in MLSE mode
     switched = bench.switched
-    dut._log.info(f"model switch to MLSE mode (cycle, h2) {switched}, final "
-                  f"h2 {final.h2}")
+    dut._log.info(f"model switch to MLSE mode (cycle, h2) {switched}, "
+                  f"windows on which h2 waited for T {bench.loops.drain_waits}, "
+                  f"final h2 {final.h2}")
     bench.expect(switched is not None and switched[1] == 0
                  and final.mode_mlse, "h2 at the switch to MLSE mode in the "
                  "model run, and the final mode", "h2 0, MLSE mode",
