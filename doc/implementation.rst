@@ -89,7 +89,7 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
    nt_regs     full                1c7c885  10,540       1,418      +1,964.3 ps    0.2 GB
    nt_seq      full                159ab63  1,484        205        +1,676.9 ps    0.2 GB
-   nt_adapt    full                12b1af2  70,113       9,854      +1,176.4 ps    0.5 GB
+   nt_adapt    full                a49eb58  72,500       10,113     +765.4 ps      0.5 GB
    nt_tx       full                a0b8c50  50,591       5,760      +727.7 ps      0.4 GB
    nt_rxfe     full                36f837c  182,939      24,362     +674.6 ps      1.3 GB
    nt_dec      full                a0b8c50  3,781        502        +2,104.4 ps    0.2 GB

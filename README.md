@@ -222,7 +222,7 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 |---|---|---|---|---|---|
 | `nt_regs` | full | 1c7c885 | 10,540 | 1,418 | +1,964.3 ps |
 | `nt_seq` | full | 159ab63 | 1,484 | 205 | +1,676.9 ps |
-| `nt_adapt` | full | 5bcc62e | 72,465 | 10,104 | +827.4 ps |
+| `nt_adapt` | full | a49eb58 | 72,500 | 10,113 | +765.4 ps |
 | `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
 | `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
 | `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
@@ -445,7 +445,7 @@ Missed targets and open items:
 - The layout of `nt_adapt` at 32 symbols with the DFE span rule (`make pnr
   UNIT=nt_adapt PNR_SIZE=32`, on ec343eb) was still running at the time of
   this revision; the `nt_adapt` row of the layout table is of release 1.0.
-  Its full-size synthesis meets the clock (+827.4 ps before placement).
+  Its full-size synthesis meets the clock (+765.4 ps before placement).
 - The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were run
   on 08a8995, the two-tap DFE before the DFE span rule, and not again on
   main, whose `nt_adapt`, `nt_regs` reset value and testbench clocking
