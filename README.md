@@ -167,7 +167,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start, fast profile, lock / MSE settled / link-up (cycles from reset) | within 20,000 | 0 ppm 1,554 / 5,140 / 5,650; +50 ppm 3,602 / 7,188 / 7,698; -50 ppm 3,602 / 4,116 / 7,698; +90 ppm 4,114 / 8,212 / 8,210; -90 ppm 3,090 / 6,164 / 7,186; +/-200 ppm no lock | `test_cold_start` |
 | Cold start, host SER after link-up | within 1.2x of the one-tap model | 0 ppm 0.642x, +50 0.644x, -50 0.659x, +90 0.552x, -90 0.685x; MLSE 0 ppm 1.037x, +90 0.972x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
-| Tracking 150,000 cycles, every coefficient but c(m-1) adapting, h2 included | no loss of lock or link, no host error beyond the receiver's, window MSE in a 0.5 dB band, bounds of the test plan | 15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm met: MSE band 0.077, 0.263 and 0.085 dB, phase within -0.78 to +0.22, -0.53 to +1.75 and -0.58 to +0.63 steps, no host or receiver error, no step reversal of any coefficient in tracking | `test_tracking` |
+| Tracking 150,000 cycles, every coefficient but c(m-1) adapting, h2 included | no loss of lock or link, no host error beyond the receiver's, window MSE in a 0.5 dB band, bounds of the test plan | 15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm met: MSE band 0.077, 0.263 and 0.085 dB, phase within -0.78 to +0.22, -0.53 to +1.75 and -0.58 to +0.63 steps, no host or receiver error, no step reversal of any coefficient in tracking; with h1 frozen and lowered by 6 codes in tracking, c(m+2) free to step (47 to 38) with the link held | `test_tracking` |
 | Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,958 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
 | Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
