@@ -182,8 +182,8 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets with h2 adapting (manual adaptation), MSE against the MMSE margin, the split against the receiver where the rule fixes it | within the margin | m = 0, 3, 7 and MLSE m = 0 within it; MLSE m = 3 within the MSE margin, its split check missed (a 30 against 35.4 +/- 5.1) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.6 % (288 test cases) | `make coverage` |
-| Cover points of the test plan | every point hit | 174 of 174, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps and the drain | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.7 % (294 test cases) | `make coverage` |
+| Cover points of the test plan | every point hit | 179 of 180, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain and the six points of the DFE span rule; `c_trans_stage1_lol` not hit (known issues) | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change | 36 in CI: 35 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 51.3 minutes (3,077 s) on 3346442 beside a layout on two threads; not measured on an unloaded machine or on two cores for the two-tap DFE | `make ci` |
