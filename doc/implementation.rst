@@ -340,6 +340,7 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
    nt_lbdfe    12, SEG 6         31f08ac  40,143       0    +669.6    +43.1    +1,616.9  +11.9    42,076  5,720
    nt_adapt    32                219c3b0  36,948       0    +858.6    +43.4    +1,599.5  +13.0    37,822  5,096
+   nt_adapt    32                ec343eb  42,396       0    +649.2    +45.4    +1,617.9  +15.7    43,366  5,770
    nt_rxfe     20, N_SLICE 4     83f7c50  31,582       0    +1,244.9  +48.0    +1,993.0  +17.0    32,266  4,115
    nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
    nt_regs     full              ec4cef6  26,954       0    +752.0    +96.8    +1,281.5  +41.3    23,256  2,255
@@ -347,7 +348,12 @@ picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
 
 Every unit in the table meets the targets. The table is of release 1.0,
-except the second ``nt_lbdfe`` row, which is the two-tap unit laid out at 12
+except the second ``nt_lbdfe`` and ``nt_adapt`` rows. The second ``nt_adapt``
+row is the unit with the DFE span rule and the paced drain of a pending MLSE
+switch, from ec343eb, whose ``nt_adapt`` RTL is that of main (41,896 cells at
+synthesis, 4 threads, 59 minutes, 12.8 GB peak). Its worst setup path at the
+slow corner ends at the step strobe of the update engine. The second
+``nt_lbdfe`` row is the two-tap unit laid out at 12
 symbols in two segments of 6 (37,888 cells at synthesis, 42,076 with the
 tap, filler and buffer cells of the layout). The first ``nt_lbdfe`` row is
 the one-tap unit of release 1.0. Two earlier runs of the two-tap form at

@@ -262,6 +262,7 @@ the final RTL.
 | `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
 | `nt_lbdfe`, two-tap | 12, two segments of 6 | 40,143 | 0 | +669.6 ps | +43.1 ps | +1,616.9 ps | +11.9 ps | 42,076 |
 | `nt_adapt` | 32 | 36,948 | 0 | +858.6 ps | +43.4 ps | +1,599.5 ps | +13.0 ps | 37,822 |
+| `nt_adapt`, DFE span rule | 32 | 42,396 | 0 | +649.2 ps | +45.4 ps | +1,617.9 ps | +15.7 ps | 43,366 |
 | `nt_rxfe` | 20, 4 slices | 31,582 | 0 | +1,244.9 ps | +48.0 ps | +1,993.0 ps | +17.0 ps | 32,266 |
 | `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
 | `nt_regs` | full | 26,954 | 0 | +752.0 ps | +96.8 ps | +1,281.5 ps | +41.3 ps | 23,256 |
@@ -277,7 +278,11 @@ of every row. The table is of release 1.0 except the two-tap `nt_lbdfe` row,
 which is the 12-symbol form of the unit on main (31f08ac, 37,888 cells at
 synthesis, 42,076 with the layout's tap, filler and buffer cells), laid out at
 35 % utilization with a placement density of 0.45 (`syn/pnr/config.mk`)
-after two runs at 45 % did not finish routing. The `nt_adapt` row is of release 1.0; the layout of the unit with the DFE span rule is listed in the known issues. The two-tap DFE
+after two runs at 45 % did not finish routing. The second `nt_adapt` row is
+the unit on main with the DFE span rule and the paced drain, laid out from
+ec343eb, whose `nt_adapt` RTL is that of main (41,896 cells at synthesis,
+past the 40,000 of the other forms, at the 32 symbols of the release form).
+The two-tap DFE
 also changed `nt_regs` and widened the coefficient set that the datapath
 units carry, and of that RTL only the full-size synthesis was run (table
 above).
@@ -442,10 +447,6 @@ Missed targets and open items:
   full-size synthesis of the release RTL (414e728 files) was run beside the
   layouts and did not finish: its ABC mapping was still running after more
   than four hours.
-- The layout of `nt_adapt` at 32 symbols with the DFE span rule (`make pnr
-  UNIT=nt_adapt PNR_SIZE=32`, on ec343eb) was still running at the time of
-  this revision; the `nt_adapt` row of the layout table is of release 1.0.
-  Its full-size synthesis meets the clock (+765.4 ps before placement).
 - The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were run
   on 08a8995, the two-tap DFE before the DFE span rule, and not again on
   main, whose `nt_adapt`, `nt_regs` reset value and testbench clocking
