@@ -186,7 +186,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cover points of the test plan | every point hit | 179 of 180, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain and the six points of the DFE span rule; `c_trans_stage1_lol` not hit (known issues) | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change | 36 in CI: 35 killed, 1 waived (M16) | `make mutants` |
 | Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 51.3 minutes (3,077 s) on 3346442 beside a layout on two threads; not measured on an unloaded machine or on two cores for the two-tap DFE | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 36.3 minutes (2,176 s) on a49eb58 beside a layout on four threads; not measured on an unloaded machine or on two cores | `make ci` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -377,13 +377,14 @@ Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
-- CI time: the half hour is not shown on this machine. With the two-tap DFE
-  a run took 51.3 minutes beside a layout on two threads (formal 1,099 s
-  against 513 s in the release run, tests 3,054 s against 2,383 s); release
-  1.0 took 40.1 minutes beside a synthesis, the best run
-  (baa0b39) 29.2 minutes, and no run was made on an unloaded machine. Held to
-  two CPUs a release run took 89 minutes, inside the two hours; that run was
-  not repeated with the two-tap DFE.
+- CI time: the half hour is not shown on this machine. With the DFE span
+  rule and the faster testbench a run took 36.3 minutes beside a layout on
+  four threads and a synthesis (tests 1,976 s, mutants 2,165 s, formal
+  659 s), against 51.3 minutes for the two-tap DFE before it; the best run
+  (baa0b39) took 29.2 minutes, and no run was made on an unloaded machine.
+  Held to two CPUs a release run took 89 minutes, inside the two hours; that
+  run was not repeated since, and an estimate from the CPU time of the
+  present suite puts it near 100 minutes.
 - The pair and reversal parts of the DFE span rule act only while the link
   is up. Manual adaptation (sequencer idle, stage 2) keeps the plain tracking
   gear, so there h1 and the FFE tap on the first post-cursor can still step
