@@ -294,17 +294,18 @@ minutes and 5.8 GB, `make netlist`), passes
 netlist-test`, 1,239 s) and, started from X, leaves reset with every control
 output known (`make netlist-x`). The release RTL passed the same checks.
 
-`bash .ci/run` on a clean clone of 3346442 with an empty HOME on this 8-core
-machine took 3,077 s while the `nt_lbdfe` layout ran on two threads beside
-it: lint 36 s, elab 311 s, formal 1,099 s (three new `nt_lbdfe` proofs),
-the mutants 2,615 s (36 run, 35 killed, M16
-waived) and the 288 test cases 3,054 s, side by side, each step's wall time
-in `build/ci-times.txt`. Every test case passed or failed as listed, every
-cover point was hit and line and branch coverage were 99.7 % and 97.6 %, but
-the coverage report failed on one exclusion row whose line the two-tap DFE
-removed. The row was taken out (ae8f7e6) and the report then passed on the
-same coverage data. The tests cost most, bound by the closed-loop cases on
-the full-size top, which compare every cycle with the closed lane model.
+`bash .ci/run` on a clean clone of a49eb58 with an empty HOME on this 8-core
+machine took 2,176 s while the `nt_adapt` layout ran on four threads and a
+synthesis beside it: lint 22 s, elab 213 s, formal 659 s, the 294 test cases
+1,976 s and the mutants 2,165 s, side by side, each step's wall time in
+`build/ci-times.txt`. Every test case passed or failed as listed, line and
+branch coverage were 99.7 % and 97.7 %, and 179 of 180 cover points were hit
+with the one miss listed. Of the 39 mutants 37 were killed and M16 is waived,
+and M41, drawn on the transfer of the DFE span rule, survived `test_adapt`,
+so that run failed in its mutant step. @M41@ The tests cost most, bound by
+the closed-loop cases on the full-size top, which compare every cycle with the
+closed lane model. The two-tap DFE before the span rule took 3,077 s (3346442)
+beside a layout on two threads.
 
 Release 1.0 (42f6e7d) took 2,407 s beside a full-size synthesis, and 5,347 s
 (89 minutes) held to two CPUs (`taskset -c 6,7`) on 66f270b. The two-CPU run
