@@ -141,10 +141,9 @@ with h2 in the adaptation, the banks, the registers, the models and the
 tests, and h2 adapting from reset under the DFE span rule of the Adaptation
 Unit document. With h2 = 0 the DFE decides as the one-tap DFE. The
 closed-loop figures below (cold start, ladder, bring-up, tracking, link slip,
-fault campaign) were measured again with h2 adapting from reset, in a
-`make test` run of 2db796a, whose RTL differs from main only in the drain of
-a pending MLSE switch, which none of those cases enters. The rows of the
-closed-loop SER, the mode switches and the drain were measured on main. The
+fault campaign, closed-loop SER) were measured again with h2 adapting from
+reset, in the `bash .ci/run` run of a49eb58, whose RTL is that of main (an
+earlier `make test` run of 2db796a gave the same figures). The
 layout and synthesis tables say which revision each row is of. The 200 ppm
 cold start conflicts with the one-step limit of the PI code and stays listed
 as a missed figure, and the known issues list the weaknesses that remain.
