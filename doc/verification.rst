@@ -2097,125 +2097,133 @@ The tests are listed below.
 
 .. table:: Feature combination tests (``test_probe``)
 
-   ==============================  ====  ===============================================================
-   Test                            Seed  Stimulus and checks
-   ==============================  ====  ===============================================================
-   test_probe_mode_seams           2101  random ADC words in -64 .. 63. First DFE, MLSE, DFE, MLSE
-                                         committed 4 words apart, then twelve random DFE sets at random
-                                         m, each with four to eight mode changes 4 to 24 words apart,
-                                         committed with the MODE bit alone (PSTRB 0b0010) or with a new
-                                         m, h1 or FFE tap, and ``RX_PRECODE`` and ``RX_INVERT`` changed
-                                         between some of them. ``o_rx_valid`` in every cycle and every
-                                         host word against the lane model with the decoder above,
-                                         valid words in order and never repeated, changes 4 to 7 words
-                                         apart all present and at least one word dropped by the
-                                         D-cycle rule alone
-   test_probe_apb_traffic          2102  3,000 random APB operations under traffic: reads of any
-                                         mapped address, SHADOW writes with random strobes read back,
-                                         commits, ``CTRL`` datapath fields and ``TX_FIR`` (also back to
-                                         back), ``INT_ENABLE`` and W1C of ``INT_STATUS`` with random
-                                         strobes, ``CMD`` writes with random strobes, ``CMD.CLR_CNT``
-                                         alone or with ``CHK_RESEED`` or ``COMMIT``,
-                                         ``CMD.SEQ_RESTART`` with ``SEQ_EN`` clear (the sequencer stays
-                                         in IDLE), profile and other RW registers, RO writes and
-                                         unmapped or unaligned accesses, on ADC words with rail samples
-                                         and host words with gaps. Every read against the register
-                                         mirror, ``o_irq`` in every cycle, ``o_prdata`` and
-                                         ``o_pslverr`` zero outside access phases, and the DAC word,
-                                         ``o_rx_valid`` and host words against the model
-   test_probe_reset_loops          2103  the sequencer in near-end loopback on the fast profile with the
-                                         checker, the eye scanner and every interrupt enabled, a SLICE
-                                         and a ``PROF_CDR[0]`` write and an MLSE set in the shadow bank.
-                                         Resets of 1 to 5 cycles in CDR, in STAGE0 or STAGE1, in
-                                         TRACK, in LOS (``TX_FIR`` zeroed) and in CDR or STAGE0, with
-                                         ``o_irq`` high before each. After each the first transfer
-                                         completes in cycle 1 (a commit of the reset shadow bank or a
-                                         SHADOW write), a random set in either mode is committed, the
-                                         status registers and then the whole map are read back against
-                                         the reset values and the mirror, and the host words,
-                                         ``o_irq`` and the loop outputs are checked from cycle 0
-   test_probe_restart_commit       2104  the sequencer as above with 128-cycle lock windows. In STAGE0,
-                                         STAGE1 and twice in TRACK the host rewrites the shadow bank
-                                         while the lane adapts (COMMITTED unchanged), then writes
-                                         ``CMD.COMMIT`` and ``CMD.SEQ_RESTART`` in one ``CMD`` write, or
-                                         the restart and the commit 4 cycles later, inside the drain.
-                                         ``SEQ_STATUS.STATE`` is RESET in the 16 cycles after the
-                                         restart and SIGDET in the 17th, ``o_link_up`` is low in the
-                                         drain, every LIVE word read between two polls that show no
-                                         adapting state equals the committed set (VGA code excepted),
-                                         COMMITTED and LASTGOOD equal it, ``COMMIT_DONE`` is set, no
-                                         ``ROLLBACK`` or ``FALLBACK``, and ``COMMIT_PEND`` is low
-   test_probe_checker_seams        2105  PRBS-31 in near-end loopback with the checker on. 120 steps of
-                                         mode changes (one, or two 4 words apart), ``TX_SRC`` and
-                                         ``CHK_PAT`` changes, precoding on and off, ``CMD.CLR_CNT`` and
-                                         ``CMD.CHK_RESEED`` alone and together, W1C of ``CHK_LOL``,
-                                         ``CHK_CTRL.LIMIT`` changes and checker disables, each followed
-                                         by back-to-back reads. ``STATUS.CHK_LOCK``, ``CHK_STATUS``,
-                                         ``CHK_ERR_BITS``, ``CHK_ERR_WORDS``, ``INT_STATUS.CHK_LOL`` and
-                                         ``BURST`` against the checker and burst models replayed over
-                                         the model's host words
-   test_probe_seq_disable          2106  the sequencer as above, three times: in TRACK with lock,
-                                         ``CTRL.SEQ_EN`` cleared with the loop controls clear.
-                                         ``SEQ_STATUS.STATE`` is TRACK at setup t + 1 and IDLE from
-                                         t + 2, ``o_link_up`` falls at t + 2, no ``INT_STATUS`` event
-                                         (no ``LOL`` from the disabled loop), ``CDR_STATUS`` lock clear,
-                                         ``o_pi_code``, ``CDR_INTEG`` and SLICE unchanged over 200
-                                         cycles, and LIVE unchanged between two reads of the bank.
-                                         ``SEQ_EN`` set again at u: IDLE at u + 1, RESET from u + 2 to
-                                         u + 17 and SIGDET at u + 18, in both read parities, and the
-                                         lane back in TRACK
-   test_probe_held_commit_seams    2107  random ADC words, ten rounds: a SHADOW write of MODE = MLSE and
-                                         new VGA and CTLE codes, a commit in t with a forced restore or
-                                         fallback in t + 1 (the commit held to t + 2), a SHADOW write of
-                                         MODE = DFE in t + 2 that the held commit must not take, and
-                                         commits of DFE and MLSE in t + 4 and t + 8, so the mode changes
-                                         3 and 4 words apart. Host words, ``o_rx_valid``,
-                                         ``o_vga_code`` and ``o_ctle_code`` against the model with the
-                                         held commit one cycle late, every forced command seen on the
-                                         net, and words dropped by the D-cycle rule alone
-   test_probe_cdr_manual           2108  random ADC words, the CDR on. 160 steps of random commits in
-                                         both modes, ``CDR_TRACK`` and ``PROFILE`` changes, random gains
-                                         in ``PROF_CDR[0]`` and ``PROF_CDR[1]``, loopback and source
-                                         changes, and the loop turned off and on. ``o_pi_code`` in
-                                         every cycle against the model, and ``CDR_INTEG`` and
-                                         ``CDR_STATUS.PI_CODE`` read while the loop is off
-   test_probe_cdr_lock             2109  random lock thresholds, window and eye test, track gains. In a
-                                         fixed order, the loopback set (eye open), a set with halved
-                                         levels (eye closed), random words, the loopback word with
-                                         noise near the eye threshold on the ADC port, and the loop
-                                         off. ``STATUS.CDR_LOCK``, ``CDR_STATUS.LOCK`` and
-                                         ``INT_STATUS.LOL`` polled against the lock detector model,
-                                         with W1C of ``LOL`` at random, ``o_pi_code`` in every cycle
-   test_probe_adapt_exact          2110  the reset set on the looped-back DAC word of a (-1, 14, 3, 1)
-                                         TX FIR with 2 LSB of noise on the ADC port, ``ADAPT_EN`` set
-                                         with the sequencer off (tracking gear), ``WIN`` 4 (256-word
-                                         windows), dead zone 8 / 2, VGA frozen. ``LIVE.LEVEL[3]``, which
-                                         steps in every window, polled every third cycle for 1,000
-                                         cycles, then the LIVE bank read every 200 cycles, all against
-                                         the loop model
-   test_probe_adapt_frozen_levels  2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` and
-                                         ``ADAPT_FREEZE.H2`` also set, so that no window is restarted
-                                         by group 7. ``LIVE.A``
-                                         polled for 1,400 cycles, then the LIVE bank, all against the
-                                         loop model with the levels frozen, and at least three windows
-                                         closing sooner than 2^8 + 26 cycles after the one before
-   test_probe_adapt_h2             2112  as ``test_probe_adapt_exact`` with the DFE register polled for
-                                         1,400 cycles, h2 stepping in DFE mode as a tap in force
-   test_probe_adapt_h2_mlse        2113  TX FIR (-1, 13, 3, 3), a set in MLSE mode with c(1) = 160, levels
-                                         (-390, -130, 130, 390), h1, a and h2 zero committed before the
-                                         loops start, c(3) frozen, the DFE register polled for 1,400
-                                         cycles, h1 and h2 stepping as inactive taps on every eighth
-                                         symbol
-   test_probe_adapt_h2_drain       2114  as above with h2 = 4 committed: the live set runs in DFE
-                                         mode while h2 steps down to zero at one LSB a window, against
-                                         its terms, which raise it on this channel, except on windows
-                                         on which h2 waits for c(4) in the model, then in MLSE mode.
-                                         The DFE register polls against the model, ``o_rx_valid`` in
-                                         every cycle with the seam of the DFE to MLSE switch in the
-                                         cycle in which the model reaches h2 = 0, h2 = 0 in the model at
-                                         that switch (h2 adapts again in MLSE mode after it), and
-                                         CFG.MODE of LIVE and COMMITTED read MLSE at the end
-   ==============================  ====  ===============================================================
+   =================================  ====  ===============================================================
+   Test                               Seed  Stimulus and checks
+   =================================  ====  ===============================================================
+   test_probe_mode_seams              2101  random ADC words in -64 .. 63. First DFE, MLSE, DFE, MLSE
+                                            committed 4 words apart, then twelve random DFE sets at random
+                                            m, each with four to eight mode changes 4 to 24 words apart,
+                                            committed with the MODE bit alone (PSTRB 0b0010) or with a new
+                                            m, h1 or FFE tap, and ``RX_PRECODE`` and ``RX_INVERT`` changed
+                                            between some of them. ``o_rx_valid`` in every cycle and every
+                                            host word against the lane model with the decoder above,
+                                            valid words in order and never repeated, changes 4 to 7 words
+                                            apart all present and at least one word dropped by the
+                                            D-cycle rule alone
+   test_probe_apb_traffic             2102  3,000 random APB operations under traffic: reads of any
+                                            mapped address, SHADOW writes with random strobes read back,
+                                            commits, ``CTRL`` datapath fields and ``TX_FIR`` (also back to
+                                            back), ``INT_ENABLE`` and W1C of ``INT_STATUS`` with random
+                                            strobes, ``CMD`` writes with random strobes, ``CMD.CLR_CNT``
+                                            alone or with ``CHK_RESEED`` or ``COMMIT``,
+                                            ``CMD.SEQ_RESTART`` with ``SEQ_EN`` clear (the sequencer stays
+                                            in IDLE), profile and other RW registers, RO writes and
+                                            unmapped or unaligned accesses, on ADC words with rail samples
+                                            and host words with gaps. Every read against the register
+                                            mirror, ``o_irq`` in every cycle, ``o_prdata`` and
+                                            ``o_pslverr`` zero outside access phases, and the DAC word,
+                                            ``o_rx_valid`` and host words against the model
+   test_probe_reset_loops             2103  the sequencer in near-end loopback on the fast profile with the
+                                            checker, the eye scanner and every interrupt enabled, a SLICE
+                                            and a ``PROF_CDR[0]`` write and an MLSE set in the shadow bank.
+                                            Resets of 1 to 5 cycles in CDR, in STAGE0 or STAGE1, in
+                                            TRACK, in LOS (``TX_FIR`` zeroed) and in CDR or STAGE0, with
+                                            ``o_irq`` high before each. After each the first transfer
+                                            completes in cycle 1 (a commit of the reset shadow bank or a
+                                            SHADOW write), a random set in either mode is committed, the
+                                            status registers and then the whole map are read back against
+                                            the reset values and the mirror, and the host words,
+                                            ``o_irq`` and the loop outputs are checked from cycle 0
+   test_probe_restart_commit          2104  the sequencer as above with 128-cycle lock windows. In STAGE0,
+                                            STAGE1 and twice in TRACK the host rewrites the shadow bank
+                                            while the lane adapts (COMMITTED unchanged), then writes
+                                            ``CMD.COMMIT`` and ``CMD.SEQ_RESTART`` in one ``CMD`` write, or
+                                            the restart and the commit 4 cycles later, inside the drain.
+                                            ``SEQ_STATUS.STATE`` is RESET in the 16 cycles after the
+                                            restart and SIGDET in the 17th, ``o_link_up`` is low in the
+                                            drain, every LIVE word read between two polls that show no
+                                            adapting state equals the committed set (VGA code excepted),
+                                            COMMITTED and LASTGOOD equal it, ``COMMIT_DONE`` is set, no
+                                            ``ROLLBACK`` or ``FALLBACK``, and ``COMMIT_PEND`` is low
+   test_probe_checker_seams           2105  PRBS-31 in near-end loopback with the checker on. 120 steps of
+                                            mode changes (one, or two 4 words apart), ``TX_SRC`` and
+                                            ``CHK_PAT`` changes, precoding on and off, ``CMD.CLR_CNT`` and
+                                            ``CMD.CHK_RESEED`` alone and together, W1C of ``CHK_LOL``,
+                                            ``CHK_CTRL.LIMIT`` changes and checker disables, each followed
+                                            by back-to-back reads. ``STATUS.CHK_LOCK``, ``CHK_STATUS``,
+                                            ``CHK_ERR_BITS``, ``CHK_ERR_WORDS``, ``INT_STATUS.CHK_LOL`` and
+                                            ``BURST`` against the checker and burst models replayed over
+                                            the model's host words
+   test_probe_seq_disable             2106  the sequencer as above, three times: in TRACK with lock,
+                                            ``CTRL.SEQ_EN`` cleared with the loop controls clear.
+                                            ``SEQ_STATUS.STATE`` is TRACK at setup t + 1 and IDLE from
+                                            t + 2, ``o_link_up`` falls at t + 2, no ``INT_STATUS`` event
+                                            (no ``LOL`` from the disabled loop), ``CDR_STATUS`` lock clear,
+                                            ``o_pi_code``, ``CDR_INTEG`` and SLICE unchanged over 200
+                                            cycles, and LIVE unchanged between two reads of the bank.
+                                            ``SEQ_EN`` set again at u: IDLE at u + 1, RESET from u + 2 to
+                                            u + 17 and SIGDET at u + 18, in both read parities, and the
+                                            lane back in TRACK
+   test_probe_held_commit_seams       2107  random ADC words, ten rounds: a SHADOW write of MODE = MLSE and
+                                            new VGA and CTLE codes, a commit in t with a forced restore or
+                                            fallback in t + 1 (the commit held to t + 2), a SHADOW write of
+                                            MODE = DFE in t + 2 that the held commit must not take, and
+                                            commits of DFE and MLSE in t + 4 and t + 8, so the mode changes
+                                            3 and 4 words apart. Host words, ``o_rx_valid``,
+                                            ``o_vga_code`` and ``o_ctle_code`` against the model with the
+                                            held commit one cycle late, every forced command seen on the
+                                            net, and words dropped by the D-cycle rule alone
+   test_probe_cdr_manual              2108  random ADC words, the CDR on. 160 steps of random commits in
+                                            both modes, ``CDR_TRACK`` and ``PROFILE`` changes, random gains
+                                            in ``PROF_CDR[0]`` and ``PROF_CDR[1]``, loopback and source
+                                            changes, and the loop turned off and on. ``o_pi_code`` in
+                                            every cycle against the model, and ``CDR_INTEG`` and
+                                            ``CDR_STATUS.PI_CODE`` read while the loop is off
+   test_probe_cdr_lock                2109  random lock thresholds, window and eye test, track gains. In a
+                                            fixed order, the loopback set (eye open), a set with halved
+                                            levels (eye closed), random words, the loopback word with
+                                            noise near the eye threshold on the ADC port, and the loop
+                                            off. ``STATUS.CDR_LOCK``, ``CDR_STATUS.LOCK`` and
+                                            ``INT_STATUS.LOL`` polled against the lock detector model,
+                                            with W1C of ``LOL`` at random, ``o_pi_code`` in every cycle
+   test_probe_adapt_exact             2110  the reset set on the looped-back DAC word of a (-1, 14, 3, 1)
+                                            TX FIR with 2 LSB of noise on the ADC port, ``ADAPT_EN`` set
+                                            with the sequencer off (tracking gear), ``WIN`` 4 (256-word
+                                            windows), dead zone 8 / 2, VGA frozen. ``LIVE.LEVEL[3]``, which
+                                            steps in every window, polled every third cycle for 1,000
+                                            cycles, then the LIVE bank read every 200 cycles, all against
+                                            the loop model
+   test_probe_adapt_frozen_levels     2111  as ``test_probe_adapt_exact`` with ``ADAPT_FREEZE.LEVELS`` and
+                                            ``ADAPT_FREEZE.H2`` also set, so that no window is restarted
+                                            by group 7. ``LIVE.A``
+                                            polled for 1,400 cycles, then the LIVE bank, all against the
+                                            loop model with the levels frozen, and at least three windows
+                                            closing sooner than 2^8 + 26 cycles after the one before
+   test_probe_adapt_h2                2112  as ``test_probe_adapt_exact`` with the DFE register polled for
+                                            1,400 cycles, h2 stepping in DFE mode as a tap in force
+   test_probe_adapt_h2_mlse           2113  TX FIR (-1, 13, 3, 3), a set in MLSE mode with c(1) = 160, levels
+                                            (-390, -130, 130, 390), h1, a and h2 zero committed before the
+                                            loops start, c(3) frozen, the DFE register polled for 1,400
+                                            cycles, h1 and h2 stepping as inactive taps on every eighth
+                                            symbol
+   test_probe_adapt_h2_drain          2114  as above with h2 = 4 committed: the live set runs in DFE
+                                            mode while h2 steps down to zero at one LSB a window, against
+                                            its terms, which raise it on this channel, except on windows
+                                            on which h2 waits for c(4) in the model, then in MLSE mode.
+                                            The DFE register polls against the model, ``o_rx_valid`` in
+                                            every cycle with the seam of the DFE to MLSE switch in the
+                                            cycle in which the model reaches h2 = 0, h2 = 0 in the model at
+                                            that switch (h2 adapts again in MLSE mode after it), and
+                                            CFG.MODE of LIVE and COMMITTED read MLSE at the end
+   test_probe_adapt_transfer_outward  2115  TX FIR (-1, 13, 3, -2), a DFE set with c(1) = 12, c(2) = 160,
+                                            T = c(4) = +2, h1 = 30, h2 = 0 and levels (-390, -130, 130,
+                                            390) committed before the loops start, h2 free, dead zone
+                                            16 / 2. T is pulled outward while h2 takes over the second
+                                            post-cursor. ``LIVE.FFE_TAP[4]`` polled for 4,300 cycles, then
+                                            the LIVE bank, all against the loop model, whose record holds
+                                            windows with T > 0 both in the hold band and beyond four
+                                            times the bound
+   =================================  ====  ===============================================================
 
 The sensitivity of the checks was tried on copies of the test module with
 one expectation moved: ``COMMIT_DONE`` and ``ADC_SAT`` one cycle late, the
@@ -2234,47 +2242,53 @@ machine. The cycles are those that ``run.py`` reports for each case.
 
 .. table:: Feature combination results
 
-   ==============================  ======  =======  =============================================
-   Test                            Result  Cycles   Figures
-   ==============================  ======  =======  =============================================
-   test_probe_mode_seams           pass    2,380    80 mode changes, one word dropped by the
-                                                    D-cycle rule alone
-   test_probe_apb_traffic          pass    11,189   2,198 reads and 11,185 ``o_irq`` cycles
-                                                    checked, 232 commits
-   test_probe_reset_loops          pass    5,066    five resets, 1,560 reads checked
-   test_probe_restart_commit       pass    2,462    all 32 LIVE words read before STAGE0 in each
-                                                    of the four cases
-   test_probe_checker_seams        pass    2,692    1,134 checker reads, 38 losses of lock, 249
-                                                    words ending bursts
-   test_probe_seq_disable          pass    4,162    three disables in TRACK
-   test_probe_held_commit_seams    pass    1,339    ten held commits, ten words dropped by the
-                                                    D-cycle rule alone
-   test_probe_cdr_manual           pass    3,497    3,261 loop updates, all 128 codes
-   test_probe_cdr_lock             pass    4,241    1,666 lock reads compared, 8 locks and 6
-                                                    losses of lock in the model
-   test_probe_adapt_exact          pass    3,603    L(3) steps first read at 284, 566 and 848
-                                                    against 282, 564 and 846 in the model
-                                                    (polls every second and third cycle)
-   test_probe_adapt_frozen_levels  pass    4,005    ``LIVE.A`` steps first read at 557, 839,
-                                                    1,121 and 1,400 against 557, 838, 1,119 and
-                                                    1,400 in the model (polls every third
-                                                    cycle), 300 LIVE reads compared, model
-                                                    windows 276 then 281 cycles apart
-   test_probe_adapt_h2             pass    4,005    DFE register steps first read at 284, 563,
-                                                    566, 848, 1,127 and 1,130 against 282, 563,
-                                                    564, 846, 1,127 and 1,128 in the model, h1
-                                                    and h2 stepping one cycle apart, 295 LIVE
-                                                    reads compared
-   test_probe_adapt_h2_mlse        pass    4,005    h1 steps in the model at 352, 634, 916 and
-                                                    1,198 and h2 steps one cycle later, first
-                                                    read at 353, 635, 917 and 1,199 (polls
-                                                    every third cycle), 286 LIVE reads compared
-   test_probe_adapt_h2_drain       pass    4,009    h2 read 3, 2, 1 and 0 from cycles 353,
-                                                    635, 917 and 1,199 as in the model, which
-                                                    switches to MLSE mode in cycle 1,199 with
-                                                    h2 = 0 and ends with h2 = 9, 285 LIVE
-                                                    reads compared
-   ==============================  ======  =======  =============================================
+   =================================  ======  =======  =============================================
+   Test                               Result  Cycles   Figures
+   =================================  ======  =======  =============================================
+   test_probe_mode_seams              pass    2,380    80 mode changes, one word dropped by the
+                                                       D-cycle rule alone
+   test_probe_apb_traffic             pass    11,189   2,198 reads and 11,185 ``o_irq`` cycles
+                                                       checked, 232 commits
+   test_probe_reset_loops             pass    5,066    five resets, 1,560 reads checked
+   test_probe_restart_commit          pass    2,462    all 32 LIVE words read before STAGE0 in each
+                                                       of the four cases
+   test_probe_checker_seams           pass    2,692    1,134 checker reads, 38 losses of lock, 249
+                                                       words ending bursts
+   test_probe_seq_disable             pass    4,162    three disables in TRACK
+   test_probe_held_commit_seams       pass    1,339    ten held commits, ten words dropped by the
+                                                       D-cycle rule alone
+   test_probe_cdr_manual              pass    3,497    3,261 loop updates, all 128 codes
+   test_probe_cdr_lock                pass    4,241    1,666 lock reads compared, 8 locks and 6
+                                                       losses of lock in the model
+   test_probe_adapt_exact             pass    3,603    L(3) steps first read at 284, 566 and 848
+                                                       against 282, 564 and 846 in the model
+                                                       (polls every second and third cycle)
+   test_probe_adapt_frozen_levels     pass    4,005    ``LIVE.A`` steps first read at 557, 839,
+                                                       1,121 and 1,400 against 557, 838, 1,119 and
+                                                       1,400 in the model (polls every third
+                                                       cycle), 300 LIVE reads compared, model
+                                                       windows 276 then 281 cycles apart
+   test_probe_adapt_h2                pass    4,005    DFE register steps first read at 284, 563,
+                                                       566, 848, 1,127 and 1,130 against 282, 563,
+                                                       564, 846, 1,127 and 1,128 in the model, h1
+                                                       and h2 stepping one cycle apart, 295 LIVE
+                                                       reads compared
+   test_probe_adapt_h2_mlse           pass    4,005    h1 steps in the model at 352, 634, 916 and
+                                                       1,198 and h2 steps one cycle later, first
+                                                       read at 353, 635, 917 and 1,199 (polls
+                                                       every third cycle), 286 LIVE reads compared
+   test_probe_adapt_h2_drain          pass    4,009    h2 read 3, 2, 1 and 0 from cycles 353,
+                                                       635, 917 and 1,199 as in the model, which
+                                                       switches to MLSE mode in cycle 1,199 with
+                                                       h2 = 0 and ends with h2 = 9, 285 LIVE
+                                                       reads compared
+   test_probe_adapt_transfer_outward  pass    6,904    T read 3 to 11 and back to 7 from cycles
+                                                       345 to 4,293 against 345 to 4,292 in the
+                                                       model (polls every third cycle), 300 LIVE
+                                                       reads compared. Model windows with T > 0:
+                                                       five in the hold band, nine beyond four
+                                                       times the bound
+   =================================  ======  =======  =============================================
 
 The first nine cases took 112 s of test time together, the longest being
 ``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.

@@ -12,7 +12,7 @@ from nt_adapt_loops import Loops, LoopSet, run
 from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, N_TAPS, RESET_SET, CoefSet,
                     Lane, word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
-from nt_ref_closed import AT_ERROR
+from nt_ref_closed import AT_ERROR, transfer_tap
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
 from nt_tb import TABLE, Bench, merge, uint
@@ -26,6 +26,7 @@ MODE_BIT = 1 << 8
 RAIL_CODES = (-128, 127)
 PROBE_FIR = (-1, 14, 3, 1)
 H2_FIR = (-1, 13, 3, 3)     # a second post-cursor for h2 in MLSE mode
+OUTWARD_FIR = (-1, 13, 3, -2)   # negative second post-cursor for T > 0
 DFE_WORD = 24
 CFG_WORD = 31
 A_WORD = 25
@@ -1439,29 +1440,19 @@ def model_changes(samples, start, window, zone, frozen, field, end,
                   commit=None):
     """Cycles from which a read sees each new value of one LIVE word.
 
-    Found by bisection over prefixes of the run, because the loop model
-    returns only its final set.
+    The loop model steps one word at a time, and the set after word n is
+    the one a read with setup in cycle n sees.
     """
-    def value(count):
-        return bank_of(run(samples[:count], start, False, RESET_SET.main_pos,
-                           window, zone, frozen=frozen,
-                           commit=commit)[0])[field]
+    loops = Loops(start, False, RESET_SET.main_pos, window, zone,
+                  frozen=frozen, commit=commit)
     changes = []
-    low = 1
-    last = value(low)
-    while low < end:
-        if value(end) == last:
-            break
-        high = end
-        while high - low > 1:
-            middle = (low + high) // 2
-            if value(middle) == last:
-                low = middle
-            else:
-                high = middle
-        last = value(high)
-        changes.append((high - 1, last))
-        low = high
+    last = None
+    for count, word in enumerate(samples[:end], 1):
+        loops.step(word)
+        value = bank_of(loops.live)[field]
+        if last is not None and value != last:
+            changes.append((count - 1, value))
+        last = value
     return changes
 
 
@@ -1495,7 +1486,8 @@ class SwitchBench(Bench):
 
 
 async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
-                      committed=None, fir=PROBE_FIR):
+                      committed=None, fir=PROBE_FIR, zone=TRACK_ZONE,
+                      max_cycles=5000):
     """Manual adaptation from the reset set, LIVE against the loop model.
 
     freeze names the ADAPT_FREEZE fields set besides VGA (an integer for
@@ -1503,9 +1495,10 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     unless freeze names it. LIVE word field is polled every third cycle up
     to cycle poll_end. committed, if given, is a set committed before
     adaptation starts, so the loops start from it in its mode. fir is the
-    TX FIR of the looped-back channel.
+    TX FIR of the looped-back channel, and zone the dead zone of the
+    tracking gear, set through DEAD_ZONE with the reset TRK_DZ.
     """
-    bench = SwitchBench.deferring(dut, name, seed, 5000)
+    bench = SwitchBench.deferring(dut, name, seed, max_cycles)
     bench.check_loops = False
     bench.check_rx = False
     regs = bench.regs
@@ -1530,9 +1523,9 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     await bench.write(regs.addr("ADAPT_FREEZE"), freeze_word)
     adapt = regs.put("PROF_ADAPT", "WIN", 4,
                      register_table_reset(regs, "PROF_ADAPT0"))
+    adapt = regs.put("PROF_ADAPT", "DEAD_ZONE", zone * 2, adapt)
     await bench.write(regs.addr("PROF_ADAPT", 0), adapt)
     window = ADAPT_WINDOW
-    zone = TRACK_ZONE
     start = loop_set(RESET_SET)
     commit = None
     if committed is not None:
@@ -1596,6 +1589,7 @@ async def adapt_exact(dut, name, seed, freeze, frozen, field, poll_end,
     run(samples, start, False, RESET_SET.main_pos, window, zone,
         frozen=frozen, closes=closes, commit=commit)
     bench.model_final = final
+    bench.model_run = (samples, start, commit)
     dut._log.info(f"LIVE word {field} steps (first cycle read new, value): "
                   f"model {wanted_steps}, first poll seeing it {seen_steps}; "
                   f"{compared} LIVE reads compared; model windows close in "
@@ -1708,3 +1702,54 @@ async def test_probe_adapt_h2_drain(dut):
                  (mode, committed_mode))
     bench.finish()
 
+
+
+class TransferLoops(Loops):
+    """Loops that record T and its sum on every window the transfer acts."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.transfers = []
+
+    def decide(self, sums, length, zone, link_up):
+        tap = transfer_tap(self.main_pos)
+        if self.span_active() and self.allowed()[H2_INDEX]:
+            self.transfers.append((int(self.live.taps[tap]), int(sums[tap]),
+                                   zone * length))
+        return super().decide(sums, length, zone, link_up)
+
+
+@cocotb.test()
+async def test_probe_adapt_transfer_outward(dut):
+    """T = c(4) = +2 on a channel whose second post-cursor is negative.
+
+    The peak of the pulse falls on c(m + 1), h2 starts at zero and is free,
+    so T is pulled outward until h2 takes part of the post-cursor, and the
+    loop model's own record shows windows with T > 0 both in the hold band
+    and beyond four times the bound.
+    """
+    taps = [0] * N_TAPS
+    taps[1], taps[2], taps[4] = 12, 160, 2
+    committed = CoefSet(mode=MODE_DFE, main_pos=1, ffe=tuple(taps), h1=30,
+                        level=(-390, -130, 130, 390), h2=0)
+    zone = 8
+    _, bench = await adapt_exact(dut, "test_probe_adapt_transfer_outward",
+                                 SEED + 14, (), (), 4, 4300, committed,
+                                 OUTWARD_FIR, zone, 7000)
+
+    # windows with T > 0 against the bounds, from the model
+    samples, start, commit = bench.model_run
+    loops = TransferLoops(start, False, RESET_SET.main_pos, ADAPT_WINDOW,
+                          zone, frozen=(), commit=commit)
+    for word in samples:
+        loops.step(word)
+    held = [(tap, total) for tap, total, bound in loops.transfers
+            if tap > 0 and -4 * bound <= -total < -2 * bound]
+    outward = [(tap, total) for tap, total, bound in loops.transfers
+               if tap > 0 and -total < -4 * bound]
+    dut._log.info(f"T and its sum on each transfer window {loops.transfers}, "
+                  f"held {held}, outward {outward}")
+    bench.expect(len(held) >= 1 and len(outward) >= 1, "model windows with "
+                 "T > 0 in the hold band and beyond four times the bound",
+                 ">= 1, >= 1", (len(held), len(outward)))
+    bench.finish()
