@@ -183,7 +183,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.7 % (294 test cases) | `make coverage` |
 | Cover points of the test plan | every point hit | 179 of 180, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain and the six points of the DFE span rule; `c_trans_stage1_lol` not hit (known issues) | `make coverage` |
-| Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change | 36 in CI: 35 killed, 1 waived (M16) | `make mutants` |
+| Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 39 in CI: 37 killed and M16 waived in the run of a49eb58, M41 (drawn on the transfer) survived there and is killed by the case added for it, run alone | `make mutants` |
 | Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 36.3 minutes (2,176 s) on a49eb58 beside a layout on four threads; not measured on an unloaded machine or on two cores | `make ci` |
 
@@ -301,7 +301,10 @@ synthesis beside it: lint 22 s, elab 213 s, formal 659 s, the 294 test cases
 branch coverage were 99.7 % and 97.7 %, and 179 of 180 cover points were hit
 with the one miss listed. Of the 39 mutants 37 were killed and M16 is waived,
 and M41, drawn on the transfer of the DFE span rule, survived `test_adapt`,
-so that run failed in its mutant step. @M41@ The tests cost most, bound by
+so that run failed in its mutant step. The case
+`test_probe::test_probe_adapt_transfer_outward`, which drives c(m+3)
+positive with a correlation that pulls it further out, was added for it and
+kills M41 (`dv/mutants/run.py M41`), and that row now names it. The tests cost most, bound by
 the closed-loop cases on the full-size top, which compare every cycle with the
 closed lane model. The two-tap DFE before the span rule took 3,077 s (3346442)
 beside a layout on two threads.
