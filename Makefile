@@ -45,7 +45,7 @@ step-%:
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped build
 # -----------------------------------------------------------------------------
-LINT_SIZES := 160 32
+LINT_SIZES := 320 64
 
 lint: $(addprefix lint-verilator-,$(LINT_SIZES)) lint-slang
 
@@ -54,7 +54,7 @@ lint-verilator-%:
 
 lint-slang:
 	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror --error-limit=50
-	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror -G N_SYM=32
+	slang -q -F $(TOP_F) --top nt_top -Wextra -Werror -G N_SYM=64
 
 # -----------------------------------------------------------------------------
 # Test: build each simulation once with coverage, run test cases in parallel

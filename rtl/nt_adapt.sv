@@ -11,6 +11,7 @@ module nt_adapt
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     // Host commit
     input  logic                    i_commit,
     input  bank_t                   i_commit_bank,
@@ -430,11 +431,11 @@ module nt_adapt
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r            <= reset_bank();
+      live_r            <= reset_bank(i_rate);
       pending_r         <= 1'b0;
-      candidate_r       <= reset_bank();
+      candidate_r       <= reset_bank(i_rate);
       candidate_valid_r <= 1'b0;
-      lastgood_r        <= reset_bank();
+      lastgood_r        <= reset_bank(i_rate);
     end else begin
       live_r            <= live_nxt;
       pending_r         <= pending_nxt;
@@ -593,5 +594,9 @@ module nt_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lastgood_is_committed_r && !to_committed |-> lastgood_r == i_commit_bank);
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

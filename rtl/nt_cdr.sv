@@ -9,6 +9,7 @@ module nt_cdr
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  rate_e                     i_rate,
     input  err_t        [  N_SYM-1:0] i_err,
     input  sym_t        [  N_SYM-1:0] i_dec,
     input  logic                      i_valid,
@@ -150,5 +151,9 @@ module nt_cdr
       {o_loop_lock, o_lock, o_lol}
   ));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

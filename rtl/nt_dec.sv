@@ -10,6 +10,7 @@ module nt_dec
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     input  sym_t      [  N_SYM-1:0] i_dfe_dec,
     input  logic                    i_dfe_valid,
     input  det_mode_e               i_dfe_mode,
@@ -167,5 +168,9 @@ module nt_dec
       i_mlse_mode
   ));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -11,6 +11,7 @@ module nt_ffe
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
+    input  rate_e                i_rate,
     input  sample_t  [N_SYM-1:0] i_word,
     input  logic                 i_valid,
     input  coef_t                i_coef_next,
@@ -330,5 +331,9 @@ module nt_ffe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[0] |=> $stable(tail_r));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -13,6 +13,7 @@ module nt_lbdfe
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  rate_e                 i_rate,
     input  ffe_out_t  [N_SYM-1:0] i_y,
     input  logic                  i_valid,
     input  coef_t                 i_coef_next,
@@ -283,5 +284,9 @@ module nt_lbdfe
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_dec_mode));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

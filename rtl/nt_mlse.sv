@@ -11,6 +11,7 @@ module nt_mlse
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  rate_e                 i_rate,
     input  ffe_out_t  [N_SYM-1:0] i_y,
     input  logic                  i_valid,
     // The detector reads only the mode, a and the levels of the set
@@ -373,5 +374,9 @@ module nt_mlse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_mode}))
   else $error("unknown valid or mode");
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -13,6 +13,7 @@ module nt_mon
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  rate_e                    i_rate,
     input  logic     [  2*N_SYM-1:0] i_bits,
     input  logic                     i_valid,
     input  logic                     i_enable,
@@ -134,5 +135,9 @@ module nt_mon
   a_status_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_lock, o_lol}));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -7,7 +7,7 @@ package nt_pkg;
   // ===========================================================================
   // Sizes (full-size defaults)
   // ===========================================================================
-  localparam int NT_SYMS   = 160;  // symbols per word
+  localparam int NT_SYMS   = 320;  // symbols per word, all active in R212
   localparam int NT_SLICES = 32;   // ADC slices
   localparam int NT_TAPS   = 24;   // FFE taps
   localparam int NT_SEG    = 8;    // DFE loop segment
@@ -79,6 +79,12 @@ package nt_pkg;
     MODE_MLSE = 1'b1
   } det_mode_e;
 
+  // Line rate in force: R106 uses the lower half of every word
+  typedef enum logic {
+    RATE_R106 = 1'b0,
+    RATE_R212 = 1'b1
+  } rate_e;
+
   typedef enum logic [1:0] {
     TXSRC_HOST   = 2'd0,
     TXSRC_PRBS15 = 2'd1,
@@ -106,40 +112,46 @@ package nt_pkg;
     logic [CTLE_W-1:0]        ctle;
   } bank_t;
 
-  // Reset set: long-reach preset for the 25 dB channel class
-  localparam logic [MAIN_W-1:0] RST_MAIN_POS = MAIN_W'(1);
-  localparam int RST_FFE[NT_TAPS] = '{
-    2,  -25, 215, 47, -57, -2, -11, -5,
-    -4, -3,  -3,  -2, -2,  -1, -1,  -1,
-    -1, -1,  -1,  -1, -1,  -1, 0,   -1
+  // Reset set of each rate: long-reach preset for the 25 dB channel class at
+  // that rate's Nyquist, indexed by rate_e
+  localparam int N_RATES = 2;
+  localparam logic [MAIN_W-1:0] RST_MAIN_POS[N_RATES] = '{MAIN_W'(1), MAIN_W'(1)};
+  localparam int RST_FFE[N_RATES][NT_TAPS] = '{
+    '{2,  -25, 215, 47, -57, -2, -11, -5,
+      -4, -3,  -3,  -2, -2,  -1, -1,  -1,
+      -1, -1,  -1,  -1, -1,  -1, 0,   -1},
+    '{2,  -25, 215, 47, -57, -2, -11, -5,
+      -4, -3,  -3,  -2, -2,  -1, -1,  -1,
+      -1, -1,  -1,  -1, -1,  -1, 0,   -1}
   };
-  localparam h1_t     RST_H1     = h1_t'(51);
-  localparam h2_t     RST_H2     = h2_t'(0);
-  localparam target_t RST_TARGET = target_t'(172);
-  localparam level_t  RST_LEVEL0 = level_t'(-230);
-  localparam level_t  RST_LEVEL1 = level_t'(-77);
-  localparam level_t  RST_LEVEL2 = level_t'(77);
-  localparam level_t  RST_LEVEL3 = level_t'(230);
-  localparam logic [VGA_W-1:0]  RST_VGA  = VGA_W'(32);
-  localparam logic [CTLE_W-1:0] RST_CTLE = CTLE_W'(8);
+  localparam int RST_H1[N_RATES]     = '{51, 51};
+  localparam int RST_H2[N_RATES]     = '{0, 0};
+  localparam int RST_TARGET[N_RATES] = '{172, 172};
+  localparam int RST_LEVEL[N_RATES][NT_LEVELS] = '{
+    '{-230, -77, 77, 230},
+    '{-230, -77, 77, 230}
+  };
+  localparam int RST_VGA[N_RATES]    = '{32, 32};
+  localparam int RST_CTLE[N_RATES]   = '{8, 8};
 
-  function automatic bank_t reset_bank();
+  function automatic bank_t reset_bank(input rate_e rate);
     bank_t bank;
+    logic  r;
+    r = rate;
     bank = '0;
     bank.coef.mode = MODE_DFE;
-    bank.coef.main_pos = RST_MAIN_POS;
+    bank.coef.main_pos = RST_MAIN_POS[r];
     for (int k = 0; k < NT_TAPS; k++) begin
-      bank.coef.ffe[k] = tap_t'(RST_FFE[k]);
+      bank.coef.ffe[k] = tap_t'(RST_FFE[r][k]);
     end
-    bank.coef.h1 = RST_H1;
-    bank.coef.h2 = RST_H2;
-    bank.coef.a = RST_TARGET;
-    bank.coef.level[0] = RST_LEVEL0;
-    bank.coef.level[1] = RST_LEVEL1;
-    bank.coef.level[2] = RST_LEVEL2;
-    bank.coef.level[3] = RST_LEVEL3;
-    bank.vga = RST_VGA;
-    bank.ctle = RST_CTLE;
+    bank.coef.h1 = h1_t'(RST_H1[r]);
+    bank.coef.h2 = h2_t'(RST_H2[r]);
+    bank.coef.a = target_t'(RST_TARGET[r]);
+    for (int l = 0; l < NT_LEVELS; l++) begin
+      bank.coef.level[l] = level_t'(RST_LEVEL[r][l]);
+    end
+    bank.vga = VGA_W'(RST_VGA[r]);
+    bank.ctle = CTLE_W'(RST_CTLE[r]);
     return bank;
   endfunction
 

@@ -12,6 +12,7 @@ module nt_regs
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     // APB4
     input  logic                    i_psel,
     input  logic                    i_penable,
@@ -483,5 +484,9 @@ module nt_regs
       preset_index
   ) : rw_r[RW_ADAPT_CTRL][15:8]));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -41,7 +41,7 @@ module nt_regs_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r <= reset_bank();
+      shadow_r <= reset_bank(RATE_R106);
     end else begin
       shadow_r <= shadow_nxt;
     end
@@ -90,7 +90,7 @@ module nt_regs_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r      <= 1'b0;
-      committed_r <= reset_bank();
+      committed_r <= reset_bank(RATE_R106);
       preset_r    <= 1'b1;
       index_r     <= PRESET_FIRST;
     end else begin
@@ -168,7 +168,7 @@ module nt_regs_bank
   a_preset_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_bank(
       PRESET_FIRST
-  ) == reset_bank());
+  ) == reset_bank(RATE_R106));
 `endif
 
 endmodule

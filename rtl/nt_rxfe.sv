@@ -10,6 +10,7 @@ module nt_rxfe
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     // Datapath
     input  sample_t   [  N_SYM-1:0] i_adc_word,
     input  dac_t      [  N_SYM-1:0] i_dac_word,
@@ -228,5 +229,9 @@ module nt_rxfe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_event |-> sat_cnt_r != '0);
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

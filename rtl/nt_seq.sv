@@ -18,6 +18,7 @@ module nt_seq
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
+    input  rate_e                          i_rate,
     input  logic                           i_enable,
     input  logic                           i_restart,
     input  logic                           i_clear,
@@ -816,5 +817,9 @@ module nt_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fit_reject |-> rollback && rollback_to == ST_VGA && attempt && (load || restore));
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule

@@ -45,6 +45,10 @@ module nt_top
   // ===========================================================================
   // Registers and banks
   // ===========================================================================
+  rate_e                              rate;
+
+  assign rate = RATE_R106;
+
   cfg_t                               cfg;
   cmd_t                               cmd;
   sts_t                               sts;
@@ -150,6 +154,7 @@ module nt_top
   ) u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_rate            (rate),
       .i_psel            (i_psel),
       .i_penable         (i_penable),
       .i_pwrite          (i_pwrite),
@@ -192,6 +197,7 @@ module nt_top
   ) u_adapt (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_rate        (rate),
       .i_commit      (commit),
       .i_commit_bank (commit_bank),
       .i_snap        (snap),
@@ -236,7 +242,7 @@ module nt_top
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      committed_vga_r <= RST_VGA;
+      committed_vga_r <= VGA_W'(RST_VGA[int'(rate)]);
     end else begin
       committed_vga_r <= commit_bank.vga;
     end
@@ -245,6 +251,7 @@ module nt_top
   nt_seq u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_rate           (rate),
       .i_enable         (cfg.ctrl.seq_en),
       .i_restart        (cmd.seq_restart),
       .i_clear          (cmd.clr_cnt),
@@ -307,6 +314,7 @@ module nt_top
   ) u_tx (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_rate       (rate),
       .i_tx_data    (i_tx_data),
       .i_tx_valid   (i_tx_valid),
       .o_tx_ready   (o_tx_ready),
@@ -331,6 +339,7 @@ module nt_top
   ) u_rxfe (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_rate          (rate),
       .i_adc_word      (adc_word),
       .i_dac_word      (dac_word),
       .i_loopback      (cfg.ctrl.loopback),
@@ -367,6 +376,7 @@ module nt_top
   ) u_ffe (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (rate),
       .i_word      (rx_word),
       .i_valid     (rx_valid),
       .i_coef_next (rx_coef_next),
@@ -381,6 +391,7 @@ module nt_top
   ) u_lbdfe (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
       .i_coef_next (ffe_coef_next),
@@ -400,6 +411,7 @@ module nt_top
   ) u_mlse (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
       .i_coef_next (ffe_coef_next),
@@ -413,6 +425,7 @@ module nt_top
   ) u_dec (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_rate       (rate),
       .i_dfe_dec    (dfe_dec),
       .i_dfe_valid  (dfe_valid),
       .i_dfe_mode   (dfe_mode),
@@ -436,6 +449,7 @@ module nt_top
   ) u_cdr (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_rate       (rate),
       .i_err        (err),
       .i_dec        (err_dec),
       .i_valid      (err_valid),
@@ -473,6 +487,7 @@ module nt_top
   ) u_mon (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (rate),
       .i_bits      (o_rx_data),
       .i_valid     (host_valid),
       .i_enable    (cfg.ctrl.chk_en),

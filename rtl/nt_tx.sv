@@ -10,6 +10,7 @@ module nt_tx
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  rate_e                 i_rate,
     input  logic    [2*N_SYM-1:0] i_tx_data,
     input  logic                  i_tx_valid,
     output logic                  o_tx_ready,
@@ -256,5 +257,9 @@ module nt_tx
         bits_valid_r && bits_precode_r |-> precoded[n] + previous_sym == gray[n]);
   end
 `endif
+
+  // Rate in force, unused until the unit carries both rates
+  logic unused_rate;
+  assign unused_rate = i_rate;
 
 endmodule
