@@ -849,3 +849,78 @@ included. The faults and their fixes are listed below.
        only slows the second and third post-cursor taps.
      - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode and
        ``test_adapt_gear::test_adapt_main_en_anchor``.
+
+The 212.5 Gb/s mode changed the architecture, so its plan was reviewed in the
+same way before design work. The faults found and their fixes are listed
+below. The covering tests and runs that do not exist yet are marked as
+planned.
+
+.. list-table:: 212.5 Gb/s mode review
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-50
+     - A rate change loaded only the live bank. After a change to R212 the
+       committed and last-good banks still held the R106 reset set, so a
+       restore before the first promotion, a restore of the frozen fields and
+       c(m - 1), or a fallback after repeated rollbacks put a 53 GBd set in
+       force at 106 GBd. With the preset search over, no R212 preset came
+       back until the next reset.
+     - high
+     - A rate change is a lane restart. From the change on, the lane is as
+       after a reset in the new rate, with the configuration registers and
+       the shadow bank kept. The committed, live and last-good banks load the
+       new rate's reset set, the candidate is discarded, the preset search
+       restarts, and the slice and integrator copies reset. The load is the
+       top row of the bank arbitration, above restore, fallback, preset load,
+       commit and step. A commit during the change is held, and a status bit
+       shows the change.
+     - Planned: rate changes in both directions under traffic, followed by a
+       stuck slice that forces restores and a fallback; a commit in every
+       cycle of the change; host words in flight at the change leave in the
+       old rate exactly once; a proof of the rate seam.
+   * - DR-51
+     - The VGA term is counted once per word. With dead zones kept per
+       symbol, the largest R212 VGA sum equals the threshold and a step needs
+       more, so the VGA never steps in R212, and the preset fit check, which
+       relies on the VGA moving, never rejects a preset.
+     - medium
+     - Every sum whose term is counted per word is scaled with the active
+       symbol count, so every loop and dead zone steps in both rates.
+     - Planned: cold start in R212 on a channel whose level differs from the
+       preset's VGA target, the VGA code moving to the model's value; the
+       preset ladder in R212.
+   * - DR-52
+     - The pre-cell of the DFE grows with the word. With the grouping rule of
+       the one-rate design, 40 segments put 13 chained 16:1 muxes (about
+       4.4 ns) in the seed stage against 3.01 ns.
+     - medium
+     - The groups are re-cut to at most seven segments (about 2.5 ns), and
+       the decision stage's group chain grows to about six muxes.
+     - Planned: full-size synthesis of the 320-symbol ``nt_lbdfe`` at the
+       slow corner; the latency test in both rates.
+   * - DR-53
+     - A PHY interpolator built at 64 steps per UI in either rate caps R212
+       tracking at 48.8 ppm, and 200 ppm would need 4.10 steps per cycle,
+       past the frequency integrator.
+     - medium
+     - The interpolator step is a fixed time, 1/64 of the 53.125 GBd UI, so
+       32 steps per UI in R212 and 97.7 ppm at one step per cycle in both
+       rates. The Lane Interface Specification states it as a requirement on
+       the PHY, to be confirmed by the customer.
+     - Planned: cold start and tracking in R212 at 0 and +/-90 ppm with the
+       ADC model at 32 steps per UI; the CDR sweep in R212.
+   * - DR-54
+     - No layout form of ``nt_mlse`` with both rates legal fits under 40,000
+       cells, because a word of two 16-symbol blocks is 32 symbols, about
+       192,000 cells.
+     - low
+     - The layout form of ``nt_mlse`` uses smaller blocks or is laid out by
+       sub-module with the tail rate mux, and the README says which.
+     - Planned: ``make pnr`` of ``nt_mlse`` in that form, clean at both
+       corners.
