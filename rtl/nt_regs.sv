@@ -12,7 +12,11 @@ module nt_regs
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  rate_e                   i_rate,
+    // Rate in force and rate change
+    output rate_e                   o_rate,
+    output logic                    o_rate_busy,
+    output logic                    o_restart,
+    output logic                    o_tx_open,
     // APB4
     input  logic                    i_psel,
     input  logic                    i_penable,
@@ -71,9 +75,31 @@ module nt_regs
   word_t  wr_merged;
   word_t  wr_ones;
 
+  // ===========================================================================
+  // Rate in force
+  // ===========================================================================
+  rate_e  rate;
+  logic   rate_busy;
+  logic   restart;
+
+  nt_regs_rate u_rate (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(o_cfg.ctrl.rate),
+      .o_rate   (rate),
+      .o_busy   (rate_busy),
+      .o_restart(restart),
+      .o_tx_open(o_tx_open)
+  );
+
+  assign o_rate      = rate;
+  assign o_rate_busy = rate_busy;
+  assign o_restart   = restart;
+
   nt_regs_apb u_apb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_hold     (restart),
       .i_psel     (i_psel),
       .i_penable  (i_penable),
       .i_pwrite   (i_pwrite),
@@ -145,17 +171,29 @@ module nt_regs
   logic                    preset;
   logic                    preset_applied;
   preset_idx_t             preset_index;
+  logic                    restore;
+  logic                    fallback;
+  logic                    preset_load;
+
+  // The sequencer's last command meets the lane reset of a rate change, which
+  // drops it
+  assign restore     = i_restore && !restart;
+  assign fallback    = i_fallback && !restart;
+  assign preset_load = i_preset_load && !restart;
 
   nt_regs_bank u_bank (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_rate          (rate),
+      .i_rate_load     (restart),
+      .i_rate_busy     (rate_busy),
       .i_wr            (wr_shadow),
       .i_wr_index      (wr_index),
       .i_wr_word       (wr_merged),
       .i_commit_req    (commit_req_r),
-      .i_preset_load   (i_preset_load),
-      .i_restore       (i_restore),
-      .i_fallback      (i_fallback),
+      .i_preset_load   (preset_load),
+      .i_restore       (restore),
+      .i_fallback      (fallback),
       .o_shadow        (shadow),
       .o_committed     (committed),
       .o_host_commit   (host_commit),
@@ -168,7 +206,7 @@ module nt_regs
 
   // A load reaches nt_adapt as a commit, except beside a fallback, which
   // already takes the live and last-good banks from o_commit_bank.
-  assign o_commit = host_commit || (preset_applied && !i_fallback);
+  assign o_commit = host_commit || (preset_applied && !fallback);
   assign o_preset = preset;
   assign o_preset_applied = preset_applied;
 
@@ -187,6 +225,8 @@ module nt_regs
     status_word[3] = commit_pend;
     status_word[4] = i_sts.chk_lock;
     status_word[5] = i_sts.diverged;
+    status_word[STATUS_RATE_BIT] = rate;
+    status_word[STATUS_RATE_CHANGE_BIT] = rate_busy;
     status_word[8+:SEQ_STATE_W] = i_sts.seq_state;
 
     cdr_status_word = '0;
@@ -367,8 +407,8 @@ module nt_regs
     int_set[INT_LOS] = i_sts.events.los;
     int_set[INT_LOL] = i_sts.events.lol;
     int_set[INT_DIVERGE] = i_sts.events.diverge;
-    int_set[INT_ROLLBACK] = i_restore;
-    int_set[INT_FALLBACK] = i_fallback;
+    int_set[INT_ROLLBACK] = restore;
+    int_set[INT_FALLBACK] = fallback;
     int_set[INT_TIMEOUT] = i_sts.events.timeout;
     int_set[INT_TX_UNDERRUN] = i_sts.events.tx_underrun;
     int_set[INT_CHK_LOL] = i_sts.events.chk_lol;
@@ -395,14 +435,20 @@ module nt_regs
   // ===========================================================================
   // Configuration out
   // ===========================================================================
+  // Loop gains of the rate in force
   profile_t profile_normal;
   profile_t profile_fast;
+  word_t    cdr_normal;
+  word_t    cdr_fast;
+
+  assign cdr_normal = rate == RATE_R212 ? rw_r[RW_PROF0_CDR212] : rw_r[RW_PROF0_CDR];
+  assign cdr_fast = rate == RATE_R212 ? rw_r[RW_PROF1_CDR212] : rw_r[RW_PROF1_CDR];
 
   assign profile_normal = profile_view(
-      rw_r[RW_PROF0_CDR], rw_r[RW_PROF0_ADAPT], rw_r[RW_PROF0_TIMEOUT], rw_r[RW_PROF0_SNAP]
+      cdr_normal, rw_r[RW_PROF0_ADAPT], rw_r[RW_PROF0_TIMEOUT], rw_r[RW_PROF0_SNAP]
   );
   assign profile_fast = profile_view(
-      rw_r[RW_PROF1_CDR], rw_r[RW_PROF1_ADAPT], rw_r[RW_PROF1_TIMEOUT], rw_r[RW_PROF1_SNAP]
+      cdr_fast, rw_r[RW_PROF1_ADAPT], rw_r[RW_PROF1_TIMEOUT], rw_r[RW_PROF1_SNAP]
   );
 
   always_comb begin
@@ -416,7 +462,7 @@ module nt_regs
     });
     o_cfg.freeze = freeze_t'(rw_r[RW_ADAPT_FREEZE][$bits(freeze_t)-1:0]);
     o_cfg.adapt_ctrl = adapt_ctrl_view(rw_r[RW_ADAPT_CTRL]);
-    if (preset) o_cfg.adapt_ctrl.vga_target = preset_vga_target(preset_index);
+    if (preset) o_cfg.adapt_ctrl.vga_target = preset_vga_target(rate, preset_index);
     o_cfg.gear = gear_view(o_cfg.ctrl.profile ? rw_r[RW_PROF1_ADAPT] : rw_r[RW_PROF0_ADAPT]);
     o_cfg.guard = guard_view(rw_r[RW_GUARD]);
     o_cfg.max_rollback = rw_r[RW_SEQ_CTRL][3:0];
@@ -476,17 +522,18 @@ module nt_regs
     preset_applied && !int_status_r[INT_COMMIT_DONE] && !host_commit |=> !int_status_r[INT_COMMIT_DONE]);
 
   a_live_load_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !i_restore && !i_fallback);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> !restore && !fallback);
 
   a_target_in_force :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cfg.adapt_ctrl.vga_target == (preset ? preset_vga_target(
-      preset_index
+      rate, preset_index
   ) : rw_r[RW_ADAPT_CTRL][15:8]));
-`endif
 
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
+  // Nothing reaches the live bank in the lane reset cycle of a rate change
+  a_restart_live_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> !o_commit && !o_preset_applied);
+
+`endif
 
 endmodule

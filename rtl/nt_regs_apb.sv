@@ -7,6 +7,7 @@ module nt_regs_apb
 (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  logic                i_hold,
     input  logic                i_psel,
     input  logic                i_penable,
     input  logic                i_pwrite,
@@ -59,7 +60,8 @@ module nt_regs_apb
 
   // Ready rises at the edge that ends reset, so an access phase can complete
   // in the first cycle after it. The reset input gates it so that an access
-  // phase in the first reset cycle is held rather than taken.
+  // phase in the first reset cycle is held rather than taken. The hold input
+  // adds a wait state while the units behind the registers are in reset.
   logic ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -70,7 +72,7 @@ module nt_regs_apb
     end
   end
 
-  assign o_pready = ready_r && i_rst_n;
+  assign o_pready = ready_r && i_rst_n && !i_hold;
 
   // ===========================================================================
   // Setup-phase capture
@@ -131,7 +133,12 @@ module nt_regs_apb
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
 
   a_pready_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && $past(i_rst_n) |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && $past(
+      i_rst_n
+  ) && !i_hold |-> o_pready);
+
+  a_pready_hold :
+  assert property (@(posedge i_clk) i_hold |-> !o_pready);
 
   a_pslverr_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);

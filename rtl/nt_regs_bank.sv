@@ -9,6 +9,9 @@ module nt_regs_bank
 (
     input  logic        i_clk,
     input  logic        i_rst_n,
+    input  rate_e       i_rate,
+    input  logic        i_rate_load,
+    input  logic        i_rate_busy,
     input  logic        i_wr,
     input  bank_idx_t   i_wr_index,
     input  word_t       i_wr_word,
@@ -51,9 +54,11 @@ module nt_regs_bank
   // Commit and hold
   // ===========================================================================
   // A restore or fallback owns the live bank in its cycle, so a host commit
-  // that meets one waits a cycle. The committed bank loads together with the live
-  // bank, and o_commit_bank is the committed bank as it stands at the end of
-  // the cycle, which is what a restore or fallback must read.
+  // that meets one waits a cycle. A rate change holds it until the change
+  // ends, and requests that arrive meanwhile merge into the one held commit.
+  // The committed bank loads together with the live bank, and o_commit_bank
+  // is the committed bank as it stands at the end of the cycle, which is what
+  // a restore or fallback must read.
   logic        commit_want;
   logic        held_r;
   logic        held_nxt;
@@ -67,23 +72,25 @@ module nt_regs_bank
   preset_idx_t index_next;
   logic        load;
 
-  assign bank_busy = i_restore || i_fallback;
+  assign bank_busy = i_restore || i_fallback || i_rate_busy;
   assign commit_want = i_commit_req || held_r;
   assign o_host_commit = commit_want && !bank_busy;
   assign held_nxt = commit_want && bank_busy;
 
   // A host commit wins over a preset load, and a restore drops it. A load
   // that meets a fallback is still applied, and the fallback takes the
-  // preset from o_commit_bank.
+  // preset from o_commit_bank. The reset set of the new rate wins over all.
   assign index_next = preset_next(index_r);
-  assign load = i_preset_load && preset_r && !commit_want && !i_restore;
+  assign load = i_preset_load && preset_r && !commit_want && !i_restore && !i_rate_load;
 
   always_comb begin
     o_commit_bank = committed_r;
-    if (o_host_commit) begin
+    if (i_rate_load) begin
+      o_commit_bank = reset_bank(i_rate);
+    end else if (o_host_commit) begin
       o_commit_bank = shadow_r;
     end else if (load) begin
-      o_commit_bank = preset_bank(index_next);
+      o_commit_bank = preset_bank(i_rate, index_next);
     end
   end
 
@@ -96,8 +103,13 @@ module nt_regs_bank
     end else begin
       held_r      <= held_nxt;
       committed_r <= o_commit_bank;
-      if (o_host_commit) preset_r <= 1'b0;
-      if (load) index_r <= index_next;
+      if (i_rate_load) begin
+        preset_r <= 1'b1;
+        index_r  <= PRESET_FIRST;
+      end else begin
+        if (o_host_commit) preset_r <= 1'b0;
+        if (load) index_r <= index_next;
+      end
     end
   end
 
@@ -112,13 +124,17 @@ module nt_regs_bank
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  // Two CMD writes are at least two cycles apart
-  a_request_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit_req |-> !held_r);
-
-  // The sequencer never restores in two consecutive cycles
+  // Outside a rate change a held commit waits one cycle, because the
+  // sequencer never restores in two consecutive cycles
   a_hold_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> !bank_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && !i_rate_busy && $past(
+      !i_rate_busy
+  ) |-> !bank_busy);
+
+  a_held_applied :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r && !i_rate_busy && $past(
+      !i_rate_busy
+  ) |-> o_host_commit);
 
   // A held commit and the next request can be applied back to back
   a_commit_pulse :
@@ -127,28 +143,32 @@ module nt_regs_bank
   a_commit_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |-> !bank_busy);
 
+  // A commit during a rate change is held, never dropped
+  a_commit_held_in_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rate_busy && commit_want |=> held_r);
+
   a_commit_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |=> o_committed == $past(
       o_shadow
   ));
 
   a_committed_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit && !load |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit && !load && !i_rate_load |=>
+      $stable(
       o_committed
   ));
 
-  a_held_applied :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> o_host_commit);
-
   a_load_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_committed == preset_bank(
-      index_r
+      i_rate, index_r
   ) && index_r == $past(
       index_next
   ));
 
   a_load_index :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(index_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !load && !i_rate_load |=> $stable(
+      index_r
+  ));
 
   a_load_not_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !commit_want);
@@ -160,15 +180,35 @@ module nt_regs_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |=> !preset_r);
 
   a_flag_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit |=> $stable(preset_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_host_commit && !i_rate_load |=> $stable(
+      preset_r
+  ));
 
   a_index_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(index_r) < N_PRESETS);
 
-  a_preset_zero :
+  // The rate change loads the reset set of the new rate, which is its P0
+  a_rate_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rate_load |=> o_committed == reset_bank(
+      i_rate
+  ) && preset_r && index_r == PRESET_FIRST);
+
+  a_rate_load_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rate_load |-> !o_host_commit && !load);
+
+  a_preset_zero_r106 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_bank(
-      PRESET_FIRST
-  ) == reset_bank(RATE_R106));
+      RATE_R106, PRESET_FIRST
+  ) == reset_bank(
+      RATE_R106
+  ));
+
+  a_preset_zero_r212 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) preset_bank(
+      RATE_R212, PRESET_FIRST
+  ) == reset_bank(
+      RATE_R212
+  ));
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ package nt_regs_pkg;
   localparam int SEARCH_TRIES_W = 2;
   localparam int MSE_W = 16;
   localparam int SNR_W = 16;
+  localparam int RESTART_CYCLES = 2;  // lane reset cycle and release cycle of a rate change
 
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [WORD_W-1:0] waddr_t;
@@ -68,6 +69,8 @@ package nt_regs_pkg;
   localparam waddr_t WA_CHK_ERR_WORDS = waddr_t'(12'h094 >> 2);
   localparam waddr_t WA_CHK_CTRL = waddr_t'(12'h098 >> 2);
   localparam waddr_t WA_CDR_EYE = waddr_t'(12'h0A4 >> 2);
+  localparam waddr_t WA_PROF0_CDR212 = waddr_t'(12'h0A8 >> 2);
+  localparam waddr_t WA_PROF1_CDR212 = waddr_t'(12'h0AC >> 2);
 
   // Regions, matched on the word address above the index bits
   localparam int BANK_REGION_W = WORD_W - BANK_IDX_W;
@@ -111,7 +114,9 @@ package nt_regs_pkg;
   localparam int RW_MON_CTRL = 19;
   localparam int RW_CHK_CTRL = 20;
   localparam int RW_CDR_EYE = 21;
-  localparam int N_RW = 22;
+  localparam int RW_PROF0_CDR212 = 22;
+  localparam int RW_PROF1_CDR212 = 23;
+  localparam int N_RW = 24;
 
   localparam waddr_t RW_ADDR[N_RW] = '{
       WA_CTRL,
@@ -135,11 +140,13 @@ package nt_regs_pkg;
       WA_SEQ_CTRL,
       WA_MON_CTRL,
       WA_CHK_CTRL,
-      WA_CDR_EYE
+      WA_CDR_EYE,
+      WA_PROF0_CDR212,
+      WA_PROF1_CDR212
   };
 
   localparam word_t RW_MASK[N_RW] = '{
-      32'h0000_7FFF,  // CTRL
+      32'h0000_FFFF,  // CTRL
       32'h0000_07FF,  // INT_ENABLE
       32'h3F3F_3F3F,  // TX_FIR
       32'h00FF_FF0F,  // SIGDET
@@ -160,7 +167,9 @@ package nt_regs_pkg;
       32'h0000_031F,  // SEQ_CTRL
       32'h0000_0F0F,  // MON_CTRL
       32'h0000_000F,  // CHK_CTRL
-      32'h00FF_FFFF  // CDR_EYE
+      32'h00FF_FFFF,  // CDR_EYE
+      32'h1F1F_FFFF,  // PROF0_CDR212
+      32'h1F1F_FFFF  // PROF1_CDR212
   };
 
   localparam word_t RW_RESET[N_RW] = '{
@@ -185,7 +194,9 @@ package nt_regs_pkg;
       32'h0000_0114,  // SEQ_CTRL      MAX_ROLLBACK 4, SEARCH_EN 1, SEARCH_TRIES 1
       32'h0000_0406,  // MON_CTRL      MSE_WIN 6, EYE_DWELL 4
       32'h0000_0004,  // CHK_CTRL      LIMIT 4
-      32'h0040_2028  // CDR_EYE       THR 40, LOCK 32, UNLOCK 64
+      32'h0040_2028,  // CDR_EYE       THR 40, LOCK 32, UNLOCK 64
+      32'h0008_846C,  // PROF0_CDR212  12, 4, 8, 0, FD 3, 4
+      32'h020A_868D  // PROF1_CDR212  13, 6, 10, 2, FD 4, 4
   };
 
   // ===========================================================================
@@ -196,6 +207,12 @@ package nt_regs_pkg;
   localparam int SEQ_PRESET_LSB = 4;  // SEQ_STATUS
   localparam int SEQ_SEARCH_BIT = 6;  // SEQ_STATUS
   localparam int SEQ_PRESET_FLAG_BIT = 7;  // SEQ_STATUS
+
+  // ===========================================================================
+  // Rate fields
+  // ===========================================================================
+  localparam int STATUS_RATE_BIT = 6;
+  localparam int STATUS_RATE_CHANGE_BIT = 7;
 
   // ===========================================================================
   // Command bits
@@ -225,6 +242,7 @@ package nt_regs_pkg;
   // Control fields to the units
   // ===========================================================================
   typedef struct packed {
+    rate_e   rate;
     logic    eye_en;
     logic    slice_adapt_en;
     logic    adapt_en;

@@ -306,8 +306,15 @@ module nt_seq
   // Fit check
   localparam int FIT_COUNT_W = $clog2(N_PRESETS + 1);
   localparam logic [FIT_COUNT_W-1:0] FIT_ROUND = FIT_COUNT_W'(N_PRESETS);
-  localparam logic [VGA_W-1:0] FIT_BELOW = VGA_W'(PRESET_FIT_BELOW);
-  localparam logic [VGA_W-1:0] FIT_ABOVE = VGA_W'(PRESET_FIT_ABOVE);
+
+  // Fit window of the rate's ladder
+  logic [VGA_W-1:0] fit_below;
+  logic [VGA_W-1:0] fit_above;
+
+  assign fit_below = i_rate == RATE_R212 ? VGA_W'(PRESET_FIT_BELOW[RATE_R212]) :
+      VGA_W'(PRESET_FIT_BELOW[RATE_R106]);
+  assign fit_above = i_rate == RATE_R212 ? VGA_W'(PRESET_FIT_ABOVE[RATE_R212]) :
+      VGA_W'(PRESET_FIT_ABOVE[RATE_R106]);
 
   logic [FIT_COUNT_W-1:0] fit_count_r;
   logic                   fit_on;
@@ -316,8 +323,8 @@ module nt_seq
   logic                   misfit;
 
   assign fit_on   = searching && fit_count_r != FIT_ROUND;
-  assign vga_low  = i_vga_code < i_committed_vga && i_committed_vga - i_vga_code > FIT_BELOW;
-  assign vga_high = i_vga_code > i_committed_vga && i_vga_code - i_committed_vga > FIT_ABOVE;
+  assign vga_low  = i_vga_code < i_committed_vga && i_committed_vga - i_vga_code > fit_below;
+  assign vga_high = i_vga_code > i_committed_vga && i_vga_code - i_committed_vga > fit_above;
   assign misfit   = fit_on && (vga_low || vga_high);
 
   // ===========================================================================
@@ -816,10 +823,10 @@ module nt_seq
   a_fit_is_try :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fit_reject |-> rollback && rollback_to == ST_VGA && attempt && (load || restore));
-`endif
 
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
+  // The rate changes only while the unit is held in reset
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+`endif
 
 endmodule

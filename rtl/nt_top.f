@@ -7,6 +7,7 @@ nt_ffe_pkg.sv
 nt_mlse_pkg.sv
 nt_regs_apb.sv
 nt_regs_bank.sv
+nt_regs_rate.sv
 nt_regs.sv
 nt_adapt_corr.sv
 nt_adapt_engine.sv

@@ -19,6 +19,7 @@ module nt_top
     output logic [         PI_W-1:0] o_pi_code,
     output logic [        VGA_W-1:0] o_vga_code,
     output logic [       CTLE_W-1:0] o_ctle_code,
+    output logic                     o_rate,
     // Host
     input  logic [      2*N_SYM-1:0] i_tx_data,
     input  logic                     i_tx_valid,
@@ -45,9 +46,16 @@ module nt_top
   // ===========================================================================
   // Registers and banks
   // ===========================================================================
+  // Every unit but nt_regs takes the lane reset, which the first cycle of a
+  // rate change adds to the block reset.
   rate_e                              rate;
+  logic                               rate_busy;
+  logic                               restart;
+  logic                               tx_open;
+  logic                               lane_rst_n;
 
-  assign rate = RATE_R106;
+  assign lane_rst_n = i_rst_n && !restart;
+  assign o_rate     = rate;
 
   cfg_t                               cfg;
   cmd_t                               cmd;
@@ -146,15 +154,20 @@ module nt_top
   logic                               seq_vga_en;
   logic          [             3:0]   slice_win;
 
+  // The DAC word of the lane reset cycle would be a word of the old rate, so
+  // it is replaced by zero codes.
   assign adc_word   = i_adc_data;
-  assign o_dac_data = dac_word;
+  assign o_dac_data = restart ? '0 : dac_word;
 
   nt_regs #(
       .N_SLICE(N_SLICE)
   ) u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_rate            (rate),
+      .o_rate            (rate),
+      .o_rate_busy       (rate_busy),
+      .o_restart         (restart),
+      .o_tx_open         (tx_open),
       .i_psel            (i_psel),
       .i_penable         (i_penable),
       .i_pwrite          (i_pwrite),
@@ -196,7 +209,7 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_adapt (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (lane_rst_n),
       .i_rate        (rate),
       .i_commit      (commit),
       .i_commit_bank (commit_bank),
@@ -241,7 +254,7 @@ module nt_top
   logic [VGA_W-1:0] committed_vga_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!lane_rst_n) begin
       committed_vga_r <= VGA_W'(RST_VGA[int'(rate)]);
     end else begin
       committed_vga_r <= commit_bank.vga;
@@ -250,7 +263,7 @@ module nt_top
 
   nt_seq u_seq (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (lane_rst_n),
       .i_rate           (rate),
       .i_enable         (cfg.ctrl.seq_en),
       .i_restart        (cmd.seq_restart),
@@ -303,21 +316,38 @@ module nt_top
   end
 
   // The status outputs are low from the first reset cycle, ahead of their flops
-  assign o_link_up = seq_link_up && i_rst_n;
+  assign o_link_up = seq_link_up && lane_rst_n;
   assign o_irq     = irq && i_rst_n;
 
   // ===========================================================================
   // Transmit path
   // ===========================================================================
+  // The host handshake is closed from the first cycle of a rate change to the
+  // end of its RESTART, so no word is taken in that time and none is sent twice
+  logic tx_ready;
+  logic tx_valid;
+  logic tx_open_r;
+
+  assign o_tx_ready = tx_ready && tx_open;
+  assign tx_valid   = i_tx_valid && tx_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_open_r <= 1'b1;
+    end else begin
+      tx_open_r <= tx_open;
+    end
+  end
+
   nt_tx #(
       .N_SYM(N_SYM)
   ) u_tx (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (lane_rst_n),
       .i_rate       (rate),
       .i_tx_data    (i_tx_data),
-      .i_tx_valid   (i_tx_valid),
-      .o_tx_ready   (o_tx_ready),
+      .i_tx_valid   (tx_valid),
+      .o_tx_ready   (tx_ready),
       .i_src        (cfg.ctrl.tx_src),
       .i_precode    (cfg.ctrl.tx_precode),
       .i_fir_pre    (cfg.tx_fir.pre),
@@ -338,7 +368,7 @@ module nt_top
       .N_SLICE(N_SLICE)
   ) u_rxfe (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (lane_rst_n),
       .i_rate          (rate),
       .i_adc_word      (adc_word),
       .i_dac_word      (dac_word),
@@ -375,7 +405,7 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_ffe (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (lane_rst_n),
       .i_rate      (rate),
       .i_word      (rx_word),
       .i_valid     (rx_valid),
@@ -390,7 +420,7 @@ module nt_top
       .SEG  (SEG)
   ) u_lbdfe (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (lane_rst_n),
       .i_rate      (rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
@@ -410,7 +440,7 @@ module nt_top
       .BLK  (BLK)
   ) u_mlse (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (lane_rst_n),
       .i_rate      (rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
@@ -424,7 +454,7 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_dec (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (lane_rst_n),
       .i_rate       (rate),
       .i_dfe_dec    (dfe_dec),
       .i_dfe_valid  (dfe_valid),
@@ -439,7 +469,7 @@ module nt_top
       .o_seam       ()
   );
 
-  assign o_rx_valid = host_valid && i_rst_n;
+  assign o_rx_valid = host_valid && lane_rst_n;
 
   // ===========================================================================
   // Clock recovery
@@ -448,7 +478,7 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_cdr (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (lane_rst_n),
       .i_rate       (rate),
       .i_err        (err),
       .i_dec        (err_dec),
@@ -486,7 +516,7 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_mon (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (lane_rst_n),
       .i_rate      (rate),
       .i_bits      (o_rx_data),
       .i_valid     (host_valid),
@@ -523,7 +553,7 @@ module nt_top
   logic diverge_event;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!lane_rst_n) begin
       sig_det_r  <= 1'b0;
       diverged_r <= 1'b0;
     end else begin
@@ -557,7 +587,7 @@ module nt_top
     sts.events.adc_sat     = adc_sat_event;
     sts.events.link_up     = seq_link_event;
     sts.events.chk_lol     = chk_lol;
-    sts.events.tx_underrun = tx_underrun;
+    sts.events.tx_underrun = tx_underrun && tx_open_r;
     sts.events.timeout     = seq_timeout_event;
     sts.events.diverge     = diverge_event;
     sts.events.lol         = cdr_lol;
@@ -572,11 +602,30 @@ module nt_top
   a_rx_valid_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rx_valid && !o_link_up && !o_irq);
 
-  // The PI code moves at most one step per cycle
+  a_lane_reset :
+  assert property (@(posedge i_clk) !lane_rst_n |-> !o_rx_valid && !o_link_up && !o_tx_ready);
+
+  // The PI code moves at most one step per cycle outside the lane reset
   a_pi_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!lane_rst_n) $past(lane_rst_n) |->
       (o_pi_code == $past(o_pi_code)) || (o_pi_code == $past(o_pi_code) + 1'b1)
       || (o_pi_code == $past(o_pi_code) - 1'b1));
+
+  // No host word is taken during a rate change
+  a_tx_closed_in_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rate_busy |-> !o_tx_ready);
+
+  // The rate on the port changes only in the lane reset cycle
+  a_rate_at_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && o_rate != $past(o_rate) |-> restart && !lane_rst_n);
+
+  a_dac_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> o_dac_data == '0);
+
+  // A commit never reaches the live bank during a rate change
+  a_commit_after_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rate_busy |-> !u_regs.host_commit);
 `endif
 
 endmodule
