@@ -1,5 +1,5 @@
 # =============================================================================
-# nt_commit.sby : commits applied once and whole, held commit included
+# nt_commit.sby : commits applied once and whole, rate change included
 # =============================================================================
 
 [options]
@@ -10,7 +10,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang nt_pkg.sv nt_regs_pkg.sv nt_preset_pkg.sv nt_regs_bank.sv nt_commit_fv.sv --top nt_commit_fv
+read_slang nt_pkg.sv nt_regs_pkg.sv nt_preset_pkg.sv nt_regs_bank.sv nt_regs_rate.sv nt_commit_fv.sv --top nt_commit_fv
 prep -top nt_commit_fv
 
 [files]
@@ -18,4 +18,5 @@ rtl/nt_pkg.sv
 rtl/nt_regs_pkg.sv
 rtl/nt_preset_pkg.sv
 rtl/nt_regs_bank.sv
+rtl/nt_regs_rate.sv
 dv/formal/regs/nt_commit_fv.sv

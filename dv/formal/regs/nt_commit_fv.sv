@@ -9,6 +9,7 @@ module nt_commit_fv
 (
     input logic      i_clk,
     input logic      i_rst_n,
+    input rate_e     i_rate_request,
     input logic      i_wr,
     input bank_idx_t i_wr_index,
     input word_t     i_wr_word,
@@ -18,18 +19,34 @@ module nt_commit_fv
     input logic      i_fallback
 );
 
-  bank_t shadow;
-  bank_t committed;
-  bank_t commit_bank;
-  logic  commit;
-  logic  commit_pend;
-  logic  load;
-  logic  preset;
+  rate_e       rate;
+  logic        rate_busy;
+  logic        rate_load;
+  bank_t       shadow;
+  bank_t       committed;
+  bank_t       commit_bank;
+  logic        commit;
+  logic        commit_pend;
+  logic        load;
+  logic        preset;
   preset_idx_t index;
+
+  nt_regs_rate u_rate (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_request(i_rate_request),
+      .o_rate   (rate),
+      .o_busy   (rate_busy),
+      .o_restart(rate_load),
+      .o_tx_open()
+  );
 
   nt_regs_bank u_bank (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_rate          (rate),
+      .i_rate_load     (rate_load),
+      .i_rate_busy     (rate_busy),
       .i_wr            (i_wr),
       .i_wr_index      (i_wr_index),
       .i_wr_word       (i_wr_word),
@@ -52,7 +69,8 @@ module nt_commit_fv
   // ===========================================================================
   // A CMD write takes a setup and an access cycle, so commit requests are
   // at least two cycles apart. The sequencer issues at most one of restore
-  // and fallback in a cycle, and never in two consecutive cycles.
+  // and fallback in a cycle, and never in two consecutive cycles. The rate
+  // request is free.
   logic request_r;
   logic busy_r;
 
@@ -73,21 +91,25 @@ module nt_commit_fv
   // ===========================================================================
   // Outstanding commits
   // ===========================================================================
-  // A request adds one and an application takes one away. wait_r counts the
-  // cycles an outstanding commit has waited.
-  logic [1:0] outstanding_r;
+  // A request makes a commit pending and an application ends it. Requests
+  // that arrive while a rate change holds a commit merge into it. wait_r
+  // counts the cycles outside a change that a pending commit has waited.
+  logic       pending_r;
+  logic       pending;
+  logic       merge_ok_r;
   logic [1:0] wait_r;
-  logic [1:0] outstanding;
 
-  assign outstanding = outstanding_r + 2'(i_commit_req);
+  assign pending = pending_r || i_commit_req;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      outstanding_r <= '0;
-      wait_r        <= '0;
+      pending_r  <= 1'b0;
+      merge_ok_r <= 1'b0;
+      wait_r     <= '0;
     end else begin
-      outstanding_r <= outstanding - 2'(commit);
-      if (outstanding - 2'(commit) == '0) wait_r <= '0;
+      pending_r  <= pending && !commit;
+      merge_ok_r <= pending && !commit && (merge_ok_r || rate_busy);
+      if (!pending || commit || rate_busy) wait_r <= '0;
       else if (wait_r != '1) wait_r <= wait_r + 1'b1;
     end
   end
@@ -95,9 +117,10 @@ module nt_commit_fv
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // Each request is applied exactly once, at most one cycle late, never in a
-  // cycle that restores or falls back, and the committed bank changes only
-  // by a commit, which loads the whole shadow bank of its cycle.
+  // Each request is applied once, in the first cycle after a rate change that
+  // held it or at most one cycle late otherwise, never in a cycle that
+  // restores, falls back or changes the rate, and the committed bank changes
+  // only by a commit, a preset load or the rate change.
   logic checking_r = 1'b0;
   logic check;
 
@@ -109,47 +132,61 @@ module nt_commit_fv
 
   bank_t shadow_r;
   bank_t committed_r;
+  rate_e rate_r;
   logic  commit_r;
   logic  load_r;
+  logic  rate_load_r;
 
   always_ff @(posedge i_clk) begin
     shadow_r    <= shadow;
     committed_r <= committed;
+    rate_r      <= rate;
     commit_r    <= check && commit;
     load_r      <= check && load;
+    rate_load_r <= check && rate_load;
   end
 
   a_applied_once :
-  assert property (@(posedge i_clk) !check || (!commit || outstanding != '0) && outstanding <= 2'd1);
+  assert property (@(posedge i_clk) !check || !commit || pending);
+
+  a_merge_in_change :
+  assert property (@(posedge i_clk) !check || !(i_commit_req && pending_r) || merge_ok_r);
 
   a_applied_in_time :
   assert property (@(posedge i_clk) !check || wait_r <= 2'd1);
 
   a_alone_on_bank :
-  assert property (@(posedge i_clk) !check || !(commit && (i_restore || i_fallback)));
+  assert property (@(posedge i_clk) !check || !(commit && (i_restore || i_fallback || rate_busy)));
 
   a_pending_flag :
-  assert property (@(posedge i_clk) !check || commit_pend == (outstanding_r != '0));
+  assert property (@(posedge i_clk) !check || commit_pend == pending_r);
 
   a_whole_set :
   assert property (@(posedge i_clk) !(check && commit_r) || committed == shadow_r);
 
   a_no_other_change :
-  assert property (@(posedge i_clk)
-      !(check && checking_r && !commit_r && !load_r && $past(check)) || committed == committed_r);
+  assert property (@(posedge i_clk) !(check && checking_r && !commit_r && !load_r && !rate_load_r
+      && $past(check)) || committed == committed_r);
 
   a_commit_bank :
-  assert property (@(posedge i_clk) !check || commit_bank == (commit ? shadow :
-      load ? preset_bank(preset_next(index)) : committed));
+  assert property (@(posedge i_clk) !check || commit_bank == (rate_load ? reset_bank(rate) :
+      commit ? shadow : load ? preset_bank(rate, preset_next(index)) : committed));
 
   // A preset load is applied only with the flag set, no commit outstanding
-  // and no restore, and it loads the whole next preset
+  // and no restore or rate load, and it loads the whole next preset of the
+  // rate in force
   a_load_arbitration :
   assert property (@(posedge i_clk)
-      !check || load == (i_preset_load && preset && outstanding == '0 && !i_restore));
+      !check || load == (i_preset_load && preset && !pending && !i_restore && !rate_load));
 
   a_load_whole :
-  assert property (@(posedge i_clk) !(check && load_r) || committed == preset_bank(index));
+  assert property (@(posedge i_clk) !(check && load_r) || committed == preset_bank(rate_r, index));
+
+  // The rate change loads the reset set of the new rate and points the
+  // search at its P0
+  a_rate_load_whole :
+  assert property (@(posedge i_clk)
+      !(check && rate_load_r) || committed == reset_bank(rate) && preset && index == PRESET_FIRST);
 
   a_flag_cleared :
   assert property (@(posedge i_clk) !(check && commit_r) || !preset);

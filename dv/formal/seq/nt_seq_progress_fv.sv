@@ -10,6 +10,7 @@ module nt_seq_progress_fv
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
+    input rate_e                i_rate,
     input logic                 i_enable,
     input logic                 i_restart,
     input logic                 i_clear,
@@ -67,6 +68,18 @@ module nt_seq_progress_fv
     profile.to_adapt = 8'(i_small_timeouts[3]);
   end
 
+  // The rate changes only while the unit is in reset
+  logic  rst_n_r;
+  rate_e rate_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+    rate_r  <= i_rate;
+  end
+
+  m_rate_stable :
+  assume property (@(posedge i_clk) !(i_rst_n && rst_n_r) || i_rate == rate_r);
+
   snap_cmd_t                   snap;
   logic                        load;
   logic                        search;
@@ -76,6 +89,7 @@ module nt_seq_progress_fv
   nt_seq u_seq (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_rate          (i_rate),
       .i_enable        (i_enable),
       .i_restart       (i_restart),
       .i_clear         (i_clear),

@@ -40,7 +40,9 @@ class Flag:
 async def test_random_status(dut):
     """Signal, lock and divergence in random spells, with restarts and resets."""
     rng = np.random.default_rng(4301)
+    rate_rng = np.random.default_rng(4302)
     dut.i_rst_n.value = 0
+    dut.i_rate.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     flags = {
         "i_sig_det": Flag(rng, 0.9, 800),
@@ -68,7 +70,11 @@ async def test_random_status(dut):
     dut.i_profile.value = int(rng.integers(0, 1 << 63))
     for cycle in range(CYCLES):
         await FallingEdge(dut.i_clk)
-        dut.i_rst_n.value = 0 if cycle < 3 or rng.random() < 0.0002 else 1
+        in_reset = cycle < 3 or rng.random() < 0.0002
+        dut.i_rst_n.value = 0 if in_reset else 1
+        # the rate changes only in reset
+        if in_reset:
+            dut.i_rate.value = int(rate_rng.integers(0, 2))
         for name, flag in flags.items():
             getattr(dut, name).value = flag.step()
         dut.i_restart.value = int(rng.random() < 0.0005)
@@ -101,7 +107,7 @@ async def start_search(dut, max_rollback, tries):
     """Reset, then run the sequencer on presets with a fixed profile."""
     for name in ("i_restart", "i_clear", "i_manual_cdr_en", "i_manual_track",
                  "i_manual_adapt", "i_manual_slice", "i_diverged", "i_mse",
-                 "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win", "i_profile"):
+                 "i_mse_valid", "i_mse_win", "i_lock_win", "i_sd_win", "i_profile", "i_rate"):
         getattr(dut, name).value = 0
     dut.i_enable.value = 1
     dut.i_sig_det.value = 1
@@ -672,6 +678,7 @@ class RandomLane:
 async def run_against_model(dut, scenario, cycles):
     """Drive random inputs and compare every sequencer output with the model."""
     dut.i_rst_n.value = 0
+    dut.i_rate.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
     lane = RandomLane(dut, scenario)
     lane.draw_config()
