@@ -78,6 +78,12 @@ CONFIGS = {
         "params": {},
         "tests": "dv/tests/unit/commit",
     },
+    "rateseam": {
+        "top": "nt_rate_seam_fv",
+        "filelist": "dv/tests/unit/rateseam/tb.f",
+        "params": {},
+        "tests": "dv/tests/unit/rateseam",
+    },
     "seqprog": {
         "top": "nt_seq_progress_fv",
         "filelist": "dv/tests/unit/seqprog/tb.f",
