@@ -58,9 +58,10 @@ module nt_regs_rate
           restart_nxt = 1'b1;
         end
       end
+      // A rate written during the change starts the next change at once
       PH_RESTART: begin
         if (count_r == RESTART_LAST) begin
-          phase_nxt = PH_RUN;
+          phase_nxt = (i_request != rate_r) ? PH_DRAIN : PH_RUN;
           count_nxt = '0;
         end
       end
@@ -118,12 +119,12 @@ module nt_regs_rate
   // DRAIN lasts TX_LATENCY cycles, RESTART follows it at once
   a_drain_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r == PH_RUN && phase_nxt == PH_DRAIN |=> (phase_r == PH_DRAIN) [* TX_LATENCY] ##1
+      phase_r != PH_DRAIN && phase_nxt == PH_DRAIN |=> (phase_r == PH_DRAIN) [* TX_LATENCY] ##1
       restart_r);
 
   a_restart_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restart_r |-> (phase_r == PH_RESTART) [* RESTART_CYCLES] ##1 phase_r == PH_RUN);
+      restart_r |-> (phase_r == PH_RESTART) [* RESTART_CYCLES] ##1 phase_r != PH_RESTART);
 `endif
 
 endmodule
