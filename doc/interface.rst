@@ -11,11 +11,15 @@ Nitre-DSP Lane Interface Specification
 Design
 ======
 
-Nitre-DSP (``nt_top``) is the digital signal processor of one 106.25 Gb/s PAM4
-SerDes lane. It runs on one clock, the recovered line clock divided by 160
-(332.03 MHz, 3011.8 ps), and moves one word of 160 symbols per cycle in each
-direction. No datapath stage stalls, so every pipeline depth is fixed and the
-latency from any input port to any output port is the same after every reset.
+Nitre-DSP (``nt_top``) is the digital signal processor of one PAM4 SerDes lane
+at 106.25 Gb/s (rate R106, 53.125 GBd) or 212.5 Gb/s (rate R212, 106.25 GBd).
+It runs on one clock of 332.03 MHz (3011.8 ps), the recovered line clock
+divided by 160 in R106 and by 320 in R212, and moves one word of 320 symbol
+positions per cycle in each direction. In R106 the lower 160 positions of
+every word are active, and in R212 all 320 (section `Line rate`_). The rate is
+a register field, and the block is built once for both rates. No datapath
+stage stalls, so every pipeline depth is fixed and the latency from any input
+port to any output port is the same after every reset in either rate.
 
 The receive path is a straight pipeline. ADC words enter ``nt_rxfe``, which
 corrects each slice and feeds ``nt_ffe``. The FFE output goes to both detectors,
@@ -23,7 +27,7 @@ corrects each slice and feeds ``nt_ffe``. The FFE output goes to both detectors,
 ``nt_dec`` and the host. The loop-break DFE always runs, because its decisions
 and error samples drive ``nt_cdr``, ``nt_adapt`` and ``nt_mon`` in both modes.
 ``nt_seq`` steps the lane through start-up and recovery, and ``nt_regs`` holds
-the configuration, the coefficient banks and the status.
+the configuration, the coefficient banks, the status and the rate in force.
 
 The transmit path is ``nt_tx``. Host bits or PRBS are Gray mapped, optionally
 precoded, shaped by a 4-tap FIR and sent as DAC codes. A near-end loopback
@@ -39,7 +43,7 @@ unit's input port to its output port.
    ============  ==============================================================  =========
    ``nt_rxfe``   input register, loopback mux, slice correction, saturation      3
                  counter, signal detect, slice adaptation
-   ``nt_ffe``    24-tap FFE, same taps on all 160 phases                         6
+   ``nt_ffe``    24-tap FFE, same taps on all 320 phases                         6
    ``nt_lbdfe``  two-tap loop-break DFE, error samples                           4 (errors 5)
    ``nt_mlse``   four-state Viterbi for a 1+aD target, block-parallel            9
    ``nt_dec``    detector select, polarity, 1/(1+D) decode, Gray demap           1
@@ -48,20 +52,21 @@ unit's input port to its output port.
    ``nt_adapt``  live coefficient set, SS-LMS, freeze masks, divergence guard    --
    ``nt_seq``    start-up and recovery sequencer, snapshots, profiles            --
    ``nt_mon``    PRBS checker, burst histogram, MSE and SNR, eye scanner         --
-   ``nt_regs``   APB4 slave, register map, coefficient banks, interrupt          --
+   ``nt_regs``   APB4 slave, register map, coefficient banks, interrupt, rate    --
+                 in force and rate change
    ============  ==============================================================  =========
 
 Sizes are module parameters with the full-size defaults of the table below.
-Reduced configurations are legal where the word is a multiple of the DFE
-segment, the MLSE block and the slice count. The requirements' targets are
-measured at full size.
+Reduced configurations are legal where the word is a multiple of twice the DFE
+segment, twice the MLSE block and twice the slice count, so that both rates
+are legal in every build. The requirements' targets are measured at full size.
 
 .. table:: Size parameters
 
    ===========  =======  ==================================
    Parameter    Default  Meaning
    ===========  =======  ==================================
-   ``N_SYM``    160      symbols per word
+   ``N_SYM``    320      symbol positions per word
    ``N_SLICE``  32       ADC slices
    ``SEG``      8        DFE loop segment length
    ``BLK``      16       MLSE block length and overlap
@@ -100,6 +105,11 @@ first cycle with ``o_tx_ready`` high. Datapath registers
 without a reset (sample and coefficient pipelines) never reach a loop state or
 an output while their valid bit is low, so their start-up value does not matter.
 
+A reset sets the rate in force to R106 and ends a rate change in progress.
+A rate change (section `Rate change`_) resets every unit but ``nt_regs`` for
+one cycle, the lane reset, and the lane then leaves it as it leaves a reset,
+with the registers and the shadow bank kept.
+
 The sequencer restart (``CMD.SEQ_RESTART``) is not a reset. It returns
 ``nt_seq`` to its first state and leaves the datapath, the registers and the
 coefficient banks as they are.
@@ -109,8 +119,11 @@ Ports
 =====
 
 Words are packed with element 0 in the least significant bits. Sample 0 of a
-word is the oldest in time, and sample i comes from ADC slice i mod 32. Every
-port is synchronous to ``i_clk``. The ports are listed below.
+word is the oldest in time, and sample i comes from ADC slice i mod 32. In R106
+only the lower half of every word is active: the upper half of ``i_adc_data``
+and ``i_tx_data`` is ignored, and the upper half of ``o_dac_data`` and
+``o_rx_data`` is zero. Every port is synchronous to ``i_clk``. The ports are
+listed below at full size.
 
 .. table:: Top-level ports
 
@@ -119,15 +132,16 @@ port is synchronous to ``i_clk``. The ports are listed below.
    ================  ===  =====  =========  ====================================================
    ``i_clk``         in   1      --         DSP clock, 332.03 MHz
    ``i_rst_n``       in   1      --         synchronous reset, active low
-   ``i_adc_data``    in   1280   --         160 samples, signed 8-bit, sample i in [8i+7:8i]
-   ``o_dac_data``    out  1120   0          160 DAC codes, signed 7-bit, code i in [7i+6:7i]
-   ``o_pi_code``     out  7      0          interpolator code, 64 steps per UI, modulo 128
+   ``i_adc_data``    in   2560   --         320 samples, signed 8-bit, sample i in [8i+7:8i]
+   ``o_dac_data``    out  2240   0          320 DAC codes, signed 7-bit, code i in [7i+6:7i]
+   ``o_pi_code``     out  7      0          interpolator code, modulo 128 (section `Line rate`_)
    ``o_vga_code``    out  6      32         VGA code of the live set
    ``o_ctle_code``   out  4      8          CTLE code of the live set
-   ``i_tx_data``     in   320    --         host transmit bits, symbol i in [2i+1:2i]
+   ``o_rate``        out  1      0          rate in force, 0 R106, 1 R212
+   ``i_tx_data``     in   640    --         host transmit bits, symbol i in [2i+1:2i]
    ``i_tx_valid``    in   1      --         host transmit word valid
    ``o_tx_ready``    out  1      0          transmit word accepted when valid and ready
-   ``o_rx_data``     out  320    --         host receive bits, symbol i in [2i+1:2i]
+   ``o_rx_data``     out  640    --         host receive bits, symbol i in [2i+1:2i]
    ``o_rx_valid``    out  1      0          host receive word valid
    ``o_link_up``     out  1      0          sequencer is in tracking
    ``i_psel``        in   1      --         APB4 select
@@ -146,8 +160,9 @@ port is synchronous to ``i_clk``. The ports are listed below.
 Host transmit
 -------------
 
-``o_tx_ready`` is high in every cycle after reset. A word is taken when
-``i_tx_valid`` and ``o_tx_ready`` are both high. When the host source is
+``o_tx_ready`` is high in every cycle after reset except during a rate change
+(section `Rate change`_). A word is taken when ``i_tx_valid`` and
+``o_tx_ready`` are both high. When the host source is
 selected and no word is offered in a cycle, the transmitter sends a word of zero
 bits in its place, adds one to ``TX_UNDERRUN_CNT`` at the end of that cycle
 and sets ``INT_STATUS.TX_UNDERRUN`` at the end of the next cycle. With a PRBS or zero source selected, offered words
@@ -158,16 +173,19 @@ Host receive
 
 ``o_rx_valid`` is the word valid bit at the output of ``nt_dec``. It is low
 after reset until the first word that entered ``nt_rxfe`` after reset reaches
-the host port, and low for the seam cycles of a detector mode change (section
-`Detector mode change`_). ``o_rx_data`` is not defined while ``o_rx_valid`` is
-low.
+the host port, low for the seam cycles of a detector mode change (section
+`Detector mode change`_) and low after a rate change until the first word of
+the new rate reaches the host port. ``o_rx_data`` is not defined while
+``o_rx_valid`` is low.
 
 APB4
 ----
 
 The register port is an APB4 slave with a 12-bit byte address and 32-bit
-registers on word addresses. The slave has no wait states. ``o_pready`` is high
-in every access phase after reset, so every access takes two cycles. Read data
+registers on word addresses. The slave has no wait states outside the lane
+reset of a rate change. ``o_pready`` is high in every access phase after
+reset except in the lane reset cycle, so every other access takes two
+cycles. Read data
 is captured at the end of the setup phase and driven in the access phase.
 Writes take effect at the end of the access phase and honour ``i_pstrb`` per
 byte lane. ``i_pprot`` is ignored.
@@ -191,6 +209,186 @@ Interrupt
 
 ``o_irq`` is high while any bit of ``INT_STATUS`` is set with its enable bit set
 in ``INT_ENABLE``. It is registered, so it follows the status by one cycle.
+
+
+Line rate
+=========
+
+The rate in force selects the active symbols of every word, as listed below.
+It is a register of ``nt_regs``, reset to R106, shown in ``STATUS.RATE`` and
+on ``o_rate``, and changed only through ``CTRL.RATE`` by a rate change
+(section `Rate change`_).
+
+.. table:: Rates
+
+   ====  =========  ===========  ==========  ==============  ===============  ===========
+   Rate  CTRL.RATE  Line rate    Baud rate   Active symbols  Active count A   Host bits
+   ====  =========  ===========  ==========  ==============  ===============  ===========
+   R106  0          106.25 Gb/s  53.125 GBd  0 to 159        160              0 to 319
+   R212  1          212.5 Gb/s   106.25 GBd  0 to 319        320              0 to 639
+   ====  =========  ===========  ==========  ==============  ===============  ===========
+
+In R212 the lane behaves exactly as the same design with a word of N_SYM
+symbols, all active. In R106 it behaves exactly as the design with a word of
+N_SYM/2 symbols placed on the lower half of every word. Inputs above the
+active half have no effect on any state or output, and the outputs
+``o_dac_data`` and ``o_rx_data`` are zero above it. The rules below are the
+only other differences between the rates:
+
+- every value carried from one word into the next is taken from the last
+  active symbol, A - 1;
+- every count of symbols, hits or errors counts active symbols only;
+- every threshold, dead zone or limit compared with a sum over the symbols of
+  a word or of a window of words, and every term counted once per word that
+  enters such a sum, is doubled in R212 against the same register value;
+- every mean per symbol (MSE, SNR) has the same scale in both rates;
+- timeouts and windows counted in cycles or words are the same in both rates;
+- the reset set and the preset ladder (section `Presets`_), the CDR loop gains
+  (``PROF_CDR212[p]`` in R212) and the fit window of the preset search are
+  given per rate.
+
+The unit documents state how these rules apply to each sum.
+
+PHY requirements
+----------------
+
+The PHY runs its ADC, DAC and interpolator at the rate that ``o_rate`` shows.
+The ADC word and the DAC word of a cycle belong to the rate that ``o_rate``
+shows in that cycle. In R212 the 32-slice ADC runs at twice its R106 sample
+rate, and sample i of a word still comes from slice i mod 32.
+
+The interpolator step is a fixed time, 1/64 of the 53.125 GBd UI (0.294 ps),
+in both rates. ``o_pi_code`` therefore counts 64 steps per UI in R106 and 32
+steps per UI in R212, and wraps every 2 UI in R106 and every 4 UI in R212.
+The code moves at most one step per cycle in both rates, which tracks a
+frequency offset of up to 97.7 ppm in either rate. A PHY that kept 64 steps
+per UI in R212 would halve this to 48.8 ppm. The ADC model of the testbench
+applies a delay of code/64 UI in R106 and code/32 UI in R212.
+
+Rate change
+-----------
+
+A rate change is a restart of the lane in the new rate, never a seamless
+switch. Let s be a cycle in which ``CTRL.RATE`` differs from the rate in
+force and no change is in progress, or s is the last cycle of a change. The
+change then runs from cycle s + 1 to cycle s + 5 in two phases, DRAIN and
+RESTART. For a ``CTRL`` write that changes ``CTRL.RATE`` with its access phase
+in cycle w, s is w + 1. DRAIN lasts ``TX_LATENCY`` = 3 cycles, the depth of
+``nt_tx`` from a host word taken to its DAC word, so that every host word
+taken up to cycle s leaves ``o_dac_data`` whole in the old rate. RESTART lasts
+2 cycles. In its first cycle, the lane reset, every unit but ``nt_regs`` is in
+a synchronous reset, and its second cycle is the cycle in which that reset
+ends (section `Clock and reset`_). The cycles of a change are listed below.
+
+.. table:: Rate change (CTRL.RATE differs from the rate in force in cycle s)
+
+   =====  ===========  ==========================================================================
+   Cycle  Phase        Ports and state
+   =====  ===========  ==========================================================================
+   s      --           the last cycle in which a host word can be taken
+   s + 1  DRAIN        ``o_tx_ready`` low, ``STATUS.RATE_CHANGE`` high
+   s + 2  DRAIN        as s + 1
+   s + 3  DRAIN        the host word taken in cycle s on ``o_dac_data``; at the end of the cycle
+                       the rate in force takes ``CTRL.RATE`` as it stands in this cycle
+   s + 4  RESTART      lane reset: ``o_rate`` and ``STATUS.RATE`` show the new rate;
+                       ``o_dac_data`` zero; ``o_tx_ready``, ``o_rx_valid``, ``o_link_up``
+                       and ``o_pready`` low; at the end of the cycle every unit but ``nt_regs``
+                       takes its reset values and the banks load as listed below
+   s + 5  RESTART      the ADC word presented in this cycle is the first valid receive word of
+                       the new rate; every unit output holds its reset value in the new rate;
+                       ``o_tx_ready``, ``o_rx_valid`` and ``o_link_up`` low
+   s + 6  --           ``o_tx_ready`` high, ``STATUS.RATE_CHANGE`` low; a held commit is applied
+   =====  ===========  ==========================================================================
+
+The rate in force takes ``CTRL.RATE`` as it stands in cycle s + 3, even if
+that equals the old rate, in which case the lane restarts in its own rate.
+A ``CTRL`` write with its access phase in cycle s + 3 that leaves
+``CTRL.RATE`` different from the new rate in force makes s + 5 the cycle s of
+the next change, which therefore follows at once with ``o_tx_ready`` low
+throughout. An access phase in cycle s + 4 completes in s + 5, so a write
+there makes s + 6 the cycle s of the next change. A block reset
+(``i_rst_n`` low) in any cycle of a change ends it, and every register takes
+its reset value, with the rate in force R106.
+
+After RESTART the lane is as after a reset in the new rate, with the
+registers and the shadow bank kept:
+
+- the committed, live and last-good banks hold the reset set of the new rate
+  from the end of cycle s + 4, the candidate is discarded, the preset flag is
+  set and the preset index i is 0, so the preset search starts again from P0
+  of the new rate's ladder, and ``o_vga_code`` and ``o_ctle_code`` show the
+  codes of that reset set from cycle s + 5;
+- the slice offsets and gains, the frequency integrator and their candidate
+  and last-good copies, the PI code (0 from cycle s + 5), the detector and
+  decoder carries, the PRBS generator and checker, the monitors and every
+  pipeline valid bit take their reset values;
+- the counters of the units (``ADC_SAT_CNT``, ``TX_UNDERRUN_CNT``,
+  ``CHK_ERR_BITS``, ``CHK_ERR_WORDS``, the counts of ``SEQ_STATUS``, the
+  ``EYE`` and ``BURST`` tables) are zero and ``MSE`` and ``SNR`` hold their
+  reset values;
+- the sequencer is in its reset state, so with ``CTRL.SEQ_EN`` set it starts
+  again from RESET as after a reset;
+- every RW register, ``INT_STATUS``, the interrupt line and the shadow bank
+  keep their values.
+
+On the transmit side, every host word taken up to cycle s leaves
+``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No
+word is taken from cycle s + 1 to s + 5. ``o_dac_data`` is zero from cycle
+s + 4 to s + 8, and from cycle s + 9 on it carries the words of the new rate
+sent from cycle s + 6 on. With the host source selected, the transmitter
+counts the three DRAIN cycles in ``TX_UNDERRUN_CNT`` as it counts any cycle
+without a word, and the lane reset then clears the counter. These cycles set
+no ``INT_STATUS.TX_UNDERRUN``.
+
+On the receive side, words of the old rate reach the host port as usual up
+to cycle s + 3. Words in flight at the lane reset are discarded, so no word
+is half of one rate. ``o_rx_valid`` is low from cycle s + 4 until the first
+valid receive word of the new rate reaches the host port, at the latency of
+section `Latency`_ from cycle s + 5.
+
+Requests during a rate change
+-----------------------------
+
+A rate change meets the other requests on the banks, the registers and the
+ports as listed below. The lane reset is the top row of the live-bank
+arbitration of section `Requests that meet`_.
+
+.. table:: Requests during a rate change
+
+   =====================================  ==================================================================
+   Request                                Outcome
+   =====================================  ==================================================================
+   host commit due in s + 1 to s + 5      held, and applied once in cycle s + 6, or in s + 7 if a forced
+                                          restore or fallback meets it there
+   ``CMD.COMMIT`` completed in s + 5      applied in cycle s + 6, together with a held commit as one commit
+   snapshot command or step in DRAIN      applied as usual to the banks of the old rate, which the lane reset
+                                          then replaces
+   preset load in DRAIN                   as a snapshot command
+   snapshot command, step or preset load  dropped in cycle s + 4, and ``INT_STATUS.ROLLBACK`` and
+                                          ``INT_STATUS.FALLBACK`` are not set
+   the same in cycle s + 5                applied as usual to the banks of the new rate (the sequencer, in its
+                                          reset state, issues none)
+   APB access phase in cycle s + 4        waits for ``o_pready`` and completes in cycle s + 5 with the
+                                          register values of cycle s + 4
+   APB access phase in s + 5 or s + 6     as in any other cycle
+   SLICE write in DRAIN                   applied, then replaced by the reset value at the end of cycle s + 4
+   ``CTRL.RATE`` write                    as stated in section `Rate change`_
+   ``i_rst_n`` low                        ends the change, rate in force R106
+   =====================================  ==================================================================
+
+A host commit is due in the cycle after its ``CMD.COMMIT`` access phase, so
+the commits held are those with an access phase from cycle s to s + 3 (an
+access phase in cycle s + 4 completes in s + 5). Every request held in one
+change merges into the one held commit. ``STATUS.COMMIT_PEND`` is high from
+the cycle after the first held cycle to the cycle in which the commit is
+applied.
+A held commit copies the shadow bank as it stands in the cycle in which it is
+applied, so SHADOW writes made during the change are part of it, and a
+SHADOW write whose access phase is in that cycle lands in the shadow bank
+only. It sets ``INT_STATUS.COMMIT_DONE`` and clears the preset flag at the end
+of that cycle, and the ADC word presented in the next cycle is the first with
+the host's set. A host that wants its own set in the new rate commits it
+during or after the change.
 
 
 Number formats
@@ -221,7 +419,7 @@ level indices 0 to 3 for the nominal symbols -3, -1, +1 and +3.
    MLSE branch metric      u8         section `Sequence detector`_
    TX FIR tap              s6         DAC LSB per unit of nominal symbol
    DAC code                s7         DAC LSB
-   PI code                 u7         1/64 UI, modulo 128
+   PI code                 u7         1/64 of the 53.125 GBd UI, modulo 128
    CDR phase accumulator   u7.24      PI steps, modulo 128
    CDR integrator I        s27        2^-24 PI step per cycle
    ======================  =========  ==========================================================
@@ -285,8 +483,11 @@ the VGA and CTLE codes.
    last-good   nt_adapt   promoted candidate, restored on rollback
    ==========  =========  ==================================================================
 
-All banks reset to the reset set, a long-reach preset for the class of channel
-the block is built for: smooth copper with 25 dB insertion loss at Nyquist, of
+Each rate has its own reset set. All banks reset to the reset set of R106, and
+a rate change loads the committed, live and last-good banks with the reset set
+of the new rate (section `Rate change`_). The reset set of a rate is a
+long-reach preset for the class of channel the block is built for: smooth
+copper with 25 dB insertion loss at the rate's Nyquist frequency, of
 which 10 dB is skin effect, and 0.042 TX units RMS of input noise. The preset
 is the double-precision MMSE solution for that channel at CTLE code 8 and VGA
 code 32, solved jointly for the 24 FFE taps and the first post-cursor, with
@@ -296,7 +497,8 @@ is the equalized main cursor and f1 the first post-cursor, and rounded to the
 bank formats (taps rnd(32 K c(k)); levels, h1 and a from the response of the
 rounded taps). Because the MLSE target 1+aD has no second tap, a set with h2
 not zero suits only DFE mode, and the preset is solved with h2 = 0 so that it
-suits both detector modes. The reset set is listed below.
+suits both detector modes. In this revision the reset set of R212 has the
+values of the reset set of R106, which is listed below.
 
 .. table:: Reset set
 
@@ -338,9 +540,10 @@ Slice offsets and gains belong to ``nt_rxfe`` and the frequency integrator to
 Presets
 -------
 
-``nt_regs`` holds three channel-class presets in a constant table, so that a
-lane can come up without a host commit on channels of lower loss than the
-long-reach class. P0 is the reset set. P1 is for the 20 dB class and P2 for
+``nt_regs`` holds a ladder of three channel-class presets per rate in a
+constant table, so that a lane can come up without a host commit on channels
+of lower loss than the long-reach class. The ladder in use is the ladder of
+the rate in force, and P0 of each ladder is the reset set of its rate. P0 is the reset set. P1 is for the 20 dB class and P2 for
 the 15 dB class, smooth copper of the same kind (40 % of the loss at Nyquist
 from skin effect) with the same input noise. Each preset is a whole bank plus
 a VGA target. P1 and P2 were solved as the reset set was: the double-precision
@@ -352,7 +555,8 @@ across the codes on both channels, and P0 keeps code 8. The VGA target of a
 preset is the mean ADC magnitude on its channel at the preset's VGA and CTLE
 codes and sampling phase, over 2,000 words of PRBS-31, rounded to a whole LSB.
 The script that solves them (``dv/tests/cases/solve_presets.py``) also gives
-P0 and its target of 26 again. The scalar fields of the presets are listed
+P0 and its target of 26 again. In this revision the R212 ladder has the
+values of the R106 ladder. The scalar fields of the R106 presets are listed
 below.
 
 .. table:: Presets
@@ -372,7 +576,7 @@ below.
    SNR          19.26 dB                22.66 dB                26.00 dB
    ===========  ======================  ======================  ======================
 
-The FFE taps of the presets are listed below.
+The FFE taps of the R106 presets are listed below.
 
 .. table:: Preset FFE taps
 
@@ -406,18 +610,19 @@ The FFE taps of the presets are listed below.
    =====  ====  ====  ====
 
 ``nt_regs`` keeps a preset flag, which says that the committed bank holds a
-preset, and a preset index i. Reset sets the flag and sets i to 0. A host
-commit clears the flag at the end of the cycle in which it is applied, and
-the committed bank then holds the host's set. While the flag is set, the VGA
+preset, and a preset index i. Reset and the lane reset of a rate change set
+the flag and set i to 0. A host commit clears the flag at the end of the cycle
+in which it is applied, and the committed bank then holds the host's set. While the flag is set, the VGA
 target in force is the target of preset i, and ``ADAPT_CTRL.VGA_TARGET`` is
 ignored. While it is clear, the target in force is ``ADAPT_CTRL.VGA_TARGET``.
 The flag and i are registers, so a change at the end of cycle t is in force
 from cycle t + 1.
 
 A preset load is issued only by the preset search of the sequencer (section
-`Preset search`_). A load applied in cycle t loads preset P((i + 1) mod 3)
-into the committed bank and, exactly as a commit does, into the live and
-last-good banks, and discards the candidate, all at the end of cycle t. It
+`Preset search`_). A load applied in cycle t loads preset P((i + 1) mod 3) of
+the rate in force into the committed bank and, exactly as a commit does, into
+the live and last-good banks, and discards the candidate, all at the end of
+cycle t. It
 sets i to (i + 1) mod 3 and zeroes the frequency integrator as a fallback
 does, also at the end of cycle t. The ADC word presented in cycle t + 1 is the
 first with the new set, and ``o_vga_code`` and ``o_ctle_code`` show its codes
@@ -438,6 +643,8 @@ would change the banks. The outcome is fixed:
    ===================================  ======================================================
    Requests in one cycle                Outcome
    ===================================  ======================================================
+   lane reset with any other request    reset set of the new rate loaded, commit held until
+                                        the change ends, every other request dropped
    restore and commit                   restore applied, commit held and applied next cycle
    restore and adaptation step          restore applied, step dropped
    commit and adaptation step           commit applied, step dropped
@@ -445,8 +652,10 @@ would change the banks. The outcome is fixed:
    fallback with commit, step or both   fallback applied, commit held, step dropped
    ===================================  ======================================================
 
-A held commit is applied in the next cycle without a restore, because the
-sequencer never issues a restore in two consecutive cycles. A restore clears the
+Outside a rate change a held commit is applied in the next cycle without a
+restore, because the sequencer never issues a restore in two consecutive
+cycles. A commit due during a rate change is held until the change ends
+(section `Requests during a rate change`_). A restore clears the
 adaptation correlators. ``STATUS.COMMIT_PEND`` is high while a commit is held,
 and ``INT_STATUS.COMMIT_DONE`` is set when it is applied.
 
@@ -1139,6 +1348,11 @@ fallback decided before the restart lands after cycle t + 1, and the candidate
 pending at the restart is never promoted. Setting ``CTRL.SEQ_EN`` leads through
 the same 16 cycles.
 
+A rate change resets the sequencer in its lane reset cycle, and the
+sequencer then starts as after a reset: with ``CTRL.SEQ_EN`` set it is in
+RESET from the second cycle after the lane reset, and the candidate pending at
+the change is never promoted.
+
 With ``CTRL.SEQ_EN`` clear the sequencer stays idle, ``o_link_up`` is low, and
 the CDR, adaptation and slice adaptation follow ``CTRL.CDR_EN``,
 ``CTRL.CDR_TRACK``, ``CTRL.ADAPT_EN`` and ``CTRL.SLICE_ADAPT_EN``.
@@ -1150,8 +1364,10 @@ While the preset search is active, the sequencer steps the committed bank
 through the presets in the order P0, P1, P2, P0 and so on, until the lane
 settles in tracking. The search is active in a cycle in which the sequencer is
 not idle, ``SEQ_CTRL.SEARCH_EN`` is set, the preset flag is set and the lane
-has not settled in tracking (section `Sequencer`_) since the last reset,
-``CMD.SEQ_RESTART`` or rise of ``CTRL.SEQ_EN``. ``SEQ_STATUS.SEARCH`` shows it.
+has not settled in tracking (section `Sequencer`_) since the last reset, rate
+change, ``CMD.SEQ_RESTART`` or rise of ``CTRL.SEQ_EN``. ``SEQ_STATUS.SEARCH``
+shows it. The presets are those of the ladder of the rate in force, and a rate
+change starts the search again from P0 of the new rate.
 
 While the search is active, the decisions below are failed tries at the
 preset in the committed bank:
@@ -1204,7 +1420,7 @@ of the three classes are listed below.
 
 The fit window reaches 5 codes below the VGA code of the committed bank and 7
 codes above it (``PRESET_FIT_BELOW`` and ``PRESET_FIT_ABOVE`` of the preset
-package). While the search is active and the fit check is on, a cycle in VGA
+package, given per rate and equal in both rates in this revision). While the search is active and the fit check is on, a cycle in VGA
 or CDR acquisition in which the live VGA code (``o_vga_code``) lies more than
 5 codes below or more than 7 codes above the VGA code of the committed bank is
 a fit rejection. It takes the place of the other rules of VGA and CDR
@@ -1303,7 +1519,7 @@ Once the lane has settled, the search stays off and the preset found stays in
 the committed bank, so later faults restore and fall back to it as to any
 committed set. A restart or a rise of ``CTRL.SEQ_EN`` starts the search again
 from the preset in the committed bank, because neither changes the preset
-index. A host commit ends the search until the next reset, and
+index. A host commit ends the search until the next reset or rate change, and
 ``SEARCH_EN`` clear holds it off.
 
 Bring-up
@@ -1550,7 +1766,10 @@ that the last m symbols of a word spend in the next FFE word.
 
 A symbol whose main-cursor sample is sample i of the ADC word presented in cycle
 t reaches the host port in cycle t + 14 in DFE mode and t + 20 in MLSE mode if
-i + m < 160, and one cycle later otherwise.
+i + m < A, with A the active symbol count of the rate (160 in R106, 320 in
+R212), and one cycle later otherwise. The latency is the same in both rates.
+On the transmit path a host word taken in cycle t is on ``o_dac_data`` in
+cycle t + 3 in both rates (``TX_LATENCY`` of the package ``nt_pkg``).
 
 The detector depths (DFE decisions 4, DFE errors 5, MLSE 10 from the FFE
 output) are the constants ``DFE_LATENCY``, ``DFE_ERR_LATENCY`` and
@@ -1565,7 +1784,9 @@ Register map
 ============
 
 Registers are 32 bits wide on word addresses. Unlisted bits read as zero and
-ignore writes. A write whose access phase is in cycle t acts from cycle t + 1:
+ignore writes. A write whose access phase is in cycle t acts from cycle t + 1,
+except ``CTRL.RATE``, which acts through a rate change (section
+`Rate change`_):
 ``nt_tx`` applies TX_SRC, TX_PRECODE and the FIR taps to every word taken from
 cycle t + 1, and a DAC word uses the settings of the cycle in which its word was
 taken. ``nt_rxfe`` applies LOOPBACK to words presented from cycle t + 1, and
@@ -1611,6 +1832,7 @@ C register header ``sw/nt_regs.h`` gives every address and field.
    0x094            CHK_ERR_WORDS     RO      PRBS word errors
    0x098            CHK_CTRL          RW      PRBS checker control
    0x0A4            CDR_EYE           RW      eye test of the CDR lock detector
+   0x0A8 + 4 p      PROF_CDR212[p]    RW      R212 loop gains and slip detector of profile p
    0x100 - 0x17C    SHADOW            RW      shadow bank
    0x180 - 0x1FC    LIVE              RO      live bank
    0x200 - 0x27C    COMMITTED         RO      committed bank
@@ -1645,6 +1867,7 @@ The fields of the control and status registers are listed below.
    12     ADAPT_EN            adaptation enable while the sequencer is disabled
    13     SLICE_ADAPT_EN      slice adaptation enable while the sequencer is disabled
    14     EYE_EN              eye scanner enable
+   15     RATE                requested rate, 0 R106, 1 R212
    =====  ==================  ==========================================================
 
 The command bits are listed below.
@@ -1670,9 +1893,11 @@ The status fields are listed below.
    0      SIG_DET             signal detect flag
    1      CDR_LOCK            CDR lock
    2      LINK_UP             sequencer in tracking
-   3      COMMIT_PEND         a commit is held behind a restore
+   3      COMMIT_PEND         a commit is held behind a restore, fallback or rate change
    4      CHK_LOCK            PRBS checker locked
    5      DIVERGED            divergence guard flag
+   6      RATE                rate in force, 0 R106, 1 R212, reset 0
+   7      RATE_CHANGE         a rate change is in progress (cycles s + 1 to s + 5)
    11:8   SEQ_STATE           sequencer state
    =====  ==================  ==========================================================
 
@@ -1735,7 +1960,11 @@ Clock recovery registers
 
 Profile p (0 normal, 1 fast-acquire) has four registers, PROF_CDR[p],
 PROF_ADAPT[p], PROF_TIMEOUT[p] and PROF_SNAP[p], in that order from
-0x030 + 0x10 p. Their fields are listed below.
+0x030 + 0x10 p, and a fifth, PROF_CDR212[p] at 0x0A8 + 4 p. PROF_CDR212[p]
+has the fields of PROF_CDR[p] and holds the loop gains of profile p in R212.
+``nt_cdr`` receives the CDR fields of the selected profile from PROF_CDR[p] in
+R106 and from PROF_CDR212[p] in R212, switching with the rate in force. The
+fields are listed below.
 
 .. table:: Profile registers
 
@@ -1748,6 +1977,12 @@ PROF_ADAPT[p], PROF_TIMEOUT[p] and PROF_SNAP[p], in that order from
    PROF_CDR[p]      15:13  FD_THR          4, 4                   slip threshold 8 n
    PROF_CDR[p]      20:16  KP_TRK          10, 12                 track proportional gain
    PROF_CDR[p]      28:24  KI_TRK          2, 4                   track integral gain
+   PROF_CDR212[p]   4:0    KP_ACQ          12, 13                 acquire proportional gain, R212
+   PROF_CDR212[p]   7:5    FD_STEP         3, 4                   slip step 2^(17+n), 0 off, R212
+   PROF_CDR212[p]   12:8   KI_ACQ          4, 6                   acquire integral gain, R212
+   PROF_CDR212[p]   15:13  FD_THR          4, 4                   slip threshold 8 n, R212
+   PROF_CDR212[p]   20:16  KP_TRK          8, 10                  track proportional gain, R212
+   PROF_CDR212[p]   28:24  KI_TRK          0, 2                   track integral gain, R212
    PROF_ADAPT[p]    3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
    PROF_ADAPT[p]    15:8   DEAD_ZONE       8, 8                   correlation dead zone
    PROF_ADAPT[p]    19:16  SLICE_WIN       8, 10                  slice window 2^(SLICE_WIN+4)
