@@ -144,7 +144,7 @@ module nt_regs_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_commit |-> !bank_busy);
 
   // A commit during a rate change is held, never dropped
-  a_commit_held_in_change :
+  a_held_in_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rate_busy && commit_want |=> held_r);
 
   a_commit_copy :

@@ -40,6 +40,7 @@
 #define NT_CHK_ERR_WORDS        0x094u
 #define NT_CHK_CTRL             0x098u
 #define NT_CDR_EYE              0x0A4u
+#define NT_PROF_CDR212(n)       (0x0A8u + 4u * (n))
 
 #define NT_BANK_SHADOW          0x100u
 #define NT_BANK_LIVE            0x180u
@@ -91,6 +92,11 @@
 #define NT_CTRL_SLICE_ADAPT_EN_MASK   0x00002000u
 #define NT_CTRL_EYE_EN_SHIFT          14
 #define NT_CTRL_EYE_EN_MASK           0x00004000u
+#define NT_CTRL_RATE_SHIFT            15
+#define NT_CTRL_RATE_MASK             0x00008000u
+
+#define NT_RATE_R106                  0u
+#define NT_RATE_R212                  1u
 
 #define NT_TX_SRC_HOST                0u
 #define NT_TX_SRC_PRBS15              1u
@@ -108,6 +114,9 @@
 #define NT_STATUS_COMMIT_PEND_MASK    0x00000008u
 #define NT_STATUS_CHK_LOCK_MASK       0x00000010u
 #define NT_STATUS_DIVERGED_MASK       0x00000020u
+#define NT_STATUS_RATE_SHIFT          6
+#define NT_STATUS_RATE_MASK           0x00000040u
+#define NT_STATUS_RATE_CHANGE_MASK    0x00000080u
 #define NT_STATUS_SEQ_STATE_SHIFT     8
 #define NT_STATUS_SEQ_STATE_MASK      0x00000F00u
 
@@ -154,6 +163,18 @@
 #define NT_PROF_CDR_KP_TRK_MASK       0x001F0000u
 #define NT_PROF_CDR_KI_TRK_SHIFT      24
 #define NT_PROF_CDR_KI_TRK_MASK       0x1F000000u
+#define NT_PROF_CDR212_KP_ACQ_SHIFT   0
+#define NT_PROF_CDR212_KP_ACQ_MASK    0x0000001Fu
+#define NT_PROF_CDR212_FD_STEP_SHIFT  5
+#define NT_PROF_CDR212_FD_STEP_MASK   0x000000E0u
+#define NT_PROF_CDR212_KI_ACQ_SHIFT   8
+#define NT_PROF_CDR212_KI_ACQ_MASK    0x00001F00u
+#define NT_PROF_CDR212_FD_THR_SHIFT   13
+#define NT_PROF_CDR212_FD_THR_MASK    0x0000E000u
+#define NT_PROF_CDR212_KP_TRK_SHIFT   16
+#define NT_PROF_CDR212_KP_TRK_MASK    0x001F0000u
+#define NT_PROF_CDR212_KI_TRK_SHIFT   24
+#define NT_PROF_CDR212_KI_TRK_MASK    0x1F000000u
 #define NT_PROF_ADAPT_WIN_SHIFT       0
 #define NT_PROF_ADAPT_WIN_MASK        0x0000000Fu
 #define NT_PROF_ADAPT_DEAD_ZONE_SHIFT 8

@@ -16,7 +16,10 @@ after a loss of signal, a loss of lock or a divergence. It drives the enables
 of the CDR, the VGA, the slice adaptation and the coefficient adaptation, and
 it issues the snapshot commands that every bank owner obeys. While the lane
 has not yet settled on a preset, it also runs the preset search, which steps
-the committed bank through the channel-class presets. The sequencer
+the committed bank through the channel-class presets of the rate in force.
+Every timeout, window and count is in cycles or words, so they are the same
+in both rates, and the rate enters the unit only through the fit window of
+its ladder. A rate change resets the unit with the rest of the lane. The sequencer
 rules of the Nitre-DSP Lane Interface Specification, section Loops and
 sequencer, apply. This document gives the structure and the exact rules.
 
@@ -49,7 +52,8 @@ the first top-level instance.
    Name                    Dir  Type              Function
    ======================  ===  ================  =====================================================
    ``i_clk``               in   logic             DSP clock
-   ``i_rst_n``             in   logic             synchronous reset, active low
+   ``i_rst_n``             in   logic             synchronous reset, active low (lane reset)
+   ``i_rate``              in   ``rate_e``        rate in force, changed only in reset
    ``i_enable``            in   logic             ``CTRL.SEQ_EN``
    ``i_restart``           in   logic             ``CMD.SEQ_RESTART`` pulse
    ``i_clear``             in   logic             ``CMD.CLR_CNT`` pulse
@@ -441,8 +445,8 @@ Fit check
 ---------
 
 The fit window reaches ``PRESET_FIT_BELOW`` codes below the committed code and
-``PRESET_FIT_ABOVE`` codes above it, 5 and 7 in ``nt_preset_pkg``, and the
-round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
+``PRESET_FIT_ABOVE`` codes above it, taken from ``nt_preset_pkg`` for the rate
+``i_rate`` (5 and 7 in both rates), and the round R is the number of presets, 3. ``i_committed_vga`` is the VGA code of
 the committed bank in force in the cycle, which ``nt_top`` registers from
 ``o_commit_bank`` of ``nt_regs``, so it changes at the end of the cycle in
 which a load or a host commit is applied, together with the live bank.
@@ -581,6 +585,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_fit_round``            no fit rejection is decided at F = R
    ``a_fit_round_held``       F stays R until a cycle whose next state is IDLE or RESET
    ``a_fit_is_try``           a fit rejection is a rollback to VGA that counts as a try
+   ``a_rate_stable``          ``i_rate`` holds in every cycle that follows a cycle out of reset
    =========================  ==================================================================
 
 The unit has no testbench of its own. Its rules are tested at the top level
