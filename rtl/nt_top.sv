@@ -331,6 +331,8 @@ module nt_top
   assign o_tx_ready = tx_ready && tx_open;
   assign tx_valid   = i_tx_valid && tx_open;
 
+  // The transmitter reports an underrun one cycle late, and one from a cycle
+  // with the handshake closed is not the host's, so it sets no interrupt
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tx_open_r <= 1'b1;
