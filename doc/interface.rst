@@ -333,7 +333,9 @@ registers and the shadow bank kept:
 
 On the transmit side, every host word taken up to cycle s leaves
 ``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No
-word is taken from cycle s + 1 to s + 5. ``o_dac_data`` is zero from cycle
+word is taken from cycle s + 1 to s + 5. The pre-cursor tap of the last
+symbol of the word taken in cycle s sees the first symbol of a word of zero
+bits, as after any cycle without a word. ``o_dac_data`` is zero from cycle
 s + 4 to s + 8, and from cycle s + 9 on it carries the words of the new rate
 sent from cycle s + 6 on. With the host source selected, the transmitter
 counts the three DRAIN cycles in ``TX_UNDERRUN_CNT`` as it counts any cycle
