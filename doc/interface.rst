@@ -667,14 +667,20 @@ symbol n for that transition is
 with S = 3, W = 8 and R = 2^(S-1). S and W were fixed by the metric sweep
 described in the channel model document.
 
-Symbol n of the stream belongs to block b(n) = floor(n / 16) of the word. The
-block matrix of a block is the (min, +) product of its 16 branch matrices, and
-the detector decides each block from a 48-symbol window made of the previous
-block (warm-up), the block itself and the next block (tail). The previous block
-of block 0 is block 9 of the previous valid word, and the next block of block 9
-is block 0 of the word that enters ``nt_mlse`` in the next cycle, and if that
-word is not valid the next block matrix is all zero. Until a valid word has
-passed, the previous block matrix is all zero.
+Symbol n of a word belongs to block b(n) = floor(n / 16). The block matrix of
+a block is the (min, +) product of its 16 branch matrices, and the detector
+decides each block from a 48-symbol window made of the previous block
+(warm-up), the block itself and the next block (tail). The active blocks of a
+word are the blocks of its active symbols, blocks 0 to 9 in R106 and 0 to 19 in
+R212, and the last of them is the last active block. The previous block of
+block 0 is the last active block of the previous valid word, and the next block
+of the last active block is block 0 of the word that enters ``nt_mlse`` in the
+next cycle. If that word is not valid, the next block matrix is all zero. Until
+a valid word has passed, the previous block matrix is all zero. Both rates take
+the same number of cycles through the detector.
+
+In R106 no decision of the lower half depends on a symbol of the upper half,
+and the detector's decisions for the upper half are not defined.
 
 The decisions are defined by the following algorithm, which the model and the
 hardware implement identically. Products, minima and argmins use exact integers.

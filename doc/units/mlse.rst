@@ -17,6 +17,13 @@ previous block, the block itself and the next block. The decision rule, the
 tree order and every tie-break are those of the Nitre-DSP Lane Interface
 Specification, section Sequence detector.
 
+The full-size word holds 320 symbols in 20 blocks of 16. In R212 every block is
+active, and in R106 blocks 0 to 9 are. The blocks, the tree and the steps are
+the same in both rates. Only the two values carried from one word into the
+next follow the rate, because they come from the last active block (block 9 in
+R106, block 19 in R212), and each passes through one 2:1 rate mux. Both rates
+take the same number of cycles.
+
 The unit is built from the modules below. Each module is placed once and
 covers the whole word, so its logic is a set of loops over the blocks or the
 tree nodes of the word. The synthesized logic is the same as one copy per
@@ -28,8 +35,8 @@ block.
    Module                Function
    ====================  =======================================================
    ``nt_mlse``           expected values, valid and mode pipeline, warm-up carry,
-                         window steps, end, block-end and block-start states,
-                         decision register
+                         rate muxes, window steps, end, block-end and
+                         block-start states, decision register
    ``nt_mlse_tree``      branch metric register and the composition levels of
                          the word, with the argmin delay lines up to stage 9
    ``nt_mlse_bm``        branch metrics of the word, combinational
@@ -52,6 +59,7 @@ The ports are listed below. Every port is synchronous to ``i_clk``.
    ===============  ===  ==========================  =====  ==========================================
    ``i_clk``        in   logic                       --     DSP clock
    ``i_rst_n``      in   logic                       --     synchronous reset, active low
+   ``i_rate``       in   ``rate_e``                  --     rate in force, changed only in reset
    ``i_y``          in   ``ffe_out_t [N_SYM-1:0]``   --     FFE output word
    ``i_valid``      in   logic                       --     word valid
    ``i_coef_next``  in   ``coef_t``                  --     set of the word presented in the next cycle
@@ -60,16 +68,22 @@ The ports are listed below. Every port is synchronous to ``i_clk``.
    ``o_mode``       out  ``det_mode_e``              DFE    detector mode of the set of ``o_dec``
    ===============  ===  ==========================  =====  ==========================================
 
-The parameters are ``N_SYM`` (default 160) and ``BLK`` (default 16). ``N_SYM``
-must be a multiple of ``BLK`` and ``BLK`` a power of two, which is checked at
-elaboration. The specification fixes ``BLK`` at 16, and ``N_SYM`` = 16 gives
-one block per word.
+The parameters are ``N_SYM`` (default 320) and ``BLK`` (default 16). ``N_SYM``
+must be a multiple of 2 ``BLK``, so that both halves of the word hold whole
+blocks, and ``BLK`` must be a power of two of at least 2. Both rules are
+checked at elaboration. The specification fixes ``BLK`` at 16. The smallest
+legal word holds two blocks, and the layout form is described in section
+`Reduced forms`_.
+
+In R106 the decisions of the upper half of ``o_dec`` are not defined.
 
 Pipeline
 ========
 
 A word presented on ``i_y`` in cycle t leaves on ``o_dec`` in cycle t + 10 with
-``BLK`` = 16. The latency is ``log2(BLK)`` + 6 cycles in general. Every stage
+``BLK`` = 16, in both rates. The latency is ``log2(BLK)`` + 6 cycles in
+general, and at ``BLK`` = 16 an elaboration check holds it equal to
+``nt_pkg::MLSE_LATENCY``. Every stage
 holds at most one composition level or one vector step. The end, block-end and
 block-start states are chosen in a stage of their own (stage 9), because with
 the window end state in the tail step and the other two in the expansion, both
@@ -152,21 +166,52 @@ The full-size unit holds about five times these cells.
 Words across the boundary
 =========================
 
-Block 0 of a word is warmed up with the previous valid word's last block. The
-unit keeps only the column minima of that block matrix, which are all the
-warm-up step reads. The carry register is reset to zero and loads only from a
-valid word in stage 5, so it holds the last block of the previous valid word
-and is zero until a valid word has passed.
+Block 0 of a word is warmed up with the previous valid word's last active
+block. The unit keeps only the column minima of that block matrix, which are
+all the warm-up step reads. The carry register is reset to zero and loads only
+from a valid word in stage 5, so it holds the last active block of the
+previous valid word and is zero until a valid word has passed.
 
-The tail of the last block is block 0 of the word presented one cycle later.
-That block matrix reaches stage 6 while the word itself is in stage 7, which is
-where the tail step reads it. No cycle is added for the look-ahead.
+The tail of the last active block is block 0 of the word presented one cycle
+later. That block matrix reaches stage 6 while the word itself is in stage 7,
+which is where the tail step reads it. No cycle is added for the look-ahead.
+
+The two rate muxes are listed below. ``LAST_R106`` is ``N_SYM``/(2 ``BLK``) - 1
+and ``LAST_R212`` is ``N_SYM``/``BLK`` - 1.
+
+.. table:: Rate muxes
+
+   ======================  ==============================  ==============================  =================
+   Mux                     R106                            R212                            Place
+   ======================  ==============================  ==============================  =================
+   warm-up carry           column minima of ``LAST_R106``  column minima of ``LAST_R212``  carry register
+                                                                                           input, stage 5
+   tail of ``LAST_R106``   block 0 of the next word        block ``LAST_R106`` + 1 of the  tail step input,
+                                                           same word                       stage 7
+   ======================  ==============================  ==============================  =================
+
+Block ``LAST_R212`` always takes block 0 of the next word, so in R212 the tail
+path is the one of the one-rate unit. The tail mux adds one 2:1 mux between
+the stage 6 register of block 0 and the tail step of block ``LAST_R106``, and
+neither mux is on a feedback path. In R106 the upper half of the word is still
+scored and stepped, and it may hold anything. Its warm-up reads block
+``LAST_R106``, but no decision of the lower half and no carried value reads
+the upper half.
 
 When the word presented one cycle later is not valid, the tail matrix of the
-last block is taken as all zero. The window-end metrics then equal the
-block-end metrics plus their minimum, so the last block is traced back from
-its own best end state. Inside the lane every word after the first valid
-word is valid, so this case arises only at a gap in ``i_valid``.
+last active block is taken as all zero. The window-end metrics then equal the
+block-end metrics plus their minimum, so the block is traced back from its own
+best end state. Inside the lane every word after the first valid word is
+valid, so this case arises only at a gap in ``i_valid``.
+
+Reduced forms
+=============
+
+Every word that is a multiple of 2 ``BLK`` keeps both rates and both rate
+muxes. The smallest has two blocks, so ``LAST_R106`` is block 0, whose tail
+mux chooses between block 1 of its own word and block 0 of the next word. At
+16-symbol blocks that word is 32 symbols, far past the 40,000 cells of a
+layout run, so the layout form uses smaller blocks.
 
 Reset
 =====
@@ -180,10 +225,15 @@ and never reach ``o_valid`` or the carry while their word is not valid. A
 reset in mid-traffic drops every word in the pipeline, and the first valid word
 after the reset starts from a zero warm-up.
 
+``i_rate`` changes only while ``i_rst_n`` is low. A rate change therefore drops
+every word in the pipeline, and the first word of the new rate starts from a
+zero warm-up.
+
 Assertions
 ==========
 
 The assertions below are compiled for simulation and left out of synthesis.
+The size rules and the latency check are elaboration errors in every tool.
 
 .. table:: Assertions
 
@@ -193,7 +243,9 @@ The assertions below are compiled for simulation and left out of synthesis.
    ``nt_mlse``           ``o_valid`` implies a valid input 10 cycles earlier,
                          the carry changes only with a valid word in stage 5,
                          valid words and the control outputs carry no X, the
-                         window end state is the lowest index of the minimum
+                         window end state is the lowest index of the minimum,
+                         ``i_rate`` is stable from the second cycle out of
+                         reset
    ``nt_mlse_tree``      every product entry of a valid word is below its
                          level bound
    ``nt_mlse_bm``        every metric equals the formula evaluated in integers
@@ -217,10 +269,11 @@ whole. Without these rules the full-size unit generates tens of megabytes of
 C++ and dominates the build time of the lane.
 
 The Yosys slang front end unrolls at most 4,000 loop iterations per process,
-counting the iterations of every nesting level. The largest process is the
-branch metric loop, with 21 iterations per symbol (3,360 at full size). A word
-of 176 symbols still elaborates and one of 192 does not, so a wider word needs
-a higher limit or a split loop.
+counting the iterations of every nesting level. The branch metrics are
+therefore formed in one process per half word, with 21 iterations per symbol,
+and level 1 of the tree takes 21 iterations per node. Each of these processes
+counts 3,360 iterations at full size, so the legal words up to 352 symbols
+elaborate, and a wider word needs a higher limit or a further split.
 
 The argmins of the tree levels are delivered to the trace-back as one array
 with a row per depth below the block root. A row is as wide as the level 1
