@@ -27,6 +27,8 @@ module nt_mlse
   // Sizes and stages
   // ===========================================================================
   localparam int BLOCKS = N_SYM / BLK;
+  localparam int LAST_R106 = BLOCKS / 2 - 1;  // last active block
+  localparam int LAST_R212 = BLOCKS - 1;
   localparam int LEVELS = $clog2(BLK);
   localparam int BLOCK_W = BM_W + LEVELS;  // block matrix entry
   localparam int START_W = BLOCK_W;  // warm-up metrics
@@ -124,8 +126,8 @@ module nt_mlse
   // ===========================================================================
   // Warm-up metrics
   // ===========================================================================
-  // The column minima of the last block are carried to block 0 of the next
-  // valid word, and stay zero until a valid word has passed.
+  // The column minima of the last active block are carried to block 0 of the
+  // next valid word, and stay zero until a valid word has passed.
   function automatic logic [START_W-1:0] minimum(input logic [STATES-1:0][START_W-1:0] cand);
     logic [START_W-1:0] low;
     logic [START_W-1:0] high;
@@ -138,6 +140,7 @@ module nt_mlse
   start_vec_t                           column_min   [BLOCKS];
   start_vec_t                           start_nxt    [BLOCKS];
   start_vec_t                           start_r      [BLOCKS];
+  start_vec_t                           carry_nxt;
   start_vec_t                           carry_r;
   block_mat_t                           start_block_r[BLOCKS];
 
@@ -159,11 +162,20 @@ module nt_mlse
     end
   end
 
+  // Carry rate mux
+  always_comb begin
+    if (i_rate == RATE_R212) begin
+      carry_nxt = column_min[LAST_R212];
+    end else begin
+      carry_nxt = column_min[LAST_R106];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carry_r <= '{default: '0};
     end else if (valid_r[ST_BLOCK]) begin
-      carry_r <= column_min[BLOCKS-1];
+      carry_r <= carry_nxt;
     end
   end
 
@@ -199,32 +211,38 @@ module nt_mlse
   // ===========================================================================
   // Tail step
   // ===========================================================================
-  // The tail of the last block is block 0 of the next word, one stage behind.
-  // It is taken as all zero when that word is not valid, so that the window
-  // never reads an undefined word.
+  // The tail of the last active block is block 0 of the next word, one stage
+  // behind. It is taken as all zero when that word is not valid, so that the
+  // window never reads an undefined word.
+  block_mat_t next_first;
+  block_mat_t tail_r[BLOCKS-1];
   block_mat_t tail[BLOCKS];
 
-  if (BLOCKS > 1) begin : g_tail
-    block_mat_t tail_r[BLOCKS-1];
-
-    always_ff @(posedge i_clk) begin
-      /* verilator unroll_disable */
-      for (int b = 0; b < BLOCKS - 1; b++) begin
-        tail_r[b] <= start_block_r[b+1];
-      end
-    end
-
-    for (genvar b = 0; b < BLOCKS - 1; b++) begin : g_copy
-      assign tail[b] = tail_r[b];
+  always_ff @(posedge i_clk) begin
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS - 1; b++) begin
+      tail_r[b] <= start_block_r[b+1];
     end
   end
 
   always_comb begin
     if (valid_r[ST_START]) begin
-      tail[BLOCKS-1] = start_block_r[0];
+      next_first = start_block_r[0];
     end else begin
-      tail[BLOCKS-1] = '{default: '0};
+      next_first = '{default: '0};
     end
+  end
+
+  // Tail rate mux of block LAST_R106
+  always_comb begin
+    /* verilator unroll_disable */
+    for (int b = 0; b < BLOCKS - 1; b++) begin
+      tail[b] = tail_r[b];
+    end
+    if (i_rate == RATE_R106) begin
+      tail[LAST_R106] = next_first;
+    end
+    tail[LAST_R212] = next_first;
   end
 
   end_vec_t   window_end      [BLOCKS];
@@ -320,8 +338,12 @@ module nt_mlse
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  if (N_SYM % BLK != 0 || BLK != 2 ** LEVELS || BLK < 2) begin : g_size_check
-    $error("N_SYM must be a multiple of BLK, and BLK a power of two");
+  if (N_SYM % (2 * BLK) != 0 || BLK != 2 ** LEVELS || BLK < 2) begin : g_size_check
+    $error("N_SYM must be a multiple of 2 BLK, and BLK a power of two");
+  end
+
+  if (BLK == NT_BLK && LATENCY != MLSE_LATENCY) begin : g_latency_check
+    $error("MLSE_LATENCY differs from the pipeline depth");
   end
 
 `ifndef SYNTHESIS
@@ -373,10 +395,10 @@ module nt_mlse
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_mode}))
   else $error("unknown valid or mode");
-`endif
 
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate))
+  else $error("i_rate changed out of reset");
+`endif
 
 endmodule

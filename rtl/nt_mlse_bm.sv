@@ -38,17 +38,31 @@ module nt_mlse_bm
     end
   endfunction
 
-  always_comb begin
-    /* verilator unroll_disable */
-    for (int n = 0; n < N_SYM; n++) begin
+  // ===========================================================================
+  // Metrics of each half word
+  // ===========================================================================
+  // Each half of the word has a process of its own, because the slang front
+  // end of Yosys unrolls at most 4,000 loop iterations per process and the
+  // full-size word in one loop would exceed it.
+  localparam int HALF = N_SYM / 2;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    metric_t metric[HALF][STATES][STATES];
+
+    always_comb begin
       /* verilator unroll_disable */
-      for (int p = 0; p < STATES; p++) begin
+      for (int n = 0; n < HALF; n++) begin
         /* verilator unroll_disable */
-        for (int q = 0; q < STATES; q++) begin
-          o_metric[n][p][q] = branch_metric(i_y[n], i_expect[p][q]);
+        for (int p = 0; p < STATES; p++) begin
+          /* verilator unroll_disable */
+          for (int q = 0; q < STATES; q++) begin
+            metric[n][p][q] = branch_metric(i_y[h*HALF+n], i_expect[p][q]);
+          end
         end
       end
     end
+
+    assign o_metric[h*HALF:(h+1)*HALF-1] = metric;
   end
 
   // ===========================================================================
