@@ -397,7 +397,7 @@ module nt_mlse
   else $error("unknown valid or mode");
 
   a_rate_stable :
-  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> $stable(i_rate))
   else $error("i_rate changed out of reset");
 `endif
 

@@ -469,8 +469,10 @@ async def test_rate_change_in_reset(dut):
     bench = Bench(dut, "test_rate_change_in_reset", 2108, 900, R106)
     await bench.start()
     rate = R106
-    for length in (1, 2, 1, 3, 2, 1):
-        for distance in (2, LATENCY - 1, LATENCY + 2):
+    lengths = (1, 2, 1, 3, 2, 1)
+    distances = (2, LATENCY - 1, LATENCY + 2)
+    for length in lengths:
+        for distance in distances:
             await bench.run(distance, sets=random_set, y=bench.channel_y(30))
             rate = R212 if rate == R106 else R106
             await bench.step(reset=True, rate=rate,
@@ -479,4 +481,5 @@ async def test_rate_change_in_reset(dut):
                 await bench.step(reset=True, next_coef=random_set(bench.rng))
             await bench.run(8, sets=random_set, y=bench.channel_y(30))
     await bench.flush()
-    bench.finish(290)
+    bench.finish(len(lengths) * sum(distance + 8 for distance in distances)
+                 + LATENCY + 1)
