@@ -147,21 +147,24 @@ Timing and area
 ===============
 
 The unit was synthesized for ASAP7 and timed with OpenSTA at the slow corner
-and 3011.8 ps before placement, at two blocks per word, which holds every path
-of the full-size unit including the tail and the carry between blocks. The
-results are listed below.
+and 3011.8 ps before placement, at two blocks per word. That form holds every
+path of the full-size unit, the tail and the carry between blocks included,
+and both rate muxes with the same fan-out of ``i_rate``, because at every size
+the rate selects one tail matrix and one carry. The results are listed below.
 
 .. table:: Synthesis results, make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"
 
-   ===========================  ==========================================
-   Quantity                     Value
-   ===========================  ==========================================
-   cells                        191,777
-   area                         26,594 um^2
-   worst setup slack            +1,289.0 ps
-   ===========================  ==========================================
+   ================================  ==========================================
+   Quantity                          Value
+   ================================  ==========================================
+   cells                             192,429
+   area                              26,636 um^2
+   worst setup slack                 +1,228.6 ps
+   ================================  ==========================================
 
-The full-size unit holds about five times these cells.
+The worst path starts at ``i_rate``, which is taken to arrive 300 ps into the
+cycle as every unit input is, and runs through the tail mux and the tail step
+of block ``LAST_R106``. The full-size unit holds about ten times these cells.
 
 Words across the boundary
 =========================
@@ -211,7 +214,22 @@ Every word that is a multiple of 2 ``BLK`` keeps both rates and both rate
 muxes. The smallest has two blocks, so ``LAST_R106`` is block 0, whose tail
 mux chooses between block 1 of its own word and block 0 of the next word. At
 16-symbol blocks that word is 32 symbols, far past the 40,000 cells of a
-layout run, so the layout form uses smaller blocks.
+layout run, so the layout form uses smaller blocks. The two-block forms below
+were synthesized as in section `Timing and area`_. The form that keeps both
+rates within 40,000 cells is ``N_SYM`` = 4 with ``BLK`` = 2.
+
+.. table:: Two-block forms
+
+   ==========================================================  =======  ===========
+   Form                                                        Cells    Setup slack
+   ==========================================================  =======  ===========
+   ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=4 -G BLK=2"``    23,335   +1,337.0 ps
+   ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=8 -G BLK=4"``    46,720   +1,335.5 ps
+   ==========================================================  =======  ===========
+
+A two-symbol block has a single tree level and block matrices of ``BM_W`` + 1
+bits, so its paths are shorter than those of 16-symbol blocks, which section
+`Timing and area`_ covers.
 
 Reset
 =====
