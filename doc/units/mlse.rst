@@ -72,8 +72,7 @@ The parameters are ``N_SYM`` (default 320) and ``BLK`` (default 16). ``N_SYM``
 must be a multiple of 2 ``BLK``, so that both halves of the word hold whole
 blocks, and ``BLK`` must be a power of two of at least 2. Both rules are
 checked at elaboration. The specification fixes ``BLK`` at 16. The smallest
-legal word holds two blocks, and the layout form is described in section
-`Reduced forms`_.
+legal word holds two blocks (section `Reduced forms`_).
 
 In R106 the decisions of the upper half of ``o_dec`` are not defined.
 
