@@ -201,7 +201,7 @@ netlist-x: netlist
 # Units past about 40,000 cells at full size are laid out in a reduced form,
 # unit:N_SYM followed by any further top parameters as :NAME=value
 PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:20:N_SLICE=4 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
-             nt_lbdfe:12:SEG=6 nt_mlse:4:BLK=4 nt_ffe:4:PHASE_GROUP=4
+             nt_lbdfe:12:SEG=6 nt_mlse:4:BLK=2 nt_ffe:4:PHASE_GROUP=4
 PNR_SIZE  ?=
 # Further top parameters of a reduced form, for example BLK 4 of nt_mlse
 PNR_PARAMS ?=
@@ -241,7 +241,7 @@ endif
 # Eqy: a unit at an older commit against the working tree, at the size and
 # parameters of a layout form (outside CI)
 #   make eqy UNIT=nt_cdr REV=7db54ca
-#   make eqy UNIT=nt_mlse REV=6e55dde PNR_SIZE=4 PNR_PARAMS="BLK 4"
+#   make eqy UNIT=nt_mlse REV=6e55dde PNR_SIZE=4 PNR_PARAMS="BLK 2"
 # -----------------------------------------------------------------------------
 REV        ?=
 EQY_JOBS   ?= 2
