@@ -121,16 +121,16 @@ package nt_pkg;
     '{2,  -25, 215, 47, -57, -2, -11, -5,
       -4, -3,  -3,  -2, -2,  -1, -1,  -1,
       -1, -1,  -1,  -1, -1,  -1, 0,   -1},
-    '{2,  -25, 215, 47, -57, -2, -11, -5,
-      -4, -3,  -3,  -2, -2,  -1, -1,  -1,
+    '{3,  -27, 206, 46, -54, 0,  -10, -5,
+      -4, -3,  -2,  -2, -1,  -1, -1,  -1,
       -1, -1,  -1,  -1, -1,  -1, 0,   -1}
   };
-  localparam int RST_H1[N_RATES]     = '{51, 51};
+  localparam int RST_H1[N_RATES]     = '{51, 52};
   localparam int RST_H2[N_RATES]     = '{0, 0};
-  localparam int RST_TARGET[N_RATES] = '{172, 172};
+  localparam int RST_TARGET[N_RATES] = '{172, 174};
   localparam int RST_LEVEL[N_RATES][NT_LEVELS] = '{
     '{-230, -77, 77, 230},
-    '{-230, -77, 77, 230}
+    '{-229, -76, 76, 229}
   };
   localparam int RST_VGA[N_RATES]    = '{32, 32};
   localparam int RST_CTLE[N_RATES]   = '{8, 8};

@@ -32,12 +32,11 @@ package nt_preset_pkg;
   // ===========================================================================
   // Rows P0 (25 dB, the reset set of the rate), P1 (20 dB) and P2 (15 dB) at
   // the rate's Nyquist, typed in from the output of
-  // dv/tests/cases/solve_presets.py. The R212 ladder repeats the R106 ladder
-  // until it is solved.
+  // dv/tests/cases/solve_presets.py.
   // verilog_format: off
   localparam int PRESET_MAIN_POS[N_RATES][N_PRESETS] = '{
     '{1, 1, 0},                                               // R106
-    '{1, 1, 0}                                                // R212
+    '{1, 1, 1}                                                // R212
   };
 
   localparam int PRESET_FFE[N_RATES][N_PRESETS][NT_TAPS] = '{
@@ -53,29 +52,29 @@ package nt_preset_pkg;
          0,    0,   0,   0,   0,   0,   0,   0}
     },
     '{                                                        // R212
-      '{ 2,  -25, 215,  47, -57,  -2, -11,  -5,
-        -4,   -3,  -3,  -2,  -2,  -1,  -1,  -1,
+      '{ 3,  -27, 206,  46, -54,   0, -10,  -5,
+        -4,   -3,  -2,  -2,  -1,  -1,  -1,  -1,
         -1,   -1,  -1,  -1,  -1,  -1,   0,  -1},
-      '{ 1,  -13, 162,  46, -25,  -5,  -7,  -5,
+      '{ 1,  -13, 161,  54, -20,  -2,  -6,  -4,
         -3,   -3,  -2,  -2,  -1,  -1,  -1,  -1,
         -1,   -1,  -1,  -1,  -1,   0,   0,  -1},
-      '{-5,  121,  36,  -9,  -4,  -4,  -3,  -2,
-        -2,   -1,  -1,  -1,  -1,  -1,  -1,   0,
+      '{ 0,   -6, 117,  36,  -9,  -3,  -4,  -3,
+        -2,   -2,  -1,  -1,  -1,  -1,  -1,   0,
          0,    0,   0,   0,   0,   0,   0,   0}
     }
   };
 
-  localparam int PRESET_H1[N_RATES][N_PRESETS]       = '{'{ 51,  46,  39}, '{ 51,  46,  39}};
-  localparam int PRESET_TARGET_A[N_RATES][N_PRESETS] = '{'{172, 146, 114}, '{172, 146, 114}};
+  localparam int PRESET_H1[N_RATES][N_PRESETS]       = '{'{ 51,  46,  39}, '{ 52,  48,  40}};
+  localparam int PRESET_TARGET_A[N_RATES][N_PRESETS] = '{'{172, 146, 114}, '{174, 151, 118}};
 
   localparam int PRESET_LEVEL[N_RATES][N_PRESETS][NT_LEVELS] = '{
     '{'{-230, -77, 77, 230}, '{-243, -81, 81, 243}, '{-265, -88, 88, 265}},   // R106
-    '{'{-230, -77, 77, 230}, '{-243, -81, 81, 243}, '{-265, -88, 88, 265}}    // R212
+    '{'{-229, -76, 76, 229}, '{-242, -81, 81, 242}, '{-262, -87, 87, 262}}    // R212
   };
 
   localparam int PRESET_VGA[N_RATES][N_PRESETS]        = '{'{ 32,  32,  32}, '{ 32,  32,  32}};
-  localparam int PRESET_CTLE[N_RATES][N_PRESETS]       = '{'{  8,   8,   7}, '{  8,   8,   7}};
-  localparam int PRESET_VGA_TARGET[N_RATES][N_PRESETS] = '{'{ 26,  33,  47}, '{ 26,  33,  47}};
+  localparam int PRESET_CTLE[N_RATES][N_PRESETS]       = '{'{  8,   8,   7}, '{  8,   9,   7}};
+  localparam int PRESET_VGA_TARGET[N_RATES][N_PRESETS] = '{'{ 26,  33,  47}, '{ 27,  32,  48}};
   // verilog_format: on
 
   // ===========================================================================
