@@ -9,9 +9,10 @@ import numpy as np
 from nt_floatrx import solve_mmse
 from nt_ref_closed import (AT_TERMS, due_direction, span_partners,
                            span_request, transfer_tap)
+from nt_ref import RATE_R106, rate_shift
 from nt_regmap import CONTROL_RESET, RegMap
 
-N_SYM = 160
+N_SYM = 160                 # active symbols of a word in R106
 N_TAPS = 24
 LEVEL_VALUES = np.array([-3, -1, 1, 3], dtype=np.int64)
 
@@ -195,7 +196,7 @@ RESET_FROZEN = frozen_of(CONTROL_RESET["ADAPT_FREEZE"])
 def run(samples, start, mode_mlse, main_pos, window, dead_zone,
         restart=True, main_en=False, track=None, closes=None,
         frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
-        span_zone=None):
+        span_zone=None, rate=RATE_R106):
     """Adapt from start over the ADC words in samples (one row per cycle).
 
     Every coefficient but c(m) adapts, with the window, dead zone, term
@@ -219,14 +220,16 @@ def run(samples, start, mode_mlse, main_pos, window, dead_zone,
     visit of h2 steps it one LSB toward zero unless T = c(m + 3) is allowed
     and due in that window and h2 did not wait at its visit before, and the
     step that reaches zero puts the live set in MLSE mode. The mode of the
-    final set is in its mode_mlse field.
+    final set is in its mode_mlse field. rate sets the rate in force, in
+    which every dead zone bound is doubled in R212, and the words hold the
+    active symbols of that rate.
     Returns the final set and the MSE of every word (first 128 errors,
     clipped at 255).
     """
     loops = Loops(start, mode_mlse, main_pos, window, dead_zone,
                   restart=restart, main_en=main_en, track=track,
                   closes=closes, frozen=frozen, commit=commit, stage=stage,
-                  link_up=link_up, span_zone=span_zone)
+                  link_up=link_up, span_zone=span_zone, rate=rate)
     for word in samples:
         loops.step(word)
     return loops.live, np.array(loops.mse)
@@ -246,8 +249,10 @@ class Loops:
     def __init__(self, start, mode_mlse, main_pos, window, dead_zone,
                  restart=True, main_en=False, track=None, closes=None,
                  frozen=RESET_FROZEN, commit=None, stage=2, link_up=False,
-                 span_zone=None):
+                 span_zone=None, rate=RATE_R106):
         self.live = start.copy()
+        self.rate = rate
+        self.shift = rate_shift(rate)
         self.mode_mlse = mode_mlse
         self.main_pos = main_pos
         self.window = window
@@ -339,10 +344,11 @@ class Loops:
         prev_sign = np.where(previous >= 2, 1, -1)
         second_sign = np.where(second >= 2, 1, -1)
         term = np.zeros(N_COEF)
-        # row k holds the regressor of tap k, extended[N_TAPS - 1 - k:][:N_SYM]
-        regressors = np.lib.stride_tricks.sliding_window_view(extended, N_SYM)[::-1]
+        # row k holds the regressor of tap k, extended[N_TAPS - 1 - k:][:n_act]
+        n_act = len(word)
+        regressors = np.lib.stride_tricks.sliding_window_view(extended, n_act)[::-1]
         term[:N_TAPS] = -(sign(regressors) @ error_sign)
-        picked = np.arange(DECIMATION - 1, N_SYM, DECIMATION)
+        picked = np.arange(DECIMATION - 1, n_act, DECIMATION)
         other_error = (y[picked] - other[previous[picked], second[picked]]
                        - now.level[decisions[picked]])
         other_sign = sign(other_error)
@@ -410,7 +416,7 @@ class Loops:
         holding = active and link_up
         if holding:
             zone = self.span_zone
-        bound = zone * length
+        bound = (zone * length) << self.shift
         steps = np.where(sums > bound, 1, np.where(sums < -bound, -1, 0))
         allowed = self.allowed()
         if not holding:

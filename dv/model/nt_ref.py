@@ -14,13 +14,22 @@ from nt_ref_slice import IDLE_CONTROL, SliceBanks
 # =============================================================================
 # Sizes, latencies and codes
 # =============================================================================
-# NT_N_SYM selects a reduced word for a build of that size (N_SYM parameter)
-N_SYM = int(os.environ.get("NT_N_SYM", "160"))
+# NT_N_SYM is the port word of the build (N_SYM parameter). A lane model runs
+# on the active symbols of its rate, the lower half of the word in R106.
+N_SYM = int(os.environ.get("NT_N_SYM", "320"))
 N_SLICE = 32
 N_TAPS = 24
 SEG = 8
 BLK = 16
 N_BITS = 2 * N_SYM
+# active word of a lane in R106, the default rate
+N_ACT = N_SYM // 2
+N_ACT_BITS = 2 * N_ACT
+
+RATE_R106 = 0
+RATE_R212 = 1
+RATES = (RATE_R106, RATE_R212)
+RATE_NAMES = ("R106", "R212")
 
 MODE_DFE = 0
 MODE_MLSE = 1
@@ -77,6 +86,37 @@ def sat(value, bits):
 def to_signed(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# =============================================================================
+# Rates
+# =============================================================================
+def active_symbols(rate, n_sym=N_SYM):
+    """Active symbols of a word of n_sym in a rate."""
+    if rate not in RATES:
+        raise ValueError(f"unknown rate {rate}")
+    return n_sym if rate == RATE_R212 else n_sym // 2
+
+
+def rate_shift(rate):
+    """Left shift of a per-symbol threshold against a sum over a word."""
+    return 1 if rate == RATE_R212 else 0
+
+
+def to_port(values, n_sym=N_SYM):
+    """An active word placed in the lower symbols of a port word of zeros."""
+    values = np.asarray(values)
+    port = np.zeros(n_sym, dtype=values.dtype)
+    port[:len(values)] = values
+    return port
+
+
+def active_part(values, count):
+    """The lower count elements of a port or active word."""
+    values = np.asarray(values)
+    if len(values) < count:
+        raise ValueError(f"word of {len(values)} shorter than {count}")
+    return values[:count]
 
 
 # =============================================================================
@@ -154,7 +194,7 @@ class Prbs:
         self.long, self.short = self.TAPS[order]
         self.history = np.ones(self.long, dtype=np.uint8)
 
-    def next_bits(self, count=N_BITS):
+    def next_bits(self, count=N_ACT_BITS):
         buffer = np.concatenate((self.history,
                                  np.zeros(count, dtype=np.uint8)))
         start = self.long
@@ -270,6 +310,18 @@ PRESETS = (RESET_SET, PRESET_20DB, PRESET_15DB)
 PRESET_TARGETS = (26, 33, 47)
 PRESET_LOSS_DB = (25.0, 20.0, 15.0)
 
+# R212 ladder, the same classes at 53.125 GHz
+RESET_SET_R212 = RESET_SET
+PRESET_20DB_R212 = PRESET_20DB
+PRESET_15DB_R212 = PRESET_15DB
+PRESETS_R212 = (RESET_SET_R212, PRESET_20DB_R212, PRESET_15DB_R212)
+PRESET_TARGETS_R212 = PRESET_TARGETS
+
+# indexed by rate
+RESET_SETS = (RESET_SET, RESET_SET_R212)
+PRESET_LADDERS = (PRESETS, PRESETS_R212)
+PRESET_TARGET_LADDERS = (PRESET_TARGETS, PRESET_TARGETS_R212)
+
 
 def next_preset(index):
     """Index of the preset that a load brings after preset index."""
@@ -344,14 +396,25 @@ class Banks:
     """Shadow bank as written over APB, and the live and committed sets by
     cycle. A commit copies the committed set, as committed, to last-good."""
 
-    def __init__(self):
-        self.reset()
+    def __init__(self, rate=RATE_R106):
+        self.reset(rate)
 
-    def reset(self):
+    def reset(self, rate=RATE_R106):
+        self.rate = rate
+        reset_set = RESET_SETS[rate]
         self.shadow = RESET_SET.bank_words()
-        self.committed = RESET_SET
-        self.changes = [(0, RESET_SET)]
-        self.commits = [(0, RESET_SET)]
+        self.committed = reset_set
+        self.changes = [(0, reset_set)]
+        self.commits = [(0, reset_set)]
+
+    def restart(self, rate, cycle):
+        """Rate change: from cycle on, committed and live hold the reset set
+        of the new rate. The shadow bank is kept."""
+        self.rate = rate
+        reset_set = RESET_SETS[rate]
+        self.committed = reset_set
+        self.changes.append((cycle, reset_set))
+        self.commits.append((cycle, reset_set))
 
     def write_shadow(self, index, value, strobe=0xF):
         lanes = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
@@ -384,12 +447,10 @@ def in_force(changes, cycle):
 # =============================================================================
 # Receive front end and FFE
 # =============================================================================
-SLICE_OF_SAMPLE = np.arange(N_SYM) % N_SLICE
-
-
 def rxfe_correct(samples, offsets, gains):
     samples = np.asarray(samples, dtype=np.int64)
-    product = (4 * samples - offsets[SLICE_OF_SAMPLE]) * gains[SLICE_OF_SAMPLE]
+    member = np.arange(len(samples)) % N_SLICE
+    product = (4 * samples - offsets[member]) * gains[member]
     return sat(rnd(product, 11), 8)
 
 
@@ -538,7 +599,8 @@ class Transmitter:
     needs the first symbol of the following word.
     """
 
-    def __init__(self):
+    def __init__(self, n_bits=N_ACT_BITS):
+        self.n_bits = n_bits
         self.prbs15 = Prbs(15)
         self.prbs31 = Prbs(31)
         self.carry = 0
@@ -547,18 +609,18 @@ class Transmitter:
         self.underruns = 0
 
     def source_bits(self, host_bits, src):
-        pattern15 = self.prbs15.next_bits()
-        pattern31 = self.prbs31.next_bits()
+        pattern15 = self.prbs15.next_bits(self.n_bits)
+        pattern31 = self.prbs31.next_bits(self.n_bits)
         if src == SRC_PRBS15:
             return pattern15
         if src == SRC_PRBS31:
             return pattern31
         if src == SRC_ZERO:
-            return np.zeros(N_BITS, dtype=np.uint8)
+            return np.zeros(self.n_bits, dtype=np.uint8)
         if host_bits is None:
             self.underruns += 1
-            return np.zeros(N_BITS, dtype=np.uint8)
-        return np.asarray(host_bits, dtype=np.uint8)
+            return np.zeros(self.n_bits, dtype=np.uint8)
+        return active_part(np.asarray(host_bits, dtype=np.uint8), self.n_bits)
 
     def take(self, host_bits, ctrl):
         bits = self.source_bits(host_bits, ctrl.tx_src)
@@ -629,18 +691,48 @@ class Lane:
     """Cycle-stepped lane from the ports' point of view.
 
     Cycle 0 ends at the first rising edge with i_rst_n high. Controls and
-    the live set are given per cycle, as they stand in that cycle.
+    the live set are given per cycle, as they stand in that cycle. The lane
+    runs on the active symbols of its rate, n_act of a port word of n_sym.
+    Words in may be active words or port words, and words out are active.
     """
 
-    def __init__(self, keep_records=True):
+    def __init__(self, keep_records=True, rate=RATE_R106, n_sym=N_SYM):
         self.keep_records = keep_records
+        self.n_sym = n_sym
+        self.set_rate(rate)
         self.reset()
 
+    def set_rate(self, rate):
+        self.rate = rate
+        self.n_act = active_symbols(rate, self.n_sym)
+        self.n_bits = 2 * self.n_act
+        self.shift = rate_shift(rate)
+
+    def restart(self, rate):
+        """Rate change: the lane as after a reset in the new rate. The next
+        step() is the cycle of the first receive word of the new rate."""
+        self.set_rate(rate)
+        self.reset()
+
+    def active(self, word):
+        return active_part(word, self.n_act)
+
+    def port(self, word):
+        """An active word in the port word, upper symbols zero."""
+        return to_port(word, self.n_sym)
+
+    def port_bits(self, bits):
+        return to_port(bits, 2 * self.n_sym)
+
+    @property
+    def reset_set(self):
+        return RESET_SETS[self.rate]
+
     def reset(self):
-        self.slices = SliceBanks(N_SYM)
+        self.slices = SliceBanks(self.n_act)
         self.front = {}
         self.cycle = 0
-        self.tx = Transmitter()
+        self.tx = Transmitter(self.n_bits)
         self.dac_schedule = {}
         self.tx_words = []
 
@@ -674,7 +766,7 @@ class Lane:
              slice_control=IDLE_CONTROL, slice_write=None):
         """slice_write is a SLICE write whose access phase is this cycle."""
         ctrl = ctrl or Ctrl()
-        live = live or RESET_SET
+        live = live or self.reset_set
         cycle = self.cycle
 
         # Transmit
@@ -689,15 +781,15 @@ class Lane:
                 self.dac_schedule[cycle + LAT_TX - 1] = dac
         dac_out = self.dac_schedule.pop(cycle, None)
         if dac_out is None:
-            dac_out = np.zeros(N_SYM, dtype=np.int64)
+            dac_out = np.zeros(self.n_act, dtype=np.int64)
 
         # Receive word of this cycle
         if ctrl.loopback:
             samples = 2 * dac_out
         elif adc is None:
-            samples = np.zeros(N_SYM, dtype=np.int64)
+            samples = np.zeros(self.n_act, dtype=np.int64)
         else:
-            samples = np.asarray(adc, dtype=np.int64)
+            samples = self.active(np.asarray(adc, dtype=np.int64))
 
         # slice updates at the end of this cycle correct this cycle's word
         front = self.front.pop(cycle - LAT_RXFE, None)
@@ -773,8 +865,8 @@ class Lane:
 # =============================================================================
 # Latency
 # =============================================================================
-def symbol_latency(mode, main_pos, sample_index):
+def symbol_latency(mode, main_pos, sample_index, n_act=N_ACT):
     """Cycles from a main-cursor sample at i_adc_data to its bits."""
     base = DFE_DEPTH + LAT_DEC if mode == MODE_DFE else MLSE_DEPTH + LAT_DEC
-    return base + (1 if sample_index + main_pos >= N_SYM else 0)
+    return base + (1 if sample_index + main_pos >= n_act else 0)
 

@@ -18,10 +18,13 @@ SLIP_COUNT_MAX = 4095
 SLIP_STEP_BASE = 17
 SLIP_THR_UNIT = 8
 EYE_SYMS = 32
+VOTE_LIMIT = 128        # vote sum saturates to -128 .. 127, twice that in R212
 
 
-def word_vote(errors, decisions, carry=(0, 0)):
-    """Summed Mueller-Muller vote of a word. Returns (V, carry)."""
+def word_vote(errors, decisions, carry=(0, 0), shift=0):
+    """Summed Mueller-Muller vote of a word. Returns (V, carry).
+
+    shift is 1 in R212, where the sum is one bit wider."""
     errors = np.asarray(errors, dtype=np.int64)
     decisions = np.asarray(decisions, dtype=np.int64)
     sign_e = np.where(errors >= 0, 1, -1)
@@ -32,7 +35,9 @@ def word_vote(errors, decisions, carry=(0, 0)):
     previous_d = np.concatenate(([carry_d], sign_d[:-1]))
     votes = (sign_e * previous_d - previous_e * sign_d) // 2
     total = int(votes.sum())
-    return min(max(total, -128), 127), (int(errors[-1]), int(decisions[-1]))
+    limit = VOTE_LIMIT << shift
+    return (min(max(total, -limit), limit - 1),
+            (int(errors[-1]), int(decisions[-1])))
 
 
 def eye_count(errors, threshold):
@@ -85,9 +90,12 @@ class SlipDetector:
         self.quiet = 0
         self.previous = SLIP_COUNT_MAX
 
-    def step(self, vote, fd_step, fd_thr):
-        """One acquiring update. Returns the frequency step F."""
-        threshold = SLIP_THR_UNIT * fd_thr
+    def step(self, vote, fd_step, fd_thr, shift=0):
+        """One acquiring update. Returns the frequency step F.
+
+        The threshold is compared with a vote sum, so it doubles in R212
+        (shift 1)."""
+        threshold = (SLIP_THR_UNIT * fd_thr) << shift
         if vote >= threshold:
             strong = 1
         elif vote <= -threshold:
@@ -196,7 +204,8 @@ class CdrOpenLoop:
     in the code of cycle t + 3.
     """
 
-    def __init__(self):
+    def __init__(self, shift=0):
+        self.shift = shift
         self.carry = (0, 0)
         self.loop = LoopFilter()
         self.codes = deque([0] * CDR_LATENCY, maxlen=CDR_LATENCY)
@@ -204,7 +213,8 @@ class CdrOpenLoop:
     def step(self, errors=None, decisions=None, enabled=True, kp=12, ki=4):
         code_now = self.codes[0]
         if errors is not None:
-            vote, self.carry = word_vote(errors, decisions, self.carry)
+            vote, self.carry = word_vote(errors, decisions, self.carry,
+                                         self.shift)
             if enabled:
                 self.loop.update(vote, kp, ki)
         self.codes.append(self.loop.code)

@@ -9,11 +9,12 @@ import numpy as np
 
 from nt_ref import (DFE_DEPTH, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MLSE_DEPTH,
                     MODE_DFE, MODE_MLSE, N_SLICE, N_SYM, N_TAPS,
-                    PRESET_TARGETS, PRESETS, RESET_SET, SYMBOL_VALUE, Banks,
-                    CoefSet, Ctrl, DetectorWord, Lane, LaneOutput, WordRecord,
+                    PRESET_LADDERS, PRESET_TARGET_LADDERS, RATE_R106,
+                    RATE_R212, RESET_SETS, SYMBOL_VALUE, Banks, CoefSet, Ctrl,
+                    DetectorWord, Lane, LaneOutput, WordRecord, rate_shift,
                     rnd)
-from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, LoopFilter,
-                        SlipDetector)
+from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, VOTE_LIMIT,
+                        LoopFilter, SlipDetector)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
 from nt_ref_mon import MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS
 from nt_ref_seq import (CAPTURE, FALLBACK, PROMOTE, RESTORE, SeqInputs,
@@ -122,18 +123,25 @@ class Config:
     search_en: int
     search_tries: int
     mse_win: int
+    rate: int = RATE_R106
 
 
 class Registers:
-    """Written words by address, decoded once per write."""
+    """Written words by address, decoded once per write, with the loop gains
+    of the rate in force."""
 
-    def __init__(self):
+    def __init__(self, rate=RATE_R106):
+        self.rate = rate
         self.words = {}
         for name, word in CONTROL_RESET.items():
             self.words[REGS.addr(name)] = word
         for profile, values in PROFILE_RESET.items():
             for name, word in values.items():
                 self.words[REGS.addr(name, profile)] = word
+        self.config = self.decode()
+
+    def set_rate(self, rate):
+        self.rate = rate
         self.config = self.decode()
 
     def write(self, addr, data, strobe):
@@ -153,6 +161,9 @@ class Registers:
         def prof(reg, name):
             return get(reg, name, profile)
 
+        def cdr(name):
+            return cdr_field(self.words, name, profile, self.rate)
+
         return Config(
             ctrl=Ctrl.from_words(self.words[REGS.addr("CTRL")],
                                  self.words[REGS.addr("TX_FIR")]),
@@ -160,10 +171,9 @@ class Registers:
             cdr_track=get("CTRL", "CDR_TRACK"),
             adapt_en=get("CTRL", "ADAPT_EN"),
             slice_en=get("CTRL", "SLICE_ADAPT_EN"),
-            kp_acq=prof("PROF_CDR", "KP_ACQ"), ki_acq=prof("PROF_CDR", "KI_ACQ"),
-            kp_trk=prof("PROF_CDR", "KP_TRK"), ki_trk=prof("PROF_CDR", "KI_TRK"),
-            fd_step=prof("PROF_CDR", "FD_STEP"),
-            fd_thr=prof("PROF_CDR", "FD_THR"),
+            kp_acq=cdr("KP_ACQ"), ki_acq=cdr("KI_ACQ"),
+            kp_trk=cdr("KP_TRK"), ki_trk=cdr("KI_TRK"),
+            fd_step=cdr("FD_STEP"), fd_thr=cdr("FD_THR"),
             adapt_win=prof("PROF_ADAPT", "WIN"),
             dead_zone=prof("PROF_ADAPT", "DEAD_ZONE"),
             slice_win=prof("PROF_ADAPT", "SLICE_WIN"),
@@ -199,7 +209,25 @@ class Registers:
             max_rollback=get("SEQ_CTRL", "MAX_ROLLBACK"),
             search_en=get("SEQ_CTRL", "SEARCH_EN"),
             search_tries=get("SEQ_CTRL", "SEARCH_TRIES"),
-            mse_win=get("MON_CTRL", "MSE_WIN"))
+            mse_win=get("MON_CTRL", "MSE_WIN"),
+            rate=self.rate)
+
+
+def cdr_field(words, name, profile, rate):
+    """CDR field of a profile in the rate in force.
+
+    In R212 the fields come from PROF_CDR212 of the profile. A header
+    without that register gives the R106 fields with each gain two less.
+    """
+    if rate == RATE_R106:
+        return REGS.get("PROF_CDR", name, words[REGS.addr("PROF_CDR", profile)])
+    if "PROF_CDR212" in REGS.functions:
+        return REGS.get("PROF_CDR", name,
+                        words[REGS.addr("PROF_CDR212", profile)])
+    value = REGS.get("PROF_CDR", name, words[REGS.addr("PROF_CDR", profile)])
+    if name in ("KP_ACQ", "KI_ACQ", "KP_TRK", "KI_TRK"):
+        return max(value - 2, 0)
+    return value
 
 
 def gear(config, stage):
@@ -279,7 +307,8 @@ class CdrLoop:
             acquiring = (updating.valid and enable and not hold
                          and not updating.track and not self.loop_flag)
             step = (self.slip.step(updating.vote, config.fd_step,
-                                   config.fd_thr) if acquiring else 0)
+                                   config.fd_thr, rate_shift(config.rate))
+                    if acquiring else 0)
             if not enable or self.loop_flag or updating.track:
                 self.slip.clear()
             if updating.valid and enable and not hold:
@@ -322,7 +351,8 @@ class CdrLoop:
         if record is None:
             self.entered = CdrWord(0, 0, 0)
         else:
-            vote, self.carry = word_vote(record, self.carry)
+            vote, self.carry = word_vote(record, self.carry,
+                                         rate_shift(config.rate))
             eye = int(np.count_nonzero(
                 np.abs(record.errors[:EYE_SYMS]) > config.eye_thr))
             self.entered = CdrWord(1, vote, eye)
@@ -385,6 +415,7 @@ class SignalDetect:
     def step(self, cycle, corrected, config):
         if corrected is None:
             return
+        n_act = len(corrected)
         self.total += int(np.abs(corrected).sum())
         self.count += 1
         exponent = config.sd_win + 4
@@ -392,9 +423,9 @@ class SignalDetect:
             return
         level = self.total >> exponent
         flag = self.due[-1][1] if self.due else self.flag
-        if level >= N_SYM * config.sd_on:
+        if level >= n_act * config.sd_on:
             flag = 1
-        elif level < N_SYM * config.sd_off:
+        elif level < n_act * config.sd_off:
             flag = 0
         self.due.append((cycle + SIGDET_DELAY, flag))
         self.count = 0
@@ -526,15 +557,18 @@ def word_signs(record):
     record.second = np.concatenate((seed[::-1], record.dfe[:-2]))
 
 
-def word_vote(record, carry):
-    """Saturated Mueller-Muller vote of a word and the carry to the next."""
+def word_vote(record, carry, shift=0):
+    """Saturated Mueller-Muller vote of a word and the carry to the next.
+
+    The sum is one bit wider in R212 (shift 1)."""
     error_sign = record.error_sign
     decision_sign = record.decision_sign
     total = (int(np.dot(error_sign[1:], decision_sign[:-1]))
              + int(error_sign[0]) * carry[1]
              - int(np.dot(error_sign[:-1], decision_sign[1:]))
              - carry[0] * int(decision_sign[0])) // 2
-    return (min(max(total, -128), 127),
+    limit = VOTE_LIMIT << shift
+    return (min(max(total, -limit), limit - 1),
             (int(error_sign[-1]), int(decision_sign[-1])))
 
 
@@ -553,7 +587,7 @@ def word_terms(record, tail_sign):
 
     # inactive taps on every DECIMATION-th symbol with their own error
     level, other_feedback = level_tables(coef)
-    picked = slice(DECIMATION - 1, N_SYM, DECIMATION)
+    picked = slice(DECIMATION - 1, len(decisions), DECIMATION)
     other_error = (record.y[picked]
                    - other_feedback[record.first[picked], record.second[picked]]
                    - level[decisions[picked]])
@@ -570,12 +604,14 @@ def word_terms(record, tail_sign):
     return terms
 
 
-def vga_term(corrected, target):
+def vga_term(corrected, target, shift=0):
+    """VGA term of a word, counted once per word, so doubled in R212."""
     total = int(np.abs(corrected).sum())
-    if total < N_SYM * target:
-        return VGA_WEIGHT
-    if total > N_SYM * target:
-        return -VGA_WEIGHT
+    n_act = len(corrected)
+    if total < n_act * target:
+        return VGA_WEIGHT << shift
+    if total > n_act * target:
+        return -VGA_WEIGHT << shift
     return 0
 
 
@@ -719,16 +755,18 @@ def span_request(direction, total, bound, link_up, transfer=None,
 class Adaptation:
     """nt_adapt: bank core, correlator windows, engine visits and guard."""
 
-    def __init__(self):
+    def __init__(self, rate=RATE_R106):
+        self.rate = rate
         self.reset()
 
     def reset(self):
-        self.committed = RESET_SET
-        self.live = RESET_SET
-        self.previous_live = RESET_SET
-        self.candidate = RESET_SET
+        reset_set = RESET_SETS[self.rate]
+        self.committed = reset_set
+        self.live = reset_set
+        self.previous_live = reset_set
+        self.candidate = reset_set
         self.candidate_valid = 0
-        self.lastgood = RESET_SET
+        self.lastgood = reset_set
         self.held_commit = None
         self.sums = np.zeros(N_COEF, dtype=np.int64)
         self.count = 0
@@ -899,13 +937,15 @@ class Adaptation:
         exponent, zone = gear(config, controls.stage)
         if holding:
             zone = config.dead_zone
-        bound = zone << (exponent + 4)
+        shift = rate_shift(config.rate)
+        bound = zone << (exponent + 4 + shift)
         partners = span_partners(live.main_pos)
         transfer = transfer_tap(live.main_pos)
         up, down = set(), set()
         due = 1
         for index in GROUP_MEMBERS[group]:
-            dead = (config.dead_zone << (exponent + 4) if index == VGA_INDEX
+            dead = (config.dead_zone << (exponent + 4 + shift)
+                    if index == VGA_INDEX
                     else bound)
             direction = due_direction(int(sums[index]), dead)
             if index == VGA_INDEX:
@@ -1045,21 +1085,45 @@ class ClosedLane(Lane):
     whose access phase is in that cycle and any step request forced on the
     live bank, and returns the outputs of the cycle. The transmit path is
     not modelled, so the lane must not be in loopback.
+
+    A lane made in R212 is the lane after a reset and a rate change to R212
+    with every register at its reset value.
     """
 
-    def __init__(self):
-        super().__init__(keep_records=True)
+    def __init__(self, rate=RATE_R106, n_sym=N_SYM):
+        super().__init__(keep_records=True, rate=rate, n_sym=n_sym)
 
     def reset(self):
         super().reset()
+        self.registers = Registers(self.rate)
+        self.shadow = Banks(self.rate)
+        self.restart_units()
+
+    def restart(self, rate, held_commit=None):
+        """Rate change: every unit but the registers restarts in the new rate.
+
+        The configuration registers and the shadow bank are kept. The next
+        step_closed() is the cycle of the first receive word of the new rate,
+        and a commit held during the change (held_commit, a set) is applied
+        in the cycle after it.
+        """
+        registers, shadow = self.registers, self.shadow
+        self.set_rate(rate)
+        Lane.reset(self)
+        registers.set_rate(rate)
+        shadow.restart(rate, 0)
+        self.registers, self.shadow = registers, shadow
+        self.restart_units()
+        self.held_restart_commit = held_commit
+
+    def restart_units(self):
         self.mlse = LazyMlse()
-        self.registers = Registers()
-        self.shadow = Banks()
         self.seq = Sequencer()
         self.cdr = CdrLoop()
         self.sigdet = SignalDetect()
         self.mse = MseWindow()
-        self.adapt = Adaptation()
+        self.adapt = Adaptation(self.rate)
+        self.held_restart_commit = None
         self.commit_next = None
         self.bank_changes = []
         self.preset_flag = 1
@@ -1157,7 +1221,8 @@ class ClosedLane(Lane):
         load = None
         if (self.seq.preset_load and self.preset_flag and snap != RESTORE
                 and self.commit_next is None and adapt.held_commit is None):
-            load = PRESETS[(self.preset_index + 1) % len(PRESETS)]
+            ladder = PRESET_LADDERS[self.rate]
+            load = ladder[(self.preset_index + 1) % len(ladder)]
 
         records = self.records
         at_error = records.get(cycle - AT_ERROR)
@@ -1176,11 +1241,13 @@ class ClosedLane(Lane):
                     else np.ones(N_TAPS - 1, dtype=np.int64))
             terms = word_terms(at_terms, tail)
             at_vga = records.get(cycle - AT_VGA_TERM)
-            target = (PRESET_TARGETS[self.preset_index] if self.preset_flag
-                      else config.vga_target)
-            terms[VGA_INDEX] = vga_term(at_vga.corrected, target)
+            target = (PRESET_TARGET_LADDERS[self.rate][self.preset_index]
+                      if self.preset_flag else config.vga_target)
+            terms[VGA_INDEX] = vga_term(at_vga.corrected, target, self.shift)
         commit = self.commit_next
         self.commit_next = None
+        if cycle == 1 and self.held_restart_commit is not None:
+            commit, self.held_restart_commit = self.held_restart_commit, None
         if adapt.step(cycle, config, controls, snap, commit, forced, terms,
                       self.mse.mse, self.mse.valid, load):
             self.bank_changes.append((cycle, snap or ("load" if load
@@ -1188,7 +1255,8 @@ class ClosedLane(Lane):
         if adapt.commit_applied:
             self.preset_flag = 0
         elif load is not None:
-            self.preset_index = (self.preset_index + 1) % len(PRESETS)
+            self.preset_index = ((self.preset_index + 1)
+                                 % len(PRESET_LADDERS[self.rate]))
 
         # sequencer decision, then the writes of this access phase
         self.seq.step(seq_inputs, cycle)
@@ -1201,7 +1269,7 @@ class ClosedLane(Lane):
 
     def datapath(self, adc, ctrl, live, slice_control, slice_write):
         cycle = self.cycle
-        samples = np.asarray(adc, dtype=np.int64)
+        samples = self.active(np.asarray(adc, dtype=np.int64))
         front = self.front.pop(cycle - AT_WORD, None)
         self.slices.cycle(cycle, front, front is not None, slice_control,
                           slice_write)

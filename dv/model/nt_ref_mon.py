@@ -6,7 +6,8 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from nt_ref import MODE_DFE, MODE_MLSE, PRESET_TARGETS, PRESETS, next_preset
+from nt_ref import (MODE_DFE, MODE_MLSE, PRESET_LADDERS, PRESET_TARGET_LADDERS,
+                    RATE_R106, RESET_SETS, next_preset)
 from nt_regmap import CONTROL_RESET, RegMap
 
 STATE_BITS = 31
@@ -424,6 +425,13 @@ class BankState:
     preset_flag: bool = True
     preset_index: int = 0
     switching: bool = False
+    rate: int = RATE_R106
+
+
+def reset_banks(rate=RATE_R106):
+    """Banks after a reset, or after a rate change to rate."""
+    reset_set = RESET_SETS[rate]
+    return BankState(reset_set, reset_set, reset_set, reset_set, rate=rate)
 
 
 def switch_entry(coef):
@@ -475,19 +483,39 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
 
 def bank_cycle(state, commit=None, restore=False, fallback=False,
                capture=False, promote=False, step=None,
-               freeze_taps=RESET_FREEZE_TAPS, freeze=None, load=False):
+               freeze_taps=RESET_FREEZE_TAPS, freeze=None, load=False,
+               changing=False, restart=None):
     """One cycle of bank requests by the live-bank arbitration.
 
     commit is the shadow set of a CMD.COMMIT in this cycle or None, step the
     live set that an adaptation step would give and load a preset load
     request. freeze_taps and freeze default to the reset value of
-    ADAPT_FREEZE. Returns the new state and a dict of what was applied.
+    ADAPT_FREEZE. changing is high in every cycle of a rate change, in which
+    a commit is held, and restart is the new rate in the first RESTART
+    cycle, whose row wins over every other. Returns the new state and a dict
+    of what was applied.
     """
     freeze = RESET_FREEZE if freeze is None else freeze
-    applied = {"commit": False, "step": False, "held": False, "load": False}
+    applied = {"commit": False, "step": False, "held": False, "load": False,
+               "restart": False}
     pending = state.held_commit
     if commit is not None and pending is None:
         pending = commit
+    if restart is not None:
+        banks = replace(reset_banks(restart), held_commit=pending)
+        applied["restart"] = True
+        applied["held"] = pending is not None
+        return banks, applied
+    if changing:
+        state, applied = bank_cycle(replace(state, held_commit=None), None,
+                                    restore, fallback, capture, promote,
+                                    step, freeze_taps, freeze,
+                                    load and pending is None)
+        applied["restart"] = False
+        if pending is not None:
+            state = replace(state, held_commit=pending)
+            applied["held"] = True
+        return state, applied
     committed = state.committed
     live = state.live
     candidate = state.candidate
@@ -529,7 +557,7 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
     # the load takes every coefficient bank, also beside a fallback
     if loading:
         index = next_preset(index)
-        committed = PRESETS[index]
+        committed = PRESET_LADDERS[state.rate][index]
         live, switching = switch_entry(committed)
         lastgood = committed
         valid = False
@@ -544,11 +572,11 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
             valid = True
     applied["held"] = held is not None
     return BankState(committed, live, candidate, lastgood, valid,
-                     held, flag, index, switching), applied
+                     held, flag, index, switching, state.rate), applied
 
 
 def vga_target_in_force(state, host_target):
     """VGA target of the preset while the flag is set, else ADAPT_CTRL's."""
     if state.preset_flag:
-        return PRESET_TARGETS[state.preset_index]
+        return PRESET_TARGET_LADDERS[state.rate][state.preset_index]
     return host_target

@@ -46,7 +46,7 @@ def test_pack_round_trip():
         samples.tolist()
     bits = rng.integers(0, 2, 320).astype(np.uint8)
     word = pack_bits(bits)
-    assert unpack_bits(word).tolist() == bits.tolist()
+    assert unpack_bits(word, 320).tolist() == bits.tolist()
     assert word & 1 == bits[0] and (word >> 319) & 1 == bits[319]
 
 

@@ -11,7 +11,7 @@ from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
 from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MODE_DFE, MODE_MLSE,
-                    N_SYM, N_TAPS, PRESETS, RESET_SET, CoefSet, Lane,
+                    N_ACT, N_TAPS, PRESETS, RESET_SET, CoefSet, Lane,
                     WordRecord, dfe_serial, rnd)
 from nt_ref_closed import (A, AT_ERROR, AT_TERMS, AT_VGA_TERM, GROUP_MEMBERS,
                            H1, H2, LEVEL, N_COEF, REGS, RESTART_DISCARD,
@@ -270,7 +270,7 @@ def serial_two_tap(y, coef, seed):
 @pytest.mark.parametrize("case", range(8))
 def test_two_tap_word_dfe_is_serial(case):
     rng = np.random.default_rng(SEED + case)
-    y = rng.integers(-512, 512, N_SYM)
+    y = rng.integers(-512, 512, N_ACT)
     coef = replace(CoefSet.random(rng, mode=case % 2),
                    h2=int(rng.integers(-512, 512)))
     if case < 4:
@@ -288,7 +288,7 @@ def test_two_tap_word_dfe_is_serial(case):
 def test_h2_zero_is_one_tap():
     rng = np.random.default_rng(SEED + 20)
     for _ in range(20):
-        y = rng.integers(-512, 512, N_SYM)
+        y = rng.integers(-512, 512, N_ACT)
         coef = CoefSet.random(rng, mode=int(rng.integers(0, 2)))
         first = int(rng.integers(0, 4))
         decisions, errors = dfe_word(y, coef, (first, int(rng.integers(0, 4))))
@@ -298,11 +298,11 @@ def test_h2_zero_is_one_tap():
 
 
 def record_of(rng, mode, seed):
-    y = rng.integers(-400, 400, N_SYM)
+    y = rng.integers(-400, 400, N_ACT)
     coef = replace(CoefSet.random(rng, mode=mode),
                    h2=int(rng.integers(-100, 100)))
     decisions, errors = dfe_word(y, coef, seed)
-    corrected = rng.integers(-128, 128, N_SYM)
+    corrected = rng.integers(-128, 128, N_ACT)
     record = WordRecord(0, coef, corrected, corrected, y, decisions, errors,
                         seed)
     word_signs(record)
@@ -320,7 +320,7 @@ def test_h1_and_h2_terms(mode):
     error_sign = lambda value: 1 if value >= 0 else -1      # noqa: E731
     regressor = lambda q: 1 if q >= 2 else -1               # noqa: E731
     h1 = h2 = 0
-    for n in range(N_SYM):
+    for n in range(N_ACT):
         first, second, decision = history[n + 1], history[n], history[n + 2]
         if mode == MODE_DFE:
             h1 += error_sign(record.errors[n]) * regressor(first)
@@ -341,7 +341,7 @@ def test_target_term_in_dfe_mode_keeps_one_tap_error():
     coef = record.coef
     history = [3] + record.dfe.tolist()
     total = 0
-    for n in range(7, N_SYM, 8):
+    for n in range(7, N_ACT, 8):
         first, decision = history[n], history[n + 1]
         own = (record.y[n] - rnd(coef.a * coef.level[first], 8)
                - coef.level[decision])
@@ -430,7 +430,7 @@ def test_closed_lane_carries_the_seed_pair():
     rng = np.random.default_rng(SEED + 50)
     coef = replace(RESET_SET, h2=37)
     for index in range(3):
-        lane.receive(index, rng.integers(-100, 100, N_SYM), coef)
+        lane.receive(index, rng.integers(-100, 100, N_ACT), coef)
     records = [lane.records[index] for index in range(3)]
     for before, after in zip(records, records[1:]):
         assert after.seed == (int(before.dfe[-1]), int(before.dfe[-2]))

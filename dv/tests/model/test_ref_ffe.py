@@ -6,7 +6,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM, N_TAPS, ffe_word, rxfe_correct
+from nt_ref import N_SLICE, N_ACT, N_TAPS, ffe_word, rxfe_correct
 from test_ref_arith import round_away
 
 
@@ -18,9 +18,9 @@ def test_slice_correction():
     rng = np.random.default_rng(31)
     offsets = rng.integers(-512, 512, N_SLICE)
     gains = rng.integers(0, 1024, N_SLICE)
-    samples = rng.integers(-128, 128, N_SYM)
+    samples = rng.integers(-128, 128, N_ACT)
     got = rxfe_correct(samples, offsets, gains)
-    for i in range(N_SYM):
+    for i in range(N_ACT):
         slice_ = i % N_SLICE
         value = (Fraction(int(samples[i])) - Fraction(int(offsets[slice_]), 4)) \
             * Fraction(int(gains[slice_]), 512)
@@ -40,11 +40,11 @@ def test_ffe_with_tail():
     tail = np.zeros(N_TAPS - 1, dtype=np.int64)
     for word in range(5):
         taps = rng.integers(-512, 512, N_TAPS)
-        samples = rng.integers(-128, 128, N_SYM)
+        samples = rng.integers(-128, 128, N_ACT)
         y, tail = ffe_word(samples, tail, taps)
         stream.extend(samples.tolist())
-        base = word * N_SYM
-        for j in range(N_SYM):
+        base = word * N_ACT
+        for j in range(N_ACT):
             total = sum(int(taps[k]) * stream[base + j - k]
                         for k in range(N_TAPS) if base + j - k >= 0)
             assert y[j] == clamp(round_away(Fraction(total, 32)), 10)
@@ -53,6 +53,6 @@ def test_ffe_with_tail():
 def test_tail_starts_at_zero():
     taps = np.zeros(N_TAPS, dtype=np.int64)
     taps[23] = 128
-    samples = np.full(N_SYM, 50)
+    samples = np.full(N_ACT, 50)
     y, _ = ffe_word(samples, np.zeros(N_TAPS - 1, dtype=np.int64), taps)
     assert y[:23].tolist() == [0] * 23 and y[23:].tolist() == [200] * 137

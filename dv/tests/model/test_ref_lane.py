@@ -7,7 +7,7 @@ from dataclasses import replace
 import numpy as np
 import pytest
 
-from nt_ref import (DFE_DEPTH, GRAY, MODE_DFE, MODE_MLSE, N_BITS, N_SYM,
+from nt_ref import (DFE_DEPTH, GRAY, MODE_DFE, MODE_MLSE, N_ACT_BITS, N_ACT,
                     SEAM_D, SRC_HOST, SRC_PRBS15, SRC_PRBS31, CoefSet, Ctrl,
                     Lane, bits_to_symbols, symbol_latency, symbols_to_bits)
 
@@ -40,7 +40,7 @@ def host_source(seed):
 
     def host(cycle):
         if cycle not in cache:
-            cache[cycle] = rng.integers(0, 2, N_BITS).astype(np.uint8)
+            cache[cycle] = rng.integers(0, 2, N_ACT_BITS).astype(np.uint8)
         return cache[cycle]
     return host
 
@@ -204,7 +204,7 @@ def test_marker_latency(mode, main_pos):
         marker_cycle = 30
         found = []
         for _ in range(70):
-            adc = np.full(N_SYM, 42)
+            adc = np.full(N_ACT, 42)
             if lane.cycle == marker_cycle:
                 adc[sample] = -126
             out = lane.step(adc=adc, live=replace(live, mode=mode) if
@@ -215,6 +215,6 @@ def test_marker_latency(mode, main_pos):
                     found.append((out.cycle, int(index)))
         assert len(found) == 1
         cycle, index = found[0]
-        assert index == (sample + main_pos) % N_SYM
+        assert index == (sample + main_pos) % N_ACT
         assert cycle - marker_cycle == symbol_latency(mode, main_pos, sample)
         assert cycle - marker_cycle <= (16 if mode == MODE_DFE else 22)

@@ -6,7 +6,7 @@ import numpy as np
 
 from dataclasses import replace
 
-from nt_ref import N_SLICE, N_SYM, Lane
+from nt_ref import N_SLICE, N_ACT, Lane
 from nt_ref_slice import SliceControl, SliceWrite, slice_word
 
 RUNNING = SliceControl(enable=1, win=0)
@@ -30,7 +30,7 @@ def run(lane, cycles, samples, control=RUNNING, writes=None, controls=None):
 
 
 def constant(values):
-    word = np.tile(np.asarray(values, dtype=np.int64), N_SYM // N_SLICE)
+    word = np.tile(np.asarray(values, dtype=np.int64), N_ACT // N_SLICE)
     return lambda cycle: word
 
 

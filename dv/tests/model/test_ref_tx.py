@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from nt_ref import (N_BITS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, SRC_ZERO, Ctrl,
+from nt_ref import (N_ACT_BITS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, SRC_ZERO, Ctrl,
                     Prbs, Transmitter, bits_to_symbols, sat)
 
 
@@ -24,7 +24,7 @@ def test_prbs_matches_serial_generator():
     for order in (15, 31):
         generator = Prbs(order)
         words = np.concatenate([generator.next_bits() for _ in range(12)])
-        assert words.tolist() == serial_prbs(order, 12 * N_BITS)
+        assert words.tolist() == serial_prbs(order, 12 * N_ACT_BITS)
 
 
 def test_prbs15_first_bits_and_period():
@@ -51,7 +51,7 @@ def test_transmitter_stream():
         ctrl = Ctrl(tx_src=SRC_HOST, tx_precode=precode_on, fir_pre=-5,
                     fir_main=17, fir_post1=9, fir_post2=-31)
         tx = Transmitter()
-        words = [rng.integers(0, 2, N_BITS).astype(np.uint8) for _ in range(6)]
+        words = [rng.integers(0, 2, N_ACT_BITS).astype(np.uint8) for _ in range(6)]
         dacs = []
         for word in words:
             _, dac = tx.take(word, ctrl)
@@ -75,11 +75,11 @@ def test_sources_and_underrun():
     reference31 = Prbs(31)
     sources = [SRC_PRBS15, SRC_HOST, SRC_PRBS31, SRC_ZERO, SRC_HOST]
     for src in sources:
-        offered = np.ones(N_BITS, dtype=np.uint8) if src != SRC_HOST else None
+        offered = np.ones(N_ACT_BITS, dtype=np.uint8) if src != SRC_HOST else None
         bits, _ = tx.take(offered, Ctrl(tx_src=src))
         p15 = reference15.next_bits()
         p31 = reference31.next_bits()
         expected = {SRC_PRBS15: p15, SRC_PRBS31: p31}.get(
-            src, np.zeros(N_BITS, dtype=np.uint8))
+            src, np.zeros(N_ACT_BITS, dtype=np.uint8))
         assert bits.tolist() == expected.tolist()
     assert tx.underruns == 2
