@@ -12,10 +12,13 @@ SYMS = 160
 SLICES = 32
 PI_STEPS = 64
 PI_CODES = 128
+
+# samples of a word and PI steps per UI, indexed by rate (R106, R212). The
+# PI step is 1/64 of the 53.125 GBd UI in both rates.
+RATE_SYMS = (160, 320)
+RATE_PI_STEPS = (64, 32)
 ADC_MIN = -128
 ADC_MAX = 127
-SAMPLE_INDEX = np.arange(SYMS)
-SLICE_INDEX = SAMPLE_INDEX % SLICES
 NOISE_BLOCK = 64
 
 
@@ -24,14 +27,22 @@ class Adc:
 
     step() takes the codes driven in a cycle and returns the word presented
     in the same cycle, which was sampled with the codes driven `delay`
-    cycles earlier. A PI step of +1 delays sampling by 1/64 UI. The signed
-    code difference is accumulated, so the phase has no wrap. ppm, phase,
-    signal_on and stuck may be changed between words.
+    cycles earlier. A PI step of +1 delays sampling by 1/64 UI in R106 and
+    1/32 UI in R212, whose word holds 320 samples. The signed code
+    difference is accumulated, so the phase has no wrap. ppm, phase,
+    signal_on and stuck may be changed between words. The channel must be
+    made at the baud rate of the rate. syms sets another word size, such as
+    the active word of a reduced build.
     """
 
     def __init__(self, channel, tx, delay=2, ppm=0.0, phase=0.0,
                  pi_code=0, vga_code=32, ctle_code=0,
-                 offset=None, gain=None, seed=1):
+                 offset=None, gain=None, seed=1, rate=0, syms=None):
+        self.rate = rate
+        self.syms = RATE_SYMS[rate] if syms is None else syms
+        self.pi_steps = RATE_PI_STEPS[rate]
+        self.sample_index = np.arange(self.syms)
+        self.slice_index = self.sample_index % SLICES
         self.channel = channel
         self.tx = tx
         self.delay = delay
@@ -54,8 +65,8 @@ class Adc:
         self._first = 0
         self._white = np.zeros(channel.NOISE_TAPS - 1)
 
-        self.instants = np.zeros(SYMS)
-        self.noise = np.zeros(SYMS)
+        self.instants = np.zeros(self.syms)
+        self.noise = np.zeros(self.syms)
         self._spread = (None, None)
         self._kernels = {}
         self._normals = np.zeros(0)
@@ -83,24 +94,24 @@ class Adc:
         # far-end UI advance per sample; ppm may change between words
         spacing = 1.0 + 1e-6 * self.ppm
         if self._spread[0] != spacing:
-            self._spread = (spacing, spacing * SAMPLE_INDEX)
+            self._spread = (spacing, spacing * self.sample_index)
         instants = (self._time + self._spread[1]
-                    + self._accumulated / PI_STEPS + self.phase)
-        self._time += spacing * SYMS
+                    + self._accumulated / self.pi_steps + self.phase)
+        self._time += spacing * self.syms
         self.instants = instants
 
         signal = self._signal(instants, ctle_code)
         noise = self._noise(ctle_code)
         if not self.signal_on:
-            signal = np.zeros(SYMS)
+            signal = np.zeros(self.syms)
         self.noise = noise
 
         analog = self.channel.vga_gain(vga_code) * (signal + noise)
-        value = self.gain[SLICE_INDEX] * analog + self.offset[SLICE_INDEX]
+        value = self.gain[self.slice_index] * analog + self.offset[self.slice_index]
         word = np.minimum(np.maximum(np.floor(value + 0.5), ADC_MIN),
                           ADC_MAX).astype(np.int64)
         for slice_number, code in self.stuck.items():
-            word[SLICE_INDEX == slice_number] = code
+            word[self.slice_index == slice_number] = code
         return word
 
     # -------------------------------------------------------------------------
@@ -172,7 +183,7 @@ class Adc:
                 if live.any():
                     fresh[live] = self.tx.levels(int(live.sum()))
             self._levels = np.concatenate([self._levels, fresh])
-        if low - self._first > 4 * SYMS:
+        if low - self._first > 4 * self.syms:
             self._levels = self._levels[low - self._first:]
             self._first = low
 
@@ -180,18 +191,20 @@ class Adc:
         taps = self.channel.noise_filter(ctle_code)
 
         # normals are drawn a block at a time, the same sequence as per word
-        if self._drawn + SYMS > len(self._normals):
-            self._normals = self.rng.standard_normal(NOISE_BLOCK * SYMS)
+        syms = self.syms
+        if self._drawn + syms > len(self._normals):
+            self._normals = self.rng.standard_normal(NOISE_BLOCK * syms)
             self._drawn = 0
-        normals = self._normals[self._drawn:self._drawn + SYMS]
-        self._drawn += SYMS
+        normals = self._normals[self._drawn:self._drawn + syms]
+        self._drawn += syms
         white = self.channel.noise_rms * normals
         joined = np.concatenate([self._white, white])
         self._white = joined[-(len(taps) - 1):]
         return np.convolve(joined, taps, mode="valid")
 
 
-def capture(channel, tx, words, pi_code, vga_code, ctle_code, seed=1):
+def capture(channel, tx, words, pi_code, vga_code, ctle_code, seed=1, rate=0):
     """ADC words at fixed codes, returned as one sample array."""
-    adc = Adc(channel, tx, pi_code=pi_code, vga_code=vga_code, ctle_code=ctle_code, seed=seed)
+    adc = Adc(channel, tx, pi_code=pi_code, vga_code=vga_code, ctle_code=ctle_code,
+              seed=seed, rate=rate)
     return np.concatenate([adc.step(pi_code) for _ in range(words)])

@@ -5,7 +5,7 @@
 import numpy as np
 from scipy.linalg import solve, toeplitz
 
-from nt_channel import Channel
+from nt_channel import BAUD, RATE_BAUD, Channel
 
 TAPS = 24
 MAIN_POSITIONS = 8
@@ -19,6 +19,10 @@ CTLE_CODE = 8
 VGA_CODE = 32
 NOISE = {"dfe": 0.042, "mlse": 0.0485}
 NOISE_TWO_TAP = 0.045
+
+# the same operating points on the 25 dB class at 53.125 GHz (R212)
+NOISE_R212 = {"dfe": 0.042, "mlse": 0.0485}
+NOISE_TWO_TAP_R212 = 0.045
 PEAK = 384
 
 # reflection two UI behind the direct path, noise for a two-tap SER near 1e-4
@@ -104,10 +108,19 @@ def solve_mmse(response, noise, main, pre, taps=TAPS, dfe_taps=1):
     }
 
 
+def pi_steps(channel):
+    """PI steps per UI at the channel's baud rate, 1/64 of the 53.125 GBd UI
+    each."""
+    return int(round(64 * BAUD / channel.baud))
+
+
 def best_setting(channel, ctle_code, vga_code, fir=(0.0, 1.0, 0.0),
                  phases=None, mains=range(MAIN_POSITIONS), dfe_taps=1):
-    """Phase (UI) and main-cursor position with the highest unbiased SNR."""
-    phases = np.arange(64) / 64 if phases is None else phases
+    """Phase (UI) and main-cursor position with the highest unbiased SNR.
+
+    The phases searched are those of the PI codes of one UI."""
+    steps = pi_steps(channel)
+    phases = np.arange(steps) / steps if phases is None else phases
     noise = noise_lags(channel, ctle_code, vga_code)
     best = None
     for phase in phases:
@@ -304,19 +317,23 @@ def echo_channel():
 
 
 def operating_point(mode, noise=None, ctle_code=CTLE_CODE, vga_code=VGA_CODE,
-                    dfe_taps=1, channel=None):
+                    dfe_taps=1, channel=None, rate=0):
     """Channel, MMSE setting and PI code of the accuracy runs for a mode.
 
-    A given channel, with its own noise, replaces the reference channel.
-    MLSE mode is always solved with one post-cursor, the 1+aD target.
+    A given channel, with its own noise, replaces the reference channel of
+    the rate. MLSE mode is always solved with one post-cursor, the 1+aD
+    target.
     """
     taps = dfe_taps if mode == "dfe" else 1
     if channel is None:
         if noise is None:
-            noise = NOISE_TWO_TAP if taps == 2 else NOISE[mode]
-        channel = Channel(noise_rms=noise)
+            if rate:
+                noise = NOISE_TWO_TAP_R212 if taps == 2 else NOISE_R212[mode]
+            else:
+                noise = NOISE_TWO_TAP if taps == 2 else NOISE[mode]
+        channel = Channel(noise_rms=noise, baud=RATE_BAUD[rate])
     setting = best_setting(channel, ctle_code, vga_code, dfe_taps=taps)
-    pi_code = int(round(setting["phase"] * 64))
+    pi_code = int(round(setting["phase"] * pi_steps(channel)))
     return channel, setting, pi_code
 
 

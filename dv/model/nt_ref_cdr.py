@@ -124,11 +124,13 @@ class LockDetector:
     The loop flag follows the block balance and the integrator movement, the
     eye flag the share of wide error samples per block. Lock is both flags.
     eye_syms is the number of symbols per word that the eye count covers.
+    shift is 1 in R212, where the balance thresholds are doubled.
     """
 
     def __init__(self, win=6, bal_lock=16, bal_unlock=32, mov_lock=16,
                  mov_unlock=128, eye_on=True, eye_lock=32, eye_unlock=64,
-                 eye_syms=EYE_SYMS):
+                 eye_syms=EYE_SYMS, shift=0):
+        self.shift = shift
         self.exponent = win + 4
         self.bal_lock = bal_lock
         self.bal_unlock = bal_unlock
@@ -165,7 +167,7 @@ class LockDetector:
         self.wide += eye
         self.count += 1
         if self.count % LOCK_BLOCK == 0:
-            block = min(abs(self.balance) >> LOCK_SHIFT, 255)
+            block = abs(self.balance) >> LOCK_SHIFT
             self.peak = max(self.peak, block)
             self.eye_peak = max(self.eye_peak, min(self.wide >> self.eye_shift, 255))
             self.balance = 0
@@ -180,8 +182,10 @@ class LockDetector:
         self.eye_peak = 0
         was_locked = self.locked
 
-        loop_bad = balance > self.bal_unlock or movement > self.mov_unlock
-        loop_good = not loop_bad and balance <= self.bal_lock and movement <= self.mov_lock
+        scale = 1 << self.shift
+        loop_bad = balance > scale * self.bal_unlock or movement > self.mov_unlock
+        loop_good = (not loop_bad and balance <= scale * self.bal_lock
+                     and movement <= self.mov_lock)
         eye_bad = self.eye_on and share > self.eye_unlock
         eye_good = not eye_bad and (not self.eye_on or share <= self.eye_lock)
         if loop_bad:

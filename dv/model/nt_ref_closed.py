@@ -10,13 +10,14 @@ import numpy as np
 from nt_ref import (DFE_DEPTH, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MLSE_DEPTH,
                     MODE_DFE, MODE_MLSE, N_SLICE, N_SYM, N_TAPS,
                     PRESET_LADDERS, PRESET_TARGET_LADDERS, RATE_R106,
-                    RATE_R212, RESET_SETS, SYMBOL_VALUE, Banks, CoefSet, Ctrl,
+                    RESET_SETS, SYMBOL_VALUE, Banks, CoefSet, Ctrl,
                     DetectorWord, Lane, LaneOutput, WordRecord, rate_shift,
                     rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, VOTE_LIMIT,
                         LoopFilter, SlipDetector)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
-from nt_ref_mon import MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS
+from nt_ref_mon import (MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS, eye_symbols,
+                        mse_symbols)
 from nt_ref_seq import (CAPTURE, FALLBACK, PROMOTE, RESTORE, SeqInputs,
                         Sequencer)
 from nt_ref_slice import SliceControl, SliceWrite, slice_window
@@ -252,9 +253,15 @@ class CdrWord:
 
 
 class CdrLoop:
-    """nt_cdr from the vote stage to the lock flags, cycle by cycle."""
+    """nt_cdr from the vote stage to the lock flags, cycle by cycle.
 
-    def __init__(self):
+    eye_syms is the number of symbols of each word that the eye count takes,
+    min(32, N_SYM / 2) for a port word of N_SYM.
+    """
+
+    def __init__(self, eye_syms=EYE_SYMS):
+        self.eye_syms = eye_syms
+        self.eye_shift = eye_syms.bit_length() - 1 - LOCK_SHIFT
         self.reset()
 
     def reset(self):
@@ -354,7 +361,7 @@ class CdrLoop:
             vote, self.carry = word_vote(record, self.carry,
                                          rate_shift(config.rate))
             eye = int(np.count_nonzero(
-                np.abs(record.errors[:EYE_SYMS]) > config.eye_thr))
+                np.abs(record.errors[:self.eye_syms]) > config.eye_thr))
             self.entered = CdrWord(1, vote, eye)
 
     def count(self, cycle, word, integ_before, integ_after, config):
@@ -364,8 +371,9 @@ class CdrLoop:
         self.wide += word.eye
         if self.position % LOCK_BLOCK == LOCK_BLOCK - 1:
             self.peak_balance = max(self.peak_balance,
-                                    min(abs(self.balance) >> LOCK_SHIFT, 255))
-            self.peak_wide = max(self.peak_wide, min(self.wide >> 1, 255))
+                                    abs(self.balance) >> LOCK_SHIFT)
+            self.peak_wide = max(self.peak_wide,
+                                 min(self.wide >> self.eye_shift, 255))
             self.balance = 0
             self.wide = 0
         mask = (1 << (config.lock_win + 4)) - 1
@@ -376,8 +384,11 @@ class CdrLoop:
         movement = min(abs(integ_after - self.integ_start) >> 12, 255)
         self.clear_window()
 
-        loop_bad = balance > config.bal_unlock or movement > config.mov_unlock
-        loop_good = (not loop_bad and balance <= config.bal_lock
+        # the balance is a sum over the active symbols
+        scale = 1 << rate_shift(config.rate)
+        loop_bad = (balance > scale * config.bal_unlock
+                    or movement > config.mov_unlock)
+        loop_good = (not loop_bad and balance <= scale * config.bal_lock
                      and movement <= config.mov_lock)
         eye_on = config.eye_thr > 0
         eye_bad = eye_on and share > config.eye_unlock
@@ -433,7 +444,10 @@ class SignalDetect:
 
 
 class MseWindow:
-    def __init__(self):
+    """symbols is Q, the number of symbols of each word that are squared."""
+
+    def __init__(self, symbols=MSE_SYMBOLS):
+        self.symbols = symbols
         self.mse = 0
         self.valid = 0
         self.started = False
@@ -457,11 +471,11 @@ class MseWindow:
             self.exponent = config.mse_win + 4
             self.total = 0
         if errors is not None:
-            clamped = np.minimum(np.abs(errors[:MSE_SYMBOLS]), MSE_CLAMP)
+            clamped = np.minimum(np.abs(errors[:self.symbols]), MSE_CLAMP)
             self.total += int(np.dot(clamped, clamped))
         self.position += 1
         if self.position == 1 << self.exponent:
-            shift = self.exponent + int(MSE_SYMBOLS).bit_length() - 1
+            shift = self.exponent + int(self.symbols).bit_length() - 1
             self.due.append((cycle + MSE_DELAY, self.total >> shift))
             self.position = 0
 
@@ -1119,9 +1133,9 @@ class ClosedLane(Lane):
     def restart_units(self):
         self.mlse = LazyMlse()
         self.seq = Sequencer()
-        self.cdr = CdrLoop()
+        self.cdr = CdrLoop(eye_symbols(self.n_sym))
         self.sigdet = SignalDetect()
-        self.mse = MseWindow()
+        self.mse = MseWindow(mse_symbols(self.rate, self.n_sym))
         self.adapt = Adaptation(self.rate)
         self.held_restart_commit = None
         self.commit_next = None

@@ -6,8 +6,9 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from nt_ref import (MODE_DFE, MODE_MLSE, PRESET_LADDERS, PRESET_TARGET_LADDERS,
-                    RATE_R106, RESET_SETS, next_preset)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, PRESET_LADDERS,
+                    PRESET_TARGET_LADDERS, RATE_R106, RESET_SETS, next_preset,
+                    rate_shift)
 from nt_regmap import CONTROL_RESET, RegMap
 
 STATE_BITS = 31
@@ -357,8 +358,23 @@ def snr_estimate(levels, mse):
     return (SNR_SCALE * difference + (1 << 15)) >> 16
 
 
-def word_square_sum(errors):
-    clamped = np.minimum(np.abs(np.asarray(errors[:MSE_SYMBOLS],
+def mse_symbols(rate=RATE_R106, n_sym=N_SYM):
+    """Q, the symbols of each word that the MSE estimator squares.
+
+    P = min(128, N_SYM / 2), and Q = P in R106 and 2 P in R212, so the R212
+    sum takes one more right shift.
+    """
+    return min(MSE_SYMBOLS, n_sym // 2) << rate_shift(rate)
+
+
+def eye_symbols(n_sym=N_SYM):
+    """Symbols of each word that the CDR eye count takes, active in both
+    rates."""
+    return min(32, n_sym // 2)
+
+
+def word_square_sum(errors, symbols=MSE_SYMBOLS):
+    clamped = np.minimum(np.abs(np.asarray(errors[:symbols],
                                            dtype=np.int64)), MSE_CLAMP)
     return int(np.sum(clamped * clamped))
 
@@ -375,6 +391,7 @@ class MseEstimator:
     exponent: int = 0
     total: int = 0
     results: list = field(default_factory=list)
+    symbols: int = MSE_SYMBOLS
 
     def step(self, cycle, valid, errors, win):
         if not self.started:
@@ -385,10 +402,10 @@ class MseEstimator:
             self.exponent = win + 4
             self.total = 0
         if valid:
-            self.total += word_square_sum(errors)
+            self.total += word_square_sum(errors, self.symbols)
         self.position += 1
         if self.position == 1 << self.exponent:
-            shift = self.exponent + 7
+            shift = self.exponent + int(self.symbols).bit_length() - 1
             self.results.append((cycle + MSE_DELAY, self.total >> shift,
                                  self.exponent, cycle))
             self.position = 0

@@ -89,6 +89,17 @@ PROFILE_RESET = {
         "PROF_TIMEOUT": 0x40201020, "PROF_SNAP": 0x00001008},
 }
 
+# CDR fields of each profile in R212, each gain two less than in R106, in
+# the header as NT_PROF_CDR212(n) with the fields of PROF_CDR
+PROFILE_RESET_R212 = {0: {"PROF_CDR212": 0x0008846C},
+                      1: {"PROF_CDR212": 0x020A868D}}
+if "NT_PROF_CDR212" in HEADER.read_text():
+    for _profile, _values in PROFILE_RESET_R212.items():
+        PROFILE_RESET[_profile].update(_values)
+
+# fields of a register held by another register's field definitions
+FIELD_SOURCE = {"PROF_CDR212": "PROF_CDR"}
+
 CONTROL_RESET = {
     "CTRL":         0x00000000,
     "INT_ENABLE":   0x00000000,
@@ -152,7 +163,8 @@ def register_table(regs=None):
     for profile, values in PROFILE_RESET.items():
         for name, reset in values.items():
             table.append(Register(f"{name}{profile}", regs.addr(name, profile),
-                                  "RW", reset, field_union(regs, name)))
+                                  "RW", reset,
+                                  field_union(regs, FIELD_SOURCE.get(name, name))))
     for index, word in enumerate(RESET_SET.bank_words()):
         table.append(Register(f"SHADOW[{index}]",
                               regs.bank("SHADOW") + 4 * index, "RW", word,

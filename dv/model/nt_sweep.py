@@ -14,7 +14,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from nt_adc import SYMS, capture                                  # noqa: E402
+from nt_adc import RATE_SYMS, SYMS, capture                       # noqa: E402
 from nt_channel import Channel                                     # noqa: E402
 from nt_fartx import FarTx                                         # noqa: E402
 from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_TWO_TAP,  # noqa: E402
@@ -164,18 +164,19 @@ def mlse_fixed(equalized, expected, shift, width, chunk_blocks=8192):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def lane_run(mode, symbols, seed, noise=None, peak=PEAK):
+def lane_run(mode, symbols, seed, noise=None, peak=PEAK, rate=0):
     """Samples, sent symbols, float setting and quantized codes for a mode."""
-    channel, setting, pi_code = operating_point(mode, noise)
-    words = -(-symbols // SYMS) + 4
+    channel, setting, pi_code = operating_point(mode, noise, rate=rate)
+    words = -(-symbols // RATE_SYMS[rate]) + 4
     tx = FarTx("prbs31", seed=seed)
-    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed)
+    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed,
+                      rate=rate)
     sent = tx.symbol_log()[:len(samples)]
     return samples, sent, setting, pi_code, quantize(setting, peak)
 
 
 def count_errors(decided, sent, symbols):
-    # skip two words of start-up; the last windows lie past the count
+    # skip two R106 words of start-up; the last windows lie past the count
     window = slice(2 * SYMS, 2 * SYMS + symbols)
     return int(np.sum(decided[window] != sent[window]))
 
@@ -191,9 +192,10 @@ def summary(mode, noise, pi_code, setting, codes):
     }
 
 
-def dfe_point(symbols, seed, noise=None, peak=PEAK):
+def dfe_point(symbols, seed, noise=None, peak=PEAK, rate=0):
     """Float and fixed-point SER at the DFE-mode noise level."""
-    samples, sent, setting, pi_code, codes = lane_run("dfe", symbols, seed, noise, peak)
+    samples, sent, setting, pi_code, codes = lane_run("dfe", symbols, seed, noise, peak,
+                                                      rate)
     float_rx = FloatRx(setting)
     equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
     result = summary("dfe", noise, pi_code, setting, codes)
@@ -209,18 +211,20 @@ def dfe_point(symbols, seed, noise=None, peak=PEAK):
     return result
 
 
-def two_tap_point(symbols, seed, channel=None, peak=PEAK):
+def two_tap_point(symbols, seed, channel=None, peak=PEAK, rate=0, noise=None):
     """Two-tap float and fixed-point SER, and the one-tap float receiver.
 
-    Without a channel the reference channel at the two-tap noise is used.
-    Both receivers decode the same samples at the phase of the two-tap
-    solution, and the one-tap receiver is solved at that phase.
+    Without a channel the reference channel of the rate at the two-tap
+    noise is used. Both receivers decode the same samples at the phase of
+    the two-tap solution, and the one-tap receiver is solved at that phase.
     """
-    channel, setting, pi_code = operating_point("dfe", dfe_taps=2, channel=channel)
+    channel, setting, pi_code = operating_point("dfe", noise, dfe_taps=2, channel=channel,
+                                                rate=rate)
     one_tap = best_setting(channel, CTLE_CODE, VGA_CODE, phases=[setting["phase"]])
-    words = -(-symbols // SYMS) + 4
+    words = -(-symbols // RATE_SYMS[rate]) + 4
     tx = FarTx("prbs31", seed=seed)
-    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed)
+    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed,
+                      rate=rate)
     sent = tx.symbol_log()[:len(samples)]
     codes = quantize(setting, peak)
     equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
@@ -236,6 +240,19 @@ def two_tap_point(symbols, seed, channel=None, peak=PEAK):
         rail=float(np.mean((samples == -128) | (samples == 127))),
         saturated=float(np.mean(np.abs(equalized) >= Y_MAX)),
     )
+    return result
+
+
+def mlse_point(symbols, seed, noise=None, peak=PEAK, rate=0):
+    """Float Viterbi and one-tap DFE SER at the MLSE-mode noise level."""
+    samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, noise, peak,
+                                                      rate)
+    float_rx = FloatRx(setting)
+    result = summary("mlse", noise, pi_code, setting, codes)
+    result.update(
+        symbols=symbols,
+        float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
+        float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols))
     return result
 
 

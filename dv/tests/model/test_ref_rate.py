@@ -1,0 +1,371 @@
+# =============================================================================
+# test_ref_rate.py : lane model checks of the two line rates
+# =============================================================================
+
+from dataclasses import dataclass, replace
+
+import numpy as np
+import pytest
+
+from nt_adapt_loops import LoopSet, run
+from nt_adc import Adc
+from nt_fartx import FarTx
+from nt_floatrx import operating_point
+from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
+                    RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
+                    Transmitter, active_symbols, to_port)
+from nt_ref_cdr import SlipDetector, word_vote
+from nt_ref_closed import ClosedLane
+from nt_ref_closed import word_vote as closed_word_vote
+from nt_ref_closed import word_signs
+from nt_ref_mon import (BankState, MseEstimator, bank_cycle, eye_symbols,
+                        mse_symbols, reset_banks)
+from nt_ref_seq import TRACK
+from nt_regmap import RegMap
+
+REGS = RegMap()
+SEED = 2607
+
+
+@dataclass
+class Write:
+    addr: int
+    data: int
+    strobe: int = 0xF
+    write: bool = True
+    error: int = 0
+
+
+def host_words(rng, count, bits):
+    return [rng.integers(0, 2, bits).astype(np.uint8) for _ in range(count)]
+
+
+# =============================================================================
+# Active symbols
+# =============================================================================
+def test_active_symbols_of_each_rate():
+    assert active_symbols(RATE_R106, 320) == 160
+    assert active_symbols(RATE_R212, 320) == 320
+    assert active_symbols(RATE_R106, 64) == 32
+    assert active_symbols(RATE_R212, 64) == 64
+    lane = Lane(rate=RATE_R212, n_sym=64)
+    assert (lane.n_act, lane.n_bits) == (64, 128)
+    assert to_port(np.arange(3), 6).tolist() == [0, 1, 2, 0, 0, 0]
+
+
+@pytest.mark.parametrize("n_sym", [64, 320])
+def test_r106_ignores_the_upper_half(n_sym):
+    """Port words with random upper halves give the lane of zero upper
+    halves, and every output word is of the active size."""
+    rng = np.random.default_rng(SEED)
+    half = n_sym // 2
+    ctrl = Ctrl(tx_src=SRC_HOST, tx_precode=1, rx_precode=1)
+    plain = Lane(n_sym=n_sym)
+    filled = Lane(n_sym=n_sym)
+    for _ in range(40):
+        adc = rng.integers(-128, 128, half)
+        bits = rng.integers(0, 2, n_sym).astype(np.uint8)
+        noise = rng.integers(-128, 128, half)
+        junk = rng.integers(0, 2, n_sym).astype(np.uint8)
+        want = plain.step(adc=to_port(adc, n_sym), tx_bits=to_port(bits, 2 * n_sym),
+                          ctrl=ctrl)
+        seen = filled.step(adc=np.concatenate((adc, noise)),
+                           tx_bits=np.concatenate((bits, junk)), ctrl=ctrl)
+        assert len(seen.dac) == half
+        assert seen.dac.tolist() == want.dac.tolist()
+        assert seen.rx_valid == want.rx_valid
+        if seen.rx_valid:
+            assert len(seen.rx_bits) == n_sym
+            assert seen.rx_bits.tolist() == want.rx_bits.tolist()
+    assert filled.port(seen.dac)[half:].tolist() == [0] * half
+
+
+@pytest.mark.parametrize("n_act", [32, 160])
+@pytest.mark.parametrize("src", [SRC_HOST, SRC_PRBS31])
+@pytest.mark.parametrize("loopback", [0, 1])
+def test_r212_lane_equals_r106_lane_of_the_same_active_word(n_act, src,
+                                                             loopback):
+    """R212 at N_SYM = n equals R106 at N_SYM = 2n symbol for symbol."""
+    rng = np.random.default_rng(SEED + n_act)
+    fast = Lane(rate=RATE_R212, n_sym=n_act)
+    slow = Lane(rate=RATE_R106, n_sym=2 * n_act)
+    ctrl = Ctrl(loopback=loopback, tx_src=src, tx_precode=1, rx_precode=1,
+                fir_pre=-3, fir_main=20, fir_post1=5, fir_post2=-2)
+    coef = LOOPBACK_SET if loopback else RESET_SET
+    for _ in range(30):
+        adc = rng.integers(-128, 128, n_act)
+        bits = rng.integers(0, 2, 2 * n_act).astype(np.uint8)
+        one = fast.step(adc=adc, tx_bits=bits, ctrl=ctrl, live=coef)
+        two = slow.step(adc=adc, tx_bits=bits, ctrl=ctrl, live=coef)
+        assert one.dac.tolist() == two.dac.tolist()
+        assert (one.rx_valid, one.rx_index) == (two.rx_valid, two.rx_index)
+        if one.rx_valid:
+            assert one.rx_bits.tolist() == two.rx_bits.tolist()
+    for index, record in fast.records.items():
+        assert record.y.tolist() == slow.records[index].y.tolist()
+        assert record.dfe.tolist() == slow.records[index].dfe.tolist()
+
+
+def test_prbs_sequence_is_the_same_in_both_rates():
+    slow, fast = Transmitter(320), Transmitter(640)
+    ctrl = Ctrl(tx_src=SRC_PRBS15)
+    first = np.concatenate([slow.take(None, ctrl)[0] for _ in range(8)])
+    second = np.concatenate([fast.take(None, ctrl)[0] for _ in range(4)])
+    assert first.tolist() == second.tolist()
+
+
+def test_restart_is_a_lane_after_reset_in_the_new_rate():
+    rng = np.random.default_rng(SEED)
+    ctrl = Ctrl(tx_src=SRC_PRBS15, tx_precode=1, rx_precode=1)
+    lane = Lane(n_sym=64)
+    for _ in range(20):
+        lane.step(adc=rng.integers(-128, 128, 64), ctrl=ctrl)
+    lane.restart(RATE_R212)
+    fresh = Lane(rate=RATE_R212, n_sym=64)
+    for cycle in range(20):
+        adc = rng.integers(-128, 128, 64)
+        one = lane.step(adc=adc, ctrl=ctrl, live=RESET_SETS[RATE_R212])
+        two = fresh.step(adc=adc, ctrl=ctrl)
+        assert one.tx_ready == two.tx_ready == int(cycle >= 1)
+        assert one.dac.tolist() == two.dac.tolist()
+        assert one.rx_valid == two.rx_valid
+        if one.rx_valid:
+            assert one.rx_bits.tolist() == two.rx_bits.tolist()
+
+
+# =============================================================================
+# Clock recovery and monitor rules
+# =============================================================================
+def test_vote_sum_is_one_bit_wider_in_r212():
+    # e(n) = sgn d(n-1) and e(n-1) = -sgn d(n) make every vote +1
+    signs = np.tile([1, 1, -1, -1], 80)
+    decisions = np.where(signs > 0, 3, 0)
+    errors = np.roll(signs, 1)
+    full, _ = word_vote(errors, decisions, (0, 0), shift=1)
+    assert full == 255
+    assert word_vote(errors[:160], decisions[:160], (0, 0))[0] == 127
+    assert word_vote(-errors, decisions, (0, 0), shift=1)[0] == -256
+
+
+def test_closed_vote_matches_the_open_vote_in_r212():
+    rng = np.random.default_rng(SEED)
+    lane = ClosedLane(rate=RATE_R212, n_sym=64)
+    for _ in range(6):
+        lane.step_closed(rng.integers(-60, 61, 64))
+    carry_open, carry_closed = (0, 0), (1, -1)
+    for index in sorted(lane.records):
+        record = lane.records[index]
+        word_signs(record)
+        one, carry_open = word_vote(record.errors, record.dfe, carry_open, 1)
+        two, carry_closed = closed_word_vote(record, carry_closed, 1)
+        assert one == two
+
+
+def test_slip_threshold_doubles_in_r212():
+    for shift, strong in ((0, 32), (1, 64)):
+        detector = SlipDetector()
+        detector.step(strong - 1, 4, 4, shift)
+        assert detector.sign == 0
+        detector.step(strong, 4, 4, shift)
+        assert detector.sign == 1
+
+
+def test_mse_and_eye_symbols_per_rate():
+    assert mse_symbols(RATE_R106, 320) == 128
+    assert mse_symbols(RATE_R212, 320) == 256
+    assert mse_symbols(RATE_R106, 64) == 32
+    assert mse_symbols(RATE_R212, 64) == 64
+    assert eye_symbols(320) == eye_symbols(64) == 32
+
+
+def test_mse_has_the_same_scale_in_both_rates():
+    errors = np.full(320, 9)
+    results = []
+    for rate in (RATE_R106, RATE_R212):
+        estimator = MseEstimator(symbols=mse_symbols(rate, 320))
+        for cycle in range(16):
+            estimator.step(cycle, True, errors, 0)
+        results.append(estimator.results[0][1])
+    assert results == [81, 81]
+
+
+# =============================================================================
+# Banks at a rate change
+# =============================================================================
+def test_rate_change_row_wins_and_holds_the_commit():
+    fast_set = replace(RESET_SET, h1=60)
+    state = reset_banks(RATE_R106)
+    state = replace(state, preset_flag=False, preset_index=2,
+                    candidate_valid=True)
+    host = replace(RESET_SET, h1=12)
+
+    # a commit during the change is held
+    state, applied = bank_cycle(state, commit=host, changing=True)
+    assert applied["held"] and not applied["commit"]
+    assert state.committed == RESET_SET
+
+    # the restart row wins over restore, fallback, step and load
+    state, applied = bank_cycle(state, restore=True, fallback=True,
+                                step=fast_set, load=True, changing=True,
+                                restart=RATE_R212)
+    assert applied["restart"] and applied["held"]
+    reset = RESET_SETS[RATE_R212]
+    assert (state.committed, state.live, state.lastgood) == (reset,) * 3
+    assert not state.candidate_valid
+    assert state.preset_flag and state.preset_index == 0
+    assert state.rate == RATE_R212
+
+    # applied once, in the first cycle after the change
+    state, applied = bank_cycle(state)
+    assert applied["commit"] and state.committed == host
+    state, applied = bank_cycle(state)
+    assert not applied["commit"]
+
+
+def test_bank_state_defaults_to_r106():
+    assert BankState(RESET_SET, RESET_SET, RESET_SET, RESET_SET).rate == RATE_R106
+
+
+# =============================================================================
+# Adaptation loops
+# =============================================================================
+def test_loop_model_r212_bound_is_twice_r106():
+    """The same words with the dead zone halved in R212 step alike."""
+    rng = np.random.default_rng(SEED)
+    symbols = rng.integers(0, 4, 300 * 64)
+    values = np.array([-3, -1, 1, 3])[symbols]
+    analog = 40 * values + 12 * np.roll(values, 1) + rng.normal(0, 4, len(values))
+    samples = np.clip(np.rint(analog), -128, 127).astype(np.int64).reshape(300, 64)
+    start = LoopSet(np.array([0, 128] + [0] * (N_TAPS - 2)), h1=20, a=60,
+                    level=np.array([-150, -50, 50, 150]))
+    slow, slow_mse = run(samples, start, False, 1, 16, 4)
+    fast, fast_mse = run(samples, start, False, 1, 16, 2, rate=RATE_R212)
+    assert slow.taps.tolist() == fast.taps.tolist()
+    assert (slow.h1, slow.a) == (fast.h1, fast.a)
+    assert slow.level.tolist() == fast.level.tolist()
+    assert slow_mse.tolist() == fast_mse.tolist()
+    assert slow.taps.tolist() != start.taps.tolist()
+
+
+# =============================================================================
+# Closed lane
+# =============================================================================
+def scaled_writes(rate, profile=1):
+    """Register writes that make an R212 lane take the R106 steps: the
+    rate's counting rule undone by halved thresholds and dead zones, equal
+    loop gains and the VGA frozen. Returns {cycle: Write} from cycle 2."""
+    fast = rate == RATE_R212
+    writes = []
+    lock0 = 0x80101008 if fast else 0x80102010
+    writes.append(Write(REGS.addr("CDR_LOCK0"), lock0))
+    word = REGS.put("PROF_ADAPT", "DEAD_ZONE", 4 if fast else 8, 0x412A0804)
+    writes.append(Write(REGS.addr("PROF_ADAPT", profile), word))
+    cdr = 0x040C888F
+    if fast:
+        cdr = REGS.put("PROF_CDR", "FD_THR", 2, cdr)
+        if "PROF_CDR212" in REGS.functions:
+            writes.append(Write(REGS.addr("PROF_CDR212", profile), cdr))
+        else:
+            for name in ("KP_ACQ", "KI_ACQ", "KP_TRK", "KI_TRK"):
+                cdr = REGS.put("PROF_CDR", name,
+                               REGS.get("PROF_CDR", name, cdr) + 2, cdr)
+    writes.append(Write(REGS.addr("PROF_CDR", profile), cdr))
+    writes.append(Write(REGS.addr("ADAPT_FREEZE"),
+                        REGS.put("ADAPT_FREEZE", "VGA", 1)))
+    writes.append(Write(REGS.addr("SEQ_CTRL"), 0x00000104))
+    shadow = REGS.bank("SHADOW")
+    for index, value in enumerate(RESET_SET.bank_words()):
+        writes.append(Write(shadow + 4 * index, value))
+    writes.append(Write(REGS.addr("CMD"), REGS.const("CMD_COMMIT_MASK")))
+    control = REGS.put("CTRL", "PROFILE", profile)
+    control = REGS.put("CTRL", "SEQ_EN", 1, control)
+    writes.append(Write(REGS.addr("CTRL"), control))
+    return {2 + index: write for index, write in enumerate(writes)}
+
+
+CLOSED_CYCLES = 9000
+
+
+def test_closed_r212_equals_r106_where_the_rules_agree():
+    """R212 at N_SYM = 128 against R106 at N_SYM = 256 on the same words.
+
+    The counting rule doubles the slip threshold, the balance thresholds and
+    the dead zones in R212, so the R212 lane is given half of each, the same
+    gains, and the VGA frozen, whose term is doubled as well. The eye and MSE
+    take 32 and 128 symbols in both. The R106 lane closes the timing loop
+    through the ADC model, and the R212 lane must drive the same code.
+    """
+    channel, _, _ = operating_point("dfe", None)
+    adc = Adc(channel, FarTx("prbs31", seed=SEED), phase=0.3, vga_code=32,
+              ctle_code=8, seed=SEED + 1, syms=128)
+    fast = ClosedLane(rate=RATE_R212, n_sym=128)
+    slow = ClosedLane(rate=RATE_R106, n_sym=256)
+    fast_writes = scaled_writes(RATE_R212)
+    slow_writes = scaled_writes(RATE_R106)
+    states = []
+    for cycle in range(CLOSED_CYCLES):
+        word = adc.step(slow.cdr.code, slow.adapt.live.vga, slow.adapt.live.ctle)
+        one = fast.step_closed(word, fast_writes.get(cycle))
+        two = slow.step_closed(word, slow_writes.get(cycle))
+        assert (one.rx_valid, one.pi_code, one.link_up, one.state) == \
+            (two.rx_valid, two.pi_code, two.link_up, two.state), cycle
+        if one.rx_valid:
+            assert one.rx_bits.tolist() == two.rx_bits.tolist()
+        assert fast.adapt.live == slow.adapt.live
+        assert fast.cdr.loop.integ == slow.cdr.loop.integ
+        assert fast.mse.mse == slow.mse.mse
+        if not states or states[-1] != one.state:
+            states.append(one.state)
+    assert fast.registers.config.kp_acq == slow.registers.config.kp_acq
+    assert states[-1] == TRACK and fast.cdr.lock
+    assert fast.adapt.live != RESET_SET
+
+
+def test_closed_restart_keeps_registers_and_shadow():
+    lane = ClosedLane(n_sym=64)
+    shadow = REGS.bank("SHADOW")
+    lane.step_closed(np.zeros(64), Write(REGS.addr("MON_CTRL"), 0x00000405))
+    lane.step_closed(np.zeros(64), Write(shadow + 4 * 24, 33))
+    lane.restart(RATE_R212)
+    assert lane.rate == RATE_R212 and lane.n_act == 64
+    assert lane.registers.config.mse_win == 5
+    assert lane.registers.config.rate == RATE_R212
+    assert lane.shadow.shadow[24] == 33
+    assert lane.adapt.live == RESET_SETS[RATE_R212]
+    assert lane.adapt.committed == RESET_SETS[RATE_R212]
+    assert (lane.preset_flag, lane.preset_index, lane.cycle) == (1, 0, 0)
+    assert lane.mse.symbols == 64
+
+
+def test_closed_restart_applies_a_held_commit_once():
+    lane = ClosedLane(n_sym=64)
+    held = replace(RESET_SET, h1=40)
+    lane.restart(RATE_R212, held_commit=held)
+    lane.step_closed(np.zeros(64))
+    assert lane.adapt.committed == RESET_SETS[RATE_R212]
+    lane.step_closed(np.zeros(64))
+    assert lane.adapt.committed == held and lane.preset_flag == 0
+    lane.step_closed(np.zeros(64))
+    assert lane.adapt.committed == held
+
+
+def test_closed_r212_cold_start_on_the_r212_channel():
+    """Fast profile from reset in R212 on the 25 dB class at 53.125 GHz, the
+    lane closing its own timing loop through the ADC model at 32 steps per
+    UI."""
+    channel, _, _ = operating_point("dfe", None, rate=RATE_R212)
+    adc = Adc(channel, FarTx("prbs31", seed=SEED), phase=0.4, pi_code=0,
+              vga_code=32, ctle_code=0, seed=SEED + 1, rate=RATE_R212)
+    lane = ClosedLane(rate=RATE_R212)
+    control = REGS.put("CTRL", "PROFILE", 1)
+    control = REGS.put("CTRL", "SEQ_EN", 1, control)
+    link = None
+    for cycle in range(12000):
+        word = adc.step(lane.cdr.code, lane.adapt.live.vga, lane.adapt.live.ctle)
+        transfer = Write(REGS.addr("CTRL"), control) if cycle == 4 else None
+        out = lane.step_closed(word, transfer)
+        if out.link_up and link is None:
+            link = cycle
+    assert link is not None and lane.seq.state == TRACK
+    assert lane.cdr.lock
+    assert (lane.seq.rollbacks, lane.seq.fallbacks) == (0, 0)
