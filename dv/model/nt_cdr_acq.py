@@ -13,22 +13,26 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from nt_adc import Adc                                            # noqa: E402
+from nt_adc import RATE_PI_STEPS, RATE_SYMS, Adc                  # noqa: E402
 from nt_fartx import FarTx                                        # noqa: E402
-from nt_floatrx import CTLE_CODE, VGA_CODE, operating_point, quantize  # noqa: E402
+from nt_floatrx import (CTLE_CODE, NOISE, NOISE_R212, VGA_CODE,   # noqa: E402
+                        operating_point, quantize)
 from nt_ref import (LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MODE_DFE, N_TAPS,  # noqa: E402
                     CoefSet, dfe_serial, ffe_word)
 from nt_ref_cdr import (CDR_LATENCY, PHASE_FRAC, STEP, LockDetector,  # noqa: E402
                         LoopFilter, SlipDetector, word_vote)
 
-PI_STEPS = 64
-SYMS = 160
-PPM_UNITS = 1e-6 * SYMS * PI_STEPS * STEP
+RATE_NAMES = ("R106", "R212")
+RATE_NOISE = (NOISE["dfe"], NOISE_R212["dfe"])
+# integrator per ppm, the same in both rates (160 x 64 = 320 x 32)
+PPM_UNITS = 1e-6 * RATE_SYMS[0] * RATE_PI_STEPS[0] * STEP
 # ADC word in cycle t to its vote's update of the loop
 UPDATE_DELAY = LAT_RXFE + LAT_FFE + LAT_DFE_ERR + CDR_LATENCY - 1
-# reset gains and slip detector fields of the two profiles
-PROFILES = {"normal": dict(kp=14, ki=6, fd_step=3, fd_thr=4),
-            "fast": dict(kp=15, ki=8, fd_step=4, fd_thr=4)}
+# reset acquire gains and slip detector fields of the two profiles, by rate
+PROFILES = ({"normal": dict(kp=14, ki=6, fd_step=3, fd_thr=4),
+             "fast": dict(kp=15, ki=8, fd_step=4, fd_thr=4)},
+            {"normal": dict(kp=12, ki=4, fd_step=3, fd_thr=4),
+             "fast": dict(kp=13, ki=6, fd_step=4, fd_thr=4)})
 
 
 def coef_set(quantized):
@@ -42,7 +46,8 @@ def coef_set(quantized):
 class Receiver:
     """FFE, serial DFE and word vote of the committed set, unity slices."""
 
-    def __init__(self, coef):
+    def __init__(self, coef, rate=0):
+        self.shift = rate
         self.coef = coef
         self.tail = np.zeros(N_TAPS - 1, dtype=np.int64)
         self.seed = 0
@@ -52,23 +57,24 @@ class Receiver:
         y, self.tail = ffe_word(samples, self.tail, self.coef.ffe)
         decisions, errors = dfe_serial(y, self.coef, self.seed)
         self.seed = int(decisions[-1])
-        vote, self.carry = word_vote(errors, decisions, self.carry)
+        vote, self.carry = word_vote(errors, decisions, self.carry, self.shift)
         return vote
 
 
 # -----------------------------------------------------------------------------
 # S-curve and closed loop
 # -----------------------------------------------------------------------------
-def s_curve(noise, seed, words=40):
-    """Mean word vote at each PI offset from the optimum, -32 to +31."""
-    channel, setting, optimum = operating_point("dfe", noise)
+def s_curve(noise, seed, words=40, rate=0):
+    """Mean word vote at each PI offset from the optimum over one UI."""
+    steps = RATE_PI_STEPS[rate]
+    channel, setting, optimum = operating_point("dfe", noise, rate=rate)
     coef = coef_set(quantize(setting))
     curve = []
-    for offset in range(-PI_STEPS // 2, PI_STEPS // 2):
+    for offset in range(-steps // 2, steps // 2):
         adc = Adc(channel, FarTx("prbs31", seed=seed),
-                  phase=((optimum + offset) % PI_STEPS) / PI_STEPS,
-                  vga_code=VGA_CODE, ctle_code=CTLE_CODE, seed=seed + 1)
-        receiver = Receiver(coef)
+                  phase=((optimum + offset) % steps) / steps,
+                  vga_code=VGA_CODE, ctle_code=CTLE_CODE, seed=seed + 1, rate=rate)
+        receiver = Receiver(coef, rate)
         votes = [receiver.vote(adc.step(0)) for _ in range(words)]
         curve.append(float(np.mean(votes[5:])))
     return curve
@@ -76,13 +82,15 @@ def s_curve(noise, seed, words=40):
 
 def acquire(job):
     """Lock cycle, integrator and slip steps of one offset."""
-    ppm, noise, seed, gains, win, cycles, start_error = job
-    channel, setting, optimum = operating_point("dfe", noise)
+    ppm, noise, seed, gains, win, cycles, start_error, rate = job
+    steps = RATE_PI_STEPS[rate]
+    channel, setting, optimum = operating_point("dfe", noise, rate=rate)
     adc = Adc(channel, FarTx("prbs31", seed=seed), ppm=ppm,
-              phase=((optimum + start_error) % PI_STEPS) / PI_STEPS,
-              vga_code=VGA_CODE, ctle_code=CTLE_CODE, seed=seed + 1)
-    receiver = Receiver(coef_set(quantize(setting)))
-    loop, slip, detector = LoopFilter(), SlipDetector(), LockDetector(win=win)
+              phase=((optimum + start_error) % steps) / steps,
+              vga_code=VGA_CODE, ctle_code=CTLE_CODE, seed=seed + 1, rate=rate)
+    receiver = Receiver(coef_set(quantize(setting)), rate)
+    loop, slip = LoopFilter(), SlipDetector()
+    detector = LockDetector(win=win, shift=rate)
     line = deque([None] * UPDATE_DELAY)
     code, lock_cycle, steps = 0, None, [0, 0]
     for cycle in range(cycles):
@@ -93,7 +101,7 @@ def acquire(job):
             if detector.locked:
                 slip.clear()
             else:
-                step = slip.step(vote, gains["fd_step"], gains["fd_thr"])
+                step = slip.step(vote, gains["fd_step"], gains["fd_thr"], rate)
                 if step:
                     steps[step > 0] += 1
             before = loop.integ
@@ -111,30 +119,39 @@ def acquire(job):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="CDR acquisition on the channel models")
     parser.add_argument("--ppm", default="-95,-90,-50,0,50,90,95")
-    parser.add_argument("--noise", type=float, default=0.042)
+    parser.add_argument("--rate", choices=RATE_NAMES, default="R106")
+    parser.add_argument("--noise", type=float, default=None,
+                        help="noise of the rate's DFE operating point by default")
     parser.add_argument("--seed", type=int, default=5)
-    parser.add_argument("--profile", choices=sorted(PROFILES), default="fast")
+    parser.add_argument("--profile", choices=sorted(PROFILES[0]), default="fast")
+    parser.add_argument("--kp", type=int, default=None, help="acquire KP in place of the reset")
+    parser.add_argument("--ki", type=int, default=None, help="acquire KI in place of the reset")
     parser.add_argument("--fd-step", type=int, default=None, help="0 turns the detector off")
     parser.add_argument("--win", type=int, default=4, help="CDR_LOCK1.WIN")
     parser.add_argument("--cycles", type=int, default=12000)
-    parser.add_argument("--start-error", type=int, default=16)
+    parser.add_argument("--start-error", type=float, default=0.25,
+                        help="start phase error in UI (16 PI steps in R106)")
     parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args(argv)
 
-    gains = dict(PROFILES[args.profile])
-    if args.fd_step is not None:
-        gains["fd_step"] = args.fd_step
-    curve = s_curve(args.noise, args.seed)
-    print(f"noise {args.noise}: mean word vote over a UI {np.mean(curve):+.2f}, "
+    rate = RATE_NAMES.index(args.rate)
+    noise = RATE_NOISE[rate] if args.noise is None else args.noise
+    start_error = int(round(args.start_error * RATE_PI_STEPS[rate]))
+    gains = dict(PROFILES[rate][args.profile])
+    for name in ("fd_step", "kp", "ki"):
+        if getattr(args, name) is not None:
+            gains[name] = getattr(args, name)
+    curve = s_curve(noise, args.seed, rate=rate)
+    print(f"{args.rate}, noise {noise}: mean word vote over a UI {np.mean(curve):+.2f}, "
           f"positive lobe peak {max(curve):+.1f}, negative lobe peak {min(curve):+.1f}")
 
     offsets = [float(value) for value in args.ppm.split(",")]
-    jobs = [(ppm, args.noise, args.seed, gains, args.win, args.cycles, args.start_error)
+    jobs = [(ppm, noise, args.seed, gains, args.win, args.cycles, start_error, rate)
             for ppm in offsets]
     with multiprocessing.Pool(min(args.jobs, len(jobs))) as pool:
         results = pool.map(acquire, jobs)
-    print(f"profile {args.profile} {gains}, lock window {args.win}, "
-          f"{args.cycles} cycles")
+    print(f"{args.rate} profile {args.profile} {gains}, lock window {args.win}, "
+          f"{args.cycles} cycles, start error {start_error} PI steps")
     print(f"{'offset':>8} {'lock cycle':>11} {'integrator':>12} {'tracks':>9} "
           f"{'steps up':>9} {'steps down':>11}")
     for result in results:

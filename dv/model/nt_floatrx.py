@@ -21,8 +21,8 @@ NOISE = {"dfe": 0.042, "mlse": 0.0485}
 NOISE_TWO_TAP = 0.045
 
 # the same operating points on the 25 dB class at 53.125 GHz (R212)
-NOISE_R212 = {"dfe": 0.042, "mlse": 0.0485}
-NOISE_TWO_TAP_R212 = 0.045
+NOISE_R212 = {"dfe": 0.0435, "mlse": 0.050}
+NOISE_TWO_TAP_R212 = 0.0465
 PEAK = 384
 
 # reflection two UI behind the direct path, noise for a two-tap SER near 1e-4

@@ -310,12 +310,25 @@ PRESETS = (RESET_SET, PRESET_20DB, PRESET_15DB)
 PRESET_TARGETS = (26, 33, 47)
 PRESET_LOSS_DB = (25.0, 20.0, 15.0)
 
-# R212 ladder, the same classes at 53.125 GHz
-RESET_SET_R212 = RESET_SET
-PRESET_20DB_R212 = PRESET_20DB
-PRESET_15DB_R212 = PRESET_15DB
+# R212 reset set and ladder, solved in the same way for the same classes at
+# 53.125 GHz, with the noise of the R212 DFE operating point
+RESET_SET_R212 = CoefSet(
+    main_pos=1,
+    ffe=(3, -27, 206, 46, -54, 0, -10, -5, -4, -3, -2, -2, -1, -1, -1, -1,
+         -1, -1, -1, -1, -1, -1, 0, -1),
+    h1=52, a=174, level=(-229, -76, 76, 229), vga=32, ctle=8)
+PRESET_20DB_R212 = CoefSet(
+    main_pos=1,
+    ffe=(1, -13, 161, 54, -20, -2, -6, -4, -3, -3, -2, -2, -1, -1, -1, -1,
+         -1, -1, -1, -1, -1, 0, 0, -1),
+    h1=48, a=151, level=(-242, -81, 81, 242), vga=32, ctle=9)
+PRESET_15DB_R212 = CoefSet(
+    main_pos=1,
+    ffe=(0, -6, 117, 36, -9, -3, -4, -3, -2, -2, -1, -1, -1, -1, -1, 0,
+         0, 0, 0, 0, 0, 0, 0, 0),
+    h1=40, a=118, level=(-262, -87, 87, 262), vga=32, ctle=7)
 PRESETS_R212 = (RESET_SET_R212, PRESET_20DB_R212, PRESET_15DB_R212)
-PRESET_TARGETS_R212 = PRESET_TARGETS
+PRESET_TARGETS_R212 = (27, 32, 48)
 
 # indexed by rate
 RESET_SETS = (RESET_SET, RESET_SET_R212)

@@ -6,11 +6,13 @@ import numpy as np
 import pytest
 
 from nt_adc import Adc
-from nt_channel import Channel
+from nt_channel import RATE_BAUD, Channel
 from nt_fartx import FarTx
-from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, best_setting, quantize
-from nt_ref import (MODE_DFE, PRESET_LOSS_DB, PRESET_TARGETS, PRESETS,
-                    RESET_SET, CoefSet)
+from nt_floatrx import (CTLE_CODE, NOISE, NOISE_R212, VGA_CODE, best_setting,
+                        quantize)
+from nt_ref import (MODE_DFE, PRESET_LADDERS, PRESET_LOSS_DB,
+                    PRESET_TARGET_LADDERS, PRESET_TARGETS, PRESETS, RATE_R212,
+                    RESET_SET, RESET_SETS, CoefSet)
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
 from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, PresetLadder
 from nt_regmap import RegMap, register_table
@@ -24,8 +26,9 @@ HOST_SET = CoefSet(h1=-7, a=20, vga=12, ctle=3)
 # =============================================================================
 # Preset table against its derivation
 # =============================================================================
-def solved_preset(loss_db, ctle_codes):
-    channel = Channel(loss_db=loss_db, noise_rms=NOISE["dfe"])
+def solved_preset(loss_db, ctle_codes, rate=0):
+    noise = NOISE_R212["dfe"] if rate else NOISE["dfe"]
+    channel = Channel(loss_db=loss_db, noise_rms=noise, baud=RATE_BAUD[rate])
     settings = [(ctle, best_setting(channel, ctle, VGA_CODE)) for ctle in ctle_codes]
     ctle, setting = max(settings, key=lambda item: item[1]["snr_db"])
     codes = quantize(setting)
@@ -36,7 +39,7 @@ def solved_preset(loss_db, ctle_codes):
                    vga=VGA_CODE, ctle=ctle)
     tx = FarTx(source="prbs31", seed=TARGET_SEED)
     adc = Adc(channel, tx, phase=setting["phase"], pi_code=0, vga_code=VGA_CODE,
-              ctle_code=ctle, seed=TARGET_SEED + 1)
+              ctle_code=ctle, seed=TARGET_SEED + 1, rate=rate)
     words = [adc.step(0) for _ in range(TARGET_SKIP + TARGET_WORDS)]
     magnitude = float(np.mean(np.abs(words[TARGET_SKIP:])))
     return coef, magnitude
@@ -54,6 +57,19 @@ def test_preset_is_rounded_mmse_of_its_class(index):
     assert PRESETS[index] == coef
     # a target is a whole LSB, and the mean must not sit near a rounding edge
     assert PRESET_TARGETS[index] == int(np.floor(magnitude + 0.5))
+    assert abs(magnitude - np.floor(magnitude) - 0.5) > 0.05
+
+
+@pytest.mark.parametrize("index", [0, 1, 2])
+def test_r212_preset_is_rounded_mmse_of_its_class(index):
+    """The R212 ladder: the same classes at 53.125 GHz, P0 the R212 reset
+    set."""
+    codes = (CTLE_CODE,) if index == 0 else range(Channel.CTLE_CODES)
+    coef, magnitude = solved_preset(PRESET_LOSS_DB[index], codes, RATE_R212)
+    assert PRESET_LADDERS[RATE_R212][index] == coef
+    assert PRESET_LADDERS[RATE_R212][0] == RESET_SETS[RATE_R212]
+    target = PRESET_TARGET_LADDERS[RATE_R212][index]
+    assert target == int(np.floor(magnitude + 0.5))
     assert abs(magnitude - np.floor(magnitude) - 0.5) > 0.05
 
 
@@ -284,6 +300,35 @@ def test_fit_rejections_reach_own_preset(loss_db):
 
     # the own preset fits, so VGA ends on its settled flag
     ladder.forward(CDR, vga_code=REACHED[loss_db][own])
+    assert ladder.preset_index == own
+
+
+# The same in R212, M from the script (26.85, 32.30 and 47.69)
+CLASS_MAGNITUDE_R212 = {25.0: 26.85, 20.0: 32.30, 15.0: 47.69}
+REACHED_R212 = {25.0: (32, 38, 58), 20.0: (27, 32, 48), 15.0: (18, 21, 32)}
+
+
+@pytest.mark.parametrize("loss_db", [25.0, 20.0, 15.0])
+def test_r212_fit_table(loss_db):
+    magnitude = CLASS_MAGNITUDE_R212[loss_db]
+    for index, target in enumerate(PRESET_TARGET_LADDERS[RATE_R212]):
+        assert round(33 * target / magnitude - 1) == REACHED_R212[loss_db][index]
+
+
+@pytest.mark.parametrize("loss_db", [
+    25.0,
+    pytest.param(20.0, marks=pytest.mark.xfail(
+        strict=True, reason="R212: P0 settles 5 codes below its VGA code on "
+        "the 20 dB class, inside the fit window")),
+    15.0])
+def test_r212_fit_rejections_reach_own_preset(loss_db):
+    ladder = PresetLadder()
+    own = PRESET_LOSS_DB.index(loss_db)
+    for index in range(own):
+        code = REACHED_R212[loss_db][index]
+        offset = code - PRESET_LADDERS[RATE_R212][index].vga
+        assert offset < -FIT_BELOW or offset > FIT_ABOVE
+        assert ladder.fit_rejection(code) == "load"
     assert ladder.preset_index == own
 
 

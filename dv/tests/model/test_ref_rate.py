@@ -15,6 +15,7 @@ from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
                     RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
                     Transmitter, active_symbols, to_port)
 from nt_ref_cdr import SlipDetector, word_vote
+import nt_ref_closed
 from nt_ref_closed import ClosedLane
 from nt_ref_closed import word_vote as closed_word_vote
 from nt_ref_closed import word_signs
@@ -273,10 +274,6 @@ def scaled_writes(rate, profile=1):
     writes.append(Write(REGS.addr("ADAPT_FREEZE"),
                         REGS.put("ADAPT_FREEZE", "VGA", 1)))
     writes.append(Write(REGS.addr("SEQ_CTRL"), 0x00000104))
-    shadow = REGS.bank("SHADOW")
-    for index, value in enumerate(RESET_SET.bank_words()):
-        writes.append(Write(shadow + 4 * index, value))
-    writes.append(Write(REGS.addr("CMD"), REGS.const("CMD_COMMIT_MASK")))
     control = REGS.put("CTRL", "PROFILE", profile)
     control = REGS.put("CTRL", "SEQ_EN", 1, control)
     writes.append(Write(REGS.addr("CTRL"), control))
@@ -286,15 +283,17 @@ def scaled_writes(rate, profile=1):
 CLOSED_CYCLES = 9000
 
 
-def test_closed_r212_equals_r106_where_the_rules_agree():
+def test_closed_r212_equals_r106_where_the_rules_agree(monkeypatch):
     """R212 at N_SYM = 128 against R106 at N_SYM = 256 on the same words.
 
     The counting rule doubles the slip threshold, the balance thresholds and
     the dead zones in R212, so the R212 lane is given half of each, the same
     gains, and the VGA frozen, whose term is doubled as well. The eye and MSE
     take 32 and 128 symbols in both. The R106 lane closes the timing loop
-    through the ADC model, and the R212 lane must drive the same code.
+    through the ADC model, and the R212 lane must drive the same code. Both
+    rates start from the R106 reset set, with the preset search off.
     """
+    monkeypatch.setattr(nt_ref_closed, "RESET_SETS", (RESET_SET, RESET_SET))
     channel, _, _ = operating_point("dfe", None)
     adc = Adc(channel, FarTx("prbs31", seed=SEED), phase=0.3, vga_code=32,
               ctle_code=8, seed=SEED + 1, syms=128)
