@@ -38,11 +38,7 @@ class Adc:
     def __init__(self, channel, tx, delay=2, ppm=0.0, phase=0.0,
                  pi_code=0, vga_code=32, ctle_code=0,
                  offset=None, gain=None, seed=1, rate=0, syms=None):
-        self.rate = rate
-        self.syms = RATE_SYMS[rate] if syms is None else syms
-        self.pi_steps = RATE_PI_STEPS[rate]
-        self.sample_index = np.arange(self.syms)
-        self.slice_index = self.sample_index % SLICES
+        self.set_rate(rate, syms=syms)
         self.channel = channel
         self.tx = tx
         self.delay = delay
@@ -67,10 +63,27 @@ class Adc:
 
         self.instants = np.zeros(self.syms)
         self.noise = np.zeros(self.syms)
-        self._spread = (None, None)
         self._kernels = {}
+
+    def set_rate(self, rate, channel=None, syms=None):
+        """The PHY at another rate from the next word on.
+
+        The sampling instants continue in UI of the new rate with the same
+        accumulated code, the symbol stream and the noise filter history
+        continue, and channel, if given, replaces the channel (one made at
+        the baud rate of the new rate).
+        """
+        self.rate = rate
+        self.syms = RATE_SYMS[rate] if syms is None else syms
+        self.pi_steps = RATE_PI_STEPS[rate]
+        self.sample_index = np.arange(self.syms)
+        self.slice_index = self.sample_index % SLICES
+        self._spread = (None, None)
         self._normals = np.zeros(0)
         self._drawn = 0
+        if channel is not None:
+            self.channel = channel
+            self._kernels = {}
 
     # -------------------------------------------------------------------------
     # Cycle

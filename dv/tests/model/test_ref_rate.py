@@ -9,6 +9,7 @@ import pytest
 
 from nt_adapt_loops import LoopSet, run
 from nt_adc import Adc
+from nt_channel import RATE_BAUD, Channel
 from nt_fartx import FarTx
 from nt_floatrx import operating_point
 from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
@@ -368,3 +369,44 @@ def test_closed_r212_cold_start_on_the_r212_channel():
     assert link is not None and lane.seq.state == TRACK
     assert lane.cdr.lock
     assert (lane.seq.rollbacks, lane.seq.fallbacks) == (0, 0)
+
+
+# =============================================================================
+# Channel and ADC models
+# =============================================================================
+@pytest.mark.parametrize("loss_db", [25.0, 20.0, 15.0])
+def test_r212_class_loss_at_its_nyquist(loss_db):
+    channel = Channel(loss_db=loss_db, baud=RATE_BAUD[RATE_R212])
+    assert channel.nyquist == 53.125e9
+    assert channel.loss_curve_db(53.125e9) == pytest.approx(loss_db, abs=1e-12)
+    assert channel.measured_loss_db() == pytest.approx(loss_db, abs=0.05)
+    assert abs(channel.ctle(8, 53.125e9)) == pytest.approx(1.0, rel=1e-12)
+    # the same line as at 53.125 GBd, shorter: its loss at 26.5625 GHz
+    slow = Channel(loss_db=loss_db)
+    ratio = slow.loss_curve_db(53.125e9) / slow.loss_curve_db(26.5625e9)
+    assert channel.loss_curve_db(26.5625e9) == pytest.approx(loss_db / ratio)
+
+
+def test_adc_applies_code_over_32_in_r212():
+    channel = Channel(noise_rms=0.0, baud=RATE_BAUD[RATE_R212])
+    steps = Adc(channel, FarTx("prbs31", seed=3), pi_code=0, rate=RATE_R212)
+    fixed = Adc(channel, FarTx("prbs31", seed=3), phase=0.5, rate=RATE_R212)
+    steps.step(16)
+    steps.step(16)
+    word = steps.step(16)
+    fixed.step(0)
+    fixed.step(0)
+    assert len(word) == 320
+    assert word.tolist() == fixed.step(0).tolist()
+    assert steps.instants[1] - steps.instants[0] == 1.0
+    assert steps.instants[0] == 640.5
+
+
+def test_adc_rate_change_continues_the_stream():
+    channel = Channel(noise_rms=0.0)
+    adc = Adc(channel, FarTx("prbs31", seed=3))
+    for _ in range(3):
+        adc.step(0)
+    adc.set_rate(RATE_R212, Channel(noise_rms=0.0, baud=RATE_BAUD[RATE_R212]))
+    word = adc.step(0)
+    assert len(word) == 320 and adc.instants[0] == 3 * 160
