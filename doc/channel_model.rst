@@ -20,6 +20,11 @@ taps) gives the reference SER of the accuracy target. A fixed-point copy of
 the FFE and the sequence detector measures the SER of every branch-metric
 scale S and width W.
 
+Every model runs at either line rate of the lane, 53.125 GBd (R106) or
+106.25 GBd (R212). Time is counted in UI of the line rate, and the channel,
+CTLE, ADC word and interpolator step follow the rate as the sections below
+state. R106 is the default, and its figures are those of the one-rate lane.
+
 The models are NumPy classes in ``dv/model``, held in the files below.
 
 .. table:: Model files
@@ -35,7 +40,12 @@ The models are NumPy classes in ``dv/model``, held in the files below.
                        coefficient set, accuracy operating points, echo channel
    ``nt_sweep.py``     fixed-point FFE, one- and two-tap DFE and block Viterbi,
                        metric sweep, two-tap and echo operating points
+   ``nt_cdr_acq.py``   timing loop acquisition on these models
    ==================  ===========================================================
+
+The channel-class presets of both rates are solved by
+``dv/tests/cases/solve_presets.py`` on these models (section
+`Channel-class presets`_).
 
 Amplitudes in front of the VGA are in TX units, in which the nominal symbols
 are -3, -1, +1 and +3. The VGA converts TX units to ADC LSB.
@@ -84,6 +94,23 @@ The loss of the kept impulse response at Nyquist is 24.999 dB, as printed by
 ``make sweep``. The model checks in ``make test`` hold it to within 0.05 dB of
 25 dB.
 
+In R212 a channel class is the same kind of line made shorter, so that its
+loss at the R212 Nyquist frequency of 53.125 GHz is the class loss. The curve
+keeps its shape in frequency, with the skin-effect share of 0.4 defined at
+26.5625 GHz:
+
+   IL(f) = L S(f) / S(fN),   S(f) = 0.4 sqrt(f / 26.5625 GHz) + 0.6 f / 26.5625 GHz
+
+with L the class loss and fN the Nyquist frequency of the rate. In R106 S(fN)
+is one and the curve is the one above. At 53.125 GHz the 25 dB class has
+8.0 dB of skin effect and 17.0 dB of dielectric loss, and its kept impulse
+response has a loss of 25.006 dB there. Times and the echo delay are in UI of
+the rate, and the FFT grid is 1,024 UI at 64 points per UI in both rates. The
+specification's reset-set paragraph gives the class split as 10 dB of skin
+effect at Nyquist. Applied at 53.125 GHz, that reading would make the R212
+channel in UI identical to the R106 channel, and every R212 figure below equal
+to its R106 figure.
+
 A reflection can be added to the line. An echo of relative height
 ``echo_gain``, ``echo_ui`` UI behind the direct path, multiplies the channel
 response by 1 + ``echo_gain`` exp(-j 2 pi f ``echo_ui`` / 53.125 GHz), so an
@@ -110,11 +137,14 @@ The CTLE has one zero and two poles:
 
    H(s) = 10^(-k/20) (1 + s / wz) / ((1 + s / wp1) (1 + s / wp2))
 
-with wp1 = 2 pi 26.5625 GHz and wp2 = 2 pi 53.125 GHz. For code k the zero is
+with wp1 = 2 pi fN and wp2 = 2 pi 2 fN, where fN is the Nyquist frequency of
+the rate (26.5625 GHz in R106, 53.125 GHz in R212), so the CTLE of R212 is the
+CTLE of R106 scaled in frequency. For code k the zero is
 placed so that the gain is one at Nyquist and 10^(-k/20) at DC. Code k therefore
 gives exactly k dB of peaking at Nyquist over DC, and the high-frequency signal
 level does not change with the code. The zero frequency and the largest gain
-over DC of each code are listed below.
+over DC of each code are listed below for R106. In R212 every frequency of
+the table is twice as high.
 
 .. table:: CTLE codes
 
@@ -162,7 +192,9 @@ code changes. The noise is drawn from a NumPy generator on the ADC's seed.
 ADC
 ===
 
-Every cycle the ADC model returns one word of 160 samples. Sample i of a word
+Every cycle the ADC model returns one word of 160 samples in R106 and 320
+samples in R212, the active word of the full-size lane, or a word of the size
+given by ``syms`` for a reduced build. Sample i of a word
 comes from slice s = i mod 32 and is
 
    x(i) = clip( floor( g(s) G(v) (r(i) + n(i)) + o(s) + 1/2 ), -128, 127 )
@@ -181,14 +213,16 @@ changed between words without a phase step. Symbol n contributes its pulse at u 
 of sample k is floor(u(k)). With no clock offset, phi0 = 0 and a PI code below
 64, the main-cursor sample of symbol n is therefore sample n.
 
-The interpolator code follows the specification: 64 steps per UI, modulo 128, a
-step of +1 delaying the sampling instant by 1/64 UI. The model adds the signed
-difference ((c - c_prev + 64) mod 128) - 64 of consecutive codes to P, so a
+The interpolator code follows the specification: a step of +1 delays the
+sampling instant by 1/64 of the 53.125 GBd UI, so the model adds P(k) / 64 UI
+in R106 and P(k) / 32 UI in R212, and the code counts modulo 128 in both. The
+model adds the signed difference ((c - c_prev + 64) mod 128) - 64 of consecutive codes to P, so a
 wrap from 127 to 0 is one step of +1 and the phase has no seam. P starts at the
 initial code. A positive ppm means a fast far-end clock. The sampling instants
 then move later against the symbols by ppm 10^-6 UI per UI, and the lane must
 step the code down by 0.01024 steps per cycle for every ppm to follow (2.05
-steps per cycle at +200 ppm).
+steps per cycle at +200 ppm), in R212 as in R106, because a cycle holds twice
+the UI and a step is twice the fraction of a UI.
 
 The PI, VGA and CTLE codes driven in cycle t set the word presented in cycle
 t + 2. The parameters of the model are listed below.
@@ -207,7 +241,14 @@ t + 2. The parameters of the model are listed below.
    ``offset``     0         per-slice offset in ADC LSB (32 values)
    ``gain``       1         per-slice gain (32 values)
    ``seed``       1         noise generator seed
+   ``rate``       0         line rate, 0 R106 and 1 R212
+   ``syms``       --        samples per word in place of that of the rate
    =============  ========  ======================================================
+
+``set_rate`` moves the model to another rate between words, as the PHY
+follows ``o_rate``. The symbol stream, the noise filter history and P
+continue, the following words take the size and the step of the new rate, and
+a channel made at the new baud rate may be given with it.
 
 For fault injection, ``signal_on`` removes the signal and keeps the noise, and
 ``stuck`` forces the samples of chosen slices to a fixed code. Symbols before
@@ -239,8 +280,9 @@ uses the equalized response of the solved taps. With g the response to the
 main cursor, f1 the response to the first post-cursor and f2 that to the
 second, the levels are g (-3, -1, +1, +3), the DFE feedback is f1 s(d(n-1)) +
 f2 s(d(n-2)) with two taps and f1 s(d(n-1)) with one, and a = f1 / g. At the
-optimum b1 = f1 and b2 = f2. The sampling phase (64 steps of the PI code) and
-m (0 to 7) with the highest unbiased SNR are used.
+optimum b1 = f1 and b2 = f2. The sampling phase (the PI codes of one UI, 64
+in R106 and 32 in R212) and m (0 to 7) with the highest unbiased SNR are
+used.
 
 The DFE decides serially against thresholds halfway between the levels, from
 the previous decision pair (0, 0). The
@@ -288,6 +330,47 @@ without an echo the second tap gains 0.5 dB of unbiased SNR, so at the same
 noise the one-tap receiver is about three times worse. The one-tap column of
 release 1.0 keeps its noise of 0.042. The ``make sweep`` run that measured
 these figures took 31 minutes with its two seeds side by side.
+
+The R212 operating points were set in the same way on the 25 dB class at
+53.125 GHz (``operating_point`` with ``rate=1``), with the noise searched in
+steps of 0.0005 TX units over 40,000,000 symbols each (20,000,000 on each of
+seeds 1 and 2) for a double-precision SER near 1e-4. They are listed below.
+The fixed-point columns and the metric sweep were not run in R212.
+
+.. table:: Accuracy operating points in R212
+
+   ===========================  ==========  ==========  ==========
+   Quantity                     DFE, two    DFE, one    MLSE mode
+                                taps        tap
+   ===========================  ==========  ==========  ==========
+   CTLE code                    8           8           8
+   VGA code                     32          32          32
+   noise RMS (TX units)         0.0465      0.0435      0.050
+   PI code (32 per UI)          19          19          19
+   main-cursor position m       1           1           1
+   unbiased SNR (dB)            19.25       19.24       18.08
+   unbiased SNR, one tap (dB)   18.68       19.24       --
+   mean ADC magnitude (LSB)     26.9        26.9        26.9
+   ADC samples at a rail        0           0           0
+   float two-tap DFE SER        9.18e-5     --          --
+   float one-tap DFE SER        2.99e-4     1.03e-4     --
+   float MLSE SER               --          --          1.02e-4
+   ===========================  ==========  ==========  ==========
+
+The neighbouring noise levels gave 1.25e-4 (one tap, 0.044), 1.09e-4 (two
+taps, 0.047) and 8.36e-5 (MLSE, 0.0495). The R212 line has a larger share of
+dielectric loss than the R106 line of the same class, which leaves less
+inter-symbol interference after the FFE, so the same SER needs about 4 %
+more noise. The sampled pulse at CTLE code 8 and PI code 19 is listed below
+in the units and positions of the R106 pulse table.
+
+.. table:: Sampled pulse in R212 at CTLE code 8, PI code 19
+
+   ======  ======  ======  ======  ======  ======  ======
+   -2      -1      0       1       2       3       4
+   ======  ======  ======  ======  ======  ======  ======
+   0.0199  0.1482  0.0729  0.0252  0.0158  0.0123  0.0098
+   ======  ======  ======  ======  ======  ======  ======
 
 
 Quantized coefficient set
@@ -426,6 +509,65 @@ written algorithm of the specification and against the lane's reference model
 in ``make test``.
 
 
+Channel-class presets
+=====================
+
+The reset set and the presets of each rate's ladder are solved by
+``dv/tests/cases/solve_presets.py`` (``--rate R106`` or ``--rate R212``, and
+``--rtl`` to print the rows of the package tables). For each class of 25, 20
+and 15 dB at the rate's Nyquist frequency, at the noise of the rate's
+one-tap DFE operating point (0.042 TX units in R106, 0.0435 in R212), it
+takes the MMSE setting of section `Double-precision receiver`_ with one DFE
+tap at VGA code 32: P0 at CTLE code 8 and P1 and P2 at the code from 0 to 15
+of highest unbiased SNR, each at the PI code and m of highest SNR over one UI.
+The set is quantized as in section `Quantized coefficient set`_, and the VGA
+target is the mean ADC magnitude over 2,000 words of PRBS-31 at the set's
+phase, rounded to a whole LSB. The R106 run gives the ladder of the
+specification again. The R212 ladder is listed below.
+
+.. table:: R212 ladder (``solve_presets.py --rate R212``)
+
+   ===========  ==============================================================
+   Preset       Codes
+   ===========  ==============================================================
+   P0, 25 dB    FFE 3, -27, 206, 46, -54, 0, -10, -5, -4, -3, -2, -2, -1, -1,
+                -1, -1, -1, -1, -1, -1, -1, -1, 0, -1 (m = 1)
+                levels -229, -76, 76, 229, h1 52, a 174, CTLE 8, target 27
+   P1, 20 dB    FFE 1, -13, 161, 54, -20, -2, -6, -4, -3, -3, -2, -2, -1, -1,
+                -1, -1, -1, -1, -1, -1, -1, 0, 0, -1 (m = 1)
+                levels -242, -81, 81, 242, h1 48, a 151, CTLE 9, target 32
+   P2, 15 dB    FFE 0, -6, 117, 36, -9, -3, -4, -3, -2, -2, -1, -1, -1, -1,
+                -1, 0, 0, 0, 0, 0, 0, 0, 0, 0 (m = 1)
+                levels -262, -87, 87, 262, h1 40, a 118, CTLE 7, target 48
+   ===========  ==============================================================
+
+Every preset has VGA code 32 and h2 = 0. The unbiased SNR of the three
+settings is 19.24, 22.60 and 25.88 dB, at PI codes 19, 22 and 26 of 32 per
+UI, and their mean ADC magnitudes are 26.85, 32.30 and 47.69 LSB.
+
+The script also prints the VGA code that each preset's target reaches on
+each class, 33 T / M - 1 for a target T on a class of mean magnitude M at
+code 32, which the fit check of the preset search compares with the fit
+window. The codes of both rates are listed below.
+
+.. table:: VGA code reached with the target of each preset
+
+   =====  ============  ============  ============  ============  ============  ============
+   Class  R106, P0      R106, P1      R106, P2      R212, P0      R212, P1      R212, P2
+   =====  ============  ============  ============  ============  ============  ============
+   25 dB  32            41            59            32            38            58
+   20 dB  25            32            46            27            32            48
+   15 dB  17            22            32            18            21            32
+   =====  ============  ============  ============  ============  ============  ============
+
+In R106 the window of 5 codes below and 7 above rejects every preset of
+another class. In R212 the 20 dB class brings P0 to 27 (26.6 before
+rounding) and the 25 dB class brings P1 to 38, both inside that window. A
+window that rejects them must reach at most 4 codes below and 5 above, and
+then leaves the magnitudes from 37.1 to 41.1 LSB, between the ranges of P1
+and P2, with no fitting preset.
+
+
 Timing loop acquisition
 =======================
 
@@ -468,10 +610,10 @@ first ADC word, and the first vote reaches the loop 16 cycles later.
    Offset    Fast, lock   Fast, steps  Normal,      Normal,
              cycle        up/down      lock cycle   steps
    ========  ===========  ===========  ===========  ===========
-   -95 ppm   4,111        9/1          4,879        16/0
+   -95 ppm   4,111        9/1          4,623        16/0
    -90 ppm   2,575        8/0          5,391        16/0
    -50 ppm   3,087        5/1          5,903        9/0
-   0 ppm     2,575        1/0          3,599        0/0
+   0 ppm     1,039        0/0          1,295        0/0
    +50 ppm   2,319        0/2          5,135        0/6
    +90 ppm   3,087        0/4          8,719        1/11
    +95 ppm   2,575        0/5          6,415        0/11
@@ -479,6 +621,39 @@ first ADC word, and the first vote reaches the loop 16 cycles later.
 
 Every run ends with the integrator within 0.2 ppm of the offset. Lock comes
 well inside the CDR timeouts of the two profiles (8,192 and 16,384 cycles).
+
+In R212 (``--rate R212``) the model runs 320-sample words with the PI step of
+1/32 UI, the vote sum saturating at -256 and 255, the slip threshold 16
+``FD_THR`` and the balance thresholds doubled, at the noise of the R212 DFE
+operating point (0.0435) and a start error of a quarter UI (8 PI steps). The
+gains of ``PROF_CDR212`` at reset are two less than those of ``PROF_CDR``
+(13 and 6 fast, 12 and 4 normal). A vote is twice as large for the same
+phase error, and a PI step is twice the fraction of a UI, so each gain two
+less moves the phase and the integrator by the same fraction of a UI per
+cycle as in R106. The word vote averages -17.46 over a UI, with lobe peaks of
++83.5 and -122.7. The results are listed below.
+
+.. table:: Acquisition on the channel models in R212
+
+   ========  ===========  ===========  ===========  ===========
+   Offset    Fast, lock   Fast, steps  Normal,      Normal,
+             cycle        up/down      lock cycle   steps
+   ========  ===========  ===========  ===========  ===========
+   -95 ppm   1,807        8/0          3,599        16/0
+   -90 ppm   1,807        8/0          2,831        15/0
+   -50 ppm   1,295        4/0          3,855        9/1
+   0 ppm     2,063        0/0          2,319        0/0
+   +50 ppm   2,319        0/3          4,623        0/7
+   +90 ppm   2,063        0/7          3,599        0/14
+   +95 ppm   1,807        0/7          3,599        0/15
+   ========  ===========  ===========  ===========  ===========
+
+Every R212 run ends with the integrator within 0.1 ppm of the offset. With a
+start error of half a UI (16 steps) the fast profile locks at 2,063 cycles at
+-90, 0 and +90 ppm. With the R106 gains (15 and 8) in R212 the fast profile
+locks at -90 and +90 ppm in 4,367 and 3,087 cycles but not at 0 ppm in 12,000
+cycles, and with gains one less than R106 (14 and 7) it locks in 1,551,
+1,551 and 1,295 cycles. Without the slip detector only 0 and +50 ppm lock.
 
 Measured lane figures
 =====================
