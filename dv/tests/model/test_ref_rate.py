@@ -265,13 +265,15 @@ def scaled_writes(rate, profile=1):
     cdr = 0x040C888F
     if fast:
         cdr = REGS.put("PROF_CDR", "FD_THR", 2, cdr)
-        if "PROF_CDR212" in REGS.functions:
-            writes.append(Write(REGS.addr("PROF_CDR212", profile), cdr))
-        else:
-            for name in ("KP_ACQ", "KI_ACQ", "KP_TRK", "KI_TRK"):
-                cdr = REGS.put("PROF_CDR", name,
-                               REGS.get("PROF_CDR", name, cdr) + 2, cdr)
-    writes.append(Write(REGS.addr("PROF_CDR", profile), cdr))
+    if "PROF_CDR212" in REGS.functions:
+        writes.append(Write(REGS.addr("PROF_CDR212", profile), cdr))
+    elif fast:
+        for name in ("KP_ACQ", "KI_ACQ", "KP_TRK", "KI_TRK"):
+            cdr = REGS.put("PROF_CDR", name,
+                           REGS.get("PROF_CDR", name, cdr) + 2, cdr)
+    writes.append(Write(REGS.addr("PROF_CDR", profile),
+                        0x040C888F if fast and "PROF_CDR212" in REGS.functions
+                        else cdr))
     writes.append(Write(REGS.addr("ADAPT_FREEZE"),
                         REGS.put("ADAPT_FREEZE", "VGA", 1)))
     writes.append(Write(REGS.addr("SEQ_CTRL"), 0x00000104))
