@@ -1132,7 +1132,7 @@ class ClosedLane(Lane):
 
     def restart_units(self):
         self.mlse = LazyMlse()
-        self.seq = Sequencer()
+        self.seq = Sequencer(rate=self.rate)
         self.cdr = CdrLoop(eye_symbols(self.n_sym))
         self.sigdet = SignalDetect()
         self.mse = MseWindow(mse_symbols(self.rate, self.n_sym))

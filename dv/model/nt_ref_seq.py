@@ -45,6 +45,8 @@ INTERVAL_MAX = 65535
 STREAK_MAX = 15
 FIT_BELOW = 5
 FIT_ABOVE = 7
+# fit window (below, above) of each rate's ladder, indexed by rate
+FIT_WINDOWS = ((FIT_BELOW, FIT_ABOVE), (FIT_BELOW, FIT_ABOVE))
 FIT_ROUND = 3
 COUNT_MAX = 255
 TIMEOUT_UNIT = 256
@@ -137,7 +139,8 @@ class Sequencer:
     """
 
     def __init__(self, pipe_depth=PIPE_DEPTH, drain=DRAIN_CYCLES,
-                 stage_windows=STAGE_WINDOWS):
+                 stage_windows=STAGE_WINDOWS, rate=0):
+        self.fit_below, self.fit_above = FIT_WINDOWS[rate]
         if pipe_depth < DETECTION_DEPTH:
             raise ValueError(f"PIPE_DEPTH {pipe_depth} below the detection "
                              f"depth {DETECTION_DEPTH}")
@@ -225,7 +228,7 @@ class Sequencer:
         fit_on = searching and self.fits < FIT_ROUND
         offset = inputs.vga_code - inputs.committed_vga
         rejected = (state in (VGA, CDR) and fit_on
-                    and (offset < -FIT_BELOW or offset > FIT_ABOVE))
+                    and (offset < -self.fit_below or offset > self.fit_above))
 
         def rollback(target, fit=False):
             nonlocal command, next_state, streak, retry, load, tries, attempted
@@ -456,8 +459,8 @@ class PresetLadder:
     """
 
     def __init__(self, max_rollback=4, search_tries=1, search_en=1,
-                 inputs=LADDER_INPUTS):
-        self.seq = Sequencer()
+                 inputs=LADDER_INPUTS, rate=0):
+        self.seq = Sequencer(rate=rate)
         self.inputs = replace(inputs, max_rollback=max_rollback,
                               search_tries=search_tries,
                               search_en=int(search_en))

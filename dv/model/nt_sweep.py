@@ -17,13 +17,17 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from nt_adc import RATE_SYMS, SYMS, capture                       # noqa: E402
 from nt_channel import Channel                                     # noqa: E402
 from nt_fartx import FarTx                                         # noqa: E402
-from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_TWO_TAP,  # noqa: E402
-                        PEAK, VGA_CODE, FloatRx, best_setting, echo_channel,
-                        operating_point, quantize, round_half_away, select_chain,
-                        select_pairs)
+from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_R212,  # noqa: E402
+                        NOISE_TWO_TAP, NOISE_TWO_TAP_R212, PEAK, VGA_CODE, FloatRx,
+                        best_setting, echo_channel, operating_point, quantize,
+                        round_half_away, select_chain, select_pairs)
 
 BLOCK = 16
 LEVEL_COUNT = 4
+RATE_NAMES = ("R106", "R212")
+RATE_NOISE = ({"dfe": NOISE["dfe"], "two_tap": NOISE_TWO_TAP, "mlse": NOISE["mlse"]},
+              {"dfe": NOISE_R212["dfe"], "two_tap": NOISE_TWO_TAP_R212,
+               "mlse": NOISE_R212["mlse"]})
 Y_MIN, Y_MAX = -512, 511
 FFE_SHIFT = 5
 A_FRAC = 8
@@ -192,7 +196,7 @@ def summary(mode, noise, pi_code, setting, codes):
     }
 
 
-def dfe_point(symbols, seed, noise=None, peak=PEAK, rate=0):
+def dfe_point(symbols, seed, noise=None, peak=PEAK, rate=0, with_mlse=True):
     """Float and fixed-point SER at the DFE-mode noise level."""
     samples, sent, setting, pi_code, codes = lane_run("dfe", symbols, seed, noise, peak,
                                                       rate)
@@ -204,10 +208,11 @@ def dfe_point(symbols, seed, noise=None, peak=PEAK, rate=0):
         float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols),
         fixed_dfe=count_errors(dfe_fixed(equalized, codes["levels"], codes["h1"]),
                                sent, symbols),
-        float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
         mean_magnitude=float(np.mean(np.abs(samples))),
         rail=float(np.mean((samples == -128) | (samples == 127))),
     )
+    if with_mlse:
+        result["float_mlse"] = count_errors(float_rx.detect_mlse(samples), sent, symbols)
     return result
 
 
@@ -254,6 +259,34 @@ def mlse_point(symbols, seed, noise=None, peak=PEAK, rate=0):
         float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
         float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols))
     return result
+
+
+def mlse_fixed_point(symbols, seed, rate, shift=3, width=8, peak=PEAK):
+    """Float Viterbi and the fixed-point detector at one S, W, MLSE noise."""
+    samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, None, peak,
+                                                      rate)
+    equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
+    expected = expected_values(codes["levels"], codes["a"])
+    result = summary("mlse", None, pi_code, setting, codes)
+    result.update(
+        symbols=symbols,
+        float_mlse=count_errors(FloatRx(setting).detect_mlse(samples), sent, symbols),
+        fixed_mlse=count_errors(mlse_fixed(equalized, expected, shift, width), sent,
+                                symbols))
+    return result
+
+
+def rate_points(job):
+    """Operating points of a rate without the metric table."""
+    seed, symbols, rate = job
+    points = {"seed": seed,
+              "dfe": dfe_point(symbols, seed, None, PEAK, rate, with_mlse=False),
+              "two_tap": two_tap_point(symbols, seed, None, PEAK, rate),
+              "mlse": mlse_fixed_point(symbols, seed, rate)}
+    noise = RATE_NOISE[rate]
+    for name in ("dfe", "two_tap", "mlse"):
+        points[name]["noise"] = noise[name]
+    return points
 
 
 def sweep(symbols, seed, noise=None, peak=PEAK, shifts=SHIFTS, widths=WIDTHS):
@@ -323,6 +356,33 @@ def ser_line(name, errors, symbols):
     return f"  {name:<26}{errors / symbols:.3e} ({errors} in {symbols})"
 
 
+def points_main(args, rate, started):
+    """Float and fixed-point SER of the operating points of a rate."""
+    jobs = [(int(seed), args.symbols, rate) for seed in args.seeds.split(",")]
+    with multiprocessing.Pool(min(args.jobs, len(jobs))) as pool:
+        runs = pool.map(rate_points, jobs)
+    first = runs[0]
+    rows = (("dfe", ("float_dfe", "fixed_dfe")),
+            ("two_tap", ("float_two_tap", "fixed_two_tap", "float_one_tap")),
+            ("mlse", ("float_mlse", "fixed_mlse")))
+    for point, keys in rows:
+        run = first[point]
+        print(f"{args.rate} {point}, noise {run['noise']}, PI code {run['pi_code']}, "
+              f"m {run['main']}, SNR {run['snr_db']:.2f} dB")
+        print(f"  codes {run['codes']}")
+        pooled_counts = pooled(runs, point, keys)
+        for key in keys:
+            print(ser_line(key, pooled_counts[key], pooled_counts["symbols"]))
+        fixed = [key for key in keys if key.startswith("fixed")][0]
+        reference = keys[0]
+        print(f"  fixed / float {pooled_counts[fixed] / max(pooled_counts[reference], 1):.3f}")
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, f"points_{args.rate}.json"), "w") as handle:
+        json.dump({"runs": runs, "seconds": round(time.time() - started, 1)}, handle,
+                  indent=2)
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="MLSE branch-metric sweep")
     parser.add_argument("--symbols", type=int, default=20_000_000, help="per seed")
@@ -331,8 +391,12 @@ def main(argv=None):
     parser.add_argument("--noise", type=float, default=None, help="MLSE-mode noise")
     parser.add_argument("--peak", type=int, default=PEAK)
     parser.add_argument("--out", default="build/sweep")
+    parser.add_argument("--rate", choices=RATE_NAMES, default=None,
+                        help="operating points of one rate, without the metric table")
     args = parser.parse_args(argv)
     started = time.time()
+    if args.rate is not None:
+        return points_main(args, RATE_NAMES.index(args.rate), started)
     print(f"channel loss at Nyquist {Channel().measured_loss_db():.3f} dB")
 
     jobs = [(int(seed), args.symbols, args.noise, args.peak) for seed in args.seeds.split(",")]

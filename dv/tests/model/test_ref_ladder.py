@@ -14,7 +14,7 @@ from nt_ref import (MODE_DFE, PRESET_LADDERS, PRESET_LOSS_DB,
                     PRESET_TARGET_LADDERS, PRESET_TARGETS, PRESETS, RATE_R212,
                     RESET_SET, RESET_SETS, CoefSet)
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
-from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, PresetLadder
+from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, FIT_WINDOWS, PresetLadder
 from nt_regmap import RegMap, register_table
 
 TARGET_SEED = 0x1AD
@@ -322,12 +322,13 @@ def test_r212_fit_table(loss_db):
         "the 20 dB class, inside the fit window")),
     15.0])
 def test_r212_fit_rejections_reach_own_preset(loss_db):
-    ladder = PresetLadder()
+    ladder = PresetLadder(rate=RATE_R212)
+    below, above = FIT_WINDOWS[RATE_R212]
     own = PRESET_LOSS_DB.index(loss_db)
     for index in range(own):
         code = REACHED_R212[loss_db][index]
         offset = code - PRESET_LADDERS[RATE_R212][index].vga
-        assert offset < -FIT_BELOW or offset > FIT_ABOVE
+        assert offset < -below or offset > above
         assert ladder.fit_rejection(code) == "load"
     assert ladder.preset_index == own
 
