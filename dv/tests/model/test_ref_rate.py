@@ -14,14 +14,15 @@ from nt_fartx import FarTx
 from nt_floatrx import operating_point
 from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
                     RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
-                    Transmitter, active_symbols, to_port)
+                    Prbs, Transmitter, active_symbols, to_port)
+from nt_ref_slice import SliceBanks
 from nt_ref_cdr import SlipDetector, word_vote
 import nt_ref_closed
-from nt_ref_closed import ClosedLane
+from nt_ref_closed import ClosedLane, Registers, SignalDetect
 from nt_ref_closed import word_vote as closed_word_vote
 from nt_ref_closed import word_signs
-from nt_ref_mon import (BankState, MseEstimator, bank_cycle, eye_symbols,
-                        mse_symbols, reset_banks)
+from nt_ref_mon import (BankState, BurstHistogram, Checker, MseEstimator,
+                        bank_cycle, eye_symbols, mse_symbols, reset_banks)
 from nt_ref_seq import TRACK
 from nt_regmap import RegMap
 
@@ -189,6 +190,62 @@ def test_mse_has_the_same_scale_in_both_rates():
             estimator.step(cycle, True, errors, 0)
         results.append(estimator.results[0][1])
     assert results == [81, 81]
+
+
+def test_checker_locks_and_counts_on_640_bit_words():
+    generator = Prbs(31)
+    checker = Checker()
+    steps = []
+    for word in range(8):
+        bits = generator.next_bits(640)
+        if word == 6:
+            bits[[5, 6, 639]] ^= 1
+        steps.append(checker.step(True, False, True, bits, 1, 4))
+    assert [step.lock for step in steps] == [0, 0, 0, 0, 1, 1, 1, 1]
+    assert steps[6].bits == 3 and steps[7].bits == 0
+    assert len(steps[6].symbol_errors) == 320
+    assert np.flatnonzero(steps[6].symbol_errors).tolist() == [2, 3, 319]
+
+
+def test_burst_runs_across_320_symbol_words():
+    histogram = BurstHistogram()
+    first = np.zeros(320, dtype=bool)
+    first[316:] = True
+    second = np.zeros(320, dtype=bool)
+    second[:2] = True
+    assert histogram.word(first) == []
+    assert histogram.word(second) == [6]
+
+
+@pytest.mark.parametrize("rate", [RATE_R106, RATE_R212])
+def test_signal_detect_threshold_per_active_sample(rate):
+    """A mean magnitude of ON per sample sets the flag in both rates."""
+    config = replace(Registers().config, sd_win=0, sd_on=8, sd_off=4)
+    n_act = active_symbols(rate, 320)
+    for level, flag in ((8, 1), (7, 0)):
+        detect = SignalDetect()
+        for cycle in range(16):
+            detect.step(cycle, np.full(n_act, level), config)
+        detect.outputs(100)
+        assert detect.flag == flag
+
+
+@pytest.mark.parametrize("rate", [RATE_R106, RATE_R212])
+def test_slice_offset_dead_zone_per_sample(rate):
+    """An offset of 1/8 LSB per sample is the dead zone in both rates."""
+    n_act = active_symbols(rate, 320)
+    banks = SliceBanks(n_act)
+    per_slice = n_act // 32
+    exponent = 4
+    dead = per_slice << (exponent - 3)
+    assert dead == (5 if rate == RATE_R106 else 10) << 1
+    banks.sums = np.full(32, dead)
+    banks.magnitudes = np.full(32, 100)
+    offset_step, _ = banks.decide(exponent)
+    assert not offset_step.any()
+    banks.sums = np.full(32, dead + 1)
+    offset_step, _ = banks.decide(exponent)
+    assert offset_step.all()
 
 
 # =============================================================================
