@@ -334,8 +334,9 @@ these figures took 31 minutes with its two seeds side by side.
 The R212 operating points were set in the same way on the 25 dB class at
 53.125 GHz (``operating_point`` with ``rate=1``), with the noise searched in
 steps of 0.0005 TX units over 40,000,000 symbols each (20,000,000 on each of
-seeds 1 and 2) for a double-precision SER near 1e-4. They are listed below.
-The fixed-point columns and the metric sweep were not run in R212.
+seeds 1 and 2) for a double-precision SER near 1e-4. They are listed below
+with the fixed-point SER on the same records (``nt_sweep.py --rate R212``,
+MLSE at S = 3 and W = 8). The metric sweep was not run in R212.
 
 .. table:: Accuracy operating points in R212
 
@@ -355,7 +356,19 @@ The fixed-point columns and the metric sweep were not run in R212.
    float two-tap DFE SER        9.18e-5     --          --
    float one-tap DFE SER        2.99e-4     1.03e-4     --
    float MLSE SER               --          --          1.02e-4
+   fixed-point DFE SER          9.67e-5     1.090e-4    --
+   fixed-point MLSE SER         --          --          1.103e-4
    ===========================  ==========  ==========  ==========
+
+The fixed-point lane is 1.053 times the double-precision model with two DFE
+taps, 1.056 times the one-tap model and 1.078 times the Viterbi detector in
+R212, so the margins to the limit of 1.2 are those of R106. The two-tap set
+of R212 is FFE 2, -23, 175, 78, -1, -29, -6, -8, -5, -4, -3, -2, -2, then -1
+to tap 21, 0, -1, with levels -200, -67, 67, 200, h1 61, h2 23 and a 235, and
+the MLSE set is FFE 2, -26, 205, 47, -54, 0, -10, -5, -4, -3, -2, -2, then -1
+to tap 21, 0, -1, with levels -228, -76, 76, 228, h1 52 and a 176, both at
+m = 1. The run took about 9 minutes with two seeds side by side on a loaded
+machine.
 
 The neighbouring noise levels gave 1.25e-4 (one tap, 0.044), 1.09e-4 (two
 taps, 0.047) and 8.36e-5 (MLSE, 0.0495). The R212 line has a larger share of
