@@ -367,7 +367,7 @@ of R212 is FFE 2, -23, 175, 78, -1, -29, -6, -8, -5, -4, -3, -2, -2, then -1
 to tap 21, 0, -1, with levels -200, -67, 67, 200, h1 61, h2 23 and a 235, and
 the MLSE set is FFE 2, -26, 205, 47, -54, 0, -10, -5, -4, -3, -2, -2, then -1
 to tap 21, 0, -1, with levels -228, -76, 76, 228, h1 52 and a 176, both at
-m = 1. The run took about 9 minutes with two seeds side by side on a loaded
+m = 1. The run took 3.3 minutes with two seeds side by side on a loaded
 machine.
 
 The neighbouring noise levels gave 1.25e-4 (one tap, 0.044), 1.09e-4 (two
