@@ -11,7 +11,7 @@ from nt_adapt_loops import LoopSet, run
 from nt_adc import Adc
 from nt_channel import RATE_BAUD, Channel
 from nt_fartx import FarTx
-from nt_floatrx import operating_point
+from nt_floatrx import NOISE_R212, operating_point
 from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
                     RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
                     Prbs, Transmitter, active_symbols, to_port)
@@ -469,3 +469,26 @@ def test_adc_rate_change_continues_the_stream():
     adc.set_rate(RATE_R212, Channel(noise_rms=0.0, baud=RATE_BAUD[RATE_R212]))
     word = adc.step(0)
     assert len(word) == 320 and adc.instants[0] == 3 * 160
+
+
+@pytest.mark.xfail(strict=True, reason="R212: the block balance of the locked "
+                   "loop on the 15 dB class stays above 2 BAL_LOCK, because the "
+                   "PI step is twice the fraction of a UI")
+def test_closed_r212_cold_start_on_the_15db_class():
+    """Fast profile from reset in R212 on the 15 dB class at 53.125 GHz: the
+    preset search must reach P2 and the lane link up."""
+    channel = Channel(loss_db=15.0, noise_rms=NOISE_R212["dfe"],
+                      baud=RATE_BAUD[RATE_R212])
+    adc = Adc(channel, FarTx("prbs31", seed=21), phase=0.4, vga_code=32,
+              ctle_code=8, seed=22, rate=RATE_R212)
+    lane = ClosedLane(rate=RATE_R212)
+    control = REGS.put("CTRL", "PROFILE", 1)
+    control = REGS.put("CTRL", "SEQ_EN", 1, control)
+    link = None
+    for cycle in range(16000):
+        word = adc.step(lane.cdr.code, lane.adapt.live.vga, lane.adapt.live.ctle)
+        transfer = Write(REGS.addr("CTRL"), control) if cycle == 4 else None
+        if lane.step_closed(word, transfer).link_up and link is None:
+            link = cycle
+    assert lane.preset_index == 2
+    assert link is not None and lane.seq.timeouts == 0
