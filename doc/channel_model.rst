@@ -247,8 +247,9 @@ t + 2. The parameters of the model are listed below.
 
 ``set_rate`` moves the model to another rate between words, as the PHY
 follows ``o_rate``. The symbol stream, the noise filter history and P
-continue, the following words take the size and the step of the new rate, and
-a channel made at the new baud rate may be given with it.
+continue, and the following words take the size and the step of the new rate.
+Without a channel of its own the model makes the channel of the same class,
+noise and echo at the new baud rate.
 
 For fault injection, ``signal_on`` removes the signal and keeps the noise, and
 ``stuck`` forces the samples of chosen slices to a fixed code. Symbols before

@@ -6,7 +6,7 @@ from collections import deque
 
 import numpy as np
 
-from nt_channel import OVERSAMPLE
+from nt_channel import OVERSAMPLE, RATE_BAUD
 
 SYMS = 160
 SLICES = 32
@@ -69,10 +69,13 @@ class Adc:
         """The PHY at another rate from the next word on.
 
         The sampling instants continue in UI of the new rate with the same
-        accumulated code, the symbol stream and the noise filter history
-        continue, and channel, if given, replaces the channel (one made at
-        the baud rate of the new rate).
+        accumulated code, and the symbol stream and the noise filter history
+        continue. channel, if given, replaces the channel. Without it the
+        channel of the same class is made at the baud rate of the new rate.
         """
+        if channel is None and hasattr(self, "channel"):
+            if self.channel.baud != RATE_BAUD[rate]:
+                channel = self.channel.at_baud(RATE_BAUD[rate])
         self.rate = rate
         self.syms = RATE_SYMS[rate] if syms is None else syms
         self.pi_steps = RATE_PI_STEPS[rate]

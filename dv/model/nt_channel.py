@@ -64,6 +64,12 @@ class Channel:
         self._pulses = {}
         self._noise_filters = {}
 
+    def at_baud(self, baud):
+        """The same class, noise and echo at another baud rate."""
+        return Channel(loss_db=self.loss_db, skin_share=self.skin_share,
+                       noise_rms=self.noise_rms, echo_ui=self.echo_ui,
+                       echo_gain=self.echo_gain, baud=baud)
+
     # -------------------------------------------------------------------------
     # Channel
     # -------------------------------------------------------------------------

@@ -466,9 +466,11 @@ def test_adc_rate_change_continues_the_stream():
     adc = Adc(channel, FarTx("prbs31", seed=3))
     for _ in range(3):
         adc.step(0)
-    adc.set_rate(RATE_R212, Channel(noise_rms=0.0, baud=RATE_BAUD[RATE_R212]))
+    adc.set_rate(RATE_R212)
     word = adc.step(0)
     assert len(word) == 320 and adc.instants[0] == 3 * 160
+    assert adc.channel.baud == RATE_BAUD[RATE_R212]
+    assert adc.channel.loss_db == channel.loss_db
 
 
 @pytest.mark.xfail(strict=True, reason="R212: the block balance of the locked "
