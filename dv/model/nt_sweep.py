@@ -14,16 +14,20 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from nt_adc import SYMS, capture                                  # noqa: E402
+from nt_adc import RATE_SYMS, SYMS, capture                       # noqa: E402
 from nt_channel import Channel                                     # noqa: E402
 from nt_fartx import FarTx                                         # noqa: E402
-from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_TWO_TAP,  # noqa: E402
-                        PEAK, VGA_CODE, FloatRx, best_setting, echo_channel,
-                        operating_point, quantize, round_half_away, select_chain,
-                        select_pairs)
+from nt_floatrx import (CTLE_CODE, ECHO_CHANNEL, NOISE, NOISE_R212,  # noqa: E402
+                        NOISE_TWO_TAP, NOISE_TWO_TAP_R212, PEAK, VGA_CODE, FloatRx,
+                        best_setting, echo_channel, operating_point, quantize,
+                        round_half_away, select_chain, select_pairs)
 
 BLOCK = 16
 LEVEL_COUNT = 4
+RATE_NAMES = ("R106", "R212")
+RATE_NOISE = ({"dfe": NOISE["dfe"], "two_tap": NOISE_TWO_TAP, "mlse": NOISE["mlse"]},
+              {"dfe": NOISE_R212["dfe"], "two_tap": NOISE_TWO_TAP_R212,
+               "mlse": NOISE_R212["mlse"]})
 Y_MIN, Y_MAX = -512, 511
 FFE_SHIFT = 5
 A_FRAC = 8
@@ -164,18 +168,19 @@ def mlse_fixed(equalized, expected, shift, width, chunk_blocks=8192):
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-def lane_run(mode, symbols, seed, noise=None, peak=PEAK):
+def lane_run(mode, symbols, seed, noise=None, peak=PEAK, rate=0):
     """Samples, sent symbols, float setting and quantized codes for a mode."""
-    channel, setting, pi_code = operating_point(mode, noise)
-    words = -(-symbols // SYMS) + 4
+    channel, setting, pi_code = operating_point(mode, noise, rate=rate)
+    words = -(-symbols // RATE_SYMS[rate]) + 4
     tx = FarTx("prbs31", seed=seed)
-    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed)
+    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed,
+                      rate=rate)
     sent = tx.symbol_log()[:len(samples)]
     return samples, sent, setting, pi_code, quantize(setting, peak)
 
 
 def count_errors(decided, sent, symbols):
-    # skip two words of start-up; the last windows lie past the count
+    # skip two R106 words of start-up; the last windows lie past the count
     window = slice(2 * SYMS, 2 * SYMS + symbols)
     return int(np.sum(decided[window] != sent[window]))
 
@@ -191,9 +196,10 @@ def summary(mode, noise, pi_code, setting, codes):
     }
 
 
-def dfe_point(symbols, seed, noise=None, peak=PEAK):
+def dfe_point(symbols, seed, noise=None, peak=PEAK, rate=0, with_mlse=True):
     """Float and fixed-point SER at the DFE-mode noise level."""
-    samples, sent, setting, pi_code, codes = lane_run("dfe", symbols, seed, noise, peak)
+    samples, sent, setting, pi_code, codes = lane_run("dfe", symbols, seed, noise, peak,
+                                                      rate)
     float_rx = FloatRx(setting)
     equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
     result = summary("dfe", noise, pi_code, setting, codes)
@@ -202,25 +208,28 @@ def dfe_point(symbols, seed, noise=None, peak=PEAK):
         float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols),
         fixed_dfe=count_errors(dfe_fixed(equalized, codes["levels"], codes["h1"]),
                                sent, symbols),
-        float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
         mean_magnitude=float(np.mean(np.abs(samples))),
         rail=float(np.mean((samples == -128) | (samples == 127))),
     )
+    if with_mlse:
+        result["float_mlse"] = count_errors(float_rx.detect_mlse(samples), sent, symbols)
     return result
 
 
-def two_tap_point(symbols, seed, channel=None, peak=PEAK):
+def two_tap_point(symbols, seed, channel=None, peak=PEAK, rate=0, noise=None):
     """Two-tap float and fixed-point SER, and the one-tap float receiver.
 
-    Without a channel the reference channel at the two-tap noise is used.
-    Both receivers decode the same samples at the phase of the two-tap
-    solution, and the one-tap receiver is solved at that phase.
+    Without a channel the reference channel of the rate at the two-tap
+    noise is used. Both receivers decode the same samples at the phase of
+    the two-tap solution, and the one-tap receiver is solved at that phase.
     """
-    channel, setting, pi_code = operating_point("dfe", dfe_taps=2, channel=channel)
+    channel, setting, pi_code = operating_point("dfe", noise, dfe_taps=2, channel=channel,
+                                                rate=rate)
     one_tap = best_setting(channel, CTLE_CODE, VGA_CODE, phases=[setting["phase"]])
-    words = -(-symbols // SYMS) + 4
+    words = -(-symbols // RATE_SYMS[rate]) + 4
     tx = FarTx("prbs31", seed=seed)
-    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed)
+    samples = capture(channel, tx, words, pi_code, VGA_CODE, CTLE_CODE, seed=seed,
+                      rate=rate)
     sent = tx.symbol_log()[:len(samples)]
     codes = quantize(setting, peak)
     equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
@@ -237,6 +246,47 @@ def two_tap_point(symbols, seed, channel=None, peak=PEAK):
         saturated=float(np.mean(np.abs(equalized) >= Y_MAX)),
     )
     return result
+
+
+def mlse_point(symbols, seed, noise=None, peak=PEAK, rate=0):
+    """Float Viterbi and one-tap DFE SER at the MLSE-mode noise level."""
+    samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, noise, peak,
+                                                      rate)
+    float_rx = FloatRx(setting)
+    result = summary("mlse", noise, pi_code, setting, codes)
+    result.update(
+        symbols=symbols,
+        float_mlse=count_errors(float_rx.detect_mlse(samples), sent, symbols),
+        float_dfe=count_errors(float_rx.detect_dfe(samples), sent, symbols))
+    return result
+
+
+def mlse_fixed_point(symbols, seed, rate, shift=3, width=8, peak=PEAK):
+    """Float Viterbi and the fixed-point detector at one S, W, MLSE noise."""
+    samples, sent, setting, pi_code, codes = lane_run("mlse", symbols, seed, None, peak,
+                                                      rate)
+    equalized = ffe_fixed(samples, codes["ffe"])[codes["main"]:]
+    expected = expected_values(codes["levels"], codes["a"])
+    result = summary("mlse", None, pi_code, setting, codes)
+    result.update(
+        symbols=symbols,
+        float_mlse=count_errors(FloatRx(setting).detect_mlse(samples), sent, symbols),
+        fixed_mlse=count_errors(mlse_fixed(equalized, expected, shift, width), sent,
+                                symbols))
+    return result
+
+
+def rate_points(job):
+    """Operating points of a rate without the metric table."""
+    seed, symbols, rate = job
+    points = {"seed": seed,
+              "dfe": dfe_point(symbols, seed, None, PEAK, rate, with_mlse=False),
+              "two_tap": two_tap_point(symbols, seed, None, PEAK, rate),
+              "mlse": mlse_fixed_point(symbols, seed, rate)}
+    noise = RATE_NOISE[rate]
+    for name in ("dfe", "two_tap", "mlse"):
+        points[name]["noise"] = noise[name]
+    return points
 
 
 def sweep(symbols, seed, noise=None, peak=PEAK, shifts=SHIFTS, widths=WIDTHS):
@@ -306,6 +356,33 @@ def ser_line(name, errors, symbols):
     return f"  {name:<26}{errors / symbols:.3e} ({errors} in {symbols})"
 
 
+def points_main(args, rate, started):
+    """Float and fixed-point SER of the operating points of a rate."""
+    jobs = [(int(seed), args.symbols, rate) for seed in args.seeds.split(",")]
+    with multiprocessing.Pool(min(args.jobs, len(jobs))) as pool:
+        runs = pool.map(rate_points, jobs)
+    first = runs[0]
+    rows = (("dfe", ("float_dfe", "fixed_dfe")),
+            ("two_tap", ("float_two_tap", "fixed_two_tap", "float_one_tap")),
+            ("mlse", ("float_mlse", "fixed_mlse")))
+    for point, keys in rows:
+        run = first[point]
+        print(f"{args.rate} {point}, noise {run['noise']}, PI code {run['pi_code']}, "
+              f"m {run['main']}, SNR {run['snr_db']:.2f} dB")
+        print(f"  codes {run['codes']}")
+        pooled_counts = pooled(runs, point, keys)
+        for key in keys:
+            print(ser_line(key, pooled_counts[key], pooled_counts["symbols"]))
+        fixed = [key for key in keys if key.startswith("fixed")][0]
+        reference = keys[0]
+        print(f"  fixed / float {pooled_counts[fixed] / max(pooled_counts[reference], 1):.3f}")
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, f"points_{args.rate}.json"), "w") as handle:
+        json.dump({"runs": runs, "seconds": round(time.time() - started, 1)}, handle,
+                  indent=2)
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="MLSE branch-metric sweep")
     parser.add_argument("--symbols", type=int, default=20_000_000, help="per seed")
@@ -314,8 +391,12 @@ def main(argv=None):
     parser.add_argument("--noise", type=float, default=None, help="MLSE-mode noise")
     parser.add_argument("--peak", type=int, default=PEAK)
     parser.add_argument("--out", default="build/sweep")
+    parser.add_argument("--rate", choices=RATE_NAMES, default=None,
+                        help="operating points of one rate, without the metric table")
     args = parser.parse_args(argv)
     started = time.time()
+    if args.rate is not None:
+        return points_main(args, RATE_NAMES.index(args.rate), started)
     print(f"channel loss at Nyquist {Channel().measured_loss_db():.3f} dB")
 
     jobs = [(int(seed), args.symbols, args.noise, args.peak) for seed in args.seeds.split(",")]
