@@ -635,9 +635,16 @@ needs the 13 bits of its format. The decision is the number of thresholds met,
    d(n) = sum_{k=1..3} [ 2 (y(n) - F(d(n-1), d(n-2))) >= L(k-1) + L(k) ]
 
 with exact arithmetic. Levels out of order still give a defined decision. The
-seed pair (d(-1), d(-2)) of word w is the last decision and the one before it
-of the previous valid word, and both are zero until a valid word has passed.
-With h2 = 0 every decision equals that of a one-tap DFE with the same h1.
+recurrence runs over the active symbols of each valid word in order, symbols 0
+to 159 in R106 and 0 to 319 in R212. The seed pair (d(-1), d(-2)) of word w is
+the last active decision and the one before it of the previous valid word
+(symbols 159 and 158 in R106, 319 and 318 in R212), and both are zero until a
+valid word has passed. With h2 = 0 every decision equals that of a one-tap DFE
+with the same h1.
+
+In R106 the upper half of ``i_y`` has no effect on any decision, error, seed or
+later word of the active half. The upper half of the DFE decisions and error
+samples carries no meaning in R106, and no unit depends on it.
 
 The hardware compares 2 y(n) with the doubled shifted threshold
 U_k(p1, p2) = L(k-1) + L(k) + 2 F(p1, p2), saturated to -1024 .. +1024. This
@@ -649,7 +656,8 @@ The error sample is
 
    e(n) = sat_12( y(n) - F(d(n-1), d(n-2)) - L(d(n)) )
 
-with the set of the symbol's word, in both modes. The difference is formed
+with the set of the symbol's word, in both modes and both rates. Symbols 0 and
+1 take their earlier decisions from the seed pair. The difference is formed
 exactly (it lies in -4095 .. +4095) before the saturation, so the sign of e(n)
 is always right, and every error of a lane whose largest expected value stays
 in the FFE output range is exact.

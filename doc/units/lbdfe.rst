@@ -17,13 +17,19 @@ Specification, section Loop-break DFE, on every symbol. The unit also forms the
 error samples of the same section, which feed clock recovery, adaptation and
 the monitors in both detector modes.
 
-A serial chain of 160 decisions cannot close in one cycle, so the feedback loop
+A serial chain of 320 decisions cannot close in one cycle, so the feedback loop
 is broken at segment boundaries. The state of the DFE is the pair of the last
 two decisions {d(n-1), d(n-2)}, which takes 16 values. The word is split into
 ``N_SYM``/``SEG`` loop segments, and each segment runs 16 sub-chains, one for
 every state before the segment. The true state at the start of each segment is
 found afterwards by the select cell. Only the state carried from word to word
 remains a loop, and it is one 16:1 mux.
+
+The unit is built once for a word of ``N_SYM`` symbols (320 at full size) and
+runs in the rate on ``i_rate``. In R212 every symbol of the word is active, and
+in R106 symbols 0 to ``N_SYM``/2 - 1. Every stage processes the whole word in
+both rates. The rate selects only the map that the seed loop applies, so the
+state carried into the next word is the last active pair.
 
 In MLSE mode the feedback depends on d(n-1) alone (the tentative DFE of the
 1+aD target stays one-tap), so the 16 sub-chains reduce to four distinct ones
@@ -46,9 +52,9 @@ The unit is built from the modules below.
 Ports
 =====
 
-The ports are listed below. ``N_SYM`` (default 160) must be a multiple of
-``SEG`` (default 8) and hold at least two segments, and ``SEG`` must be at
-least 2.
+The ports are listed below. ``N_SYM`` (default 320) must be a multiple of
+2 ``SEG`` (``SEG`` default 8), so that each half of the word holds whole
+segments, and ``SEG`` must be at least 2.
 
 .. table:: nt_lbdfe ports
 
@@ -57,6 +63,7 @@ least 2.
    =================  ===  ============================  ==================================================
    ``i_clk``          in   logic                         DSP clock
    ``i_rst_n``        in   logic                         synchronous reset, active low
+   ``i_rate``         in   ``rate_e``                    line rate, changed only while ``i_rst_n`` is low
    ``i_y``            in   ``ffe_out_t [N_SYM-1:0]``     FFE output word
    ``i_valid``        in   logic                         word valid
    ``i_coef_next``    in   ``coef_t``                    set of the word on ``i_y`` in the next cycle
@@ -74,7 +81,15 @@ The valid bits, the seed register and nothing else are reset. The seed resets
 to the pair (0, 0) and is loaded only by valid words, so a word left in the
 pipeline at reset release cannot reach it. The other registers load in every
 cycle. ``o_dec``, ``o_err`` and ``o_err_coef`` carry no meaning while their
-valid bit is low.
+valid bit is low. ``i_rate`` is read only by the seed loop, and a word in the
+pipeline when the rate changes is dropped by the reset around the change.
+
+In R106 the upper half of ``o_dec``, ``o_err``, ``o_err_dec`` and ``o_err_y``
+holds the serial DFE continued from symbol ``N_SYM``/2 - 1 over the upper half
+of ``i_y``, because the pre-cell and post-cell treat the word alike in both
+rates. These values reach no register of the unit, no other unit may depend on
+them, and the upper half of ``i_y`` has no effect on the lower half of any
+output or on the seed.
 
 Pipeline
 ========
@@ -91,13 +106,13 @@ constants ``DFE_LATENCY`` and ``DFE_ERR_LATENCY`` of ``nt_pkg``.
    set    t - 1   16 values F(p1, p2) and 48 doubled thresholds     thresholds (one copy per segment), F, set
    1      t       2y against the thresholds                         16 candidates per symbol, y
    2      t + 1   16 sub-chains per segment                         sub-chain decisions and overlap maps
-   3      t + 2   look-ahead tree, seed loop, pre-cell chains       seed, group 0 seeds, group maps, sub-chains
+   3      t + 2   look-ahead tree, rate mux, seed loop, pre-cell    seed, group 0 seeds, group maps, sub-chains
    4      t + 3   group seed chain, segment seeds, post-cell        ``o_dec``, seen in cycle t + 4
    5      t + 4   error samples                                     ``o_err``, seen in cycle t + 5
    =====  ======  ================================================  ==========================================
 
 The set, F and y travel beside the word to the error stage, and the set leaves
-on ``o_err_coef``.
+on ``o_err_coef``. The depths are the same in both rates.
 
 Structure
 =========
@@ -136,35 +151,57 @@ Seed loop
 
 A map is a function from 16 states to 16 states, and the composition of two
 maps is 16 parallel 16:1 muxes of 4 bits. The look-ahead tree in
-``nt_lbdfe_select`` composes the overlap maps of the word in segment order,
-pairing neighbours level by level and passing an odd map through, so the root
-maps the word seed to the last two decisions of the word. The full-size tree
-is five levels deep. The seed register takes word_map(seed) on a valid word
-and holds otherwise. The loop therefore contains one 16:1 mux, and the tree
-sits outside it.
+``nt_lbdfe_select`` is built as two trees, one over the overlap maps of each
+half of the word. Each composes its maps in segment order, pairing neighbours
+level by level and passing an odd map through. The lower tree gives the map
+from the word seed to the pair of symbols ``N_SYM``/2 - 1 and ``N_SYM``/2 - 2,
+and the upper tree the map across the upper half. The root composes the two
+into the map of the whole word.
+
+The word map of the rate is taken by one 2:1 rate mux, as listed below.
+
+.. table:: Word map
+
+   ======  ============================  =======================================
+   Rate    Word map                      Seed of the next word
+   ======  ============================  =======================================
+   R106    lower tree                    decisions ``N_SYM``/2 - 1 and ``N_SYM``/2 - 2
+   R212    root (lower, then upper)      decisions ``N_SYM`` - 1 and ``N_SYM`` - 2
+   ======  ============================  =======================================
+
+The seed register takes word_map(seed) on a valid word and holds otherwise.
+The loop therefore contains one 16:1 mux, and the tree and the rate mux sit
+outside it, because ``i_rate`` does not change while a word is in the unit. At
+full size each half has 20 segments, so a half tree is five levels deep and
+the root is the sixth. In R106 the upper tree and the root still switch but
+reach no register.
 
 Select cell
 -----------
 
 The pre-cell finds the seed state of every segment from the seed of the word
-and is split across stages 3 and 4. The segments are placed in groups of G,
-with G = ``N_SYM``/``SEG``/3 rounded down when the word has at least six
-segments and G = 1 otherwise. The full-size word has four groups (6, 6, 6 and
-2 segments).
+and is split across stages 3 and 4. It walks the whole word in both rates. The
+segments are placed in groups of G = min(7, max(1, ``N_SYM``/``SEG``/3)),
+with the division rounded down, and the last group takes the segments left
+over. The full-size word has six groups (five of 7 segments and one of 5), and
+the group of segments 14 to 20 spans the boundary between the halves. At
+160 symbols the rule gives the four groups of 6, 6, 6 and 2 segments of the
+one-rate unit.
 
 In stage 3 a mux chain walks the seed register through the overlap maps of
 group 0, giving the seeds of its segments and of the first segment of group 1.
 Beside it, every later group composes its own overlap maps in a chain, giving
 for each of its segments the map from the seed of the group to the seed of
-that segment. The chains are independent, and at full size each is six
-16:1 muxes deep. In stage 4 a short mux chain carries the seed from group to
-group through the group maps (two muxes at full size), one mux per segment
-then selects the segment seed from its map, and the post-cell picks every
-symbol of a segment from the sub-chain of its seed, all segments in parallel.
+that segment. The chains are independent, and at full size the longest is
+seven 16:1 muxes deep. In stage 4 a short mux chain carries the seed from
+group to group through the group maps (four muxes at full size), one mux per
+segment then selects the segment seed from its map, and the post-cell picks
+every symbol of a segment from the sub-chain of its seed, all segments in
+parallel.
 
-A single chain through half of the word, as the one-tap unit used, would be
-ten 16:1 muxes deep in stage 3 at full size. The later segments are grouped
-instead, and only the short group chain remains in stage 4.
+With the grouping of the one-rate unit, 40 segments would give groups of 13
+and a chain of 13 muxes in stage 3. Groups of at most seven keep stage 3 near
+the depth of the seed loop and leave six muxes in stage 4.
 
 Error stage
 -----------
@@ -173,7 +210,7 @@ Error stage
 15 bits and saturates it to 12 bits, with F and L from the set of the word. The
 difference lies in -4095 .. +4095 at the largest legal taps. Symbol 0 takes
 (d(-1), d(-2)) and symbol 1 takes d(-1) from the seed of the word, which holds
-the last two decisions of the previous valid word.
+the last active pair of the previous valid word in the rate in force.
 
 Timing and area
 ===============
