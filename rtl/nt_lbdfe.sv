@@ -187,6 +187,7 @@ module nt_lbdfe
   ) u_select (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_chain  (chain),
       .i_overlap(overlap),
       .i_valid  (valid_r[SEG_STAGE]),
@@ -260,9 +261,10 @@ module nt_lbdfe
     $error("nt_lbdfe: DFE_LATENCY and DFE_ERR_LATENCY must match the stages of the unit");
   end
 
-  // An overlap map needs two decisions of its own segment
-  if (SEG < 2 || NSEG < 2 || NSEG * SEG != N_SYM) begin : g_size_check
-    $error("nt_lbdfe: N_SYM must hold at least two segments of at least two symbols");
+  // An overlap map needs two decisions of its own segment, and each half of
+  // the word whole segments
+  if (SEG < 2 || N_SYM % (2 * SEG) != 0) begin : g_size_check
+    $error("nt_lbdfe: N_SYM must be a multiple of 2 SEG, with SEG at least 2");
   end
 
 `ifndef SYNTHESIS
@@ -283,10 +285,9 @@ module nt_lbdfe
 
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_dec_mode));
-`endif
 
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+`endif
 
 endmodule

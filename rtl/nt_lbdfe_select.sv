@@ -11,25 +11,30 @@ module nt_lbdfe_select
     localparam int STATES = NT_LEVELS * NT_LEVELS,
     localparam int PAIR_W = 2 * SYM_W
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  sym_t [  NSEG-1:0][STATES-1:0][   SEG-1:0] i_chain,
-    input  logic [  NSEG-1:0][STATES-1:0][PAIR_W-1:0] i_overlap,
-    input  logic                                      i_valid,
-    output sym_t [ N_SYM-1:0]                         o_dec,
-    output logic [PAIR_W-1:0]                         o_seed
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  rate_e                                      i_rate,
+    input  sym_t  [  NSEG-1:0][STATES-1:0][   SEG-1:0] i_chain,
+    input  logic  [  NSEG-1:0][STATES-1:0][PAIR_W-1:0] i_overlap,
+    input  logic                                       i_valid,
+    output sym_t  [ N_SYM-1:0]                         o_dec,
+    output logic  [PAIR_W-1:0]                         o_seed
 );
 
   // ===========================================================================
   // Sizes and local types
   // ===========================================================================
   // A state is the pair {d(n-1), d(n-2)}. The pre-cell splits the segments
-  // into GROUPS groups of GROUP. The seed stage walks the word seed through
-  // group 0 and composes the maps inside every later group. The decision
-  // stage then carries the seed from group to group, one mux per group.
-  localparam int GROUP = (NSEG >= 6) ? NSEG / 3 : 1;
+  // into GROUPS groups of GROUP, at most MAX_GROUP. The seed stage walks the
+  // word seed through group 0 and composes the maps inside every later group.
+  // The decision stage then carries the seed from group to group, one mux per
+  // group.
+  localparam int MAX_GROUP = 7;
+  localparam int GROUP = (NSEG / 3 > MAX_GROUP) ? MAX_GROUP : (NSEG >= 6) ? NSEG / 3 : 1;
   localparam int GROUPS = (NSEG + GROUP - 1) / GROUP;
-  localparam int TREE_DEPTH = $clog2(NSEG);
+  localparam int HALF_SEG = NSEG / 2;
+  localparam int HALF_SYM = N_SYM / 2;
+  localparam int TREE_DEPTH = $clog2(HALF_SEG);
 
   typedef logic [PAIR_W-1:0] pair_t;
   typedef pair_t [STATES-1:0] seed_map_t;
@@ -43,9 +48,9 @@ module nt_lbdfe_select
     return both;
   endfunction
 
-  // Nodes of one tree level, and the index of its first node
+  // Nodes of one level of a half tree, and the index of its first node
   function automatic int tree_width(input int level);
-    return (NSEG + (1 << level) - 1) >> level;
+    return (HALF_SEG + (1 << level) - 1) >> level;
   endfunction
 
   function automatic int tree_base(input int level);
@@ -69,53 +74,66 @@ module nt_lbdfe_select
   localparam int TREE_NODES = tree_base(TREE_DEPTH + 1);
 
   // Seed loop
-  seed_map_t [TREE_NODES-1:0]                      tree;
-  seed_map_t                                       word_map;
-  pair_t                                           seed_r;
-  pair_t                                           seed_nxt;
+  seed_map_t [      1:0][TREE_NODES-1:0]          tree;
+  seed_map_t                                      lower_map;
+  seed_map_t                                      upper_map;
+  seed_map_t                                      full_map;
+  seed_map_t                                      word_map;
+  pair_t                                          seed_r;
+  pair_t                                          seed_nxt;
 
   // Pre-cell and post-cell
-  pair_t     [       GROUP:0]                      head_seed;
-  pair_t     [       GROUP:0]                      head_seed_r;
-  seed_map_t [      NSEG-1:0]                      prefix_map;
-  seed_map_t [      NSEG-1:0]                      prefix_map_r;
-  pair_t     [      GROUPS:0]                      group_seed;
-  pair_t     [      NSEG-1:0]                      seg_seed;
-  sym_t      [     N_SYM-1:0]                      dec_nxt;
-  sym_t      [     N_SYM-1:0]                      dec_r;
-  pair_t                                           word_seed_r;
+  pair_t     [  GROUP:0]                          head_seed;
+  pair_t     [  GROUP:0]                          head_seed_r;
+  seed_map_t [ NSEG-1:0]                          prefix_map;
+  seed_map_t [ NSEG-1:0]                          prefix_map_r;
+  pair_t     [ GROUPS:0]                          group_seed;
+  pair_t     [ NSEG-1:0]                          seg_seed;
+  sym_t      [N_SYM-1:0]                          dec_nxt;
+  sym_t      [N_SYM-1:0]                          dec_r;
+  pair_t                                          word_seed_r;
 
   // Sub-chains held for the decision stage
-  sym_t      [      NSEG-1:0][STATES-1:0][SEG-1:0] chain_r;
+  sym_t      [ NSEG-1:0][    STATES-1:0][SEG-1:0] chain_r;
 
   // ===========================================================================
   // Look-ahead tree
   // ===========================================================================
-  // Leaves are the overlap maps in segment order. Each level composes
-  // neighbouring pairs and passes an odd node through, so the root maps the
-  // word seed to the last two decisions of the word.
+  // One tree per half of the word. Leaves are the overlap maps of the half in
+  // segment order. Each level composes neighbouring pairs and passes an odd
+  // node through, so the top of a tree maps the seed before the half to the
+  // last two decisions of the half.
   always_comb begin
-    for (int j = 0; j < NSEG; j++) begin
-      tree[j] = i_overlap[j];
-    end
-    for (int level = 1; level <= TREE_DEPTH; level++) begin
-      for (int j = 0; j < tree_width(level); j++) begin
-        if (2 * j + 1 < tree_width(level - 1)) begin
-          tree[tree_base(level)+j] =
-              compose(tree[tree_base(level-1)+2*j], tree[tree_base(level-1)+2*j+1]);
-        end else begin
-          tree[tree_base(level)+j] = tree[tree_base(level-1)+2*j];
+    for (int half = 0; half < 2; half++) begin
+      for (int j = 0; j < HALF_SEG; j++) begin
+        tree[half][j] = i_overlap[half*HALF_SEG+j];
+      end
+      for (int level = 1; level <= TREE_DEPTH; level++) begin
+        for (int j = 0; j < tree_width(level); j++) begin
+          if (2 * j + 1 < tree_width(level - 1)) begin
+            tree[half][tree_base(level)+j] =
+                compose(tree[half][tree_base(level-1)+2*j], tree[half][tree_base(level-1)+2*j+1]);
+          end else begin
+            tree[half][tree_base(level)+j] = tree[half][tree_base(level-1)+2*j];
+          end
         end
       end
     end
   end
 
-  assign word_map = tree[TREE_NODES-1];
+  assign lower_map = tree[0][TREE_NODES-1];
+  assign upper_map = tree[1][TREE_NODES-1];
+
+  // Root and rate mux
+  assign full_map  = compose(lower_map, upper_map);
+  assign word_map  = (i_rate == RATE_R212) ? full_map : lower_map;
 
   // ===========================================================================
   // Seed loop
   // ===========================================================================
-  assign seed_nxt = i_valid ? word_map[seed_r] : seed_r;
+  // The seed is the last active pair: the word map of R106 ends at the last
+  // symbol of the lower half
+  assign seed_nxt  = i_valid ? word_map[seed_r] : seed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -215,10 +233,14 @@ module nt_lbdfe_select
   a_seed_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |=> $stable(seed_r));
 
-  // The loop register and the pre-cell agree on the last two decisions
+  // The loop register and the pre-cell agree on the last active pair
+  pair_t last_active;
+
+  assign last_active = (i_rate == RATE_R212) ? {dec_nxt[N_SYM-1], dec_nxt[N_SYM-2]}
+      : {dec_nxt[HALF_SYM-1], dec_nxt[HALF_SYM-2]};
+
   a_word_map :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |=> seed_r == {dec_nxt[N_SYM-1], dec_nxt[N_SYM-2]});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> seed_r == last_active);
 
   for (genvar j = 1; j < NSEG; j++) begin : g_seam
     a_seed_is_last_dec :

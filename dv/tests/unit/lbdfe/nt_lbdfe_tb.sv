@@ -10,6 +10,7 @@ module nt_lbdfe_tb
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  rate_e                 i_rate,
     input  ffe_out_t  [N_SYM-1:0] i_y,
     input  logic                  i_valid,
     input  coef_t                 i_coef_next,
@@ -28,6 +29,7 @@ module nt_lbdfe_tb
   localparam int ERR_LAT = DFE_ERR_LATENCY;
   localparam int ERR_MAX = 2 ** (ERR_W - 1) - 1;
   localparam int ERR_MIN = -(2 ** (ERR_W - 1));
+  localparam int HALF_SYM = N_SYM / 2;
 
   // ===========================================================================
   // Design
@@ -38,6 +40,7 @@ module nt_lbdfe_tb
   ) u_lbdfe (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_rate     (i_rate),
       .i_y        (i_y),
       .i_valid    (i_valid),
       .i_coef_next(i_coef_next),
@@ -83,8 +86,9 @@ module nt_lbdfe_tb
   endfunction
 
   // The set of the word on i_y is the one offered on i_coef_next a cycle
-  // before. The seed is (d(-1), d(-2)), the last two decisions of the last
-  // valid word.
+  // before. The seed is (d(-1), d(-2)), the last two active decisions of the
+  // last valid word. The serial chain runs on over the whole word, so in R106
+  // its upper half is the continuation that the unit document gives.
   coef_t             coef_r;
   sym_t              seed_first_r;
   sym_t              seed_second_r;
@@ -119,9 +123,12 @@ module nt_lbdfe_tb
     if (!i_rst_n) begin
       seed_first_r  <= '0;
       seed_second_r <= '0;
-    end else if (i_valid) begin
+    end else if (i_valid && i_rate == RATE_R212) begin
       seed_first_r  <= ref_dec[N_SYM-1];
       seed_second_r <= ref_dec[N_SYM-2];
+    end else if (i_valid) begin
+      seed_first_r  <= ref_dec[HALF_SYM-1];
+      seed_second_r <= ref_dec[HALF_SYM-2];
     end
   end
 
@@ -172,9 +179,12 @@ module nt_lbdfe_tb
     if (!i_rst_n) begin
       out_first_r  <= '0;
       out_second_r <= '0;
-    end else if (o_dec_valid) begin
+    end else if (o_dec_valid && i_rate == RATE_R212) begin
       out_first_r  <= o_dec[N_SYM-1];
       out_second_r <= o_dec[N_SYM-2];
+    end else if (o_dec_valid) begin
+      out_first_r  <= o_dec[HALF_SYM-1];
+      out_second_r <= o_dec[HALF_SYM-2];
     end
   end
 
