@@ -2,8 +2,9 @@
 # nt_lbdfe_eq.sby : loop-break DFE meets the serial two-tap recurrence
 # =============================================================================
 #
-# Unbounded (k-induction, depth 6) at 16 symbols with 4-symbol segments. The
-# seed pairs that the property takes from the select cell are the subject of
+# Unbounded (k-induction, depth 6) at 16 symbols with 4-symbol segments, two
+# in each half, with a free rate that changes only in reset. The seed pairs
+# that the property takes from the select cell are the subject of
 # nt_lbdfe_seed and nt_lbdfe_seed_groups.
 
 # The script merges equal logic of the design and the harness before the

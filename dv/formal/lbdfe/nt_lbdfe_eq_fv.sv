@@ -10,6 +10,7 @@ module nt_lbdfe_eq_fv
 ) (
     input logic                    i_clk,
     input logic                    i_rst_n,
+    input rate_e                   i_rate,
     input ffe_out_t    [N_SYM-1:0] i_y,
     input logic                    i_valid,
     input coef_t                   i_coef_next,
@@ -43,6 +44,7 @@ module nt_lbdfe_eq_fv
   ) u_lbdfe (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_rate     (i_rate),
       .i_y        (i_y),
       .i_valid    (i_valid),
       .i_coef_next(i_coef_next),
@@ -55,6 +57,24 @@ module nt_lbdfe_eq_fv
       .o_err_valid(err_valid),
       .o_err_coef (err_coef)
   );
+
+  // ===========================================================================
+  // Rate
+  // ===========================================================================
+  // The rate is free and changes only in reset, so both rates are proved
+  rate_e rate_r;
+  logic  rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rate_r  <= i_rate;
+    rst_n_r <= i_rst_n;
+  end
+
+  always_comb begin
+    if (i_rst_n && rst_n_r) begin
+      m_rate_stable : assume (i_rate == rate_r);
+    end
+  end
 
   // ===========================================================================
   // Set stage
@@ -177,12 +197,13 @@ module nt_lbdfe_eq_fv
   // word. The first two symbols of a segment take them from the seed pair
   // that the select cell chose for the segment, which for segment 0 is the
   // word seed. The proof nt_lbdfe_seed shows that every such pair is the
-  // last two decisions before the segment in the output stream, carried
-  // across valid words and (0, 0) after reset. Valid words leave in order
-  // and exactly DEC_LAT cycles after they enter (a_dec_valid), and the serial
-  // DFE is the only stream that meets the recurrence from that seed, so by
-  // induction over the symbols since reset every valid word equals the
-  // serial DFE of the specification. Each check then spans a single symbol.
+  // last two decisions before the segment in the output stream, and the
+  // word seed the last active pair of the previous valid word, (0, 0) after
+  // reset. Valid words leave in order and exactly DEC_LAT cycles after they
+  // enter (a_dec_valid), and the serial DFE over the active symbols is the
+  // only stream that meets the recurrence from that seed, so by induction
+  // over the symbols since reset every valid word equals the serial DFE of
+  // the specification in either rate. Each check then spans a single symbol.
   localparam int NSEG = N_SYM / SEG;
   localparam int PAIR_W = 2 * SYM_W;
 

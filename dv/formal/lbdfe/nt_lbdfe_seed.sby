@@ -2,8 +2,9 @@
 # nt_lbdfe_seed.sby : word seed is the last pair of the previous word
 # =============================================================================
 #
-# Unbounded (k-induction) on the select cell alone with free sub-chains, at
-# the size of nt_lbdfe_eq (16 symbols, 4-symbol segments).
+# Unbounded (k-induction) on the select cell alone with free sub-chains and
+# a free rate that changes only in reset, at the size of nt_lbdfe_eq (16
+# symbols, 4-symbol segments, two segments in each half).
 
 [options]
 mode prove

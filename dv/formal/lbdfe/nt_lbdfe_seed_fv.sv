@@ -11,10 +11,11 @@ module nt_lbdfe_seed_fv
     localparam int STATES = NT_LEVELS * NT_LEVELS,
     localparam int PAIR_W = 2 * SYM_W
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_rst_n,
-    input sym_t [NSEG-1:0][STATES-1:0][SEG-1:0] i_chain,
-    input logic                                 i_valid
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input rate_e                                 i_rate,
+    input sym_t  [NSEG-1:0][STATES-1:0][SEG-1:0] i_chain,
+    input logic                                  i_valid
 );
 
   typedef logic [PAIR_W-1:0] pair_t;
@@ -42,12 +43,41 @@ module nt_lbdfe_seed_fv
   ) u_select (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_chain  (i_chain),
       .i_overlap(overlap),
       .i_valid  (i_valid),
       .o_dec    (dec),
       .o_seed   (word_seed)
   );
+
+  // ===========================================================================
+  // Rate
+  // ===========================================================================
+  // The rate is free and changes only in reset, so both rates are proved
+  localparam int HALF_SYM = N_SYM / 2;
+
+  rate_e rate_r;
+  logic  rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rate_r  <= i_rate;
+    rst_n_r <= i_rst_n;
+  end
+
+  always_comb begin
+    if (i_rst_n && rst_n_r) begin
+      m_rate_stable : assume (i_rate == rate_r);
+    end
+  end
+
+  // Last active pair of a decision word
+  function automatic pair_t last_pair(input rate_e rate, input sym_t [N_SYM-1:0] word);
+    if (rate == RATE_R212) begin
+      return {word[N_SYM-1], word[N_SYM-2]};
+    end
+    return {word[HALF_SYM-1], word[HALF_SYM-2]};
+  endfunction
 
   // ===========================================================================
   // Last pair of the output stream
@@ -63,7 +93,7 @@ module nt_lbdfe_seed_fv
     end else begin
       valid_r <= {valid_r[1], i_valid};
       if (valid_r[2]) begin
-        last_r <= {dec[N_SYM-1], dec[N_SYM-2]};
+        last_r <= last_pair(i_rate, dec);
       end
     end
   end
@@ -72,11 +102,12 @@ module nt_lbdfe_seed_fv
   // Properties
   // ===========================================================================
   // a_seed_carried and a_seg_seed are the properties: the seed of a word is
-  // the last pair of the previous valid word, and the seed of every later
-  // segment is the last pair of the segment before it as the post-cell picks
-  // it. a_loop_state strengthens them for the induction: the loop register
-  // holds the last pair of the newest valid word that has passed it, whether
-  // that word is in the decision stage, at the output or gone.
+  // the last active pair of the previous valid word, and the seed of every
+  // later segment is the last pair of the segment before it as the post-cell
+  // picks it, in both halves and both rates. a_loop_state strengthens them for
+  // the induction: the loop register holds the last active pair of the newest
+  // valid word that has passed it, whether that word is in the decision stage,
+  // at the output or gone.
   logic checking_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -89,8 +120,11 @@ module nt_lbdfe_seed_fv
         a_seed_carried : assert (word_seed == last_r);
       end
       a_loop_state :
-      assert (u_select.seed_r == (valid_r[1] ? {u_select.dec_nxt[N_SYM-1], u_select.dec_nxt[N_SYM-2]}
-          : valid_r[2] ? {dec[N_SYM-1], dec[N_SYM-2]} : last_r));
+      assert (u_select.seed_r == (valid_r[1] ? last_pair(
+          i_rate, u_select.dec_nxt
+      ) : valid_r[2] ? last_pair(
+          i_rate, dec
+      ) : last_r));
     end
   end
 

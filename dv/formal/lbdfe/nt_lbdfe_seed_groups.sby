@@ -2,10 +2,12 @@
 # nt_lbdfe_seed_groups.sby : word seed carried through uneven groups
 # =============================================================================
 #
-# Unbounded (k-induction) on the select cell alone with free sub-chains, at
-# 28 symbols in 14 segments of 2, which the pre-cell places in groups of
-# 4, 4, 4 and 2 as it places the 20 segments of the full size in groups of
-# 6, 6, 6 and 2.
+# Unbounded (k-induction) on the select cell alone with free sub-chains and
+# a free rate that changes only in reset, at 28 symbols in 14 segments of 2.
+# The pre-cell places them in groups of 4, 4, 4 and 2, so the map chains
+# inside a group and a short last group are covered, and group 1 (segments 4
+# to 7) spans the boundary between the halves as group 2 does at full size.
+# Each half tree has seven leaves, so odd nodes pass through.
 
 [options]
 mode prove
