@@ -476,8 +476,8 @@ async def h2_zero_one_tap(dut, rate):
     def one_tap_set(rng):
         return random_set(rng, ordered=bool(rng.random() < 0.8))
 
-    await bench.run(200, sets=one_tap_set, valid_prob=0.9)
-    await bench.run(200, sets=one_tap_set, valid_prob=0.9, y=bench.channel())
+    await bench.run(220, sets=one_tap_set, valid_prob=0.9)
+    await bench.run(220, sets=one_tap_set, valid_prob=0.9, y=bench.channel())
     await bench.run(100, sets=one_tap_set, y=bench.edges())
     await bench.flush()
     if bench.one_tap_words < 450:
