@@ -45,7 +45,7 @@ The unit is built from the modules below.
    ====================  ===========================================================
    ``nt_lbdfe``          set stage, candidate stage, word pipelines, assertions
    ``nt_lbdfe_seg``      one loop segment: 16 sub-chains and the overlap map
-   ``nt_lbdfe_select``   look-ahead tree, seed loop, pre-cell and post-cell
+   ``nt_lbdfe_select``   look-ahead trees, rate mux, seed loop, pre-cell and post-cell
    ``nt_lbdfe_err``      error samples
    ====================  ===========================================================
 
@@ -87,9 +87,9 @@ pipeline when the rate changes is dropped by the reset around the change.
 In R106 the upper half of ``o_dec``, ``o_err``, ``o_err_dec`` and ``o_err_y``
 holds the serial DFE continued from symbol ``N_SYM``/2 - 1 over the upper half
 of ``i_y``, because the pre-cell and post-cell treat the word alike in both
-rates. These values reach no register of the unit, no other unit may depend on
-them, and the upper half of ``i_y`` has no effect on the lower half of any
-output or on the seed.
+rates. These values never reach the seed register, and no other unit may
+depend on them. The upper half of ``i_y`` has no effect on the lower half of
+any output or on the seed.
 
 Pipeline
 ========
@@ -162,12 +162,12 @@ The word map of the rate is taken by one 2:1 rate mux, as listed below.
 
 .. table:: Word map
 
-   ======  ============================  =======================================
-   Rate    Word map                      Seed of the next word
-   ======  ============================  =======================================
-   R106    lower tree                    decisions ``N_SYM``/2 - 1 and ``N_SYM``/2 - 2
-   R212    root (lower, then upper)      decisions ``N_SYM`` - 1 and ``N_SYM`` - 2
-   ======  ============================  =======================================
+   ======  ========================  ===============================================
+   Rate    Word map                  Seed of the next word
+   ======  ========================  ===============================================
+   R106    lower tree                decisions ``N_SYM``/2 - 1 and ``N_SYM``/2 - 2
+   R212    root (lower, then upper)  decisions ``N_SYM`` - 1 and ``N_SYM`` - 2
+   ======  ========================  ===============================================
 
 The seed register takes word_map(seed) on a valid word and holds otherwise.
 The loop therefore contains one 16:1 mux, and the tree and the rate mux sit
@@ -215,28 +215,36 @@ the last active pair of the previous valid word in the rate in force.
 Timing and area
 ===============
 
-The select cell at full size and the unit at reduced sizes were synthesized
-for ASAP7 and timed with OpenSTA at the slow corner and 3011.8 ps by ``make
-synth``. The results are listed below.
+The unit and its select cell at full size, and the unit at its layout size,
+were synthesized for ASAP7 and timed with OpenSTA at the slow corner and
+3011.8 ps by ``make synth``. The full-size unit was synthesized one module at
+a time and its 43 netlists were timed together, because a single run of the
+whole unit needs more memory than a shared 24 GB machine can be relied on to
+leave. The results are listed below.
 
 .. table:: Synthesis results
 
    ========================  =======  =========  ===========  =============================================================
    Configuration             Cells    Area um^2  WNS          Make target
    ========================  =======  =========  ===========  =============================================================
-   select cell, full size    58,518   7,256      +835.1 ps    ``make synth UNIT=nt_lbdfe_select``
-   unit, N_SYM 16, SEG 8     47,619   6,493      +907.7 ps    ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=16"``
-   unit, N_SYM 12, SEG 6     37,888   5,344      +1,039.3 ps  ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=12 -G SEG=6"``
-   unit, N_SYM 8, SEG 4      27,610   4,146      +1,050.9 ps  ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=8 -G SEG=4"``
+   unit, full size           856,431  105,057    +803.2 ps    ``make synth UNIT=nt_lbdfe SPLIT=split``
+   select cell, full size    137,857  16,615     +516.4 ps    ``make synth UNIT=nt_lbdfe_select``
+   unit, N_SYM 12, SEG 6     37,950   5,349      +883.5 ps    ``make synth UNIT=nt_lbdfe PARAMS="-G N_SYM=12 -G SEG=6"``
    ========================  =======  =========  ===========  =============================================================
 
-The select cell holds the seed loop, the look-ahead tree and both pre-cell
-stages, which are the paths that grow with the 16 states. Timed alone, its
-inputs carry the 300 ps external delay of the port constraints, while in the
-unit they come from the overlap and sub-chain registers, so the figure is
-conservative. The full-size unit has not been synthesized in this form. The
-layout size is ``N_SYM`` = 12 with ``SEG`` = 6 (two segments and every stage),
-the largest of the sizes above under 40,000 cells.
+The worst path of the full-size unit is the seed loop in R212. It starts at a
+sub-chain register of segment 28, passes the upper tree, the root and the rate
+mux, and ends at the seed register. The worst paths of the pre-cell (the chain
+through group 0) follow with +850.2 ps. The select cell holds the seed loop,
+the look-ahead trees and both pre-cell stages, which are the paths that grow
+with the 16 states and with the word. Timed alone, its inputs carry the 300 ps
+external delay of the port constraints, while in the unit they come from the
+overlap and sub-chain registers, so its figure is conservative. Its worst path
+also ends at the seed register. Every stage closes with the depths of the
+one-rate unit, so ``DFE_LATENCY`` stays 4.
+
+The layout size is ``N_SYM`` = 12 with ``SEG`` = 6 (one segment in each half,
+every stage and the rate mux), which stays under 40,000 cells.
 
 The timing is taken before placement, with ideal clocks, and the mapping
 buffers every net with more than 16 loads, as the Implementation document
@@ -259,10 +267,11 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_err_no_extra``          nt_lbdfe         an invalid decision word gives ``o_err_valid`` low
    ``a_dec_known``             nt_lbdfe         decisions known while valid
    ``a_mode_known``            nt_lbdfe         mode known out of reset
+   ``a_rate_stable``           nt_lbdfe         ``i_rate`` unchanged between two consecutive cycles out of reset
    ``a_chains_merge``          nt_lbdfe_seg     a sub-chain that meets sub-chain 0 on two decisions stays with it
    ``a_seed_reset``            nt_lbdfe_select  seed is (0, 0) after a reset cycle
    ``a_seed_hold``             nt_lbdfe_select  seed unchanged after an invalid word
-   ``a_word_map``              nt_lbdfe_select  seed loop and post-cell agree on the last two decisions
+   ``a_word_map``              nt_lbdfe_select  seed loop and post-cell agree on the last active pair
    ``a_seed_is_last_dec``      nt_lbdfe_select  each segment seed is the pair of the two decisions before it
    ``a_group_seed_is_final``   nt_lbdfe_select  the group seed chain ends on the last two decisions of the word
    ``a_err_keeps_sign``        nt_lbdfe_err     saturation keeps the sign of the error
@@ -275,8 +284,19 @@ Equality of the decisions and errors with the serial DFE needs a reference,
 so it is checked outside the unit. The unit testbench ``test_lbdfe`` carries
 a serial two-tap DFE in SystemVerilog beside the unit, whose comparison runs
 as concurrent assertions, and a serial reference of its own in Python, which
-scores every output word. Both take their seed pair from the previous valid
-word. The cases are listed below.
+scores every output word. Both run the serial chain over the whole word from
+the seed pair, which in R106 gives the continuation over the upper half given
+in section Ports, and both carry the last active pair into the next valid
+word.
+
+Each case below runs once in each rate (``_r106`` and ``_r212`` after its
+name), with the rate held from its first reset on, except
+``test_rate_change_in_reset``. In R106 the upper half of a word is drawn
+independently of the lower half (uniform, or at one rail) except in
+``test_half_seam``, and the expected lower half and seed never depend on it.
+The cases
+run at full size (``lbdfe``) and at the layout size of 12 symbols in segments
+of 6 (``lbdfe12``), where an R106 word is a single segment.
 
 .. table:: Unit test cases
 
@@ -293,20 +313,27 @@ word. The cases are listed below.
    ``test_rail_case``               y at both rails with h1 = 150
    ``test_valid_gaps``              invalid words after reset and between valid words
    ``test_reset_mid_traffic``       resets of one to three cycles with words in every stage
+   ``test_half_seam``               each of the 16 pairs at the end of the lower half, with the first
+                                    two upper symbols on thresholds of it, and words with every symbol
+                                    on a threshold across the boundary, both modes
+   ``test_rate_change_in_reset``    the rate changed in the first or last cycle of resets of one to
+                                    three cycles, with words in every stage, in both directions
    ===============================  ===================================================================
 
 The SymbiYosys proofs below run in ``make formal``. Together they give the
-equivalence with the serial two-tap DFE. ``nt_lbdfe_eq`` shows that every
-decision that leaves is the serial decision, from the thresholds of the
+equivalence with the serial two-tap DFE in both rates. The rate is a free
+input that changes only while ``i_rst_n`` is low. ``nt_lbdfe_eq`` shows that
+every decision that leaves is the serial decision, from the thresholds of the
 specification, for the two decisions before it. Inside a segment these are
 decisions of the word, and for the first two symbols of a segment they are
-the seed pair that the select cell chose for it. The seed proofs show that
-every such pair is the last two decisions before the segment in the output
-stream, carried across valid words and (0, 0) after reset. The serial DFE is
-the only stream that meets the recurrence from that seed, so by induction over
-the symbols since reset every valid word equals it. The seed proofs take the
-select cell alone with free sub-chains, whose overlap maps are their last two
-decisions as the segments deliver them, so they hold inside the unit.
+the seed pair that the select cell chose for it. The seed proofs show that the
+pair of every later segment is the last two decisions before it, and that the
+word seed is the last active pair of the previous valid word, (0, 0) after
+reset. The serial DFE over the active symbols is the only stream that meets
+the recurrence from that seed, so by induction over the symbols since reset
+every valid word equals it. The seed proofs take the select cell alone with
+free sub-chains, whose overlap maps are their last two decisions as the
+segments deliver them, so they hold inside the unit.
 
 .. table:: Proofs
 
@@ -319,8 +346,12 @@ decisions as the segments deliver them, so they hold inside the unit.
    ========================  ===============================  ===================================================
 
 ``nt_lbdfe_eq`` also checks the errors, the valid bits, the mode and the set
-of every word. At 16 symbols the four segments form four groups of one, so the
-group seed chain of stage 4 is two muxes long, as at full size. At 28 symbols
-the 14 segments form groups of 4, 4, 4 and 2, which also covers the map chains
-inside a group. The unit testbench checks the same recurrence as the
+of every word. At 16 symbols each half holds two segments, and the four
+segments form four groups of one, so the group seed chain of stage 4 is two
+muxes long. At 28 symbols the 14 segments form groups of 4, 4, 4 and 2, which
+also covers the map chains inside a group, group 1 spans the boundary between
+the halves, and each half tree has seven leaves. The limit of seven segments
+per group applies from 24 segments on, beyond the proof sizes. It is exercised
+at full size by the unit cases, with ``a_seed_is_last_dec`` and
+``a_group_seed_is_final`` on. The unit testbench checks the same recurrence as the
 concurrent assertion ``a_dec_recurrence``, beside the full serial comparison.
