@@ -131,8 +131,8 @@ module nt_lbdfe_select
   // ===========================================================================
   // Seed loop
   // ===========================================================================
-  // The seed is the last active pair: the word map of R106 ends at the last
-  // symbol of the lower half
+  // The rate mux stays outside the loop, because i_rate changes only in
+  // reset. In R106 the word map ends at the last symbol of the lower half.
   assign seed_nxt  = i_valid ? word_map[seed_r] : seed_r;
 
   always_ff @(posedge i_clk) begin
