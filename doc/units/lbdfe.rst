@@ -218,9 +218,9 @@ Timing and area
 The unit and its select cell at full size, and the unit at its layout size,
 were synthesized for ASAP7 and timed with OpenSTA at the slow corner and
 3011.8 ps by ``make synth``. The full-size unit was synthesized one module at
-a time and its 43 netlists were timed together, because a single run of the
-whole unit needs more memory than a shared 24 GB machine can be relied on to
-leave. The results are listed below.
+a time and its 43 netlists were timed together, which holds the largest run
+(the set and candidate stages in ``nt_lbdfe``) to 8.0 GB. The results are
+listed below.
 
 .. table:: Synthesis results
 
