@@ -89,7 +89,7 @@ elab:
 # A unit marked split is synthesized one module at a time, because in one run
 # it needs more memory than a shared 24 GB machine leaves. Its modules are
 # timed together.
-SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe \
+SYN_UNITS := nt_regs nt_seq nt_adapt nt_tx nt_rxfe nt_dec nt_cdr nt_mon nt_lbdfe:split \
              nt_mlse:split nt_ffe
 UNIT      ?=
 PARAMS    ?=
