@@ -2,10 +2,10 @@
 # elab.tcl : structural checks of the whole design
 # =============================================================================
 
-# The loop and driver check runs flattened at the 32-symbol size, because at
+# The loop and driver check runs flattened at the 64-symbol size, because at
 # full size Yosys needs over a quarter of an hour for it. The full size is
 # elaborated and checked for latches.
-foreach size {32 160} {
+foreach size {64 320} {
   yosys design -reset
   yosys read_slang -F rtl/nt_top.f --top nt_top -G N_SYM=$size
   yosys hierarchy -check -top nt_top
@@ -15,7 +15,7 @@ foreach size {32 160} {
   yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
 
   # Combinational loops, undriven and multiply driven nets
-  if {$size == 32} {
+  if {$size == 64} {
     yosys flatten
     yosys opt_clean
     yosys check -assert
