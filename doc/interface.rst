@@ -780,6 +780,11 @@ is set. Loopback sample i is the DAC code of symbol i times two, so the DAC rang
 maps onto the ADC range. The DAC word looped back in cycle t enters the input
 register at the end of cycle t, as an ADC word presented in cycle t would.
 
+In R212 every sample of the word is active. In R106 the lower half is active
+(samples 0 to 159 at full size), the upper half of the ADC or loopback word has
+no effect, and the upper half of the corrected word is zero. N_A below is the
+number of active samples of a word, ``N_SYM``/2 in R106 and ``N_SYM`` in R212.
+
 Sample i is corrected with the offset and gain of slice s = i mod 32:
 
    x'(i) = sat_8( rnd( (4 x(i) - o(s)) g(s) / 2^11 ) )
@@ -793,36 +798,40 @@ slice s and a host copy, and wins over every hardware update of slice s in that
 cycle. A restore loads the live copies from last-good, and a fallback loads
 them from the host copies.
 
-The saturation counter ``ADC_SAT_CNT`` adds the number of input-register samples
-equal to -128 or +127 in every valid word, saturates at 2^32 - 1 and is cleared
-by ``CMD.CLR_CNT``. A rail sample of the word presented in cycle t is counted
+The saturation counter ``ADC_SAT_CNT`` adds the number of active
+input-register samples equal to -128 or +127 in every valid word, saturates at
+2^32 - 1 and is cleared by ``CMD.CLR_CNT``. A rail sample of the word presented in cycle t is counted
 in cycle t + 3. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the count
 rises.
 
-Signal detect accumulates the magnitudes of the corrected samples of valid
-words over a window of 2^(``SIGDET.WIN``+4) cycles, starting with the first
-valid word after reset. At the end of each window, with A the sum and
-n = ``SIGDET.WIN``+4, the detect flag is set if A >= 160 ``SIGDET.ON`` 2^n,
-cleared if A < 160 ``SIGDET.OFF`` 2^n and kept otherwise. The flag resets to
-zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window ends.
-The magnitude of -128 is 128. The window counts valid words at the output of
+Signal detect accumulates the magnitudes of the active corrected samples of
+valid words over a window of 2^(``SIGDET.WIN``+4) cycles, starting with the
+first valid word after reset. At the end of each window, with A the sum and
+n = ``SIGDET.WIN``+4, the detect flag is set if A >= N_A ``SIGDET.ON`` 2^n,
+cleared if A < N_A ``SIGDET.OFF`` 2^n and kept otherwise, so ``SIGDET.ON`` and
+``SIGDET.OFF`` are mean magnitudes per sample in both rates. The flag resets
+to zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window
+ends. The magnitude of -128 is 128. The window counts valid words at the output of
 ``nt_rxfe`` and closes with the word that brings the count to 2^n. The set test
 takes priority when both tests hold, and a ``SIGDET.WIN`` lowered during a
 window closes it at the next valid word with the new n.
 
-Slice adaptation is described in section `Slice adaptation`_.
+Slice adaptation is described in section `Slice adaptation`_. Its sums take
+the N_A / 32 active samples of each slice in a word (5 in R106 and 10 in R212
+at full size), and its offset dead zone is a slice mean in both rates.
 
 Feed-forward equalizer
 ----------------------
 
-FFE output j of word w, for j = 0 to 159, is
+FFE output j of word w, for every active symbol j = 0 to N_A - 1, is
 
    y(j) = sat_10( rnd( sum_{k=0..23} c(k) x'(j - k) / 2^5 ) )
 
-with the taps of set w. Negative indices j - k reach the last 23 corrected
-samples of the valid words before word w (the last 23 samples of word w-1 when
-N_SYM is 23 or more), which are zero until enough valid words have passed. The sum is
-exact (23 bits).
+with the taps of set w. Negative indices j - k reach the last 23 active
+corrected samples of the valid words before word w (samples N_A - 23 to
+N_A - 1 of word w-1 when N_A is 23 or more), which are zero until enough valid
+words have passed. The sum is exact (23 bits). In R106 the upper half of the
+FFE output word carries no meaning.
 
 The main-cursor position m names the tap that holds the gain reference. It does
 not change the datapath: the symbol whose main-cursor sample is x'(i) leaves as

@@ -13,10 +13,12 @@ Design
 
 ``nt_ffe`` computes the 24-tap FFE of the interface specification (section
 Receive datapath, Feed-forward equalizer) for every symbol of a word in one
-pass. Each output phase is a private multiply-accumulate tree. The tap
+pass. The word holds ``N_SYM`` phases (320 at full size, 7,680 products per
+word), and every phase is computed in both rates. Each output phase is a
+private multiply-accumulate tree. The tap
 multiples are formed once per coefficient set and shared, and the samples are
 Booth encoded once and shared by the 24 phases that use them. The unit has a
-fixed latency of 6 cycles and never stalls.
+fixed latency of 6 cycles in both rates and never stalls.
 
 The RTL is held in two files. ``nt_ffe.sv`` contains the pipeline and
 ``nt_ffe_pkg.sv`` contains the digit and multiple types, the Booth encoders and
@@ -29,25 +31,25 @@ and later work phase by phase.
 Ports
 =====
 
-The parameters are listed below. ``N_SYM`` must be a multiple of
-``PHASE_GROUP``, which is checked by an assertion at elaboration.
+The parameters are listed below. ``N_SYM`` must be even and a multiple of
+``PHASE_GROUP``, which is checked by assertions at elaboration.
 
 .. table:: Parameters
 
    ===============  =======  ===================================================
    Name             Default  Description
    ===============  =======  ===================================================
-   ``N_SYM``        160      symbols per word
+   ``N_SYM``        320      symbols per word
    ``PHASE_GROUP``  16       phases sharing one registered copy of the tap
                              multiples
    ===============  =======  ===================================================
 
-The lane keeps the default group of 16, so 16, 32 and 160 are its legal word
+The lane keeps the default group of 16, so 64 and 320 are its legal word
 sizes. A smaller group changes only the number of multiple copies and the
 fan-out of each copy. Every stage, the compressor tree of 24 taps and the
 rounding are the same for every group size, so a reduced form such as
 ``N_SYM`` = 4 with ``PHASE_GROUP`` = 4 can be synthesized and laid out as a
-sample of the full unit.
+sample of the full unit with the tail rate mux in place.
 
 The ports are those of the specification and are listed below.
 
@@ -56,6 +58,7 @@ The ports are those of the specification and are listed below.
    ===============  ===  ==========================  ==========================================
    Name             Dir  Type                        Description
    ===============  ===  ==========================  ==========================================
+   ``i_rate``       in   ``rate_e``                  rate in force, static out of reset
    ``i_word``       in   ``sample_t [N_SYM-1:0]``    corrected samples from ``nt_rxfe``
    ``i_valid``      in   ``logic``                   word valid
    ``i_coef_next``  in   ``coef_t``                  set of the word on ``i_word`` next cycle
@@ -170,11 +173,27 @@ adding the half has rounded toward zero. The result is then saturated to
 Tail
 ====
 
-The tail register holds the Booth digits of the last 23 samples of the stream
-of valid words. It resets to zero digits and loads only in a cycle in which
-stage 1 holds a valid word. At N_SYM = 160 it is the tail of the previous valid
-word. When ``N_SYM`` is below 23 the tail spans more than one previous word
-(at N_SYM = 16 it holds 7 samples of word w-2 and all of word w-1).
+The tail register holds the Booth digits of the last 23 active samples of the
+stream of valid words. It resets to zero digits and loads only in a cycle in
+which stage 1 holds a valid word. The active samples of a word are all
+``N_SYM`` in R212 and the lower ``N_SYM``/2 in R106, so with N_A active
+samples the tail loads positions N_A to N_A + 22 of the extended digit vector
+(the old tail followed by the word). One 2:1 rate mux per tail digit selects
+between the two positions. At full size it is the tail of the previous valid
+word in both rates. When N_A is below 23 the tail spans more than one previous
+word (at N_A = 16 it holds 7 samples of word w-2 and all of word w-1), and the
+tail feeds its own load through the mux.
+
+In R106 the phases ``N_SYM``/2 and above are computed from the samples on the
+upper half of ``i_word``, and their outputs carry no meaning for the lane. The
+lower phases read only the tail and the lower half, so in R106 the lower half
+of ``o_y`` equals the output of a unit of ``N_SYM``/2 phases on the same
+active samples. ``nt_rxfe`` holds the upper half of its word at zero in R106,
+so the upper phases see little toggling.
+
+``i_rate`` changes only while the unit is held in reset, and the unit treats
+it as static. An assertion checks that it holds in every cycle in which
+``i_rst_n`` is high in that cycle and the one before.
 
 Timing
 ======
@@ -186,7 +205,8 @@ the latency. The lane vectors are wiring only, so the netlist holds the same
 per-phase select muxes and compressors as a phase-by-phase description.
 
 Each digit register drives the muxes of 24 phases across 12 bits, and the
-digit fan-out is left to buffering in layout.
+digit fan-out is left to buffering in layout. The tail rate mux sits between
+stage 1 and the tail register, off the path into the compressor rows.
 
 Stages 2 and 3 are computed inside their clocked blocks, because a simulator
 that allows writes to every signal (as cocotb builds do) would otherwise

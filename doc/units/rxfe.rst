@@ -14,8 +14,10 @@ Design
 ``nt_rxfe`` registers the ADC word or the loopback word, corrects every sample
 with the offset and gain of its ADC slice, and passes the word with its valid
 bit and coefficient set to ``nt_ffe``. It also counts rail samples, runs signal
-detect and holds and adapts the slice banks. The datapath latency is 3 cycles.
-The RTL is held in the files below.
+detect and holds and adapts the slice banks. The word holds ``N_SYM`` samples
+(320 at full size), and sample i comes from slice i mod ``N_SLICE``. In R212
+every sample is active, and in R106 only the lower half. The datapath latency
+is 3 cycles in both rates. The RTL is held in the files below.
 
 .. table:: Source files
 
@@ -38,6 +40,7 @@ The datapath ports are those of the specification. The other ports connect to
    =====================  ===  ===============================  ==============================================
    Name                   Dir  Type                             Description
    =====================  ===  ===============================  ==============================================
+   ``i_rate``             in   ``rate_e``                       rate in force, static out of reset
    ``i_adc_word``         in   ``sample_t [N_SYM-1:0]``         ADC samples
    ``i_dac_word``         in   ``dac_t [N_SYM-1:0]``            DAC codes for loopback
    ``i_loopback``         in   ``logic``                        ``CTRL.LOOPBACK``
@@ -79,9 +82,9 @@ The stages are listed below, with the word on ``i_adc_word`` in cycle 0.
    =====  ============================================  ==========================================
    Stage  Logic before the register                     Register content
    =====  ============================================  ==========================================
-   1      loopback mux (DAC code times 2)               sample, valid, live set
+   1      loopback mux (DAC code times 2), idle zero    sample, valid, live set
    2      4x - o(s), times g(s)                         21-bit signed product, valid, set
-   3      rnd(p / 2^11), sat_8                          ``o_word``, ``o_valid``
+   3      rnd(p / 2^11), sat_8, idle zero               ``o_word``, ``o_valid``
    =====  ============================================  ==========================================
 
 The input valid is zero in reset and one from the first clock edge after reset.
@@ -93,11 +96,60 @@ The word in stage 1 is corrected with the live offsets and gains held in that
 cycle. An APB write of a slice presented in cycle t therefore applies from the
 word presented in cycle t on.
 
+Line rates
+==========
+
+``i_rate`` selects the active samples of every word. In R212 all ``N_SYM``
+samples are active, and in R106 samples 0 to ``N_SYM``/2 - 1 are active. The
+number of active samples of a word is written N_A below, and P = N_A /
+``N_SLICE`` is the number of active samples of each slice in a word. Their
+values at full size are listed below.
+
+.. table:: Active samples per word at full size
+
+   =====  =====  ===================
+   Rate   N_A    P (``N_SLICE`` 32)
+   =====  =====  ===================
+   R106   160    5
+   R212   320    10
+   =====  =====  ===================
+
+In R106 stage 1 loads zero in place of every inactive sample, whatever the ADC
+or loopback word holds there, and stage 3 drives zero on the inactive half of
+``o_word``. The idle half of the pipeline therefore does not toggle. The rail
+counter reads stage 1, and the signal detect and the slice statistics read
+``o_word``, so an inactive sample adds nothing to any count or sum. The
+loopback word has the form of the DAC word in both rates.
+
+Every count is a raw count of active samples. A threshold compared with a sum
+over the samples of a window keeps its meaning per sample, so it is scaled by
+N_A or P and, for the same register value, is twice as large in R212 as in
+R106. Windows are counted in words and are the same in both rates. The sums and
+their thresholds are listed below.
+
+.. table:: Sums and thresholds per rate
+
+   ========================  =================================  =============================
+   Sum                       Terms of one word                  Threshold
+   ========================  =================================  =============================
+   rail count                active samples at -128 or +127     none
+   signal detect sum A       abs(x') of the N_A active samples  N_A ON 2^n, N_A OFF 2^n
+   slice sum S(s)            x' of the P active samples of s    +/- P 2^(n-3)
+   slice magnitude M(s)      abs(x') of the same samples        M +/- floor(M / 128)
+   ========================  =================================  =============================
+
+The gain dead zone is a fraction of the all-slice magnitude M of the same
+window, so it follows the rate with no scaling of its own.
+
+``i_rate`` changes only while the unit is held in reset, and the unit treats
+it as static. An assertion checks that it holds in every cycle in which
+``i_rst_n`` is high in that cycle and the one before.
+
 Rail counter
 ============
 
-In cycle 1 the samples of stage 1 at -128 or +127 are counted, and the count of
-a valid word is registered. In cycle 2 the count is added to ``o_sat_cnt``,
+In cycle 1 the active samples of stage 1 at -128 or +127 are counted, and the
+count of a valid word is registered. In cycle 2 the count is added to ``o_sat_cnt``,
 which saturates at 2^32 - 1. A rail sample of the word presented in cycle t is
 in ``o_sat_cnt`` in cycle t + 3. ``o_sat_event`` is high in the cycle in which
 ``o_sat_cnt`` shows a larger value than in the cycle before. When
@@ -109,11 +161,13 @@ Signal detect
 
 Signal detect works on the words on ``o_word``. Stage 1 sums the magnitudes of
 each group of ``N_SLICE`` samples and stage 2 adds the word sum to the window
-accumulator. The window counter counts valid words, and the word that brings
-it to 2^n, with n = ``i_sd_win`` + 4, closes the window. The sum A of the
-window is then compared in stage 3 with the thresholds as floor(A / 2^n)
-against ``N_SYM`` ``i_sd_on`` and ``N_SYM`` ``i_sd_off``, which is exact and
-needs no multiply by 2^n. The flag is set when the set test holds and cleared
+accumulator. The inactive samples of an R106 word are zero, so the word sum
+holds the N_A active samples. The window counter counts valid words, and the
+word that brings it to 2^n, with n = ``i_sd_win`` + 4, closes the window. The
+sum A of the window is then compared in stage 3 with the thresholds as
+floor(A / 2^n) against N_A ``i_sd_on`` and N_A ``i_sd_off``, which is exact and
+needs no multiply by 2^n. The threshold N_A ON is formed as (``N_SYM``/2) ON,
+shifted left by one in R212. The flag is set when the set test holds and cleared
 when only the clear test holds. A new flag value is on ``o_sig_det`` 3 cycles
 after the last word of its window was on ``o_word``.
 
@@ -154,8 +208,8 @@ Slice adaptation rules
 
 Slice adaptation drives the mean of the corrected samples of every slice to
 zero with its offset, and the mean magnitude of every slice to the all-slice
-mean magnitude with its gain. It works on the words on ``o_word``. Each slice
-keeps two sums over a window, and at the end of the window every offset and
+mean magnitude with its gain. It works on the active samples of the words on
+``o_word``. Each slice keeps two sums over a window, and at the end of the window every offset and
 every gain moves by at most one code. Two cycles after each gain step the
 gains are re-centered so that their mean stays at 1.0. A stuck slice therefore
 ends at a clamp alone, and the common gain cannot drift.
@@ -166,11 +220,15 @@ Window
 In cycle t the adaptation is active when ``i_adapt_en`` is high,
 ``i_adapt_hold`` is low and neither ``i_snap.restore`` nor
 ``i_snap.fallback`` is high. A word on ``o_word`` is taken when ``o_valid``
-is high and the adaptation is active in its cycle. With P = N_SYM / N_SLICE
-and x'(i) the corrected samples, each taken word adds, for every slice s,
+is high and the adaptation is active in its cycle. With P = N_A / N_SLICE
+(section `Line rates`_) and x'(i) the corrected samples, each taken word adds,
+for every slice s,
 
-- S(s) += sum of x'(i) over the P samples i with i mod N_SLICE = s,
+- S(s) += sum of x'(i) over the P active samples i with i mod N_SLICE = s,
 - M(s) += sum of abs(x'(i)) over the same samples (abs(-128) = 128).
+
+The adder tree of each slice spans all ``N_SYM`` / ``N_SLICE`` samples of the
+slice, and the inactive samples of an R106 word are zero.
 
 A window closes with the taken word that brings its count of taken words to
 2^n or more, with n = ``i_slice_win`` + 4 in the cycle of that word. A lower
@@ -199,8 +257,9 @@ D = floor(M / 128), the decisions of slice s are listed below.
    N_SLICE M(s) > M + D                        gain down one code
    ==========================================  =========================
 
-The offset dead zone is a slice mean of 1/8 ADC LSB, and the gain dead zone is
-1/128 of the all-slice mean magnitude. An offset code is 1/4 ADC LSB and a gain
+The offset dead zone is a slice mean of 1/8 ADC LSB in both rates, so P
+2^(n-3) is formed as (``N_SYM`` / 2 ``N_SLICE``) 2^(n-3) shifted left by one
+more in R212. The gain dead zone is 1/128 of the all-slice mean magnitude. An offset code is 1/4 ADC LSB and a gain
 code is 1/512. Raising the offset lowers the corrected samples, so a positive
 mean raises the offset.
 
