@@ -23,6 +23,7 @@ module nt_ffe
   localparam int GROUPS = N_SYM / PHASE_GROUP;
   localparam int LATENCY = 6;
   localparam int EXT = N_SYM + TAIL;
+  localparam int HALF = N_SYM / 2;
   localparam int LEVELS_FIRST = 6;
   localparam int LEVELS_ALL = csa_depth(PP_ROWS);
   localparam int ROWS_MID = csa_rows(PP_ROWS, LEVELS_FIRST);
@@ -88,11 +89,15 @@ module nt_ffe
   // ===========================================================================
   // Stage 1: Booth digits and tail
   // ===========================================================================
-  // The tail holds the last TAIL digits of the valid sample stream. It is a
-  // loop state, so it resets to zero digits and loads only from valid words.
-  booth_t            digit_r  [N_SYM];
+  // The tail holds the last TAIL digits of the active samples of valid
+  // words. It is a loop state, so it resets to zero digits and loads only from
+  // valid words. In R106 it ends at sample HALF-1.
+  booth_t            digit_r   [N_SYM];
   booth_t [TAIL-1:0] tail_r;
-  booth_t            ext_digit[  EXT];
+  booth_t            ext_digit [  EXT];
+  logic              full_rate;
+
+  assign full_rate = (i_rate == RATE_R212);
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_SYM; i++) digit_r[i] <= booth_encode(i_word[i]);
@@ -106,7 +111,7 @@ module nt_ffe
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < TAIL; i++) begin
       if (!i_rst_n) tail_r[i] <= '0;
-      else if (valid_r[0]) tail_r[i] <= ext_digit[N_SYM+i];
+      else if (valid_r[0]) tail_r[i] <= full_rate ? ext_digit[N_SYM+i] : ext_digit[HALF+i];
     end
   end
 
@@ -319,7 +324,11 @@ module nt_ffe
   initial begin
     assert (PHASE_GROUP > 0 && N_SYM % PHASE_GROUP == 0)
     else $fatal(1, "nt_ffe: N_SYM must be a multiple of PHASE_GROUP (%0d)", PHASE_GROUP);
+    assert (N_SYM % 2 == 0)
+    else $fatal(1, "nt_ffe: N_SYM must be even");
   end
+
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 
@@ -331,9 +340,5 @@ module nt_ffe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r[0] |=> $stable(tail_r));
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

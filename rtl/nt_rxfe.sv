@@ -53,23 +53,32 @@ module nt_rxfe
   localparam int ROUND_W = PROD_W - CORR_SHIFT;
   localparam int RAIL_W = $clog2(N_SYM + 1);
   localparam int CNT_W = 32;
+  localparam int HALF = N_SYM / 2;
 
   localparam int X_MAX = (1 << (ADC_W - 1)) - 1;
   localparam int X_MIN = -(1 << (ADC_W - 1));
   localparam logic signed [ROUND_W-1:0] ROUND_MAX = ROUND_W'(X_MAX);
   localparam logic signed [ROUND_W-1:0] ROUND_MIN = ROUND_W'(X_MIN);
 
+  // Upper half idle in R106
+  logic idle_upper;
+
+  assign idle_upper = (i_rate == RATE_R106);
+
   // ===========================================================================
   // Stage 1: input register and loopback mux
   // ===========================================================================
-  // The input register holds a valid word in every cycle after reset
+  // The input register holds a valid word in every cycle after reset. Idle
+  // samples load zero, so the rail counter and the product stage never see
+  // them.
   sample_t [N_SYM-1:0] in_word_r;
   logic                in_valid_r;
   coef_t               in_coef_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < N_SYM; i++) begin
-      in_word_r[i] <= i_loopback ? sample_t'({i_dac_word[i], 1'b0}) : i_adc_word[i];
+      if (i >= HALF && idle_upper) in_word_r[i] <= '0;
+      else in_word_r[i] <= i_loopback ? sample_t'({i_dac_word[i], 1'b0}) : i_adc_word[i];
     end
     in_coef_r <= i_live_coef;
     if (!i_rst_n) in_valid_r <= 1'b0;
@@ -101,6 +110,7 @@ module nt_rxfe
   // ===========================================================================
   // Stage 3: round and saturate
   // ===========================================================================
+  // An idle product is -o(s) g(s), so the idle half is zeroed again here
   sample_t [N_SYM-1:0] word_r;
   logic                word_valid_r;
 
@@ -110,7 +120,8 @@ module nt_rxfe
       logic signed [ROUND_W-1:0] rounded;
       biased  = prod_r[i] + PROD_W'((1 << (CORR_SHIFT - 1)) - (prod_r[i] < 0 ? 1 : 0));
       rounded = ROUND_W'(biased >>> CORR_SHIFT);
-      if (rounded > ROUND_MAX) word_r[i] <= sample_t'(X_MAX);
+      if (i >= HALF && idle_upper) word_r[i] <= '0;
+      else if (rounded > ROUND_MAX) word_r[i] <= sample_t'(X_MAX);
       else if (rounded < ROUND_MIN) word_r[i] <= sample_t'(X_MIN);
       else word_r[i] <= sample_t'(rounded);
     end
@@ -130,6 +141,7 @@ module nt_rxfe
   ) u_slice (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_rate         (i_rate),
       .i_word         (word_r),
       .i_valid        (word_valid_r),
       .i_enable       (i_adapt_en),
@@ -152,8 +164,8 @@ module nt_rxfe
   // ===========================================================================
   // Rail counter
   // ===========================================================================
-  // Counts input-register samples at either rail. A clear wins over the
-  // increment of the same cycle.
+  // Counts input-register samples at either rail, idle samples being zero. A
+  // clear wins over the increment of the same cycle.
   logic [RAIL_W-1:0] rail_nxt;
   logic [RAIL_W-1:0] rail_r;
   logic [ CNT_W-1:0] sat_cnt_r;
@@ -198,6 +210,7 @@ module nt_rxfe
   ) u_sigdet (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_word   (word_r),
       .i_valid  (word_valid_r),
       .i_win    (i_sd_win),
@@ -211,9 +224,16 @@ module nt_rxfe
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % N_SLICE == 0)
-    else $fatal(1, "nt_rxfe: N_SYM must be a multiple of N_SLICE");
+    assert (N_SYM % (2 * N_SLICE) == 0)
+    else $fatal(1, "nt_rxfe: N_SYM must be a multiple of 2 N_SLICE");
   end
+
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+
+  // Idle half at zero in R106
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && idle_upper |-> in_word_r[N_SYM-1:HALF] == '0 && word_r[N_SYM-1:HALF] == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
 
@@ -229,9 +249,5 @@ module nt_rxfe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_event |-> sat_cnt_r != '0);
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

@@ -10,6 +10,7 @@ module nt_rxfe_sigdet
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  rate_e               i_rate,
     input  sample_t [N_SYM-1:0] i_word,
     input  logic                i_valid,
     input  logic    [      3:0] i_win,
@@ -26,7 +27,8 @@ module nt_rxfe_sigdet
   localparam int COUNT_W = WIN_MAX + 1;
   localparam int ACC_W = WORD_W + WIN_MAX;
   localparam int SHIFT_W = 5;
-  localparam int LEVEL_W = 16;
+  localparam int THR_MAX = 255;
+  localparam int LEVEL_W = $clog2(THR_MAX * N_SYM + 1);
 
   // ===========================================================================
   // Stage 1: magnitudes summed per slice row
@@ -103,8 +105,9 @@ module nt_rxfe_sigdet
   // ===========================================================================
   // Stage 3: thresholds with hysteresis
   // ===========================================================================
-  // A >= N_SYM ON 2^n holds exactly when floor(A / 2^n) >= N_SYM ON, so the
-  // sum is shifted down instead of scaling the thresholds up.
+  // A >= N_A ON 2^n holds exactly when floor(A / 2^n) >= N_A ON, so the sum
+  // is shifted down instead of scaling the thresholds up. Idle samples are
+  // zero, and N_A doubles in R212.
   logic [  ACC_W-1:0] total_scaled;
   logic [LEVEL_W-1:0] mean_level;
   logic [LEVEL_W-1:0] on_level;
@@ -113,8 +116,8 @@ module nt_rxfe_sigdet
 
   assign total_scaled = total_r >> total_shift_r;
   assign mean_level = (|total_scaled[ACC_W-1:LEVEL_W]) ? '1 : total_scaled[LEVEL_W-1:0];
-  assign on_level = LEVEL_W'(i_on) * LEVEL_W'(N_SYM);
-  assign off_level = LEVEL_W'(i_off) * LEVEL_W'(N_SYM);
+  assign on_level = (LEVEL_W'(i_on) * LEVEL_W'(N_SYM / 2)) << (i_rate == RATE_R212);
+  assign off_level = (LEVEL_W'(i_off) * LEVEL_W'(N_SYM / 2)) << (i_rate == RATE_R212);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) sig_det_r <= 1'b0;
@@ -131,8 +134,8 @@ module nt_rxfe_sigdet
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % N_SLICE == 0)
-    else $fatal(1, "nt_rxfe_sigdet: N_SYM must be a multiple of N_SLICE");
+    assert (N_SYM % (2 * N_SLICE) == 0)
+    else $fatal(1, "nt_rxfe_sigdet: N_SYM must be a multiple of 2 N_SLICE");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sig_det));

@@ -10,6 +10,7 @@ module nt_rxfe_slice
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     input  sample_t   [  N_SYM-1:0] i_word,
     input  logic                    i_valid,
     input  logic                    i_enable,
@@ -193,9 +194,12 @@ module nt_rxfe_slice
   // Stage 4: step decisions
   // ===========================================================================
   // Gain: N_SLICE M(s) against M +/- floor(M / 128). Offset: the sample sum
-  // against PHASES 2^(n-3), which is a mean of 1/8 ADC LSB.
+  // against P 2^(n-3), a mean of 1/8 ADC LSB, with P the active samples of a
+  // slice in a word (PHASES / 2 in R106, PHASES in R212). Idle samples are
+  // zero, so the sums hold the active samples.
   logic signed [  CMP_W-1:0] gain_high;
   logic signed [  CMP_W-1:0] gain_low;
+  logic        [SHIFT_W-1:0] dead_shift;
   logic signed [  ACC_W-1:0] offset_dead;
   logic        [N_SLICE-1:0] offset_up_r;
   logic        [N_SLICE-1:0] offset_down_r;
@@ -205,7 +209,8 @@ module nt_rxfe_slice
 
   assign gain_high   = CMP_W'(total_acc_r) + CMP_W'(total_acc_r >> GAIN_DEAD_SHIFT);
   assign gain_low    = CMP_W'(total_acc_r) - CMP_W'(total_acc_r >> GAIN_DEAD_SHIFT);
-  assign offset_dead = ACC_W'(PHASES) <<< (closed_shift_r - SHIFT_W'(OFFSET_DEAD_SHIFT));
+  assign dead_shift  = closed_shift_r - SHIFT_W'(OFFSET_DEAD_SHIFT) + SHIFT_W'(i_rate == RATE_R212);
+  assign offset_dead = ACC_W'(PHASES / 2) <<< dead_shift;
 
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < N_SLICE; s++) begin
@@ -394,8 +399,8 @@ module nt_rxfe_slice
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % N_SLICE == 0)
-    else $fatal(1, "nt_rxfe_slice: N_SYM must be a multiple of N_SLICE");
+    assert (N_SYM % (2 * N_SLICE) == 0)
+    else $fatal(1, "nt_rxfe_slice: N_SYM must be a multiple of 2 N_SLICE");
     assert (N_SLICE == (1 << SLICE_SHIFT))
     else $fatal(1, "nt_rxfe_slice: N_SLICE must be a power of two");
   end
