@@ -129,14 +129,14 @@ their thresholds are listed below.
 
 .. table:: Sums and thresholds per rate
 
-   ========================  =================================  =============================
-   Sum                       Terms of one word                  Threshold
-   ========================  =================================  =============================
-   rail count                active samples at -128 or +127     none
-   signal detect sum A       abs(x') of the N_A active samples  N_A ON 2^n, N_A OFF 2^n
-   slice sum S(s)            x' of the P active samples of s    +/- P 2^(n-3)
-   slice magnitude M(s)      abs(x') of the same samples        M +/- floor(M / 128)
-   ========================  =================================  =============================
+   ====================  =================================  ========================================
+   Sum                   Terms of one word                  Compared
+   ====================  =================================  ========================================
+   rail count            active samples at -128 or +127     not compared
+   signal detect sum A   abs(x') of the N_A active samples  floor(A / 2^n) with N_A ON and N_A OFF
+   slice sum S(s)        x' of the P active samples of s    with +/- P 2^(n-3)
+   slice magnitude M(s)  abs(x') of the same samples        N_SLICE M(s) with M +/- floor(M / 128)
+   ====================  =================================  ========================================
 
 The gain dead zone is a fraction of the all-slice magnitude M of the same
 window, so it follows the rate with no scaling of its own.
