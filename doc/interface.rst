@@ -780,10 +780,9 @@ is set. Loopback sample i is the DAC code of symbol i times two, so the DAC rang
 maps onto the ADC range. The DAC word looped back in cycle t enters the input
 register at the end of cycle t, as an ADC word presented in cycle t would.
 
-In R212 every sample of the word is active. In R106 the lower half is active
-(samples 0 to 159 at full size), the upper half of the ADC or loopback word has
-no effect, and the upper half of the corrected word is zero. N_A below is the
-number of active samples of a word, ``N_SYM``/2 in R106 and ``N_SYM`` in R212.
+Samples 0 to A - 1 of a word are active, with A the active count of section
+`Line rate`_. In R106 the upper half of the ADC or loopback word has no effect,
+and the upper half of the corrected word is zero.
 
 Sample i is corrected with the offset and gain of slice s = i mod 32:
 
@@ -800,37 +799,37 @@ them from the host copies.
 
 The saturation counter ``ADC_SAT_CNT`` adds the number of active
 input-register samples equal to -128 or +127 in every valid word, saturates at
-2^32 - 1 and is cleared by ``CMD.CLR_CNT``. A rail sample of the word presented in cycle t is counted
-in cycle t + 3. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the count
+2^32 - 1 and is cleared by ``CMD.CLR_CNT``. A rail sample of the word presented
+in cycle t is counted in cycle t + 3. ``INT_STATUS.ADC_SAT`` is set in every cycle in which the count
 rises.
 
 Signal detect accumulates the magnitudes of the active corrected samples of
 valid words over a window of 2^(``SIGDET.WIN``+4) cycles, starting with the
-first valid word after reset. At the end of each window, with A the sum and
-n = ``SIGDET.WIN``+4, the detect flag is set if A >= N_A ``SIGDET.ON`` 2^n,
-cleared if A < N_A ``SIGDET.OFF`` 2^n and kept otherwise, so ``SIGDET.ON`` and
+first valid word after reset. At the end of each window, with S the sum and
+n = ``SIGDET.WIN``+4, the detect flag is set if S >= A ``SIGDET.ON`` 2^n,
+cleared if S < A ``SIGDET.OFF`` 2^n and kept otherwise, so ``SIGDET.ON`` and
 ``SIGDET.OFF`` are mean magnitudes per sample in both rates. The flag resets
 to zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window
-ends. The magnitude of -128 is 128. The window counts valid words at the output of
-``nt_rxfe`` and closes with the word that brings the count to 2^n. The set test
+ends. The magnitude of -128 is 128. The window counts valid words at the output
+of ``nt_rxfe`` and closes with the word that brings the count to 2^n. The set test
 takes priority when both tests hold, and a ``SIGDET.WIN`` lowered during a
 window closes it at the next valid word with the new n.
 
 Slice adaptation is described in section `Slice adaptation`_. Its sums take
-the N_A / 32 active samples of each slice in a word (5 in R106 and 10 in R212
-at full size), and its offset dead zone is a slice mean in both rates.
+the A / 32 active samples of each slice in a word (5 in R106 and 10 in R212 at
+full size), and its offset dead zone is a slice mean in both rates.
 
 Feed-forward equalizer
 ----------------------
 
-FFE output j of word w, for every active symbol j = 0 to N_A - 1, is
+FFE output j of word w, for every active symbol j = 0 to A - 1, is
 
    y(j) = sat_10( rnd( sum_{k=0..23} c(k) x'(j - k) / 2^5 ) )
 
 with the taps of set w. Negative indices j - k reach the last 23 active
-corrected samples of the valid words before word w (samples N_A - 23 to
-N_A - 1 of word w-1 when N_A is 23 or more), which are zero until enough valid
-words have passed. The sum is exact (23 bits). In R106 the upper half of the
+corrected samples of the valid words before word w (samples A - 23 to A - 1
+of word w-1 when A is 23 or more), which are zero until enough valid words have
+passed. The sum is exact (23 bits). In R106 the upper half of the
 FFE output word carries no meaning.
 
 The main-cursor position m names the tap that holds the gain reference. It does

@@ -105,9 +105,9 @@ module nt_rxfe_sigdet
   // ===========================================================================
   // Stage 3: thresholds with hysteresis
   // ===========================================================================
-  // A >= N_A ON 2^n holds exactly when floor(A / 2^n) >= N_A ON, so the sum
-  // is shifted down instead of scaling the thresholds up. Idle samples are
-  // zero, and N_A doubles in R212.
+  // S >= A ON 2^n holds exactly when floor(S / 2^n) >= A ON, so the sum is
+  // shifted down instead of scaling the thresholds up. Idle samples are zero,
+  // and the active count A doubles in R212.
   logic [  ACC_W-1:0] total_scaled;
   logic [LEVEL_W-1:0] mean_level;
   logic [LEVEL_W-1:0] on_level;

@@ -176,12 +176,12 @@ Tail
 The tail register holds the Booth digits of the last 23 active samples of the
 stream of valid words. It resets to zero digits and loads only in a cycle in
 which stage 1 holds a valid word. The active samples of a word are all
-``N_SYM`` in R212 and the lower ``N_SYM``/2 in R106, so with N_A active
-samples the tail loads positions N_A to N_A + 22 of the extended digit vector
+``N_SYM`` in R212 and the lower ``N_SYM``/2 in R106, so with A active
+samples the tail loads positions A to A + 22 of the extended digit vector
 (the old tail followed by the word). One 2:1 rate mux per tail digit selects
 between the two positions. At full size it is the tail of the previous valid
-word in both rates. When N_A is below 23 the tail spans more than one previous
-word (at N_A = 16 it holds 7 samples of word w-2 and all of word w-1), and the
+word in both rates. When A is below 23 the tail spans more than one previous
+word (at A = 16 it holds 7 samples of word w-2 and all of word w-1), and the
 tail feeds its own load through the mux.
 
 In R106 the phases ``N_SYM``/2 and above are computed from the samples on the

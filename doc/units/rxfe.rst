@@ -101,14 +101,14 @@ Line rates
 
 ``i_rate`` selects the active samples of every word. In R212 all ``N_SYM``
 samples are active, and in R106 samples 0 to ``N_SYM``/2 - 1 are active. The
-number of active samples of a word is written N_A below, and P = N_A /
-``N_SLICE`` is the number of active samples of each slice in a word. Their
-values at full size are listed below.
+number of active samples of a word is written A below, as in the interface
+specification, and P = A / ``N_SLICE`` is the number of active samples of each
+slice in a word. Their values at full size are listed below.
 
 .. table:: Active samples per word at full size
 
    =====  =====  ===================
-   Rate   N_A    P (``N_SLICE`` 32)
+   Rate   A      P (``N_SLICE`` 32)
    =====  =====  ===================
    R106   160    5
    R212   320    10
@@ -123,7 +123,7 @@ loopback word has the form of the DAC word in both rates.
 
 Every count is a raw count of active samples. A threshold compared with a sum
 over the samples of a window keeps its meaning per sample, so it is scaled by
-N_A or P and, for the same register value, is twice as large in R212 as in
+A or P and, for the same register value, is twice as large in R212 as in
 R106. Windows are counted in words and are the same in both rates. The sums and
 their thresholds are listed below.
 
@@ -133,7 +133,7 @@ their thresholds are listed below.
    Sum                   Terms of one word                  Compared
    ====================  =================================  ========================================
    rail count            active samples at -128 or +127     not compared
-   signal detect sum A   abs(x') of the N_A active samples  floor(A / 2^n) with N_A ON and N_A OFF
+   signal detect sum S   abs(x') of the A active samples    floor(S / 2^n) with A ON and A OFF
    slice sum S(s)        x' of the P active samples of s    with +/- P 2^(n-3)
    slice magnitude M(s)  abs(x') of the same samples        N_SLICE M(s) with M +/- floor(M / 128)
    ====================  =================================  ========================================
@@ -162,11 +162,11 @@ Signal detect
 Signal detect works on the words on ``o_word``. Stage 1 sums the magnitudes of
 each group of ``N_SLICE`` samples and stage 2 adds the word sum to the window
 accumulator. The inactive samples of an R106 word are zero, so the word sum
-holds the N_A active samples. The window counter counts valid words, and the
+holds the A active samples. The window counter counts valid words, and the
 word that brings it to 2^n, with n = ``i_sd_win`` + 4, closes the window. The
-sum A of the window is then compared in stage 3 with the thresholds as
-floor(A / 2^n) against N_A ``i_sd_on`` and N_A ``i_sd_off``, which is exact and
-needs no multiply by 2^n. The threshold N_A ON is formed as (``N_SYM``/2) ON,
+sum S of the window is then compared in stage 3 with the thresholds as
+floor(S / 2^n) against A ``i_sd_on`` and A ``i_sd_off``, which is exact and
+needs no multiply by 2^n. The threshold A ON is formed as (``N_SYM``/2) ON,
 shifted left by one in R212. The flag is set when the set test holds and cleared
 when only the clear test holds. A new flag value is on ``o_sig_det`` 3 cycles
 after the last word of its window was on ``o_word``.
@@ -220,7 +220,7 @@ Window
 In cycle t the adaptation is active when ``i_adapt_en`` is high,
 ``i_adapt_hold`` is low and neither ``i_snap.restore`` nor
 ``i_snap.fallback`` is high. A word on ``o_word`` is taken when ``o_valid``
-is high and the adaptation is active in its cycle. With P = N_A / N_SLICE
+is high and the adaptation is active in its cycle. With P = A / N_SLICE
 (section `Line rates`_) and x'(i) the corrected samples, each taken word adds,
 for every slice s,
 
