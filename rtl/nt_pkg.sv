@@ -50,6 +50,7 @@ package nt_pkg;
   localparam int DFE_LATENCY     = 4;                // FFE output to DFE decisions
   localparam int DFE_ERR_LATENCY = DFE_LATENCY + 1;  // FFE output to error samples
   localparam int MLSE_LATENCY    = 10;               // FFE output to MLSE decisions
+  localparam int TX_LATENCY      = 3;                // host word taken to DAC word
 
   // MLSE branch metric scale and width (fixed by the metric sweep)
   localparam int BM_SHIFT  = 3;
