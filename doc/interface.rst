@@ -704,7 +704,13 @@ inverts polarity (q to 3 - q) when ``CTRL.RX_INVERT`` is set, then decodes the
 precoder as g(n) = (q(n) + q(n-1)) mod 4 when ``CTRL.RX_PRECODE`` is set, with
 q(n-1) carried across valid words from zero. It then Gray demaps symbol 0, 1, 2,
 3 to bits b1 b0 = 00, 01, 11, 10. Symbol i fills host bits 2i+1 (b1) and 2i (b0).
-The carry is the last symbol after the polarity inversion.
+
+The decoder works on the A active symbols of each word, symbols 0 to A-1, with
+A = 160 in R106 and A = 320 in R212 at full size (``N_SYM``/2 and ``N_SYM`` in a
+reduced build). The same A is used by the transmit path and the monitors. The
+carry is symbol A-1 after the polarity inversion. In R106 bits 320 to 639 of
+``o_rx_data`` are zero in every cycle, and the decisions of symbols 160 to 319
+have no effect.
 
 Detector mode change
 --------------------
@@ -757,29 +763,35 @@ Transmit path
 =============
 
 ``nt_tx`` selects the source with ``CTRL.TX_SRC``: host bits, PRBS-15, PRBS-31 or
-all zeros. PRBS-15 is s(n) = s(n-15) xor s(n-14) and PRBS-31 is
-s(n) = s(n-31) xor s(n-28). The generator state resets to all ones and advances
-by 320 bits in every valid cycle, whichever source is selected. Bit k of a word
-is s(320 t + k), so bit 0 is first in time, and the first word after reset
-starts with s(0) computed from the all-ones state.
+all zeros. It works on the A active symbols of each word (section `Decoder`_),
+which take host bits 0 to 2A-1. PRBS-15 is s(n) = s(n-15) xor s(n-14) and
+PRBS-31 is s(n) = s(n-31) xor s(n-28). The generator state resets to all ones
+and advances by 2A bits (320 in R106, 640 in R212) in every valid cycle,
+whichever source is selected. Bit k of word t after reset is s(2A t + k) for
+k < 2A, so bit 0 is first in time, the first word after reset starts with s(0)
+computed from the all-ones state, and both rates send the same sequence.
 
 Symbol i takes bits b1 = bit 2i+1 and b0 = bit 2i and Gray maps b1 b0 = 00, 01,
 11, 10 to g = 0, 1, 2, 3. With ``CTRL.TX_PRECODE`` set the precoder sends
-p(n) = (g(n) - p(n-1)) mod 4, with p(n-1) carried across words from zero.
-Otherwise p(n) = g(n).
+p(n) = (g(n) - p(n-1)) mod 4, with p(n-1) carried across words from zero, so
+symbol 0 of a word uses symbol A-1 of the previous word. Otherwise
+p(n) = g(n).
 
 The FIR acts on the nominal symbols a(n) = 2 p(n) - 3:
 
    dac(n) = sat_7( c_pre a(n+1) + c_main a(n) + c_post1 a(n-1) + c_post2 a(n-2) )
 
 with the taps of ``TX_FIR``. The history a(n-1), a(n-2) of the first word after
-reset is -3 (symbol 0). a(n+1) of the last symbol of a word is the first symbol
-of the next word, so the FIR runs one word behind the map. The DAC word is the
+reset is -3 (symbol 0). a(n+1) of symbol A-1 of a word is symbol 0 of the next
+word, so the FIR runs one word behind the map, and the history of symbols 0
+and 1 comes from symbols A-2 and A-1 of the previous word. The DAC word is the
 loopback word. ``o_dac_data`` is zero until the first transmit word reaches it.
-PRBS-15 and PRBS-31 have separate generators, and both advance in every valid
-transmit cycle.
+In R106 codes 160 to 319 of ``o_dac_data`` are zero in every cycle, and host
+bits 320 to 639 have no effect. PRBS-15 and PRBS-31 have separate generators,
+and both advance in every valid transmit cycle.
 
-A host word taken in cycle t appears on ``o_dac_data`` in cycle t + 3.
+A host word taken in cycle t appears on ``o_dac_data`` in cycle t + 3 in both
+rates. The depth is the constant ``TX_LATENCY`` of the package ``nt_pkg``.
 
 
 Clock recovery
@@ -1447,14 +1459,21 @@ Monitors
 The MSE estimator keeps the window size it started with until the window
 ends, so a large ``MON_CTRL.MSE_WIN`` (2^19 cycles at 15) delays the guard and
 the sequencer's stage exits by up to one such window even after the field is
-lowered. The MSE estimator squares min(abs(e), 255) for the first 128 symbols of every
-valid error word, sums over windows of 2^(``MON_CTRL.MSE_WIN``+4) cycles
-starting with the first valid word, and reports floor(S / 2^(MSE_WIN+11)) in
-FFE output LSB squared in ``MSE``. The exact rules are in the MSE Estimator
-document, section MSE estimator rules.
+lowered. The MSE estimator squares min(abs(e), 255) for the first Q symbols of
+every valid error word, Q = 128 in R106 and 256 in R212, sums over windows of
+2^(``MON_CTRL.MSE_WIN``+4) cycles starting with the first valid word, and
+reports floor(S / 2^(MSE_WIN+4+log2 Q)) in FFE output LSB squared in ``MSE``,
+so the MSE has the same per-symbol scale in both rates. The exact rules are in
+the MSE Estimator document, section MSE estimator rules.
+
+The monitors work on the A active symbols of each word (section `Decoder`_),
+and the inactive symbols have no effect on them. Every count of bits, symbols,
+bursts or words is a raw count of active ones. The windows and timeouts of the
+monitors are counted in cycles or words and are the same in both rates, and no
+threshold of the monitors is compared with a sum over the symbols of a word.
 
 A symbol is in error when either of its bits differs from the PRBS checker's
-prediction. The burst stream is the symbols of valid words in order. A word
+prediction. The burst stream is the active symbols of valid words in order. A word
 counted under the checker's counting rule enters with its errors, and any other
 valid word enters as clean symbols. A burst is a maximal run of erroneous
 symbols, recorded by the word that holds the clean symbol ending it. Length l
@@ -1470,16 +1489,17 @@ the leading-one position of x and m its next 7 bits, and LOG(0) = 0. It is
 updated 6 cycles after the MSE.
 
 With ``CTRL.EYE_EN`` set, windows of 2^(``MON_CTRL.EYE_DWELL``+4) cycles dwell
-on bins 0, 1, ..., 63, 0 and so on. Bin b covers FFE outputs -512 + 16 b to
+on bins 0, 1, ..., 63, 0 and so on. A window counts the active symbols of the
+valid FFE words in its bin. Bin b covers FFE outputs -512 + 16 b to
 -497 + 16 b, and a window's count is stored 3 cycles after its last cycle.
 ``CTRL.EYE_EN`` low restarts the scan at bin 0 and keeps the table.
 ``CMD.CLR_CNT`` clears the table, drops windows not yet stored and restarts the
 scan at bin 0. The exact rules of the three monitors are in the nt_mon Lane
 Monitors document.
 
-The PRBS checker works on the 320 host receive bits of valid words, and a host
-word is presented to the checker in the cycle in which it is on ``o_rx_data``
-with ``o_rx_valid`` high. It uses the pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
+The PRBS checker works on the 2A active host receive bits of valid words (320
+in R106, 640 in R212), and a host word is presented to the checker in the cycle
+in which it is on ``o_rx_data`` with ``o_rx_valid`` high. It uses the pattern of ``CTRL.CHK_PAT``, enabled by ``CTRL.CHK_EN`` and reseeded by
 ``CMD.CHK_RESEED``, with ``CHK_CTRL.LIMIT`` as its limit.
 
 Each valid word is compared with the word predicted from the state with the
@@ -1493,7 +1513,8 @@ applies is used:
    unlocked, and C, the window position and E are cleared. The word of the
    cycle is ignored and not counted, and no loss-of-lock pulse is given.
 2. The host word is not valid. Nothing changes.
-3. Unlocked. The state is loaded with the last 31 received bits of the word.
+3. Unlocked. The state is loaded with the last 31 received active bits of the
+   word (bits 2A-31 to 2A-1).
    The checker becomes seeded, unless the bits that the pattern uses (the last
    15 for PRBS-15, all 31 for PRBS-31) are all zero, in which case it becomes
    unseeded. If it was seeded before the word and the word is clean, C rises by
@@ -1503,8 +1524,12 @@ applies is used:
    an erroneous word and E' = E otherwise, E' > ``CHK_CTRL.LIMIT`` clears the lock,
    gives a loss-of-lock pulse and loads the state and the seed flag from the
    word as in rule 3, with C = 0. Otherwise the state takes the last 31
-   predicted bits, E takes E', and after the 16th word of the window the
+   predicted active bits, E takes E', and after the 16th word of the window the
    window restarts with E = 0.
+
+Clean, erroneous and the prediction refer to the active bits alone. The lock
+streak and E count words, so ``CHK_CTRL.LIMIT`` has the same meaning in both
+rates.
 
 After a reset, an enable or a reseed the first valid word seeds the checker,
 the next four valid words must all be clean, the lock is set by the fifth, and
@@ -1520,8 +1545,8 @@ checker in cycle t from cycle t + 1.
 
 A word is counted when it is valid, ``CTRL.CHK_EN`` is high, ``CMD.CHK_RESEED`` is low
 and the lock is high in the cycle in which it is presented. A counted word
-adds its number of mismatched bits (0 to 320) to ``CHK_ERR_BITS`` and one to
-``CHK_ERR_WORDS`` if that number is not zero. Both counters saturate at
+adds its number of mismatched active bits (0 to 2A) to ``CHK_ERR_BITS`` and one
+to ``CHK_ERR_WORDS`` if that number is not zero. Both counters saturate at
 2^32 - 1.
 
 The count of a word presented in cycle t is included in the outputs from cycle

@@ -18,6 +18,13 @@ at the inputs in cycle t leaves on ``o_bits`` in cycle t+1. The decode rules
 and the seam rule are those of the Lane Interface Specification, sections
 Decoder and Detector mode change.
 
+A word holds A active symbols, symbols 0 to A-1, with A = N_SYM in R212 and
+A = N_SYM/2 in R106. In each rate the unit decodes as a unit of A symbols on
+the lower part of the word. Decisions of the inactive symbols have no effect,
+and their host bits are zero. The rate on ``i_rate`` changes only while the
+unit is held in reset. The seam rule counts words and cycles, so it is the
+same in both rates.
+
 Ports
 =====
 
@@ -30,6 +37,7 @@ The ports are listed below. Every port is synchronous to ``i_clk``.
    =================  ===  ==========  =====  ==================================================
    ``i_clk``          in   logic       --     clock
    ``i_rst_n``        in   logic       --     synchronous reset, active low
+   ``i_rate``         in   rate_e      --     rate in force, static out of reset
    ``i_dfe_dec``      in   sym_t [N]   --     DFE path decisions
    ``i_dfe_valid``    in   logic       --     DFE path word valid
    ``i_dfe_mode``     in   det_mode_e  --     detector mode of the DFE path word
@@ -38,13 +46,13 @@ The ports are listed below. Every port is synchronous to ``i_clk``.
    ``i_mlse_mode``    in   det_mode_e  --     detector mode of the MLSE path word
    ``i_invert``       in   logic       --     polarity inversion
    ``i_precode``      in   logic       --     precoding decode
-   ``o_bits``         out  2 N_SYM     --     host bits, symbol i in [2i+1:2i]
+   ``o_bits``         out  2 N_SYM     --     host bits, symbol i in [2i+1:2i], zero from 2A up
    ``o_valid``        out  logic       0      host word valid
    ``o_seam``         out  logic       0      the word slot is a seam cycle
    =================  ===  ==========  =====  ==================================================
 
-The parameter ``N_SYM`` sets the word size. It defaults to 160, and the unit
-also elaborates at 16 and 32.
+The parameter ``N_SYM`` sets the word size. It defaults to 320 and must be
+even. The unit is also built at 8 and 64 symbols.
 
 Path select and seam
 ====================
@@ -66,13 +74,20 @@ Decode
 Every symbol is first inverted (q to 3-q, a bitwise complement of the level
 index) when ``i_invert`` is high. With ``i_precode`` high, symbol n is then
 added mod 4 to symbol n-1 of the same word, and symbol 0 to the carry. The
-carry is the last symbol of the previous decoded word after inversion and before
-decoding. It resets to 0 and loads only in cycles that decode a word. Each
-decode depends on its own word and the carry register alone, so the word is a
-single level of 2-bit adders with no ripple.
+carry is symbol A-1 of the previous decoded word after inversion and before
+decoding, taken through one 2:1 rate mux (symbol N_SYM/2-1 or N_SYM-1). It
+resets to 0 and loads only in cycles that decode a word. Each decode depends
+on its own word and the carry register alone, so the word is a single level of
+2-bit adders with no ripple.
 
-``o_bits`` loads only in cycles that decode a word and has no reset, because
-it is undefined while ``o_valid`` is low.
+The bit register loads only in cycles that decode a word and has no reset,
+because ``o_bits`` is undefined while ``o_valid`` is low. Its upper half loads
+only in R212, and in R106 the upper half of ``o_bits`` is forced to zero after
+the register, so it is zero in every cycle, also before the first decoded
+word, and the idle half of the register does not toggle.
+
+No sum, count or threshold of the unit spans the symbols of a word, so the
+counting rule of the two rates does not apply here.
 
 Close mode changes
 ==================
@@ -80,8 +95,9 @@ Close mode changes
 Mode changes closer than D + 1 = 7 words apart drop more words than a single
 change, but the valid words stay in order, none is repeated, and each comes
 from the detector of its own mode. The seam proof ``nt_dec_seam`` shows this
-for any sequence of modes at 4 symbols with the precoder off, and a word with
-no change within D + 1 words on either side always leaves valid.
+for any sequence of modes at 8 symbols in either rate with the precoder off,
+and a word with no change within D + 1 words on either side always leaves
+valid.
 
 Assertions
 ==========
@@ -100,4 +116,6 @@ The concurrent assertions at the end of ``nt_dec`` are listed below.
    a_carry_hold              the carry holds in cycles that decode nothing
    a_dfe_mode_known          the DFE path mode is known while its word is valid
    a_mlse_mode_known         the MLSE path mode is known while its word is valid
+   a_rate_stable             ``i_rate`` holds while out of reset
+   a_idle_bits               in R106 the host bits from N_SYM up are zero
    ========================  ===========================================================

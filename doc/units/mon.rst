@@ -16,16 +16,54 @@ works on the host receive bits of valid words, bit 0 first in time, and
 recognises PRBS-15 and PRBS-31 as defined in the Nitre-DSP Lane Interface
 Specification, section Transmit path. It needs no seed from software. It loads
 its generator state from the received bits, predicts the following words with
-a parallel generator (``nt_mon_lfsr``) that produces all 320 bits of a word in
-one cycle, and counts the bits and words that differ from the prediction.
+a parallel generator (``nt_mon_lfsr``) that produces all active bits of a word
+in one cycle, and counts the bits and words that differ from the prediction.
 
-The unit also contains the error-burst histogram (``nt_mon_burst``), the SNR
-estimate (``nt_mon_snr``) and the eye scanner (``nt_mon_eye``).
+The unit also contains the error-burst histogram (``nt_mon_burst``), the MSE
+estimator (``nt_mon_mse``), the SNR estimate (``nt_mon_snr``) and the eye
+scanner (``nt_mon_eye``).
+
+Rates
+-----
+
+A word holds A active symbols (2A active host bits), symbols 0 to A-1, with
+A = N_SYM in R212 and A = N_SYM/2 in R106. Every monitor works on the active
+symbols alone, so in each rate it behaves as a monitor of A symbols on the
+lower part of the word, and symbols from A up have no effect on any state or
+output. The rate on ``i_rate`` changes only while the unit is held in reset.
+
+Every count is a raw count of active symbols, bits or words. The only figure
+reported as a per-symbol mean is the MSE, whose R212 sum takes one more right
+shift, so the MSE and the SNR derived from it have the same scale in both
+rates. No threshold of the monitors is compared with a sum over the symbols of
+a word, so none is doubled in R212. The table below gives the rule for each
+sum.
+
+.. table:: Sums and thresholds per rate
+
+   ====================  ==============================  ==================================
+   Figure                R106                            R212
+   ====================  ==============================  ==================================
+   ``o_err_bits``        mismatches in bits 0 to 2A-1    the same, 0 to 2A per word
+   ``o_err_words``       words with a mismatch           the same
+   ``CHK_CTRL.LIMIT``    compared with E, in words       the same, not doubled
+   lock streak           4 clean words                   the same
+   ``o_burst``           bursts in the stream of the     the same
+                         active symbols
+   ``o_eye``             active symbols in the bin       the same, at most A 2^19
+   ``o_mse``             P symbols, shift n + log2 P     2P symbols, shift n + log2 P + 1
+   ``o_snr``             from ``o_mse``                  the same
+   ====================  ==============================  ==================================
+
+P is the MSE symbol count of the MSE Estimator document, section MSE estimator
+rules.
 
 Ports
 =====
 
-The ports of ``nt_mon`` are listed below. ``N_SYM`` must be a multiple of 8.
+The ports of ``nt_mon`` are listed below. ``N_SYM`` must be a multiple of 32,
+so that every rate has at least 16 active symbols (the burst tail) and 31
+active bits (the PRBS-31 seed), and at most ``NT_SYMS``.
 
 .. table:: nt_mon ports
 
@@ -34,6 +72,7 @@ The ports of ``nt_mon`` are listed below. ``N_SYM`` must be a multiple of 8.
    ===============  ===  ===========  ===================================================
    ``i_clk``        in   1            DSP clock
    ``i_rst_n``      in   1            synchronous reset, active low
+   ``i_rate``       in   1            rate in force (``rate_e``), static out of reset
    ``i_bits``       in   2 N_SYM      host receive bits, bit 0 first in time
    ``i_valid``      in   1            host receive word valid
    ``i_enable``     in   1            checker enable (``CTRL.CHK_EN``)
@@ -55,8 +94,15 @@ Generator
 The state holds the last 31 bits of the expected stream, the newest in bit 30.
 From the state the generator forms every bit of the next word as the parity of
 a fixed set of state bits, so the word needs no serial steps. PRBS-15 uses only
-the newest 15 state bits. The masks are computed at elaboration from the
-recurrences s(n) = s(n-15) xor s(n-14) and s(n) = s(n-31) xor s(n-28).
+the newest 15 state bits. The masks are the output rows of the stream tables
+of the recurrences s(n) = s(n-15) xor s(n-14) and s(n) = s(n-31) xor s(n-28)
+in the generated package ``nt_prbs_pkg`` (see the nt_tx Transmit Path document,
+section PRBS generator). Bit k of the prediction uses row ORDER + k, the
+PRBS-15 row placed on state bits 16 to 30.
+
+The prediction is formed for all 2 N_SYM bits and the bits from 2A up are
+masked out of the comparison. The state loads from the last 31 active bits,
+bits 2A-31 to 2A-1 of the received or predicted word, through one 2:1 rate mux.
 
 PRBS checker rules
 ==================
@@ -94,8 +140,8 @@ Error counters
 
 A word is counted when it is valid, ``i_enable`` is high, ``i_reseed`` is low
 and ``o_lock`` is high in the cycle in which it is presented. A counted word
-adds its number of mismatched bits (0 to 2 N_SYM) to ``o_err_bits`` and one to
-``o_err_words`` if that number is not zero. Both counters saturate at
+adds its number of mismatched active bits (0 to 2A) to ``o_err_bits`` and one
+to ``o_err_words`` if that number is not zero. Both counters saturate at
 2^32 - 1.
 
 The count of a word presented in cycle t is included in the outputs from cycle
@@ -121,6 +167,8 @@ The checker carries the concurrent assertions below.
    ``a_word_has_bits``    nt_mon_chk   an erroneous word has a non-zero bit count
    ``a_unlocked_silent``  nt_mon_chk   only words checked while locked are counted
    ``a_status_known``     nt_mon       lock and pulse never unknown out of reset
+   ``a_rate_stable``      nt_mon       ``i_rate`` holds while out of reset
+   ``a_idle_quiet``       nt_mon_chk   in R106 no symbol from N_SYM/2 up is in error
    =====================  ===========  ===============================================
 
 Error-burst histogram
@@ -135,7 +183,8 @@ a word can end many runs.
 Burst rules
 -----------
 
-The burst stream is the sequence of symbols of the valid words, symbol 0 first.
+The burst stream is the sequence of active symbols 0 to A-1 of the valid
+words, symbol 0 first.
 Cycles with ``i_valid`` low add nothing and change nothing. A valid word is
 counted under the rule of section `Error counters`_ (``i_enable`` high,
 ``i_reseed`` low and ``o_lock`` high in the cycle in which it is presented). A
@@ -162,12 +211,14 @@ are discarded and those recorded by words from cycle c - 2 on are counted.
 Burst pipeline
 --------------
 
-Each word is extended with the last 16 symbol errors of the previous valid
-word. A burst ends at position p when symbol p is in error and symbol p + 1 is
-clean, and its length class follows from the 16 symbols up to p, so no serial
-scan over the word is needed. The first end position is the last symbol of the
-previous word, which records a run closed by symbol 0. The stages are listed
-below.
+Each word is extended with the last 16 active symbol errors of the previous
+valid word (symbols A-16 to A-1, through one 2:1 rate mux). A burst ends at
+position p when symbol p is in error and symbol p + 1 is clean, and its length
+class follows from the 16 symbols up to p, so no serial scan over the word is
+needed. The first end position is the last active symbol of the previous word,
+which records a run closed by symbol 0, and the last is symbol A-2. In R106 the
+end positions from N_SYM/2 up are masked, because the inactive symbols are not
+part of the stream. The stages are listed below.
 
 .. table:: Burst histogram pipeline
 
@@ -234,9 +285,10 @@ Eye scanner
 ===========
 
 The eye scanner (``nt_mon_eye``) builds a 64-bin histogram of the FFE outputs.
-It dwells on one bin at a time, counts the symbols of the valid FFE words that
-fall in that bin, stores the count and steps to the next bin, so one complete
-scan takes 64 dwell windows. The 64 counts are held in registers.
+It dwells on one bin at a time, counts the active symbols of the valid FFE
+words that fall in that bin, stores the count and steps to the next bin, so one
+complete scan takes 64 dwell windows. The 64 counts are held in registers. In
+R106 the bin compare of the inactive symbols is gated off.
 
 Eye rules
 ---------
@@ -248,8 +300,8 @@ While ``i_enable`` (``CTRL.EYE_EN``) is high and ``i_clr`` is low, time is cut
 into dwell windows of 2^(EYE_DWELL + 4) cycles. ``EYE_DWELL`` is read in the
 first cycle of each window and kept to its end. The first window dwells on bin
 0 and each following window on the next bin, wrapping from 63 to 0. A window
-counts the symbols in its bin of every word presented with ``i_valid`` high
-in its cycles. At the end of the window the count is stored in ``EYE[b]``, so
+counts the active symbols in its bin of every word presented with ``i_valid``
+high in its cycles. At the end of the window the count is stored in ``EYE[b]``, so
 ``EYE[b]`` holds the count of the last completed window on bin b.
 
 A cycle with ``i_enable`` low or ``i_clr`` high restarts the scan. The window in
@@ -259,9 +311,10 @@ counts, and a window that ended before the cycle is still stored. ``i_clr`` in
 cycle c also clears every stored count at the end of cycle c, and a window that
 ended in cycle c or earlier but is not yet stored is dropped.
 
-A count is at most N_SYM 2^19 (83,886,080 at full size), so it never saturates.
-The counts are held in 27 bits at full size and read as 32-bit values with
-zero upper bits. The counts and the scan position reset to zero.
+A count is at most A 2^19 (83,886,080 in R106 and 167,772,160 in R212 at full
+size), so it never saturates. The counts are held in 28 bits at full size and
+read as 32-bit values with zero upper bits. The window length is counted in
+cycles and is the same in both rates. The counts and the scan position reset to zero.
 
 Eye timing
 ----------
@@ -286,6 +339,11 @@ and the eye table as well as the checker counters.
    ``i_level``        in   4 x 10       levels of the live set, level q in [10q+9:10q]
    ``o_snr``          out  16           SNR estimate in 1/16 dB
    ``i_y``            in   10 N_SYM     FFE output word, symbol i in [10i+9:10i]
+   ``i_err``          in   12 N_SYM     error samples, see the MSE Estimator document
+   ``i_err_valid``    in   1            error word valid
+   ``i_mse_win``      in   4            ``MON_CTRL.MSE_WIN``
+   ``o_mse``          out  16           MSE of the last window
+   ``o_mse_valid``    out  1            high for one cycle when ``o_mse`` changes
    ``i_y_valid``      in   1            FFE output word valid
    ``i_eye_enable``   in   1            eye scanner enable (``CTRL.EYE_EN``)
    ``i_eye_dwell``    in   4            ``MON_CTRL.EYE_DWELL``
@@ -300,7 +358,8 @@ The checker has one more output for the histogram.
    ===============  ===  ===========  ===================================================
    Name             Dir  Width        Function
    ===============  ===  ===========  ===================================================
-   ``o_sym_err``    out  N_SYM        symbol i differs from the prediction in either bit
+   ``o_sym_err``    out  N_SYM        symbol i differs from the prediction in either bit,
+                                      zero from A up
    ===============  ===  ===========  ===================================================
 
 ``o_sym_err`` is combinational from ``i_bits`` and the checker state and is
@@ -319,7 +378,7 @@ assertions below.
    Assertion                Module        Property
    =======================  ============  ===============================================
    ``a_hit_onehot``         nt_mon_burst  a burst end has one length class
-   ``a_word_bound``         nt_mon_burst  a word ends at most N_SYM / 2 + 1 single bursts
+   ``a_word_bound``         nt_mon_burst  a word ends at most A / 2 + 1 single bursts
    ``a_stale_silent``       nt_mon_burst  a word slot with no valid word counts nothing
    ``a_uncounted_clean``    nt_mon_burst  a word that is not counted enters clean
    ``a_count_monotonic``    nt_mon_burst  a counter never falls without a clear
@@ -331,7 +390,7 @@ assertions below.
    ``a_bin_step``           nt_mon_eye    the bin holds, steps by one or restarts at 0
    ``a_bin_hold``           nt_mon_eye    the bin holds inside a running window
    ``a_window_bound``       nt_mon_eye    the cycle count stays inside its window
-   ``a_acc_bound``          nt_mon_eye    a stored count is at most N_SYM 2^exponent
+   ``a_acc_bound``          nt_mon_eye    a stored count is at most A 2^exponent
    ``a_store_clear``        nt_mon_eye    the table is zero after a clear
    ``a_eye_known``          nt_mon_eye    counts never unknown out of reset
    =======================  ============  ===============================================
