@@ -24,6 +24,13 @@ module nt_dec
     output logic                    o_seam
 );
 
+  localparam int HALF_SYM = N_SYM / 2;
+  localparam int HALF_W = N_SYM;
+
+  logic rate_r212;
+
+  assign rate_r212 = (i_rate == RATE_R212);
+
   // ===========================================================================
   // Path select and seam
   // ===========================================================================
@@ -50,6 +57,7 @@ module nt_dec
   sym_t [  N_SYM-1:0] gray;
   logic [2*N_SYM-1:0] bits;
   sym_t               carry_r;
+  sym_t               carry_nxt;
 
   always_comb begin
     for (int n = 0; n < N_SYM; n++) begin
@@ -100,8 +108,9 @@ module nt_dec
     end
   end
 
-  assign in_order = (path != PATH_MLSE) || (dfe_history_r == '0);
-  assign carry_ok = first_r || (path_r == path);
+  assign in_order  = (path != PATH_MLSE) || (dfe_history_r == '0);
+  assign carry_ok  = first_r || (path_r == path);
+  assign carry_nxt = rate_r212 ? polarity_sym[N_SYM-1] : polarity_sym[HALF_SYM-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,7 +122,7 @@ module nt_dec
       dfe_history_r <= '0;
     end else begin
       if (decode) begin
-        carry_r <= polarity_sym[N_SYM-1];
+        carry_r <= carry_nxt;
         first_r <= 1'b0;
       end
       valid_r       <= decode && carry_ok && in_order;
@@ -123,13 +132,18 @@ module nt_dec
     end
   end
 
+  // The upper half loads only in R212 and is forced to zero after the
+  // register in R106, so it is zero before the first decoded word as well.
   always_ff @(posedge i_clk) begin
     if (decode) begin
-      bits_r <= bits;
+      bits_r[HALF_W-1:0] <= bits[HALF_W-1:0];
+    end
+    if (decode && rate_r212) begin
+      bits_r[2*N_SYM-1:HALF_W] <= bits[2*N_SYM-1:HALF_W];
     end
   end
 
-  assign o_bits  = bits_r;
+  assign o_bits  = {bits_r[2*N_SYM-1:HALF_W] & {HALF_W{rate_r212}}, bits_r[HALF_W-1:0]};
   assign o_valid = valid_r;
   assign o_seam  = seam_r;
 
@@ -137,6 +151,12 @@ module nt_dec
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+
+  a_idle_bits :
+  assert property (@(posedge i_clk) !rate_r212 |-> o_bits[2*N_SYM-1:HALF_W] == '0);
+
   a_valid_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid && !o_seam);
 
@@ -147,9 +167,7 @@ module nt_dec
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seam |=> !o_valid);
 
   a_carry_path :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
-      carry_ok && in_order
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(carry_ok && in_order));
 
   // The DFE path is the shallower one, so no word decodes while it is empty.
   a_valid_source :
@@ -168,9 +186,5 @@ module nt_dec
       i_mlse_mode
   ));
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

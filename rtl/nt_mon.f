@@ -1,5 +1,6 @@
 // nt_mon.f : nt_mon and its submodules
 nt_pkg.sv
+nt_prbs_pkg.sv
 nt_regs_pkg.sv
 nt_mon_lfsr.sv
 nt_mon_chk.sv

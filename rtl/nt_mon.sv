@@ -51,6 +51,7 @@ module nt_mon
   ) u_chk (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_rate     (i_rate),
       .i_bits     (i_bits),
       .i_valid    (i_valid),
       .i_enable   (i_enable),
@@ -73,6 +74,7 @@ module nt_mon
   ) u_mse (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_rate     (i_rate),
       .i_err      (i_err),
       .i_valid    (i_err_valid),
       .i_win      (i_mse_win),
@@ -93,6 +95,7 @@ module nt_mon
   ) u_burst (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_sym_err(sym_err),
       .i_valid  (i_valid),
       .i_count  (burst_count),
@@ -120,6 +123,7 @@ module nt_mon
   ) u_eye (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_rate  (i_rate),
       .i_y     (i_y),
       .i_valid (i_y_valid),
       .i_enable(i_eye_enable),
@@ -132,12 +136,11 @@ module nt_mon
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+
   a_status_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_lock, o_lol}));
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

@@ -12,6 +12,7 @@ module nt_mon_burst
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
+    input  rate_e               i_rate,
     input  logic  [  N_SYM-1:0] i_sym_err,
     input  logic                i_valid,
     input  logic                i_count,
@@ -30,6 +31,11 @@ module nt_mon_burst
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int TOTAL_W = $clog2(N_SYM + 1);
   localparam int COUNT_W = DATA_W;
+  localparam int HALF_SYM = N_SYM / 2;
+
+  logic rate_r212;
+
+  assign rate_r212 = (i_rate == RATE_R212);
 
   // ===========================================================================
   // Stage 0: masked symbol errors
@@ -54,7 +60,7 @@ module nt_mon_burst
     if (!i_rst_n) begin
       tail_r <= '0;
     end else if (valid0_r) begin
-      tail_r <= err0_r[N_SYM-1-:TAIL];
+      tail_r <= rate_r212 ? err0_r[N_SYM-1-:TAIL] : err0_r[HALF_SYM-1-:TAIL];
     end
   end
 
@@ -62,7 +68,9 @@ module nt_mon_burst
   // Stage 1: burst ends by length, counted in groups
   // ===========================================================================
   // End position p sits at extended index p + TAIL - 1, so p = 0 is the last
-  // symbol of the previous word and the last symbol of this word stays open.
+  // active symbol of the previous word and the last active symbol of this word
+  // stays open. In R106 the positions from N_SYM/2 up would close that run on
+  // an inactive symbol, so they are masked.
   logic [  EXT_W-1:0]                           ext;
   logic [  N_SYM-1:0][N_BURST-1:0]              hit;
   logic [N_BURST-1:0][N_GROUP-1:0][GROUP_W-1:0] group_nxt;
@@ -82,6 +90,9 @@ module nt_mon_burst
         run_ones  = run_ones && ext[p+TAIL-2-l];
       end
       hit[p][N_BURST-1] = run_end && run_ones;
+      if (p >= HALF_SYM && !rate_r212) begin
+        hit[p] = '0;
+      end
     end
   end
 
@@ -161,8 +172,8 @@ module nt_mon_burst
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % GROUP == 0 && N_SYM >= TAIL)
-    else $fatal(1, "word must be a multiple of %0d symbols", GROUP);
+    assert (N_SYM % GROUP == 0 && HALF_SYM >= TAIL)
+    else $fatal(1, "word must be a multiple of %0d symbols with a tail per rate", GROUP);
   end
 
   // One length per burst end
@@ -174,7 +185,7 @@ module nt_mon_burst
   // A burst needs a clean symbol after it, so a word holds few of them
   a_word_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid2_r |-> word2_r[0] <= TOTAL_W'(N_SYM / 2 + 1));
+      valid2_r |-> word2_r[0] <= (rate_r212 ? TOTAL_W'(N_SYM / 2 + 1) : TOTAL_W'(HALF_SYM / 2 + 1)));
 
   a_stale_silent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid1_r |-> word_nxt == '0);

@@ -9,26 +9,29 @@ module nt_mon_chk
     localparam int N_BIT   = 2 * N_SYM,
     localparam int COUNT_W = 32
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic [  N_BIT-1:0] i_bits,
-    input  logic               i_valid,
-    input  logic               i_enable,
-    input  logic               i_pattern,
-    input  logic [        3:0] i_limit,
-    input  logic               i_reseed,
-    input  logic               i_clr,
-    output logic               o_lock,
-    output logic               o_lol,
-    output logic [COUNT_W-1:0] o_err_bits,
-    output logic [COUNT_W-1:0] o_err_words,
-    output logic [  N_SYM-1:0] o_sym_err
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  rate_e               i_rate,
+    input  logic  [  N_BIT-1:0] i_bits,
+    input  logic                i_valid,
+    input  logic                i_enable,
+    input  logic                i_pattern,
+    input  logic  [        3:0] i_limit,
+    input  logic                i_reseed,
+    input  logic                i_clr,
+    output logic                o_lock,
+    output logic                o_lol,
+    output logic  [COUNT_W-1:0] o_err_bits,
+    output logic  [COUNT_W-1:0] o_err_words,
+    output logic  [  N_SYM-1:0] o_sym_err
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
   localparam int STATE_W = 31;
+  localparam int HALF_SYM = N_SYM / 2;
+  localparam int HALF_BIT = N_BIT / 2;
   localparam int PRBS15_W = 15;
   localparam int LOCK_WORDS = 4;
   localparam int STREAK_W = $clog2(LOCK_WORDS);
@@ -43,10 +46,17 @@ module nt_mon_chk
   // ===========================================================================
   // Expected word
   // ===========================================================================
+  logic               rate_r212;
+  logic [  N_BIT-1:0] active_bits;
   logic [STATE_W-1:0] state_r;
   logic [  N_BIT-1:0] expected;
   logic [  N_BIT-1:0] mismatch;
   logic               word_error;
+  logic [STATE_W-1:0] received_tail;
+  logic [STATE_W-1:0] expected_tail;
+
+  assign rate_r212   = (i_rate == RATE_R212);
+  assign active_bits = {{HALF_BIT{rate_r212}}, {HALF_BIT{1'b1}}};
 
   nt_mon_lfsr #(
       .N_BIT(N_BIT)
@@ -56,8 +66,12 @@ module nt_mon_chk
       .o_bits   (expected)
   );
 
-  assign mismatch   = expected ^ i_bits;
+  assign mismatch = (expected ^ i_bits) & active_bits;
   assign word_error = |mismatch;
+
+  // Last 31 active bits of the received and the predicted word
+  assign received_tail = rate_r212 ? i_bits[N_BIT-1-:STATE_W] : i_bits[HALF_BIT-1-:STATE_W];
+  assign expected_tail = rate_r212 ? expected[N_BIT-1-:STATE_W] : expected[HALF_BIT-1-:STATE_W];
 
   // Symbol errors
   for (genvar i = 0; i < N_SYM; i++) begin : g_sym_err
@@ -89,7 +103,7 @@ module nt_mon_chk
 
   // An all-zero seed would predict an all-zero stream and lock onto a dead
   // lane, so it leaves the checker unseeded.
-  assign zero_seed = i_pattern ? i_bits[N_BIT-1-:STATE_W] == '0 : i_bits[N_BIT-1-:PRBS15_W] == '0;
+  assign zero_seed = i_pattern ? received_tail == '0 : received_tail[STATE_W-1-:PRBS15_W] == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -108,19 +122,19 @@ module nt_mon_chk
         bad_r    <= '0;
       end else if (i_valid && lock_r) begin
         if (too_many) begin
-          state_r  <= i_bits[N_BIT-1-:STATE_W];
+          state_r  <= received_tail;
           seeded_r <= !zero_seed;
           lock_r   <= 1'b0;
           window_r <= '0;
           bad_r    <= '0;
         end else begin
-          state_r  <= expected[N_BIT-1-:STATE_W];
+          state_r  <= expected_tail;
           window_r <= window_r + 1'b1;
           bad_r    <= (window_r == WINDOW_LAST) ? '0 : bad_sum;
         end
       end else if (i_valid) begin
         // Unlocked words reload the state, so an error reseeds at once
-        state_r  <= i_bits[N_BIT-1-:STATE_W];
+        state_r  <= received_tail;
         seeded_r <= !zero_seed;
         if (seeded_r && !word_error) begin
           if (streak_r == STREAK_W'(LOCK_WORDS - 1)) begin
@@ -215,9 +229,13 @@ module nt_mon_chk
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_BIT % GROUP == 0)
-    else $fatal(1, "word width must be a multiple of the count group");
+    assert (N_BIT % GROUP == 0 && HALF_BIT >= STATE_W)
+    else $fatal(1, "word width must be a multiple of the count group and hold a seed per rate");
   end
+
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rate_r212 |-> o_sym_err[N_SYM-1:HALF_SYM] == '0);
 
   a_lol_on_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lol |-> o_lock ##1 !o_lock);

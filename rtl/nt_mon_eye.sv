@@ -14,6 +14,7 @@ module nt_mon_eye
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
+    input  rate_e                  i_rate,
     input  ffe_out_t [  N_SYM-1:0] i_y,
     input  logic                   i_valid,
     input  logic                   i_enable,
@@ -35,6 +36,11 @@ module nt_mon_eye
   localparam int GROUP_W = $clog2(GROUP + 1);
   localparam int TOTAL_W = $clog2(N_SYM + 1);
   localparam int ACC_W = TOTAL_W + CYCLE_W;
+  localparam int HALF_SYM = N_SYM / 2;
+
+  logic rate_r212;
+
+  assign rate_r212 = (i_rate == RATE_R212);
 
   // ===========================================================================
   // Dwell window and bin
@@ -73,7 +79,7 @@ module nt_mon_eye
   // Stage 1: bin hits counted in groups
   // ===========================================================================
   // Offsetting y by 512 only inverts its sign bit, so the bin of a sample is
-  // its top six bits with the sign inverted.
+  // its top six bits with the sign inverted. Inactive symbols never hit.
   logic [N_GROUP-1:0][GROUP_W-1:0] group_nxt;
   logic [N_GROUP-1:0][GROUP_W-1:0] group1_r;
   logic                            first1_r;
@@ -87,7 +93,7 @@ module nt_mon_eye
       for (int i = 0; i < GROUP; i++) begin
         logic [BIN_W-1:0] bin;
         bin = {~i_y[g*GROUP+i][Y_W-1], i_y[g*GROUP+i][Y_W-2:BIN_SHIFT]};
-        group_nxt[g] = group_nxt[g] + GROUP_W'(bin == bin_r);
+        group_nxt[g] = group_nxt[g] + GROUP_W'(bin == bin_r && (g * GROUP + i < HALF_SYM || rate_r212));
       end
     end
   end
@@ -179,7 +185,7 @@ module nt_mon_eye
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % GROUP == 0 && (1 << BIN_W) == N_EYE && ACC_W <= DATA_W)
+    assert (N_SYM % (2 * GROUP) == 0 && (1 << BIN_W) == N_EYE && ACC_W <= DATA_W)
     else $fatal(1, "eye scanner sizes do not fit the word or the table");
   end
 
@@ -199,7 +205,7 @@ module nt_mon_eye
 
   a_acc_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      last2_r |-> acc_sum <= ACC_W'(N_SYM) << exp2_r);
+      last2_r |-> acc_sum <= (rate_r212 ? ACC_W'(N_SYM) : ACC_W'(HALF_SYM)) << exp2_r);
 
   a_store_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clr |=> o_eye == '0);

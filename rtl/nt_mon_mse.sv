@@ -7,26 +7,30 @@ module nt_mon_mse
 #(
     parameter int N_SYM = NT_SYMS
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  err_t [N_SYM-1:0] i_err,
-    input  logic             i_valid,
-    input  logic [      3:0] i_win,
-    output logic [     15:0] o_mse,
-    output logic             o_mse_valid
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  rate_e             i_rate,
+    input  err_t  [N_SYM-1:0] i_err,
+    input  logic              i_valid,
+    input  logic  [      3:0] i_win,
+    output logic  [     15:0] o_mse,
+    output logic              o_mse_valid
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam int N_MEAN = (N_SYM >= 128) ? 128 : N_SYM;
+  // N_MEAN symbols in R106 and twice as many, with one more shift, in R212
+  localparam int HALF_SYM = N_SYM / 2;
+  localparam int N_MEAN = (HALF_SYM >= 128) ? 128 : HALF_SYM;
   localparam int MEAN_SHIFT = $clog2(N_MEAN);
+  localparam int N_USED = 2 * N_MEAN;
   localparam int MAG_W = 8;
   localparam int SQ_W = 2 * MAG_W;
   localparam int GRP = 8;
-  localparam int N_PART = N_MEAN / GRP;
+  localparam int N_PART = N_USED / GRP;
   localparam int PART_W = SQ_W + $clog2(GRP);
-  localparam int WORD_W = SQ_W + MEAN_SHIFT;
+  localparam int WORD_W = SQ_W + MEAN_SHIFT + 1;
   localparam int WIN_BASE = 4;
   localparam int EXP_W = 5;
   localparam int COUNT_W = 19;
@@ -36,6 +40,10 @@ module nt_mon_mse
   if ((1 << MEAN_SHIFT) != N_MEAN || (N_MEAN % GRP) != 0) begin : g_size_check
     $error("nt_mon_mse: the averaged symbol count must be a power of two of at least 8");
   end
+
+  logic rate_r212;
+
+  assign rate_r212 = (i_rate == RATE_R212);
 
   // ===========================================================================
   // Window
@@ -71,13 +79,18 @@ module nt_mon_mse
   logic             valid1_r;
   logic             last1_r;
   logic [EXP_W-1:0] exp1_r;
-  logic [MAG_W-1:0] mag1_r   [N_MEAN];
+  logic [MAG_W-1:0] mag1_r   [N_USED];
 
+  // In R106 the upper N_MEAN magnitudes are held at zero
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < N_MEAN; n++) begin
+    for (int n = 0; n < N_USED; n++) begin
       logic [ERR_W-1:0] mag;
       mag = i_err[n][ERR_W-1] ? ERR_W'(-i_err[n]) : ERR_W'(i_err[n]);
-      mag1_r[n] <= (mag > ERR_W'(MAG_MAX)) ? MAG_MAX : mag[MAG_W-1:0];
+      if (n >= N_MEAN && !rate_r212) begin
+        mag1_r[n] <= '0;
+      end else begin
+        mag1_r[n] <= (mag > ERR_W'(MAG_MAX)) ? MAG_MAX : mag[MAG_W-1:0];
+      end
     end
   end
 
@@ -87,10 +100,10 @@ module nt_mon_mse
   logic             valid2_r;
   logic             last2_r;
   logic [EXP_W-1:0] exp2_r;
-  logic [ SQ_W-1:0] sq2_r    [N_MEAN];
+  logic [ SQ_W-1:0] sq2_r    [N_USED];
 
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < N_MEAN; n++) begin
+    for (int n = 0; n < N_USED; n++) begin
       sq2_r[n] <= SQ_W'(mag1_r[n]) * SQ_W'(mag1_r[n]);
     end
   end
@@ -170,11 +183,13 @@ module nt_mon_mse
   logic [ACC_W-1:0] acc_r;
   logic [ACC_W-1:0] acc_sum;
   logic [ACC_W-1:0] mean;
+  logic [EXP_W-1:0] mean_shift;
   logic [     15:0] mse_r;
   logic             mse_valid_r;
 
-  assign acc_sum = acc_r + (valid4_r ? ACC_W'(word4_r) : '0);
-  assign mean    = acc_sum >> (exp4_r + EXP_W'(MEAN_SHIFT));
+  assign acc_sum    = acc_r + (valid4_r ? ACC_W'(word4_r) : '0);
+  assign mean_shift = exp4_r + EXP_W'(MEAN_SHIFT) + EXP_W'(rate_r212);
+  assign mean       = acc_sum >> mean_shift;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

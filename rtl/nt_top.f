@@ -1,5 +1,6 @@
 // nt_top.f : full design
 nt_pkg.sv
+nt_prbs_pkg.sv
 nt_regs_pkg.sv
 nt_preset_pkg.sv
 nt_adapt_pkg.sv

@@ -4,6 +4,7 @@
 
 module nt_tx
   import nt_pkg::*;
+  import nt_prbs_pkg::*;
 #(
     parameter  int N_SYM = NT_SYMS,
     localparam int CNT_W = 32
@@ -30,10 +31,8 @@ module nt_tx
   // Types and widths
   // ===========================================================================
   localparam int WORD_W = 2 * N_SYM;
-  localparam int PRBS15_ORDER = 15;
-  localparam int PRBS15_TAP = 14;
-  localparam int PRBS31_ORDER = 31;
-  localparam int PRBS31_TAP = 28;
+  localparam int HALF_SYM = N_SYM / 2;
+  localparam int HALF_W = WORD_W / 2;
 
   typedef struct packed {
     txtap_t pre;
@@ -41,6 +40,15 @@ module nt_tx
     txtap_t post1;
     txtap_t post2;
   } fir_taps_t;
+
+  // ===========================================================================
+  // Rate and active part of the word
+  // ===========================================================================
+  logic              rate_r212;
+  logic [WORD_W-1:0] active_bits;
+
+  assign rate_r212   = (i_rate == RATE_R212);
+  assign active_bits = {{HALF_W{rate_r212}}, {HALF_W{1'b1}}};
 
   // ===========================================================================
   // Transmit valid and host handshake
@@ -96,23 +104,25 @@ module nt_tx
   logic [WORD_W-1:0] prbs31_word;
 
   nt_tx_prbs #(
-      .ORDER(PRBS15_ORDER),
-      .TAP  (PRBS15_TAP),
-      .WIDTH(WORD_W)
+      .ORDER (PRBS15_ORDER),
+      .STREAM(PRBS15_STREAM),
+      .WIDTH (WORD_W)
   ) u_prbs15 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_advance(tx_valid),
       .o_word   (prbs15_word)
   );
 
   nt_tx_prbs #(
-      .ORDER(PRBS31_ORDER),
-      .TAP  (PRBS31_TAP),
-      .WIDTH(WORD_W)
+      .ORDER (PRBS31_ORDER),
+      .STREAM(PRBS31_STREAM),
+      .WIDTH (WORD_W)
   ) u_prbs31 (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_rate   (i_rate),
       .i_advance(tx_valid),
       .o_word   (prbs31_word)
   );
@@ -121,6 +131,7 @@ module nt_tx
   // Stage 1: source select
   // ===========================================================================
   logic      [WORD_W-1:0] source_word;
+  logic      [WORD_W-1:0] source_active;
   logic      [WORD_W-1:0] bits_r;
   logic                   bits_valid_r;
   logic                   bits_precode_r;
@@ -135,6 +146,9 @@ module nt_tx
     endcase
   end
 
+  // The inactive half enters as zero bits, so it does not toggle in R106
+  assign source_active = source_word & active_bits;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bits_valid_r   <= 1'b0;
@@ -146,7 +160,7 @@ module nt_tx
   end
 
   always_ff @(posedge i_clk) begin
-    bits_r            <= source_word;
+    bits_r            <= source_active;
     bits_taps_r.pre   <= i_fir_pre;
     bits_taps_r.main  <= i_fir_main;
     bits_taps_r.post1 <= i_fir_post1;
@@ -159,6 +173,7 @@ module nt_tx
   sym_t [N_SYM-1:0] gray;
   sym_t [N_SYM-1:0] precoded;
   sym_t             carry_r;
+  sym_t             carry_nxt;
   sym_t [N_SYM-1:0] sym_r;
   logic             sym_valid_r;
 
@@ -177,13 +192,15 @@ module nt_tx
       .o_sym   (precoded)
   );
 
+  assign carry_nxt = rate_r212 ? precoded[N_SYM-1] : precoded[HALF_SYM-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carry_r     <= '0;
       sym_valid_r <= 1'b0;
     end else begin
       if (bits_valid_r) begin
-        carry_r <= precoded[N_SYM-1];
+        carry_r <= carry_nxt;
       end
       sym_valid_r <= bits_valid_r;
     end
@@ -196,13 +213,14 @@ module nt_tx
   // ===========================================================================
   // Stage 3: FIR and DAC register
   // ===========================================================================
-  // The pre tap of the last symbol needs the first symbol of the next word,
-  // which is taken from the precoder output of the word one stage behind.
+  // The pre tap of the last active symbol needs the first symbol of the next
+  // word, which is taken from the precoder output of the word one stage behind.
   nt_tx_fir #(
       .N_SYM(N_SYM)
   ) u_fir (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_rate (i_rate),
       .i_pre  (bits_taps_r.pre),
       .i_main (bits_taps_r.main),
       .i_post1(bits_taps_r.post1),
@@ -217,6 +235,18 @@ module nt_tx
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  initial begin
+    assert (N_SYM % 2 == 0 && N_SYM >= 4)
+    else $fatal(1, "word must hold an even number of at least 4 symbols");
+  end
+
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+
+  a_idle_codes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !rate_r212 |-> o_dac_word[N_SYM-1:HALF_SYM] == '0);
+
   a_ready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tx_ready);
 
@@ -257,9 +287,5 @@ module nt_tx
         bits_valid_r && bits_precode_r |-> precoded[n] + previous_sym == gray[n]);
   end
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

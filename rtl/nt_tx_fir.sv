@@ -9,6 +9,7 @@ module nt_tx_fir
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  rate_e              i_rate,
     input  txtap_t             i_pre,
     input  txtap_t             i_main,
     input  txtap_t             i_post1,
@@ -31,6 +32,7 @@ module nt_tx_fir
   localparam int POST2 = 3;
   localparam int N_HISTORY = 2;
   localparam int EXT_LEN = N_HISTORY + N_SYM + 1;
+  localparam int HALF_SYM = N_SYM / 2;
 
   localparam logic signed [SUM_W-1:0] CODE_MAX = SUM_W'((1 << (DAC_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] CODE_MIN = -SUM_W'(1 << (DAC_W - 1));
@@ -68,11 +70,17 @@ module nt_tx_fir
   // ===========================================================================
   // Sum and saturation
   // ===========================================================================
+  // In R106 the pre tap of the last active symbol takes the next word in
+  // place of symbol N_SYM/2, so the extended word is switched at that place.
+  logic                 rate_r212;
   sym_t [N_HISTORY-1:0] history_r;
+  sym_t [N_HISTORY-1:0] history_nxt;
   sym_t [  EXT_LEN-1:0] extended;
   sum_t [    N_SYM-1:0] sum;
   dac_t [    N_SYM-1:0] code;
   dac_t [    N_SYM-1:0] code_r;
+
+  assign rate_r212 = (i_rate == RATE_R212);
 
   always_comb begin
     for (int h = 0; h < N_HISTORY; h++) begin
@@ -82,6 +90,9 @@ module nt_tx_fir
       extended[n+N_HISTORY] = i_sym[n];
     end
     extended[N_SYM+N_HISTORY] = i_next;
+    if (!rate_r212) begin
+      extended[HALF_SYM+N_HISTORY] = i_next;
+    end
   end
 
   always_comb begin
@@ -104,13 +115,16 @@ module nt_tx_fir
   // ===========================================================================
   // History and DAC register
   // ===========================================================================
+  assign history_nxt = rate_r212 ? i_sym[N_SYM-1-:N_HISTORY] : i_sym[HALF_SYM-1-:N_HISTORY];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       history_r <= '0;
       code_r    <= '0;
     end else if (i_valid) begin
-      history_r <= i_sym[N_SYM-1-:N_HISTORY];
-      code_r    <= code;
+      history_r                <= history_nxt;
+      code_r[HALF_SYM-1:0]     <= code[HALF_SYM-1:0];
+      code_r[N_SYM-1:HALF_SYM] <= rate_r212 ? code[N_SYM-1:HALF_SYM] : '0;
     end
   end
 

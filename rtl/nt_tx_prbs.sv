@@ -2,55 +2,51 @@
 // nt_tx_prbs.sv : parallel PRBS generator
 // =============================================================================
 
-module nt_tx_prbs #(
-    parameter int ORDER = 15,
-    parameter int TAP   = 14,
-    parameter int WIDTH = 320
+module nt_tx_prbs
+  import nt_pkg::*;
+  import nt_prbs_pkg::PRBS_WORD_BITS;
+  import nt_prbs_pkg::PRBS15_ORDER;
+  import nt_prbs_pkg::PRBS15_STREAM;
+#(
+    parameter int               ORDER                        = PRBS15_ORDER,
+    parameter logic [ORDER-1:0] STREAM[ORDER+PRBS_WORD_BITS] = PRBS15_STREAM,
+    parameter int               WIDTH                        = 2 * NT_SYMS
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_advance,
-    output logic [WIDTH-1:0] o_word
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  rate_e             i_rate,
+    input  logic              i_advance,
+    output logic  [WIDTH-1:0] o_word
 );
 
   // ===========================================================================
-  // Closed-form masks
+  // Stream rows
   // ===========================================================================
-  localparam int STREAM_W = ORDER + WIDTH;
-
-  typedef logic [ORDER-1:0] mask_t;
-  typedef mask_t [STREAM_W-1:0] mask_table_t;
-
   // Stream bit j is s(n - ORDER + j), where state bit j holds the same value
-  // for j < ORDER. Every later bit is the XOR of the state bits in its mask.
-  function automatic mask_table_t build_masks();
-    mask_table_t masks;
-    for (int j = 0; j < STREAM_W; j++) begin
-      if (j < ORDER) begin
-        masks[j] = mask_t'(1) << j;
-      end else begin
-        masks[j] = masks[j-ORDER] ^ masks[j-TAP];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam mask_table_t MASKS = build_masks();
+  // for j < ORDER. Output bit k is stream row ORDER + k, and the state after
+  // an advance of B bits is rows B to B + ORDER - 1, with B = WIDTH / 2 in
+  // R106 and B = WIDTH in R212.
+  localparam int HALF = WIDTH / 2;
 
   // ===========================================================================
   // Word and next state
   // ===========================================================================
   logic [ORDER-1:0] state_r;
+  logic [ORDER-1:0] next_r106;
+  logic [ORDER-1:0] next_r212;
   logic [ORDER-1:0] state_nxt;
 
   always_comb begin
     for (int k = 0; k < WIDTH; k++) begin
-      o_word[k] = ^(state_r & MASKS[ORDER+k]);
+      o_word[k] = ^(state_r & STREAM[ORDER+k]);
     end
     for (int j = 0; j < ORDER; j++) begin
-      state_nxt[j] = ^(state_r & MASKS[WIDTH+j]);
+      next_r106[j] = ^(state_r & STREAM[HALF+j]);
+      next_r212[j] = ^(state_r & STREAM[WIDTH+j]);
     end
   end
+
+  assign state_nxt = (i_rate == RATE_R212) ? next_r212 : next_r106;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -64,6 +60,11 @@ module nt_tx_prbs #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  initial begin
+    assert (WIDTH % 2 == 0 && WIDTH <= PRBS_WORD_BITS)
+    else $fatal(1, "word wider than the PRBS stream tables");
+  end
+
   a_state_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> state_r == '1);
 

@@ -5,12 +5,15 @@
 module nt_dec_seam_fv
   import nt_pkg::*;
 #(
-    parameter int N_SYM  = 4,
+    parameter int N_SYM  = 8,
     parameter int SEAM_D = MLSE_LATENCY - DFE_LATENCY
 ) (
     input logic      i_clk,
-    input logic      i_rst_n,
-    input det_mode_e i_mode
+    input logic                    i_rst_n,
+    input rate_e                   i_rate,
+    input det_mode_e               i_mode,
+    input sym_t      [N_SYM/2-1:0] i_idle_dfe,
+    input sym_t      [N_SYM/2-1:0] i_idle_mlse
 );
 
   // ===========================================================================
@@ -20,7 +23,9 @@ module nt_dec_seam_fv
   // cycle after reset on. The DFE path shows word t in cycle t and the MLSE
   // path shows word t - SEAM_D. Symbols 0 and 1 carry a four-bit tag of the
   // word and symbol 2 names the path, so the host word tells which word left
-  // and from which detector.
+  // and from which detector. The rate is free and changes only in reset. In
+  // R106 the inactive symbols of both paths carry free values, and the host
+  // word must still be the tag, the path and zero bits.
   localparam int TAG_W = 4;
   localparam int TAGS = 2 ** TAG_W;
   localparam int WINDOW = 2 * SEAM_D + 2;
@@ -29,10 +34,12 @@ module nt_dec_seam_fv
   localparam int AGE_W = 5;
   localparam sym_t PATH_DFE = 2'd0;
   localparam sym_t PATH_MLSE = 2'd3;
+  localparam int HALF_SYM = N_SYM / 2;
 
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [AGE_W-1:0] age_t;
 
+  rate_e                   rate_r;
   logic                    word_valid_r;
   tag_t                    tag_r;
   logic      [HISTORY-1:0] valid_hist_r;
@@ -47,6 +54,7 @@ module nt_dec_seam_fv
       word_valid_r <= 1'b1;
       valid_hist_r <= {valid_hist_r[HISTORY-2:0], word_valid_r};
     end
+    rate_r      <= i_rate;
     tag_r       <= tag_r + 1'b1;
     mode_hist_r <= {mode_hist_r[HISTORY-2:0], i_mode};
     tag_hist_r  <= {tag_hist_r[SEAM_D-2:0], tag_r};
@@ -66,14 +74,20 @@ module nt_dec_seam_fv
     return bits;
   endfunction
 
-  function automatic sym_t [N_SYM-1:0] path_word(input tag_t tag, input sym_t path);
+  function automatic sym_t [N_SYM-1:0] path_word(input tag_t tag, input sym_t path,
+                                                 input logic rate_r212,
+                                                 input sym_t [HALF_SYM-1:0] idle);
     sym_t [N_SYM-1:0] word;
     word = '0;
+    if (!rate_r212) word[N_SYM-1:HALF_SYM] = idle;
     word[0] = tag[1:0];
     word[1] = tag[3:2];
     word[2] = path;
     return word;
   endfunction
+
+  m_rate :
+  assume property (@(posedge i_clk) !i_rst_n || i_rate == rate_r);
 
   // The first word after reset carries the reset set, which is in DFE mode
   m_first_word :
@@ -91,10 +105,11 @@ module nt_dec_seam_fv
   ) u_dec (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_dfe_dec   (path_word(tag_r, PATH_DFE)),
+      .i_rate      (i_rate),
+      .i_dfe_dec   (path_word(tag_r, PATH_DFE, i_rate == RATE_R212, i_idle_dfe)),
       .i_dfe_valid (word_valid_r),
       .i_dfe_mode  (i_mode),
-      .i_mlse_dec  (path_word(tag_hist_r[SEAM_D-1], PATH_MLSE)),
+      .i_mlse_dec  (path_word(tag_hist_r[SEAM_D-1], PATH_MLSE, i_rate == RATE_R212, i_idle_mlse)),
       .i_mlse_valid(valid_hist_r[SEAM_D-1]),
       .i_mlse_mode (mode_hist_r[SEAM_D-1]),
       .i_invert    (1'b0),

@@ -9,6 +9,7 @@ module nt_tx_words_fv
 ) (
     input logic                 i_clk,
     input logic                 i_rst_n,
+    input rate_e                i_rate,
     input logic   [2*N_SYM-1:0] i_tx_data,
     input logic                 i_tx_valid,
     input logic                 i_precode,
@@ -20,6 +21,7 @@ module nt_tx_words_fv
 );
 
   localparam int WORD_W = 2 * N_SYM;
+  localparam int HALF_SYM = N_SYM / 2;
   localparam int SUM_W = 12;
   localparam int CODE_MAX = 2 ** (DAC_W - 1) - 1;
   localparam int CODE_MIN = -(2 ** (DAC_W - 1));
@@ -34,6 +36,7 @@ module nt_tx_words_fv
   ) u_tx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_rate        (i_rate),
       .i_tx_data     (i_tx_data),
       .i_tx_valid    (i_tx_valid),
       .o_tx_ready    (tx_ready),
@@ -52,8 +55,9 @@ module nt_tx_words_fv
   // ===========================================================================
   // Configuration held between resets
   // ===========================================================================
-  // The proof covers the word stream, so the precoder enable and the taps
-  // change only in reset. The source is the host.
+  // The proof covers the word stream, so the rate, the precoder enable and
+  // the taps change only in reset. The source is the host.
+  rate_e  rate_r;
   logic   precode_r;
   txtap_t pre_r;
   txtap_t main_r;
@@ -61,12 +65,16 @@ module nt_tx_words_fv
   txtap_t post2_r;
 
   always_ff @(posedge i_clk) begin
+    rate_r    <= i_rate;
     precode_r <= i_precode;
     pre_r     <= i_fir_pre;
     main_r    <= i_fir_main;
     post1_r   <= i_fir_post1;
     post2_r   <= i_fir_post2;
   end
+
+  m_rate :
+  assume property (@(posedge i_clk) !i_rst_n || i_rate == rate_r);
 
   m_precode :
   assume property (@(posedge i_clk) !i_rst_n || i_precode == precode_r);
@@ -88,7 +96,10 @@ module nt_tx_words_fv
   // ===========================================================================
   // A word taken in cycle t is Gray mapped and precoded one symbol at a time
   // and leaves on the DAC in cycle t + 3. A cycle with ready high and no word
-  // offered sends zero bits.
+  // offered sends zero bits. Only the A active symbols are mapped, and the
+  // codes from A up are zero.
+  logic                    rate_r212;
+  int                      active;
   logic                    taken;
   logic [WORD_W-1:0]       word;
   logic [WORD_W-1:0]       word_r;
@@ -100,8 +111,10 @@ module nt_tx_words_fv
   sym_t [1:0]              ref_history_r;
   dac_t [N_SYM-1:0]        ref_dac_r;
 
-  assign taken = i_tx_valid && tx_ready;
-  assign word  = taken ? i_tx_data : '0;
+  assign taken     = i_tx_valid && tx_ready;
+  assign word      = taken ? i_tx_data : '0;
+  assign rate_r212 = (i_rate == RATE_R212);
+  assign active    = rate_r212 ? N_SYM : HALF_SYM;
 
   always_comb begin
     sym_t previous;
@@ -114,8 +127,12 @@ module nt_tx_words_fv
         2'b11:   gray = 2'd2;
         default: gray = 2'd3;
       endcase
-      ref_sym[n] = precode_r ? sym_t'(gray - previous) : gray;
-      previous   = ref_sym[n];
+      if (n < active) begin
+        ref_sym[n] = precode_r ? sym_t'(gray - previous) : gray;
+        previous   = ref_sym[n];
+      end else begin
+        ref_sym[n] = '0;
+      end
     end
   end
 
@@ -152,13 +169,17 @@ module nt_tx_words_fv
     end else begin
       word_valid_r <= tx_ready;
       sym_valid_r  <= word_valid_r;
-      if (word_valid_r) ref_carry_r <= ref_sym[N_SYM-1];
+      if (word_valid_r) ref_carry_r <= rate_r212 ? ref_sym[N_SYM-1] : ref_sym[HALF_SYM-1];
       if (sym_valid_r) begin
-        ref_history_r <= ref_sym_r[N_SYM-1-:2];
+        ref_history_r <= rate_r212 ? ref_sym_r[N_SYM-1-:2] : ref_sym_r[HALF_SYM-1-:2];
         for (int n = 0; n < N_SYM; n++) begin
-          ref_dac_r[n] <= fir(n == N_SYM - 1 ? ref_sym[0] : ref_sym_r[n+1], ref_sym_r[n],
-                              n == 0 ? ref_history_r[1] : ref_sym_r[n-1],
-                              n == 0 ? ref_history_r[0] : (n == 1 ? ref_history_r[1] : ref_sym_r[n-2]));
+          if (n < active) begin
+            ref_dac_r[n] <= fir(n == active - 1 ? ref_sym[0] : ref_sym_r[n+1], ref_sym_r[n],
+                                n == 0 ? ref_history_r[1] : ref_sym_r[n-1],
+                                n == 0 ? ref_history_r[0] : (n == 1 ? ref_history_r[1] : ref_sym_r[n-2]));
+          end else begin
+            ref_dac_r[n] <= '0;
+          end
         end
       end
     end

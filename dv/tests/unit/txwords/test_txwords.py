@@ -15,6 +15,7 @@ TAP_MAX = 31
 
 
 def draw_config(dut, rng):
+    dut.i_rate.value = int(rng.integers(0, 2))
     dut.i_precode.value = int(rng.integers(0, 2))
     for name in ("i_fir_pre", "i_fir_main", "i_fir_post1", "i_fir_post2"):
         getattr(dut, name).value = int(rng.integers(TAP_MIN, TAP_MAX + 1)) & 0x3F
@@ -22,7 +23,7 @@ def draw_config(dut, rng):
 
 @cocotb.test()
 async def test_random_traffic(dut):
-    """Gaps, resets and configurations changed in reset, checked by the SVA."""
+    """Gaps, resets, and rates and configurations changed in reset, checked by the SVA."""
     rng = np.random.default_rng(4101)
     dut.i_rst_n.value = 0
     cocotb.start_soon(Clock(dut.i_clk, CLOCK_NS, unit="ns").start(start_high=False))
