@@ -88,7 +88,9 @@ FIR history move only with valid words.
 The source select, the precoder enable and the four FIR taps are registered
 with the word in stage 1 and travel with it, so a change acts on whole words.
 The first symbol of the next word, which the pre tap of the last symbol uses,
-is precoded with the next word's own enable.
+is precoded with the next word's own enable. In R106 the selected word is
+cleared from bit N_SYM up before the stage 1 register, so the idle half of the
+datapath does not follow the host bits.
 
 ``o_underrun`` is registered and is high in the cycle after a ready cycle with
 the host source selected and ``i_tx_valid`` low. The 32-bit underrun counter
