@@ -790,20 +790,24 @@ Votes
 
 ``nt_cdr`` takes the error samples and decisions of the DFE error stage. With
 sgn(e) = +1 for e >= 0 and -1 otherwise, and sgn(d) = +1 for d >= 2 and -1
-otherwise, symbol n votes
+otherwise, active symbol n votes
 
    v(n) = ( sgn(e(n)) sgn(d(n-1)) - sgn(e(n-1)) sgn(d(n)) ) / 2
 
 which is -1, 0 or +1. e(n-1) and d(n-1) of symbol 0 are carried across valid
-words from e = 0 and d = 0. The word vote is V = sat_8(sum of v(n)). A positive
-vote means the sampling instant is early.
+words from the last active symbol (159 in R106, 319 in R212), starting from
+e = 0 and d = 0. The word vote is the sum of v(n) over the active symbols,
+saturated to -128..127 in R106 (sat_8) and to -256..255 in R212 (sat_9), so
+V keeps its range per symbol. A positive vote means the sampling instant is
+early.
 
 Loop filter
 -----------
 
 The loop updates in every cycle with a valid vote word while it is enabled and
-not held. With kp and ki the gains of the active profile (acquire or track),
-values in units of 2^-24 PI step:
+not held. With kp and ki the gains of the active profile (acquire or track)
+for the rate in force, from ``PROF_CDR[p]`` in R106 and ``PROF_CDR212[p]`` in
+R212, values in units of 2^-24 PI step:
 
 - P = V 2^kp and dI = V 2^ki;
 - inc = P + I, with I the integrator before this cycle's update, and the
@@ -816,22 +820,27 @@ values in units of 2^-24 PI step:
   way as a clamped increment (inc > 2^24 and the term > 0, or inc < -2^24 and
   the term < 0).
 
-A positive code step delays the sampling instant by 1/64 UI. The code therefore
-moves by -1, 0 or +1 modulo 128 in every cycle. The integrator range of +/-4
-steps per cycle covers +/-200 ppm (2.05 steps per cycle). The vote word entering
+A positive code step delays the sampling instant by 1/64 of the 53.125 GBd
+UI (0.294 ps). This fixed step is a requirement on the PHY interpolator in
+both rates: it is 1/64 UI in R106 and 1/32 UI in R212, where the 7-bit code
+counts 32 steps per UI and wraps every 4 UI. The code moves by -1, 0 or +1
+modulo 128 in every cycle. The integrator range of +/-4 steps per cycle covers
++/-200 ppm (2.05 steps per cycle) in both rates. The vote word entering
 ``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. The gains and
 the acquire or track selection of a vote word are those in force in cycle t + 1,
 and the enable and hold those of cycle t + 2. Phase and I reset to zero.
 
-The one-step limit caps tracking at 1/64 UI per 160 UI, 97.7 ppm, below the
-200 ppm that the requirements ask the lane to acquire. The one-step limit is a
+The one-step limit caps tracking at 1/64 UI per 160 UI in R106 and 1/32 UI
+per 320 UI in R212, 97.7 ppm in both, below the 200 ppm that the requirements
+ask the lane to acquire. The one-step limit is a
 correctness property of the requirements and is kept, so the 200 ppm case is a
 known issue of the block.
 
 An offset of x ppm, positive when the far-end symbol rate is above the local
 sampling rate so that the sampling instant drifts late, is tracked with
-I = -x 10^-6 160 64 2^24. +200 ppm is therefore I = -34,359,738 and -200 ppm is
-I = +34,359,738, both inside the 27-bit range. Because the clamp stops I from
+I = -x 10^-6 160 64 2^24, which equals -x 10^-6 320 32 2^24 in R212. +200 ppm
+is therefore I = -34,359,738 and -200 ppm is I = +34,359,738 in both rates,
+both inside the 27-bit range. Because the clamp stops I from
 growing further in the clamped direction, a loop driven beyond 97.7 ppm holds I
 near one step and slips. The full range is reached by integral steps that start
 inside the clamp. With kp = 0, P is V, so the clamp stays open while abs(I + V) <= 2^24, and
@@ -861,8 +870,8 @@ region, and the lobe that follows it gives the direction of the slip.
 
 The loop acquires in an update cycle when the word uses the acquire gains and
 the loop flag of the lock detector is low. A vote is strong when V >= T, with sign s = +1, or
-otherwise when V <= -T, with s = -1, where T = 8 ``FD_THR`` of the active
-profile. The
+otherwise when V <= -T, with s = -1, where T = 8 ``FD_THR`` in R106 and
+T = 16 ``FD_THR`` in R212, with ``FD_THR`` of the active profile. The
 detector holds the sign S of the last strong vote (0 for none), the lobe length
 L, the quiet count Q and the quiet count Q' of the last change of lobe. L, Q
 and Q' are 12-bit counts that saturate at 4095. In every acquiring update cycle:
@@ -906,7 +915,8 @@ The detector works on windows of 2^n cycles with a valid vote while the loop
 is enabled, where n = ``CDR_LOCK1.WIN`` + 4. Each window is split into blocks
 of 16 such cycles. For each block it forms two measures:
 
-- the balance, min(abs(sum of V) >> 4, 255) over the block;
+- the balance, abs(sum of V) >> 4 over the block, at most 128 in R106 and
+  256 in R212;
 - the wide share, min(W >> 1, 255), where W is the number of wide error
   samples in the block. A sample is wide when abs(e) > ``CDR_EYE.THR``,
   and only the first 32 symbols of each word are counted, one from each ADC
@@ -924,11 +934,14 @@ is judged twice:
    ======  =================================================  =================================================
    Flag    Good window                                        Bad window
    ======  =================================================  =================================================
-   loop    B <= ``BAL_LOCK`` and M <= ``MOV_LOCK``            B > ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``
+   loop    B <= k ``BAL_LOCK`` and M <= ``MOV_LOCK``          B > k ``BAL_UNLOCK`` or M > ``MOV_UNLOCK``
    eye     S <= ``CDR_EYE.LOCK``, or ``CDR_EYE.THR`` = 0      S > ``CDR_EYE.UNLOCK`` and ``CDR_EYE.THR`` > 0
    ======  =================================================  =================================================
 
-A window that is both good and bad for a flag is bad for it. Each flag is set
+Here k is 1 in R106 and 2 in R212, because the balance is a sum over the
+active symbols. The movement, the wide share and their thresholds are the
+same in both rates, and the eye count takes the first 32 symbols, which are
+active in both. A window that is both good and bad for a flag is bad for it. Each flag is set
 after two consecutive windows that are good for it and cleared after one
 window that is bad for it. A window that is neither restarts the count of good
 windows and keeps the flag. ``CDR_EYE.THR`` = 0 turns the eye test off, so
@@ -975,21 +988,27 @@ Adaptation
 ----------
 
 ``nt_adapt`` owns the live bank. Correlators form sign(e) sign(regressor) sums
-for every coefficient over each valid word and accumulate them over a window
-of 2^(``adapt_win``+4) words from the active profile. An update engine visits
-one coefficient group per cycle, steps each coefficient whose accumulated
-correlation passes the dead zone by one LSB, clamps it to its range and skips
-frozen ones. A coefficient steps when its window sum A satisfies
-abs(A) > DEAD_ZONE 2^(WIN+4). In tracking (adaptation stage 2, which is also
+for every coefficient over the active symbols of each valid word and
+accumulate them over a window of 2^(``adapt_win``+4) words from the active
+profile. An update engine visits one coefficient group per cycle, steps each
+coefficient whose accumulated correlation passes the dead zone by one LSB,
+clamps it to its range and skips frozen ones. A coefficient steps when its
+window sum A satisfies abs(A) > DEAD_ZONE 2^(WIN+4+r), where r is 0 in R106
+and 1 in R212, so the dead zone keeps its meaning per symbol. In tracking (adaptation stage 2, which is also
 the stage of manual adaptation) the loops shift to a tracking gear with the
 window 2^(min(WIN + TRK_WIN, 15)+4) and the dead zone floor(DEAD_ZONE /
 2^TRK_DZ), so the set dithers less around its optimum, except that the DFE
 span rule below keeps DEAD_ZONE in the tracking gear while it acts with the
 link up. The
 VGA code keeps DEAD_ZONE in both gears. FFE-tap and active-tap terms count once per
-symbol, the inactive tap's term is weighted by 8 on every eighth symbol, level
-terms are weighted by 4 and the VGA term is +/-16 per word. The exact rules are
-in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k). A
+active symbol, the inactive tap's term is weighted by 8 on every eighth active
+symbol, level terms are weighted by 4 and the VGA term, which compares the
+magnitude sum of the active samples with the target times their count, is
++/-16 per word in R106 and +/-32 in R212. The VGA term is counted once per
+word, so it is scaled with the active symbol count like the dead zone, and
+every loop steps in both rates. The exact rules are
+in the Adaptation Unit document, section Adaptation rules. The FFE regressor of tap k for output j is x'(j - k), and the regressors and
+decisions carried into the next word are those of its last active symbols. A
 window restarts after every step that changes a tap, h1, h2, a or a level, so each
 window holds only words of the set in force. The
 main-cursor tap c(m) is the gain reference and is held unless its freeze bit is

@@ -42,9 +42,10 @@ The ports of ``nt_adapt`` are listed below.
    ===================  ===  ==================  ==================================================================================
    Name                 Dir  Type                Function
    ===================  ===  ==================  ==================================================================================
-   ``N_SYM``            par  int                 symbols per word
+   ``N_SYM``            par  int                 symbols per word, a multiple of 32
    ``i_clk``            in   logic               DSP clock
    ``i_rst_n``          in   logic               synchronous reset, active low
+   ``i_rate``           in   ``rate_e``          rate in force, static out of reset
    ``i_commit``         in   logic               host commit, one cycle
    ``i_commit_bank``    in   ``bank_t``          committed bank at the end of the cycle
    ``i_snap``           in   ``snap_cmd_t``      capture, promote, restore and fallback
@@ -78,8 +79,9 @@ The ports of ``nt_adapt`` are listed below.
    ``o_lastgood``       out  ``bank_t``          last-good bank
    ===================  ===  ==================  ==================================================================================
 
-Every bank resets to the reset set of the specification, and the candidate
-and pending flags reset to zero.
+The live, candidate and last-good banks reset to the reset set of the rate
+in force (``reset_bank(i_rate)``), and the candidate and pending flags reset
+to zero.
 
 Requests
 ========
@@ -253,8 +255,11 @@ Adaptation rules
 Sign convention
 ---------------
 
-In this section sgn(v) is +1 for v >= 0 and -1 otherwise, N is ``N_SYM``, and
-a word means a word of the DFE error stage with ``i_err_valid`` high. For a
+In this section sgn(v) is +1 for v >= 0 and -1 otherwise, and a word means a
+word of the DFE error stage with ``i_err_valid`` high. N is the number of
+active symbols of a word, ``N_SYM``/2 in R106 and ``N_SYM`` in R212, and the
+symbols n = 0 to N - 1 of this section are the active ones (section Line
+rate). For a
 decision q, the regressor sign r(q) is +1 for q >= 2 and -1 otherwise, and
 s(q) = 2q - 3 is its nominal symbol. Every correlation is signed so that a
 positive sum raises its coefficient.
@@ -266,14 +271,15 @@ The error word of FFE word w leaves the DFE error stage ``ERR_DELAY`` = 11
 cycles after the corrected word w left ``nt_rxfe`` (section Pipeline depths).
 The signs of the corrected samples are delayed by ``ERR_DELAY`` cycles to meet
 it. The regressor of tap k for output j is x'(j - k), and an index below zero
-reaches the last 23 corrected samples before word w. Those samples are zero until a valid word has passed, and
+reaches the last 23 active corrected samples before word w, that is samples
+N - 23 to N - 1 of the previous valid word. Those samples are zero until a valid word has passed, and
 sgn(0) = +1. An assertion checks that the delayed ``i_word_valid`` equals
 ``i_err_valid``.
 
 The decisions are those of the DFE error stage, which in MLSE mode are the
 decisions of the one-tap tentative DFE. The seed pair (d(-1), d(-2)) of a word
-is the last decision and the one before it of the previous valid word, and
-(0, 0) until a valid word has passed. d(n-1) of symbol 0 and d(n-2) of symbols
+is the last active decision and the one before it of the previous valid
+word (symbols N - 1 and N - 2), and (0, 0) until a valid word has passed. d(n-1) of symbol 0 and d(n-2) of symbols
 0 and 1 are taken from it.
 
 Word terms
@@ -333,13 +339,45 @@ tap, so the FFE is driven to remove the whole second post-cursor and h2
 follows what the FFE leaves.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
-there. With S the sum of the magnitudes of the N corrected samples (the
-magnitude of -128 is 128) and T the VGA target in force, which is the target
-of the committed preset while the preset flag is set and
+there. With S the sum of the magnitudes of the N active corrected samples
+(the magnitude of -128 is 128) and T the VGA target in force, which is the
+target of the committed preset while the preset flag is set and
 ``ADAPT_CTRL.VGA_TARGET`` otherwise (Nitre-DSP Lane Interface Specification,
-section Presets), the term is +16 if S < N T, -16 if S > N T and 0
-otherwise. A raised VGA code is taken to
+section Presets), the term is +G if S < N T, -G if S > N T and 0
+otherwise, with G = 16 in R106 and G = 32 in R212. A raised VGA code is taken to
 raise the signal.
+
+Line rate
+---------
+
+``i_rate`` selects the active symbols: 0 to ``N_SYM``/2 - 1 in R106 and all
+``N_SYM`` in R212. It is static while the unit is out of reset. Inactive
+symbols of ``i_word``, ``i_err``, ``i_err_dec`` and ``i_err_y`` change no
+state of the unit. The rule below gives, for every sum and bound, how the
+rate enters.
+
+.. table:: Sums and bounds in the two rates
+
+   ==================================  ===============================  =============================
+   Quantity                            R106                             R212
+   ==================================  ===============================  =============================
+   active symbols N                    ``N_SYM``/2, symbols 0 to N - 1  ``N_SYM``, symbols 0 to N - 1
+   FFE tap, h1, h2, a and level terms  over the N active symbols        over the N active symbols
+   decimated terms (n mod 8 = 7)       N/8 symbols                      N/8 symbols
+   regressor tail                      last 23 active samples           last 23 active samples
+   seed pair                           decisions N - 1 and N - 2        decisions N - 1 and N - 2
+   VGA comparison                      S over N samples with N T        S over N samples with N T
+   VGA term G                          16 per word                      32 per word
+   every dead zone D                   Z 2^(E+4)                        Z 2^(E+5)
+   ==================================  ===============================  =============================
+
+The correlation terms are raw counts over the active symbols, so their
+window sums double in R212 for the same error statistics, and the dead zones
+double with them. The VGA term is counted once per word,
+not per symbol, so it is doubled in R212 as well, and every loop, the VGA
+among them, steps in both rates. Window lengths in words, the weights 8 and
+4, the gears, the settle count and every cycle count of section Loop timing
+are the same in both rates.
 
 Gears
 -----
@@ -385,8 +423,10 @@ The sums run while the loops run, that is while (``i_adapt_en`` or
 ``i_vga_en``) and not ``i_hold``. A window closes with the word that brings the
 word count to 2^(E+4), with E read in that cycle (or with the next
 word if E has been lowered below the count). The closed sums are handed
-to the engine and the next window starts from zero. Each sum is 30 bits,
-which holds the largest level sum of the longest window, so no sum saturates.
+to the engine and the next window starts from zero. Each sum is 31 bits,
+which holds the largest level sum of the longest window at 320 active
+symbols and 4D of the longest window and widest dead zone in R212, so no sum
+or bound saturates.
 
 The sums and the word count are cleared in every cycle in which the loops do
 not run and in the cycle of a commit, restore or fallback, and no window closes
@@ -418,12 +458,15 @@ one group of four coefficients per cycle in the order of the ``coef_mask_t``
 bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
 1, then levels 2 and 3, the VGA code and h2). With A the sum of a coefficient and
 
-   D = Z x 2^(E + 4)
+   D = Z x 2^(E + 4 + r)
 
 with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
-of Z for the VGA code), the coefficient is raised by one LSB if A > D and
-lowered if A < -D. The dead zone is therefore a bound on the mean correlation
-per word. While the MLSE switch is pending, the visit of h2 requests one LSB
+of Z for the VGA code) and r = 0 in R106 and 1 in R212, the coefficient is
+raised by one LSB if A > D and lowered if A < -D. The dead zone is therefore
+a bound on the mean correlation per word of 160 active symbols, and keeps
+that meaning per symbol in both rates. Every bound of this document written
+as a multiple of D (2D and 4D of section DFE span, D of the drain) takes D
+with its r. While the MLSE switch is pending, the visit of h2 requests one LSB
 toward zero in place of this decision, whatever its sum, unless it waits
 for T = c(m + 3) (section Pending MLSE switch), and h2
 is stepped only if it is allowed in the visit cycle, as below. While the live bank is in
@@ -772,6 +815,7 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_span_cleared``          no recorded direction after a bank request or in a cycle
                                with the rule inactive or the link down
    ``a_step_known``            step strobe and settled flag are never unknown
+   ``a_rate_stable``           ``i_rate`` unchanged between two cycles out of reset
    ``a_diverged_sticky``       the flag holds until a bank request
    ``a_diverged_clear``        a bank request clears the flag
    ``a_diverged_cause``        the flag rises only after a condition held

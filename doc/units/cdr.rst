@@ -20,12 +20,13 @@ the specification leaves to the unit.
 The unit is a three-stage pipeline followed by a lock detector:
 
 1. The vote stage (``nt_cdr_vote``) forms the sign-sign Mueller-Muller vote of
-   every symbol and sums the votes in groups of 32 symbols (16 where the word
-   is not a multiple of 32). The error and decision signs of the last symbol of
-   each valid word are carried into the next word.
+   every symbol and sums the votes in groups of 32 symbols (16 where half the
+   word is not a multiple of 32). Groups of inactive symbols are held at zero.
+   The error and decision signs of the last active symbol of each valid word
+   are carried into the next word.
 2. The sum stage (``nt_cdr_loop``) adds the group sums, saturates the word vote
-   V to 8 bits and shifts it by the active gains into the proportional term P
-   and the integrator step dI.
+   V to the range of the rate in force and shifts it by the active gains into
+   the proportional term P and the integrator step dI.
 3. The update stage (``nt_cdr_loop``) clamps the increment, advances the phase
    accumulator and updates the integrator. The phase and the integrator are
    the loop state, and both close in this one cycle.
@@ -36,18 +37,52 @@ quiet counts and hands the loop filter the frequency step F of the cycle, which
 the integrator adds with dI.
 
 The eye stage (``nt_cdr_eye``) runs beside the vote and sum stages. It marks
-the wide error samples among the first 32 symbols of every word and counts
-them, so the count of a word reaches the update stage together with its vote.
+the wide error samples among the first 32 symbols of every word, which are
+active in both rates, and counts them, so the count of a word reaches the
+update stage together with its vote.
 
 The lock detector (``nt_cdr_lock``) accumulates the word votes and eye counts
 of the update stage over blocks of 16 cycles, keeps the largest block balance
 and wide share of a window and evaluates the window in two further stages. It
 keeps a loop flag and an eye flag, and the lock output is both.
 
+Line rate
+=========
+
+The rate in force, ``i_rate``, selects the active symbols of every word:
+symbols 0 to ``N_SYM``/2 - 1 in R106 and all ``N_SYM`` symbols in R212. The
+rate is static while the unit is out of reset. The vote of an inactive symbol
+is zero, and an inactive symbol changes no state of the unit. Every quantity
+that is a sum over the symbols of a word, or a threshold or limit compared
+with such a sum, follows the rate as listed below. A threshold keeps its
+meaning per symbol, so it is doubled in R212 against the same register value.
+
+.. table:: Quantities that follow the rate
+
+   ===============================  ============================  ============================
+   Quantity                         R106                          R212
+   ===============================  ============================  ============================
+   symbols that vote                0 to ``N_SYM``/2 - 1          0 to ``N_SYM`` - 1
+   vote pair carried from symbol    ``N_SYM``/2 - 1               ``N_SYM`` - 1
+   word vote V                      sum saturated to -128..127    sum saturated to -256..255
+   slip threshold T                 8 ``FD_THR``                  16 ``FD_THR``
+   good window balance              B <= ``BAL_LOCK``             B <= 2 ``BAL_LOCK``
+   bad window balance               B > ``BAL_UNLOCK``            B > 2 ``BAL_UNLOCK``
+   ===============================  ============================  ============================
+
+The block balance B is abs(sum of V over the block) >> 4 in both rates, which
+is at most 128 in R106 and 256 in R212, so it needs no saturation. Every other
+quantity is the same in both rates: the gain exponents, which ``nt_regs``
+takes from ``PROF_CDR[p]`` or ``PROF_CDR212[p]`` by the rate in force, the
+slip step F, the lobe and quiet counts, the integrator and its limits, the
+movement M and its thresholds, the eye count W, the wide share and its
+thresholds, and every window and block length in cycles.
+
 Ports
 =====
 
-The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
+The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 32,
+so that the active half of the word holds whole vote groups.
 
 .. table:: nt_cdr ports
 
@@ -56,18 +91,19 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ================  ===  =======================  ==================================================
    ``i_clk``         in   logic                    DSP clock
    ``i_rst_n``       in   logic                    synchronous reset, active low
+   ``i_rate``        in   ``rate_e``               rate in force, static out of reset
    ``i_err``         in   ``err_t [N_SYM-1:0]``    error samples of the DFE error stage
    ``i_dec``         in   ``sym_t [N_SYM-1:0]``    decisions that go with ``i_err``
    ``i_valid``       in   logic                    word valid of the DFE error stage
    ``i_enable``      in   logic                    loop enable
    ``i_track``       in   logic                    track gains when 1, acquire gains when 0
    ``i_hold``        in   logic                    freeze phase and integrator
-   ``i_kp_acq``      in   5 bits                   acquire proportional gain exponent
-   ``i_ki_acq``      in   5 bits                   acquire integral gain exponent
-   ``i_kp_trk``      in   5 bits                   track proportional gain exponent
-   ``i_ki_trk``      in   5 bits                   track integral gain exponent
-   ``i_fd_step``     in   3 bits                   ``FD_STEP`` of the active profile
-   ``i_fd_thr``      in   3 bits                   ``FD_THR`` of the active profile
+   ``i_kp_acq``      in   5 bits                   acquire proportional gain exponent of the rate
+   ``i_ki_acq``      in   5 bits                   acquire integral gain exponent of the rate
+   ``i_kp_trk``      in   5 bits                   track proportional gain exponent of the rate
+   ``i_ki_trk``      in   5 bits                   track integral gain exponent of the rate
+   ``i_fd_step``     in   3 bits                   ``FD_STEP`` of the active profile and rate
+   ``i_fd_thr``      in   3 bits                   ``FD_THR`` of the active profile and rate
    ``i_bal_lock``    in   8 bits                   ``CDR_LOCK0.BAL_LOCK``
    ``i_bal_unlock``  in   8 bits                   ``CDR_LOCK0.BAL_UNLOCK``
    ``i_mov_lock``    in   8 bits                   ``CDR_LOCK0.MOV_LOCK``
@@ -82,7 +118,7 @@ The ports of ``nt_cdr`` are listed below. ``N_SYM`` must be a multiple of 16.
    ``o_lock``        out  logic                    lock flag, loop flag and eye flag
    ``o_lol``         out  logic                    one-cycle pulse on loss of lock
    ``o_integ``       out  signed ``INTEG_W``       frequency integrator I
-   ``o_vote``        out  signed ``VOTE_W``        saturated word vote V of the update stage
+   ``o_vote``        out  signed ``VOTE_W`` (9)    saturated word vote V of the update stage
    ================  ===  =======================  ==================================================
 
 Every register of the unit resets to zero, including the vote carry, the phase,
@@ -116,9 +152,9 @@ cycle t + 2, whether or not the word is valid.
 Loop arithmetic
 ===============
 
-P and dI are computed in units of 2^-24 PI step and saturated before the
-update stage, P to the signed 29-bit range (magnitude 2^28) and dI to the
-signed 28-bit range (magnitude 2^27). Both limits lie beyond the values that
+P and dI are computed in units of 2^-24 PI step from the 9-bit V and
+saturated before the update stage, P to the signed 29-bit range (magnitude
+2^28) and dI to the signed 28-bit range (magnitude 2^27). Both limits lie beyond the values that
 can change a result, because the integrator is bounded by 2^26 and the clamp
 acts at 2^24. The loop therefore follows the rules of the specification exactly
 for every gain from 0 to 31.
@@ -156,7 +192,8 @@ Slip detector
 The detector follows the rules of the specification, section Frequency
 acquisition. A cycle acquires when the update stage holds a valid word,
 ``i_enable`` is high, ``i_hold`` is low, the word was given the acquire gains
-(``i_track`` low in cycle t + 1) and ``o_loop_lock`` is low. The detector is cleared
+(``i_track`` low in cycle t + 1) and ``o_loop_lock`` is low. A vote is strong
+when V >= T or V <= -T, with T of section Line rate. The detector is cleared
 (S, L and Q to zero, Q' to 4095) in every cycle in which ``i_enable`` is low,
 ``o_loop_lock`` is high or the update stage holds the track selection, whether or
 not a word is valid. In any other cycle that does not acquire the detector
@@ -173,11 +210,12 @@ Eye count
 =========
 
 A sample is wide when abs(e) > ``i_eye_thr``, with abs(-2048) = 2048. The
-stage compares the first min(32, ``N_SYM``) error samples of the word of cycle
-t with the threshold of that cycle and registers the flags, and the count is
-registered in cycle t + 1, so it is presented with ``o_vote`` of the same word
-in cycle t + 2. The first 32 symbols come from the 32 ADC slices, one each, so
-a stuck slice raises the count of a word by at most one. The count is formed
+stage compares the first min(32, ``N_SYM``/2) error samples of the word of
+cycle t with the threshold of that cycle and registers the flags, and the
+count is registered in cycle t + 1, so it is presented with ``o_vote`` of the
+same word in cycle t + 2. These symbols are active in both rates, and the
+first 32 come from the 32 ADC slices, one each, so a stuck slice raises the
+count of a word by at most one. The count is formed
 for every word, valid or not, and only counted cycles use it.
 
 Lock detector
@@ -194,7 +232,8 @@ I_start is ``o_integ`` in the first counted cycle of the window, and I_end is
 update. The movement M is formed as in the specification. The vote sum and the
 eye count sum of each block of 16 counted cycles are registered at the block's
 last counted cycle, and their balance and wide share are compared with the
-largest of the window so far in the next cycle. With 32 eye symbols a word the
+largest of the window so far in the next cycle. The balance is formed and
+compared as section Line rate gives. With 32 eye symbols a word the
 share is the block sum shifted right by one, and with 16 it is the sum itself,
 so the share is in units of 1/256 in both cases. A window always ends with a
 block, because its length is a multiple of 16, so B and S are ready in the
@@ -250,10 +289,13 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_count_range``        nt_cdr_eye   eye count at most the number of eye symbols
    ``a_pi_known``           nt_cdr       PI code never unknown out of reset
    ``a_status_known``       nt_cdr       flags and pulse never unknown out of reset
+   ``a_rate_stable``        nt_cdr       ``i_rate`` unchanged between two cycles out of reset
    =======================  ===========  =======================================================
 
-The step property is also proved with SymbiYosys at ``N_SYM`` = 16 from any
-initial state of the design. The harness ``nt_cdr_step_fv`` checks with
+The step property is also proved with SymbiYosys at ``N_SYM`` = 32 from any
+initial state of the design. The harness ``nt_cdr_step_fv`` leaves the rate
+free and assumes only that it holds between two cycles out of reset, so both
+rates are covered, and a rate that changes in reset too. It checks with
 immediate assertions that the code moves by -1, 0 or +1 modulo 128 in every
 cycle after one out of reset, and that it does not move after a cycle with
 ``i_enable`` low or ``i_hold`` high. The proof is unbounded (abc pdr) and is
