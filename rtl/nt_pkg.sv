@@ -40,7 +40,7 @@ package nt_pkg;
   localparam int VGA_W     = 6;
   localparam int CTLE_W    = 4;
   localparam int TXTAP_W   = 6;    // TX FIR tap, signed
-  localparam int VOTE_W    = 8;    // summed CDR vote, signed
+  localparam int VOTE_W    = 9;    // summed CDR vote, signed, R212 range
   localparam int PHASE_FRAC = 24;  // CDR phase fraction bits
   localparam int INTEG_W   = 27;   // CDR frequency integrator, signed
 
