@@ -152,6 +152,7 @@ module nt_adapt
   ) u_corr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (i_rate),
       .i_word      (i_word),
       .i_word_valid(i_word_valid),
       .i_err       (i_err),
@@ -185,6 +186,7 @@ module nt_adapt
   nt_adapt_engine u_engine (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_rate        (i_rate),
       .i_sums        (sums),
       .i_sums_valid  (sums_valid),
       .i_clear       (bank_clear),
@@ -453,6 +455,15 @@ module nt_adapt
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  initial begin
+    assert (N_SYM % 32 == 0)
+    else $fatal(1, "N_SYM must be a multiple of 32");
+  end
+
+  // The rate changes only while the unit is held in reset
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+
   // Last-good equals the committed bank until the first promotion after reset
   // or after the latest commit.
   logic lastgood_is_committed_r;
@@ -594,9 +605,5 @@ module nt_adapt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lastgood_is_committed_r && !to_committed |-> lastgood_r == i_commit_bank);
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

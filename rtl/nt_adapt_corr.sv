@@ -10,6 +10,7 @@ module nt_adapt_corr
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  rate_e                 i_rate,
     // Corrected samples
     input  sample_t  [ N_SYM-1:0] i_word,
     input  logic                  i_word_valid,
@@ -37,6 +38,7 @@ module nt_adapt_corr
   // ===========================================================================
   localparam int TAIL = NT_TAPS - 1;
   localparam int REG_W = N_SYM + TAIL;
+  localparam int HALF = N_SYM / 2;
   localparam int N_DEC = N_SYM / DECIM;
   localparam int CNT_W = $clog2(N_SYM + 1);
   localparam int DCNT_W = $clog2(N_DEC + 1);
@@ -51,6 +53,20 @@ module nt_adapt_corr
   localparam int COUNT_W = WIN_EXP_MAX;
 
   typedef logic signed [YLEV_W-1:0] ylev_t;
+
+  // ===========================================================================
+  // Active symbols
+  // ===========================================================================
+  // Symbols of the upper half are idle in R106. Every count below is masked
+  // to the active symbols, and every carry into the next word is taken from
+  // the last active symbol.
+  logic             full_rate;
+  logic [N_SYM-1:0] active;
+  logic [N_DEC-1:0] active_dec;
+
+  assign full_rate  = i_rate == RATE_R212;
+  assign active     = full_rate ? '1 : {{HALF{1'b0}}, {HALF{1'b1}}};
+  assign active_dec = full_rate ? '1 : {{(N_DEC / 2) {1'b0}}, {(N_DEC / 2) {1'b1}}};
 
   // ===========================================================================
   // Regressor sign delay
@@ -90,28 +106,38 @@ module nt_adapt_corr
   assign regress       = {aligned_sign, tail_r};
 
   // Tail of the previous valid word, zero (non-negative) until one has passed
+  logic [TAIL-1:0] tail_nxt;
+
+  assign tail_nxt = full_rate ? regress[REG_W-1-:TAIL] : regress[HALF+TAIL-1-:TAIL];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_r <= '0;
     end else if (aligned_valid) begin
-      tail_r <= regress[REG_W-1-:TAIL];
+      tail_r <= tail_nxt;
     end
   end
 
   // ===========================================================================
   // Stage 1: error word capture
   // ===========================================================================
-  // Last two decisions of the previous valid error word, zero from reset
+  // Last two active decisions of the previous valid error word, zero from
+  // reset
   sym_t seed1_r;
   sym_t seed2_r;
+  sym_t last_dec;
+  sym_t before_last_dec;
+
+  assign last_dec        = full_rate ? i_err_dec[N_SYM-1] : i_err_dec[HALF-1];
+  assign before_last_dec = full_rate ? i_err_dec[N_SYM-2] : i_err_dec[HALF-2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seed1_r <= '0;
       seed2_r <= '0;
     end else if (i_err_valid) begin
-      seed1_r <= i_err_dec[N_SYM-1];
-      seed2_r <= i_err_dec[N_SYM-2];
+      seed1_r <= last_dec;
+      seed2_r <= before_last_dec;
     end
   end
 
@@ -239,14 +265,14 @@ module nt_adapt_corr
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NT_TAPS; k++) begin
-      tap_miss2_r[k] <= CNT_W'($countones(err_neg1_r ^ regress1_r[TAIL-k+:N_SYM]));
+      tap_miss2_r[k] <= CNT_W'($countones((err_neg1_r ^ regress1_r[TAIL-k+:N_SYM]) & active));
     end
-    prev_miss2_r   <= CNT_W'($countones(err_neg1_r ^ prev_neg1));
-    before_miss2_r <= CNT_W'($countones(err_neg1_r ^ before_neg1));
+    prev_miss2_r   <= CNT_W'($countones((err_neg1_r ^ prev_neg1) & active));
+    before_miss2_r <= CNT_W'($countones((err_neg1_r ^ before_neg1) & active));
     for (int q = 0; q < NT_LEVELS; q++) begin
       logic [N_SYM-1:0] at_level;
       for (int n = 0; n < N_SYM; n++) begin
-        at_level[n] = dec1_r[n] == sym_t'(q);
+        at_level[n] = active[n] && dec1_r[n] == sym_t'(q);
       end
       lvl_count2_r[q] <= CNT_W'($countones(at_level));
       lvl_pos2_r[q]   <= CNT_W'($countones(at_level & ~err_neg1_r));
@@ -274,8 +300,8 @@ module nt_adapt_corr
     logic signed [E2_W-1:0] other_err;
     for (int i = 0; i < N_DEC; i++) begin
       other_err = E2_W'(ylev2_r[i]) - E2_W'(fb_other2_r[pdec2_r[i]][bdec2_r[i]]);
-      other_miss_prev[i] = other_err[E2_W-1] ^ !pdec2_r[i][1];
-      other_miss_before[i] = other_err[E2_W-1] ^ !bdec2_r[i][1];
+      other_miss_prev[i] = active_dec[i] && (other_err[E2_W-1] ^ !pdec2_r[i][1]);
+      other_miss_before[i] = active_dec[i] && (other_err[E2_W-1] ^ !bdec2_r[i][1]);
     end
   end
 
@@ -284,20 +310,25 @@ module nt_adapt_corr
     term_t active_before;
     term_t other_prev;
     term_t other_before;
+    term_t count;
+    term_t dec_count;
     logic [DCNT_W-1:0] prev_count;
     logic [DCNT_W-1:0] before_count;
 
-    term = '0;
+    count     = full_rate ? term_t'(N_SYM) : term_t'(HALF);
+    dec_count = full_rate ? term_t'(N_DEC) : term_t'(N_DEC / 2);
+
+    term      = '0;
     for (int k = 0; k < NT_TAPS; k++) begin
-      term[k] = (term_t'(tap_miss2_r[k]) <<< 1) - term_t'(N_SYM);
+      term[k] = (term_t'(tap_miss2_r[k]) <<< 1) - count;
     end
 
     prev_count    = DCNT_W'($countones(other_miss_prev));
     before_count  = DCNT_W'($countones(other_miss_before));
-    active_prev   = term_t'(N_SYM) - (term_t'(prev_miss2_r) <<< 1);
-    active_before = term_t'(N_SYM) - (term_t'(before_miss2_r) <<< 1);
-    other_prev    = (term_t'(N_DEC) - (term_t'(prev_count) <<< 1)) <<< DECIM_SHIFT;
-    other_before  = (term_t'(N_DEC) - (term_t'(before_count) <<< 1)) <<< DECIM_SHIFT;
+    active_prev   = count - (term_t'(prev_miss2_r) <<< 1);
+    active_before = count - (term_t'(before_miss2_r) <<< 1);
+    other_prev    = (dec_count - (term_t'(prev_count) <<< 1)) <<< DECIM_SHIFT;
+    other_before  = (dec_count - (term_t'(before_count) <<< 1)) <<< DECIM_SHIFT;
     if (mode2_r == MODE_DFE) begin
       term[IDX_H1] = active_prev;
       term[IDX_H2] = active_before;
@@ -328,6 +359,10 @@ module nt_adapt_corr
   // ===========================================================================
   // VGA vote
   // ===========================================================================
+  // The vote is counted once per word, so its weight doubles in R212 with the
+  // dead zones that it meets.
+  localparam int N_ACTIVE_VPART = N_VPART / 2;
+
   logic                vvalid1_r;
   logic  [VPART_W-1:0] vpart1_r  [N_VPART];
   logic                vvalid2_r;
@@ -346,7 +381,7 @@ module nt_adapt_corr
         magnitude = (sample < 0) ? -sample : sample;
         part      = part + VPART_W'(magnitude);
       end
-      vpart1_r[g] <= part;
+      vpart1_r[g] <= (full_rate || g < N_ACTIVE_VPART) ? part : '0;
     end
   end
 
@@ -355,7 +390,7 @@ module nt_adapt_corr
     for (int g = 0; g < N_VPART; g++) begin
       vsum = vsum + VSUM_W'(vpart1_r[g]);
     end
-    vtarget = VSUM_W'(N_SYM) * VSUM_W'(i_vga_target);
+    vtarget = (full_rate ? VSUM_W'(N_SYM) : VSUM_W'(HALF)) * VSUM_W'(i_vga_target);
   end
 
   always_ff @(posedge i_clk) begin
@@ -368,11 +403,15 @@ module nt_adapt_corr
     end
   end
 
+  term_t vweight;
+
+  assign vweight = full_rate ? term_t'(1 << (VGA_SHIFT + 1)) : term_t'(1 << VGA_SHIFT);
+
   always_ff @(posedge i_clk) begin
     if (vsum < vtarget) begin
-      vterm2_r <= term_t'(1 << VGA_SHIFT);
+      vterm2_r <= vweight;
     end else if (vsum > vtarget) begin
-      vterm2_r <= -term_t'(1 << VGA_SHIFT);
+      vterm2_r <= -vweight;
     end else begin
       vterm2_r <= '0;
     end
@@ -479,9 +518,9 @@ module nt_adapt_corr
   // Seed pair follows the last two decisions of the previous valid word
   a_seed_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |=> seed1_r == $past(
-      i_err_dec[N_SYM-1]
+      full_rate ? i_err_dec[N_SYM-1] : i_err_dec[HALF-1]
   ) && seed2_r == $past(
-      i_err_dec[N_SYM-2]
+      full_rate ? i_err_dec[N_SYM-2] : i_err_dec[HALF-2]
   ));
 `endif
 

@@ -9,6 +9,7 @@ module nt_adapt_engine
 (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  rate_e                   i_rate,
     // Window sums
     input  acc_t       [N_COEF-1:0] i_sums,
     input  logic                    i_sums_valid,
@@ -127,11 +128,16 @@ module nt_adapt_engine
   logic                  drain_waits;
   logic                  drain_waited_r;
 
-  // 4D of the longest window and the widest dead zone still fits acc_t
-  assign threshold = acc_t'(i_dead_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+  // Every dead zone is doubled in R212, where each sum counts twice the
+  // symbols and the VGA vote weighs twice as much. 4D of the longest window
+  // and the widest dead zone in R212 still fits acc_t.
+  logic [ WIN_EXP_W-1:0] zone_shift;
+
+  assign zone_shift = WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE) + WIN_EXP_W'(i_rate == RATE_R212);
+  assign threshold = acc_t'(i_dead_zone) <<< zone_shift;
   assign double_threshold = threshold <<< 1;
   assign quad_threshold = threshold <<< 2;
-  assign vga_threshold = acc_t'(i_vga_zone) <<< (WIN_EXP_W'(i_win) + WIN_EXP_W'(WIN_BASE));
+  assign vga_threshold = acc_t'(i_vga_zone) <<< zone_shift;
 
   always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
@@ -433,7 +439,7 @@ module nt_adapt_engine
     logic [INDEX_W-1:0] span_second;
     logic               h1_free;
     logic               h2_free;
-    bound = acc_t'(i_dead_zone) <<< (int'(i_win) + WIN_BASE);
+    bound = acc_t'(i_dead_zone) <<< (int'(i_win) + WIN_BASE + int'(i_rate == RATE_R212));
     span_first = INDEX_W'(i_main_pos) + INDEX_W'(2);
     span_second = INDEX_W'(i_main_pos) + INDEX_W'(3);
     h1_free = loops_on && all_stages && !i_freeze.h1;

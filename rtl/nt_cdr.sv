@@ -39,11 +39,13 @@ module nt_cdr
     output logic signed [ VOTE_W-1:0] o_vote
 );
 
-  // Wider groups shorten the sum stage where the word allows them
-  localparam int GROUP = (N_SYM % 32 == 0) ? 32 : 16;
+  // Wider groups shorten the sum stage where the active half allows them.
+  // The eye symbols are active in both rates.
+  localparam int HALF = N_SYM / 2;
+  localparam int GROUP = (HALF % 32 == 0) ? 32 : 16;
   localparam int N_GROUP = N_SYM / GROUP;
   localparam int GROUP_W = $clog2(GROUP) + 2;
-  localparam int EYE_SYMS = (N_SYM < 32) ? N_SYM : 32;
+  localparam int EYE_SYMS = (HALF < 32) ? HALF : 32;
   localparam int EYE_W = $clog2(EYE_SYMS + 1);
 
   logic signed [N_GROUP-1:0][GROUP_W-1:0] group;
@@ -60,6 +62,7 @@ module nt_cdr
   ) u_vote (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_rate (i_rate),
       .i_err  (i_err),
       .i_dec  (i_dec),
       .i_valid(i_valid),
@@ -76,6 +79,7 @@ module nt_cdr
   ) u_loop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (i_rate),
       .i_group     (group),
       .i_valid     (group_valid),
       .i_enable    (i_enable),
@@ -99,7 +103,8 @@ module nt_cdr
   // Eye count, aligned with the update stage
   // ===========================================================================
   nt_cdr_eye #(
-      .N_SYM(N_SYM)
+      .N_SYM   (N_SYM),
+      .EYE_SYMS(EYE_SYMS)
   ) u_eye (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -116,6 +121,7 @@ module nt_cdr
   ) u_lock (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (i_rate),
       .i_vote      (o_vote),
       .i_eye       (eye_count),
       .i_valid     (vote_valid),
@@ -139,9 +145,13 @@ module nt_cdr
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % 16 == 0)
-    else $fatal(1, "N_SYM must be a multiple of 16");
+    assert (N_SYM % 32 == 0)
+    else $fatal(1, "N_SYM must be a multiple of 32");
   end
+
+  // The rate changes only while the unit is held in reset
+  a_rate_stable :
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
 
   a_pi_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_pi_code));
@@ -151,9 +161,5 @@ module nt_cdr
       {o_loop_lock, o_lock, o_lol}
   ));
 `endif
-
-  // Rate in force, unused until the unit carries both rates
-  logic unused_rate;
-  assign unused_rate = i_rate;
 
 endmodule

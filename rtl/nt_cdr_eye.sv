@@ -6,7 +6,7 @@ module nt_cdr_eye
   import nt_pkg::*;
 #(
     parameter  int N_SYM    = NT_SYMS,
-    localparam int EYE_SYMS = (N_SYM < 32) ? N_SYM : 32,
+    parameter  int EYE_SYMS = 32,
     localparam int COUNT_W  = $clog2(EYE_SYMS + 1)
 ) (
     input  logic               i_clk,

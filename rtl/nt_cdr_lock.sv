@@ -10,6 +10,7 @@ module nt_cdr_lock
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  rate_e                     i_rate,
     input  logic signed [ VOTE_W-1:0] i_vote,
     input  logic        [  EYE_W-1:0] i_eye,
     input  logic                      i_valid,
@@ -39,6 +40,7 @@ module nt_cdr_lock
   localparam int DELTA_W = INTEG_W + 1;
   localparam int MOV_SHIFT = 12;
   localparam int MEASURE_W = 8;
+  localparam int BALANCE_W = VOTE_W;
   localparam logic [MEASURE_W-1:0] MEASURE_MAX = '1;
   localparam logic [WIN_BASE-1:0] BLOCK_END = '1;
   localparam int EYE_SUM_W = EYE_W + WIN_BASE;
@@ -102,17 +104,17 @@ module nt_cdr_lock
   logic        [EYE_SUM_W-1:0] block_wide_r;
   logic        [  BLOCK_W-1:0] block_abs;
   logic        [  BLOCK_W-1:0] block_shifted;
-  logic        [MEASURE_W-1:0] block_balance;
+  logic        [BALANCE_W-1:0] block_balance;
   logic        [EYE_SUM_W-1:0] wide_shifted;
   logic        [MEASURE_W-1:0] block_eye;
-  logic        [MEASURE_W-1:0] peak_nxt;
+  logic        [BALANCE_W-1:0] peak_nxt;
   logic        [MEASURE_W-1:0] eye_peak_nxt;
   logic signed [  DELTA_W-1:0] delta_nxt;
 
-  logic        [MEASURE_W-1:0] peak_r;
+  logic        [BALANCE_W-1:0] peak_r;
   logic        [MEASURE_W-1:0] eye_peak_r;
   logic                        measured_r;
-  logic        [MEASURE_W-1:0] balance_r;
+  logic        [BALANCE_W-1:0] balance_r;
   logic        [MEASURE_W-1:0] eye_r;
   logic signed [  DELTA_W-1:0] delta_r;
 
@@ -132,11 +134,10 @@ module nt_cdr_lock
     end
   end
 
-  // Largest block balance
+  // Largest block balance, at most 2^(VOTE_W-1) since V saturates
   assign block_abs = block_sum_r < 0 ? -block_sum_r : block_sum_r;
   assign block_shifted = block_abs >> WIN_BASE;
-  assign block_balance = (block_shifted > BLOCK_W'(MEASURE_MAX)) ? MEASURE_MAX :
-      MEASURE_W'(block_shifted);
+  assign block_balance = BALANCE_W'(block_shifted);
   assign peak_nxt = (block_balance > peak_r) ? block_balance : peak_r;
   assign delta_nxt = DELTA_W'(i_integ) - DELTA_W'(start_r);
 
@@ -174,6 +175,8 @@ module nt_cdr_lock
   logic [  DELTA_W-1:0] movement_abs;
   logic [  DELTA_W-1:0] movement_shifted;
   logic [MEASURE_W-1:0] movement;
+  logic [BALANCE_W-1:0] bal_lock;
+  logic [BALANCE_W-1:0] bal_unlock;
   logic                 loop_good;
   logic                 loop_bad;
   logic                 eye_good;
@@ -192,9 +195,12 @@ module nt_cdr_lock
   assign movement = (movement_shifted > DELTA_W'(MEASURE_MAX)) ? MEASURE_MAX :
       MEASURE_W'(movement_shifted);
 
-  // A window that is both good and bad counts as bad
-  assign loop_bad = balance_r > i_bal_unlock || movement > i_mov_unlock;
-  assign loop_good = !loop_bad && balance_r <= i_bal_lock && movement <= i_mov_lock;
+  // The balance thresholds are doubled in R212 against the vote of twice the
+  // symbols. A window that is both good and bad counts as bad.
+  assign bal_lock = BALANCE_W'(i_bal_lock) <<< (i_rate == RATE_R212);
+  assign bal_unlock = BALANCE_W'(i_bal_unlock) <<< (i_rate == RATE_R212);
+  assign loop_bad = balance_r > bal_unlock || movement > i_mov_unlock;
+  assign loop_good = !loop_bad && balance_r <= bal_lock && movement <= i_mov_lock;
   assign eye_bad = i_eye_on && eye_r > i_eye_unlock;
   assign eye_good = !eye_bad && (!i_eye_on || eye_r <= i_eye_lock);
 
@@ -248,6 +254,9 @@ module nt_cdr_lock
 
   a_lock_needs_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!o_lock && !measured_r) |=> !o_lock);
+
+  a_balance_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) block_shifted <= BLOCK_W'(1 << (VOTE_W - 1)));
 
   a_lock_needs_loop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock |-> o_loop_lock);

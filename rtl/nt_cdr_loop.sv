@@ -12,6 +12,7 @@ module nt_cdr_loop
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
+    input  rate_e                                  i_rate,
     input  logic signed [N_GROUP-1:0][GROUP_W-1:0] i_group,
     input  logic                                   i_valid,
     input  logic                                   i_enable,
@@ -44,8 +45,11 @@ module nt_cdr_loop
   localparam int DINT_W = INTEG_W + 1;
   localparam int INC_W = PROP_W + 1;
 
+  // The vote keeps its range per symbol, so R106 saturates one bit narrower
   localparam logic signed [SUM_W-1:0] VOTE_MAX = SUM_W'((1 <<< (VOTE_W - 1)) - 1);
   localparam logic signed [SUM_W-1:0] VOTE_MIN = -SUM_W'(1 <<< (VOTE_W - 1));
+  localparam logic signed [SUM_W-1:0] HALF_VOTE_MAX = SUM_W'((1 <<< (VOTE_W - 2)) - 1);
+  localparam logic signed [SUM_W-1:0] HALF_VOTE_MIN = -SUM_W'(1 <<< (VOTE_W - 2));
   localparam logic signed [SHIFT_W-1:0] PROP_MAX = (SHIFT_W'(1) <<< (PROP_W - 1)) - 1;
   localparam logic signed [SHIFT_W-1:0] PROP_MIN = -(SHIFT_W'(1) <<< (PROP_W - 1));
   localparam logic signed [SHIFT_W-1:0] DINT_MAX = (SHIFT_W'(1) <<< (DINT_W - 1)) - 1;
@@ -75,6 +79,8 @@ module nt_cdr_loop
   // Sum stage
   // ===========================================================================
   logic signed [  SUM_W-1:0] vote_sum;
+  logic signed [  SUM_W-1:0] vote_max;
+  logic signed [  SUM_W-1:0] vote_min;
   logic signed [ VOTE_W-1:0] vote_nxt;
   logic        [        4:0] kp;
   logic        [        4:0] ki;
@@ -96,7 +102,9 @@ module nt_cdr_loop
     end
   end
 
-  assign vote_nxt    = VOTE_W'(clip(SHIFT_W'(vote_sum), SHIFT_W'(VOTE_MIN), SHIFT_W'(VOTE_MAX)));
+  assign vote_max    = (i_rate == RATE_R212) ? VOTE_MAX : HALF_VOTE_MAX;
+  assign vote_min    = (i_rate == RATE_R212) ? VOTE_MIN : HALF_VOTE_MIN;
+  assign vote_nxt    = VOTE_W'(clip(SHIFT_W'(vote_sum), SHIFT_W'(vote_min), SHIFT_W'(vote_max)));
 
   // Gain shifts
   assign kp          = i_track ? i_kp_trk : i_kp_acq;
@@ -174,6 +182,7 @@ module nt_cdr_loop
   nt_cdr_slip u_slip (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_rate  (i_rate),
       .i_vote  (vote_r),
       .i_update(update),
       .i_clear (!i_enable || track_r || i_lock),

@@ -7,6 +7,7 @@ module nt_cdr_slip
 (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  rate_e                     i_rate,
     input  logic signed [ VOTE_W-1:0] i_vote,
     input  logic                      i_update,
     input  logic                      i_clear,
@@ -39,7 +40,8 @@ module nt_cdr_slip
   logic        [COUNT_W-1:0] quiet_r;
   logic        [COUNT_W-1:0] previous_r;
 
-  assign threshold = VOTE_W'({i_thr, THR_SHIFT'(0)});
+  // Doubled in R212 against the vote of twice the symbols
+  assign threshold = VOTE_W'({i_thr, THR_SHIFT'(0)}) <<< (i_rate == RATE_R212);
   assign lobe_pos  = i_vote >= threshold;
   assign lobe_neg  = !lobe_pos && i_vote <= -threshold;
   assign in_lobe   = lobe_pos || lobe_neg;

@@ -12,6 +12,7 @@ module nt_cdr_vote
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
+    input  rate_e                                  i_rate,
     input  err_t        [  N_SYM-1:0]              i_err,
     input  sym_t        [  N_SYM-1:0]              i_dec,
     input  logic                                   i_valid,
@@ -60,19 +61,32 @@ module nt_cdr_vote
   // ===========================================================================
   // Reset values e = 0 and d = 0 give a non-negative error and a negative
   // decision sign.
+  localparam int HALF = N_SYM / 2;
+
+  logic full_rate;
+  logic last_err_neg;
+  logic last_dec_pos;
+
+  assign full_rate    = i_rate == RATE_R212;
+  assign last_err_neg = full_rate ? err_neg[N_SYM-1] : err_neg[HALF-1];
+  assign last_dec_pos = full_rate ? dec_pos[N_SYM-1] : dec_pos[HALF-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       carry_err_neg_r <= 1'b0;
       carry_dec_pos_r <= 1'b0;
     end else if (i_valid) begin
-      carry_err_neg_r <= err_neg[N_SYM-1];
-      carry_dec_pos_r <= dec_pos[N_SYM-1];
+      carry_err_neg_r <= last_err_neg;
+      carry_dec_pos_r <= last_dec_pos;
     end
   end
 
   // ===========================================================================
   // Group sums
   // ===========================================================================
+  // Groups of the idle upper half sum to zero in R106
+  localparam int N_ACTIVE_GROUP = N_GROUP / 2;
+
   logic signed [N_GROUP-1:0][GROUP_W-1:0] group_nxt;
   logic signed [N_GROUP-1:0][GROUP_W-1:0] group_r;
   logic                                   valid_r;
@@ -88,6 +102,9 @@ module nt_cdr_vote
         down_count = down_count + (GROUP_W - 1)'(vote_down[g*GROUP+i]);
       end
       group_nxt[g] = $signed({1'b0, up_count}) - $signed({1'b0, down_count});
+      if (!full_rate && g >= N_ACTIVE_GROUP) begin
+        group_nxt[g] = '0;
+      end
     end
   end
 
@@ -109,8 +126,8 @@ module nt_cdr_vote
   // ===========================================================================
 `ifndef SYNTHESIS
   initial begin
-    assert (N_SYM % GROUP == 0)
-    else $fatal(1, "N_SYM must be a multiple of GROUP");
+    assert (HALF % GROUP == 0)
+    else $fatal(1, "N_SYM / 2 must be a multiple of GROUP");
   end
 
   a_vote_exclusive :

@@ -286,6 +286,7 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_disable_unlock``     nt_cdr_lock  no lock and no pulse after a disabled cycle
    ``a_lock_needs_window``  nt_cdr_lock  lock rises only after a window evaluation
    ``a_lock_needs_loop``    nt_cdr_lock  lock only with the loop flag
+   ``a_balance_range``      nt_cdr_lock  block balance at most 256
    ``a_count_range``        nt_cdr_eye   eye count at most the number of eye symbols
    ``a_pi_known``           nt_cdr       PI code never unknown out of reset
    ``a_status_known``       nt_cdr       flags and pulse never unknown out of reset
