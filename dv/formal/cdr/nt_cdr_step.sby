@@ -1,5 +1,5 @@
 # =============================================================================
-# nt_cdr_step.sby : PI code step proof at 16 symbols per word
+# nt_cdr_step.sby : PI code step proof at 32 symbols per word
 # =============================================================================
 
 [options]

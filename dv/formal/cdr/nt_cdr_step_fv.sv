@@ -5,10 +5,11 @@
 module nt_cdr_step_fv
   import nt_pkg::*;
 #(
-    parameter int N_SYM = 16
+    parameter int N_SYM = 32
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    input rate_e                 i_rate,
     input err_t      [N_SYM-1:0] i_err,
     input sym_t      [N_SYM-1:0] i_dec,
     input logic                  i_valid,
@@ -39,6 +40,7 @@ module nt_cdr_step_fv
   ) u_cdr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_rate      (i_rate),
       .i_err       (i_err),
       .i_dec       (i_dec),
       .i_valid     (i_valid),
@@ -76,12 +78,14 @@ module nt_cdr_step_fv
   logic     past_run_r = 1'b0;
   logic     past_frozen_r = 1'b0;
   pi_code_t past_code_r;
+  rate_e    past_rate_r;
   pi_code_t step;
 
   always_ff @(posedge i_clk) begin
     past_run_r    <= i_rst_n;
     past_frozen_r <= i_rst_n && (!i_enable || i_hold);
     past_code_r   <= pi_code;
+    past_rate_r   <= i_rate;
   end
 
   assign step = pi_code - past_code_r;
@@ -89,6 +93,13 @@ module nt_cdr_step_fv
   // ===========================================================================
   // Properties
   // ===========================================================================
+  // The rate is free, and changes only while the unit is held in reset
+  always_comb begin
+    if (past_run_r && i_rst_n) begin
+      u_rate : assume (i_rate == past_rate_r);
+    end
+  end
+
   always_comb begin
     if (past_run_r) begin
       a_step : assert (step == 7'd0 || step == 7'd1 || step == 7'd127);
