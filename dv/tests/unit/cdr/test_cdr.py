@@ -1,5 +1,5 @@
 # =============================================================================
-# test_cdr.py : nt_cdr open loop against the model's votes and loop filter
+# test_cdr.py : nt_cdr open loop in both rates against its own reference
 # =============================================================================
 
 from dataclasses import dataclass, field
@@ -7,8 +7,8 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM, pack
-from nt_ref_cdr import EYE_SYMS, LockDetector, LoopFilter, SlipDetector, eye_count, word_vote
+from nt_ref import pack
+from nt_ref_cdr import EYE_SYMS, LockDetector, LoopFilter, SlipDetector, eye_count
 from nt_unit_bench import UnitBench
 
 # =============================================================================
@@ -17,7 +17,12 @@ from nt_unit_bench import UnitBench
 LOCK_DELAY = 3          # last counted cycle of a window to the lock flag
 PIPELINE = 3            # word in to its update shown on o_integ
 ERR_MAX = 2047
+ERR_W = 12
+VOTE_W = 9
 TIMEOUT_MS = 600
+
+R106 = 0
+R212 = 1
 
 CAPTURE = 1 << 3
 PROMOTE = 1 << 2
@@ -33,44 +38,44 @@ def to_signed(value, bits):
 # =============================================================================
 # Stimulus
 # =============================================================================
-def random_word(rng):
-    errors = rng.integers(-ERR_MAX - 1, ERR_MAX + 1, N_SYM)
-    decisions = rng.integers(0, 4, N_SYM)
+def random_word(rng, count):
+    errors = rng.integers(-ERR_MAX - 1, ERR_MAX + 1, count)
+    decisions = rng.integers(0, 4, count)
     return errors, decisions
 
 
-def steady_word(rng, direction, mix=0.0):
+def steady_word(rng, count, direction, mix=0.0):
     """Word whose symbols all vote one way (d = + + - - ..., e(n) = +/- d(n-1)).
 
     mix replaces that share of the symbols with random ones.
     """
-    sign_d = np.tile([1, 1, -1, -1], N_SYM // 4)
-    decisions = np.where(sign_d > 0, rng.integers(2, 4, N_SYM),
-                         rng.integers(0, 2, N_SYM))
+    sign_d = np.tile([1, 1, -1, -1], count // 4)
+    decisions = np.where(sign_d > 0, rng.integers(2, 4, count),
+                         rng.integers(0, 2, count))
     previous = np.concatenate(([sign_d[-1]], sign_d[:-1]))
     sign_e = direction * previous
-    magnitude = rng.integers(0, ERR_MAX, N_SYM)
+    magnitude = rng.integers(0, ERR_MAX, count)
     errors = np.where(sign_e > 0, magnitude, -magnitude - 1)
     if mix:
-        chosen = rng.random(N_SYM) < mix
-        errors = np.where(chosen, rng.integers(-ERR_MAX - 1, ERR_MAX + 1, N_SYM),
+        chosen = rng.random(count) < mix
+        errors = np.where(chosen, rng.integers(-ERR_MAX - 1, ERR_MAX + 1, count),
                           errors)
-        decisions = np.where(chosen, rng.integers(0, 4, N_SYM), decisions)
+        decisions = np.where(chosen, rng.integers(0, 4, count), decisions)
     return errors, decisions
 
 
-def vote_word(rng, vote, carry):
+def vote_word(rng, count, vote, carry):
     """Word whose summed vote is exactly vote, given the carried e and d.
 
     Symbol n votes (sgn(e(n)) sgn(d(n-1)) - sgn(e(n-1)) sgn(d(n))) / 2, so
     d(n) fixes the second product and e(n) then picks the vote.
     """
-    wanted = np.zeros(N_SYM, dtype=np.int64)
-    wanted[rng.permutation(N_SYM)[:abs(vote)]] = 1 if vote > 0 else -1
+    wanted = np.zeros(count, dtype=np.int64)
+    wanted[rng.permutation(count)[:abs(vote)]] = 1 if vote > 0 else -1
     previous_e = 1 if carry[0] >= 0 else -1
     previous_d = 1 if carry[1] >= 2 else -1
-    errors = np.zeros(N_SYM, dtype=np.int64)
-    decisions = np.zeros(N_SYM, dtype=np.int64)
+    errors = np.zeros(count, dtype=np.int64)
+    decisions = np.zeros(count, dtype=np.int64)
     for n, want in enumerate(wanted.tolist()):
         if want:
             sign_d = -want * previous_e
@@ -88,12 +93,35 @@ def vote_word(rng, vote, carry):
 def shape_errors(word, rng, wide, threshold):
     """Word with its error signs kept and a share wide of abs(e) > threshold."""
     errors, decisions = word
+    count = len(errors)
     negative = errors < 0
-    chosen = rng.random(N_SYM) < wide
-    narrow = np.where(negative, rng.integers(1, threshold + 1, N_SYM),
-                      rng.integers(0, threshold + 1, N_SYM))
-    magnitude = np.where(chosen, rng.integers(threshold + 1, ERR_MAX + 1, N_SYM), narrow)
+    chosen = rng.random(count) < wide
+    narrow = np.where(negative, rng.integers(1, threshold + 1, count),
+                      rng.integers(0, threshold + 1, count))
+    magnitude = np.where(chosen, rng.integers(threshold + 1, ERR_MAX + 1, count), narrow)
     return np.where(negative, -magnitude, magnitude), decisions
+
+
+# =============================================================================
+# Reference of the rate
+# =============================================================================
+def active_vote(errors, decisions, carry, rate):
+    """Word vote V over the active symbols given, and the carry of the last.
+
+    The sum saturates to 8 bits in R106 and to 9 bits in R212, so V keeps its
+    range per symbol.
+    """
+    sign_e = [1 if e >= 0 else -1 for e in errors.tolist()]
+    sign_d = [1 if d >= 2 else -1 for d in decisions.tolist()]
+    previous_e = 1 if carry[0] >= 0 else -1
+    previous_d = 1 if carry[1] >= 2 else -1
+    total = 0
+    for e, d in zip(sign_e, sign_d):
+        total += (e * previous_d - previous_e * d) // 2
+        previous_e, previous_d = e, d
+    limit = 1 << (VOTE_W - 1 if rate == R212 else VOTE_W - 2)
+    vote = min(max(total, -limit), limit - 1)
+    return vote, (int(errors[-1]), int(decisions[-1]))
 
 
 def slip_vote(theta):
@@ -161,8 +189,15 @@ class Bench(UnitBench):
     cycle of a window by three cycles.
     """
 
-    def __init__(self, dut, test, seed, max_cycles):
+    def __init__(self, dut, test, seed, max_cycles, rate=R106):
         super().__init__(dut, test, seed, max_cycles)
+        # Every threshold compared with V is doubled in R212, and the idle
+        # upper half of an R106 word carries its own noise
+        self.rate = rate
+        self.width = len(dut.i_err) // ERR_W
+        self.active = self.width if rate == R212 else self.width // 2
+        self.scale = 2 if rate == R212 else 1
+        self.idle_rng = np.random.default_rng(seed + 1)
         self.ctrl = Controls()
         self.model_reset()
         self.locks = 0
@@ -190,13 +225,19 @@ class Bench(UnitBench):
         self.events = {}
 
     def drive_idle(self):
-        self.drive(np.zeros(N_SYM, dtype=np.int64),
-                   np.zeros(N_SYM, dtype=np.int64), 0, 0)
+        self.drive(np.zeros(self.active, dtype=np.int64),
+                   np.zeros(self.active, dtype=np.int64), 0, 0)
 
     def drive(self, errors, decisions, valid, snap):
         dut = self.dut
         ctrl = self.ctrl
-        dut.i_err.value = pack(errors, 12)
+        idle = self.width - self.active
+        if idle:
+            idle_errors, idle_decisions = random_word(self.idle_rng, idle)
+            errors = np.concatenate((errors, idle_errors))
+            decisions = np.concatenate((decisions, idle_decisions))
+        dut.i_rate.value = self.rate
+        dut.i_err.value = pack(errors, ERR_W)
         dut.i_dec.value = pack(decisions, 2)
         dut.i_valid.value = int(valid)
         dut.i_enable.value = ctrl.enable
@@ -231,7 +272,9 @@ class Bench(UnitBench):
                 self.fail("bench: lock settings changed inside a window",
                           "a disabled cycle first", params)
             old = self.lock
-            self.lock = LockDetector(*params, eye_syms=min(EYE_SYMS, N_SYM))
+            win, bal_lock, bal_unlock, *rest = params
+            self.lock = LockDetector(win, bal_lock * self.scale, bal_unlock * self.scale,
+                                     *rest, eye_syms=min(EYE_SYMS, self.width // 2))
             if old is not None:
                 for name in ("loop_locked", "eye_open", "loop_run", "eye_run"):
                     setattr(self.lock, name, getattr(old, name))
@@ -257,7 +300,7 @@ class Bench(UnitBench):
         if counted and not ctrl.hold:
             if not (word.track or self.loop_flag):
                 step = self.slip_detector.step(word.vote, ctrl.fd_step,
-                                                 ctrl.fd_thr)
+                                                 ctrl.fd_thr * self.scale)
                 if step:
                     self.steps[1 if step > 0 else -1] += 1
             increment = word.vote * (1 << word.kp) + integ_before
@@ -308,7 +351,7 @@ class Bench(UnitBench):
                             ctrl.track, self.stage1.eye)
 
         # vote stage and eye count
-        vote, carry = word_vote(errors, decisions, self.carry)
+        vote, carry = active_vote(errors, decisions, self.carry, self.rate)
         if valid:
             self.carry = carry
         self.stage1 = Stage(vote, bool(valid), eye=eye_count(errors, ctrl.eye_thr))
@@ -321,7 +364,7 @@ class Bench(UnitBench):
         await self.next_cycle()
         dut = self.dut
         if word is None:
-            word = random_word(self.rng)
+            word = random_word(self.rng, self.active)
         errors, decisions = word
 
         if reset:
@@ -339,7 +382,7 @@ class Bench(UnitBench):
         expected = self.expected
         seen = (dut.o_pi_code.value.to_unsigned(),
                 to_signed(dut.o_integ.value.to_unsigned(), 27),
-                to_signed(dut.o_vote.value.to_unsigned(), 8),
+                to_signed(dut.o_vote.value.to_unsigned(), VOTE_W),
                 int(dut.o_lock.value), int(dut.o_lol.value),
                 int(dut.o_loop_lock.value))
         wanted = (expected.code, expected.integ, expected.vote, expected.lock,
@@ -361,16 +404,22 @@ class Bench(UnitBench):
 
     async def vote(self, vote, valid=True, snap=0, wide=None):
         """One word with the given summed vote, and a share of wide errors."""
-        word = vote_word(self.rng, vote, self.carry)
+        word = vote_word(self.rng, self.active, vote, self.carry)
         if wide is not None:
             word = shape_errors(word, self.rng, wide, max(self.ctrl.eye_thr, 1))
         await self.step(word, valid=valid, snap=snap)
 
+    def steady(self, direction, mix=0.0):
+        return steady_word(self.rng, self.active, direction, mix)
+
     async def slip(self, cycles, direction, rate, theta=-8.0, noise=6):
-        """Votes of a phase slipping rate steps a cycle; returns the end phase."""
+        """Votes of a phase slipping rate steps a cycle; returns the end phase.
+
+        The votes of the slip follow the active symbol count.
+        """
         for _ in range(cycles):
             vote = slip_vote(theta) + int(self.rng.integers(-noise, noise + 1))
-            await self.vote(vote)
+            await self.vote(vote * self.scale)
             theta += direction * rate
         return theta
 
@@ -391,10 +440,24 @@ class Bench(UnitBench):
 # =============================================================================
 # Tests
 # =============================================================================
+def case_name(test, rate):
+    return test + ("_r212" if rate == R212 else "")
+
+
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_words(dut):
     """Random words and gaps with random gains, holds and profile changes."""
-    bench = Bench(dut, "test_random_words", 3101, max_cycles=1400)
+    await random_words(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_words_r212(dut):
+    """The same in R212, all symbols active."""
+    await random_words(dut, R212)
+
+
+async def random_words(dut, rate):
+    bench = Bench(dut, case_name("test_random_words", rate), 3101, max_cycles=1400, rate=rate)
     await bench.start()
     for _ in range(1200):
         ctrl = bench.ctrl
@@ -405,7 +468,7 @@ async def test_random_words(dut):
         ctrl.hold = int(bench.rng.random() < 0.1)
         mix = float(bench.rng.random())
         direction = 1 if bench.rng.random() < 0.5 else -1
-        await bench.step(steady_word(bench.rng, direction, mix),
+        await bench.step(bench.steady(direction, mix),
                          valid=bench.rng.random() < 0.9)
     bench.summary()
 
@@ -413,14 +476,23 @@ async def test_random_words(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_clamp_and_integrator_hold(dut):
     """Large gains clamp the increment both ways and hold the integrator."""
-    bench = Bench(dut, "test_clamp_and_integrator_hold", 3102, max_cycles=1400)
+    await clamp_and_integrator_hold(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_clamp_and_integrator_hold_r212(dut):
+    """The same in R212, all symbols active."""
+    await clamp_and_integrator_hold(dut, R212)
+
+
+async def clamp_and_integrator_hold(dut, rate):
+    bench = Bench(dut, case_name("test_clamp_and_integrator_hold", rate), 3102, max_cycles=1400, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     for kp, ki in ((24, 20), (31, 31), (0, 31), (20, 0), (26, 26), (5, 22)):
         ctrl.kp_acq, ctrl.ki_acq = kp, ki
         for direction in (1, -1, 1):
-            await bench.run(40, word=lambda d=direction: steady_word(
-                bench.rng, d, 0.2))
+            await bench.run(40, word=lambda d=direction: bench.steady(d, 0.2))
         await bench.run(20)
     if min(bench.held.values()) < 20 or min(bench.clamped.values()) < 20:
         bench.fail("clamped and held cycles each way", ">= 20",
@@ -431,13 +503,23 @@ async def test_clamp_and_integrator_hold(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_code_wrap(dut):
     """The code wraps 127 to 0 and 0 to 127, at one step a cycle."""
-    bench = Bench(dut, "test_code_wrap", 3103, max_cycles=900)
+    await code_wrap(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_code_wrap_r212(dut):
+    """The same in R212, all symbols active."""
+    await code_wrap(dut, R212)
+
+
+async def code_wrap(dut, rate):
+    bench = Bench(dut, case_name("test_code_wrap", rate), 3103, max_cycles=900, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.kp_acq, ctrl.ki_acq = 25, 0
-    await bench.run(140, word=lambda: steady_word(bench.rng, 1))
-    await bench.run(280, word=lambda: steady_word(bench.rng, -1))
-    await bench.run(150, word=lambda: steady_word(bench.rng, 1))
+    await bench.run(140, word=lambda: bench.steady(1))
+    await bench.run(280, word=lambda: bench.steady(-1))
+    await bench.run(150, word=lambda: bench.steady(1))
     if min(bench.wraps.values()) < 1:
         bench.fail("wraps each way", ">= 1", bench.wraps)
     bench.summary()
@@ -446,19 +528,29 @@ async def test_code_wrap(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_hold_and_disable(dut):
     """Hold and disable freeze the code and the integrator."""
-    bench = Bench(dut, "test_hold_and_disable", 3104, max_cycles=1200)
+    await hold_and_disable(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_hold_and_disable_r212(dut):
+    """The same in R212, all symbols active."""
+    await hold_and_disable(dut, R212)
+
+
+async def hold_and_disable(dut, rate):
+    bench = Bench(dut, case_name("test_hold_and_disable", rate), 3104, max_cycles=1200, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.kp_acq, ctrl.ki_acq = 14, 12
     for _ in range(50):
         ctrl.hold = int(bench.rng.random() < 0.5)
         await bench.run(int(bench.rng.integers(1, 8)),
-                        word=lambda: steady_word(bench.rng, 1, 0.3))
+                        word=lambda: bench.steady(1, 0.3))
     ctrl.hold = 0
     for _ in range(40):
         ctrl.enable = int(bench.rng.random() < 0.5)
         await bench.run(int(bench.rng.integers(1, 8)),
-                        word=lambda: steady_word(bench.rng, -1, 0.3))
+                        word=lambda: bench.steady(-1, 0.3))
     ctrl.enable = 1
     await bench.run(30)
     bench.summary()
@@ -467,7 +559,17 @@ async def test_hold_and_disable(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_lock_and_loss(dut):
     """Two good windows lock, a bad window loses lock with a pulse."""
-    bench = Bench(dut, "test_lock_and_loss", 3105, max_cycles=2400)
+    await lock_and_loss(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_lock_and_loss_r212(dut):
+    """The same in R212, all symbols active."""
+    await lock_and_loss(dut, R212)
+
+
+async def lock_and_loss(dut, rate):
+    bench = Bench(dut, case_name("test_lock_and_loss", rate), 3105, max_cycles=2400, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -479,12 +581,12 @@ async def test_lock_and_loss(dut):
     # balanced random votes lock, steady votes break the balance
     for _ in range(3):
         await bench.run(16 * 3, valid_prob=0.9)
-        await bench.run(20, word=lambda: steady_word(bench.rng, 1))
+        await bench.run(20, word=lambda: bench.steady(1))
     # integrator movement breaks lock with balanced votes
     ctrl.kp_acq, ctrl.ki_acq = 4, 4
     await bench.run(16 * 3)
     ctrl.ki_acq = 19
-    await bench.run(16 * 2, word=lambda: steady_word(bench.rng, -1, 0.8))
+    await bench.run(16 * 2, word=lambda: bench.steady(-1, 0.8))
     ctrl.ki_acq = 0
     await bench.run(16 * 3)
 
@@ -494,7 +596,7 @@ async def test_lock_and_loss(dut):
     ctrl.bal_lock, ctrl.bal_unlock = 2, 60
     ctrl.enable = 1
     for mix in (1.0, 0.6, 0.3, 1.0, 1.0, 0.2, 1.0):
-        await bench.run(16, word=lambda m=mix: steady_word(bench.rng, 1, m))
+        await bench.run(16, word=lambda m=mix: bench.steady(1, m))
 
     # disabling clears lock without a pulse
     ctrl.enable = 0
@@ -512,7 +614,7 @@ async def test_lock_and_loss(dut):
     ctrl.lock_win = 2
     ctrl.enable = 1
     await bench.run(64 * 3)
-    await bench.run(64, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.run(64, word=lambda: bench.steady(1, 0.5))
     await bench.settle()
     if bench.locks < 3 or bench.losses < 2:
         bench.fail("locks and losses of lock", ">= 3 and >= 2",
@@ -523,21 +625,31 @@ async def test_lock_and_loss(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_snapshot_restore_fallback(dut):
     """Capture, promote, restore and fallback of the integrator."""
-    bench = Bench(dut, "test_snapshot_restore_fallback", 3106, max_cycles=900)
+    await snapshot_restore_fallback(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_snapshot_restore_fallback_r212(dut):
+    """The same in R212, all symbols active."""
+    await snapshot_restore_fallback(dut, R212)
+
+
+async def snapshot_restore_fallback(dut, rate):
+    bench = Bench(dut, case_name("test_snapshot_restore_fallback", rate), 3106, max_cycles=900, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.kp_acq, ctrl.ki_acq = 8, 14
-    await bench.run(30, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.run(30, word=lambda: bench.steady(1, 0.5))
     await bench.step(snap=CAPTURE)
-    await bench.run(20, word=lambda: steady_word(bench.rng, -1, 0.5))
+    await bench.run(20, word=lambda: bench.steady(-1, 0.5))
     await bench.step(snap=PROMOTE)
-    await bench.run(20, word=lambda: steady_word(bench.rng, -1, 0.5))
+    await bench.run(20, word=lambda: bench.steady(-1, 0.5))
     await bench.step(snap=RESTORE)
     await bench.run(10)
     await bench.step(snap=FALLBACK)
-    await bench.run(10, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.run(10, word=lambda: bench.steady(1, 0.5))
     await bench.step(snap=RESTORE | FALLBACK)
-    await bench.run(10, word=lambda: steady_word(bench.rng, 1, 0.5))
+    await bench.run(10, word=lambda: bench.steady(1, 0.5))
 
     # commands in hold, invalid and disabled cycles
     for hold, valid, enable in ((1, 1, 1), (0, 0, 1), (0, 1, 0)):
@@ -545,7 +657,7 @@ async def test_snapshot_restore_fallback(dut):
         await bench.step(snap=CAPTURE, valid=valid)
         await bench.step(snap=PROMOTE, valid=valid)
         ctrl.hold, ctrl.enable = 0, 1
-        await bench.run(15, word=lambda: steady_word(bench.rng, 1, 0.5))
+        await bench.run(15, word=lambda: bench.steady(1, 0.5))
         await bench.step(snap=RESTORE)
         await bench.run(5)
 
@@ -553,7 +665,7 @@ async def test_snapshot_restore_fallback(dut):
     for _ in range(200):
         snap = int(bench.rng.choice([0, 0, 0, CAPTURE, PROMOTE, RESTORE,
                                      FALLBACK]))
-        await bench.step(steady_word(bench.rng, int(bench.rng.choice([-1, 1])),
+        await bench.step(bench.steady(int(bench.rng.choice([-1, 1])),
                                      0.5), snap=snap)
     bench.summary()
 
@@ -561,7 +673,17 @@ async def test_snapshot_restore_fallback(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_reset_mid_traffic(dut):
     """Resets of one to three cycles clear the votes, loop and lock."""
-    bench = Bench(dut, "test_reset_mid_traffic", 3107, max_cycles=1400)
+    await reset_mid_traffic(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_reset_mid_traffic_r212(dut):
+    """The same in R212, all symbols active."""
+    await reset_mid_traffic(dut, R212)
+
+
+async def reset_mid_traffic(dut, rate):
+    bench = Bench(dut, case_name("test_reset_mid_traffic", rate), 3107, max_cycles=1400, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.lock_win = 0
@@ -569,10 +691,10 @@ async def test_reset_mid_traffic(dut):
     for length in (1, 2, 3):
         for distance in range(1, 8):
             await bench.run(40, valid_prob=0.9)
-            await bench.run(distance, word=lambda: steady_word(bench.rng, 1))
+            await bench.run(distance, word=lambda: bench.steady(1))
             for _ in range(length):
                 await bench.step(reset=True)
-            await bench.run(10, word=lambda: steady_word(bench.rng, -1, 0.5))
+            await bench.run(10, word=lambda: bench.steady(-1, 0.5))
     bench.summary()
 
 
@@ -586,7 +708,17 @@ def acquire_gains(ctrl):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_slipping_loop(dut):
     """Slips each way at several rates step the integrator against the slip."""
-    bench = Bench(dut, "test_slipping_loop", 3108, max_cycles=5000)
+    await slipping_loop(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_slipping_loop_r212(dut):
+    """The same in R212, all symbols active."""
+    await slipping_loop(dut, R212)
+
+
+async def slipping_loop(dut, rate):
+    bench = Bench(dut, case_name("test_slipping_loop", rate), 3108, max_cycles=5000, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     acquire_gains(ctrl)
@@ -623,7 +755,17 @@ async def test_slipping_loop(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_acquisition_handover(dut):
     """Slip steps stop when lock is declared, with no jump of phase or I."""
-    bench = Bench(dut, "test_acquisition_handover", 3109, max_cycles=3000)
+    await acquisition_handover(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_acquisition_handover_r212(dut):
+    """The same in R212, all symbols active."""
+    await acquisition_handover(dut, R212)
+
+
+async def acquisition_handover(dut, rate):
+    bench = Bench(dut, case_name("test_acquisition_handover", rate), 3109, max_cycles=3000, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -661,7 +803,8 @@ async def test_acquisition_handover(dut):
         # a slip while locked takes no step until lock is lost
         locked_steps = dict(bench.steps)
         for _ in range(120):
-            await bench.vote(slip_vote(theta) + int(bench.rng.integers(-6, 7)))
+            vote = slip_vote(theta) + int(bench.rng.integers(-6, 7))
+            await bench.vote(vote * bench.scale)
             theta += direction * 0.8
             if bench.lock_flag and bench.steps != locked_steps:
                 bench.fail("slip steps while locked", "none", bench.steps)
@@ -676,7 +819,17 @@ async def test_acquisition_handover(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_false_lock(dut):
     """A fast slip averages its votes out over a window but never locks."""
-    bench = Bench(dut, "test_false_lock", 3110, max_cycles=4000)
+    await false_lock(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_false_lock_r212(dut):
+    """The same in R212, all symbols active."""
+    await false_lock(dut, R212)
+
+
+async def false_lock(dut, rate):
+    bench = Bench(dut, case_name("test_false_lock", rate), 3110, max_cycles=4000, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -695,7 +848,7 @@ async def test_false_lock(dut):
         for _ in range(16):
             for _ in range(64):
                 vote = 40 if (theta + 32) % 64 - 32 < 0 else -40
-                await bench.vote(vote)
+                await bench.vote(vote * bench.scale)
                 theta += 1.0
             if bench.lock_flag or bench.locks:
                 bench.fail(f"lock on a slipping loop, window {win}",
@@ -706,7 +859,17 @@ async def test_false_lock(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_integrator_200ppm(dut):
     """The integrator holds the +200 and -200 ppm values exactly."""
-    bench = Bench(dut, "test_integrator_200ppm", 3111, max_cycles=200)
+    await integrator_200ppm(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_integrator_200ppm_r212(dut):
+    """The same in R212, all symbols active."""
+    await integrator_200ppm(dut, R212)
+
+
+async def integrator_200ppm(dut, rate):
+    bench = Bench(dut, case_name("test_integrator_200ppm", rate), 3111, max_cycles=200, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.kp_acq, ctrl.fd_step = 0, 0
@@ -734,7 +897,17 @@ async def test_integrator_200ppm(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_slips(dut):
     """Random slips, gains, holds, gaps and track changes against the model."""
-    bench = Bench(dut, "test_random_slips", 3112, max_cycles=4200)
+    await random_slips(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_slips_r212(dut):
+    """The same in R212, all symbols active."""
+    await random_slips(dut, R212)
+
+
+async def random_slips(dut, rate):
+    bench = Bench(dut, case_name("test_random_slips", rate), 3112, max_cycles=4200, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     rng = bench.rng
@@ -751,7 +924,7 @@ async def test_random_slips(dut):
             ctrl.hold = int(rng.random() < 0.08)
             ctrl.enable = int(rng.random() > 0.002)
             vote = slip_vote(theta) + int(rng.integers(-6, 7))
-            await bench.vote(vote, valid=rng.random() < 0.9)
+            await bench.vote(vote * bench.scale, valid=rng.random() < 0.9)
             theta += direction * rate
     if min(bench.steps.values()) < 10 or bench.steps_dropped < 1:
         bench.fail("slip steps each way and steps dropped in the clamp",
@@ -763,7 +936,17 @@ async def test_random_slips(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_eye_lock_and_loss(dut):
     """A closed eye clears lock with a pulse and keeps the loop flag."""
-    bench = Bench(dut, "test_eye_lock_and_loss", 3113, max_cycles=1200)
+    await eye_lock_and_loss(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_eye_lock_and_loss_r212(dut):
+    """The same in R212, all symbols active."""
+    await eye_lock_and_loss(dut, R212)
+
+
+async def eye_lock_and_loss(dut, rate):
+    bench = Bench(dut, case_name("test_eye_lock_and_loss", rate), 3113, max_cycles=1200, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -809,7 +992,17 @@ async def test_eye_lock_and_loss(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_closed_eye_never_locks(dut):
     """Balanced votes at a closed eye, as on a mismatched channel, never lock."""
-    bench = Bench(dut, "test_closed_eye_never_locks", 3114, max_cycles=3000)
+    await closed_eye_never_locks(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_closed_eye_never_locks_r212(dut):
+    """The same in R212, all symbols active."""
+    await closed_eye_never_locks(dut, R212)
+
+
+async def closed_eye_never_locks(dut, rate):
+    bench = Bench(dut, case_name("test_closed_eye_never_locks", rate), 3114, max_cycles=3000, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -830,7 +1023,17 @@ async def test_closed_eye_never_locks(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_slip_closes_eye(dut):
     """A locked loop that starts to slip loses lock when the phase crosses the closed eye."""
-    bench = Bench(dut, "test_slip_closes_eye", 3115, max_cycles=2500)
+    await slip_closes_eye(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_slip_closes_eye_r212(dut):
+    """The same in R212, all symbols active."""
+    await slip_closes_eye(dut, R212)
+
+
+async def slip_closes_eye(dut, rate):
+    bench = Bench(dut, case_name("test_slip_closes_eye", rate), 3115, max_cycles=2500, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     ctrl.enable = 0
@@ -865,7 +1068,17 @@ async def test_slip_closes_eye(dut):
 @cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
 async def test_random_eye(dut):
     """Random eye shares, thresholds and windows against the model."""
-    bench = Bench(dut, "test_random_eye", 3116, max_cycles=12000)
+    await random_eye(dut, R106)
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_random_eye_r212(dut):
+    """The same in R212, all symbols active."""
+    await random_eye(dut, R212)
+
+
+async def random_eye(dut, rate):
+    bench = Bench(dut, case_name("test_random_eye", rate), 3116, max_cycles=12000, rate=rate)
     await bench.start()
     ctrl = bench.ctrl
     rng = bench.rng
