@@ -463,8 +463,8 @@ bits (taps 0 to 3 first, then taps 4 to 7, and so on, then h1, a, levels 0 and
 with E and Z of the gear in force in the visit cycle (``DEAD_ZONE`` in place
 of Z for the VGA code) and r = 0 in R106 and 1 in R212, the coefficient is
 raised by one LSB if A > D and lowered if A < -D. The dead zone is therefore
-a bound on the mean correlation per word of 160 active symbols, and keeps
-that meaning per symbol in both rates. Every bound of this document written
+a bound on the mean correlation per word in R106, and keeps that meaning per
+symbol in R212. Every bound of this document written
 as a multiple of D (2D and 4D of section DFE span, D of the drain) takes D
 with its r. While the MLSE switch is pending, the visit of h2 requests one LSB
 toward zero in place of this decision, whatever its sum, unless it waits
