@@ -824,8 +824,8 @@ A positive code step delays the sampling instant by 1/64 of the 53.125 GBd
 UI (0.294 ps). This fixed step is a requirement on the PHY interpolator in
 both rates: it is 1/64 UI in R106 and 1/32 UI in R212, where the 7-bit code
 counts 32 steps per UI and wraps every 4 UI. The code moves by -1, 0 or +1
-modulo 128 in every cycle. The integrator range of +/-4 steps per cycle covers
-+/-200 ppm (2.05 steps per cycle) in both rates. The vote word entering
+modulo 128 in every cycle. The integrator range of +/-4 steps per cycle
+covers +/-200 ppm (2.05 steps per cycle) in both rates. The vote word entering
 ``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. The gains and
 the acquire or track selection of a vote word are those in force in cycle t + 1,
 and the enable and hold those of cycle t + 2. Phase and I reset to zero.
