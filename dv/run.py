@@ -25,11 +25,34 @@ BUILD_ROOT = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve()
 # -----------------------------------------------------------------------------
 # Simulation configurations
 # -----------------------------------------------------------------------------
+# The model word: the port word once the lane model takes the rate per
+# instance, the R106 word (lower half of the port) before
+def model_word(port_sym):
+    text = (ROOT / "dv" / "model" / "nt_ref.py").read_text()
+    return port_sym if "def active_symbols" in text else port_sym // 2
+
+
+def top_env(port_sym):
+    return {"NT_N_SYM": str(model_word(port_sym)), "NT_PORT_SYM": str(port_sym)}
+
+
 CONFIGS = {
+    # Full-size top, 320 symbols
     "top": {
         "top": "nt_top",
         "filelist": "rtl/nt_top.f",
         "params": {},
+        "env": top_env(320),
+        "tests": "dv/tests/top",
+        "cover": True,
+    },
+    # Reduced top, 64 symbols, both rates legal; its R106 half is the
+    # 32-symbol top of release 1.0
+    "top64": {
+        "top": "nt_top",
+        "filelist": "rtl/nt_top.f",
+        "params": {"N_SYM": 64},
+        "env": top_env(64),
         "tests": "dv/tests/top",
         "cover": True,
     },
@@ -92,21 +115,38 @@ CONFIGS = {
         "top": "nt_top",
         "filelist": "rtl/nt_top.f",
         "params": {},
+        "env": top_env(320),
         "tests": "dv/tests/sweep",
         "build": "top",
         # The figure case reads the outcome of the point cases before it
         "whole_module": True,
     },
-    # Reduced word that the synthesized netlist is checked at, outside CI
-    "top32": {
-        "top": "nt_top",
-        "filelist": "rtl/nt_top.f",
-        "params": {"N_SYM": 32},
-        "env": {"NT_N_SYM": "32"},
-        "tests": "dv/tests/top",
-    },
 }
-OUTSIDE_CI = {"cdrsweep", "top32"}
+OUTSIDE_CI = {"cdrsweep"}
+
+# -----------------------------------------------------------------------------
+# Top-level modules by build in CI
+# -----------------------------------------------------------------------------
+# A full-size top cycle costs about twice a 64-symbol one, so CI runs on the
+# full-size top only the modules that measure a figure of the requirements
+# or of the rate work, and every other top-level module on the 64-symbol top.
+# Naming a configuration (dv/run.py top) or --whole-top runs every module of
+# that configuration.
+FULL_SIZE_MODULES = {
+    "test_latency", "test_ser", "test_ser_closed", "test_cold_start",
+    "test_bringup_ladder", "test_bringup_loss", "test_tracking",
+    "test_fault_campaign_a", "test_fault_campaign_b", "test_fault_campaign_c",
+    "test_fault_campaign_d", "test_fault_campaign_e", "test_rate_figures",
+}
+
+
+def ci_split(name, module):
+    """Whether a default (CI) run takes module on configuration name."""
+    if name == "top":
+        return module in FULL_SIZE_MODULES
+    if name == "top64":
+        return module not in FULL_SIZE_MODULES
+    return True
 
 # Coverage builds add line and branch points and the cover points of dv/cover
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -353,7 +393,9 @@ def parse_results(label, module, results):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("configs", nargs="*", default=[name for name in CONFIGS if name not in OUTSIDE_CI])
+    parser.add_argument("configs", nargs="*",
+                        help="configurations, by default those of CI with the top-level "
+                        "modules split between the two tops")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("-k", "--filter", default="", help="module name pattern")
     parser.add_argument("--seed", type=int, default=1)
@@ -363,13 +405,21 @@ def main():
                         help="run on the coverage build, one coverage.dat per test case")
     parser.add_argument("--first-fail", action="store_true",
                         help="stop at the first unexpected failure (mutant runs)")
+    parser.add_argument("--whole-top", action="store_true",
+                        help="without named configurations, every top-level module on "
+                        "the full-size top instead of the CI split")
     args = parser.parse_args()
+    split = not args.configs and not args.whole_top
+    if not args.configs:
+        args.configs = [name for name in CONFIGS if name not in OUTSIDE_CI
+                        and not (args.whole_top and name == "top64")]
 
     work = []
     builds = []
     for name in args.configs:
         tests = sorted((ROOT / CONFIGS[name]["tests"]).glob("test_*.py"))
-        modules = [path.stem for path in tests if args.filter in path.stem]
+        modules = [path.stem for path in tests if args.filter in path.stem
+                   and (not split or ci_split(name, path.stem))]
         if not modules:
             continue
         if all(build_dir_of(other) != build_dir_of(name) for other in builds):

@@ -60,6 +60,8 @@ module nt_top_cover
   logic            commit_req;
   logic            restore_in;
   logic            step_valid;
+  rate_e           rate;
+  int              last_active;
 
   assign state       = nt_top.u_seq.o_state;
   assign restart     = nt_top.u_seq.i_restart;
@@ -75,6 +77,10 @@ module nt_top_cover
   assign commit_req  = nt_top.u_regs.commit_req_r;
   assign restore_in  = nt_top.u_regs.i_restore;
   assign step_valid  = nt_top.u_adapt.step_valid;
+  assign rate        = nt_top.rate;
+
+  // Last active symbol of a word in the rate in force
+  assign last_active = (rate == RATE_R212) ? N_SYM - 1 : N_SYM / 2 - 1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) state_r <= '0;
@@ -94,7 +100,7 @@ module nt_top_cover
       last_dec_r  <= '0;
     end else begin
       dec_valid_r <= nt_top.u_lbdfe.o_dec_valid;
-      last_dec_r  <= nt_top.u_lbdfe.o_dec[N_SYM-1];
+      last_dec_r  <= nt_top.u_lbdfe.o_dec[last_active];
     end
   end
 
@@ -118,7 +124,7 @@ module nt_top_cover
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) prev_dec_r <= '0;
-    else prev_dec_r <= nt_top.u_lbdfe.o_dec[N_SYM-2];
+    else prev_dec_r <= nt_top.u_lbdfe.o_dec[last_active-1];
   end
 
   assign pair_word = seed_word && live.h2 != '0;
@@ -446,7 +452,7 @@ module nt_top_cover
     always_comb begin
       same[s] = 1'b1;
       for (int k = s; k < N_SYM; k += N_SLICE) begin
-        same[s] &= i_adc_data[k*ADC_W+:ADC_W] == i_adc_data[s*ADC_W+:ADC_W];
+        if (k <= last_active) same[s] &= i_adc_data[k*ADC_W+:ADC_W] == i_adc_data[s*ADC_W+:ADC_W];
       end
     end
 

@@ -2,6 +2,7 @@
 # nt_tb.py : shared top-level testbench helpers
 # =============================================================================
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -11,15 +12,32 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SLICE,
-                    N_SYM, RESET_SET, Banks, Ctrl, Lane, pack, pack_bits,
-                    unpack, unpack_bits)
+import nt_ref
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_SLICE, RESET_SET,
+                    Banks, Ctrl, Lane, pack, pack_bits, unpack, unpack_bits)
 from nt_ref_slice import SliceControl, SliceWrite, slice_window
 from nt_regmap import PROFILE_RESET, RegMap, mapped_addresses, register_table
 
 # =============================================================================
 # Constants
 # =============================================================================
+# Port word of the build (N_SYM of nt_top). An R106 word is its lower half,
+# and N_SYM names that word, as the tests of one rate use it.
+PORT_SYM = int(os.environ.get("NT_PORT_SYM", "320"))
+N_SYM = PORT_SYM // 2
+N_BITS = 2 * N_SYM
+RATE_R106 = 0
+RATE_R212 = 1
+RATE_NAMES = ("R106", "R212")
+
+# The lane model takes the rate per instance, or runs R106 words only
+MODEL_RATES = hasattr(nt_ref, "active_symbols")
+
+# Fill of the inactive upper half of i_adc_data and i_tx_data in R106:
+# random (default) or zero
+IDLE_FILL = os.environ.get("NT_IDLE_FILL", "random")
+IDLE_WORDS = 16
+
 CLOCK_NS = 4
 TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
 FIR_RESET = 0x00001500
@@ -71,10 +89,40 @@ def pack_dac(values):
                                       bitorder="little").tobytes(), "little")
 
 
-def rx_symbols(word):
+def rx_symbols(word, count=PORT_SYM):
     """Gray-coded bit pairs of a host word, symbol i = bits 2i+1:2i."""
-    bits = unpack_bits(word)
+    bits = unpack_bits(word & ((1 << 2 * count) - 1), 2 * count)
     return 2 * bits[1::2].astype(np.int64) + bits[0::2]
+
+
+def active_symbols(rate):
+    return PORT_SYM if rate == RATE_R212 else PORT_SYM // 2
+
+
+def new_lane(rate=RATE_R106, **kwargs):
+    """Lane model of a rate on the port word of the build."""
+    if MODEL_RATES:
+        return Lane(rate=rate, n_sym=PORT_SYM, **kwargs)
+    if rate != RATE_R106 or nt_ref.N_SYM != N_SYM:
+        raise CaseFailure(f"the lane model runs {nt_ref.N_SYM}-symbol words only, "
+                          f"{RATE_NAMES[rate]} on a {PORT_SYM}-symbol port needs "
+                          f"{active_symbols(rate)}")
+    return Lane(**kwargs)
+
+
+class IdleFill:
+    """Upper halves of the input ports in R106, drawn once per bench."""
+
+    def __init__(self, seed):
+        rng = np.random.default_rng(seed)
+        half = PORT_SYM // 2
+        zero = IDLE_FILL == "zero"
+        self.adc = [0 if zero else int.from_bytes(
+            rng.integers(0, 256, half, dtype=np.uint8).tobytes(), "little") << (8 * half)
+            for _ in range(IDLE_WORDS)]
+        self.tx = [0 if zero else int.from_bytes(
+            rng.integers(0, 256, PORT_SYM // 8, dtype=np.uint8).tobytes(),
+            "little") << PORT_SYM for _ in range(IDLE_WORDS)]
 
 
 def strobe_mask(strobe):
@@ -145,8 +193,11 @@ class Bench:
         self.prot_rng = np.random.default_rng(seed + 0x5A5A)
         self.regs = REGS
 
-        self.lane = Lane()
+        self.rate = RATE_R106
+        self.lane = new_lane(self.rate)
         self.banks = Banks()
+        self.idle = IdleFill(seed + 0x1D1E)
+        self.has_rate_port = hasattr(dut, "o_rate")
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
         self.slice_ctrl_word = 0
@@ -244,7 +295,8 @@ class Bench:
             await self.tick(tx=self.random_host(), reset=True,
                             first=(index == 0))
         self.resets += 1
-        self.lane.reset()
+        self.rate = RATE_R106
+        self.reset_lane()
         self.banks.reset()
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
@@ -255,6 +307,51 @@ class Bench:
         self.in_reset = False
         self.cycle = -1
         self.tx_taken = {}
+
+    # -------------------------------------------------------------------------
+    # Port words of the rate in force
+    # -------------------------------------------------------------------------
+    def adc_port(self, samples):
+        """ADC word in the lower symbols, the idle fill above in R106."""
+        word = pack_samples(samples)
+        if self.rate == RATE_R106:
+            word |= self.idle.adc[self.time % IDLE_WORDS]
+        return word
+
+    def tx_port(self, bits):
+        if bits is None:
+            return 0
+        word = pack_bits(bits)
+        if self.rate == RATE_R106:
+            word |= self.idle.tx[self.time % IDLE_WORDS]
+        return word
+
+    def active(self):
+        return active_symbols(self.rate)
+
+    def check_upper_zero(self, name, word, width):
+        """An output port's upper half is zero in R106."""
+        if self.rate != RATE_R106:
+            return
+        half = PORT_SYM // 2
+        upper = word >> (width * half)
+        if upper:
+            symbol = half + (((upper & -upper).bit_length() - 1) // width)
+            self.fail(f"{name} symbol {symbol} in R106 (upper half)", 0,
+                      (word >> (width * symbol)) & ((1 << width) - 1))
+
+    def check_rate(self, wanted, phase=""):
+        if not self.has_rate_port:
+            return
+        seen = self.port("o_rate")
+        self.expect(seen == wanted, f"o_rate{phase}", wanted, seen)
+
+    def reset_lane(self):
+        """Lane model after a reset, in R106."""
+        if MODEL_RATES and self.lane.rate != RATE_R106:
+            self.lane.restart(RATE_R106)
+        else:
+            self.lane.reset()
 
     def port(self, name):
         """Unsigned value of a port, its handle looked up once."""
@@ -473,10 +570,10 @@ class Bench:
     # Stimulus
     # -------------------------------------------------------------------------
     def random_adc(self, low=-128, high=127):
-        return self.rng.integers(low, high + 1, N_SYM)
+        return self.rng.integers(low, high + 1, self.active())
 
     def random_host(self):
-        return self.rng.integers(0, 2, N_BITS).astype(np.uint8)
+        return self.rng.integers(0, 2, 2 * self.active()).astype(np.uint8)
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -486,7 +583,7 @@ class Bench:
         self.cycle += 1
         if adc is None:
             adc = (self.adc_source(self.cycle) if self.adc_source
-                   else np.zeros(N_SYM, dtype=np.int64))
+                   else np.zeros(self.active(), dtype=np.int64))
         if tx is None and offer:
             tx = (self.tx_source(self.cycle) if self.tx_source
                   else self.random_host())
@@ -507,9 +604,9 @@ class Bench:
         self.drive("i_rst_n", int(not reset))
         if adc is None:
             adc = self.random_adc()
-        self.drive("i_adc_data", pack_samples(adc))
+        self.drive("i_adc_data", self.adc_port(adc))
         self.drive("i_tx_valid", int(tx is not None))
-        self.drive("i_tx_data", pack_bits(tx) if tx is not None else 0)
+        self.drive("i_tx_data", self.tx_port(tx))
         if reset:
             self.drive_apb_idle()
         else:
@@ -548,6 +645,9 @@ class Bench:
                              ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0)):
             seen = uint(getattr(dut, name))
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
+        if self.has_rate_port:
+            seen = uint(dut.o_rate)
+            self.note(seen == RATE_R106, f"o_rate {phase}", RATE_R106, seen)
 
     def compare(self, out, live):
         port = self.port
@@ -555,16 +655,22 @@ class Bench:
         ready = port("o_tx_ready")
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
+        self.check_rate(self.rate)
+
         dac = port("o_dac_data")
         wanted = pack_dac(out.dac)
         if dac != wanted:
-            seen = unpack(dac, 7, N_SYM, signed=True)
+            self.check_upper_zero("o_dac_data", dac, 7)
+            seen = unpack(dac, 7, len(out.dac), signed=True)
             symbol = int(np.flatnonzero(seen != out.dac)[0])
             self.fail(f"o_dac_data symbol {symbol}", int(out.dac[symbol]),
                       int(seen[symbol]))
 
         valid = port("o_rx_valid")
-        data = port("o_rx_data") if valid else None
+        data = port("o_rx_data")
+        self.check_upper_zero("o_rx_data", data, 2)
+        if not valid:
+            data = None
         irq = port("o_irq")
         self.log.append(Observation(self.time, self.cycle, valid, data, irq,
                                     out))

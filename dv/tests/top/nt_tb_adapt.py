@@ -10,7 +10,8 @@ import numpy as np
 
 from nt_adapt_loops import (MSE_MARGIN_DB, TAP_TOLERANCE, fir_response,  # noqa: F401
                             level_unit, mmse_reference, mse_limit)
-from nt_ref import N_SLICE, N_SYM, N_TAPS, SRC_PRBS31, CoefSet
+from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
+from nt_tb import N_SYM
 from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS,
                            SequencerBench, record, results_file,
                            sequencer_start)

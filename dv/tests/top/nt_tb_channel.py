@@ -13,10 +13,10 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import FloatRx, best_setting, operating_point, quantize
-from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack_bits, unpack_bits
+from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import Bench, pack_samples, rx_symbols
+from nt_tb import N_SYM, Bench, rx_symbols
 
 # =============================================================================
 # Constants
@@ -202,7 +202,7 @@ class ChannelBench(Bench):
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
         word = self.adc.step(drive_pi, port("o_vga_code"), port("o_ctle_code"))
         self.drive("i_rst_n", int(not reset))
-        self.drive("i_adc_data", pack_samples(word))
+        self.drive("i_adc_data", self.adc_port(word))
         self.drive("i_tx_valid", 0)
         self.drive("i_tx_data", 0)
         if reset:
@@ -216,7 +216,11 @@ class ChannelBench(Bench):
 
         # outputs of this cycle, read once for the model and the watchers
         self.rx_valid = port("o_rx_valid")
-        self.rx_data = port("o_rx_data") if self.rx_valid else None
+        self.rx_data = port("o_rx_data")
+        self.check_upper_zero("o_rx_data", self.rx_data, 2)
+        if not self.rx_valid:
+            self.rx_data = None
+        self.check_rate(self.rate)
         self.vga_code = port("o_vga_code")
         self.ctle_code = port("o_ctle_code")
         self.link_up = port("o_link_up")

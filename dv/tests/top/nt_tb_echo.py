@@ -11,7 +11,8 @@ from nt_adc import Adc
 from nt_channel import Channel
 from nt_floatrx import (CTLE_CODE, SYMBOL_POWER, TAPS, VGA_CODE, best_setting,
                         noise_lags, quantize, round_half_away, symbol_response)
-from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet
+from nt_ref import MODE_DFE, MODE_MLSE, CoefSet
+from nt_tb import N_SYM
 from nt_regmap import CONTROL_RESET, PROFILE_RESET
 from nt_tb_channel import (ALIGN_CENTRE, ALIGN_SPAN, CDR_NOISE, LOST_WORDS,
                            PI_STEPS, SEARCH_EVERY, WORD_ERROR_LIMIT,

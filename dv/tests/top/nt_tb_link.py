@@ -11,7 +11,7 @@ from nt_channel import Channel
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
-from nt_ref import N_SYM
+from nt_tb import N_SYM
 from nt_regmap import CONTROL_RESET
 from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY,
                            COLD_START_CYCLES, COLD_START_RUN, PI_STEPS,

@@ -4,8 +4,8 @@
 
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM, N_TAPS, CoefSet, to_signed
-from nt_tb import Bench
+from nt_ref import N_SLICE, N_TAPS, CoefSet, to_signed
+from nt_tb import N_SYM, Bench
 
 # =============================================================================
 # Constants

@@ -4,11 +4,11 @@
 
 import numpy as np
 
-from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_SYM,
-                    N_TAPS, SRC_PRBS31)
+from nt_ref import (DFE_DEPTH, LAT_DEC, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, N_TAPS,
+                    SRC_PRBS31)
 from nt_ref_mon import (EyeScanner, MseEstimator, burst_replay, replay,
                         snr_trace, value_at)
-from nt_tb import TABLE, merge, uint
+from nt_tb import N_SYM, TABLE, merge, uint
 from nt_tb_loops import LoopBench
 
 # =============================================================================

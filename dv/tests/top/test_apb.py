@@ -7,9 +7,9 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM, RESET_SET, CoefSet
+from nt_ref import RESET_SET, CoefSet
 from nt_regmap import register_table
-from nt_tb import MAPPED, Bench, merge
+from nt_tb import N_SYM, MAPPED, Bench, merge
 
 SEED = 701
 

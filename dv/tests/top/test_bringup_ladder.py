@@ -8,7 +8,8 @@ from types import SimpleNamespace
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM, PRESET_TARGETS, PRESETS, RESET_SET, CoefSet
+from nt_ref import PRESET_TARGETS, PRESETS, RESET_SET, CoefSet
+from nt_tb import N_SYM
 from nt_ref_mon import BankState, bank_cycle
 from nt_ref_seq import FIT_ABOVE, FIT_BELOW, PresetLadder
 from nt_tb_adapt import freeze_word

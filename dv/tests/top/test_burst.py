@@ -4,7 +4,8 @@
 
 import cocotb
 
-from nt_ref import N_SYM, SRC_PRBS31
+from nt_ref import SRC_PRBS31
+from nt_tb import N_SYM
 from nt_ref_mon import BURST_BINS, burst_class
 from nt_tb_mon import HOST_DELAY, MonBench, command_at, read_at, run_polling
 

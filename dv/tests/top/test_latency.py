@@ -8,8 +8,8 @@ import cocotb
 import numpy as np
 
 from nt_ref import (LAT_DEC, LAT_DFE, LAT_FFE, LAT_MLSE, LAT_RXFE, MODE_DFE,
-                    MODE_MLSE, N_SYM, CoefSet)
-from nt_tb import Bench, rx_symbols
+                    MODE_MLSE, CoefSet)
+from nt_tb import N_SYM, Bench, rx_symbols
 
 SEED = 601
 RESETS = 3

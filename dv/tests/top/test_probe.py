@@ -9,13 +9,13 @@ import cocotb
 import numpy as np
 
 from nt_adapt_loops import Loops, LoopSet, run
-from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, N_TAPS, RESET_SET, CoefSet,
-                    Lane, word_mode)
+from nt_ref import (MODE_DFE, MODE_MLSE, N_TAPS, RESET_SET, CoefSet, Lane,
+                    word_mode)
 from nt_ref_cdr import LockDetector, LoopFilter, eye_count, word_vote
 from nt_ref_closed import AT_ERROR, transfer_tap
 from nt_ref_mon import burst_replay, replay
 from nt_regmap import register_table
-from nt_tb import TABLE, Bench, merge, uint
+from nt_tb import N_SYM, TABLE, Bench, merge, uint
 from nt_tb_mon import SNAP_BITS, force_for_cycle, force_handle
 
 SEED = 2101

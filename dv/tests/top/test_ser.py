@@ -8,7 +8,8 @@ import cocotb
 import numpy as np
 
 from nt_floatrx import CTLE_CODE, NOISE, VGA_CODE, FloatRx, best_setting, echo_channel
-from nt_ref import N_SYM, Lane
+from nt_ref import Lane
+from nt_tb import N_SYM
 from nt_tb_channel import (WORD_ERROR_LIMIT, ChannelBench, bit_pairs, record)
 
 RESULTS = "ser.json"

@@ -7,7 +7,8 @@ from dataclasses import replace
 import cocotb
 
 from nt_floatrx import echo_channel
-from nt_ref import MODE_MLSE, N_SYM
+from nt_ref import MODE_MLSE
+from nt_tb import N_SYM
 from nt_tb_channel import (COLD_START_CYCLES, COLD_START_RUN, bring_up,
                            checker_failures, finish_figures, new_watch, record,
                            record_with_model, watch_until)

@@ -5,8 +5,7 @@
 import cocotb
 import numpy as np
 
-from nt_ref import N_SYM
-from nt_tb import Bench
+from nt_tb import N_SYM, Bench
 
 SEED = 1901
 LAT_RXFE = 3

@@ -7,8 +7,8 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM, SRC_PRBS31, CoefSet
-from nt_tb import merge
+from nt_ref import N_SLICE, SRC_PRBS31, CoefSet
+from nt_tb import N_SYM, merge
 from nt_tb_loops import LoopBench, slice_fields, slice_word
 
 SEED = 401

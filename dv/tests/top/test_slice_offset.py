@@ -5,7 +5,8 @@
 import cocotb
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM
+from nt_ref import N_SLICE
+from nt_tb import N_SYM
 from nt_tb_loops import LoopBench, slice_fields
 
 SEED = 431

@@ -7,7 +7,8 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM
+from nt_ref import N_SLICE
+from nt_tb import N_SYM
 from nt_ref_slice import GAIN_RANGE, RECENTER_DELAY, STEP_DELAY, WIN_BASE
 from nt_tb_loops import slice_fields, slice_word
 from nt_tb_mon import SNAP_BITS, force_for_cycle, force_handle

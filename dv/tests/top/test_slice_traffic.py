@@ -5,7 +5,8 @@
 import cocotb
 import numpy as np
 
-from nt_ref import N_SLICE, N_SYM
+from nt_ref import N_SLICE
+from nt_tb import N_SYM
 from nt_ref_slice import RECENTER_DELAY, STEP_DELAY, WIN_BASE
 from nt_tb_loops import LoopBench, slice_fields, slice_word
 from test_slice import sensitive_set
