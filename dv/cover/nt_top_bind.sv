@@ -16,5 +16,6 @@ bind nt_top nt_top_cover #(
     .i_paddr   (i_paddr),
     .o_pslverr (o_pslverr),
     .o_rx_valid(o_rx_valid),
+    .o_tx_ready(o_tx_ready),
     .o_pi_code (o_pi_code)
 );

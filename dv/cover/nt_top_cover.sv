@@ -18,6 +18,7 @@ module nt_top_cover
     input logic [           11:0] i_paddr,
     input logic                   o_pslverr,
     input logic                   o_rx_valid,
+    input logic                   o_tx_ready,
     input logic [       PI_W-1:0] o_pi_code
 );
 
@@ -86,6 +87,65 @@ module nt_top_cover
     if (!i_rst_n) state_r <= '0;
     else state_r <= state;
   end
+
+  // ===========================================================================
+  // Line rate and rate change
+  // ===========================================================================
+  // A change is seen at the ports: out of reset o_tx_ready is low only in the
+  // first cycle and from the start of a change to its end.
+  logic  ready_seen_r;
+  logic  changing;
+  logic  changing_r;
+  rate_e rate_r;
+  rate_e start_rate_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_seen_r <= 1'b0;
+      changing_r   <= 1'b0;
+      rate_r       <= RATE_R106;
+      start_rate_r <= RATE_R106;
+    end else begin
+      ready_seen_r <= ready_seen_r || o_tx_ready;
+      changing_r   <= changing;
+      rate_r       <= rate;
+      if (changing && !changing_r) start_rate_r <= rate;
+    end
+  end
+
+  assign changing = ready_seen_r && !o_tx_ready;
+
+  c_rate_r106_word :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R106 && o_rx_valid);
+  c_rate_r212_word :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && o_rx_valid);
+  c_rate_change_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate_r == RATE_R106 && rate == RATE_R212);
+  c_rate_change_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate_r == RATE_R212 && rate == RATE_R106);
+  c_rate_restart_same :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    changing_r && !changing && rate == start_rate_r);
+  c_rate_change_traffic :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && !changing_r && o_rx_valid);
+  c_rate_meet_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && commit_req);
+  c_rate_meet_restore :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && restore_in);
+  c_rate_meet_fallback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && nt_top.u_regs.i_fallback);
+  c_rate_meet_preset_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && nt_top.u_seq.o_preset_load);
+  c_rate_held_commit_applied :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing_r && !changing && commit);
+  c_rate_meet_reset :
+  cover property (@(posedge i_clk) changing_r && !i_rst_n);
+  c_rate_r212_restore :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && snap.restore);
+  c_rate_r212_fallback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && snap.fallback);
+  c_rate_r212_link_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && state == ST_TRACK);
 
   // ===========================================================================
   // Corner cases of the requirements

@@ -38,6 +38,10 @@ MODEL_RATES = hasattr(nt_ref, "active_symbols")
 IDLE_FILL = os.environ.get("NT_IDLE_FILL", "random")
 IDLE_WORDS = 16
 
+# Rate change: DRAIN holds the transmit latency, then RESTART
+TX_LATENCY = nt_ref.LAT_TX
+RESTART_CYCLES = 2
+
 CLOCK_NS = 4
 TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
 FIR_RESET = 0x00001500
@@ -164,6 +168,32 @@ class Transfer:
 
 
 @dataclass
+class RateChange:
+    """One rate change by bench cycles: DRAIN from start, RESTART from
+    restart for RESTART_CYCLES cycles, the lane in the new rate from the last
+    RESTART cycle (its cycle 0)."""
+    old: int
+    start: int
+    new: int = None
+    held_commits: list = field(default_factory=list)
+
+    @property
+    def restart(self):
+        return self.start + TX_LATENCY
+
+    @property
+    def first(self):
+        return self.restart + RESTART_CYCLES - 1
+
+    def phase(self, cycle):
+        if cycle < self.start or cycle > self.first:
+            return None
+        if cycle < self.restart:
+            return "drain"
+        return "first" if cycle == self.first else "restart"
+
+
+@dataclass
 class Observation:
     time: int
     cycle: int
@@ -194,6 +224,9 @@ class Bench:
         self.regs = REGS
 
         self.rate = RATE_R106
+        self.change = None
+        self.changes = []
+        self.rate_cycle = None
         self.lane = new_lane(self.rate)
         self.banks = Banks()
         self.idle = IdleFill(seed + 0x1D1E)
@@ -296,6 +329,8 @@ class Bench:
                             first=(index == 0))
         self.resets += 1
         self.rate = RATE_R106
+        self.change = None
+        self.rate_cycle = None
         self.reset_lane()
         self.banks.reset()
         self.ctrl_word = 0
@@ -346,12 +381,80 @@ class Bench:
         seen = self.port("o_rate")
         self.expect(seen == wanted, f"o_rate{phase}", wanted, seen)
 
+    # -------------------------------------------------------------------------
+    # Rate change
+    # -------------------------------------------------------------------------
+    def requested_rate(self):
+        """CTRL.RATE as it stands in this cycle."""
+        return self.regs.get("CTRL", "RATE", self.ctrl_word)
+
+    def advance_rate(self):
+        """Rate in force and change phase of self.cycle, once per cycle."""
+        if self.rate_cycle == self.cycle or self.cycle < 0:
+            return
+        self.rate_cycle = self.cycle
+        change = self.change
+        if change is not None and self.cycle > change.first:
+            self.change = change = None
+        if change is None:
+            if self.has_rate_field() and self.requested_rate() != self.rate:
+                # the change starts in the cycle after CTRL.RATE differs
+                self.change = RateChange(old=self.rate, start=self.cycle + 1)
+                self.changes.append(self.change)
+            return
+        if self.cycle == change.restart:
+            change.new = self.requested_rate()
+            self.rate = change.new
+            if not MODEL_RATES:
+                raise CaseFailure(f"{self.where()}: a rate change needs the "
+                                  "lane model of both rates")
+
+    def has_rate_field(self):
+        try:
+            self.regs.field("CTRL", "RATE")
+        except KeyError:
+            return False
+        return True
+
+    def change_phase(self):
+        return None if self.change is None else self.change.phase(self.cycle)
+
+    def restart_lane(self):
+        """Last RESTART cycle: the lane as after a reset in the new rate."""
+        change = self.change
+        self.lane.restart(self.rate)
+        self.banks.restart(self.rate, self.cycle)
+        self.slice_restart()
+        # a commit held by the change is applied in the first cycle after it
+        if change.held_commits:
+            self.banks.commit(self.cycle)
+
+    def slice_restart(self):
+        """Model state of the slices beyond the lane, reset by a change."""
+
+    async def wait_rate(self, rate, since=0, limit=64):
+        """Steps until a change after the first since changes has put rate
+        in force and reached its last RESTART cycle; returns it."""
+        for _ in range(limit):
+            done = [change for change in self.changes[since:]
+                    if change.new == rate and self.cycle >= change.first]
+            if done:
+                return done[-1]
+            await self.step()
+        self.fail(f"change to {RATE_NAMES[rate]}", f"within {limit} cycles",
+                  f"rate {RATE_NAMES[self.rate]}")
+
+    async def set_rate(self, rate):
+        """Writes CTRL.RATE and steps to the last cycle of the change."""
+        since = len(self.changes)
+        await self.set_ctrl(rate=rate)
+        return await self.wait_rate(rate, since)
+
     def reset_lane(self):
         """Lane model after a reset, in R106."""
         if MODEL_RATES and self.lane.rate != RATE_R106:
-            self.lane.restart(RATE_R106)
-        else:
-            self.lane.reset()
+            self.lane.set_rate(RATE_R106)
+        self.lane.reset()
 
     def port(self, name):
         """Unsigned value of a port, its handle looked up once."""
@@ -474,8 +577,11 @@ class Bench:
         elif addr == regs.addr("CMD"):
             if transfer.strobe & 1 and transfer.data & regs.const(
                     "CMD_COMMIT_MASK"):
-                self.banks.commit(transfer.access_cycle)
                 self.commits.append(transfer.access_cycle)
+                if self.commit_held(transfer.access_cycle):
+                    self.change.held_commits.append(transfer.access_cycle)
+                else:
+                    self.banks.commit(transfer.access_cycle)
         elif regs.bank("SHADOW") <= addr < regs.bank("SHADOW") + 0x80:
             index = (addr - regs.bank("SHADOW")) // 4
             self.banks.write_shadow(index, transfer.data, transfer.strobe)
@@ -487,6 +593,11 @@ class Bench:
             self.prof_adapt[profile] = merge(self.prof_adapt[profile],
                                              transfer.data, transfer.strobe,
                                              register.mask)
+
+    def commit_held(self, cycle):
+        """A commit whose request falls in a change waits for its end."""
+        change = self.change
+        return change is not None and change.start - 1 <= cycle < change.first
 
     def slice_write(self, transfer):
         """SLICE write of this access phase, for the model's front end."""
@@ -581,6 +692,7 @@ class Bench:
     async def step(self, adc=None, tx=None, offer=True):
         """One cycle of traffic. adc and tx default to the sources."""
         self.cycle += 1
+        self.advance_rate()
         if adc is None:
             adc = (self.adc_source(self.cycle) if self.adc_source
                    else np.zeros(self.active(), dtype=np.int64))
@@ -621,11 +733,21 @@ class Bench:
             self.check_reset_outputs(last=True)
 
         transfer = self.sample_apb()
+        self.advance_rate()
+        phase = self.change_phase()
+        if phase == "first":
+            self.restart_lane()
         ctrl = Ctrl.from_words(self.ctrl_word, self.fir_word)
         live = self.banks.live_at(self.cycle)
-        out = self.lane.step(adc=adc, tx_bits=tx, ctrl=ctrl, live=live,
+        # o_tx_ready is low from the start of a change to its end
+        out = self.lane.step(adc=adc, tx_bits=None if phase else tx,
+                             ctrl=ctrl, live=live,
                              slice_control=self.slice_control(),
                              slice_write=self.slice_write(transfer))
+        if phase:
+            out.tx_ready = 0
+        if phase == "restart":
+            out.rx_valid = 0
         if out.tx_ready and tx is not None:
             self.tx_taken[self.cycle] = tx
         self.compare(out, live)
@@ -659,7 +781,11 @@ class Bench:
 
         dac = port("o_dac_data")
         wanted = pack_dac(out.dac)
-        if dac != wanted:
+        if self.change_phase() == "restart":
+            # The DAC word of the first RESTART cycle is the old pipeline's
+            # last; only its idle half is checked in the new rate.
+            self.check_upper_zero("o_dac_data", dac, 7)
+        elif dac != wanted:
             self.check_upper_zero("o_dac_data", dac, 7)
             seen = unpack(dac, 7, len(out.dac), signed=True)
             symbol = int(np.flatnonzero(seen != out.dac)[0])

@@ -11,7 +11,6 @@ import numpy as np
 from nt_adapt_loops import (MSE_MARGIN_DB, TAP_TOLERANCE, fir_response,  # noqa: F401
                             level_unit, mmse_reference, mse_limit)
 from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
-from nt_tb import N_SYM
 from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS,
                            SequencerBench, record, results_file,
                            sequencer_start)
@@ -84,7 +83,7 @@ class AdaptBench(LoopBench):
     def channel_word(self, cycle):
         samples = self.scale * self.loop_word(cycle).astype(float)
         if self.sigma:
-            samples += self.noise_rng.normal(0.0, self.sigma, N_SYM)
+            samples += self.noise_rng.normal(0.0, self.sigma, len(samples))
         samples = np.clip(np.rint(samples), -128, 127).astype(np.int64)
         if self.fault is not None:
             samples = self.fault(samples)
@@ -190,7 +189,7 @@ def signal_loss(samples):
 def stuck_slice(slice_index, code):
     def fault(samples):
         samples = samples.copy()
-        samples[np.arange(N_SYM) % N_SLICE == slice_index] = code
+        samples[np.arange(len(samples)) % N_SLICE == slice_index] = code
         return samples
     return fault
 

@@ -16,7 +16,7 @@ from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import N_SYM, Bench, rx_symbols
+from nt_tb import N_SYM, RATE_R106, Bench, rx_symbols
 
 # =============================================================================
 # Constants
@@ -145,19 +145,24 @@ class ChannelBench(Bench):
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
                  ppm=0.0, phase=None, fixed_pi=None, follow=False, dfe_taps=1,
-                 channel=None):
+                 channel=None, rate=RATE_R106):
         super().__init__(dut, test, seed, max_cycles)
         self.follow = follow
+        self.phy_rate = RATE_R106
         self.forced_step = None
         self.model_words = 0
         if follow:
             self.lane = ClosedLane()
+        # the channel class and operating point of the rate the test runs in
+        extra = {} if rate == RATE_R106 else {"rate": rate}
         self.channel, self.setting, self.pi_optimum = operating_point(
-            mode, noise, dfe_taps=dfe_taps, channel=channel)
+            mode, noise, dfe_taps=dfe_taps, channel=channel, **extra)
         self.quantized = quantize(self.setting)
         self.mode = mode
         self.tx = FarTx(source="prbs31", seed=seed)
-        self.phase = self.pi_optimum / PI_STEPS if phase is None else phase
+        # 64 interpolator steps per UI in R106, 32 in R212
+        steps = PI_STEPS if rate == RATE_R106 else PI_STEPS // 2
+        self.phase = self.pi_optimum / steps if phase is None else phase
         self.fixed_pi = fixed_pi
         self.adc = Adc(self.channel, self.tx, ppm=ppm, phase=self.phase,
                        pi_code=0, vga_code=32, ctle_code=0, seed=seed + 1)
@@ -198,6 +203,11 @@ class ChannelBench(Bench):
         port = self.port
 
         await self.falling
+        if not reset:
+            self.advance_rate()
+        # the PHY runs at the rate that o_rate shows in this cycle
+        if self.has_rate_port:
+            self.follow_phy_rate(port("o_rate"))
         pi_code = port("o_pi_code")
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
         word = self.adc.step(drive_pi, port("o_vga_code"), port("o_ctle_code"))
@@ -235,17 +245,37 @@ class ChannelBench(Bench):
             self.apply_write(transfer)
         if self.rx_valid:
             if self.keep_rx:
-                symbols = bit_pairs(unpack_bits(self.rx_data))
+                symbols = bit_pairs(unpack_bits(self.rx_data, 2 * self.active()))
                 self.rx_words.append((self.cycle, self.rx_count, symbols))
-            self.rx_count += N_SYM
+            self.rx_count += self.active()
+
+    def follow_phy_rate(self, rate):
+        """ADC model at the rate of o_rate."""
+        if rate == self.phy_rate:
+            return
+        set_rate = getattr(self.adc, "set_rate", None)
+        if set_rate is None:
+            self.fail("ADC model at the rate of o_rate", "a model of both rates",
+                      "a model of R106 alone")
+        set_rate(rate)
+        self.phy_rate = rate
 
     # -------------------------------------------------------------------------
     # Closed lane model
     # -------------------------------------------------------------------------
     def compare_model(self, word, transfer, pi_code):
         model = self.lane
+        phase = self.change_phase()
+        if phase == "first":
+            held = self.change.held_commits
+            model.restart(self.rate, held_commit=CoefSet.from_bank_words(
+                model.shadow.shadow) if held else None)
         out = model.step_closed(word, transfer, self.forced_step)
         self.forced_step = None
+        # o_rx_valid and o_link_up are low in RESTART
+        if phase in ("restart", "first"):
+            out.rx_valid = 0
+            out.link_up = 0
 
         valid = self.rx_valid
         if valid != out.rx_valid:

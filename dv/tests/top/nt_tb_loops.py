@@ -5,7 +5,7 @@
 import numpy as np
 
 from nt_ref import N_SLICE, N_TAPS, CoefSet, to_signed
-from nt_tb import N_SYM, Bench
+from nt_tb import Bench
 
 # =============================================================================
 # Constants
@@ -114,7 +114,7 @@ class LoopBench(Bench):
         """
         dac = self.lane.dac_schedule.get(self.lane.cycle)
         if dac is None:
-            return np.zeros(N_SYM, dtype=np.int64)
+            return np.zeros(self.active(), dtype=np.int64)
         samples = 2 * np.asarray(dac, dtype=np.int64)
         planted = 0
         for symbol, shift in self.plants.get(cycle, ()):
