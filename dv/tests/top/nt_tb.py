@@ -114,6 +114,13 @@ def new_lane(rate=RATE_R106, **kwargs):
     return Lane(**kwargs)
 
 
+def adc_size(rate=RATE_R106):
+    """Arguments that size an ADC model to the active word of the build."""
+    if not MODEL_RATES:
+        return {}
+    return {"rate": rate, "syms": active_symbols(rate)}
+
+
 class IdleFill:
     """Upper halves of the input ports in R106, drawn once per bench."""
 
@@ -169,9 +176,10 @@ class Transfer:
 
 @dataclass
 class RateChange:
-    """One rate change by bench cycles: DRAIN from start, RESTART from
-    restart for RESTART_CYCLES cycles, the lane in the new rate from the last
-    RESTART cycle (its cycle 0)."""
+    """One rate change by bench cycles, s + 1 to s + 5 of the Lane Interface
+    Specification (section Rate change): DRAIN from start = s + 1, the lane
+    reset in restart = s + 4, and the last RESTART cycle first = s + 5, which
+    is cycle 0 of the lane in the new rate."""
     old: int
     start: int
     new: int = None
@@ -225,6 +233,7 @@ class Bench:
 
         self.rate = RATE_R106
         self.change = None
+        self.queued = None
         self.changes = []
         self.rate_cycle = None
         self.lane = new_lane(self.rate)
@@ -330,6 +339,7 @@ class Bench:
         self.resets += 1
         self.rate = RATE_R106
         self.change = None
+        self.queued = None
         self.rate_cycle = None
         self.reset_lane()
         self.banks.reset()
@@ -395,15 +405,34 @@ class Bench:
         self.rate_cycle = self.cycle
         change = self.change
         if change is not None and self.cycle > change.first:
-            self.change = change = None
+            # A held commit is applied in s + 6 with the shadow bank of that
+            # cycle. A change that follows at once keeps it held (the
+            # specification gives no row for this meeting).
+            following = self.queued
+            if change.held_commits and following is not None:
+                following.held_commits += change.held_commits
+            elif change.held_commits:
+                self.banks.commit(self.cycle - 1)
+            self.change = change = following
+            self.queued = None
+
+        # A change starts in the cycle after a cycle s in which CTRL.RATE
+        # differs from the rate in force, s outside a change or its last cycle
+        if ((change is None or self.cycle == change.first) and self.queued is None
+                and self.has_rate_field() and self.requested_rate() != self.rate):
+            following = RateChange(old=self.rate, start=self.cycle + 1)
+            self.changes.append(following)
+            if change is None:
+                self.change = following
+            else:
+                self.queued = following
         if change is None:
-            if self.has_rate_field() and self.requested_rate() != self.rate:
-                # the change starts in the cycle after CTRL.RATE differs
-                self.change = RateChange(old=self.rate, start=self.cycle + 1)
-                self.changes.append(self.change)
             return
-        if self.cycle == change.restart:
+
+        # CTRL.RATE as it stands in s + 3, in force from s + 4
+        if self.cycle == change.restart - 1:
             change.new = self.requested_rate()
+        if self.cycle == change.restart:
             self.rate = change.new
             if not MODEL_RATES:
                 raise CaseFailure(f"{self.where()}: a rate change needs the "
@@ -421,13 +450,9 @@ class Bench:
 
     def restart_lane(self):
         """Last RESTART cycle: the lane as after a reset in the new rate."""
-        change = self.change
         self.lane.restart(self.rate)
         self.banks.restart(self.rate, self.cycle)
         self.slice_restart()
-        # a commit held by the change is applied in the first cycle after it
-        if change.held_commits:
-            self.banks.commit(self.cycle)
 
     def slice_restart(self):
         """Model state of the slices beyond the lane, reset by a change."""
@@ -545,6 +570,10 @@ class Bench:
         if transfer is None or transfer.phase != "access":
             return None
         ready = self.port("o_pready")
+        # the access phase waits out the lane reset cycle of a rate change
+        if self.change_phase() == "restart":
+            self.expect(ready == 0, "o_pready in the lane reset cycle", 0, ready)
+            return None
         self.expect(ready == 1, "o_pready in access phase", 1, ready)
         transfer.rdata = self.port("o_prdata")
         transfer.error = self.port("o_pslverr")
@@ -578,8 +607,9 @@ class Bench:
             if transfer.strobe & 1 and transfer.data & regs.const(
                     "CMD_COMMIT_MASK"):
                 self.commits.append(transfer.access_cycle)
-                if self.commit_held(transfer.access_cycle):
-                    self.change.held_commits.append(transfer.access_cycle)
+                holding = self.holding_change(transfer.access_cycle)
+                if holding is not None:
+                    holding.held_commits.append(transfer.access_cycle)
                 else:
                     self.banks.commit(transfer.access_cycle)
         elif regs.bank("SHADOW") <= addr < regs.bank("SHADOW") + 0x80:
@@ -594,10 +624,13 @@ class Bench:
                                              transfer.data, transfer.strobe,
                                              register.mask)
 
-    def commit_held(self, cycle):
-        """A commit whose request falls in a change waits for its end."""
-        change = self.change
-        return change is not None and change.start - 1 <= cycle < change.first
+    def holding_change(self, cycle):
+        """The change that holds a commit with its access phase in cycle, one
+        due in s + 1 to s + 5 (access phase s to s + 3), or None."""
+        for change in (self.change, self.queued):
+            if change is not None and change.start - 1 <= cycle < change.restart:
+                return change
+        return None
 
     def slice_write(self, transfer):
         """SLICE write of this access phase, for the model's front end."""
@@ -732,11 +765,14 @@ class Bench:
         if self.cycle == 0:
             self.check_reset_outputs(last=True)
 
-        transfer = self.sample_apb()
         self.advance_rate()
+        transfer = self.sample_apb()
         phase = self.change_phase()
         if phase == "first":
             self.restart_lane()
+        if phase and len(adc) < PORT_SYM:
+            # a word drawn in the other rate, zero above it as driven
+            adc = np.concatenate((adc, np.zeros(PORT_SYM - len(adc), dtype=np.int64)))
         ctrl = Ctrl.from_words(self.ctrl_word, self.fir_word)
         live = self.banks.live_at(self.cycle)
         # o_tx_ready is low from the start of a change to its end
@@ -782,9 +818,7 @@ class Bench:
         dac = port("o_dac_data")
         wanted = pack_dac(out.dac)
         if self.change_phase() == "restart":
-            # The DAC word of the first RESTART cycle is the old pipeline's
-            # last; only its idle half is checked in the new rate.
-            self.check_upper_zero("o_dac_data", dac, 7)
+            self.expect(dac == 0, "o_dac_data in the lane reset cycle", 0, hex(dac))
         elif dac != wanted:
             self.check_upper_zero("o_dac_data", dac, 7)
             seen = unpack(dac, 7, len(out.dac), signed=True)

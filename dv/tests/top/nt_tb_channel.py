@@ -16,7 +16,8 @@ from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import N_SYM, RATE_R106, Bench, rx_symbols
+from nt_tb import (MODEL_RATES, N_SYM, RATE_R106, Bench, adc_size,
+                   rx_symbols)
 
 # =============================================================================
 # Constants
@@ -164,8 +165,11 @@ class ChannelBench(Bench):
         steps = PI_STEPS if rate == RATE_R106 else PI_STEPS // 2
         self.phase = self.pi_optimum / steps if phase is None else phase
         self.fixed_pi = fixed_pi
-        self.adc = Adc(self.channel, self.tx, ppm=ppm, phase=self.phase,
-                       pi_code=0, vga_code=32, ctle_code=0, seed=seed + 1)
+        self.ppm = ppm
+        self.noise = noise
+        self.dfe_taps = dfe_taps
+        self.channels = {rate: self.channel}
+        self.adc = self.make_adc(RATE_R106)
         self.reference = PrbsReference(self.tx)
 
         self.pi_codes = []
@@ -250,15 +254,26 @@ class ChannelBench(Bench):
             self.rx_count += self.active()
 
     def follow_phy_rate(self, rate):
-        """ADC model at the rate of o_rate."""
+        """ADC model at the rate of o_rate, on the channel made for that rate."""
         if rate == self.phy_rate:
             return
-        set_rate = getattr(self.adc, "set_rate", None)
-        if set_rate is None:
+        if not MODEL_RATES:
             self.fail("ADC model at the rate of o_rate", "a model of both rates",
                       "a model of R106 alone")
-        set_rate(rate)
+        self.adc = self.make_adc(rate)
         self.phy_rate = rate
+
+    def channel_for(self, rate):
+        if rate not in self.channels:
+            self.channels[rate] = operating_point(
+                self.mode, self.noise, dfe_taps=self.dfe_taps, rate=rate)[0]
+        return self.channels[rate]
+
+    def make_adc(self, rate):
+        """ADC of a rate, its word the active word of the build."""
+        return Adc(self.channel_for(rate), self.tx, ppm=self.ppm, phase=self.phase,
+                   pi_code=0, vga_code=32, ctle_code=0, seed=self.seed + 1,
+                   **adc_size(rate))
 
     # -------------------------------------------------------------------------
     # Closed lane model

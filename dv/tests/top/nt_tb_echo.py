@@ -12,7 +12,7 @@ from nt_channel import Channel
 from nt_floatrx import (CTLE_CODE, SYMBOL_POWER, TAPS, VGA_CODE, best_setting,
                         noise_lags, quantize, round_half_away, symbol_response)
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet
-from nt_tb import N_SYM
+from nt_tb import N_SYM, adc_size
 from nt_regmap import CONTROL_RESET, PROFILE_RESET
 from nt_tb_channel import (ALIGN_CENTRE, ALIGN_SPAN, CDR_NOISE, LOST_WORDS,
                            PI_STEPS, SEARCH_EVERY, WORD_ERROR_LIMIT,
@@ -170,7 +170,8 @@ class EchoBench(SequencerBench):
         self.start_set = self.two_tap if two_tap else self.one_tap
         phase = ((self.pi_optimum + START_ERROR) % PI_STEPS) / PI_STEPS
         self.adc = Adc(self.channel, self.tx, ppm=0.0, phase=phase, pi_code=0,
-                       vga_code=32, ctle_code=0, seed=seed + 1)
+                       vga_code=32, ctle_code=0, seed=seed + 1,
+                       **adc_size())
         self.adc_step = self.adc.step
         self.adc.step = self.step_with_faults
         self.stream = SeamStream(self.tx, ALIGN_CENTRE)

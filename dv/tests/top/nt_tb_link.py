@@ -11,7 +11,7 @@ from nt_channel import Channel
 from nt_adc import Adc
 from nt_fartx import FarTx
 from nt_floatrx import CTLE_CODE, VGA_CODE, best_setting, quantize
-from nt_tb import N_SYM
+from nt_tb import N_SYM, adc_size
 from nt_regmap import CONTROL_RESET
 from nt_tb_channel import (ADC_HISTORY, CDR_NOISE, CHECK_DELAY,
                            COLD_START_CYCLES, COLD_START_RUN, PI_STEPS,
@@ -45,7 +45,8 @@ def channel_at(bench, loss_db, noise):
     bench.quantized = quantize(bench.setting)
     adc = bench.adc
     bench.adc = Adc(bench.channel, bench.tx, ppm=adc.ppm, phase=adc.phase,
-                    pi_code=0, vga_code=32, ctle_code=0, seed=bench.seed + 1)
+                    pi_code=0, vga_code=32, ctle_code=0, seed=bench.seed + 1,
+                    **adc_size())
     bench.reference = PrbsReference(bench.tx)
 
 
@@ -189,7 +190,8 @@ def mean_magnitude(bench, coef):
     """
     tx = FarTx(source="prbs31", seed=bench.seed + 0x7A)
     adc = Adc(bench.channel, tx, phase=bench.setting["phase"], pi_code=0,
-              vga_code=coef.vga, ctle_code=coef.ctle, seed=bench.seed + 0x7B)
+              vga_code=coef.vga, ctle_code=coef.ctle, seed=bench.seed + 0x7B,
+              **adc_size())
     words = [adc.step(0) for _ in range(TARGET_SKIP + TARGET_WORDS)]
     return float(np.mean(np.abs(words[TARGET_SKIP:])))
 

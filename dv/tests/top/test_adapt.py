@@ -13,6 +13,7 @@ from nt_channel import Channel
 from nt_floatrx import NOISE, symbol_response
 from nt_ref import (MODE_DFE, MODE_MLSE, N_TAPS, RESET_SET, SRC_PRBS31,
                     CoefSet, to_signed)
+from nt_tb import adc_size
 from nt_tb_adapt import (NORMAL, TAP_TOLERANCE, AdaptBench, adapt_word,
                          fir_response, freeze_word, guard_word, level_unit,
                          mmse_reference, mse_limit)
@@ -424,7 +425,7 @@ async def test_adapt_h2_echo(dut):
     phase = bench.setting["phase"]
     bench.channel = channel
     bench.adc = Adc(channel, bench.tx, phase=phase, pi_code=0, vga_code=32,
-                    ctle_code=0, seed=seed + 1)
+                    ctle_code=0, seed=seed + 1, **adc_size())
     await bench.start()
     regs = bench.regs
 

@@ -15,22 +15,27 @@ SEED = 2601
 FIR_MAIN = 21
 LEVELS = np.array([-3, -1, 1, 3], dtype=np.int64)
 # Gray b1 b0 of each level index: 00, 01, 11, 10
-GRAY_BITS = ((0, 0), (1, 0), (1, 1), (0, 1))
+GRAY_BITS = ((0, 0), (0, 1), (1, 1), (1, 0))
 
 # A set that differs from both reset sets in every field the banks read back
 OTHER_SET = replace(CoefSet().with_main(2), h1=12, h2=-4, vga=40, ctle=5)
 
 
 class RateBench(Bench):
-    """Bench that keeps every DAC word with the rate shown beside it."""
+    """Bench that keeps every DAC word and every host word taken, by reset
+    and cycle, with the rate in force beside them."""
 
     def __init__(self, *args, **kwargs):
         super().__init__(*args, **kwargs)
         self.dac_words = []
+        self.taken = {}
 
     def compare(self, out, live):
         super().compare(out, live)
-        self.dac_words.append((self.cycle, self.rate, self.port("o_dac_data")))
+        key = (self.resets, self.cycle)
+        self.dac_words.append((key, self.rate, self.port("o_dac_data")))
+        if self.cycle in self.tx_taken:
+            self.taken[key] = self.tx_taken[self.cycle]
 
 
 async def open_bench(dut, name, seed, max_cycles, loopback=True):
@@ -60,32 +65,34 @@ def host_bits_of_dac(word, count):
 def check_words_once(bench):
     """Every host word taken leaves the DAC once, in order, in its own rate,
     TX_LATENCY cycles after it was taken."""
-    rate_at = {cycle: rate for cycle, rate, _ in bench.dac_words}
-    dac_at = {cycle: word for cycle, _, word in bench.dac_words}
-    for cycle, bits in sorted(bench.tx_taken.items()):
-        shown = cycle + TX_LATENCY
+    rate_at = {key: rate for key, rate, _ in bench.dac_words}
+    dac_at = {key: word for key, _, word in bench.dac_words}
+    for (reset, cycle), bits in sorted(bench.taken.items()):
+        shown = (reset, cycle + TX_LATENCY)
         if shown not in dac_at:
             continue
-        count = active_symbols(rate_at[cycle])
-        bench.expect(rate_at[shown] == rate_at[cycle],
-                     f"rate of the DAC word of the host word taken in cycle {cycle}",
-                     RATE_NAMES[rate_at[cycle]], RATE_NAMES[rate_at[shown]])
+        rate = rate_at[(reset, cycle)]
+        count = active_symbols(rate)
+        bench.expect(rate_at[shown] == rate,
+                     f"rate of the DAC word of the host word taken in cycle {cycle} "
+                     f"after reset {reset}", RATE_NAMES[rate], RATE_NAMES[rate_at[shown]])
         seen = host_bits_of_dac(dac_at[shown], count)
         bench.expect(seen is not None and np.array_equal(seen, bits[:2 * count]),
-                     f"DAC word in cycle {shown} of the host word taken in cycle {cycle}",
-                     "the host word", "another word")
+                     f"DAC word in cycle {shown[1]} of the host word taken in cycle "
+                     f"{cycle} after reset {reset}", "the host word", "another word")
 
     # no host word appears a second time on the DAC
     sent = {}
-    for cycle, bits in bench.tx_taken.items():
-        sent.setdefault(bits.tobytes(), []).append(cycle)
-    for cycle, rate, word in bench.dac_words:
+    for key, bits in bench.taken.items():
+        sent.setdefault(bits.tobytes(), []).append(key)
+    for (reset, cycle), rate, word in bench.dac_words:
         bits = host_bits_of_dac(word, active_symbols(rate))
         if bits is None:
             continue
-        taken = [t for t in sent.get(bits.tobytes(), []) if t + TX_LATENCY != cycle]
-        bench.expect(not taken, f"DAC word in cycle {cycle}",
-                     "no copy of an earlier host word", f"the word taken in {taken}")
+        copies = [key for key in sent.get(bits.tobytes(), [])
+                  if key != (reset, cycle - TX_LATENCY)]
+        bench.expect(not copies, f"DAC word in cycle {cycle} after reset {reset}",
+                     "no copy of an earlier host word", f"the word taken in {copies}")
 
 
 # =============================================================================
@@ -106,35 +113,41 @@ async def test_rate_change_traffic(dut):
     bench.finish()
 
 
+async def write_rate_at(bench, rate, delay):
+    """A CTRL.RATE write with its access phase delay cycles after that of the
+    last CTRL write; returns the transfer."""
+    last = bench.cycle
+    if delay > 2:
+        await bench.run(delay - 2)
+    transfer = await bench.wait(bench.post(
+        bench.regs.addr("CTRL"), bench.regs.put("CTRL", "RATE", rate, bench.ctrl_word)))
+    bench.expect(transfer.access_cycle >= last + delay, "access phase of the "
+                 "second CTRL write", f"cycle {last + delay} or later",
+                 transfer.access_cycle)
+    return transfer
+
+
 @cocotb.test()
 async def test_rate_change_rewritten(dut):
-    """CTRL.RATE written back during DRAIN and during RESTART: the rate taken
-    in the first RESTART cycle is CTRL.RATE as it then stands, and a value
-    written after it starts a change of its own."""
-    bench = await open_bench(dut, "test_rate_change_rewritten", SEED + 1, 2000)
+    """CTRL.RATE written back in DRAIN (s + 1, s + 3) and in the lane reset
+    cycle (s + 4): a restart in the old rate, or a second change at once."""
+    bench = await open_bench(dut, "test_rate_change_rewritten", SEED + 1, 3000)
     await bench.run(20)
-
-    # written back in DRAIN: a restart in the old rate
-    since = len(bench.changes)
-    await bench.set_ctrl(rate=RATE_R212)
-    await bench.set_ctrl(rate=RATE_R106)
-    change = await bench.wait_rate(RATE_R106, since)
-    bench.expect(change.old == RATE_R106, "restart in the old rate", "R106",
-                 RATE_NAMES[change.old])
-    await bench.commit_loopback_set()
-    await bench.run(40)
-
-    # written back in RESTART: a second change follows the first
-    since = len(bench.changes)
-    await bench.set_ctrl(rate=RATE_R212)
-    while bench.change is None or bench.cycle < bench.change.restart:
-        await bench.step()
-    await bench.set_ctrl(rate=RATE_R106)
-    await bench.wait_rate(RATE_R106, since + 1, limit=96)
-    bench.expect(len(bench.changes) == since + 2, "changes after the rewrite",
-                 since + 2, len(bench.changes))
-    await bench.commit_loopback_set()
-    await bench.run(40)
+    # (access phase of the second write after the first, changes, rate of the first)
+    for delay, count, first_rate in ((2, 1, RATE_R106), (4, 2, RATE_R212),
+                                     (5, 2, RATE_R212)):
+        since = len(bench.changes)
+        await bench.set_ctrl(rate=RATE_R212)
+        await write_rate_at(bench, RATE_R106, delay)
+        await bench.wait_rate(RATE_R106, since, limit=96)
+        changes = bench.changes[since:]
+        bench.expect((len(changes), changes[0].new) == (count, first_rate),
+                     f"(changes, rate after the first) with CTRL.RATE written "
+                     f"back {delay} cycles after the first write",
+                     (count, RATE_NAMES[first_rate]),
+                     (len(changes), RATE_NAMES[changes[0].new]))
+        await bench.commit_loopback_set()
+        await bench.run(40)
     check_words_once(bench)
     bench.finish()
 
@@ -161,7 +174,8 @@ async def test_rate_status_each_cycle(dut):
             await bench.idle_apb()
             change = await bench.wait_rate(rate, since)
             for transfer in reads:
-                cycle = transfer.access_cycle
+                # read data is captured in the cycle before the access phase ends
+                cycle = transfer.access_cycle - 1
                 wanted_rate = change.new if cycle >= change.restart else change.old
                 changing = int(change.start <= cycle <= change.first)
                 seen_rate = regs.get("STATUS", "RATE", transfer.rdata)
@@ -182,31 +196,33 @@ async def test_rate_status_each_cycle(dut):
 
 @cocotb.test()
 async def test_rate_apb_after_change(dut):
-    """A write and a read of a bank in the first cycle after a change, both
-    ways, and the reset set of the new rate in the live and committed banks."""
-    bench = await open_bench(dut, "test_rate_apb_after_change", SEED + 3, 2000,
+    """A SHADOW write with its access phase in the lane reset cycle (it waits
+    one cycle) and in the first cycle after a change, both ways, and the reset
+    set of the new rate in the live, committed and last-good banks."""
+    bench = await open_bench(dut, "test_rate_apb_after_change", SEED + 3, 3000,
                              loopback=False)
     regs = bench.regs
     dfe_addr = regs.bank("SHADOW", "DFE")
-    for rate in (RATE_R212, RATE_R106):
+    for rate in (RATE_R212, RATE_R106, RATE_R212, RATE_R106):
         since = len(bench.changes)
         await bench.set_ctrl(rate=rate)
-        while bench.change is None or bench.cycle < bench.change.first - 1:
+        lane_reset = len(bench.changes) % 2 == 1
+        while bench.change is None or bench.cycle < (
+                bench.change.restart - 2 if lane_reset else bench.change.first - 1):
             await bench.step()
-        # setup in the last RESTART cycle, access in the first cycle after
         value = int(bench.rng.integers(0, 1 << 10))
         write = bench.post(dfe_addr, value)
-        read = bench.post(regs.bank("LIVE", "DFE"))
+        await bench.wait(write)
         change = await bench.wait_rate(rate, since)
-        await bench.wait(read)
-        bench.expect(write.access_cycle == change.first + 1,
-                     "access phase of the write", change.first + 1,
+        wanted = change.first if lane_reset else change.first + 1
+        bench.expect(write.access_cycle == wanted, "end of the access phase of "
+                     f"the write (lane reset {change.restart})", wanted,
                      write.access_cycle)
         seen = await bench.read(dfe_addr)
-        bench.expect(seen == value, "SHADOW.DFE written in the first cycle after "
-                     "the change", hex(value), hex(seen))
+        bench.expect(seen == value, f"SHADOW.DFE written in cycle {wanted}",
+                     hex(value), hex(seen))
         reset_words = bench.banks.live_at(bench.cycle).bank_words()
-        for bank in ("LIVE", "COMMITTED"):
+        for bank in ("LIVE", "COMMITTED", "LASTGOOD"):
             words = await bench.read_bank(bank)
             bench.expect(words[:len(reset_words)] == list(reset_words),
                          f"{bank} bank after the change to {RATE_NAMES[rate]}",
@@ -217,11 +233,29 @@ async def test_rate_apb_after_change(dut):
 # =============================================================================
 # Commits that meet the change
 # =============================================================================
+async def check_committed(bench, label):
+    """The commit applied once: a later SHADOW write without a commit stays
+    in the shadow bank, and no commit is pending."""
+    regs = bench.regs
+    await bench.run(8)
+    bench.post_set(LOOPBACK_SET)
+    await bench.idle_apb()
+    await bench.run(8)
+    status = await bench.read(regs.addr("STATUS"))
+    pending = regs.get("STATUS", "COMMIT_PEND", status)
+    bench.expect(pending == 0, f"STATUS.COMMIT_PEND after {label}", 0, pending)
+    words = await bench.read_bank("COMMITTED")
+    wanted = list(OTHER_SET.bank_words())
+    bench.expect(words[:len(wanted)] == wanted, f"COMMITTED after {label}",
+                 "the set committed once", "another set")
+
+
 @cocotb.test()
 async def test_rate_commit_each_cycle(dut):
-    """A commit with its access phase in every cycle of the change and in the
-    cycle after it, both ways. The commit is applied once, after the change."""
-    bench = await open_bench(dut, "test_rate_commit_each_cycle", SEED + 4, 9000,
+    """A commit with its access phase in every cycle from s + 1 to s + 6,
+    both ways, and in cycle s of a change that follows another at once. The
+    commit is held, applied once after the change, and stays."""
+    bench = await open_bench(dut, "test_rate_commit_each_cycle", SEED + 4, 12000,
                              loopback=False)
     regs = bench.regs
     for rate in (RATE_R212, RATE_R106):
@@ -241,27 +275,30 @@ async def test_rate_commit_each_cycle(dut):
             await bench.run(delay - 2)
             commit = await bench.wait(bench.post_commit())
             change = await bench.wait_rate(rate, since)
-            bench.expect(commit.access_cycle == write.access_cycle + delay,
-                         "access phase of the commit", write.access_cycle + delay,
-                         commit.access_cycle)
-            await bench.run(8)
+            label = (f"a commit {delay} cycles after the CTRL write of cycle "
+                     f"{write.access_cycle} (change {change.start} to {change.first}, "
+                     f"commit access phase ended in {commit.access_cycle})")
+            await check_committed(bench, label)
 
-            # applied once: a later shadow write without a commit stays there
-            bench.post_set(LOOPBACK_SET)
-            await bench.idle_apb()
-            await bench.run(8)
-            status = await bench.read(regs.addr("STATUS"))
-            pending = regs.get("STATUS", "COMMIT_PEND", status)
-            bench.expect(pending == 0,
-                         f"STATUS.COMMIT_PEND after a commit {delay} cycles after "
-                         f"the write (change {change.start} to {change.first})", 0,
-                         pending)
-            words = await bench.read_bank("COMMITTED")
-            wanted = list(OTHER_SET.bank_words())
-            bench.expect(words[:len(wanted)] == wanted,
-                         f"COMMITTED after a commit {delay} cycles after the write "
-                         f"(change {change.start} to {change.first})",
-                         "the committed set", "another set")
+        # CTRL.RATE written back in s + 3 starts the next change from s + 5,
+        # and a commit follows in the cycle s of that change
+        await bench.reset(int(bench.rng.integers(1, 4)))
+        if rate == RATE_R106:
+            await bench.set_rate(RATE_R212)
+        await bench.set_ctrl(loopback=1)
+        bench.post_set(OTHER_SET)
+        await bench.idle_apb()
+        since = len(bench.changes)
+        await bench.set_ctrl(rate=rate)
+        await write_rate_at(bench, 1 - rate, 4)
+        commit = await bench.wait(bench.post_commit())
+        await bench.wait_rate(1 - rate, since, limit=96)
+        second = bench.changes[since + 1]
+        bench.expect(commit.access_cycle == second.start - 1,
+                     "commit access phase in cycle s of the second change",
+                     second.start - 1, commit.access_cycle)
+        await check_committed(bench, f"a commit in cycle s ({commit.access_cycle}) "
+                              f"of a change that follows another")
     bench.finish()
 
 

@@ -10,7 +10,7 @@ import numpy as np
 from nt_ref import LOOPBACK_SET, unpack_bits
 from nt_tb import RATE_NAMES, RATE_R106, RATE_R212, active_symbols
 from nt_tb_adapt import (AdaptBench, bring_up, configure_sequencer, recover,
-                         stuck_slice)
+                         signal_loss, stuck_slice)
 from nt_tb_loops import STATE_CODE
 
 SEED = 2671
@@ -22,6 +22,12 @@ MSE_WIN = 2
 MAX_ROLLBACK = 2
 FAULT_CYCLES = 2000
 INJECTIONS = 6
+# In the external loopback the ADC phase does not follow the PI code, so a
+# stuck slice alone takes neither lock nor the signal and forces no restore.
+# Each injection therefore cuts the signal for LOSS_CYCLES while the slice
+# is stuck, from LOSS_START cycles into the fault.
+LOSS_START = 500
+LOSS_CYCLES = 600
 
 # A host set of the old rate: its VGA and CTLE codes are those of no reset
 # set, preset or loopback set, and the VGA is frozen by the sequencer set-up
@@ -94,11 +100,17 @@ async def change_and_faults(dut, name, seed, old_rate, new_rate):
         slice_index = int(bench.rng.integers(0, 32))
         code = int(bench.rng.integers(-128, 128))
         start = bench.cycle + 1
-        bench.fault = stuck_slice(slice_index, code)
-        await bench.watch(FAULT_CYCLES)
+        stuck = stuck_slice(slice_index, code)
+        bench.fault = stuck
+        await bench.watch(LOSS_START)
+        bench.fault = lambda samples: signal_loss(stuck(samples))
+        await bench.watch(LOSS_CYCLES)
+        bench.fault = stuck
+        await bench.watch(FAULT_CYCLES - LOSS_START - LOSS_CYCLES)
         bench.fault = None
         label = (f"injection {number} (slice {slice_index} stuck at {code}, "
-                 f"cycles {start} to {bench.cycle}) in {RATE_NAMES[new_rate]}")
+                 f"cycles {start} to {bench.cycle}, signal cut from "
+                 f"{start + LOSS_START} for {LOSS_CYCLES}) in {RATE_NAMES[new_rate]}")
         await recover(bench, start, label)
         status = await bench.seq_status()
         history.append((slice_index, code, start,
