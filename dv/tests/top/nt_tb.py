@@ -475,6 +475,9 @@ class Bench:
         await self.set_ctrl(rate=rate)
         return await self.wait_rate(rate, since)
 
+    def before_drive(self):
+        """Forces of a test, written after the falling edge with the inputs."""
+
     def reset_lane(self):
         """Lane model after a reset, in R106."""
         if MODEL_RATES and self.lane.rate != RATE_R106:
@@ -746,6 +749,7 @@ class Bench:
         dut = self.dut
 
         await FallingEdge(dut.i_clk)
+        self.before_drive()
         self.drive("i_rst_n", int(not reset))
         if adc is None:
             adc = self.random_adc()

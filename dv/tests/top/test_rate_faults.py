@@ -6,11 +6,12 @@ from dataclasses import replace
 
 import cocotb
 import numpy as np
+from cocotb.handle import Force, Release
 
 from nt_ref import LOOPBACK_SET, unpack_bits
 from nt_tb import RATE_NAMES, RATE_R106, RATE_R212, active_symbols
-from nt_tb_adapt import (AdaptBench, bring_up, configure_sequencer, recover,
-                         signal_loss, stuck_slice)
+from nt_tb_adapt import (RECOVERY_BOUND, AdaptBench, bring_up,
+                         configure_sequencer, stuck_slice)
 from nt_tb_loops import STATE_CODE
 
 SEED = 2671
@@ -22,12 +23,15 @@ MSE_WIN = 2
 MAX_ROLLBACK = 2
 FAULT_CYCLES = 2000
 INJECTIONS = 6
-# In the external loopback the ADC phase does not follow the PI code, so a
-# stuck slice alone takes neither lock nor the signal and forces no restore.
-# Each injection therefore cuts the signal for LOSS_CYCLES while the slice
-# is stuck, from LOSS_START cycles into the fault.
-LOSS_START = 500
-LOSS_CYCLES = 600
+RECUR_DELAY = 64            # fault start after TRACK is seen
+# In the external loopback the ADC phase does not follow the PI code, and a
+# stuck slice alone takes neither lock nor the signal, so it forces no
+# restore. While the slice is stuck, one FFE tap is walked to a diverged
+# value through the forced step request, as in the fault campaign, and the
+# guard's restores follow.
+TAP_VALUES = (-361, 382)
+LIVE_FFE_LSB = 68           # FFE taps in the live bank, 10 bits each
+TAP_BITS = 10
 
 # A host set of the old rate: its VGA and CTLE codes are those of no reset
 # set, preset or loopback set, and the VGA is frozen by the sequencer set-up
@@ -43,6 +47,33 @@ class RateFaultBench(AdaptBench):
         self.watch_from = None
         self.prbs_watch = False
         self.link_words = {RATE_R106: 0, RATE_R212: 0}
+        self.tap_target = None
+        self.tap_steps = 0
+
+    def before_drive(self):
+        """Step the target tap toward its value through the forced step
+        request while it is off that value, and release the nets after."""
+        if self.tap_target is None:
+            return
+        adapt = self.dut.u_adapt
+        handles = (adapt.step_valid, adapt.step_up, adapt.step_down)
+        if self.tap_target == "release":
+            self.tap_target = None
+            for handle in handles:
+                handle.value = Release()
+            return
+        tap, value = self.tap_target
+        field = (self.port("live_bank") >> (LIVE_FFE_LSB + tap * TAP_BITS)) & 0x3FF
+        field -= (field >> (TAP_BITS - 1)) << TAP_BITS
+        if field == value:
+            for handle in handles:
+                handle.value = Release()
+            return
+        up = 1 << tap if field < value else 0
+        down = 1 << tap if field > value else 0
+        for handle, word in zip(handles, (1, up, down)):
+            handle.value = Force(word)
+        self.tap_steps += 1
 
     def compare(self, out, live):
         super().compare(out, live)
@@ -71,7 +102,7 @@ class RateFaultBench(AdaptBench):
 
 
 async def change_and_faults(dut, name, seed, old_rate, new_rate):
-    bench = RateFaultBench(dut, name, seed, max_cycles=90000)
+    bench = RateFaultBench(dut, name, seed, max_cycles=150000)
     await bench.start()
     if old_rate != RATE_R106:
         await bench.set_rate(old_rate)
@@ -91,40 +122,39 @@ async def change_and_faults(dut, name, seed, old_rate, new_rate):
                      "the reset set of the new rate", "the set committed before")
     await bench.commit_loopback_set()
     await bring_up(bench, 6000, f"start-up in {RATE_NAMES[new_rate]}")
-    await bench.run(600)
 
-    # a stuck slice after every TRACK entry until the fallback
+    # A stuck slice and a diverged tap soon after TRACK, until the fallback.
+    # The recovery time is the fault campaign's figure, so an injection does
+    # not wait for a clean window, only for TRACK or the bound.
     history = []
     start_status = await bench.seq_status()
     for number in range(INJECTIONS):
+        await bench.run(RECUR_DELAY)
         slice_index = int(bench.rng.integers(0, 32))
         code = int(bench.rng.integers(-128, 128))
         start = bench.cycle + 1
-        stuck = stuck_slice(slice_index, code)
-        bench.fault = stuck
-        await bench.watch(LOSS_START)
-        bench.fault = lambda samples: signal_loss(stuck(samples))
-        await bench.watch(LOSS_CYCLES)
-        bench.fault = stuck
-        await bench.watch(FAULT_CYCLES - LOSS_START - LOSS_CYCLES)
+        tap = int(bench.rng.integers(0, 24))
+        value = int(bench.rng.choice(TAP_VALUES))
+        bench.fault = stuck_slice(slice_index, code)
+        bench.tap_target = (tap, value)
+        await bench.watch(FAULT_CYCLES)
         bench.fault = None
-        label = (f"injection {number} (slice {slice_index} stuck at {code}, "
-                 f"cycles {start} to {bench.cycle}, signal cut from "
-                 f"{start + LOSS_START} for {LOSS_CYCLES}) in {RATE_NAMES[new_rate]}")
-        await recover(bench, start, label)
+        bench.tap_target = "release"
+        await bench.watch(RECOVERY_BOUND,
+                          stop=lambda sample: sample[1] == STATE_CODE["TRACK"])
         status = await bench.seq_status()
-        history.append((slice_index, code, start,
+        history.append((slice_index, code, tap, value, start,
                         status["ROLLBACKS"] - start_status["ROLLBACKS"],
                         status["FALLBACKS"] - start_status["FALLBACKS"]))
-        if history[-1][4]:
+        if history[-1][-1]:
             break
-        await bench.run(300)
 
-    stimulus = (f"stuck slices after the change to {RATE_NAMES[new_rate]}, "
-                f"SEQ_CTRL.MAX_ROLLBACK {MAX_ROLLBACK}, (slice, code, start, "
-                f"rollbacks, fallbacks) {history}")
-    bench.expect(history[-1][3] >= 1 and history[-1][4] >= 1,
-                 f"{stimulus}: restores and a fallback", "both", history[-1][3:])
+    stimulus = (f"stuck slices and diverged taps after the change to {RATE_NAMES[new_rate]}, "
+                f"SEQ_CTRL.MAX_ROLLBACK {MAX_ROLLBACK}, (slice, code, tap, value, "
+                f"start, rollbacks, fallbacks) {history}")
+    dut._log.info(f"{stimulus}, forced tap steps {bench.tap_steps}")
+    bench.expect(history[-1][-2] >= 1 and history[-1][-1] >= 1,
+                 f"{stimulus}: restores and a fallback", "both", history[-1][-2:])
     committed = await bench.read_bank("COMMITTED")
     bench.expect(committed == list(LOOPBACK_SET.bank_words()),
                  f"{stimulus}: COMMITTED after the fallback",
