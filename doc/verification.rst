@@ -331,9 +331,17 @@ seed given below.
 Top-level tests
 ===============
 
-The top-level tests drive ``nt_top`` at full size under cocotb on Verilator with
+The top-level tests drive ``nt_top`` under cocotb on Verilator with
 assertions on. Every test case runs as its own simulation, and every test
-draws its stimulus from a NumPy generator with a fixed seed.
+draws its stimulus from a NumPy generator with a fixed seed. Two builds run
+them: the full-size top of 320 symbols (configuration ``top``) and a reduced
+top of 64 symbols (``top64``), in which both rates are legal and whose R106
+half is the 32-symbol top of release 1.0. A full-size cycle costs about twice
+a 64-symbol one, so CI runs on the full-size top only the modules that
+measure a figure of the requirements, listed in ``FULL_SIZE_MODULES`` of
+``dv/run.py``, and every other top-level module on the 64-symbol top.
+Naming a configuration (``dv/run.py top``) or ``--whole-top`` runs every
+module on that build.
 
 Testbench
 ---------
@@ -357,7 +365,33 @@ the model:
 
 Every output must hold its reset value of the port table from the second reset
 cycle up to and including cycle 0, the last cycle before the edge at which
-reset ends. Every failure names the test, the seed, the cycle, the
+reset ends.
+
+The ports are the full word of the build (``N_SYM``), and a test works on
+the active word of the rate in force, 160 symbols of the full-size top in
+R106 and 320 in R212 (32 and 64 of the 64-symbol top). The testbench packs
+the active word into the lower part of ``i_adc_data`` and ``i_tx_data``. In
+R106 it fills their upper half from a generator of its own, so the draws of a
+test are those of the one-rate testbench (``NT_IDLE_FILL=zero`` drives
+zeros instead), and it requires the upper half of ``o_dac_data`` and
+``o_rx_data`` to be zero in every cycle. ``o_rate`` must show the rate in
+force, R106 from reset. The model word is the active word of the rate, and a
+lane model is made per rate (``new_lane``).
+
+A ``CTRL.RATE`` write starts a rate change in the testbench as the section
+Rate change of the Lane Interface Specification gives it: with s the cycle
+after the access phase, ``o_tx_ready`` is low from s + 1 to s + 5, the rate
+in force takes ``CTRL.RATE`` as it stands in s + 3 and shows on ``o_rate``
+from s + 4, ``o_dac_data`` is zero and ``o_pready``, ``o_rx_valid`` and
+``o_link_up`` are low in s + 4, and from s + 5 the model is a lane just
+reset in the new rate with the live, committed and last-good sets of that
+rate. An access phase in s + 4 waits one cycle. A commit with its access
+phase from s to s + 3 is held and applied in s + 6 with the shadow bank of
+that cycle, and a ``CTRL.RATE`` value left different from the new rate
+starts the next change at once. A reset ends a change. The closed lane model
+restarts in s + 5 the same way. The channel benches follow ``o_rate``: the
+ADC model is made for the rate shown, on the channel of that rate, so the
+interpolator code counts 64 steps per UI in R106 and 32 in R212. Every failure names the test, the seed, the cycle, the
 expected value and the value seen, with the first mismatching word and symbol.
 A cycle watchdog ends every test that runs past its budget.
 
@@ -2394,6 +2428,57 @@ Both tests also passed on the two-tap RTL, where the last group holds levels
 2 and 3, the VGA code and h2, with 10,364 and 66,763 cycles.
 
 
+Line rate tests
+===============
+
+The tests below drive the rate change and measure the figures of R212. The
+rate change tests run on the 64-symbol top in CI. ``test_rate_figures``
+measures targets and runs on the full-size top.
+
+.. table:: Line rate tests
+
+   ==================  =========  =============================================================
+   Module              Seeds      Content
+   ==================  =========  =============================================================
+   test_rate           2601-2607  changes R106 to R212 and back twice in loopback under host
+                                  traffic; ``CTRL.RATE`` written back in s + 1 (a restart in
+                                  the old rate), in s + 3 (a second change from s + 5) and in
+                                  the lane reset cycle (its access phase waits); ``STATUS.RATE``
+                                  and ``STATUS.RATE_CHANGE`` read in every cycle of changes
+                                  both ways; a SHADOW write with its access phase in the lane
+                                  reset cycle and in the first cycle after the change, and the
+                                  live, committed and last-good banks at the reset set of the
+                                  new rate; a commit with its access phase in every cycle from
+                                  s + 1 to s + 6 both ways and in cycle s of a change that
+                                  follows another, applied once; a reset in every cycle of a
+                                  change both ways with an APB access in the first cycle after
+                                  it; the idle half of the inputs at random, at the rails and
+                                  at zero. Every host word taken leaves ``o_dac_data`` exactly
+                                  once, in order and in its own rate (checked from the DAC
+                                  codes with the main FIR tap alone, apart from the model)
+   test_rate_faults    2671-2673  a host set of the old rate committed, a change both ways,
+                                  then a stuck slice and a tap walked to a diverged value
+                                  after TRACK until the restores end in a fallback; the VGA
+                                  and CTLE codes of the old set never in force from s + 5 and
+                                  no bank holding it; link-up in R106, changes to R212 and
+                                  back with the sequencer running, every host word while
+                                  ``o_link_up`` is high a PRBS-31 word (s(n) = s(n-31) xor
+                                  s(n-28) over its active bits), at least 500 in each rate
+   test_rate_figures   2651-2653  latency per symbol in R212 at m = 0 and 7 in both modes and
+                                  with h1 = h2 = 20, the same after three resets, within 16 and
+                                  22 cycles; a fixed DFE and a fixed MLSE set in R212 on the
+                                  25 dB channel of that rate for 400 words, every host word
+                                  equal to the lane model of R212 on the same ADC words, SER
+                                  at most 1e-2 (a smoke test, the 1.2x figure is
+                                  ``test_ser``'s)
+   ==================  =========  =============================================================
+
+In the external loopback of ``test_rate_faults`` the ADC phase does not
+follow the PI code, and a stuck slice alone takes neither the lock nor the
+signal, so it forces no restore there. The tap walk of the fault campaign is
+added to every injection for that reason. The recovery time is the
+campaign's figure and is not checked here.
+
 Coverage
 ========
 
@@ -2417,8 +2502,9 @@ The measures and their targets are listed below.
    Measure       Counted                                                       Target
    ============  ============================================================  ==========
    Line          every statement block of an ``rtl/`` file that Verilator      90 %
-                 instruments, merged over the full-size top and the unit
-                 testbenches of ``nt_lbdfe``, ``nt_mlse`` and ``nt_cdr``
+                 instruments, merged over the full-size and 64-symbol tops
+                 and the unit testbenches of ``nt_lbdfe``, ``nt_mlse`` and
+                 ``nt_cdr``
    Branch        every arm of an if, case and conditional operator in          90 %
                  ``rtl/``
    Cover points  every point of the table below                                all hit
@@ -2455,7 +2541,7 @@ shows. The points are listed below.
    Group                 Points  Condition
    ====================  ======  ===============================================================
    Seed across words     4       two valid DFE words in a row in DFE mode with h1 not zero, one
-                                 point per level of the last decision of the first word
+                                 point per level of the last active decision of the first word
    PI code wrap          2       ``o_pi_code`` from 127 to 0 and from 0 to 127 while the
                                  adaptation is enabled
    Maximum DFE tap       2       h1 at +511 or -512 in DFE mode for 16 host words, with receive
@@ -2480,8 +2566,14 @@ shows. The points are listed below.
                                  capture or promote, APB slice write and slice step, hardware
                                  set and write-one-to-clear of one ``INT_STATUS`` bit,
                                  ``CMD.CLR_CNT`` and an ``ADC_SAT_CNT`` increment
-   Faults                3       entry into LOS, one slice holding one code in all its samples
-                                 for 64 words, ``STATUS.DIVERGED`` rising
+   Faults                3       entry into LOS, one slice holding one code in all its active
+                                 samples for 64 words, ``STATUS.DIVERGED`` rising
+   Line rate             15      a valid host word in each rate, a change up and down, a
+                                 restart in the same rate, a change starting with host words
+                                 valid, a commit request, restore, fallback and preset load
+                                 during a change, a held commit applied as the change ends, a
+                                 reset during a change, a restore, a fallback and TRACK in
+                                 R212
    Eye bins              64      a stored window of the bin with a count above zero
    Burst bins            16      a rise of the ``BURST`` count
    PRBS checker          2       lock set and a loss-of-lock pulse

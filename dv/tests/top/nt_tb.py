@@ -231,12 +231,12 @@ class Bench:
         self.prot_rng = np.random.default_rng(seed + 0x5A5A)
         self.regs = REGS
 
-        self.rate = RATE_R106
+        self.line_rate = RATE_R106
         self.change = None
         self.queued = None
         self.changes = []
         self.rate_cycle = None
-        self.lane = new_lane(self.rate)
+        self.lane = new_lane(self.line_rate)
         self.banks = Banks()
         self.idle = IdleFill(seed + 0x1D1E)
         self.has_rate_port = hasattr(dut, "o_rate")
@@ -337,7 +337,7 @@ class Bench:
             await self.tick(tx=self.random_host(), reset=True,
                             first=(index == 0))
         self.resets += 1
-        self.rate = RATE_R106
+        self.line_rate = RATE_R106
         self.change = None
         self.queued = None
         self.rate_cycle = None
@@ -359,7 +359,7 @@ class Bench:
     def adc_port(self, samples):
         """ADC word in the lower symbols, the idle fill above in R106."""
         word = pack_samples(samples)
-        if self.rate == RATE_R106:
+        if self.line_rate == RATE_R106:
             word |= self.idle.adc[self.time % IDLE_WORDS]
         return word
 
@@ -367,16 +367,16 @@ class Bench:
         if bits is None:
             return 0
         word = pack_bits(bits)
-        if self.rate == RATE_R106:
+        if self.line_rate == RATE_R106:
             word |= self.idle.tx[self.time % IDLE_WORDS]
         return word
 
     def active(self):
-        return active_symbols(self.rate)
+        return active_symbols(self.line_rate)
 
     def check_upper_zero(self, name, word, width):
         """An output port's upper half is zero in R106."""
-        if self.rate != RATE_R106:
+        if self.line_rate != RATE_R106:
             return
         half = PORT_SYM // 2
         upper = word >> (width * half)
@@ -419,8 +419,8 @@ class Bench:
         # A change starts in the cycle after a cycle s in which CTRL.RATE
         # differs from the rate in force, s outside a change or its last cycle
         if ((change is None or self.cycle == change.first) and self.queued is None
-                and self.has_rate_field() and self.requested_rate() != self.rate):
-            following = RateChange(old=self.rate, start=self.cycle + 1)
+                and self.has_rate_field() and self.requested_rate() != self.line_rate):
+            following = RateChange(old=self.line_rate, start=self.cycle + 1)
             self.changes.append(following)
             if change is None:
                 self.change = following
@@ -433,7 +433,7 @@ class Bench:
         if self.cycle == change.restart - 1:
             change.new = self.requested_rate()
         if self.cycle == change.restart:
-            self.rate = change.new
+            self.line_rate = change.new
             if not MODEL_RATES:
                 raise CaseFailure(f"{self.where()}: a rate change needs the "
                                   "lane model of both rates")
@@ -450,8 +450,8 @@ class Bench:
 
     def restart_lane(self):
         """Last RESTART cycle: the lane as after a reset in the new rate."""
-        self.lane.restart(self.rate)
-        self.banks.restart(self.rate, self.cycle)
+        self.lane.restart(self.line_rate)
+        self.banks.restart(self.line_rate, self.cycle)
         self.slice_restart()
 
     def slice_restart(self):
@@ -467,7 +467,7 @@ class Bench:
                 return done[-1]
             await self.step()
         self.fail(f"change to {RATE_NAMES[rate]}", f"within {limit} cycles",
-                  f"rate {RATE_NAMES[self.rate]}")
+                  f"rate {RATE_NAMES[self.line_rate]}")
 
     async def set_rate(self, rate):
         """Writes CTRL.RATE and steps to the last cycle of the change."""
@@ -817,7 +817,7 @@ class Bench:
         ready = port("o_tx_ready")
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
-        self.check_rate(self.rate)
+        self.check_rate(self.line_rate)
 
         dac = port("o_dac_data")
         wanted = pack_dac(out.dac)

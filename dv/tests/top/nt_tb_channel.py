@@ -234,7 +234,7 @@ class ChannelBench(Bench):
         self.check_upper_zero("o_rx_data", self.rx_data, 2)
         if not self.rx_valid:
             self.rx_data = None
-        self.check_rate(self.rate)
+        self.check_rate(self.line_rate)
         self.vga_code = port("o_vga_code")
         self.ctle_code = port("o_ctle_code")
         self.link_up = port("o_link_up")
@@ -283,7 +283,7 @@ class ChannelBench(Bench):
         phase = self.change_phase()
         if phase == "first":
             held = self.change.held_commits
-            model.restart(self.rate, held_commit=CoefSet.from_bank_words(
+            model.restart(self.line_rate, held_commit=CoefSet.from_bank_words(
                 model.shadow.shadow) if held else None)
         out = model.step_closed(word, transfer, self.forced_step)
         self.forced_step = None

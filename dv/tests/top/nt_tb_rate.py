@@ -50,7 +50,7 @@ async def measure(bench, mode, main_pos, sample):
         if entry.rx_valid:
             for symbol in np.flatnonzero(rx_symbols(entry.rx_data, count) == 0):
                 found.append((entry.cycle, int(symbol)))
-    bench.expect(len(found) == 1, f"marker symbols seen ({RATE_NAMES[bench.rate]}, "
+    bench.expect(len(found) == 1, f"marker symbols seen ({RATE_NAMES[bench.line_rate]}, "
                  f"mode {mode}, m {main_pos}, sample {sample}, cycle {marker_cycle})",
                  1, found)
     cycle, symbol = found[0]

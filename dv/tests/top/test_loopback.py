@@ -9,7 +9,7 @@ import numpy as np
 
 from nt_ref import (SRC_HOST, SRC_PRBS15, SRC_PRBS31, bits_to_symbols,
                     symbols_to_bits)
-from nt_tb import Bench
+from nt_tb import N_SYM, Bench
 
 SEED = 101
 SETTLE = 6              # words after a CTRL write before error-free checking
@@ -32,7 +32,7 @@ def check_error_free(bench, label, first_word, last_word, invert, precode_on):
             continue
         sent = bench.sent_word(index)
         wanted = expected_bits(sent, invert, precode_on)
-        seen = np.unpackbits(np.frombuffer(data.to_bytes(40, "little"),
+        seen = np.unpackbits(np.frombuffer(data.to_bytes(N_SYM // 4, "little"),
                                            dtype=np.uint8),
                              bitorder="little")
         if not np.array_equal(seen, wanted):

@@ -33,7 +33,7 @@ class RateBench(Bench):
     def compare(self, out, live):
         super().compare(out, live)
         key = (self.resets, self.cycle)
-        self.dac_words.append((key, self.rate, self.port("o_dac_data")))
+        self.dac_words.append((key, self.line_rate, self.port("o_dac_data")))
         if self.cycle in self.tx_taken:
             self.taken[key] = self.tx_taken[self.cycle]
 

@@ -83,7 +83,7 @@ class RateFaultBench(AdaptBench):
             return
         codes = (self.port("o_vga_code"), self.port("o_ctle_code"))
         self.expect(codes != (OLD_SET.vga, OLD_SET.ctle),
-                    f"VGA and CTLE codes in {RATE_NAMES[self.rate]}",
+                    f"VGA and CTLE codes in {RATE_NAMES[self.line_rate]}",
                     "no set committed in the old rate", codes)
 
 
@@ -92,13 +92,13 @@ class RateFaultBench(AdaptBench):
         s(n) = s(n-31) xor s(n-28), over its active bits."""
         if not (self.port("o_link_up") and self.port("o_rx_valid")):
             return
-        count = 2 * active_symbols(self.rate)
+        count = 2 * active_symbols(self.line_rate)
         bits = unpack_bits(self.port("o_rx_data") & ((1 << count) - 1), count)
         wrong = np.flatnonzero(bits[31:] ^ bits[:-31] ^ bits[3:-28])
-        self.expect(not len(wrong), f"host word in {RATE_NAMES[self.rate]} with "
+        self.expect(not len(wrong), f"host word in {RATE_NAMES[self.line_rate]} with "
                     f"o_link_up high, bit {31 + int(wrong[0]) if len(wrong) else 0}",
                     "PRBS-31", f"{len(wrong)} bits off the recurrence")
-        self.link_words[self.rate] += 1
+        self.link_words[self.line_rate] += 1
 
 
 async def change_and_faults(dut, name, seed, old_rate, new_rate):
