@@ -59,9 +59,13 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Test: build each simulation once with coverage, run test cases in parallel
 # -----------------------------------------------------------------------------
+# The top-level modules that measure a figure run on the full-size top and
+# the rest on the 64-symbol top; WHOLE_TOP=1 runs them all at full size.
+WHOLE_TOP ?=
+
 test:
 	$(PYTHON) -m pytest -p no:cacheprovider -q dv/tests/model
-	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py --coverage -j $(TEST_JOBS)
+	NT_BUILD=$(BUILD) $(PYTHON) dv/run.py --coverage -j $(TEST_JOBS) $(if $(WHOLE_TOP),--whole-top)
 
 # -----------------------------------------------------------------------------
 # Coverage: line, branch and cover points of the test run, exclusions in
