@@ -131,27 +131,44 @@ CONFIGS = {
 OUTSIDE_CI = {"cdrsweep"}
 
 # -----------------------------------------------------------------------------
-# Top-level modules by build in CI
+# Top-level cases by build in CI
 # -----------------------------------------------------------------------------
 # A full-size top cycle costs about twice a 64-symbol one, so CI runs on the
-# full-size top only the modules that measure a figure of the requirements
-# or of the rate work, and every other top-level module on the 64-symbol top.
-# Naming a configuration (dv/run.py top) or --whole-top runs every module of
-# that configuration.
-FULL_SIZE_MODULES = {
+# full-size top only the modules that measure a figure, and the cases whose
+# limits were set on 160-symbol words, and every other top-level case on the
+# 64-symbol top. An entry is a module or module::case. Naming a
+# configuration (dv/run.py top) or --whole-top runs every case of it.
+FULL_SIZE = {
+    # figures of the requirements and of the rate work
     "test_latency", "test_ser", "test_ser_closed", "test_cold_start",
-    "test_bringup_ladder", "test_bringup_loss", "test_tracking",
     "test_fault_campaign_a", "test_fault_campaign_b", "test_fault_campaign_c",
     "test_fault_campaign_d", "test_fault_campaign_e", "test_rate_figures",
+    # figures of the bring-up, tracking and link-up rules
+    "test_bringup_ladder", "test_bringup_loss", "test_bringup_own",
+    "test_bringup_retry", "test_tracking", "test_link_slip", "test_pi_wrap",
+    # limits or stimulus set on 160-symbol words
+    "test_adapt", "test_adapt_gear", "test_burst", "test_cdr_loop",
+    "test_counters", "test_eye", "test_h2_drain", "test_irq", "test_mode_switch",
+    "test_mse_snr", "test_prbs_checker", "test_sigdet", "test_slice",
+    "test_slice_fields", "test_slice_offset",
+    "test_apb::test_apb_int_status", "test_commit::test_commit_h2_adapting",
+    "test_seq::test_seq_commit_rollback",
+    "test_probe::test_probe_adapt_exact", "test_probe::test_probe_adapt_frozen_levels",
+    "test_probe::test_probe_adapt_h2", "test_probe::test_probe_adapt_h2_drain",
+    "test_probe::test_probe_adapt_h2_mlse", "test_probe::test_probe_adapt_transfer_outward",
 }
 
 
-def ci_split(name, module):
-    """Whether a default (CI) run takes module on configuration name."""
+def full_size(module, case):
+    return module in FULL_SIZE or f"{module}::{case}" in FULL_SIZE
+
+
+def ci_split(name, module, case):
+    """Whether a default (CI) run takes a case on configuration name."""
     if name == "top":
-        return module in FULL_SIZE_MODULES
+        return full_size(module, case)
     if name == "top64":
-        return module not in FULL_SIZE_MODULES
+        return not full_size(module, case)
     return True
 
 # Coverage builds add line and branch points and the cover points of dv/cover
@@ -424,21 +441,26 @@ def main():
     builds = []
     for name in args.configs:
         tests = sorted((ROOT / CONFIGS[name]["tests"]).glob("test_*.py"))
-        modules = [path.stem for path in tests if args.filter in path.stem
-                   and (not split or ci_split(name, path.stem))]
-        if not modules:
-            continue
-        if all(build_dir_of(other) != build_dir_of(name) for other in builds):
-            builds.append(name)
+        modules = [path.stem for path in tests if args.filter in path.stem]
+        found = []
         for module in modules:
             cases = test_cases(name, module)
             if not cases:
                 print(f"run.py: no test cases found in {module}")
                 return 1
+            if split:
+                cases = [case for case in cases if ci_split(name, module, case)]
+            if not cases:
+                continue
             if CONFIGS[name].get("whole_module"):
-                work.append((name, module, None))
+                found.append((name, module, None))
             else:
-                work += [(name, module, case) for case in cases]
+                found += [(name, module, case) for case in cases]
+        if not found:
+            continue
+        work += found
+        if all(build_dir_of(other) != build_dir_of(name) for other in builds):
+            builds.append(name)
 
     if not work:
         print("run.py: no test modules found")

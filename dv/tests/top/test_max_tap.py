@@ -8,7 +8,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_DFE, RESET_SET, SRC_PRBS31, CoefSet, feedback
-from nt_tb import Bench
+from nt_tb import N_SYM, Bench
 
 SEED = 401
 H1_LIMITS = (511, -512)
@@ -84,7 +84,7 @@ async def test_max_tap_rails(dut):
     """FFE output at +511 after a +3 and at -512 after a 0 decision."""
     bench = Bench.deferring(dut, "test_max_tap_rails", SEED + 2, max_cycles=900)
     choices = np.array([-128, -60, -20, 20, 60, 127])
-    bench.adc_source = lambda cycle: bench.rng.choice(choices, 160)
+    bench.adc_source = lambda cycle: bench.rng.choice(choices, N_SYM)
     await bench.start()
 
     rail = replace(CoefSet().with_main(0, 256), h1=150,

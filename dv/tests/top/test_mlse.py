@@ -8,7 +8,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_DFE, MODE_MLSE, SEAM_D, SRC_PRBS31, CoefSet
-from nt_tb import TX_TO_RX, Bench
+from nt_tb import N_SYM, TX_TO_RX, Bench
 
 SEED = 801
 
@@ -36,7 +36,7 @@ def received_indices(bench, since):
     for entry in bench.log:
         if entry.cycle < since or not entry.rx_valid:
             continue
-        key = entry.rx_data.to_bytes(40, "little")
+        key = entry.rx_data.to_bytes(N_SYM // 4, "little")
         found.append((entry.cycle, sent.get(key)))
     return found
 
@@ -117,10 +117,10 @@ async def test_mlse_commit_under_traffic(dut):
         if mirrored[1]:
             bits = bits.copy()
             bits[1::2] ^= 1
-        bench.expect(data.to_bytes(40, "little") == word_key(bits),
+        bench.expect(data.to_bytes(N_SYM // 4, "little") == word_key(bits),
                      f"word {index} (cycle {cycle}) against the sent bits",
                      word_key(bits).hex()[:16],
-                     data.to_bytes(40, "little").hex()[:16])
+                     data.to_bytes(N_SYM // 4, "little").hex()[:16])
         checked += 1
     bench.expect(checked > 200, "words checked", "> 200", checked)
     bench.finish()

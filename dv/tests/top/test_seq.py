@@ -11,6 +11,7 @@ from nt_ref_mon import restore_merge
 from nt_tb_adapt import (AdaptBench, adapt_word, amplitude_drop, bring_up,
                          configure_sequencer, freeze_word, guard_word, recover,
                          signal_loss, state_trace)
+from nt_tb import N_SYM
 from nt_tb_loops import STATE_CODE, LoopBench, bank_set
 
 SEED = 307
@@ -210,7 +211,7 @@ async def test_seq_commit_rollback(dut):
 async def lose_signal(bench, coef, promoted, label):
     """Zero ADC words until LOS, then the signal again, then check LIVE."""
     regs = bench.regs
-    bench.adc_source = lambda cycle: np.zeros(160, dtype=np.int64)
+    bench.adc_source = lambda cycle: np.zeros(N_SYM, dtype=np.int64)
     await bench.wait_state({STATE_CODE["LOS"]}, 600, f"{label}: loss of signal")
     await bench.run(100)
     status = await bench.read(regs.addr("SEQ_STATUS"))
@@ -307,7 +308,7 @@ async def test_seq_timeouts(dut):
     await bench.start()
     await bench.commit_loopback_set()
     regs = bench.regs
-    zeros = np.zeros(160, dtype=np.int64)
+    zeros = np.zeros(N_SYM, dtype=np.int64)
     freeze_vga = freeze_word(regs, vga=True, h2=True)
     await configure(bench, adapt_win=0, timeouts=(1, 1, 1, 1),
                     freeze=freeze_vga, max_rollback=2)

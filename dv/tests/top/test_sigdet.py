@@ -61,9 +61,9 @@ def flag_sequence(sums, n, on, off, length, start=0):
     first = start
     while first + length <= len(sums):
         total = sum(sums[max(first, 0):first + length])
-        if total >= 160 * on * 2 ** n:
+        if total >= N_SYM * on * 2 ** n:
             flag = 1
-        elif total < 160 * off * 2 ** n:
+        elif total < N_SYM * off * 2 ** n:
             flag = 0
         out.append((first + length - 1, flag))
         first += length
@@ -160,7 +160,7 @@ async def test_sigdet_reset_window(dut):
     bench.check_rx = False
     rng = np.random.default_rng(SEED)
     n, on, off, size = 4 + 4, 16, 8, 256
-    on_sum, off_sum = 160 * on * 2 ** n, 160 * off * 2 ** n
+    on_sum, off_sum = N_SYM * on * 2 ** n, N_SYM * off * 2 ** n
 
     # exact set, exact clear, one under set, exact set
     plan = [(on_sum, 9000, 12000), (off_sum - 1, 15000, 8000),
@@ -208,7 +208,7 @@ async def small_window(dut, name, seed, win, on, off, plan):
     bench.check_rx = False
     rng = np.random.default_rng(seed)
     n, size = win + 4, 2 ** (win + 4)
-    on_sum, off_sum = 160 * on * 2 ** n, 160 * off * 2 ** n
+    on_sum, off_sum = N_SYM * on * 2 ** n, N_SYM * off * 2 ** n
 
     words = []
     for entry in plan:
@@ -345,7 +345,7 @@ async def test_sigdet_adc_sat(dut):
                  0, hex(status))
 
     total = 0
-    bursts = [[(0, 1)], [(1, 0)], [(3, 5), (0, 0), (160, 0), (0, 160)],
+    bursts = [[(0, 1)], [(1, 0)], [(3, 5), (0, 0), (N_SYM, 0), (0, N_SYM)],
               [(int(rng.integers(0, 40)), int(rng.integers(0, 40)))
                for _ in range(25)]]
     for index, burst in enumerate(bursts):

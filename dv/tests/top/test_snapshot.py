@@ -7,6 +7,7 @@ import numpy as np
 
 from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
 from nt_ref_mon import restore_merge
+from nt_tb import N_SYM
 from nt_tb_loops import STATE_CODE, slice_word
 from nt_tb_mon import ALL_FROZEN, LOCK_ALWAYS, MonBench
 
@@ -30,7 +31,7 @@ class SnapBench(MonBench):
     def snapshot_word(self, cycle):
         if self.silent:
             self.loop_word(cycle)
-            return np.zeros(160, dtype=np.int64)
+            return np.zeros(N_SYM, dtype=np.int64)
         samples = np.round(self.loop_word(cycle) * self.scale)
         samples[SHIFTED_SLICE::N_SLICE] += 3
         return np.clip(samples, -128, 127).astype(np.int64)
