@@ -6,7 +6,9 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
-from nt_ref import MODE_DFE, MODE_MLSE, PRESET_TARGETS, PRESETS, next_preset
+from nt_ref import (MODE_DFE, MODE_MLSE, N_SYM, PRESET_LADDERS,
+                    PRESET_TARGET_LADDERS, RATE_R106, RESET_SETS, next_preset,
+                    rate_shift)
 from nt_regmap import CONTROL_RESET, RegMap
 
 STATE_BITS = 31
@@ -356,8 +358,23 @@ def snr_estimate(levels, mse):
     return (SNR_SCALE * difference + (1 << 15)) >> 16
 
 
-def word_square_sum(errors):
-    clamped = np.minimum(np.abs(np.asarray(errors[:MSE_SYMBOLS],
+def mse_symbols(rate=RATE_R106, n_sym=N_SYM):
+    """Q, the symbols of each word that the MSE estimator squares.
+
+    P = min(128, N_SYM / 2), and Q = P in R106 and 2 P in R212, so the R212
+    sum takes one more right shift.
+    """
+    return min(MSE_SYMBOLS, n_sym // 2) << rate_shift(rate)
+
+
+def eye_symbols(n_sym=N_SYM):
+    """Symbols of each word that the CDR eye count takes, active in both
+    rates."""
+    return min(32, n_sym // 2)
+
+
+def word_square_sum(errors, symbols=MSE_SYMBOLS):
+    clamped = np.minimum(np.abs(np.asarray(errors[:symbols],
                                            dtype=np.int64)), MSE_CLAMP)
     return int(np.sum(clamped * clamped))
 
@@ -374,6 +391,7 @@ class MseEstimator:
     exponent: int = 0
     total: int = 0
     results: list = field(default_factory=list)
+    symbols: int = MSE_SYMBOLS
 
     def step(self, cycle, valid, errors, win):
         if not self.started:
@@ -384,10 +402,10 @@ class MseEstimator:
             self.exponent = win + 4
             self.total = 0
         if valid:
-            self.total += word_square_sum(errors)
+            self.total += word_square_sum(errors, self.symbols)
         self.position += 1
         if self.position == 1 << self.exponent:
-            shift = self.exponent + 7
+            shift = self.exponent + int(self.symbols).bit_length() - 1
             self.results.append((cycle + MSE_DELAY, self.total >> shift,
                                  self.exponent, cycle))
             self.position = 0
@@ -424,6 +442,13 @@ class BankState:
     preset_flag: bool = True
     preset_index: int = 0
     switching: bool = False
+    rate: int = RATE_R106
+
+
+def reset_banks(rate=RATE_R106):
+    """Banks after a reset, or after a rate change to rate."""
+    reset_set = RESET_SETS[rate]
+    return BankState(reset_set, reset_set, reset_set, reset_set, rate=rate)
 
 
 def switch_entry(coef):
@@ -475,19 +500,39 @@ def restore_merge(committed, lastgood, freeze_taps, freeze):
 
 def bank_cycle(state, commit=None, restore=False, fallback=False,
                capture=False, promote=False, step=None,
-               freeze_taps=RESET_FREEZE_TAPS, freeze=None, load=False):
+               freeze_taps=RESET_FREEZE_TAPS, freeze=None, load=False,
+               changing=False, restart=None):
     """One cycle of bank requests by the live-bank arbitration.
 
     commit is the shadow set of a CMD.COMMIT in this cycle or None, step the
     live set that an adaptation step would give and load a preset load
     request. freeze_taps and freeze default to the reset value of
-    ADAPT_FREEZE. Returns the new state and a dict of what was applied.
+    ADAPT_FREEZE. changing is high in every cycle of a rate change, in which
+    a commit is held, and restart is the new rate in the first RESTART
+    cycle, whose row wins over every other. Returns the new state and a dict
+    of what was applied.
     """
     freeze = RESET_FREEZE if freeze is None else freeze
-    applied = {"commit": False, "step": False, "held": False, "load": False}
+    applied = {"commit": False, "step": False, "held": False, "load": False,
+               "restart": False}
     pending = state.held_commit
     if commit is not None and pending is None:
         pending = commit
+    if restart is not None:
+        banks = replace(reset_banks(restart), held_commit=pending)
+        applied["restart"] = True
+        applied["held"] = pending is not None
+        return banks, applied
+    if changing:
+        state, applied = bank_cycle(replace(state, held_commit=None), None,
+                                    restore, fallback, capture, promote,
+                                    step, freeze_taps, freeze,
+                                    load and pending is None)
+        applied["restart"] = False
+        if pending is not None:
+            state = replace(state, held_commit=pending)
+            applied["held"] = True
+        return state, applied
     committed = state.committed
     live = state.live
     candidate = state.candidate
@@ -529,7 +574,7 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
     # the load takes every coefficient bank, also beside a fallback
     if loading:
         index = next_preset(index)
-        committed = PRESETS[index]
+        committed = PRESET_LADDERS[state.rate][index]
         live, switching = switch_entry(committed)
         lastgood = committed
         valid = False
@@ -544,11 +589,11 @@ def bank_cycle(state, commit=None, restore=False, fallback=False,
             valid = True
     applied["held"] = held is not None
     return BankState(committed, live, candidate, lastgood, valid,
-                     held, flag, index, switching), applied
+                     held, flag, index, switching, state.rate), applied
 
 
 def vga_target_in_force(state, host_target):
     """VGA target of the preset while the flag is set, else ADAPT_CTRL's."""
     if state.preset_flag:
-        return PRESET_TARGETS[state.preset_index]
+        return PRESET_TARGET_LADDERS[state.rate][state.preset_index]
     return host_target
