@@ -338,10 +338,10 @@ them: the full-size top of 320 symbols (configuration ``top``) and a reduced
 top of 64 symbols (``top64``), in which both rates are legal and whose R106
 half is the 32-symbol top of release 1.0. A full-size cycle costs about twice
 a 64-symbol one, so CI runs on the full-size top only the modules that
-measure a figure of the requirements, listed in ``FULL_SIZE_MODULES`` of
-``dv/run.py``, and every other top-level module on the 64-symbol top.
-Naming a configuration (``dv/run.py top``) or ``--whole-top`` runs every
-module on that build.
+measure a figure and the cases whose limits were set on 160-symbol words
+(``FULL_SIZE`` in ``dv/run.py``), and every other top-level case on the
+64-symbol top. Naming a configuration (``dv/run.py top``), ``--whole-top`` or
+``make test WHOLE_TOP=1`` runs every case on that build.
 
 Testbench
 ---------
