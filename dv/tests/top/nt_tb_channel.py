@@ -11,13 +11,14 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from nt_adc import Adc
+from nt_channel import RATE_BAUD
 from nt_fartx import FarTx
 from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import (MODEL_RATES, N_SYM, RATE_R106, Bench, adc_size,
-                   rx_symbols)
+from nt_tb import (MODEL_RATES, N_SYM, RATE_R106, Bench, active_symbols,
+                   adc_size, rx_symbols)
 
 # =============================================================================
 # Constants
@@ -166,8 +167,6 @@ class ChannelBench(Bench):
         self.phase = self.pi_optimum / steps if phase is None else phase
         self.fixed_pi = fixed_pi
         self.ppm = ppm
-        self.noise = noise
-        self.dfe_taps = dfe_taps
         self.channels = {rate: self.channel}
         self.adc = self.make_adc(RATE_R106)
         self.reference = PrbsReference(self.tx)
@@ -254,19 +253,19 @@ class ChannelBench(Bench):
             self.rx_count += self.active()
 
     def follow_phy_rate(self, rate):
-        """ADC model at the rate of o_rate, on the channel made for that rate."""
+        """ADC model at the rate of o_rate, on the channel of that rate."""
         if rate == self.phy_rate:
             return
         if not MODEL_RATES:
             self.fail("ADC model at the rate of o_rate", "a model of both rates",
                       "a model of R106 alone")
-        self.adc = self.make_adc(rate)
+        self.adc.set_rate(rate, channel=self.channel_for(rate), syms=active_symbols(rate))
         self.phy_rate = rate
 
     def channel_for(self, rate):
+        """The test's channel at its own rate, the same class at the other."""
         if rate not in self.channels:
-            self.channels[rate] = operating_point(
-                self.mode, self.noise, dfe_taps=self.dfe_taps, rate=rate)[0]
+            self.channels[rate] = self.channel.at_baud(RATE_BAUD[rate])
         return self.channels[rate]
 
     def make_adc(self, rate):
