@@ -437,6 +437,9 @@ class Bench:
             if not MODEL_RATES:
                 raise CaseFailure(f"{self.where()}: a rate change needs the "
                                   "lane model of both rates")
+        # the banks hold the reset set of the new rate from s + 5
+        if self.cycle == change.first:
+            self.banks.restart(self.line_rate, self.cycle)
 
     def has_rate_field(self):
         try:
@@ -451,7 +454,6 @@ class Bench:
     def restart_lane(self):
         """Last RESTART cycle: the lane as after a reset in the new rate."""
         self.lane.restart(self.line_rate)
-        self.banks.restart(self.line_rate, self.cycle)
         self.slice_restart()
 
     def slice_restart(self):
