@@ -2440,7 +2440,7 @@ measures targets and runs on the full-size top.
    ==================  =========  =============================================================
    Module              Seeds      Content
    ==================  =========  =============================================================
-   test_rate           2601-2607  changes R106 to R212 and back twice in loopback under host
+   test_rate           2601-2608  changes R106 to R212 and back twice in loopback under host
                                   traffic; ``CTRL.RATE`` written back in s + 1 (a restart in
                                   the old rate), in s + 3 (a second change from s + 5) and in
                                   the lane reset cycle (its access phase waits); ``STATUS.RATE``
@@ -2452,8 +2452,12 @@ measures targets and runs on the full-size top.
                                   s + 1 to s + 6 both ways and in cycle s of a change that
                                   follows another, applied once; a reset in every cycle of a
                                   change both ways with an APB access in the first cycle after
-                                  it; the idle half of the inputs at random, at the rails and
-                                  at zero. Every host word taken leaves ``o_dac_data`` exactly
+                                  it; a restore, a fallback and a preset load forced in every
+                                  cycle from s + 1 to s + 5 both ways after a host commit in
+                                  the old rate, the banks then at the reset set of the new
+                                  rate (P1 of its ladder after a load in s + 5) and no
+                                  ``INT_STATUS`` event from the lane reset cycle; the idle half
+                                  of the inputs at random, at the rails and at zero. Every host word taken leaves ``o_dac_data`` exactly
                                   once, in order and in its own rate (checked from the DAC
                                   codes with the main FIR tap alone, apart from the model)
    test_rate_faults    2671-2673  a host set of the old rate committed, a change both ways,

@@ -135,7 +135,7 @@ module nt_top_cover
   c_rate_meet_fallback :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && nt_top.u_regs.i_fallback);
   c_rate_meet_preset_load :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && nt_top.u_seq.o_preset_load);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) changing && nt_top.preset_load);
   c_rate_held_commit_applied :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) changing_r && !changing && commit);
   c_rate_meet_reset :

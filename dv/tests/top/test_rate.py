@@ -7,9 +7,11 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 
-from nt_ref import LOOPBACK_SET, SRC_HOST, CoefSet
+from cocotb.handle import Force, Release
+
+from nt_ref import LOOPBACK_SET, PRESET_LADDERS, RESET_SETS, SRC_HOST, CoefSet
 from nt_tb import (PORT_SYM, RATE_NAMES, RATE_R106, RATE_R212, TX_LATENCY,
-                   Bench, active_symbols, unpack)
+                   Bench, active_symbols, uint, unpack)
 
 SEED = 2601
 FIR_MAIN = 21
@@ -29,9 +31,23 @@ class RateBench(Bench):
         super().__init__(*args, **kwargs)
         self.dac_words = []
         self.taken = {}
+        self.forces = {}
+        self.forced = []
+        self.force_seen = []
+
+    def before_drive(self):
+        """Test access nets forced in their cycle and released after it."""
+        for handle in self.forced:
+            handle.value = Release()
+        self.forced = []
+        for handle, value in self.forces.pop(self.cycle, ()):
+            handle.value = Force(value)
+            self.forced.append(handle)
 
     def compare(self, out, live):
         super().compare(out, live)
+        for handle in self.forced:
+            self.force_seen.append((self.cycle, uint(handle)))
         key = (self.resets, self.cycle)
         self.dac_words.append((key, self.line_rate, self.port("o_dac_data")))
         if self.cycle in self.tx_taken:
@@ -299,6 +315,67 @@ async def test_rate_commit_each_cycle(dut):
                      second.start - 1, commit.access_cycle)
         await check_committed(bench, f"a commit in cycle s ({commit.access_cycle}) "
                               f"of a change that follows another")
+    bench.finish()
+
+
+# =============================================================================
+# Restore, fallback and preset load that meet the change
+# =============================================================================
+SNAP_RESTORE = 2
+SNAP_FALLBACK = 1
+
+
+@cocotb.test()
+async def test_rate_meetings(dut):
+    """A forced restore, fallback or preset load in every cycle from s + 1 to
+    s + 5, both ways, after a host commit in the old rate: the banks hold the
+    reset set of the new rate, or P1 of its ladder after a load in s + 5, and
+    a request in the lane reset cycle sets no INT_STATUS bit."""
+    bench = await open_bench(dut, "test_rate_meetings", SEED + 7, 12000,
+                             loopback=False)
+    regs = bench.regs
+    # forced requests move the banks away from the bench's mirror
+    bench.check_rx = False
+    bench.check_loops = False
+    events = regs.mask("INT_STATUS", "ROLLBACK") | regs.mask("INT_STATUS", "FALLBACK")
+    for rate in (RATE_R212, RATE_R106):
+        for request in ("restore", "fallback", "preset_load"):
+            for offset in range(1, 6):
+                await bench.reset(2)
+                if rate == RATE_R106:
+                    await bench.set_rate(RATE_R212)
+                await bench.commit(OTHER_SET)
+                await bench.run(8)
+                await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+
+                since = len(bench.changes)
+                write = await bench.wait(bench.post(regs.addr("CTRL"), regs.put(
+                    "CTRL", "RATE", rate, bench.ctrl_word)))
+                cycle = write.access_cycle + 1 + offset
+                if request == "preset_load":
+                    bench.forces[cycle] = [(dut.preset_load, 1)]
+                else:
+                    bench.forces[cycle] = [(dut.snap, SNAP_RESTORE if request == "restore"
+                                            else SNAP_FALLBACK)]
+                await bench.wait_rate(rate, since)
+                await bench.run(10)
+
+                label = (f"{request} forced in s + {offset} (cycle {cycle}) of a change "
+                         f"to {RATE_NAMES[rate]}")
+                loaded = request == "preset_load" and offset == 5
+                wanted = (PRESET_LADDERS[rate][1] if loaded else RESET_SETS[rate]).bank_words()
+                for bank in ("LIVE", "COMMITTED", "LASTGOOD"):
+                    words = await bench.read_bank(bank)
+                    bench.expect(words[:len(wanted)] == list(wanted), f"{bank} after {label}",
+                                 "P1 of the new rate" if loaded else "the reset set of the new rate",
+                                 "another set")
+                if offset == 4:
+                    status = await bench.read(regs.addr("INT_STATUS"))
+                    bench.expect(status & events == 0, f"INT_STATUS.ROLLBACK and FALLBACK "
+                                 f"after {label}", 0, hex(status & events))
+    missed = [(cycle, seen) for cycle, seen in bench.force_seen if seen == 0]
+    bench.expect(bench.force_seen and not missed, "forced requests seen on their nets",
+                 "every one", missed)
     bench.finish()
 
 
