@@ -25,15 +25,9 @@ BUILD_ROOT = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve()
 # -----------------------------------------------------------------------------
 # Simulation configurations
 # -----------------------------------------------------------------------------
-# The model word: the port word once the lane model takes the rate per
-# instance, the R106 word (lower half of the port) before
-def model_word(port_sym):
-    text = (ROOT / "dv" / "model" / "nt_ref.py").read_text()
-    return port_sym if "def active_symbols" in text else port_sym // 2
-
-
+# The port word of a top build, for the models and the testbench
 def top_env(port_sym):
-    return {"NT_N_SYM": str(model_word(port_sym)), "NT_PORT_SYM": str(port_sym)}
+    return {"NT_N_SYM": str(port_sym)}
 
 
 CONFIGS = {

@@ -21,17 +21,15 @@ from nt_regmap import PROFILE_RESET, RegMap, mapped_addresses, register_table
 # =============================================================================
 # Constants
 # =============================================================================
-# Port word of the build (N_SYM of nt_top). An R106 word is its lower half,
-# and N_SYM names that word, as the tests of one rate use it.
-PORT_SYM = int(os.environ.get("NT_PORT_SYM", "320"))
+# Port word of the build (N_SYM of nt_top, NT_N_SYM of the models). An R106
+# word is its lower half, and N_SYM names that word, as the tests of one rate
+# use it.
+PORT_SYM = nt_ref.N_SYM
 N_SYM = PORT_SYM // 2
 N_BITS = 2 * N_SYM
 RATE_R106 = 0
 RATE_R212 = 1
 RATE_NAMES = ("R106", "R212")
-
-# The lane model takes the rate per instance, or runs R106 words only
-MODEL_RATES = hasattr(nt_ref, "active_symbols")
 
 # Fill of the inactive upper half of i_adc_data and i_tx_data in R106:
 # random (default) or zero
@@ -105,19 +103,11 @@ def active_symbols(rate):
 
 def new_lane(rate=RATE_R106, **kwargs):
     """Lane model of a rate on the port word of the build."""
-    if MODEL_RATES:
-        return Lane(rate=rate, n_sym=PORT_SYM, **kwargs)
-    if rate != RATE_R106 or nt_ref.N_SYM != N_SYM:
-        raise CaseFailure(f"the lane model runs {nt_ref.N_SYM}-symbol words only, "
-                          f"{RATE_NAMES[rate]} on a {PORT_SYM}-symbol port needs "
-                          f"{active_symbols(rate)}")
-    return Lane(**kwargs)
+    return Lane(rate=rate, n_sym=PORT_SYM, **kwargs)
 
 
 def adc_size(rate=RATE_R106):
     """Arguments that size an ADC model to the active word of the build."""
-    if not MODEL_RATES:
-        return {}
     return {"rate": rate, "syms": active_symbols(rate)}
 
 
@@ -434,9 +424,6 @@ class Bench:
             change.new = self.requested_rate()
         if self.cycle == change.restart:
             self.line_rate = change.new
-            if not MODEL_RATES:
-                raise CaseFailure(f"{self.where()}: a rate change needs the "
-                                  "lane model of both rates")
         # the banks hold the reset set of the new rate from s + 5
         if self.cycle == change.first:
             self.banks.restart(self.line_rate, self.cycle)
@@ -482,7 +469,7 @@ class Bench:
 
     def reset_lane(self):
         """Lane model after a reset, in R106."""
-        if MODEL_RATES and self.lane.rate != RATE_R106:
+        if self.lane.rate != RATE_R106:
             self.lane.set_rate(RATE_R106)
         self.lane.reset()
 

@@ -17,8 +17,8 @@ from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import (MODEL_RATES, N_SYM, RATE_R106, Bench, active_symbols,
-                   adc_size, rx_symbols)
+from nt_tb import (N_SYM, RATE_R106, Bench, active_symbols, adc_size,
+                   rx_symbols)
 
 # =============================================================================
 # Constants
@@ -256,9 +256,6 @@ class ChannelBench(Bench):
         """ADC model at the rate of o_rate, on the channel of that rate."""
         if rate == self.phy_rate:
             return
-        if not MODEL_RATES:
-            self.fail("ADC model at the rate of o_rate", "a model of both rates",
-                      "a model of R106 alone")
         self.adc.set_rate(rate, channel=self.channel_for(rate), syms=active_symbols(rate))
         self.phy_rate = rate
 
