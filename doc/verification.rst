@@ -2468,8 +2468,9 @@ measures targets and runs on the full-size top.
                                   back with the sequencer running, every host word while
                                   ``o_link_up`` is high a PRBS-31 word (s(n) = s(n-31) xor
                                   s(n-28) over its active bits), at least 500 in each rate
-   test_rate_figures   2651-2653  latency per symbol in R212 at m = 0 and 7 in both modes and
-                                  with h1 = h2 = 20, the same after three resets, within 16 and
+   test_rate_figures   2651-2654  latency per symbol in R106 and in R212 at m = 0 and 7 in both
+                                  modes and with h1 = h2 = 20, at the first, middle and last
+                                  active samples, the same after three resets, within 16 and
                                   22 cycles; a fixed DFE and a fixed MLSE set in R212 on the
                                   25 dB channel of that rate for 400 words, every host word
                                   equal to the lane model of R212 on the same ADC words, SER

@@ -6,7 +6,7 @@ import cocotb
 import numpy as np
 
 from nt_ref import MODE_DFE, MODE_MLSE
-from nt_tb import RATE_R212, Bench, new_lane
+from nt_tb import RATE_R106, RATE_R212, Bench, new_lane
 from nt_tb_channel import WORD_ERROR_LIMIT, ChannelBench, bit_pairs, record
 from nt_tb_rate import LIMIT, latency_runs
 
@@ -17,6 +17,22 @@ SMOKE_WORDS = 400           # 128,000 symbols in R212
 SETTLE_CYCLES = 48          # commit plus FFE history before counting
 SMOKE_SER_LIMIT = 1e-2
 ALIGN_SPAN = 40_000
+
+
+@cocotb.test()
+async def test_rate_latency_r106(dut):
+    """Latency per symbol in R106 on the port word of the build, m = 0 and 7
+    in both modes and with h2, the same after every reset."""
+    bench = Bench.deferring(dut, "test_rate_latency_r106", SEED + 3, max_cycles=9000)
+    await bench.start()
+    worst = await latency_runs(bench, RATE_R106, RESETS)
+    dut._log.info("R106 worst latency DFE %d MLSE %d cycles", worst[MODE_DFE],
+                  worst[MODE_MLSE])
+    record(RESULTS, "test_rate_latency_r106", {"dfe": worst[MODE_DFE],
+                                               "mlse": worst[MODE_MLSE],
+                                               "limits": [LIMIT[MODE_DFE],
+                                                          LIMIT[MODE_MLSE]]})
+    bench.finish()
 
 
 @cocotb.test()
