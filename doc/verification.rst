@@ -2440,7 +2440,7 @@ measures targets and runs on the full-size top.
    ==================  =========  =============================================================
    Module              Seeds      Content
    ==================  =========  =============================================================
-   test_rate           2601-2608  changes R106 to R212 and back twice in loopback under host
+   test_rate           2601-2610  changes R106 to R212 and back twice in loopback under host
                                   traffic; ``CTRL.RATE`` written back in s + 1 (a restart in
                                   the old rate), in s + 3 (a second change from s + 5) and in
                                   the lane reset cycle (its access phase waits); ``STATUS.RATE``
@@ -2457,7 +2457,9 @@ measures targets and runs on the full-size top.
                                   the old rate, the banks then at the reset set of the new
                                   rate (P1 of its ladder after a load in s + 5) and no
                                   ``INT_STATUS`` event from the lane reset cycle; the idle half
-                                  of the inputs at random, at the rails and at zero. Every host word taken leaves ``o_dac_data`` exactly
+                                  of the inputs at random, at the rails and at zero; a fixed set
+                                  on the channel models through changes to R212 and back, with
+                                  the closed lane model compared in every cycle. Every host word taken leaves ``o_dac_data`` exactly
                                   once, in order and in its own rate (checked from the DAC
                                   codes with the main FIR tap alone, apart from the model)
    test_rate_faults    2671-2673  a host set of the old rate committed, a change both ways,

@@ -17,7 +17,7 @@ from nt_floatrx import FloatRx, best_setting, operating_point, quantize
 from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import (N_SYM, RATE_R106, Bench, active_symbols, adc_size,
+from nt_tb import (N_SYM, PORT_SYM, RATE_R106, Bench, active_symbols, adc_size,
                    rx_symbols)
 
 # =============================================================================
@@ -281,6 +281,9 @@ class ChannelBench(Bench):
             held = self.change.held_commits
             model.restart(self.line_rate, held_commit=CoefSet.from_bank_words(
                 model.shadow.shadow) if held else None)
+        if phase and len(word) < PORT_SYM:
+            # the lane reset cycle sees a word of the new rate, zero above it
+            word = np.concatenate((word, np.zeros(PORT_SYM - len(word), dtype=np.int64)))
         out = model.step_closed(word, transfer, self.forced_step)
         self.forced_step = None
         # o_rx_valid and o_link_up are low in RESTART

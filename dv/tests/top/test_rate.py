@@ -12,6 +12,7 @@ from cocotb.handle import Force, Release
 from nt_ref import LOOPBACK_SET, PRESET_LADDERS, RESET_SETS, SRC_HOST, CoefSet
 from nt_tb import (PORT_SYM, RATE_NAMES, RATE_R106, RATE_R212, TX_LATENCY,
                    Bench, active_symbols, uint, unpack)
+from nt_tb_channel import ChannelBench
 
 SEED = 2601
 FIR_MAIN = 21
@@ -447,4 +448,30 @@ async def test_rate_idle_half(dut):
         await bench.commit_loopback_set()
         await bench.run(60)
     check_words_once(bench)
+    bench.finish()
+
+
+# =============================================================================
+# Closed lane model through changes
+# =============================================================================
+@cocotb.test()
+async def test_rate_closed_model(dut):
+    """A fixed set on the channel models, the closed lane model compared in
+    every cycle through changes to R212 and back, the ADC model following
+    o_rate, the set committed again after each change."""
+    bench = ChannelBench(dut, "test_rate_closed_model", SEED + 9, 3000, follow=True,
+                         rate=RATE_R212)
+    await bench.start()
+    regs = bench.regs
+    committed = bench.committed_set()
+    await bench.commit_set(committed)
+    await bench.run(200)
+    for rate in (RATE_R212, RATE_R106, RATE_R212):
+        await bench.set_rate(rate)
+        await bench.commit_set(committed)
+        await bench.run(300)
+    bench.expect(bench.model_words > 600, "host words compared with the closed lane "
+                 "model", "more than 600", bench.model_words)
+    seen = regs.get("STATUS", "RATE", await bench.read(regs.addr("STATUS")))
+    bench.expect(seen == RATE_R212, "STATUS.RATE at the end", RATE_R212, seen)
     bench.finish()
