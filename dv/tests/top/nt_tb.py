@@ -229,7 +229,6 @@ class Bench:
         self.lane = new_lane(self.line_rate)
         self.banks = Banks()
         self.idle = IdleFill(seed + 0x1D1E)
-        self.has_rate_port = hasattr(dut, "o_rate")
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
         self.slice_ctrl_word = 0
@@ -375,11 +374,9 @@ class Bench:
             self.fail(f"{name} symbol {symbol} in R106 (upper half)", 0,
                       (word >> (width * symbol)) & ((1 << width) - 1))
 
-    def check_rate(self, wanted, phase=""):
-        if not self.has_rate_port:
-            return
+    def check_rate(self, wanted):
         seen = self.port("o_rate")
-        self.expect(seen == wanted, f"o_rate{phase}", wanted, seen)
+        self.expect(seen == wanted, "o_rate", wanted, seen)
 
     # -------------------------------------------------------------------------
     # Rate change
@@ -409,7 +406,7 @@ class Bench:
         # A change starts in the cycle after a cycle s in which CTRL.RATE
         # differs from the rate in force, s outside a change or its last cycle
         if ((change is None or self.cycle == change.first) and self.queued is None
-                and self.has_rate_field() and self.requested_rate() != self.line_rate):
+                and self.requested_rate() != self.line_rate):
             following = RateChange(old=self.line_rate, start=self.cycle + 1)
             self.changes.append(following)
             if change is None:
@@ -428,23 +425,12 @@ class Bench:
         if self.cycle == change.first:
             self.banks.restart(self.line_rate, self.cycle)
 
-    def has_rate_field(self):
-        try:
-            self.regs.field("CTRL", "RATE")
-        except KeyError:
-            return False
-        return True
-
     def change_phase(self):
         return None if self.change is None else self.change.phase(self.cycle)
 
     def restart_lane(self):
         """Last RESTART cycle: the lane as after a reset in the new rate."""
         self.lane.restart(self.line_rate)
-        self.slice_restart()
-
-    def slice_restart(self):
-        """Model state of the slices beyond the lane, reset by a change."""
 
     async def wait_rate(self, rate, since=0, limit=64):
         """Steps until a change after the first since changes has put rate
@@ -793,12 +779,10 @@ class Bench:
                              ("o_rx_valid", 0), ("o_link_up", 0),
                              ("o_irq", 0), ("o_pslverr", 0),
                              ("o_pi_code", 0), ("o_vga_code", VGA_RESET),
-                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0)):
+                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0),
+                             ("o_rate", RATE_R106)):
             seen = uint(getattr(dut, name))
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
-        if self.has_rate_port:
-            seen = uint(dut.o_rate)
-            self.note(seen == RATE_R106, f"o_rate {phase}", RATE_R106, seen)
 
     def compare(self, out, live):
         port = self.port

@@ -209,8 +209,7 @@ class ChannelBench(Bench):
         if not reset:
             self.advance_rate()
         # the PHY runs at the rate that o_rate shows in this cycle
-        if self.has_rate_port:
-            self.follow_phy_rate(port("o_rate"))
+        self.follow_phy_rate(port("o_rate"))
         pi_code = port("o_pi_code")
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
         word = self.adc.step(drive_pi, port("o_vga_code"), port("o_ctle_code"))
