@@ -2440,7 +2440,7 @@ measures targets and runs on the full-size top.
    ==================  =========  =============================================================
    Module              Seeds      Content
    ==================  =========  =============================================================
-   test_rate           2601-2610  changes R106 to R212 and back twice in loopback under host
+   test_rate           2601-2611  changes R106 to R212 and back twice in loopback under host
                                   traffic; ``CTRL.RATE`` written back in s + 1 (a restart in
                                   the old rate), in s + 3 (a second change from s + 5) and in
                                   the lane reset cycle (its access phase waits); ``STATUS.RATE``
@@ -2457,7 +2457,10 @@ measures targets and runs on the full-size top.
                                   the old rate, the banks then at the reset set of the new
                                   rate (P1 of its ladder after a load in s + 5) and no
                                   ``INT_STATUS`` event from the lane reset cycle; the idle half
-                                  of the inputs at random, at the rails and at zero; a fixed set
+                                  of the inputs at random, at the rails and at zero; host words
+                                  offered in every cycle through changes, ``TX_UNDERRUN_CNT``
+                                  zero and no ``INT_STATUS.TX_UNDERRUN`` after the DRAIN
+                                  cycles, one underrun counted after; a fixed set
                                   on the channel models through changes to R212 and back, with
                                   the closed lane model compared in every cycle. Every host word taken leaves ``o_dac_data`` exactly
                                   once, in order and in its own rate (checked from the DAC

@@ -319,6 +319,33 @@ async def test_rate_commit_each_cycle(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def test_rate_underrun(dut):
+    """Host words offered in every cycle through changes both ways: the DRAIN
+    cycles leave TX_UNDERRUN_CNT at zero after the lane reset and set no
+    INT_STATUS.TX_UNDERRUN; an underrun after the change counts as usual."""
+    bench = await open_bench(dut, "test_rate_underrun", SEED + 10, 2000)
+    regs = bench.regs
+    underrun = regs.mask("INT_STATUS", "TX_UNDERRUN")
+    await bench.run(20)
+    await bench.write(regs.addr("INT_STATUS"), 0xFFFFFFFF)
+    for rate in (RATE_R212, RATE_R106):
+        await bench.set_rate(rate)
+        await bench.run(10)
+        count = await bench.read(regs.addr("TX_UNDERRUN_CNT"))
+        status = await bench.read(regs.addr("INT_STATUS"))
+        bench.expect((count, status & underrun) == (0, 0),
+                     f"(TX_UNDERRUN_CNT, INT_STATUS.TX_UNDERRUN) after the change to "
+                     f"{RATE_NAMES[rate]}", (0, 0), (count, hex(status & underrun)))
+
+    # one cycle without a word
+    await bench.step(offer=False)
+    await bench.run(4)
+    count = await bench.read(regs.addr("TX_UNDERRUN_CNT"))
+    bench.expect(count == 1, "TX_UNDERRUN_CNT after one cycle without a word", 1, count)
+    bench.finish()
+
+
 # =============================================================================
 # Restore, fallback and preset load that meet the change
 # =============================================================================
