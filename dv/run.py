@@ -25,11 +25,28 @@ BUILD_ROOT = Path(os.environ.get("NT_BUILD", ROOT / "build")).resolve()
 # -----------------------------------------------------------------------------
 # Simulation configurations
 # -----------------------------------------------------------------------------
+# The port word of a top build, for the models and the testbench
+def top_env(port_sym):
+    return {"NT_N_SYM": str(port_sym)}
+
+
 CONFIGS = {
+    # Full-size top, 320 symbols
     "top": {
         "top": "nt_top",
         "filelist": "rtl/nt_top.f",
         "params": {},
+        "env": top_env(320),
+        "tests": "dv/tests/top",
+        "cover": True,
+    },
+    # Reduced top, 64 symbols, both rates legal; its R106 half is the
+    # 32-symbol top of release 1.0
+    "top64": {
+        "top": "nt_top",
+        "filelist": "rtl/nt_top.f",
+        "params": {"N_SYM": 64},
+        "env": top_env(64),
         "tests": "dv/tests/top",
         "cover": True,
     },
@@ -98,21 +115,69 @@ CONFIGS = {
         "top": "nt_top",
         "filelist": "rtl/nt_top.f",
         "params": {},
+        "env": top_env(320),
         "tests": "dv/tests/sweep",
         "build": "top",
         # The figure case reads the outcome of the point cases before it
         "whole_module": True,
     },
-    # Reduced word that the synthesized netlist is checked at, outside CI
-    "top32": {
-        "top": "nt_top",
-        "filelist": "rtl/nt_top.f",
-        "params": {"N_SYM": 32},
-        "env": {"NT_N_SYM": "32"},
-        "tests": "dv/tests/top",
-    },
 }
-OUTSIDE_CI = {"cdrsweep", "top32"}
+OUTSIDE_CI = {"cdrsweep"}
+
+# -----------------------------------------------------------------------------
+# Top-level cases by build in CI
+# -----------------------------------------------------------------------------
+# A full-size top cycle costs about twice a 64-symbol one, so CI runs on the
+# full-size top only the modules that measure a figure, and the cases whose
+# limits were set on 160-symbol words, and every other top-level case on the
+# 64-symbol top. An entry is a module or module::case. Naming a
+# configuration (dv/run.py top) or --whole-top runs every case of it.
+FULL_SIZE = {
+    # figures of the requirements and of the rate work
+    "test_latency", "test_ser", "test_ser_closed", "test_cold_start",
+    "test_fault_campaign_a", "test_fault_campaign_b", "test_fault_campaign_c",
+    "test_fault_campaign_d", "test_fault_campaign_e", "test_rate_figures",
+    # figures of the bring-up, tracking and link-up rules
+    "test_bringup_ladder", "test_bringup_loss", "test_bringup_own",
+    "test_bringup_retry", "test_tracking", "test_link_slip", "test_pi_wrap",
+    # limits or stimulus set on 160-symbol words
+    "test_burst", "test_mode_switch", "test_mse_snr", "test_prbs_checker",
+    "test_sigdet", "test_slice_fields", "test_slice_offset",
+    "test_adapt::test_adapt_converge_m0", "test_adapt::test_adapt_converge_m3",
+    "test_adapt::test_adapt_converge_m7", "test_adapt::test_adapt_converge_mlse",
+    "test_adapt::test_adapt_converge_mlse_m0", "test_adapt::test_adapt_guard_acquire",
+    "test_adapt::test_adapt_h2_converge_mlse", "test_adapt::test_adapt_h2_echo",
+    "test_adapt_gear::test_adapt_gear_slice_window",
+    "test_adapt_gear::test_adapt_main_en_anchor",
+    "test_apb::test_apb_int_status",
+    "test_cdr_loop::test_lock_minus_50ppm", "test_cdr_loop::test_lock_minus_90ppm",
+    "test_cdr_loop::test_lock_plus_50ppm", "test_cdr_loop::test_lock_plus_90ppm",
+    "test_cdr_loop::test_lock_minus_200ppm", "test_cdr_loop::test_lock_plus_200ppm",
+    "test_cdr_loop::test_wrap_start_90ppm",
+    "test_commit::test_commit_h2_adapting",
+    "test_counters::test_burst_count_saturates", "test_counters::test_rail_count_saturates",
+    "test_eye::test_eye_reference_channel",
+    "test_h2_drain::test_drain_paced",
+    "test_irq::test_irq_adc_sat", "test_irq::test_irq_last_clear",
+    "test_seq::test_seq_commit_rollback",
+    "test_slice::test_slice_stuck",
+    "test_probe::test_probe_adapt_exact", "test_probe::test_probe_adapt_frozen_levels",
+    "test_probe::test_probe_adapt_h2", "test_probe::test_probe_adapt_h2_drain",
+    "test_probe::test_probe_adapt_h2_mlse", "test_probe::test_probe_adapt_transfer_outward",
+}
+
+
+def full_size(module, case):
+    return module in FULL_SIZE or f"{module}::{case}" in FULL_SIZE
+
+
+def ci_split(name, module, case):
+    """Whether a default (CI) run takes a case on configuration name."""
+    if name == "top":
+        return full_size(module, case)
+    if name == "top64":
+        return not full_size(module, case)
+    return True
 
 # Coverage builds add line and branch points and the cover points of dv/cover
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
@@ -359,7 +424,9 @@ def parse_results(label, module, results):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("configs", nargs="*", default=[name for name in CONFIGS if name not in OUTSIDE_CI])
+    parser.add_argument("configs", nargs="*",
+                        help="configurations, by default those of CI with the top-level "
+                        "modules split between the two tops")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("-k", "--filter", default="", help="module name pattern")
     parser.add_argument("--seed", type=int, default=1)
@@ -369,26 +436,39 @@ def main():
                         help="run on the coverage build, one coverage.dat per test case")
     parser.add_argument("--first-fail", action="store_true",
                         help="stop at the first unexpected failure (mutant runs)")
+    parser.add_argument("--whole-top", action="store_true",
+                        help="without named configurations, every top-level module on "
+                        "the full-size top instead of the CI split")
     args = parser.parse_args()
+    split = not args.configs and not args.whole_top
+    if not args.configs:
+        args.configs = [name for name in CONFIGS if name not in OUTSIDE_CI
+                        and not (args.whole_top and name == "top64")]
 
     work = []
     builds = []
     for name in args.configs:
         tests = sorted((ROOT / CONFIGS[name]["tests"]).glob("test_*.py"))
         modules = [path.stem for path in tests if args.filter in path.stem]
-        if not modules:
-            continue
-        if all(build_dir_of(other) != build_dir_of(name) for other in builds):
-            builds.append(name)
+        found = []
         for module in modules:
             cases = test_cases(name, module)
             if not cases:
                 print(f"run.py: no test cases found in {module}")
                 return 1
+            if split:
+                cases = [case for case in cases if ci_split(name, module, case)]
+            if not cases:
+                continue
             if CONFIGS[name].get("whole_module"):
-                work.append((name, module, None))
+                found.append((name, module, None))
             else:
-                work += [(name, module, case) for case in cases]
+                found += [(name, module, case) for case in cases]
+        if not found:
+            continue
+        work += found
+        if all(build_dir_of(other) != build_dir_of(name) for other in builds):
+            builds.append(name)
 
     if not work:
         print("run.py: no test modules found")

@@ -2,6 +2,7 @@
 # nt_tb.py : shared top-level testbench helpers
 # =============================================================================
 
+import os
 from collections import deque
 from dataclasses import dataclass, field
 
@@ -11,15 +12,34 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_BITS, N_SLICE,
-                    N_SYM, RESET_SET, Banks, Ctrl, Lane, pack, pack_bits,
-                    unpack, unpack_bits)
+import nt_ref
+from nt_ref import (COMMIT_DELAY, DFE_DEPTH, LOOPBACK_SET, N_SLICE, RESET_SET,
+                    Banks, Ctrl, Lane, pack, pack_bits, unpack, unpack_bits)
 from nt_ref_slice import SliceControl, SliceWrite, slice_window
 from nt_regmap import PROFILE_RESET, RegMap, mapped_addresses, register_table
 
 # =============================================================================
 # Constants
 # =============================================================================
+# Port word of the build (N_SYM of nt_top, NT_N_SYM of the models). An R106
+# word is its lower half, and N_SYM names that word, as the tests of one rate
+# use it.
+PORT_SYM = nt_ref.N_SYM
+N_SYM = PORT_SYM // 2
+N_BITS = 2 * N_SYM
+RATE_R106 = 0
+RATE_R212 = 1
+RATE_NAMES = ("R106", "R212")
+
+# Fill of the inactive upper half of i_adc_data and i_tx_data in R106:
+# random (default) or zero
+IDLE_FILL = os.environ.get("NT_IDLE_FILL", "random")
+IDLE_WORDS = 16
+
+# Rate change: DRAIN holds the transmit latency, then RESTART
+TX_LATENCY = nt_ref.LAT_TX
+RESTART_CYCLES = 2
+
 CLOCK_NS = 4
 TX_TO_RX = 4            # receive word w carries tx_words[w - TX_TO_RX]
 FIR_RESET = 0x00001500
@@ -71,10 +91,39 @@ def pack_dac(values):
                                       bitorder="little").tobytes(), "little")
 
 
-def rx_symbols(word):
+def rx_symbols(word, count=PORT_SYM):
     """Gray-coded bit pairs of a host word, symbol i = bits 2i+1:2i."""
-    bits = unpack_bits(word)
+    bits = unpack_bits(word & ((1 << 2 * count) - 1), 2 * count)
     return 2 * bits[1::2].astype(np.int64) + bits[0::2]
+
+
+def active_symbols(rate):
+    return PORT_SYM if rate == RATE_R212 else PORT_SYM // 2
+
+
+def new_lane(rate=RATE_R106, **kwargs):
+    """Lane model of a rate on the port word of the build."""
+    return Lane(rate=rate, n_sym=PORT_SYM, **kwargs)
+
+
+def adc_size(rate=RATE_R106):
+    """Arguments that size an ADC model to the active word of the build."""
+    return {"rate": rate, "syms": active_symbols(rate)}
+
+
+class IdleFill:
+    """Upper halves of the input ports in R106, drawn once per bench."""
+
+    def __init__(self, seed):
+        rng = np.random.default_rng(seed)
+        half = PORT_SYM // 2
+        zero = IDLE_FILL == "zero"
+        self.adc = [0 if zero else int.from_bytes(
+            rng.integers(0, 256, half, dtype=np.uint8).tobytes(), "little") << (8 * half)
+            for _ in range(IDLE_WORDS)]
+        self.tx = [0 if zero else int.from_bytes(
+            rng.integers(0, 256, PORT_SYM // 8, dtype=np.uint8).tobytes(),
+            "little") << PORT_SYM for _ in range(IDLE_WORDS)]
 
 
 def strobe_mask(strobe):
@@ -116,6 +165,33 @@ class Transfer:
 
 
 @dataclass
+class RateChange:
+    """One rate change by bench cycles, s + 1 to s + 5 of the Lane Interface
+    Specification (section Rate change): DRAIN from start = s + 1, the lane
+    reset in restart = s + 4, and the last RESTART cycle first = s + 5, which
+    is cycle 0 of the lane in the new rate."""
+    old: int
+    start: int
+    new: int = None
+    held_commits: list = field(default_factory=list)
+
+    @property
+    def restart(self):
+        return self.start + TX_LATENCY
+
+    @property
+    def first(self):
+        return self.restart + RESTART_CYCLES - 1
+
+    def phase(self, cycle):
+        if cycle < self.start or cycle > self.first:
+            return None
+        if cycle < self.restart:
+            return "drain"
+        return "first" if cycle == self.first else "restart"
+
+
+@dataclass
 class Observation:
     time: int
     cycle: int
@@ -145,8 +221,14 @@ class Bench:
         self.prot_rng = np.random.default_rng(seed + 0x5A5A)
         self.regs = REGS
 
-        self.lane = Lane()
+        self.line_rate = RATE_R106
+        self.change = None
+        self.queued = None
+        self.changes = []
+        self.rate_cycle = None
+        self.lane = new_lane(self.line_rate)
         self.banks = Banks()
+        self.idle = IdleFill(seed + 0x1D1E)
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
         self.slice_ctrl_word = 0
@@ -244,7 +326,11 @@ class Bench:
             await self.tick(tx=self.random_host(), reset=True,
                             first=(index == 0))
         self.resets += 1
-        self.lane.reset()
+        self.line_rate = RATE_R106
+        self.change = None
+        self.queued = None
+        self.rate_cycle = None
+        self.reset_lane()
         self.banks.reset()
         self.ctrl_word = 0
         self.fir_word = FIR_RESET
@@ -255,6 +341,123 @@ class Bench:
         self.in_reset = False
         self.cycle = -1
         self.tx_taken = {}
+
+    # -------------------------------------------------------------------------
+    # Port words of the rate in force
+    # -------------------------------------------------------------------------
+    def adc_port(self, samples):
+        """ADC word in the lower symbols, the idle fill above in R106."""
+        word = pack_samples(samples)
+        if self.line_rate == RATE_R106:
+            word |= self.idle.adc[self.time % IDLE_WORDS]
+        return word
+
+    def tx_port(self, bits):
+        if bits is None:
+            return 0
+        word = pack_bits(bits)
+        if self.line_rate == RATE_R106:
+            word |= self.idle.tx[self.time % IDLE_WORDS]
+        return word
+
+    def active(self):
+        return active_symbols(self.line_rate)
+
+    def check_upper_zero(self, name, word, width):
+        """An output port's upper half is zero in R106."""
+        if self.line_rate != RATE_R106:
+            return
+        half = PORT_SYM // 2
+        upper = word >> (width * half)
+        if upper:
+            symbol = half + (((upper & -upper).bit_length() - 1) // width)
+            self.fail(f"{name} symbol {symbol} in R106 (upper half)", 0,
+                      (word >> (width * symbol)) & ((1 << width) - 1))
+
+    def check_rate(self, wanted):
+        seen = self.port("o_rate")
+        self.expect(seen == wanted, "o_rate", wanted, seen)
+
+    # -------------------------------------------------------------------------
+    # Rate change
+    # -------------------------------------------------------------------------
+    def requested_rate(self):
+        """CTRL.RATE as it stands in this cycle."""
+        return self.regs.get("CTRL", "RATE", self.ctrl_word)
+
+    def advance_rate(self):
+        """Rate in force and change phase of self.cycle, once per cycle."""
+        if self.rate_cycle == self.cycle or self.cycle < 0:
+            return
+        self.rate_cycle = self.cycle
+        change = self.change
+        if change is not None and self.cycle > change.first:
+            # A held commit is applied in s + 6 with the shadow bank of that
+            # cycle. A change that follows at once keeps it held (the
+            # specification gives no row for this meeting).
+            following = self.queued
+            if change.held_commits and following is not None:
+                following.held_commits += change.held_commits
+            elif change.held_commits:
+                self.banks.commit(self.cycle - 1)
+            self.change = change = following
+            self.queued = None
+
+        # A change starts in the cycle after a cycle s in which CTRL.RATE
+        # differs from the rate in force, s outside a change or its last cycle
+        if ((change is None or self.cycle == change.first) and self.queued is None
+                and self.requested_rate() != self.line_rate):
+            following = RateChange(old=self.line_rate, start=self.cycle + 1)
+            self.changes.append(following)
+            if change is None:
+                self.change = following
+            else:
+                self.queued = following
+        if change is None:
+            return
+
+        # CTRL.RATE as it stands in s + 3, in force from s + 4
+        if self.cycle == change.restart - 1:
+            change.new = self.requested_rate()
+        if self.cycle == change.restart:
+            self.line_rate = change.new
+        # the banks hold the reset set of the new rate from s + 5
+        if self.cycle == change.first:
+            self.banks.restart(self.line_rate, self.cycle)
+
+    def change_phase(self):
+        return None if self.change is None else self.change.phase(self.cycle)
+
+    def restart_lane(self):
+        """Last RESTART cycle: the lane as after a reset in the new rate."""
+        self.lane.restart(self.line_rate)
+
+    async def wait_rate(self, rate, since=0, limit=64):
+        """Steps until a change after the first since changes has put rate
+        in force and reached its last RESTART cycle; returns it."""
+        for _ in range(limit):
+            done = [change for change in self.changes[since:]
+                    if change.new == rate and self.cycle >= change.first]
+            if done:
+                return done[-1]
+            await self.step()
+        self.fail(f"change to {RATE_NAMES[rate]}", f"within {limit} cycles",
+                  f"rate {RATE_NAMES[self.line_rate]}")
+
+    async def set_rate(self, rate):
+        """Writes CTRL.RATE and steps to the last cycle of the change."""
+        since = len(self.changes)
+        await self.set_ctrl(rate=rate)
+        return await self.wait_rate(rate, since)
+
+    def before_drive(self):
+        """Forces of a test, written after the falling edge with the inputs."""
+
+    def reset_lane(self):
+        """Lane model after a reset, in R106."""
+        if self.lane.rate != RATE_R106:
+            self.lane.set_rate(RATE_R106)
+        self.lane.reset()
 
     def port(self, name):
         """Unsigned value of a port, its handle looked up once."""
@@ -345,6 +548,10 @@ class Bench:
         if transfer is None or transfer.phase != "access":
             return None
         ready = self.port("o_pready")
+        # the access phase waits out the lane reset cycle of a rate change
+        if self.change_phase() == "restart":
+            self.expect(ready == 0, "o_pready in the lane reset cycle", 0, ready)
+            return None
         self.expect(ready == 1, "o_pready in access phase", 1, ready)
         transfer.rdata = self.port("o_prdata")
         transfer.error = self.port("o_pslverr")
@@ -377,8 +584,12 @@ class Bench:
         elif addr == regs.addr("CMD"):
             if transfer.strobe & 1 and transfer.data & regs.const(
                     "CMD_COMMIT_MASK"):
-                self.banks.commit(transfer.access_cycle)
                 self.commits.append(transfer.access_cycle)
+                holding = self.holding_change(transfer.access_cycle)
+                if holding is not None:
+                    holding.held_commits.append(transfer.access_cycle)
+                else:
+                    self.banks.commit(transfer.access_cycle)
         elif regs.bank("SHADOW") <= addr < regs.bank("SHADOW") + 0x80:
             index = (addr - regs.bank("SHADOW")) // 4
             self.banks.write_shadow(index, transfer.data, transfer.strobe)
@@ -390,6 +601,14 @@ class Bench:
             self.prof_adapt[profile] = merge(self.prof_adapt[profile],
                                              transfer.data, transfer.strobe,
                                              register.mask)
+
+    def holding_change(self, cycle):
+        """The change that holds a commit with its access phase in cycle, one
+        due in s + 1 to s + 5 (access phase s to s + 3), or None."""
+        for change in (self.change, self.queued):
+            if change is not None and change.start - 1 <= cycle < change.restart:
+                return change
+        return None
 
     def slice_write(self, transfer):
         """SLICE write of this access phase, for the model's front end."""
@@ -473,10 +692,10 @@ class Bench:
     # Stimulus
     # -------------------------------------------------------------------------
     def random_adc(self, low=-128, high=127):
-        return self.rng.integers(low, high + 1, N_SYM)
+        return self.rng.integers(low, high + 1, self.active())
 
     def random_host(self):
-        return self.rng.integers(0, 2, N_BITS).astype(np.uint8)
+        return self.rng.integers(0, 2, 2 * self.active()).astype(np.uint8)
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -484,9 +703,10 @@ class Bench:
     async def step(self, adc=None, tx=None, offer=True):
         """One cycle of traffic. adc and tx default to the sources."""
         self.cycle += 1
+        self.advance_rate()
         if adc is None:
             adc = (self.adc_source(self.cycle) if self.adc_source
-                   else np.zeros(N_SYM, dtype=np.int64))
+                   else np.zeros(self.active(), dtype=np.int64))
         if tx is None and offer:
             tx = (self.tx_source(self.cycle) if self.tx_source
                   else self.random_host())
@@ -504,12 +724,13 @@ class Bench:
         dut = self.dut
 
         await FallingEdge(dut.i_clk)
+        self.before_drive()
         self.drive("i_rst_n", int(not reset))
         if adc is None:
             adc = self.random_adc()
-        self.drive("i_adc_data", pack_samples(adc))
+        self.drive("i_adc_data", self.adc_port(adc))
         self.drive("i_tx_valid", int(tx is not None))
-        self.drive("i_tx_data", pack_bits(tx) if tx is not None else 0)
+        self.drive("i_tx_data", self.tx_port(tx))
         if reset:
             self.drive_apb_idle()
         else:
@@ -523,12 +744,25 @@ class Bench:
         if self.cycle == 0:
             self.check_reset_outputs(last=True)
 
+        self.advance_rate()
         transfer = self.sample_apb()
+        phase = self.change_phase()
+        if phase == "first":
+            self.restart_lane()
+        if phase and len(adc) < PORT_SYM:
+            # a word drawn in the other rate, zero above it as driven
+            adc = np.concatenate((adc, np.zeros(PORT_SYM - len(adc), dtype=np.int64)))
         ctrl = Ctrl.from_words(self.ctrl_word, self.fir_word)
         live = self.banks.live_at(self.cycle)
-        out = self.lane.step(adc=adc, tx_bits=tx, ctrl=ctrl, live=live,
+        # o_tx_ready is low from the start of a change to its end
+        out = self.lane.step(adc=adc, tx_bits=None if phase else tx,
+                             ctrl=ctrl, live=live,
                              slice_control=self.slice_control(),
                              slice_write=self.slice_write(transfer))
+        if phase:
+            out.tx_ready = 0
+        if phase == "restart":
+            out.rx_valid = 0
         if out.tx_ready and tx is not None:
             self.tx_taken[self.cycle] = tx
         self.compare(out, live)
@@ -545,7 +779,8 @@ class Bench:
                              ("o_rx_valid", 0), ("o_link_up", 0),
                              ("o_irq", 0), ("o_pslverr", 0),
                              ("o_pi_code", 0), ("o_vga_code", VGA_RESET),
-                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0)):
+                             ("o_ctle_code", CTLE_RESET), ("o_dac_data", 0),
+                             ("o_rate", RATE_R106)):
             seen = uint(getattr(dut, name))
             self.note(seen == wanted, f"{name} {phase}", wanted, seen)
 
@@ -555,16 +790,24 @@ class Bench:
         ready = port("o_tx_ready")
         self.expect(ready == out.tx_ready, "o_tx_ready", out.tx_ready, ready)
 
+        self.check_rate(self.line_rate)
+
         dac = port("o_dac_data")
         wanted = pack_dac(out.dac)
-        if dac != wanted:
-            seen = unpack(dac, 7, N_SYM, signed=True)
+        if self.change_phase() == "restart":
+            self.expect(dac == 0, "o_dac_data in the lane reset cycle", 0, hex(dac))
+        elif dac != wanted:
+            self.check_upper_zero("o_dac_data", dac, 7)
+            seen = unpack(dac, 7, len(out.dac), signed=True)
             symbol = int(np.flatnonzero(seen != out.dac)[0])
             self.fail(f"o_dac_data symbol {symbol}", int(out.dac[symbol]),
                       int(seen[symbol]))
 
         valid = port("o_rx_valid")
-        data = port("o_rx_data") if valid else None
+        data = port("o_rx_data")
+        self.check_upper_zero("o_rx_data", data, 2)
+        if not valid:
+            data = None
         irq = port("o_irq")
         self.log.append(Observation(self.time, self.cycle, valid, data, irq,
                                     out))

@@ -11,12 +11,14 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from nt_adc import Adc
+from nt_channel import RATE_BAUD
 from nt_fartx import FarTx
 from nt_floatrx import FloatRx, best_setting, operating_point, quantize
-from nt_ref import MODE_DFE, MODE_MLSE, N_SYM, CoefSet, pack_bits, unpack_bits
+from nt_ref import MODE_DFE, MODE_MLSE, CoefSet, pack_bits, unpack_bits
 from nt_ref_closed import ClosedLane
 from nt_ref_seq import STATE_NAME as MODEL_STATE
-from nt_tb import Bench, pack_samples, rx_symbols
+from nt_tb import (N_SYM, PORT_SYM, RATE_R106, Bench, active_symbols, adc_size,
+                   rx_symbols)
 
 # =============================================================================
 # Constants
@@ -145,22 +147,28 @@ class ChannelBench(Bench):
 
     def __init__(self, dut, test, seed, max_cycles, mode="dfe", noise=None,
                  ppm=0.0, phase=None, fixed_pi=None, follow=False, dfe_taps=1,
-                 channel=None):
+                 channel=None, rate=RATE_R106):
         super().__init__(dut, test, seed, max_cycles)
         self.follow = follow
+        self.phy_rate = RATE_R106
         self.forced_step = None
         self.model_words = 0
         if follow:
             self.lane = ClosedLane()
+        # the channel class and operating point of the rate the test runs in
+        extra = {} if rate == RATE_R106 else {"rate": rate}
         self.channel, self.setting, self.pi_optimum = operating_point(
-            mode, noise, dfe_taps=dfe_taps, channel=channel)
+            mode, noise, dfe_taps=dfe_taps, channel=channel, **extra)
         self.quantized = quantize(self.setting)
         self.mode = mode
         self.tx = FarTx(source="prbs31", seed=seed)
-        self.phase = self.pi_optimum / PI_STEPS if phase is None else phase
+        # 64 interpolator steps per UI in R106, 32 in R212
+        steps = PI_STEPS if rate == RATE_R106 else PI_STEPS // 2
+        self.phase = self.pi_optimum / steps if phase is None else phase
         self.fixed_pi = fixed_pi
-        self.adc = Adc(self.channel, self.tx, ppm=ppm, phase=self.phase,
-                       pi_code=0, vga_code=32, ctle_code=0, seed=seed + 1)
+        self.ppm = ppm
+        self.channels = {rate: self.channel}
+        self.adc = self.make_adc(RATE_R106)
         self.reference = PrbsReference(self.tx)
 
         self.pi_codes = []
@@ -198,11 +206,15 @@ class ChannelBench(Bench):
         port = self.port
 
         await self.falling
+        if not reset:
+            self.advance_rate()
+        # the PHY runs at the rate that o_rate shows in this cycle
+        self.follow_phy_rate(port("o_rate"))
         pi_code = port("o_pi_code")
         drive_pi = pi_code if self.fixed_pi is None else self.fixed_pi
         word = self.adc.step(drive_pi, port("o_vga_code"), port("o_ctle_code"))
         self.drive("i_rst_n", int(not reset))
-        self.drive("i_adc_data", pack_samples(word))
+        self.drive("i_adc_data", self.adc_port(word))
         self.drive("i_tx_valid", 0)
         self.drive("i_tx_data", 0)
         if reset:
@@ -216,7 +228,11 @@ class ChannelBench(Bench):
 
         # outputs of this cycle, read once for the model and the watchers
         self.rx_valid = port("o_rx_valid")
-        self.rx_data = port("o_rx_data") if self.rx_valid else None
+        self.rx_data = port("o_rx_data")
+        self.check_upper_zero("o_rx_data", self.rx_data, 2)
+        if not self.rx_valid:
+            self.rx_data = None
+        self.check_rate(self.line_rate)
         self.vga_code = port("o_vga_code")
         self.ctle_code = port("o_ctle_code")
         self.link_up = port("o_link_up")
@@ -231,17 +247,48 @@ class ChannelBench(Bench):
             self.apply_write(transfer)
         if self.rx_valid:
             if self.keep_rx:
-                symbols = bit_pairs(unpack_bits(self.rx_data))
+                symbols = bit_pairs(unpack_bits(self.rx_data, 2 * self.active()))
                 self.rx_words.append((self.cycle, self.rx_count, symbols))
-            self.rx_count += N_SYM
+            self.rx_count += self.active()
+
+    def follow_phy_rate(self, rate):
+        """ADC model at the rate of o_rate, on the channel of that rate."""
+        if rate == self.phy_rate:
+            return
+        self.adc.set_rate(rate, channel=self.channel_for(rate), syms=active_symbols(rate))
+        self.phy_rate = rate
+
+    def channel_for(self, rate):
+        """The test's channel at its own rate, the same class at the other."""
+        if rate not in self.channels:
+            self.channels[rate] = self.channel.at_baud(RATE_BAUD[rate])
+        return self.channels[rate]
+
+    def make_adc(self, rate):
+        """ADC of a rate, its word the active word of the build."""
+        return Adc(self.channel_for(rate), self.tx, ppm=self.ppm, phase=self.phase,
+                   pi_code=0, vga_code=32, ctle_code=0, seed=self.seed + 1,
+                   **adc_size(rate))
 
     # -------------------------------------------------------------------------
     # Closed lane model
     # -------------------------------------------------------------------------
     def compare_model(self, word, transfer, pi_code):
         model = self.lane
+        phase = self.change_phase()
+        if phase == "first":
+            held = self.change.held_commits
+            model.restart(self.line_rate, held_commit=CoefSet.from_bank_words(
+                model.shadow.shadow) if held else None)
+        if phase and len(word) < PORT_SYM:
+            # the lane reset cycle sees a word of the new rate, zero above it
+            word = np.concatenate((word, np.zeros(PORT_SYM - len(word), dtype=np.int64)))
         out = model.step_closed(word, transfer, self.forced_step)
         self.forced_step = None
+        # o_rx_valid and o_link_up are low in RESTART
+        if phase in ("restart", "first"):
+            out.rx_valid = 0
+            out.link_up = 0
 
         valid = self.rx_valid
         if valid != out.rx_valid:
