@@ -199,12 +199,12 @@ netlist-x: netlist
 # Pnr: OpenROAD flow on every unit from one config and SDC, outside CI
 #   make pnr
 #   make pnr UNIT=nt_lbdfe PNR_SIZE=32
-#   make pnr UNIT=nt_rxfe PNR_SIZE=20 PNR_PARAMS="N_SLICE 4"
+#   make pnr UNIT=nt_rxfe PNR_SIZE=20 PNR_PARAMS="N_SLICE 2"
 #   make pnr-report UNIT=nt_lbdfe PNR_SIZE=32
 # -----------------------------------------------------------------------------
 # Units past about 40,000 cells at full size are laid out in a reduced form,
 # unit:N_SYM followed by any further top parameters as :NAME=value
-PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:20:N_SLICE=4 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
+PNR_UNITS := nt_regs nt_seq nt_adapt:32 nt_rxfe:20:N_SLICE=2 nt_dec nt_cdr nt_mon:32 nt_tx:32 \
              nt_lbdfe:12:SEG=6 nt_mlse:4:BLK=2 nt_ffe:4:PHASE_GROUP=4
 PNR_SIZE  ?=
 # Further top parameters of a reduced form, for example BLK 4 of nt_mlse

@@ -5,9 +5,11 @@
 # The loop and driver check runs flattened at the 64-symbol size, because at
 # full size Yosys needs over a quarter of an hour for it. The full size is
 # elaborated and checked for latches.
+# The per-symbol loops of the 320-symbol word pass the default unroll limit
+# of the slang frontend, so the limit is raised.
 foreach size {64 320} {
   yosys design -reset
-  yosys read_slang -F rtl/nt_top.f --top nt_top -G N_SYM=$size
+  yosys read_slang -F rtl/nt_top.f --top nt_top -G N_SYM=$size --unroll-limit=100000
   yosys hierarchy -check -top nt_top
   yosys proc
 

@@ -20,7 +20,9 @@ set part     [expr {[info exists ::env(NT_PART)] ? $::env(NT_PART) : ""}]
 # top level's own logic can be timed at full size on its own.
 set box_args [join [lmap unit $boxes {list --blackboxed-module $unit}] " "]
 set keep_args [expr {$part ne "" ? "--keep-hierarchy" : ""}]
-eval read_slang -F $filelist --top $top $params $box_args $keep_args
+# The per-symbol loops of the 320-symbol word pass the default unroll limit
+# of the slang frontend
+eval read_slang -F $filelist --top $top $params $box_args $keep_args --unroll-limit=100000
 hierarchy -top $top
 
 # -----------------------------------------------------------------------------
