@@ -2472,7 +2472,8 @@ measures targets and runs on the full-size top.
                                   no bank holding it; link-up in R106, changes to R212 and
                                   back with the sequencer running, every host word while
                                   ``o_link_up`` is high a PRBS-31 word (s(n) = s(n-31) xor
-                                  s(n-28) over its active bits), at least 500 in each rate
+                                  s(n-28) over its active bits), at least 500 after each
+                                  change within 6,000 cycles of TRACK
    test_rate_figures   2651-2654  latency per symbol in R106 and in R212 at m = 0 and 7 in both
                                   modes and with h1 = h2 = 20, at the first, middle and last
                                   active samples, the same after three resets, within 16 and

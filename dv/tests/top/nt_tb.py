@@ -91,8 +91,9 @@ def pack_dac(values):
                                       bitorder="little").tobytes(), "little")
 
 
-def rx_symbols(word, count=PORT_SYM):
-    """Gray-coded bit pairs of a host word, symbol i = bits 2i+1:2i."""
+def rx_symbols(word, count=N_SYM):
+    """Gray-coded bit pairs of the lower count symbols of a host word,
+    symbol i = bits 2i+1:2i; by default those of an R106 word."""
     bits = unpack_bits(word & ((1 << 2 * count) - 1), 2 * count)
     return 2 * bits[1::2].astype(np.int64) + bits[0::2]
 
@@ -816,8 +817,8 @@ class Bench:
         if valid and self.check_rx:
             wanted = pack_bits(out.rx_bits)
             if data != wanted:
-                seen = rx_symbols(data)
-                expected = rx_symbols(wanted)
+                seen = rx_symbols(data, self.active())
+                expected = rx_symbols(wanted, self.active())
                 symbol = int(np.flatnonzero(seen != expected)[0])
                 self.fail(f"o_rx_data word {out.rx_index} symbol {symbol} "
                           f"(bits b1b0)", f"{int(expected[symbol]):02b}",

@@ -299,8 +299,8 @@ class ChannelBench(Bench):
             data = self.rx_data
             wanted = pack_bits(out.rx_bits)
             if data != wanted:
-                seen = rx_symbols(data)
-                expected = rx_symbols(wanted)
+                seen = rx_symbols(data, self.active())
+                expected = rx_symbols(wanted, self.active())
                 symbol = int(np.flatnonzero(seen != expected)[0])
                 self.fail_model(f"o_rx_data word {out.rx_index} symbol {symbol} "
                                 f"(bits b1b0)", f"{int(expected[symbol]):02b}",

@@ -24,6 +24,8 @@ MAX_ROLLBACK = 2
 FAULT_CYCLES = 2000
 INJECTIONS = 6
 RECUR_DELAY = 64            # fault start after TRACK is seen
+LINK_WORDS = 500            # host words checked with o_link_up high per change
+LINK_BOUND = 6000
 # In the external loopback the ADC phase does not follow the PI code, and a
 # stuck slice alone takes neither lock nor the signal, so it forces no
 # restore. While the slice is stuck, one FFE tap is walked to a diverged
@@ -204,7 +206,12 @@ async def test_rate_link_changes(dut):
         await bench.commit_loopback_set()
         await bench.wait_state({STATE_CODE["TRACK"]}, 8000,
                                f"link-up in {RATE_NAMES[rate]}")
-        await bench.run(500)
-    bench.expect(min(bench.link_words.values()) > 500, "host words checked with "
-                 "o_link_up high in each rate", "more than 500", bench.link_words)
+        before = bench.link_words[rate]
+        start = bench.cycle
+        while bench.link_words[rate] - before < LINK_WORDS and bench.cycle - start < LINK_BOUND:
+            await bench.step()
+        bench.expect(bench.link_words[rate] - before >= LINK_WORDS,
+                     f"host words checked with o_link_up high in {RATE_NAMES[rate]} "
+                     f"within {LINK_BOUND} cycles of TRACK", f"at least {LINK_WORDS}",
+                     bench.link_words[rate] - before)
     bench.finish()
