@@ -143,9 +143,9 @@ synth:
 	done
 	$(MAKE) --no-print-directory synth UNIT=nt_top BOXES="$(SYN_NAMES)"
 	$(MAKE) --no-print-directory synth-link
-	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=32"
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=64"
 	$(PYTHON) syn/table.py $(SYN_RUNS) $(BUILD)/syn/nt_top_own $(SYN_LINKED) \
-	  $(BUILD)/syn/nt_top_N_SYM32
+	  $(BUILD)/syn/nt_top_N_SYM64
 else ifeq ($(SPLIT),)
 synth: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_OUT)
@@ -177,7 +177,7 @@ endif
 # Netlist checks: the top level at a reduced word, synthesized and simulated
 # in Icarus with the ASAP7 cell models, outside per-landing CI
 # -----------------------------------------------------------------------------
-NETLIST_SYM := 32
+NETLIST_SYM := 64
 NETLIST_DIR  = $(BUILD)/syn/nt_top_N_SYM$(NETLIST_SYM)
 NETLIST_RUN  = $(PYTHON) syn/netlist.py $(NETLIST_DIR)/netlist.v --n-sym $(NETLIST_SYM) \
                --build $(BUILD)/netlist
