@@ -286,12 +286,13 @@ also changed `nt_regs` and widened the coefficient set that the datapath
 units carry, and of that RTL only the full-size synthesis was run (table
 above).
 
-The synthesized 32-symbol top level of 08a8995, the two-tap DFE before the
-DFE span rule (638,975 cells, 86,102 um2, +941.7 ps before placement, 25
-minutes and 5.8 GB, `make netlist`), passes
-`test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
-netlist-test`, 1,239 s) and, started from X, leaves reset with every control
-output known (`make netlist-x`). The release RTL passed the same checks.
+The synthesized 32-symbol top level of 06fbc97, whose RTL is that of main
+(640,300 cells, 86,289
+um2, +680.9 ps before placement, 24.9 minutes and 5.7 GB, `make netlist`)
+passes `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
+netlist-test`, 849 s) and, started from X, leaves reset with every control
+output known (`make netlist-x`, 146 s). The release RTL and 08a8995 passed the
+same checks.
 
 `bash .ci/run` on a clean clone of a49eb58 with an empty HOME on this 8-core
 machine took 2,176 s while the `nt_adapt` layout ran on four threads and a
@@ -451,10 +452,6 @@ Missed targets and open items:
   full-size synthesis of the release RTL (414e728 files) was run beside the
   layouts and did not finish: its ABC mapping was still running after more
   than four hours.
-- The gate-level checks (`make netlist`, `netlist-test`, `netlist-x`) were run
-  on 08a8995, the two-tap DFE before the DFE span rule, and not again on
-  main, whose `nt_adapt`, `nt_regs` reset value and testbench clocking
-  differ.
 - The full-size linked top level (`make synth-link`) was timed on a0b8c50 and
   not linked again on the release RTL. The 32-symbol top level was
   synthesized on the release RTL.
