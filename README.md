@@ -287,12 +287,11 @@ units carry, and of that RTL only the full-size synthesis was run (table
 above).
 
 The synthesized 32-symbol top level of 06fbc97, whose RTL is that of main
-(640,300 cells, 86,289
-um2, +680.9 ps before placement, 24.9 minutes and 5.7 GB, `make netlist`)
-passes `test_random_ffe::test_random_ffe_small_signals` in Icarus (`make
-netlist-test`, 849 s) and, started from X, leaves reset with every control
-output known (`make netlist-x`, 146 s). The release RTL and 08a8995 passed the
-same checks.
+(640,300 cells, 86,289 um2, +680.9 ps before placement, 24.9 minutes and 5.7
+GB, `make netlist`) passes `test_random_ffe::test_random_ffe_small_signals` in
+Icarus (`make netlist-test`, 849 s) and, started from X, leaves reset with
+every control output known (`make netlist-x`, 146 s). The release RTL and
+08a8995 passed the same checks.
 
 `bash .ci/run` on a clean clone of a49eb58 with an empty HOME on this 8-core
 machine took 2,176 s while the `nt_adapt` layout ran on four threads and a
