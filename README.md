@@ -1,43 +1,62 @@
 # Nitre-DSP
 
-Nitre-DSP is the DSP of one 106.25 Gb/s PAM4 SerDes lane, written in
-SystemVerilog. It moves 160 symbols per cycle in each direction at 332.03 MHz,
-the 53.125 GBd line rate divided by 160, which is the only clock in the block.
-The interface is specified in the Nitre-DSP Lane Interface Specification (in
+Nitre-DSP is the DSP of one PAM4 SerDes lane at 106.25 Gb/s (R106) or
+212.5 Gb/s (R212), written in SystemVerilog. It moves a word of 320 symbol
+positions per cycle in each direction at 332.03 MHz, the only clock in the
+block, which is the 53.125 GBd line rate divided by 160 and the 106.25 GBd
+line rate divided by 320. The rate is a register field (`CTRL.RATE`): in R106
+the lower 160 symbols of every word are active and the lane behaves as the
+160-symbol lane of release 1.0 with the two-tap DFE, and in R212 all 320 are.
+The block is built once for both rates. The interface is specified in the Nitre-DSP Lane Interface Specification (in
 `doc/`), and software sees the block through the register header `sw/nt_regs.h`.
 
 ```
                  +--------------------------- nt_top ----------------------------+
  i_adc_data ---->| nt_rxfe --> nt_ffe --+--> nt_lbdfe --+--> nt_dec ------------>|--> o_rx_data
- (160 x 8)       |    ^                 |        |       |   (select, decode,    |    (320 bits)
+ (320 x 8)       |    ^                 |        |       |   (select, decode,    |    (640 bits)
                  |    | loopback        +--> nt_mlse ----+    Gray demap)        |
                  |    |                          |errors                          |
                  |    |          +---------------+-------------+                  |
                  |    |          v               v             v                  |
  o_pi_code  <----|----|------ nt_cdr         nt_adapt        nt_mon               |
  o_vga_code <----|----|----------------------- (live bank)                         |
-                 |    |                          ^                                 |
+ o_rate     <----|----|--------------------------^-------- rate in force           |
  i_tx_data  ---->| nt_tx ---------------------------------------------------------|--> o_dac_data
- (320 bits)      |                   nt_seq ----+---- nt_regs <-- APB4            |    (160 x 7)
+ (640 bits)      |                   nt_seq ----+---- nt_regs <-- APB4            |    (320 x 7)
                  +----------------------------------------------------------------+
 ```
 
 ## Features
 
-- 160 symbols per cycle, one clock, no stalls, fixed latency after every reset.
+- 320 symbol positions per cycle, one clock, no stalls, fixed latency after
+  every reset, the same in both rates.
+- Two line rates from one build: R106 (53.125 GBd, symbols 0 to 159 active,
+  the upper half of every input ignored and of every output zero) and R212
+  (106.25 GBd, all 320). Every value carried into the next word comes from
+  the last active symbol through one 2:1 rate mux, every count counts active
+  symbols, and thresholds compared with sums over a word keep their
+  per-symbol meaning. Each rate has its own reset set, preset ladder and CDR
+  loop gains. A rate change is a lane restart: the host handshake closes,
+  words already taken leave in the old rate, and the lane starts again as
+  after a reset in the new rate, with the registers and the shadow bank
+  kept. `o_rate` tells the PHY the rate in force, whose interpolator step is
+  1/64 of the 53.125 GBd UI in both rates.
 - ADC front end with per-slice offset and gain correction for a 32-slice
   interleaved 8-bit ADC, background slice adaptation, saturation counter and
   signal detect.
 - 24-tap FFE with the main cursor in any of the first 8 positions, radix-8
   Booth products in carry-save form and one carry-propagate add.
-- Two-tap loop-break DFE with 20 segments of 8 symbols and 16 sub-chains
+- Two-tap loop-break DFE with 40 segments of 8 symbols and 16 sub-chains
   each, one per seed pair of earlier decisions, equal to a serial two-tap DFE
-  on every symbol, with a seed loop of one 16:1 mux and the feedback formed
+  on every symbol, with a look-ahead tree in two halves composed at the root,
+  a seed loop of one 16:1 mux behind one 2:1 rate mux and the feedback formed
   exactly at 13 bits. With h2 = 0 it decides as the one-tap DFE of release
   1.0.
-- Four-state sequence detector for a 1+aD target with 16-step look-ahead,
+- Four-state sequence detector for a 1+aD target with 16-step look-ahead in
+  20 blocks of 16,
   selectable against the DFE per coefficient set.
-- Baud-rate clock recovery: sign-sign Mueller-Muller votes over 160 symbols,
+- Baud-rate clock recovery: sign-sign Mueller-Muller votes over the active
+  symbols,
   second-order loop with a one-step PI code, a slip detector that pulls in the
   frequency at either sign while the loop acquires, and a lock detector that
   reports lock only with a settled loop and an open eye.
@@ -56,7 +75,7 @@ The interface is specified in the Nitre-DSP Lane Interface Specification (in
   needs lock, an open eye and a steady MSE, and a slip or a closed eye in
   tracking takes the link down.
 - Bring-up without the host: a ladder of three channel-class presets (25, 20
-  and 15 dB at Nyquist, each a whole coefficient set with its VGA target and
+  and 15 dB at the Nyquist frequency of each rate, each a whole coefficient set with its VGA target and
   CTLE code) that the sequencer steps on failed acquisition tries, with a VGA
   fit check (5 codes below, 7 above the preset's code, in VGA and CDR
   acquisition) that leaves a preset of another class before its stages. A
@@ -96,8 +115,8 @@ Test command: `make ci`
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full-size and 32-symbol builds |
-| `make test` | model self-checks, then every cocotb test case as its own simulation on the coverage builds, longest first |
+| `make lint` | Verilator `-Wall` and slang on the full-size (320) and 64-symbol builds |
+| `make test` | model self-checks, then every cocotb test case as its own simulation on the coverage builds, longest first; the top-level cases that measure a target or whose stimulus is set on 160-symbol words run on the full-size top and the others on the 64-symbol top (`WHOLE_TOP=1` runs all at full size) |
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` with the exclusions of `dv/cover/exclusions.tsv` |
 | `make elab` | Yosys structural checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs |
@@ -107,7 +126,7 @@ Test command: `make ci`
 | `make pnr UNIT=<unit>` | OpenROAD flow on one unit, or on every unit without `UNIT`, at the sizes of `PNR_UNITS`, from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc` (outside CI) |
 | `make pnr-report UNIT=<unit>` | layout figures of a finished unit; fails on a missing report or a missed target |
 | `make eqy UNIT=<unit> REV=<commit>` | eqy between the unit's RTL at the commit and in the working tree, at the `PNR_SIZE` and `PNR_PARAMS` of a layout form (outside CI) |
-| `make netlist-test`, `make netlist-x` | the synthesized 32-symbol top level in Icarus: one top-level test, and reset from X (outside CI) |
+| `make netlist-test`, `make netlist-x` | the synthesized 64-symbol top level in Icarus: one top-level test, and reset from X (outside CI) |
 | `make fault-campaign` | the five fault campaign modules alone (they also run in `make test`) |
 | `make cdr-sweep` | closed-loop offset sweep at both signs (outside CI, about 10 minutes) |
 | `make cdr-acq` | frequency acquisition on the channel and float models (outside CI) |
@@ -193,13 +212,14 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 
 | Proof | Property | Size | Result |
 |---|---|---|---|
-| `nt_lbdfe_eq` | two-tap loop-break DFE equals a serial two-tap DFE on every symbol, seed pair carried across words | 16 symbols, 4-symbol segments | unbounded (k-induction, depth 6) |
-| `nt_lbdfe_seed` | every segment seed and word seed of the select cell is the pair of true earlier decisions | 16 symbols, 4-symbol segments, free sub-chains | unbounded (k-induction, depth 4) |
+| `nt_lbdfe_eq` | two-tap loop-break DFE equals a serial two-tap DFE on every symbol, seed pair carried across words from the last active symbol, both rates | 16 symbols, 4-symbol segments, rate free and constant out of reset | unbounded (k-induction, depth 6) |
+| `nt_lbdfe_seed` | every segment seed and word seed of the select cell is the pair of true earlier decisions, both rates | 16 symbols, 4-symbol segments, free sub-chains | unbounded (k-induction, depth 4) |
 | `nt_lbdfe_seed_groups` | the same with the pre-cell in groups | 28 symbols, groups of 4, 4, 4 and 2 segments | unbounded (k-induction) |
-| `nt_cdr_step` | the PI code moves at most one step per cycle | 16 symbols | unbounded (abc pdr) |
-| `nt_tx_words` | every host word taken reaches the DAC exactly once and in order, none taken in reset | 4 symbols | unbounded (k-induction, depth 6) |
-| `nt_dec_seam` | at a detector mode change no host word is repeated or reordered, each from its own detector, and none lost away from a seam | 4 symbols | unbounded (abc pdr) |
-| `nt_commit` | every commit applied exactly once and whole, a held commit one cycle late, never beside a restore or fallback | full bank | unbounded (k-induction, depth 4) |
+| `nt_cdr_step` | the PI code moves at most one step per cycle, both rates | 32 symbols | unbounded (abc pdr) |
+| `nt_tx_words` | every host word taken reaches the DAC exactly once and in order, none taken in reset, both rates | 4 symbols | unbounded (k-induction, depth 6) |
+| `nt_dec_seam` | at a detector mode change no host word is repeated or reordered, each from its own detector, and none lost away from a seam, both rates | 8 symbols | unbounded (abc pdr) |
+| `nt_commit` | every commit applied exactly once and whole, a held commit one cycle late, never beside a restore or fallback, a commit during a rate change held to its end, the rate change's bank load above every other row | full bank | unbounded (k-induction, depth 8) |
+| `nt_rate_seam` | across rate changes every host word taken before a change leaves the DAC exactly once and in order in the old rate, and none is taken during a change | 4 symbols, `nt_tx` with the rate controller | unbounded (k-induction, depth 10) |
 | `nt_seq_progress` | every waiting state left within its timeout, RESET within its drain, TRACK on a loss of signal | timeout fields 0 or 1 | unbounded (k-induction, depth 4) |
 
 Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
