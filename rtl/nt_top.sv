@@ -49,6 +49,7 @@ module nt_top
   // Every unit but nt_regs takes the lane reset, which the first cycle of a
   // rate change adds to the block reset.
   rate_e                              rate;
+  rate_e                              lane_rate;
   logic                               rate_busy;
   logic                               restart;
   logic                               tx_open;
@@ -56,6 +57,10 @@ module nt_top
 
   assign lane_rst_n = i_rst_n && !restart;
   assign o_rate     = rate;
+
+  // The rate register still holds the old rate in the first cycle of a block
+  // reset, so the units see R106 under i_rst_n and reset into its values.
+  assign lane_rate = i_rst_n ? rate : RATE_R106;
 
   cfg_t                               cfg;
   cmd_t                               cmd;
@@ -210,7 +215,7 @@ module nt_top
   ) u_adapt (
       .i_clk         (i_clk),
       .i_rst_n       (lane_rst_n),
-      .i_rate        (rate),
+      .i_rate        (lane_rate),
       .i_commit      (commit),
       .i_commit_bank (commit_bank),
       .i_snap        (snap),
@@ -255,7 +260,7 @@ module nt_top
 
   always_ff @(posedge i_clk) begin
     if (!lane_rst_n) begin
-      committed_vga_r <= VGA_W'(RST_VGA[int'(rate)]);
+      committed_vga_r <= VGA_W'(RST_VGA[int'(lane_rate)]);
     end else begin
       committed_vga_r <= commit_bank.vga;
     end
@@ -264,7 +269,7 @@ module nt_top
   nt_seq u_seq (
       .i_clk            (i_clk),
       .i_rst_n          (lane_rst_n),
-      .i_rate           (rate),
+      .i_rate           (lane_rate),
       .i_enable         (cfg.ctrl.seq_en),
       .i_restart        (cmd.seq_restart),
       .i_clear          (cmd.clr_cnt),
@@ -346,7 +351,7 @@ module nt_top
   ) u_tx (
       .i_clk        (i_clk),
       .i_rst_n      (lane_rst_n),
-      .i_rate       (rate),
+      .i_rate       (lane_rate),
       .i_tx_data    (i_tx_data),
       .i_tx_valid   (tx_valid),
       .o_tx_ready   (tx_ready),
@@ -371,7 +376,7 @@ module nt_top
   ) u_rxfe (
       .i_clk           (i_clk),
       .i_rst_n         (lane_rst_n),
-      .i_rate          (rate),
+      .i_rate          (lane_rate),
       .i_adc_word      (adc_word),
       .i_dac_word      (dac_word),
       .i_loopback      (cfg.ctrl.loopback),
@@ -408,7 +413,7 @@ module nt_top
   ) u_ffe (
       .i_clk       (i_clk),
       .i_rst_n     (lane_rst_n),
-      .i_rate      (rate),
+      .i_rate      (lane_rate),
       .i_word      (rx_word),
       .i_valid     (rx_valid),
       .i_coef_next (rx_coef_next),
@@ -423,7 +428,7 @@ module nt_top
   ) u_lbdfe (
       .i_clk       (i_clk),
       .i_rst_n     (lane_rst_n),
-      .i_rate      (rate),
+      .i_rate      (lane_rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
       .i_coef_next (ffe_coef_next),
@@ -443,7 +448,7 @@ module nt_top
   ) u_mlse (
       .i_clk       (i_clk),
       .i_rst_n     (lane_rst_n),
-      .i_rate      (rate),
+      .i_rate      (lane_rate),
       .i_y         (ffe_y),
       .i_valid     (ffe_valid),
       .i_coef_next (ffe_coef_next),
@@ -457,7 +462,7 @@ module nt_top
   ) u_dec (
       .i_clk        (i_clk),
       .i_rst_n      (lane_rst_n),
-      .i_rate       (rate),
+      .i_rate       (lane_rate),
       .i_dfe_dec    (dfe_dec),
       .i_dfe_valid  (dfe_valid),
       .i_dfe_mode   (dfe_mode),
@@ -481,7 +486,7 @@ module nt_top
   ) u_cdr (
       .i_clk        (i_clk),
       .i_rst_n      (lane_rst_n),
-      .i_rate       (rate),
+      .i_rate       (lane_rate),
       .i_err        (err),
       .i_dec        (err_dec),
       .i_valid      (err_valid),
@@ -519,7 +524,7 @@ module nt_top
   ) u_mon (
       .i_clk       (i_clk),
       .i_rst_n     (lane_rst_n),
-      .i_rate      (rate),
+      .i_rate      (lane_rate),
       .i_bits      (o_rx_data),
       .i_valid     (host_valid),
       .i_enable    (cfg.ctrl.chk_en),

@@ -229,7 +229,12 @@ Every output is a register or one comparison of the phase.
 ``nt_top`` forms the lane reset of every other unit as ``i_rst_n`` and not
 ``o_restart``, closes the host handshake with ``o_tx_open`` (``o_tx_ready``
 and the ``i_tx_valid`` seen by ``nt_tx`` are both gated by it) and drives
-zero on ``o_dac_data`` while ``o_restart`` is high.
+zero on ``o_dac_data`` while ``o_restart`` is high. The ``i_rate`` of every
+other unit is R106 while ``i_rst_n`` is low and ``o_rate`` otherwise, because
+``o_rate`` still holds the old rate in the first cycle of a block reset, and
+the reset values of the ``nt_adapt`` banks and of the committed VGA code of
+the sequencer follow ``i_rate``. In the lane reset cycle ``o_rate`` already
+holds the new rate.
 
 Inside ``nt_regs`` the lane reset cycle acts as follows:
 
