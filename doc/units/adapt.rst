@@ -79,9 +79,11 @@ The ports of ``nt_adapt`` are listed below.
    ``o_lastgood``       out  ``bank_t``          last-good bank
    ===================  ===  ==================  ==================================================================================
 
-The live, candidate and last-good banks reset to the reset set of the rate
-in force (``reset_bank(i_rate)``), and the candidate and pending flags reset
-to zero.
+The live, candidate and last-good banks reset to the reset set of
+``i_rate`` (``reset_bank(i_rate)``), and the candidate and pending flags reset
+to zero. ``i_rate`` is R106 in every cycle of a block reset, its first
+included, and the new rate in the lane reset cycle of a rate change, so the
+banks equal the committed bank of ``nt_regs`` after either reset.
 
 Requests
 ========
