@@ -240,7 +240,9 @@ only other differences between the rates:
 - every count of symbols, hits or errors counts active symbols only;
 - every threshold, dead zone or limit compared with a sum over the symbols of
   a word or of a window of words, and every term counted once per word that
-  enters such a sum, is doubled in R212 against the same register value;
+  enters such a sum, is doubled in R212 against the same register value,
+  except the balance thresholds of the lock detector, which are four times
+  larger (section `Lock detector`_);
 - every mean per symbol (MSE, SNR) has the same scale in both rates;
 - timeouts and windows counted in cycles or words are the same in both rates;
 - the reset set and the preset ladder (section `Presets`_), the CDR loop gains
@@ -1183,8 +1185,9 @@ is judged twice:
    eye     S <= ``CDR_EYE.LOCK``, or ``CDR_EYE.THR`` = 0      S > ``CDR_EYE.UNLOCK`` and ``CDR_EYE.THR`` > 0
    ======  =================================================  =================================================
 
-Here k is 1 in R106 and 2 in R212, because the balance is a sum over the
-active symbols. The movement, the wide share and their thresholds are the
+Here k is 1 in R106 and 4 in R212. The balance of a locked loop grows with
+the active symbol count and with the UI fraction of one PI step, and both
+double in R212. The movement, the wide share and their thresholds are the
 same in both rates, and the eye count takes the first 32 symbols, which are
 active in both. A window that is both good and bad for a flag is bad for it. Each flag is set
 after two consecutive windows that are good for it and cleared after one

@@ -45,6 +45,8 @@ module nt_cdr_lock
   localparam logic [WIN_BASE-1:0] BLOCK_END = '1;
   localparam int EYE_SUM_W = EYE_W + WIN_BASE;
   localparam int EYE_SHIFT = $clog2(EYE_SYMS) - WIN_BASE;
+  localparam int BAL_SHIFT_R212 = 2;
+  localparam int BAL_THR_W = 8 + BAL_SHIFT_R212;
 
   // ===========================================================================
   // Window and block accumulation
@@ -175,8 +177,9 @@ module nt_cdr_lock
   logic [  DELTA_W-1:0] movement_abs;
   logic [  DELTA_W-1:0] movement_shifted;
   logic [MEASURE_W-1:0] movement;
-  logic [BALANCE_W-1:0] bal_lock;
-  logic [BALANCE_W-1:0] bal_unlock;
+  logic [BAL_THR_W-1:0] balance_wide;
+  logic [BAL_THR_W-1:0] bal_lock;
+  logic [BAL_THR_W-1:0] bal_unlock;
   logic                 loop_good;
   logic                 loop_bad;
   logic                 eye_good;
@@ -195,12 +198,16 @@ module nt_cdr_lock
   assign movement = (movement_shifted > DELTA_W'(MEASURE_MAX)) ? MEASURE_MAX :
       MEASURE_W'(movement_shifted);
 
-  // The balance thresholds are doubled in R212 against the vote of twice the
-  // symbols. A window that is both good and bad counts as bad.
-  assign bal_lock = BALANCE_W'(i_bal_lock) <<< (i_rate == RATE_R212);
-  assign bal_unlock = BALANCE_W'(i_bal_unlock) <<< (i_rate == RATE_R212);
-  assign loop_bad = balance_r > bal_unlock || movement > i_mov_unlock;
-  assign loop_good = !loop_bad && balance_r <= bal_lock && movement <= i_mov_lock;
+  // The balance thresholds are four times larger in R212, twice for the vote
+  // of twice the symbols and twice for a PI step of twice the UI fraction. A
+  // window that is both good and bad counts as bad.
+  assign balance_wide = BAL_THR_W'(balance_r);
+  assign bal_lock = (i_rate == RATE_R212) ? {i_bal_lock, BAL_SHIFT_R212'(0)} :
+      BAL_THR_W'(i_bal_lock);
+  assign bal_unlock = (i_rate == RATE_R212) ? {i_bal_unlock, BAL_SHIFT_R212'(0)} :
+      BAL_THR_W'(i_bal_unlock);
+  assign loop_bad = balance_wide > bal_unlock || movement > i_mov_unlock;
+  assign loop_good = !loop_bad && balance_wide <= bal_lock && movement <= i_mov_lock;
   assign eye_bad = i_eye_on && eye_r > i_eye_unlock;
   assign eye_good = !eye_bad && (!i_eye_on || eye_r <= i_eye_lock);
 

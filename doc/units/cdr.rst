@@ -56,6 +56,9 @@ is zero, and an inactive symbol changes no state of the unit. Every quantity
 that is a sum over the symbols of a word, or a threshold or limit compared
 with such a sum, follows the rate as listed below. A threshold keeps its
 meaning per symbol, so it is doubled in R212 against the same register value.
+The balance thresholds are the exception and are four times larger in R212.
+The balance of a locked loop grows with the active symbol count and with the
+UI fraction of one PI step, and both double in R212.
 
 .. table:: Quantities that follow the rate
 
@@ -66,8 +69,8 @@ meaning per symbol, so it is doubled in R212 against the same register value.
    vote pair carried from symbol    ``N_SYM``/2 - 1               ``N_SYM`` - 1
    word vote V                      sum saturated to -128..127    sum saturated to -256..255
    slip threshold T                 8 ``FD_THR``                  16 ``FD_THR``
-   good window balance              B <= ``BAL_LOCK``             B <= 2 ``BAL_LOCK``
-   bad window balance               B > ``BAL_UNLOCK``            B > 2 ``BAL_UNLOCK``
+   good window balance              B <= ``BAL_LOCK``             B <= 4 ``BAL_LOCK``
+   bad window balance               B > ``BAL_UNLOCK``            B > 4 ``BAL_UNLOCK``
    ===============================  ============================  ============================
 
 The block balance B is abs(sum of V over the block) >> 4 in both rates, which

@@ -191,12 +191,14 @@ class Bench(UnitBench):
 
     def __init__(self, dut, test, seed, max_cycles, rate=R106):
         super().__init__(dut, test, seed, max_cycles)
-        # Every threshold compared with V is doubled in R212, and the idle
-        # upper half of an R106 word carries its own noise
+        # Every threshold compared with V is doubled in R212 but the balance
+        # thresholds, which are four times larger, and the idle upper half of
+        # an R106 word carries its own noise
         self.rate = rate
         self.width = len(dut.i_err) // ERR_W
         self.active = self.width if rate == R212 else self.width // 2
         self.scale = 2 if rate == R212 else 1
+        self.balance_scale = 4 if rate == R212 else 1
         self.idle_rng = np.random.default_rng(seed + 1)
         self.ctrl = Controls()
         self.model_reset()
@@ -273,7 +275,8 @@ class Bench(UnitBench):
                           "a disabled cycle first", params)
             old = self.lock
             win, bal_lock, bal_unlock, *rest = params
-            self.lock = LockDetector(win, bal_lock * self.scale, bal_unlock * self.scale,
+            self.lock = LockDetector(win, bal_lock * self.balance_scale,
+                                     bal_unlock * self.balance_scale,
                                      *rest, eye_syms=min(EYE_SYMS, self.width // 2))
             if old is not None:
                 for name in ("loop_locked", "eye_open", "loop_run", "eye_run"):
