@@ -1067,21 +1067,18 @@ R212, values in units of 2^-24 PI step:
   way as a clamped increment (inc > 2^24 and the term > 0, or inc < -2^24 and
   the term < 0).
 
-A positive code step delays the sampling instant by 1/64 of the 53.125 GBd
-UI (0.294 ps). This fixed step is a requirement on the PHY interpolator in
-both rates: it is 1/64 UI in R106 and 1/32 UI in R212, where the 7-bit code
-counts 32 steps per UI and wraps every 4 UI. The code moves by -1, 0 or +1
+A positive code step delays the sampling instant by one interpolator step,
+the fixed time of section `PHY requirements`_. The code moves by -1, 0 or +1
 modulo 128 in every cycle. The integrator range of +/-4 steps per cycle
 covers +/-200 ppm (2.05 steps per cycle) in both rates. The vote word entering
 ``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. The gains and
 the acquire or track selection of a vote word are those in force in cycle t + 1,
 and the enable and hold those of cycle t + 2. Phase and I reset to zero.
 
-The one-step limit caps tracking at 1/64 UI per 160 UI in R106 and 1/32 UI
-per 320 UI in R212, 97.7 ppm in both, below the 200 ppm that the requirements
-ask the lane to acquire. The one-step limit is a
-correctness property of the requirements and is kept, so the 200 ppm case is a
-known issue of the block.
+The one-step limit caps tracking at 97.7 ppm in both rates (section
+`PHY requirements`_), below the 200 ppm that the requirements ask the lane to
+acquire. The one-step limit is a correctness property of the requirements and
+is kept, so the 200 ppm case is a known issue of the block.
 
 An offset of x ppm, positive when the far-end symbol rate is above the local
 sampling rate so that the sampling instant drifts late, is tracked with
@@ -2051,7 +2048,7 @@ fields are listed below.
    PROF_CDR212[p]   4:0    KP_ACQ          12, 13                 acquire proportional gain, R212
    PROF_CDR212[p]   7:5    FD_STEP         3, 4                   slip step 2^(17+n), 0 off, R212
    PROF_CDR212[p]   12:8   KI_ACQ          4, 6                   acquire integral gain, R212
-   PROF_CDR212[p]   15:13  FD_THR          4, 4                   slip threshold 8 n, R212
+   PROF_CDR212[p]   15:13  FD_THR          4, 4                   slip threshold 16 n, R212
    PROF_CDR212[p]   20:16  KP_TRK          8, 10                  track proportional gain, R212
    PROF_CDR212[p]   28:24  KI_TRK          0, 2                   track integral gain, R212
    PROF_ADAPT[p]    3:0    WIN             6, 4                   adaptation window 2^(WIN+4) words
