@@ -21,6 +21,14 @@ EYE_SYMS = 32
 VOTE_LIMIT = 128        # vote sum saturates to -128 .. 127, twice that in R212
 
 
+def balance_scale(shift):
+    """Factor of the balance thresholds, 1 in R106 and 4 in R212 (shift 1).
+
+    The balance of a locked loop grows with the active count and with the
+    interpolator steps per UI, so it is four times its R106 value in R212."""
+    return 1 << (2 * shift)
+
+
 def word_vote(errors, decisions, carry=(0, 0), shift=0):
     """Summed Mueller-Muller vote of a word. Returns (V, carry).
 
@@ -124,7 +132,7 @@ class LockDetector:
     The loop flag follows the block balance and the integrator movement, the
     eye flag the share of wide error samples per block. Lock is both flags.
     eye_syms is the number of symbols per word that the eye count covers.
-    shift is 1 in R212, where the balance thresholds are doubled.
+    shift is 1 in R212, where the balance thresholds are four times.
     """
 
     def __init__(self, win=6, bal_lock=16, bal_unlock=32, mov_lock=16,
@@ -182,7 +190,7 @@ class LockDetector:
         self.eye_peak = 0
         was_locked = self.locked
 
-        scale = 1 << self.shift
+        scale = balance_scale(self.shift)
         loop_bad = balance > scale * self.bal_unlock or movement > self.mov_unlock
         loop_good = (not loop_bad and balance <= scale * self.bal_lock
                      and movement <= self.mov_lock)

@@ -14,7 +14,7 @@ from nt_ref import (DFE_DEPTH, LAT_DFE_ERR, LAT_FFE, LAT_RXFE, MLSE_DEPTH,
                     DetectorWord, Lane, LaneOutput, WordRecord, rate_shift,
                     rnd)
 from nt_ref_cdr import (EYE_SYMS, LOCK_BLOCK, LOCK_SHIFT, VOTE_LIMIT,
-                        LoopFilter, SlipDetector)
+                        LoopFilter, SlipDetector, balance_scale)
 from nt_ref_mlse import block_tree, branch_metrics, decide_word
 from nt_ref_mon import (MSE_CLAMP, MSE_DELAY, MSE_SYMBOLS, eye_symbols,
                         mse_symbols)
@@ -384,8 +384,8 @@ class CdrLoop:
         movement = min(abs(integ_after - self.integ_start) >> 12, 255)
         self.clear_window()
 
-        # the balance is a sum over the active symbols
-        scale = 1 << rate_shift(config.rate)
+        # window judgement
+        scale = balance_scale(rate_shift(config.rate))
         loop_bad = (balance > scale * config.bal_unlock
                     or movement > config.mov_unlock)
         loop_good = (not loop_bad and balance <= scale * config.bal_lock

@@ -16,9 +16,10 @@ from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
                     RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
                     Prbs, Transmitter, active_symbols, to_port)
 from nt_ref_slice import SliceBanks
-from nt_ref_cdr import SlipDetector, word_vote
+from nt_ref_cdr import LockDetector, SlipDetector, word_vote
 import nt_ref_closed
-from nt_ref_closed import ClosedLane, Registers, SignalDetect
+from nt_ref_closed import (LOCK_DELAY, CdrLoop, CdrWord, ClosedLane,
+                           Registers, SignalDetect)
 from nt_ref_closed import word_vote as closed_word_vote
 from nt_ref_closed import word_signs
 from nt_ref_mon import (BankState, BurstHistogram, Checker, MseEstimator,
@@ -173,6 +174,39 @@ def test_slip_threshold_doubles_in_r212():
         assert detector.sign == 1
 
 
+# block balances of a window: good twice, neither, bad, not good twice
+def balance_windows(scale):
+    return [16 * scale, 16 * scale, 32 * scale, 32 * scale + 1,
+            16 * scale + 1, 16 * scale + 1]
+
+
+LOOP_FLAGS = [0, 1, 1, 0, 0, 0]
+
+
+@pytest.mark.parametrize("rate,scale", [(RATE_R106, 1), (RATE_R212, 4)])
+def test_balance_thresholds_four_times_in_r212(rate, scale):
+    """One block per window, so B is the vote held over the block."""
+    detector = LockDetector(win=0, eye_on=False, shift=rate)
+    flags = []
+    for balance in balance_windows(scale):
+        for _ in range(16):
+            detector.update(balance, 0, 0)
+        flags.append(int(detector.loop_locked))
+    assert flags == LOOP_FLAGS
+
+    config = replace(Registers(rate).config, lock_win=0, eye_thr=0)
+    loop = CdrLoop()
+    flags = []
+    cycle = 0
+    for balance in balance_windows(scale):
+        for _ in range(16):
+            loop.count(cycle, CdrWord(1, balance, 0), 0, 0, config)
+            cycle += 1
+        loop.flags_due(cycle - 1 + LOCK_DELAY)
+        flags.append(loop.loop_flag)
+    assert flags == LOOP_FLAGS
+
+
 def test_mse_and_eye_symbols_per_rate():
     assert mse_symbols(RATE_R106, 320) == 128
     assert mse_symbols(RATE_R212, 320) == 256
@@ -311,11 +345,12 @@ def test_loop_model_r212_bound_is_twice_r106():
 # =============================================================================
 def scaled_writes(rate, profile=1):
     """Register writes that make an R212 lane take the R106 steps: the
-    rate's counting rule undone by halved thresholds and dead zones, equal
-    loop gains and the VGA frozen. Returns {cycle: Write} from cycle 2."""
+    rate's counting rule undone by halved slip thresholds and dead zones,
+    balance thresholds a quarter, equal loop gains and the VGA frozen.
+    Returns {cycle: Write} from cycle 2."""
     fast = rate == RATE_R212
     writes = []
-    lock0 = 0x80101008 if fast else 0x80102010
+    lock0 = 0x80100804 if fast else 0x80102010
     writes.append(Write(REGS.addr("CDR_LOCK0"), lock0))
     word = REGS.put("PROF_ADAPT", "DEAD_ZONE", 4 if fast else 8, 0x412A0804)
     writes.append(Write(REGS.addr("PROF_ADAPT", profile), word))
@@ -346,10 +381,11 @@ CLOSED_CYCLES = 9000
 def test_closed_r212_equals_r106_where_the_rules_agree(monkeypatch):
     """R212 at N_SYM = 128 against R106 at N_SYM = 256 on the same words.
 
-    The counting rule doubles the slip threshold, the balance thresholds and
-    the dead zones in R212, so the R212 lane is given half of each, the same
-    gains, and the VGA frozen, whose term is doubled as well. The eye and MSE
-    take 32 and 128 symbols in both. The R106 lane closes the timing loop
+    The counting rule doubles the slip threshold and the dead zones in R212,
+    and the balance thresholds are four times, so the R212 lane is given half
+    of the former and a quarter of the latter, the same gains, and the VGA
+    frozen, whose term is doubled as well. The eye and MSE take 32 and 128
+    symbols in both. The R106 lane closes the timing loop
     through the ADC model, and the R212 lane must drive the same code. Both
     rates start from the R106 reset set, with the preset search off.
     """
@@ -473,9 +509,6 @@ def test_adc_rate_change_continues_the_stream():
     assert adc.channel.loss_db == channel.loss_db
 
 
-@pytest.mark.xfail(strict=True, reason="R212: the block balance of the locked "
-                   "loop on the 15 dB class stays above 2 BAL_LOCK, because the "
-                   "PI step is twice the fraction of a UI")
 def test_closed_r212_cold_start_on_the_15db_class():
     """Fast profile from reset in R212 on the 15 dB class at 53.125 GHz: the
     preset search must reach P2 and the lane link up."""
