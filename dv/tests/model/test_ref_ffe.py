@@ -55,4 +55,5 @@ def test_tail_starts_at_zero():
     taps[23] = 128
     samples = np.full(N_ACT, 50)
     y, _ = ffe_word(samples, np.zeros(N_TAPS - 1, dtype=np.int64), taps)
-    assert y[:23].tolist() == [0] * 23 and y[23:].tolist() == [200] * 137
+    assert y[:23].tolist() == [0] * 23
+    assert y[23:].tolist() == [200] * (N_ACT - 23)

@@ -199,7 +199,7 @@ def test_reset_restarts_every_loop():
 @pytest.mark.parametrize("main_pos", [0, 7])
 def test_marker_latency(mode, main_pos):
     live = CoefSet(mode=mode).with_main(main_pos)
-    for sample in (0, 80, 152, 153, 159):
+    for sample in (0, N_ACT // 2, N_ACT - 8, N_ACT - 7, N_ACT - 1):
         lane = Lane()
         marker_cycle = 30
         found = []

@@ -8,7 +8,7 @@ import numpy as np
 import pytest
 
 from nt_adapt_loops import LoopSet, run
-from nt_adc import Adc
+from nt_adc import RATE_SYMS, Adc
 from nt_channel import RATE_BAUD, Channel
 from nt_fartx import FarTx
 from nt_floatrx import NOISE_R212, operating_point
@@ -451,7 +451,7 @@ def test_closed_r212_cold_start_on_the_r212_channel():
     channel, _, _ = operating_point("dfe", None, rate=RATE_R212)
     adc = Adc(channel, FarTx("prbs31", seed=SEED), phase=0.4, pi_code=0,
               vga_code=32, ctle_code=0, seed=SEED + 1, rate=RATE_R212)
-    lane = ClosedLane(rate=RATE_R212)
+    lane = ClosedLane(rate=RATE_R212, n_sym=RATE_SYMS[RATE_R212])
     control = REGS.put("CTRL", "PROFILE", 1)
     control = REGS.put("CTRL", "SEQ_EN", 1, control)
     link = None
@@ -516,7 +516,7 @@ def test_closed_r212_cold_start_on_the_15db_class():
                       baud=RATE_BAUD[RATE_R212])
     adc = Adc(channel, FarTx("prbs31", seed=21), phase=0.4, vga_code=32,
               ctle_code=8, seed=22, rate=RATE_R212)
-    lane = ClosedLane(rate=RATE_R212)
+    lane = ClosedLane(rate=RATE_R212, n_sym=RATE_SYMS[RATE_R212])
     control = REGS.put("CTRL", "PROFILE", 1)
     control = REGS.put("CTRL", "SEQ_EN", 1, control)
     link = None

@@ -4,8 +4,8 @@
 
 import numpy as np
 
-from nt_ref import (N_ACT_BITS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, SRC_ZERO, Ctrl,
-                    Prbs, Transmitter, bits_to_symbols, sat)
+from nt_ref import (N_ACT, N_ACT_BITS, SRC_HOST, SRC_PRBS15, SRC_PRBS31,
+                    SRC_ZERO, Ctrl, Prbs, Transmitter, bits_to_symbols, sat)
 
 
 def serial_prbs(order, count):
@@ -65,7 +65,7 @@ def test_transmitter_stream():
             previous = (g - previous) % 4 if precode_on else g
             symbols.append(previous)
         nominal = [2 * s - 3 for s in symbols]
-        expected = [direct_fir(nominal, ctrl, n) for n in range(5 * 160)]
+        expected = [direct_fir(nominal, ctrl, n) for n in range(5 * N_ACT)]
         assert np.concatenate(dacs).tolist() == expected
 
 
