@@ -638,7 +638,7 @@ well inside the CDR timeouts of the two profiles (8,192 and 16,384 cycles).
 
 In R212 (``--rate R212``) the model runs 320-sample words with the PI step of
 1/32 UI, the vote sum saturating at -256 and 255, the slip threshold 16
-``FD_THR`` and the balance thresholds doubled, at the noise of the R212 DFE
+``FD_THR`` and the balance thresholds four times, at the noise of the R212 DFE
 operating point (0.0435) and a start error of a quarter UI (8 PI steps). The
 gains of ``PROF_CDR212`` at reset are two less than those of ``PROF_CDR``
 (13 and 6 fast, 12 and 4 normal). A vote is twice as large for the same
@@ -655,19 +655,19 @@ cycle as in R106. The word vote averages -17.46 over a UI, with lobe peaks of
    ========  ===========  ===========  ===========  ===========
    -95 ppm   1,807        8/0          3,599        16/0
    -90 ppm   1,807        8/0          2,831        15/0
-   -50 ppm   1,295        4/0          3,855        9/1
-   0 ppm     2,063        0/0          2,319        0/0
+   -50 ppm   1,295        4/0          3,599        9/1
+   0 ppm     1,039        0/0          1,295        0/0
    +50 ppm   2,319        0/3          4,623        0/7
    +90 ppm   2,063        0/7          3,599        0/14
    +95 ppm   1,807        0/7          3,599        0/15
    ========  ===========  ===========  ===========  ===========
 
 Every R212 run ends with the integrator within 0.1 ppm of the offset. With a
-start error of half a UI (16 steps) the fast profile locks at 2,063 cycles at
--90, 0 and +90 ppm. With the R106 gains (15 and 8) in R212 the fast profile
-locks at -90 and +90 ppm in 4,367 and 3,087 cycles but not at 0 ppm in 12,000
-cycles, and with gains one less than R106 (14 and 7) it locks in 1,551,
-1,551 and 1,295 cycles. Without the slip detector only 0 and +50 ppm lock.
+start error of half a UI (16 steps) the fast profile locks at 2,063, 1,295
+and 2,063 cycles at -90, 0 and +90 ppm. With the R106 gains (15 and 8) in
+R212 the fast profile locks at -90, 0 and +90 ppm in 4,111, 7,183 and 2,063
+cycles, and with gains one less than R106 (14 and 7) in 1,551, 1,039 and
+1,295 cycles. Without the slip detector only 0 and +50 ppm lock.
 
 Measured lane figures
 =====================
