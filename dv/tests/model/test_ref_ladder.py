@@ -11,8 +11,8 @@ from nt_fartx import FarTx
 from nt_floatrx import (CTLE_CODE, NOISE, NOISE_R212, VGA_CODE, best_setting,
                         quantize)
 from nt_ref import (MODE_DFE, PRESET_LADDERS, PRESET_LOSS_DB,
-                    PRESET_TARGET_LADDERS, PRESET_TARGETS, PRESETS, RATE_R212,
-                    RESET_SET, RESET_SETS, CoefSet)
+                    PRESET_TARGET_LADDERS, PRESET_TARGETS, PRESETS, RATE_R106,
+                    RATE_R212, RESET_SET, RESET_SETS, CoefSet)
 from nt_ref_mon import BankState, bank_cycle, vga_target_in_force
 from nt_ref_seq import CDR, FIT_ABOVE, FIT_BELOW, FIT_WINDOWS, PresetLadder
 from nt_regmap import RegMap, register_table
@@ -331,6 +331,45 @@ def test_r212_fit_rejections_reach_own_preset(loss_db):
         assert offset < -below or offset > above
         assert ladder.fit_rejection(code) == "load"
     assert ladder.preset_index == own
+
+
+# Every class other than its own lies outside a preset's window, and every
+# magnitude between the 25 and 15 dB classes lies inside some preset's window
+CLASS_MAGNITUDES = (CLASS_MAGNITUDE, CLASS_MAGNITUDE_R212)
+REACHED_CODES = (REACHED, REACHED_R212)
+
+
+def fit_offset(rate, index, magnitude):
+    target = PRESET_TARGET_LADDERS[rate][index]
+    return round(33 * target / magnitude - 1) - PRESET_LADDERS[rate][index].vga
+
+
+@pytest.mark.parametrize("rate", [
+    RATE_R106,
+    pytest.param(RATE_R212, marks=pytest.mark.xfail(
+        strict=True, reason="R212: P0 on the 20 dB class (-5) and P1 on the "
+        "25 dB class (+6) settle inside the fit window"))])
+def test_fit_window_rejects_every_other_class(rate):
+    below, above = FIT_WINDOWS[rate]
+    for loss_db, codes in REACHED_CODES[rate].items():
+        own = PRESET_LOSS_DB.index(loss_db)
+        for index, code in enumerate(codes):
+            offset = code - PRESET_LADDERS[rate][index].vga
+            inside = -below <= offset <= above
+            assert inside == (index == own), (loss_db, index, offset)
+
+
+@pytest.mark.parametrize("rate", [
+    RATE_R106,
+    pytest.param(RATE_R212, marks=pytest.mark.xfail(
+        strict=True, reason="R212: magnitudes from 38.4 to 39.1 at code 32 "
+        "settle outside the windows of P1 and P2"))])
+def test_fit_windows_tile_the_magnitude_axis(rate):
+    below, above = FIT_WINDOWS[rate]
+    magnitudes = CLASS_MAGNITUDES[rate]
+    for magnitude in np.arange(magnitudes[25.0], magnitudes[15.0], 0.01):
+        offsets = [fit_offset(rate, index, magnitude) for index in range(3)]
+        assert any(-below <= offset <= above for offset in offsets), magnitude
 
 
 def test_fit_check_ends_after_a_round():
