@@ -371,6 +371,13 @@ to tap 21, 0, -1, with levels -228, -76, 76, 228, h1 52 and a 176, both at
 m = 1. The run took 3.3 minutes with two seeds side by side on a loaded
 machine.
 
+The R212 SER cases of the lane use the two-tap and MLSE columns: the 25 dB
+class at 53.125 GHz, CTLE code 8, VGA code 32, the ADC phase fixed at PI code
+19 of 32 with the CDR off, and noise of 0.0465 TX units with the two-tap set
+in DFE mode or 0.050 with the MLSE set in MLSE mode. Over 2,000,000 symbols
+the double-precision model then makes about 184 errors in DFE mode and 205 in
+MLSE mode.
+
 The neighbouring noise levels gave 1.25e-4 (one tap, 0.044), 1.09e-4 (two
 taps, 0.047) and 8.36e-5 (MLSE, 0.0495). The R212 line has a larger share of
 dielectric loss than the R106 line of the same class, which leaves less
