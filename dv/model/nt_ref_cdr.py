@@ -24,8 +24,8 @@ VOTE_LIMIT = 128        # vote sum saturates to -128 .. 127, twice that in R212
 def balance_scale(shift):
     """Factor of the balance thresholds, 1 in R106 and 4 in R212 (shift 1).
 
-    The balance of a locked loop grows with the active count and with the
-    interpolator steps per UI, so it is four times its R106 value in R212."""
+    The balance of a locked loop grows with the active count and with the UI
+    fraction of one PI step, and both double in R212."""
     return 1 << (2 * shift)
 
 
