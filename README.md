@@ -388,6 +388,21 @@ Failing tests:
   subset; every step of h2 restarts the window, so a gets fewer full
   windows. With h2 frozen, as before h2 adapted from reset, the case passed.
 
+- `test_cdr::test_random_slips_r212`: the unit case's own stimulus goal of at
+  least 10 slip steps each way is not reached in R212 (5 up, 16 down); every
+  cycle equals the testbench's reference. The goal is fragile in both rates:
+  on four other seeds it also fails in R106.
+- `test_cdr::test_acquisition_handover_r212`: the case's slip stimulus in R212
+  is the R106 vote curve doubled, whose peak block balance of 100 stays under
+  the R212 unlock threshold of 4 x `BAL_UNLOCK` (128) with the eye test off,
+  so the slip does not take the lock away. The R212 balance thresholds are
+  four times those of R106 because the balance of a locked loop grows with
+  the active count and with the UI share of one PI step; with only twice,
+  the R212 lane did not lock on the 20 and 15 dB classes in the closed lane
+  model. The same holds on the channel model's R212 lobes (+83.5 and -122.7
+  per word), so in R212 a slip takes the lock away through the eye and
+  movement tests, not the balance test.
+
 Cover points not hit:
 
 - `cover:c_trans_stage1_lol`: no case takes the lock away while the sequencer
@@ -397,6 +412,36 @@ Cover points not hit:
   but no top-level case drives it.
 
 Missed targets and open items:
+
+- The 212.5 Gb/s mode is not complete. Built and run: every unit, the rate
+  change and the registers in both rates, the models, the R212 reset set and
+  preset ladder, the rate-change tests, and in R212 the latency and a
+  fixed-set SER smoke run. Not yet measured in R212: the 2,000,000-symbol SER
+  against the double-precision model in DFE and MLSE modes with fixed sets
+  and closed loops, the cold start at 0 and +/-90 ppm, the fault campaign,
+  the preset ladder on the three classes and the CDR sweep. New mutant rows
+  on the changed lines are not drawn yet (M32 and M38 left the table, their
+  lines gone).
+- The R212 fit check of the preset search is weak. With the window of five
+  codes below and seven above, P0 on the 20 dB class settles 5.4 codes below
+  its code and P1 on the 25 dB class 6.3 above, both inside, and the windows
+  leave a gap at 38.4 to 39.1 LSB. No single window rejects every neighbour
+  and tiles the magnitude axis. Per-preset windows (P0 3/7, P1 7/3, P2 5/10)
+  would, with margins of 1.9 to 5.5 codes, in the closed lane model; the
+  model's checks of this are strict expected failures
+  (`test_ref_ladder.py`).
+- In R212 the largest window balance of a locked loop is 57 to 59 on the
+  15 dB class at 0 ppm against the lock limit of 64 (4 x `BAL_LOCK`), a thin
+  margin (closed lane model).
+- Full-size synthesis of the 320-symbol block: `nt_lbdfe` (split) and the
+  units in the synthesis table only; `nt_ffe`, `nt_mlse` and the linked top
+  level were not synthesized at 320 symbols. Layout of the two-rate forms:
+  only `nt_mlse` (4 symbols in blocks of 2) and `nt_lbdfe` (12 symbols in
+  two segments of 6) as the layout table gives. The gate-level checks were
+  not run on the two-rate RTL.
+- In R106 the upper half of the FFE, DFE and sequence detector keeps
+  switching on the zero upper half of the corrected word, with no clock or
+  data gating.
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
