@@ -519,11 +519,59 @@ in the flow's own synthesis). At the 0.3 GB per thousand cells that detailed
 routing took here, they would need about 22 to 33 GB, against the 24 GB of a
 machine that also runs synthesis and simulation.
 
+Two-rate forms
+--------------
+
+The block carries both rates at 320 symbols, so every layout form must keep
+the rate muxes, and its word must leave both rates legal: a multiple of
+twice the DFE segment, the MLSE block and the slice count of the form. The
+forms of the earlier table that break this rule change as listed below. The
+others keep their form.
+
+.. table:: Layout forms of the two-rate block
+
+   ==========  ===========================================  ========================================
+   Unit        Form                                         Reason
+   ==========  ===========================================  ========================================
+   nt_mlse     4 symbols in blocks of 2 (``BLK`` 2)         one block per word leaves R106 no block
+   nt_rxfe     20 symbols in 2 slices (``N_SLICE`` 2)       5 samples per slice in R106, 10 in R212
+   nt_lbdfe    12 symbols in two segments (``SEG`` 6)       unchanged, one segment per half
+   ==========  ===========================================  ========================================
+
+``nt_mlse`` is laid out in smaller blocks rather than by sub-module, and the
+tail rate mux is part of the form. The two-rate forms laid out so far are
+listed below (``make pnr-report``), at the same targets as the earlier table.
+
+.. table:: Layout results of the two-rate block
+
+   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
+   Unit        Commit   Routed nets   DRC  WC setup   WC hold   BC setup   BC hold   Cells   Time
+   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
+   nt_mlse     98973f0  27,054        0    +850.6     +49.0     +1,674.8   +16.5     28,225  36 min
+   nt_lbdfe    1617bee  40,620        0    +622.3     +41.0     +1,590.2   +12.9     42,562  44 min
+   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
+
+``nt_mlse`` ran on three threads and ``nt_lbdfe`` on four, beside simulations
+and a synthesis. The ``nt_lbdfe`` form has 37,950 cells at synthesis and
+42,562 with the tap, filler and buffer cells of the layout. The ``nt_mlse`` and
+``nt_lbdfe`` RTL of both commits is that of the two-rate block. The other units
+were not laid out in their two-rate RTL.
+
+At full size the 320-symbol ``nt_lbdfe`` was synthesized split into its
+modules and timed together, because the single run was stopped by the
+machine's memory at 8.9 GB: 856,431 cells, 105,057 um2 and +803.2 ps at the
+slow corner, with a peak of 8.0 GB in its largest module and 34 minutes. Its
+worst path runs from a sub-chain register of segment 28 through the upper
+tree, the root and the rate mux into the seed register, and the group-0
+pre-cell chain follows at +850.2 ps. The select cell alone has 137,857 cells
+and +516.4 ps. The pre-cell groups are five of seven segments and one of
+five.
+
 Netlist checks
 ==============
 
-The top level is synthesized flattened at ``N_SYM`` = 32, the smallest word
-that the 32 ADC slices allow, by ``make netlist``, with the synthesis script
+The top level is synthesized flattened at ``N_SYM`` = 64, the smallest word
+in which the 32 ADC slices allow both rates, by ``make netlist``, with the synthesis script
 above. The netlist is simulated in Icarus with the ASAP7 RVT cell models and
 ``empty.v`` of the flow, under cocotb, by ``syn/netlist.py``. The model runs at
 the same word when ``NT_N_SYM`` is set, which the runner does. Neither target
@@ -541,7 +589,7 @@ host words and checks the control outputs in every cycle and the host words
 whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
 reads ``CTRL`` over APB. The results are listed below.
 
-.. table:: Netlist results (Icarus, 32-symbol top level of 159ab63, 573,780 cells)
+.. table:: Netlist results (Icarus, 32-symbol top level of 159ab63, 573,780 cells, before the two rates)
 
    ===================================================  ======  =================================
    Test                                                 Result  Run
@@ -560,3 +608,9 @@ the release RTL, in 2,536 s at a peak of 5.1 GB, with a worst setup slack of
 a0b8c50 before the preset ladder had passed the same two tests. Both targets share one
 Icarus build in ``build/netlist``, whose compilation took about a minute and
 6.3 GB, so the second target is started once the first has built it.
+
+The 32-symbol top level of 06fbc97, the one-rate block with the two-tap DFE
+and the DFE span rule, was synthesized in 24.9 minutes at a peak of 5.7 GB
+(640,300 cells, 86,289 um2, +680.9 ps) and passed both tests (``make
+netlist-test`` in 849 s, ``make netlist-x`` in 146 s). The two-rate RTL has
+not been through the netlist checks at 64 symbols.
