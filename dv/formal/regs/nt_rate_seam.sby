@@ -10,11 +10,12 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang nt_pkg.sv nt_regs_pkg.sv nt_regs_rate.sv nt_tx_prbs.sv nt_tx_precode.sv nt_tx_fir.sv nt_tx.sv nt_rate_seam_fv.sv --top nt_rate_seam_fv
+read_slang nt_pkg.sv nt_prbs_pkg.sv nt_regs_pkg.sv nt_regs_rate.sv nt_tx_prbs.sv nt_tx_precode.sv nt_tx_fir.sv nt_tx.sv nt_rate_seam_fv.sv --top nt_rate_seam_fv
 prep -top nt_rate_seam_fv
 
 [files]
 rtl/nt_pkg.sv
+rtl/nt_prbs_pkg.sv
 rtl/nt_regs_pkg.sv
 rtl/nt_regs_rate.sv
 rtl/nt_tx_prbs.sv

@@ -1,5 +1,6 @@
 // tb.f : rate controller and transmit path inside the seam harness
 ../../../../rtl/nt_pkg.sv
+../../../../rtl/nt_prbs_pkg.sv
 ../../../../rtl/nt_regs_pkg.sv
 ../../../../rtl/nt_regs_rate.sv
 ../../../../rtl/nt_tx_prbs.sv
