@@ -880,10 +880,14 @@ planned.
        top row of the bank arbitration, above restore, fallback, preset load,
        commit and step. A commit during the change is held, and a status bit
        shows the change.
-     - Planned: rate changes in both directions under traffic, followed by a
-       stuck slice that forces restores and a fallback; a commit in every
-       cycle of the change; host words in flight at the change leave in the
-       old rate exactly once; a proof of the rate seam.
+     - ``test_rate`` (changes in both directions under traffic, a commit in
+       every cycle of a change, a reset in every cycle of a change, restore,
+       fallback and preset load forced in every cycle, every host word taken
+       leaving the DAC once in its own rate), ``test_rate_faults`` (a stuck
+       slice and a diverged tap after a change forcing restores and a
+       fallback, the old rate's set never in force again), the proofs
+       ``nt_rate_seam`` and ``nt_commit``, and the cover points of the
+       change and its meetings.
    * - DR-51
      - The VGA term is counted once per word. With dead zones kept per
        symbol, the largest R212 VGA sum equals the threshold and a step needs
@@ -892,9 +896,10 @@ planned.
      - medium
      - Every sum whose term is counted per word is scaled with the active
        symbol count, so every loop and dead zone steps in both rates.
-     - Planned: cold start in R212 on a channel whose level differs from the
-       preset's VGA target, the VGA code moving to the model's value; the
-       preset ladder in R212.
+     - The closed lane model's R212 cold starts on the three classes and its
+       fit-window checks (which show the R212 fit check weak, listed in the
+       known issues). Planned: the same cold start and the preset ladder in
+       R212 on the top level.
    * - DR-52
      - The pre-cell of the DFE grows with the word. With the grouping rule of
        the one-rate design, 40 segments put 13 chained 16:1 muxes (about
@@ -902,8 +907,9 @@ planned.
      - medium
      - The groups are re-cut to at most seven segments (about 2.5 ns), and
        the decision stage's group chain grows to about six muxes.
-     - Planned: full-size synthesis of the 320-symbol ``nt_lbdfe`` at the
-       slow corner; the latency test in both rates.
+     - Full-size synthesis of the 320-symbol ``nt_lbdfe`` at the slow corner
+       (+803.2 ps, split into its modules, Implementation document) and
+       ``test_rate_figures::test_rate_latency_r106`` and ``_r212``.
    * - DR-53
      - A PHY interpolator built at 64 steps per UI in either rate caps R212
        tracking at 48.8 ppm, and 200 ppm would need 4.10 steps per cycle,
@@ -913,8 +919,9 @@ planned.
        32 steps per UI in R212 and 97.7 ppm at one step per cycle in both
        rates. The Lane Interface Specification states it as a requirement on
        the PHY, to be confirmed by the customer.
-     - Planned: cold start and tracking in R212 at 0 and +/-90 ppm with the
-       ADC model at 32 steps per UI; the CDR sweep in R212.
+     - The acquisition model in R212 at 0 and +/-90 ppm with 32 steps per
+       UI (channel model document). Planned: cold start and tracking in R212
+       on the top level and the CDR sweep in R212.
    * - DR-54
      - No layout form of ``nt_mlse`` with both rates legal fits under 40,000
        cells, because a word of two 16-symbol blocks is 32 symbols, about
@@ -922,5 +929,5 @@ planned.
      - low
      - The layout form of ``nt_mlse`` uses smaller blocks or is laid out by
        sub-module with the tail rate mux, and the README says which.
-     - Planned: ``make pnr`` of ``nt_mlse`` in that form, clean at both
-       corners.
+     - ``make pnr`` of ``nt_mlse`` at 4 symbols in blocks of 2, clean at
+       both corners (Implementation document).
