@@ -931,3 +931,39 @@ planned.
        sub-module with the tail rate mux, and the README says which.
      - ``make pnr`` of ``nt_mlse`` at 4 symbols in blocks of 2, clean at
        both corners (Implementation document).
+
+The tests and the model study of the two-rate block found two more faults,
+listed below.
+
+.. list-table:: Two-rate block, faults found by the tests and the model
+   :header-rows: 1
+   :widths: 5 32 7 28 28
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-55
+     - A block reset of one cycle while R212 was in force: the rate register
+       still showed R212 in that cycle, so ``nt_adapt`` loaded the R212 reset
+       set into the live, candidate and last-good banks while the committed
+       bank took the R106 set, and the host words that followed were wrong.
+     - high
+     - Every unit sees R106 while ``i_rst_n`` is low (``nt_top``), so every
+       bank takes the reset set of the rate in force after the reset.
+     - ``test_rate::test_rate_commit_each_cycle`` and
+       ``test_rate::test_rate_reset_mid_change`` (resets of one to four
+       cycles), and the assertion ``a_lastgood_committed``.
+   * - DR-56
+     - With the lock detector's balance thresholds doubled in R212, the R212
+       lane never locked on the 15 dB class and on the 20 dB class for two of
+       three seeds: with one PI step 1/32 UI, the balance of a locked loop is
+       about four times its R106 value.
+     - high
+     - The R212 balance thresholds are four times ``BAL_LOCK`` and
+       ``BAL_UNLOCK``. The lock margin on the 15 dB class stays thin, and a
+       slip in R212 takes the lock away through the eye and movement tests
+       (known issues).
+     - The closed lane model's R212 cold starts on the three classes and the
+       ``nt_cdr`` unit test in R212.
