@@ -306,6 +306,18 @@ also changed `nt_regs` and widened the coefficient set that the datapath
 units carry, and of that RTL only the full-size synthesis was run (table
 above).
 
+The two-rate block changes the layout forms of `nt_mlse` (4 symbols in
+blocks of 2, smaller blocks rather than sub-modules, so that R106 keeps one
+block and the tail rate mux is in the form) and `nt_rxfe` (20 symbols in 2
+slices, five samples per slice in R106 and ten in R212). Of the two-rate
+RTL, the forms below were laid out (`make pnr`, figures by `make
+pnr-report`); the Implementation document gives the commits.
+
+| Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
+|---|---|---|---|---|---|---|---|---|
+| `nt_mlse`, two rates | 4, blocks of 2 | 27,054 | 0 | +850.6 ps | +49.0 ps | +1,674.8 ps | +16.5 ps | 28,225 |
+| `nt_lbdfe`, two rates | 12, two segments of 6 | 40,620 | 0 | +622.3 ps | +41.0 ps | +1,590.2 ps | +12.9 ps | 42,562 |
+
 The synthesized 32-symbol top level of 06fbc97, whose RTL is that of main
 (640,300 cells, 86,289 um2, +680.9 ps before placement, 24.9 minutes and 5.7
 GB, `make netlist`) passes `test_random_ffe::test_random_ffe_small_signals` in
