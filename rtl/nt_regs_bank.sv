@@ -160,7 +160,7 @@ module nt_regs_bank
 
   a_load_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_committed == preset_bank(
-      i_rate, index_r
+      $past(i_rate), index_r
   ) && index_r == $past(
       index_next
   ));
