@@ -254,6 +254,30 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 | `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
 | `nt_top` | 32 symbols, flattened | 159ab63 | 573,780 | 78,492 | +974.5 ps |
 
+The two-rate block was synthesized at its full size of 320 symbols unit by
+unit as far as listed below (`make synth UNIT=<unit>`, `nt_lbdfe` split into
+its modules, method in the Implementation document). `nt_rxfe` was stopped
+in ABC mapping after 46 minutes (it took 82 minutes at 160 symbols), and
+`nt_ffe`, `nt_mlse` and the linked top level were not run at 320 symbols
+(known issues). The `nt_cdr` netlist is of 1c60d76, before the R212 balance
+thresholds of the lock detector were raised to four times.
+
+| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|
+| `nt_seq` | full, 320 | 1c60d76 | 1,484 | 205 | +1,676.9 ps |
+| `nt_regs` | full, 320 | 1c60d76 | 11,230 | 1,504 | +1,902.8 ps |
+| `nt_dec` | full, 320 | 1c60d76 | 7,013 | 928 | +2,057.3 ps |
+| `nt_cdr` | full, 320 | 1c60d76 | 8,739 | 1,135 | +1,221.4 ps |
+| `nt_tx` | full, 320 | 1c60d76 | 101,411 | 11,563 | +322.5 ps |
+| `nt_mon` | full, 320 | 1c60d76 | 123,121 | 17,084 | +674.8 ps |
+| `nt_adapt` | full, 320 | 1c60d76 | 127,087 | 17,063 | +330.8 ps |
+| `nt_lbdfe` | full, 320, split into its modules | 6352943 | 856,431 | 105,057 | +803.2 ps |
+
+The worst path of `nt_tx` at 320 symbols is the precoder's prefix sum, now
+nine levels deep. In `nt_cdr`, `nt_mon` and `nt_adapt` it starts at the rate
+input, whose fanout ABC buffers as a chain (24 buffers, about 1.9 ns, in
+`nt_mon`), which placement rebuilds as a tree.
+
 The worst path of the linked top level of a0b8c50 is the slice gain path
 inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
 worst path between units has +963.4 ps (from `nt_regs`
