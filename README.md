@@ -254,6 +254,12 @@ again. The 32-symbol top level was synthesized again on the release RTL.
 | `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
 | `nt_top` | 32 symbols, flattened | 159ab63 | 573,780 | 78,492 | +974.5 ps |
 
+The worst path of the linked top level of a0b8c50 is the slice gain path
+inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
+worst path between units has +963.4 ps (from `nt_regs`
+into `nt_adapt`). The path from a host word through the PRBS checker's loss
+of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
+
 The two-rate block was synthesized at its full size of 320 symbols unit by
 unit as far as listed below (`make synth UNIT=<unit>`, `nt_lbdfe` split into
 its modules, method in the Implementation document). `nt_rxfe` was stopped
@@ -277,12 +283,6 @@ The worst path of `nt_tx` at 320 symbols is the precoder's prefix sum, now
 nine levels deep. In `nt_cdr`, `nt_mon` and `nt_adapt` it starts at the rate
 input, whose fanout ABC buffers as a chain (24 buffers, about 1.9 ns, in
 `nt_mon`), which placement rebuilds as a tree.
-
-The worst path of the linked top level of a0b8c50 is the slice gain path
-inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
-worst path between units has +963.4 ps (from `nt_regs`
-into `nt_adapt`). The path from a host word through the PRBS checker's loss
-of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
 corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). Units past
