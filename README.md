@@ -224,8 +224,9 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 
 Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
 and OpenSTA at 3011.8 ps before placement (`make synth`, method and
-constraints in the Implementation document). Every unit was synthesized at
-full size. `nt_mlse` was split into its ten modules, each elaborated with the
+constraints in the Implementation document). The first table is of the
+one-rate block at 160 symbols, of which every unit was synthesized at full
+size. `nt_mlse` was split into its ten modules, each elaborated with the
 whole unit and timed together, because its branch-metric module alone peaks
 at 5.1 GB. The full-size linked top level (`make synth-link`) joins the
 full-size netlists of every unit and times every path between units. The RTL
