@@ -155,17 +155,23 @@ changes.
 ## Measured results
 
 Release 1.0 of the lane is the RTL of 159ab63, with a one-tap DFE. Main
-adds the first later feature of the requirements, the two-tap loop-break DFE,
-with h2 in the adaptation, the banks, the registers, the models and the
-tests, and h2 adapting from reset under the DFE span rule of the Adaptation
-Unit document. With h2 = 0 the DFE decides as the one-tap DFE. The
-closed-loop figures below (cold start, ladder, bring-up, tracking, link slip,
-fault campaign, closed-loop SER) were measured again with h2 adapting from
-reset, in the `bash .ci/run` run of a49eb58, whose RTL is that of main (an
-earlier `make test` run of 2db796a gave the same figures). The
-layout and synthesis tables say which revision each row is of. The 200 ppm
-cold start conflicts with the one-step limit of the PI code and stays listed
-as a missed figure, and the known issues list the weaknesses that remain.
+adds the first two later features of the requirements. The first is the
+two-tap loop-break DFE, with h2 adapting from reset under the DFE span rule
+of the Adaptation Unit document (with h2 = 0 the DFE decides as the one-tap
+DFE). The second, not yet complete, is the 212.5 Gb/s mode: the block is
+now 320 symbols wide and carries both rates.
+
+The R106 figures below were measured on the 320-symbol block in R106, in
+the `bash .ci/run` run of 1d669d2. Every case passed or failed as listed,
+and the figures of `test_ser`, `test_ser_closed`, `test_cold_start` and
+`test_latency` read from that run are those of the one-rate 160-symbol block
+case for case, because in R106 the lane is the 160-symbol lane on the lower
+half of every word. The other figures of the table were read from the run of
+a49eb58 on the one-rate block, whose cases passed again in the run of
+1d669d2. The layout and synthesis tables say which revision each row is of.
+The 200 ppm cold start conflicts with the one-step limit of the PI code and
+stays listed as a missed figure, and the known issues list the weaknesses
+that remain.
 
 The lane figures below come from the cocotb tests on the full-size `nt_top`
 (`make test`, module and test named) and from the model runs named.
@@ -204,7 +210,16 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cover points of the test plan | every point hit | 179 of 180, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain and the six points of the DFE span rule; `c_trans_stage1_lol` not hit (known issues) | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 39 in CI: 37 killed and M16 waived in the run of a49eb58, M41 (drawn on the transfer) survived there and is killed by the case added for it, run alone | `make mutants` |
 | Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 36.3 minutes (2,176 s) on a49eb58 beside a layout on four threads; not measured on an unloaded machine or on two cores | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 40.9 minutes (2,453 s) on 1d669d2 beside a layout on two threads and a synthesis; not measured on an unloaded machine or on two cores | `make ci` |
+
+The R212 figures measured so far are listed below. The requirements' R212
+figures that are not yet measured are listed in the known issues.
+
+| Figure | Target | Measured | Where |
+|---|---|---|---|
+| Latency, worst symbol, DFE and MLSE modes, R212 and R106 on the 320-symbol block | at most 16 and 22 cycles | 15 and 21 cycles in both rates | `test_rate_figures::test_rate_latency_r212`, `test_rate_figures::test_rate_latency_r106` |
+| Fixed-set SER run in R212, 128,000 symbols, 25 dB channel at 53.125 GHz, DFE and MLSE modes | every host word equal to the R212 lane model (the 1.2x figure needs the 2,000,000-symbol run, not yet built) | DFE 19 errors, MLSE 13 errors, every host word equal to the model | `test_rate_figures::test_rate_ser_r212_dfe`, `test_rate_figures::test_rate_ser_r212_mlse` |
+| Rate change in both directions under traffic, with a commit, a restore, a fallback, a preset load or a reset in every cycle of the change | host words taken before the change leave the DAC once in the old rate, the lane as after a reset in the new rate, every set in force of the rate in force | met | `test_rate`, `test_rate_faults`, proof `nt_rate_seam` |
 
 The proofs of `make formal` run at small sizes. Each property is also a
 concurrent assertion that runs in Verilator, in the unit testbench or in a
@@ -350,21 +365,24 @@ Icarus (`make netlist-test`, 849 s) and, started from X, leaves reset with
 every control output known (`make netlist-x`, 146 s). The release RTL and
 08a8995 passed the same checks.
 
-`bash .ci/run` on a clean clone of a49eb58 with an empty HOME on this 8-core
-machine took 2,176 s while the `nt_adapt` layout ran on four threads and a
-synthesis beside it: lint 22 s, elab 213 s, formal 659 s, the 294 test cases
-1,976 s and the mutants 2,165 s, side by side, each step's wall time in
-`build/ci-times.txt`. Every test case passed or failed as listed, line and
-branch coverage were 99.7 % and 97.7 %, and 179 of 180 cover points were hit
-with the one miss listed. Of the 39 mutants 37 were killed and M16 is waived,
-and M41, drawn on the transfer of the DFE span rule, survived `test_adapt`,
-so that run failed in its mutant step. The case
-`test_probe::test_probe_adapt_transfer_outward`, which drives c(m+3)
-positive with a correlation that pulls it further out, was added for it and
-kills M41 (`dv/mutants/run.py M41`), and that row now names it. The tests cost most, bound by
-the closed-loop cases on the full-size top, which compare every cycle with the
-closed lane model. The two-tap DFE before the span rule took 3,077 s (3346442)
-beside a layout on two threads.
+`bash .ci/run` on a clean clone of 1d669d2 with an empty HOME on this 8-core
+machine took 2,453 s while the `nt_regs` layout ran on two threads and an
+`nt_rxfe` synthesis beside it: lint 33 s, elab 923 s, formal 389 s, the 364
+test cases 2,065 s and the mutants 2,444 s, side by side, each step's wall
+time in `build/ci-times.txt`. The 127 top-level cases on the full-size top
+took 6,531 s of CPU time and the 128 on the 64-symbol top 403 s. Every test
+case passed or failed as listed except
+`test_commit_bank::test_random_commits`, whose assertion `a_load_copy`
+compared a preset load with the rate of the cycle after it; the assertion was
+corrected after that run (6fab7cf), and the harness then passed
+(`dv/run.py commit`) and the proof `nt_commit` passed again, but the whole
+run was not repeated. Because the test step failed, the run did not write
+its coverage report, and `make coverage-report` on its build gave 99.7 % of
+lines and 98.7 % of branches, and 194 of 195 cover points with the one miss
+listed. Of the 37 mutants 36 were killed and M16 is waived.
+
+The one-rate block (a49eb58) took 2,176 s beside a layout on four threads and
+a synthesis.
 
 Release 1.0 (42f6e7d) took 2,407 s beside a full-size synthesis, and 5,347 s
 (89 minutes) held to two CPUs (`taskset -c 6,7`) on 66f270b. The two-CPU run
@@ -482,14 +500,14 @@ Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
-- CI time: the half hour is not shown on this machine. With the DFE span
-  rule and the faster testbench a run took 36.3 minutes beside a layout on
-  four threads and a synthesis (tests 1,976 s, mutants 2,165 s, formal
-  659 s), against 51.3 minutes for the two-tap DFE before it; the best run
-  (baa0b39) took 29.2 minutes, and no run was made on an unloaded machine.
-  Held to two CPUs a release run took 89 minutes, inside the two hours; that
-  run was not repeated since, and an estimate from the CPU time of the
-  present suite puts it near 100 minutes.
+- CI time: the half hour is not shown on this machine. The two-rate block
+  took 40.9 minutes beside a layout on two threads and a synthesis (tests
+  2,065 s, mutants 2,444 s, elab 923 s), against 36.3 minutes for the
+  one-rate block beside a layout and a synthesis; no run was made on an
+  unloaded machine. Held to two CPUs a release run took 89 minutes, inside
+  the two hours; that run was not repeated since, and an estimate from the
+  CPU time of the present tests (about 7,300 s) and mutants puts the
+  two-rate block near 100 minutes, with little margin.
 - The pair and reversal parts of the DFE span rule act only while the link
   is up. Manual adaptation (sequencer idle, stage 2) keeps the plain tracking
   gear, so there h1 and the FFE tap on the first post-cursor can still step
