@@ -103,7 +103,7 @@ The block is built once for both rates. The interface is specified in the Nitre-
 | `doc/verification.rst`, `doc/channel_model.rst` | test plan, reference model, coverage and testbench channel models |
 | `dv/model/` | bit-accurate NumPy model of the lane, channel, ADC and double-precision receiver models |
 | `dv/tests/top/`, `dv/tests/unit/` | cocotb tests of `nt_top`, unit testbenches of `nt_lbdfe`, `nt_mlse` and `nt_cdr`, and simulations of the proof harnesses |
-| `dv/tests/cases/` | the fault campaign list and its drawing script |
+| `dv/tests/cases/` | the fault campaign list and its drawing script, the preset solver and the generator of the PRBS mask tables (`rtl/nt_prbs_pkg.sv`) |
 | `dv/cover/` | cover points bound into `nt_top`, coverage exclusions and report |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | mutant table, draw and run scripts |
