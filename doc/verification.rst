@@ -222,32 +222,32 @@ seed given below.
                                     While h2 may step, T = c(m + 3) steps toward zero for
                                     A' >= -2D, holds for -4D <= A' < -2D and steps away
                                     below -4D, at both signs of T, in stages 1 and 2 and
-                                    with the link up or down, and T = 0 holds up to |A| =
-                                    4D and steps at 4D + 1. With h2 frozen or in stage 0
-                                    T steps by its own sum, and a frozen T does not step.
-                                    With the link up c(m + 2) is held against a due,
-                                    allowed h1 and c(m + 3) against h2, each way, with
-                                    the partner due beyond D, not by a frozen partner,
-                                    and the pair part withholds a transfer step of T.
-                                    With the link up a request against the recorded
+                                    with the link up or down, and T = 0 holds up to
+                                    abs(A) = 4D and steps at 4D + 1. With h2 frozen or in
+                                    stage 0 T steps by its own sum, and a frozen T does
+                                    not step. With the link up c(m + 2) is held against a
+                                    due, allowed h1 and c(m + 3) against h2, each way,
+                                    with the partner due beyond D, not by a frozen
+                                    partner, and the pair part withholds a transfer step
+                                    of T. With the link up a request against the recorded
                                     direction of an FFE tap, h1, a or a level is dropped
-                                    for |A| = 4D and taken for 4D + 1, only the allowed
-                                    request is recorded, and T and the VGA code record
-                                    nothing. In stage 1 and in manual adaptation neither
-                                    part acts and nothing is recorded. The directions are
-                                    cleared by a commit, by one cycle with the link down
-                                    (stage 0, 1 or 2, or LOS), by MLSE mode and by a
-                                    pending switch, and kept while the loops do not run
-                                    with the link up. In the cold start no direction is
-                                    left at the end of a cycle with o_link_up low, and
-                                    tracking records some. The rule
+                                    for abs(A) = 4D and taken for 4D + 1, only the
+                                    allowed request is recorded, and T and the VGA code
+                                    record nothing. In stage 1 and in manual adaptation
+                                    neither part acts and nothing is recorded. The
+                                    directions are cleared by a commit, by one cycle with
+                                    the link down (stage 0, 1 or 2, or LOS), by MLSE mode
+                                    and by a pending switch, and kept while the loops do
+                                    not run with the link up. In the cold start no
+                                    direction is left at the end of a cycle with
+                                    o_link_up low, and tracking records some. The rule
                                     follows m at 0, 3 and 7, has no tap past c(23) at m =
                                     21 to 23, is off with the bound of TRK_DZ in MLSE
                                     mode and during a drain, and a round from the reset
                                     set steps the bank by it, with c(m + 2) held and the
                                     directions recorded with the link up and neither with
-                                    the link down.
-                                    ADAPT_FREEZE resets to 0 in the closed lane
+                                    the link down. ADAPT_FREEZE resets to 0 in the closed
+                                    lane
    test_ref_regmap                  header addresses and fields, bank layout round trip,   --          register map
                                     shadow strobes and commit timing, register table
                                     with access types, reset values and field masks, and
@@ -297,25 +297,25 @@ seed given below.
                                     so the DFE span rule acts through its transfer part
                                     only, and all of them meet the limit. The case with
                                     the tracking gear runs with the link down and with it
-                                    up from the tracking gear on. On a constant input on which
-                                    every tap is due down and h1 and h2 due up, c(m + 2)
-                                    and c(m + 3) hold with the link up while c(m + 1) and
-                                    c(m + 4) fall at m = 0, 3 and 7. All four fall with
-                                    the link down in stage 1 and in stage 2, in MLSE mode
-                                    and during the drain of a set committed in MLSE mode
-                                    with h2 = 4, c(m + 2) falls with h1 frozen and
-                                    c(m + 3) with h2 frozen. T = 0 holds up to |A| = 4D and
-                                    steps at 4D + 1, T = 5 and -5 follow the transfer
-                                    bounds with the link up and down, and with h2 frozen
-                                    T steps by its own sum. Directions recorded with the
-                                    link up are cleared by the first cycle with it down.
-                                    At m = 21 to 23 the span ends at c(23). With the rule
-                                    active and the link up the bound is DEAD_ZONE, with
-                                    the link down or in MLSE mode that of the gear. The
-                                    steps and recorded directions of 96 windows in runs
-                                    of eight (random sums, T, m, freeze bits, stage,
-                                    link, mode and drain, TRK_DZ 1) equal the visits of
-                                    the closed lane
+                                    up from the tracking gear on. On a constant input on
+                                    which every tap is due down and h1 and h2 due up, c(m
+                                    + 2) and c(m + 3) hold with the link up while c(m +
+                                    1) and c(m + 4) fall at m = 0, 3 and 7. All four fall
+                                    with the link down in stage 1 and in stage 2, in MLSE
+                                    mode and during the drain of a set committed in MLSE
+                                    mode with h2 = 4, c(m + 2) falls with h1 frozen and
+                                    c(m + 3) with h2 frozen. T = 0 holds up to abs(A) =
+                                    4D and steps at 4D + 1, T = 5 and -5 follow the
+                                    transfer bounds with the link up and down, and with
+                                    h2 frozen T steps by its own sum. Directions recorded
+                                    with the link up are cleared by the first cycle with
+                                    it down. At m = 21 to 23 the span ends at c(23). With
+                                    the rule active and the link up the bound is
+                                    DEAD_ZONE, with the link down or in MLSE mode that of
+                                    the gear. The steps and recorded directions of 96
+                                    windows in runs of eight (random sums, T, m, freeze
+                                    bits, stage, link, mode and drain, TRK_DZ 1) equal
+                                    the visits of the closed lane
    test_floatrx                     the one- and two-tap MMSE solutions against a          2 to 11,    double-precision
                                     stacked least-squares solution at m = 1 and 3 on the   16 S + W    receiver
                                     echo channel, the second tap raising the SNR there by
@@ -625,8 +625,8 @@ The loop and monitor test modules are listed below.
                                   held at 576 against a negative shift
    ===================  ========  =============================================================
 
-Limits chosen by the tests
---------------------------
+Limits of the loop and monitor tests
+------------------------------------
 
 The specification gives no tolerance for the slice gains under a stuck slice.
 The test requires every healthy gain within 26 codes (5 %) of 512 and the mean
@@ -664,8 +664,9 @@ set, so the stage is 2 and the CDR loop is open.
                                         adaptation, then three 256-cycle MSE windows against the limit
                                         below and a 300-cycle PRBS-31 checker window with no bit error
    test_adapt_converge_m3        812    as above at m = 3. The DFE span rule fixes no split on this
-                                        channel (section `Limits chosen by the tests`_), so the MSE is
-                                        judged and not h1 against the MMSE first post-cursor
+                                        channel (section `Limits of the adaptation and fault tests`_), so
+                                        the MSE is judged and not h1 against the MMSE first
+                                        post-cursor
    test_adapt_converge_m7        816    as above at m = 7
    test_adapt_converge_mlse_m0   817    as above in MLSE mode at m = 0
    test_adapt_converge_mlse      813    as above at m = 3 in MLSE mode, also a (active) and h1
@@ -731,8 +732,8 @@ set, so the stage is 2 and the CDR loop is open.
                                         error-free checker window within 30,000 cycles of its start
    ============================  =====  ==============================================================
 
-Limits chosen by the tests
---------------------------
+Limits of the adaptation and fault tests
+----------------------------------------
 
 The MSE limit is derived from the double-precision MMSE solution of the
 FFE and one-tap DFE for the same channel and noise (the noise autocorrelation
@@ -1365,10 +1366,10 @@ are s + 14 to s + 20 (section Detector mode change of the specification).
                                                LIVE read every 256 cycles shows DFE mode with h2 moving toward
                                                zero, never away, and the mode and h2 of the closed lane
                                                model in one cycle of the read, until a read shows MLSE mode
-                                               with h2 = 0, within 2 |h2| windows of the tracking gear
+                                               with h2 = 0, within 2 abs(h2) windows of the tracking gear
                                                (1,024 cycles and 64 for the visit round and settle each)
-                                               of the commit. The model switches at least |h2| windows
-                                               after it, and its h2 waits for c(m + 3) on at most |h2|
+                                               of the commit. The model switches at least abs(h2) windows
+                                               after it, and its h2 waits for c(m + 3) on at most abs(h2)
                                                windows. ``o_link_up``
                                                stays high, and the switch is one seam of 7 cycles with one
                                                word dropped. Then MLSE to DFE with the live h2 moved 4 codes
@@ -1395,7 +1396,7 @@ A set in MLSE mode with h2 not zero is held in DFE mode while h2 drains
 specification gives the pace, one adaptation window of the gear in force for
 every LSB of h2 and one more for every window on which h2 waits for
 c(m + 3), which it never does on two windows in a row, so the drain takes
-between |h2| and 2 |h2| windows. The tests allow 64 cycles a window for the
+between abs(h2) and 2 abs(h2) windows. The tests allow 64 cycles a window for the
 visit round and settle of the update engine. The waits are counted by the
 closed lane model, which runs in lockstep. The reset ``GUARD.MSE_LIMIT``
 (4,096) is kept on this channel, as a host would keep it.
@@ -1971,8 +1972,8 @@ The monitor and register test modules are listed below.
                                 BURST from a start value near 2^32 - 1
    ================  =========  ================================================================
 
-Limits chosen by the tests
---------------------------
+Limits of the monitor and register tests
+----------------------------------------
 
 The reference channel scan must equal the model in every bin, and the model's
 eye must have a peak within two bins of the bin of each of the four levels of
