@@ -1,14 +1,15 @@
 # Nitre-DSP
 
-Nitre-DSP is the DSP of one PAM4 SerDes lane at 106.25 Gb/s (R106) or
-212.5 Gb/s (R212), written in SystemVerilog. It moves a word of 320 symbol
-positions per cycle in each direction at 332.03 MHz, the only clock in the
-block, which is the 53.125 GBd line rate divided by 160 and the 106.25 GBd
-line rate divided by 320. The rate is a register field (`CTRL.RATE`): in R106
-the lower 160 symbols of every word are active and the lane behaves as the
-160-symbol lane of release 1.0 with the two-tap DFE, and in R212 all 320 are.
-The block is built once for both rates. The interface is specified in the Nitre-DSP Lane Interface Specification (in
-`doc/`), and software sees the block through the register header `sw/nt_regs.h`.
+Nitre-DSP is the DSP of one PAM4 SerDes lane at 106.25 Gb/s (R106) or 212.5
+Gb/s (R212), written in SystemVerilog. It moves a word of 320 symbol positions
+per cycle in each direction at 332.03 MHz, the only clock in the block, which
+is the 53.125 GBd line rate divided by 160 and the 106.25 GBd line rate
+divided by 320. The rate is a register field (`CTRL.RATE`): in R106 the lower
+160 symbols of every word are active and the lane behaves as the 160-symbol
+lane of release 1.0 with the two-tap DFE, and in R212 all 320 are. The block
+is built once for both rates. The interface is specified in the Nitre-DSP Lane
+Interface Specification (in `doc/`), and software sees the block through the
+register header `sw/nt_regs.h`.
 
 ```
                  +--------------------------- nt_top ----------------------------+
