@@ -543,28 +543,10 @@ tap at VGA code 32: P0 at CTLE code 8 and P1 and P2 at the code from 0 to 15
 of highest unbiased SNR, each at the PI code and m of highest SNR over one UI.
 The set is quantized as in section `Quantized coefficient set`_, and the VGA
 target is the mean ADC magnitude over 2,000 words of PRBS-31 at the set's
-phase, rounded to a whole LSB. The R106 run gives the ladder of the
-specification again. The R212 ladder is listed below.
-
-.. table:: R212 ladder (``solve_presets.py --rate R212``)
-
-   ===========  ==============================================================
-   Preset       Codes
-   ===========  ==============================================================
-   P0, 25 dB    FFE 3, -27, 206, 46, -54, 0, -10, -5, -4, -3, -2, -2, -1, -1,
-                -1, -1, -1, -1, -1, -1, -1, -1, 0, -1 (m = 1)
-                levels -229, -76, 76, 229, h1 52, a 174, CTLE 8, target 27
-   P1, 20 dB    FFE 1, -13, 161, 54, -20, -2, -6, -4, -3, -3, -2, -2, -1, -1,
-                -1, -1, -1, -1, -1, -1, -1, 0, 0, -1 (m = 1)
-                levels -242, -81, 81, 242, h1 48, a 151, CTLE 9, target 32
-   P2, 15 dB    FFE 0, -6, 117, 36, -9, -3, -4, -3, -2, -2, -1, -1, -1, -1,
-                -1, 0, 0, 0, 0, 0, 0, 0, 0, 0 (m = 1)
-                levels -262, -87, 87, 262, h1 40, a 118, CTLE 7, target 48
-   ===========  ==============================================================
-
-Every preset has VGA code 32 and h2 = 0. The unbiased SNR of the three
-settings is 19.24, 22.60 and 25.88 dB, at PI codes 19, 22 and 26 of 32 per
-UI, and their mean ADC magnitudes are 26.85, 32.30 and 47.69 LSB.
+phase, rounded to a whole LSB. The runs of both rates give the sets, targets
+and SNR of the Nitre-DSP Lane Interface Specification, section Presets. In R212
+the three settings are at PI codes 19, 22 and 26 of 32 per UI, and their mean
+ADC magnitudes are 26.85, 32.30 and 47.69 LSB.
 
 The script also prints the VGA code that each preset's target reaches on
 each class, 33 T / M - 1 for a target T on a class of mean magnitude M at

@@ -492,7 +492,8 @@ a rate change loads the committed, live and last-good banks with the reset set
 of the new rate (section `Rate change`_). The reset set of a rate is a
 long-reach preset for the class of channel the block is built for: smooth
 copper with 25 dB insertion loss at the rate's Nyquist frequency, of
-which 10 dB is skin effect, and 0.042 TX units RMS of input noise. The preset
+which 10 dB is skin effect, and input noise of 0.042 TX units RMS in R106 and
+0.0435 in R212. The preset
 is the double-precision MMSE solution for that channel at CTLE code 8 and VGA
 code 32, solved jointly for the 24 FFE taps and the first post-cursor, with
 h2 = 0, at the sampling phase and main-cursor position of highest unbiased SNR. It is scaled
@@ -501,25 +502,25 @@ is the equalized main cursor and f1 the first post-cursor, and rounded to the
 bank formats (taps rnd(32 K c(k)); levels, h1 and a from the response of the
 rounded taps). Because the MLSE target 1+aD has no second tap, a set with h2
 not zero suits only DFE mode, and the preset is solved with h2 = 0 so that it
-suits both detector modes. In this revision the reset set of R212 has the
-values of the reset set of R106, which is listed below.
+suits both detector modes. The reset sets of the two rates are listed below.
 
 .. table:: Reset set
 
-   ===========  ==============================================================
-   Field        Reset value
-   ===========  ==============================================================
-   MODE         DFE
-   MAIN_POS     1
-   FFE_TAP      2, -25, 215, 47, -57, -2, -11, -5, -4, -3, -3, -2, -2, then -1
-                for taps 13 to 21, 0, -1 (taps 0 to 23)
-   H1           51
-   H2           0
-   A            172
-   LEVEL        -230, -77, +77, +230
-   VGA          32
-   CTLE         8
-   ===========  ==============================================================
+   ===========  ==================================  ==================================
+   Field        R106                                R212
+   ===========  ==================================  ==================================
+   MODE         DFE                                 DFE
+   MAIN_POS     1                                   1
+   FFE_TAP      2, -25, 215, 47, -57, -2, -11, -5,  3, -27, 206, 46, -54, 0, -10, -5,
+                -4, -3, -3, -2, -2, then -1 for     -4, -3, -2, -2, then -1 for taps
+                taps 13 to 21, 0, -1                12 to 21, 0, -1
+   H1           51                                  52
+   H2           0                                   0
+   A            172                                 174
+   LEVEL        -230, -77, +77, +230                -229, -76, +76, +229
+   VGA          32                                  32
+   CTLE         8                                   8
+   ===========  ==================================  ==================================
 
 The preset does not fit the near-end loopback. Before it uses the loopback, a
 host commits the loopback set: mode DFE, m = 0, c(0) = 128 (1.0) and every other
@@ -547,7 +548,7 @@ Presets
 ``nt_regs`` holds a ladder of three channel-class presets per rate in a
 constant table, so that a lane can come up without a host commit on channels
 of lower loss than the long-reach class. The ladder in use is the ladder of
-the rate in force, and P0 of each ladder is the reset set of its rate. P0 is the reset set. P1 is for the 20 dB class and P2 for
+the rate in force, and P0 of each ladder is the reset set of its rate. P1 is for the 20 dB class and P2 for
 the 15 dB class, smooth copper of the same kind (40 % of the loss at Nyquist
 from skin effect) with the same input noise. Each preset is a whole bank plus
 a VGA target. P1 and P2 were solved as the reset set was: the double-precision
@@ -559,59 +560,59 @@ across the codes on both channels, and P0 keeps code 8. The VGA target of a
 preset is the mean ADC magnitude on its channel at the preset's VGA and CTLE
 codes and sampling phase, over 2,000 words of PRBS-31, rounded to a whole LSB.
 The script that solves them (``dv/tests/cases/solve_presets.py``) also gives
-P0 and its target of 26 again. In this revision the R212 ladder has the
-values of the R106 ladder. The scalar fields of the R106 presets are listed
-below.
+P0 and its target again. The scalar fields of the presets of both rates are
+listed below.
 
 .. table:: Presets
 
-   ===========  ======================  ======================  ======================
-   Field        P0, 25 dB (reset set)   P1, 20 dB               P2, 15 dB
-   ===========  ======================  ======================  ======================
-   MODE         DFE                     DFE                     DFE
-   MAIN_POS     1                       1                       0
-   H1           51                      46                      39
-   H2           0                       0                       0
-   A            172                     146                     114
-   LEVEL        -230, -77, +77, +230    -243, -81, +81, +243    -265, -88, +88, +265
-   VGA          32                      32                      32
-   CTLE         8                       8                       7
-   VGA target   26                      33                      47
-   SNR          19.26 dB                22.66 dB                26.00 dB
-   ===========  ======================  ======================  ======================
+   ===========  ==========  ==========  ==========  ==========  ==========  ==========
+   Field        R106, P0    R106, P1    R106, P2    R212, P0    R212, P1    R212, P2
+   ===========  ==========  ==========  ==========  ==========  ==========  ==========
+   MODE         DFE         DFE         DFE         DFE         DFE         DFE
+   MAIN_POS     1           1           0           1           1           1
+   H1           51          46          39          52          48          40
+   H2           0           0           0           0           0           0
+   A            172         146         114         174         151         118
+   LEVEL        -230, -77,  -243, -81,  -265, -88,  -229, -76,  -242, -81,  -262, -87,
+                +77, +230   +81, +243   +88, +265   +76, +229   +81, +242   +87, +262
+   VGA          32          32          32          32          32          32
+   CTLE         8           8           7           8           9           7
+   VGA target   26          33          47          27          32          48
+   SNR (dB)     19.26       22.66       26.00       19.24       22.60       25.88
+   ===========  ==========  ==========  ==========  ==========  ==========  ==========
 
-The FFE taps of the R106 presets are listed below.
+The FFE taps of the presets of both rates are listed below.
 
 .. table:: Preset FFE taps
 
-   =====  ====  ====  ====
-   Tap    P0    P1    P2
-   =====  ====  ====  ====
-   0      2     1     -5
-   1      -25   -13   121
-   2      215   162   36
-   3      47    46    -9
-   4      -57   -25   -4
-   5      -2    -5    -4
-   6      -11   -7    -3
-   7      -5    -5    -2
-   8      -4    -3    -2
-   9      -3    -3    -1
-   10     -3    -2    -1
-   11     -2    -2    -1
-   12     -2    -1    -1
-   13     -1    -1    -1
-   14     -1    -1    -1
-   15     -1    -1    0
-   16     -1    -1    0
-   17     -1    -1    0
-   18     -1    -1    0
-   19     -1    -1    0
-   20     -1    -1    0
-   21     -1    0     0
-   22     0     0     0
-   23     -1    -1    0
-   =====  ====  ====  ====
+   =====  =========  =========  =========  =========  =========  =========
+   Tap    R106, P0   R106, P1   R106, P2   R212, P0   R212, P1   R212, P2
+   =====  =========  =========  =========  =========  =========  =========
+   0      2          1          -5         3          1          0
+   1      -25        -13        121        -27        -13        -6
+   2      215        162        36         206        161        117
+   3      47         46         -9         46         54         36
+   4      -57        -25        -4         -54        -20        -9
+   5      -2         -5         -4         0          -2         -3
+   6      -11        -7         -3         -10        -6         -4
+   7      -5         -5         -2         -5         -4         -3
+   8      -4         -3         -2         -4         -3         -2
+   9      -3         -3         -1         -3         -3         -2
+   10     -3         -2         -1         -2         -2         -1
+   11     -2         -2         -1         -2         -2         -1
+   12     -2         -1         -1         -1         -1         -1
+   13     -1         -1         -1         -1         -1         -1
+   14     -1         -1         -1         -1         -1         -1
+   15     -1         -1         0          -1         -1         0
+   16     -1         -1         0          -1         -1         0
+   17     -1         -1         0          -1         -1         0
+   18     -1         -1         0          -1         -1         0
+   19     -1         -1         0          -1         -1         0
+   20     -1         -1         0          -1         -1         0
+   21     -1         0          0          -1         0          0
+   22     0          0          0          0          0          0
+   23     -1         -1         0          -1         -1         0
+   =====  =========  =========  =========  =========  =========  =========
 
 ``nt_regs`` keeps a preset flag, which says that the committed bank holds a
 preset, and a preset index i. Reset and the lane reset of a rate change set
