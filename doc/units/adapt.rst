@@ -342,12 +342,12 @@ follows what the FFE leaves.
 
 The VGA term comes from the corrected words at ``i_word``, one per valid word
 there. With S the sum of the magnitudes of the N active corrected samples
-(the magnitude of -128 is 128) and T the VGA target in force, which is the
-target of the committed preset while the preset flag is set and
-``ADAPT_CTRL.VGA_TARGET`` otherwise (Nitre-DSP Lane Interface Specification,
-section Presets), the term is +G if S < N T, -G if S > N T and 0
-otherwise, with G = 16 in R106 and G = 32 in R212. A raised VGA code is taken to
-raise the signal.
+(the magnitude of -128 is 128) and T the VGA target in force in the cycle
+after the word is at ``i_word``, which is the target of the committed preset
+while the preset flag is set and ``ADAPT_CTRL.VGA_TARGET`` otherwise
+(Nitre-DSP Lane Interface Specification, section Presets), the term is +G if
+S < N T, -G if S > N T and 0 otherwise, with G = 16 in R106 and G = 32 in
+R212. A raised VGA code is taken to raise the signal.
 
 Line rate
 ---------
@@ -437,7 +437,9 @@ window that has closed (section Update engine). After a commit, restore or
 fallback in cycle c, the terms of error words at the error stage output up to
 cycle c + 14 and of corrected words at ``i_word`` up to cycle c + 15 are
 discarded, because they come from sets older than the new one (section
-Pipeline depths). The first word kept is the first word of the new set.
+Pipeline depths). The first error word kept is the first word of the new set,
+and the first corrected word whose VGA term is kept is the thirteenth of the
+new set (the word presented at the ADC port in cycle c + 13).
 
 A step that changes a coefficient of the set (a tap, h1, h2, a or a level)
 restarts the window in the same way. The sums and the word count are cleared
@@ -613,11 +615,13 @@ Loop timing
 
 The term of an error word is added to the sums ``CORR_LATENCY`` = 3 cycles
 after the word leaves the error stage, and the VGA term of a corrected word
-``VGA_LATENCY`` = 2 cycles after the word is at ``i_word``. The terms of a
-word are added ``SETTLE`` = 17 cycles after the cycle in which the word takes
-its set from the live bank. The first word of a set that the bank takes at
-the end of cycle c therefore leaves the error stage in cycle c + 15 and adds
-its terms in cycle c + 18.
+``VGA_LATENCY`` = 2 cycles after the word is at ``i_word``. The error terms of
+a word are added ``SETTLE`` = 17 cycles after the cycle in which the word takes
+its set from the live bank, and the VGA term of the word presented at the ADC
+port in cycle w is added in cycle w + 5 (``RXFE_LATENCY`` + ``VGA_LATENCY``).
+The first word of a set that the bank takes at the end of cycle c therefore
+leaves the error stage in cycle c + 15 and adds its error terms in cycle
+c + 18.
 
 The cycles of one pass of the update loop are listed below for a window whose
 closing term is added in cycle C and whose round no bank request ends, with g
