@@ -716,6 +716,8 @@ would apply it. The outcome is fixed:
    load and fallback                    both applied: the committed bank takes the next
                                         preset and the fallback loads the live and
                                         last-good banks from it
+   load, fallback and host commit       fallback applied, commit held and applied in the
+                                        next cycle, load dropped
    load and restore                     restore applied, load dropped
    load and adaptation step             load applied, step dropped
    load and capture or promote          load wins for the coefficient banks, the slice and
@@ -760,14 +762,20 @@ These are simulation handles only and no register or port controls them.
 
 A forced ``snap`` reaches ``nt_adapt``, ``nt_cdr``, ``nt_rxfe`` and
 ``nt_regs`` as if the sequencer had issued it, and the sequencer itself does
-not see it. A forced command must keep the rules of the sequencer's own
-commands: at most one per cycle, and no restore or fallback in the cycle after
-a restore or fallback. A forced step acts on the live bank as stated in the
-Adaptation Unit document, section Requests, with ``coef_mask_t`` of the package
-``nt_regs_pkg`` (bit k for FFE tap k, then h1, a, the four levels, the
-VGA code and h2), and ``step_up`` and ``step_down`` must not both be set for one
-coefficient. A step request in a cycle with a commit, restore or fallback is
-dropped. A deposited counter saturates at 2^32 - 1 as stated for it. A forced
+not see it. A restore or fallback must not be forced in the cycle after a
+restore or fallback, and commands forced together in one cycle have the
+outcomes of section `Requests that meet`_. A forced step acts on the live bank
+as stated in the Adaptation Unit document, section Requests, with
+``coef_mask_t`` of the package ``nt_regs_pkg`` (bit k for FFE tap k, then h1,
+a, the four levels, the VGA code and h2), and ``step_up`` and ``step_down``
+must not both be set for one coefficient. It steps every coefficient of its
+masks except frozen ones, within the clamps and, for h2 while an MLSE switch
+is pending, only toward zero. The conditions under which the update engine
+may step a coefficient (Adaptation Unit document, section Update engine) do
+not apply to it, among them c(m-1) only while the CDR loop is disabled, L(3)
+only with ``ADAPT_CTRL.MAIN_EN`` clear and h2 only outside adaptation stage 0.
+A step request in a cycle with a commit, restore or fallback is dropped. A
+deposited counter saturates at 2^32 - 1 as stated for it. A forced
 ``preset_load`` reaches ``nt_regs`` as if the sequencer had issued it, and the
 sequencer does not see it.
 
