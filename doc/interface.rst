@@ -822,7 +822,10 @@ cleared if S < A ``SIGDET.OFF`` 2^n and kept otherwise, so ``SIGDET.ON`` and
 ``SIGDET.OFF`` are mean magnitudes per sample in both rates. The flag resets
 to zero and appears in ``STATUS.SIG_DET`` at most 4 cycles after the window
 ends. The magnitude of -128 is 128. The window counts valid words at the output
-of ``nt_rxfe`` and closes with the word that brings the count to 2^n. The set test
+of ``nt_rxfe`` and closes with the word that brings the count to 2^n. A word at
+the output in cycle t is counted with the ``SIGDET.WIN`` of cycle t + 1, and a
+closing window is compared with the ``SIGDET.ON`` and ``SIGDET.OFF`` of the
+cycle that updates the flag. The set test
 takes priority when both tests hold, and a ``SIGDET.WIN`` lowered during a
 window closes it at the next valid word with the new n.
 
@@ -1204,8 +1207,9 @@ samples as they enter ``nt_cdr``, and the other thresholds and the test
 enable are read in the cycle that judges the window.
 
 A window ends at the first counted cycle in which the low n bits of the count
-of counted cycles are all ones, so a change of the window size applies to the
-running window. Windows stay consecutive across cycles that do not count. The
+of counted cycles are all ones, and the count then restarts from zero, so a
+change of the window size applies to the running window. Windows stay
+consecutive across cycles that do not count. The
 flags change three cycles after the last counted cycle of the window. While
 the loop is disabled the detector clears both flags and gives no loss of lock,
 and the first window after the loop is enabled again starts with the first
@@ -2001,6 +2005,10 @@ The interrupt sources are listed below.
    9      LINK_UP             sequencer entered tracking
    10     ADC_SAT             ADC samples at a rail
    =====  ==================  ==========================================================
+
+A bit whose event is a change of a ``STATUS`` flag (LOS, LOL, DIVERGE and
+LINK_UP) is set at the end of the first cycle in which the flag shows the
+change, so a read returns it one cycle after the flag.
 
 The transmit FIR fields are listed below.
 
