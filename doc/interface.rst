@@ -1661,6 +1661,9 @@ derived as follows:
   after link-up with no fault in tracking, so ``SEQ_STATUS.SEARCH`` is clear
   from the link-up bound plus 4,096.
 
+The bounds hold for the bring-up that follows a reset or a rate change, and a
+later restart (``CMD.SEQ_RESTART`` or a new rise of ``CTRL.SEQ_EN``), which
+keeps the adapted banks and the integrator, has no bound of its own.
 The bounds of the 25 dB class are listed below.
 
 .. table:: Bring-up bounds, 25 dB class (P0, no preset ahead)
