@@ -725,8 +725,9 @@ would apply it. The outcome is fixed:
    ===================================  ======================================================
 
 The sequencer issues a load together with a fallback when a fallback steps the
-ladder, and never with a restore, capture or promote, so the last two rows
-arise only when requests are forced from outside (section `Test access`_).
+ladder, and never with a restore, capture or promote, so the rows of a load
+with a restore and with a capture or promote arise only when requests are
+forced from outside (section `Test access`_).
 A ``CMD.SEQ_RESTART`` or a fall of ``CTRL.SEQ_EN`` in the cycle in which the
 sequencer decides a load takes priority, and no load is issued. In the cycle
 in which a load is applied, a restart or a fall of ``CTRL.SEQ_EN`` leaves it
