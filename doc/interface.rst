@@ -108,7 +108,8 @@ an output while their valid bit is low, so their start-up value does not matter.
 A reset sets the rate in force to R106 and ends a rate change in progress.
 A rate change (section `Rate change`_) resets every unit but ``nt_regs`` for
 one cycle, the lane reset, and the lane then leaves it as it leaves a reset,
-with the registers and the shadow bank kept.
+with the registers, the shadow bank and the phase of the clock recovery loop
+kept.
 
 The sequencer restart (``CMD.SEQ_RESTART``) is not a reset. It returns
 ``nt_seq`` to its first state and leaves the datapath, the registers and the
@@ -262,8 +263,9 @@ rate, and sample i of a word still comes from slice i mod 32.
 The interpolator step is a fixed time, 1/64 of the 53.125 GBd UI (0.294 ps),
 in both rates. ``o_pi_code`` therefore counts 64 steps per UI in R106 and 32
 steps per UI in R212, and wraps every 2 UI in R106 and every 4 UI in R212.
-The code moves at most one step per cycle in both rates, which tracks a
-frequency offset of up to 97.7 ppm in either rate. A PHY that kept 64 steps
+The code moves at most one step per cycle in both rates and across a rate
+change (section `Rate change`_). One step per cycle tracks a frequency offset
+of up to 97.7 ppm in either rate. A PHY that kept 64 steps
 per UI in R212 would halve this to 48.8 ppm. The ADC model of the testbench
 applies a delay of code/64 UI in R106 and code/32 UI in R212.
 
@@ -295,9 +297,11 @@ ends (section `Clock and reset`_). The cycles of a change are listed below.
    s + 4  RESTART      lane reset: ``o_rate`` and ``STATUS.RATE`` show the new rate;
                        ``o_dac_data`` zero; ``o_tx_ready``, ``o_rx_valid``, ``o_link_up``
                        and ``o_pready`` low; at the end of the cycle every unit but ``nt_regs``
-                       takes its reset values and the banks load as listed below
+                       takes its reset values, except the CDR phase, which is kept, and the
+                       banks load as listed below
    s + 5  RESTART      the ADC word presented in this cycle is the first valid receive word of
-                       the new rate; every unit output holds its reset value in the new rate;
+                       the new rate; every unit output but ``o_pi_code`` holds its reset value
+                       in the new rate, and ``o_pi_code`` equals its value of s + 4;
                        ``o_tx_ready``, ``o_rx_valid`` and ``o_link_up`` low
    s + 6  --           ``o_tx_ready`` high, ``STATUS.RATE_CHANGE`` low; a held commit is applied
    =====  ===========  ==========================================================================
@@ -321,7 +325,7 @@ registers and the shadow bank kept:
   of the new rate's ladder, and ``o_vga_code`` and ``o_ctle_code`` show the
   codes of that reset set from cycle s + 5;
 - the slice offsets and gains, the frequency integrator and their candidate
-  and last-good copies, the PI code (0 from cycle s + 5), the detector and
+  and last-good copies, the detector and
   decoder carries, the PRBS generator and checker, the monitors and every
   pipeline valid bit take their reset values;
 - the counters of the units (``ADC_SAT_CNT``, ``TX_UNDERRUN_CNT``,
@@ -332,6 +336,22 @@ registers and the shadow bank kept:
   again from RESET as after a reset;
 - every RW register, ``INT_STATUS``, the interrupt line and the shadow bank
   keep their values.
+
+The phase accumulator of the clock recovery loop (section `Loop filter`_),
+all 31 bits, is kept through the lane reset, because the interpolator step is
+the same time in both rates (section `PHY requirements`_) and the phase keeps
+its meaning across the change. The loop makes no update in cycle s + 4, and
+a vote word that enters ``nt_cdr`` up to cycle s + 4 makes none later.
+``o_pi_code`` in s + 4 shows the updates up to the end of s + 3, as in any
+cycle. From s + 5 it holds that value until the first update of the new rate,
+which is made by the first valid vote word entering ``nt_cdr`` from s + 5 on
+with the loop enabled and not held (section `Loop filter`_). Every other state
+of ``nt_cdr`` takes its reset value at the end of s + 4: the vote carry, the
+vote, gain and valid registers of the pipeline, the integrator I and its
+candidate and last-good copies, the slip detector, the eye count and the lock
+detector with its window, sums, good counts and both flags. The new rate
+therefore starts from the kept phase with I = 0, and the code moves at most
+one step per cycle in every cycle with ``i_rst_n`` high.
 
 On the transmit side, every host word taken up to cycle s leaves
 ``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No
@@ -1073,7 +1093,9 @@ modulo 128 in every cycle. The integrator range of +/-4 steps per cycle
 covers +/-200 ppm (2.05 steps per cycle) in both rates. The vote word entering
 ``nt_cdr`` in cycle t is included in the PI code of cycle t + 3. The gains and
 the acquire or track selection of a vote word are those in force in cycle t + 1,
-and the enable and hold those of cycle t + 2. Phase and I reset to zero.
+and the enable and hold those of cycle t + 2. Phase and I reset to zero. The
+lane reset of a rate change clears I and keeps the phase (section
+`Rate change`_).
 
 The one-step limit caps tracking at 97.7 ppm in both rates (section
 `PHY requirements`_), below the 200 ppm that the requirements ask the lane to

@@ -51,10 +51,10 @@ Line rate
 
 The rate in force, ``i_rate``, selects the active symbols of every word:
 symbols 0 to ``N_SYM``/2 - 1 in R106 and all ``N_SYM`` symbols in R212. The
-rate is static while the unit is out of reset. The vote of an inactive symbol
-is zero, and an inactive symbol changes no state of the unit. Every quantity
-that is a sum over the symbols of a word, or a threshold or limit compared
-with such a sum, follows the rate as listed below. A threshold keeps its
+rate is static while the unit is out of the lane reset. The vote of an
+inactive symbol is zero, and an inactive symbol changes no state of the
+unit. Every quantity that is a sum over the symbols of a word, or a threshold
+or limit compared with such a sum, follows the rate as listed below. A threshold keeps its
 meaning per symbol, so it is doubled in R212 against the same register value.
 The balance thresholds are the exception and are four times larger in R212.
 The balance of a locked loop grows with the active symbol count and with the
@@ -93,8 +93,9 @@ so that the active half of the word holds whole vote groups.
    Name              Dir  Type                     Function
    ================  ===  =======================  ==================================================
    ``i_clk``         in   logic                    DSP clock
-   ``i_rst_n``       in   logic                    synchronous reset, active low
-   ``i_rate``        in   ``rate_e``               rate in force, static out of reset
+   ``i_rst_n``       in   logic                    block reset, synchronous, active low
+   ``i_lane_rst_n``  in   logic                    lane reset, synchronous, active low
+   ``i_rate``        in   ``rate_e``               rate in force, static out of the lane reset
    ``i_err``         in   ``err_t [N_SYM-1:0]``    error samples of the DFE error stage
    ``i_dec``         in   ``sym_t [N_SYM-1:0]``    decisions that go with ``i_err``
    ``i_valid``       in   logic                    word valid of the DFE error stage
@@ -124,9 +125,31 @@ so that the active half of the word holds whole vote groups.
    ``o_vote``        out  signed ``VOTE_W`` (9)    saturated word vote V of the update stage
    ================  ===  =======================  ==================================================
 
-Every register of the unit resets to zero, including the vote carry, the phase,
-the integrator and its candidate and last-good copies, except the slip
-detector's previous quiet count Q', which resets to 4095.
+``i_lane_rst_n`` is low whenever ``i_rst_n`` is low, and also in the lane
+reset cycle of a rate change. The block reset clears every register of the
+unit, including the vote carry, the phase, the integrator and its candidate
+and last-good copies, except the slip detector's previous quiet count Q',
+which resets to 4095. The lane reset does the same for every register but the
+31-bit phase accumulator, which holds its value in the lane reset cycle. The
+loop therefore makes no update in that cycle, a word in any stage is dropped,
+and ``o_pi_code`` is the same in the lane reset cycle and the cycle after it.
+The interpolator step is the same time in both rates, so the kept phase is
+valid in the new rate. The state of the unit at the lane reset is listed
+below.
+
+.. table:: State at the lane reset
+
+   ===============================================  ===================
+   State                                            Lane reset
+   ===============================================  ===================
+   phase accumulator (``o_pi_code``)                kept
+   vote carry, vote and group registers             cleared
+   V, P, dI, valid and track of the sum stage       cleared
+   integrator I, candidate and last-good copies     cleared
+   slip detector S, L and Q                         cleared, Q' to 4095
+   eye flags and count                              cleared
+   lock detector window, sums, good counts, flags   cleared, no pulse
+   ===============================================  ===================
 
 Timing
 ======
@@ -273,7 +296,9 @@ The modules carry the concurrent assertions below, which run in Verilator with
    =======================  ===========  =======================================================
    Assertion                Module       Property
    =======================  ===========  =======================================================
-   ``a_pi_step``            nt_cdr_loop  PI code moves by -1, 0 or +1 modulo 128
+   ``a_pi_step``            nt_cdr_loop  PI code moves by -1, 0 or +1 modulo 128 after a cycle
+                                         out of the block reset, lane reset included
+   ``a_lane_phase``         nt_cdr_loop  phase unchanged after a lane reset cycle
    ``a_hold_phase``         nt_cdr_loop  phase unchanged after a held or disabled cycle
    ``a_hold_integ``         nt_cdr_loop  integrator unchanged likewise, unless restored
    ``a_integ_range``        nt_cdr_loop  saturated integrator sum within the signed 27-bit range
@@ -293,15 +318,18 @@ The modules carry the concurrent assertions below, which run in Verilator with
    ``a_count_range``        nt_cdr_eye   eye count at most the number of eye symbols
    ``a_pi_known``           nt_cdr       PI code never unknown out of reset
    ``a_status_known``       nt_cdr       flags and pulse never unknown out of reset
-   ``a_rate_stable``        nt_cdr       ``i_rate`` unchanged between two cycles out of reset
+   ``a_rate_stable``        nt_cdr       ``i_rate`` unchanged between two cycles out of the
+                                         lane reset
    =======================  ===========  =======================================================
 
-The step property is also proved with SymbiYosys at ``N_SYM`` = 32 from any
-initial state of the design. The harness ``nt_cdr_step_fv`` leaves the rate
-free and assumes only that it holds between two cycles out of reset, so both
-rates are covered, and a rate that changes in reset too. It checks with
-immediate assertions that the code moves by -1, 0 or +1 modulo 128 in every
-cycle after one out of reset, and that it does not move after a cycle with
-``i_enable`` low or ``i_hold`` high. The proof is unbounded (abc pdr) and is
-run from the repository root as
+The step property is also proved with SymbiYosys at ``N_SYM`` = 32. The
+harness ``nt_cdr_step_fv`` starts the design from any state with the block
+reset low in the first cycle and high in every cycle after it. The lane reset
+and the rate are free, and the rate is assumed only to hold between two
+cycles out of the lane reset, so both rates are covered, and rate changes at
+any lane reset too. It checks with immediate assertions that the code moves by
+-1, 0 or +1 modulo 128 in every cycle after the first, lane reset cycles and
+the cycles after them included, and that it does not move after a cycle with
+``i_enable`` low, ``i_hold`` high or the lane reset low. The proof is
+unbounded (abc pdr) and is run from the repository root as
 ``sby -f -d <build>/nt_cdr_step dv/formal/cdr/nt_cdr_step.sby``.

@@ -227,7 +227,8 @@ rate. ``o_rate_busy`` is high outside RUN, and ``o_tx_open`` is high in RUN.
 Every output is a register or one comparison of the phase.
 
 ``nt_top`` forms the lane reset of every other unit as ``i_rst_n`` and not
-``o_restart``, closes the host handshake with ``o_tx_open`` (``o_tx_ready``
+``o_restart`` (``nt_cdr`` also takes the block reset, which alone clears its
+phase), closes the host handshake with ``o_tx_open`` (``o_tx_ready``
 and the ``i_tx_valid`` seen by ``nt_tx`` are both gated by it) and drives
 zero on ``o_dac_data`` while ``o_restart`` is high. The ``i_rate`` of every
 other unit is R106 while ``i_rst_n`` is low and ``o_rate`` otherwise, because
