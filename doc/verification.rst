@@ -881,7 +881,7 @@ cases are listed below. The word votes are built symbol by symbol, and a slip
 is a sequence of word votes that follows a coarse S-curve of the reference
 channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
 
-.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3116)
+.. table:: Clock recovery cases of the unit testbench (``test_cdr``, seeds 3108 to 3117)
 
    ============================  ==============================================================
    Test                          Case
@@ -907,6 +907,11 @@ channel (+40 early of the lock point, -50 late of it and -10 across half a UI).
                                  and movement unable to unlock, loses lock once by the eye
    test_random_eye               open and closed spells with random eye thresholds, lock and
                                  unlock shares and windows, at least 5 locks and 3 losses
+   test_lane_reset_keeps_phase   lane resets with the code away from 0 and a clamped step in
+                                 the update stage (R106 to R212, a restart in R212, back to
+                                 R106, two in a row): ``o_pi_code`` the same in the lane reset
+                                 cycle and the cycle after it, the integrator, its copies and
+                                 the lock cleared, and the loop running on in the new rate
    ============================  ==============================================================
 
 Accuracy test

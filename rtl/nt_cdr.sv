@@ -9,6 +9,7 @@ module nt_cdr
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_lane_rst_n,
     input  rate_e                     i_rate,
     input  err_t        [  N_SYM-1:0] i_err,
     input  sym_t        [  N_SYM-1:0] i_dec,
@@ -61,7 +62,7 @@ module nt_cdr
       .GROUP(GROUP)
   ) u_vote (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_lane_rst_n),
       .i_rate (i_rate),
       .i_err  (i_err),
       .i_dec  (i_dec),
@@ -79,6 +80,7 @@ module nt_cdr
   ) u_loop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_lane_rst_n(i_lane_rst_n),
       .i_rate      (i_rate),
       .i_group     (group),
       .i_valid     (group_valid),
@@ -107,7 +109,7 @@ module nt_cdr
       .EYE_SYMS(EYE_SYMS)
   ) u_eye (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_lane_rst_n),
       .i_err  (i_err),
       .i_thr  (i_eye_thr),
       .o_count(eye_count)
@@ -120,7 +122,7 @@ module nt_cdr
       .EYE_SYMS(EYE_SYMS)
   ) u_lock (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_lane_rst_n),
       .i_rate      (i_rate),
       .i_vote      (o_vote),
       .i_eye       (eye_count),
@@ -149,15 +151,18 @@ module nt_cdr
     else $fatal(1, "N_SYM must be a multiple of 32");
   end
 
-  // The rate changes only while the unit is held in reset
+  // The rate changes only in the lane reset
   a_rate_stable :
-  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> $stable(i_rate));
+  assert property (@(posedge i_clk) i_lane_rst_n && $past(i_lane_rst_n) |-> $stable(i_rate));
+
+  a_lane_in_block_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !i_lane_rst_n);
 
   a_pi_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_pi_code));
 
   a_status_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_lane_rst_n) !$isunknown(
       {o_loop_lock, o_lock, o_lol}
   ));
 `endif

@@ -12,6 +12,7 @@ module nt_cdr_loop
 ) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
+    input  logic                                   i_lane_rst_n,
     input  rate_e                                  i_rate,
     input  logic signed [N_GROUP-1:0][GROUP_W-1:0] i_group,
     input  logic                                   i_valid,
@@ -116,7 +117,7 @@ module nt_cdr_loop
   assign dinteg_nxt  = DINT_W'(clip(dinteg_wide, DINT_MIN, DINT_MAX));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_lane_rst_n) begin
       vote_r   <= '0;
       prop_r   <= '0;
       dinteg_r <= '0;
@@ -181,7 +182,7 @@ module nt_cdr_loop
   // ===========================================================================
   nt_cdr_slip u_slip (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (i_lane_rst_n),
       .i_rate  (i_rate),
       .i_vote  (vote_r),
       .i_update(update),
@@ -228,12 +229,21 @@ module nt_cdr_loop
     end
   end
 
+  // The interpolator step is the same time in both rates, so the phase is
+  // cleared by the block reset alone. The lane reset holds it and drops the
+  // update of its cycle, so the code never jumps at a rate change.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= '0;
+    end else if (i_lane_rst_n) begin
+      phase_r <= phase_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_lane_rst_n) begin
       integ_r <= '0;
     end else begin
-      phase_r <= phase_nxt;
       integ_r <= integ_nxt;
     end
   end
@@ -242,7 +252,7 @@ module nt_cdr_loop
   // Integrator snapshots
   // ===========================================================================
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_lane_rst_n) begin
       candidate_r <= '0;
       lastgood_r  <= '0;
     end else begin
@@ -275,13 +285,16 @@ module nt_cdr_loop
       o_pi_code
   ) - 1'b1));
 
+  a_lane_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_lane_rst_n |=> $stable(phase_r));
+
   a_hold_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_enable || i_hold) |=> $stable(
       phase_r
   ));
 
   a_hold_integ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_lane_rst_n)
     ((!i_enable || i_hold) && !i_snap.restore && !i_snap.fallback) |=> $stable(
       integ_r
   ));
@@ -290,13 +303,13 @@ module nt_cdr_loop
   assert property (@(posedge i_clk) integ_sat >= INTEG_MIN && integ_sat <= INTEG_MAX);
 
   a_windup_up :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_lane_rst_n)
     (update && clamp_up && !i_snap.restore && !i_snap.fallback) |=> integ_r <= $past(
       integ_r
   ));
 
   a_windup_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_lane_rst_n)
     (update && clamp_down && !i_snap.restore && !i_snap.fallback) |=> integ_r >= $past(
       integ_r
   ));

@@ -47,7 +47,8 @@ module nt_top
   // Registers and banks
   // ===========================================================================
   // Every unit but nt_regs takes the lane reset, which the first cycle of a
-  // rate change adds to the block reset.
+  // rate change adds to the block reset. nt_cdr also takes the block reset,
+  // which alone clears its phase.
   rate_e                              rate;
   rate_e                              lane_rate;
   logic                               rate_busy;
@@ -485,7 +486,8 @@ module nt_top
       .N_SYM(N_SYM)
   ) u_cdr (
       .i_clk        (i_clk),
-      .i_rst_n      (lane_rst_n),
+      .i_rst_n      (i_rst_n),
+      .i_lane_rst_n (lane_rst_n),
       .i_rate       (lane_rate),
       .i_err        (err),
       .i_dec        (err_dec),
@@ -612,9 +614,9 @@ module nt_top
   a_lane_reset :
   assert property (@(posedge i_clk) !lane_rst_n |-> !o_rx_valid && !o_link_up && !o_tx_ready);
 
-  // The PI code moves at most one step per cycle outside the lane reset
+  // The PI code moves at most one step per cycle, through a rate change too
   a_pi_step :
-  assert property (@(posedge i_clk) disable iff (!lane_rst_n) $past(lane_rst_n) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |->
       (o_pi_code == $past(o_pi_code)) || (o_pi_code == $past(o_pi_code) + 1'b1)
       || (o_pi_code == $past(o_pi_code) - 1'b1));
 

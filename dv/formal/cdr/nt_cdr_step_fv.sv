@@ -9,6 +9,7 @@ module nt_cdr_step_fv
 ) (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    input logic                  i_lane_rst_n,
     input rate_e                 i_rate,
     input err_t      [N_SYM-1:0] i_err,
     input sym_t      [N_SYM-1:0] i_dec,
@@ -34,12 +35,17 @@ module nt_cdr_step_fv
 );
 
   pi_code_t pi_code;
+  logic     lane_rst_n;
+
+  // The lane reset is free but always low with the block reset
+  assign lane_rst_n = i_rst_n && i_lane_rst_n;
 
   nt_cdr #(
       .N_SYM(N_SYM)
   ) u_cdr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_lane_rst_n(lane_rst_n),
       .i_rate      (i_rate),
       .i_err       (i_err),
       .i_dec       (i_dec),
@@ -75,17 +81,21 @@ module nt_cdr_step_fv
   // ===========================================================================
   // The harness registers start cleared, so no check looks back past the
   // first cycle. The design itself starts from any state.
+  logic     started_r = 1'b0;
   logic     past_run_r = 1'b0;
+  logic     past_lane_run_r = 1'b0;
   logic     past_frozen_r = 1'b0;
   pi_code_t past_code_r;
   rate_e    past_rate_r;
   pi_code_t step;
 
   always_ff @(posedge i_clk) begin
-    past_run_r    <= i_rst_n;
-    past_frozen_r <= i_rst_n && (!i_enable || i_hold);
-    past_code_r   <= pi_code;
-    past_rate_r   <= i_rate;
+    started_r       <= 1'b1;
+    past_run_r      <= i_rst_n;
+    past_lane_run_r <= lane_rst_n;
+    past_frozen_r   <= i_rst_n && (!i_enable || i_hold || !lane_rst_n);
+    past_code_r     <= pi_code;
+    past_rate_r     <= i_rate;
   end
 
   assign step = pi_code - past_code_r;
@@ -93,9 +103,18 @@ module nt_cdr_step_fv
   // ===========================================================================
   // Properties
   // ===========================================================================
-  // The rate is free, and changes only while the unit is held in reset
+  // The block reset is low in the first cycle only
   always_comb begin
-    if (past_run_r && i_rst_n) begin
+    if (!started_r) begin
+      u_block_reset : assume (!i_rst_n);
+    end else begin
+      u_block_run : assume (i_rst_n);
+    end
+  end
+
+  // The rate is free, and changes only in the lane reset
+  always_comb begin
+    if (past_lane_run_r && lane_rst_n) begin
       u_rate : assume (i_rate == past_rate_r);
     end
   end

@@ -191,14 +191,8 @@ class Bench(UnitBench):
 
     def __init__(self, dut, test, seed, max_cycles, rate=R106):
         super().__init__(dut, test, seed, max_cycles)
-        # Every threshold compared with V is doubled in R212 but the balance
-        # thresholds, which are four times larger, and the idle upper half of
-        # an R106 word carries its own noise
-        self.rate = rate
         self.width = len(dut.i_err) // ERR_W
-        self.active = self.width if rate == R212 else self.width // 2
-        self.scale = 2 if rate == R212 else 1
-        self.balance_scale = 4 if rate == R212 else 1
+        self.set_rate(rate)
         self.idle_rng = np.random.default_rng(seed + 1)
         self.ctrl = Controls()
         self.model_reset()
@@ -210,6 +204,24 @@ class Bench(UnitBench):
         self.codes = []
         self.steps = {1: 0, -1: 0}
         self.steps_dropped = 0
+
+    def set_rate(self, rate):
+        """Rate in force; change it only for a cycle with a lane reset.
+
+        Every threshold compared with V is doubled in R212 but the balance
+        thresholds, which are four times larger, and the idle upper half of
+        an R106 word carries its own noise.
+        """
+        self.rate = rate
+        self.active = self.width if rate == R212 else self.width // 2
+        self.scale = 2 if rate == R212 else 1
+        self.balance_scale = 4 if rate == R212 else 1
+
+    def model_lane_reset(self):
+        """State after a lane reset: everything cleared but the phase."""
+        phase = self.loop.phase
+        self.model_reset()
+        self.loop.phase = phase
 
     def model_reset(self):
         self.carry = (0, 0)
@@ -227,6 +239,7 @@ class Bench(UnitBench):
         self.events = {}
 
     def drive_idle(self):
+        self.dut.i_lane_rst_n.value = 0
         self.drive(np.zeros(self.active, dtype=np.int64),
                    np.zeros(self.active, dtype=np.int64), 0, 0)
 
@@ -284,14 +297,18 @@ class Bench(UnitBench):
             self.lock_params = params
         return self.lock
 
+    def model_outputs(self):
+        """Outputs of this cycle."""
+        self.lock_flag, self.lol, self.loop_flag = self.events.pop(
+            self.cycle, (self.lock_flag, 0, self.loop_flag))
+        return Expected(self.loop.code, self.loop.integ, self.stage2.vote,
+                        self.lock_flag, self.lol, self.loop_flag)
+
     def model_cycle(self, errors, decisions, valid, snap):
         """Outputs of this cycle, then the state at its end."""
         ctrl = self.ctrl
         cycle = self.cycle
-        self.lock_flag, self.lol, self.loop_flag = self.events.pop(
-            cycle, (self.lock_flag, 0, self.loop_flag))
-        expected = Expected(self.loop.code, self.loop.integ, self.stage2.vote,
-                            self.lock_flag, self.lol, self.loop_flag)
+        expected = self.model_outputs()
 
         # update stage: the word of cycle t - 2
         word = self.stage2
@@ -363,7 +380,8 @@ class Bench(UnitBench):
     # -------------------------------------------------------------------------
     # One cycle
     # -------------------------------------------------------------------------
-    async def step(self, word=None, valid=True, snap=0, reset=False):
+    async def step(self, word=None, valid=True, snap=0, reset=False, lane_reset=False):
+        """One cycle; reset is the block reset, lane_reset the lane reset alone."""
         await self.next_cycle()
         dut = self.dut
         if word is None:
@@ -374,10 +392,16 @@ class Bench(UnitBench):
             self.model_reset()
             self.expected = None
             self.codes = []
+        elif lane_reset:
+            # the outputs of the lane reset cycle still show the state before
+            self.expected = self.model_outputs()
+            self.check()
+            self.model_lane_reset()
         else:
             self.expected = self.model_cycle(errors, decisions, valid, snap)
             self.check()
         dut.i_rst_n.value = int(not reset)
+        dut.i_lane_rst_n.value = int(not (reset or lane_reset))
         self.drive(errors, decisions, valid, snap)
 
     def check(self):
@@ -698,6 +722,60 @@ async def reset_mid_traffic(dut, rate):
             for _ in range(length):
                 await bench.step(reset=True)
             await bench.run(10, word=lambda: bench.steady(-1, 0.5))
+    bench.summary()
+
+
+@cocotb.test(timeout_time=TIMEOUT_MS, timeout_unit="ms")
+async def test_lane_reset_keeps_phase(dut):
+    """A lane reset, with or without a rate change, keeps the code and clears the rest."""
+    bench = Bench(dut, "test_lane_reset_keeps_phase", 3117, max_cycles=3000)
+    await bench.start()
+    ctrl = bench.ctrl
+    ctrl.lock_win = 0
+    # R106 to R212, a restart in R212, back to R106, and two lane resets in
+    # a row in R106
+    rounds = ((R212, 1, 1), (R212, -1, 1), (R106, 1, 1), (R106, -1, 2))
+    for new_rate, direction, length in rounds:
+        # walk the code away from 0, then build up I and its copies
+        ctrl.kp_acq, ctrl.ki_acq = 25, 0
+        await bench.run(int(bench.rng.integers(30, 50)),
+                        word=lambda d=direction: bench.steady(d))
+        ctrl.kp_acq, ctrl.ki_acq = 0, 12
+        for _ in range(20):
+            await bench.vote(40 * direction * bench.scale)
+        await bench.step(snap=CAPTURE)
+        await bench.step(snap=PROMOTE)
+
+        # lock on balanced votes, then walk the code again so that the
+        # update stage holds a clamped step at the lane reset
+        ctrl.kp_acq, ctrl.ki_acq = 4, 0
+        await bench.run(16 * 5, valid_prob=0.9)
+        if not bench.lock_flag or bench.loop.integ == 0:
+            bench.fail("lock and a non-zero integrator before the lane reset",
+                       "both", (bench.lock_flag, bench.loop.integ))
+        ctrl.kp_acq = 25
+        await bench.run(3, word=lambda d=direction: bench.steady(d))
+
+        bench.set_rate(new_rate)
+        await bench.step(bench.steady(direction), lane_reset=True)
+        code = dut.o_pi_code.value.to_unsigned()
+        if code == 0:
+            bench.fail("code in the lane reset cycle", "not 0", code)
+        for _ in range(length - 1):
+            await bench.step(bench.steady(direction), lane_reset=True)
+        await bench.step(bench.steady(direction))
+        seen = (dut.o_pi_code.value.to_unsigned(),
+                to_signed(dut.o_integ.value.to_unsigned(), 27),
+                int(dut.o_lock.value), int(dut.o_loop_lock.value))
+        if seen != (code, 0, 0, 0):
+            bench.fail("o_pi_code, o_integ, o_lock and o_loop_lock after the lane reset",
+                       (code, 0, 0, 0), seen)
+
+        # the last-good copy was cleared too, and the loop runs on in the new rate
+        await bench.step(snap=RESTORE)
+        ctrl.kp_acq, ctrl.ki_acq = 14, 10
+        await bench.run(40, word=lambda d=-direction: bench.steady(d, 0.3))
+        await bench.run(20)
     bench.summary()
 
 

@@ -39,9 +39,9 @@ register header `sw/nt_regs.h`.
   per-symbol meaning. Each rate has its own reset set, preset ladder and CDR
   loop gains. A rate change is a lane restart: the host handshake closes,
   words already taken leave in the old rate, and the lane starts again as
-  after a reset in the new rate, with the registers and the shadow bank
-  kept. `o_rate` tells the PHY the rate in force, whose interpolator step is
-  1/64 of the 53.125 GBd UI in both rates.
+  after a reset in the new rate, with the registers, the shadow bank and the
+  CDR phase kept. `o_rate` tells the PHY the rate in force, whose
+  interpolator step is 1/64 of the 53.125 GBd UI in both rates.
 - ADC front end with per-slice offset and gain correction for a 32-slice
   interleaved 8-bit ADC, background slice adaptation, saturation counter and
   signal detect.
@@ -231,7 +231,7 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 | `nt_lbdfe_eq` | two-tap loop-break DFE equals a serial two-tap DFE on every symbol, seed pair carried across words from the last active symbol, both rates | 16 symbols, 4-symbol segments, rate free and constant out of reset | unbounded (k-induction, depth 6) |
 | `nt_lbdfe_seed` | every segment seed and word seed of the select cell is the pair of true earlier decisions, both rates | 16 symbols, 4-symbol segments, free sub-chains | unbounded (k-induction, depth 4) |
 | `nt_lbdfe_seed_groups` | the same with the pre-cell in groups | 28 symbols, groups of 4, 4, 4 and 2 segments | unbounded (k-induction) |
-| `nt_cdr_step` | the PI code moves at most one step per cycle, both rates | 32 symbols | unbounded (abc pdr) |
+| `nt_cdr_step` | the PI code moves at most one step per cycle, both rates, through the lane reset of a rate change | 32 symbols | unbounded (abc pdr) |
 | `nt_tx_words` | every host word taken reaches the DAC exactly once and in order, none taken in reset, both rates | 4 symbols | unbounded (k-induction, depth 6) |
 | `nt_dec_seam` | at a detector mode change no host word is repeated or reordered, each from its own detector, and none lost away from a seam, both rates | 8 symbols | unbounded (abc pdr) |
 | `nt_commit` | every commit applied exactly once and whole, a held commit one cycle late, never beside a restore or fallback, a commit during a rate change held to its end, the rate change's bank load above every other row | full bank | unbounded (k-induction, depth 8) |
