@@ -1093,8 +1093,9 @@ def checker_failures(result, literal):
 # =============================================================================
 # Sequencer on the channel
 # =============================================================================
-# FFE tap 0 of the bank_t layout of the package, from the LSB
-BANK_FFE = 68
+# FFE tap 0 of the bank_t layout of the package, from the LSB: above the
+# CTLE (4), VGA (6), four levels (40), a (8), h2 (10) and h1 (10)
+BANK_FFE = 4 + 6 + 4 * 10 + 8 + 10 + 10
 BANK_TAP_BITS = 10
 CLEAN_WORDS = 256           # error-free words that mark a recovered lane
 LOST_WORDS = 8              # bad words in a row before a wide search

@@ -12,6 +12,7 @@ from nt_ref import LOOPBACK_SET, unpack_bits
 from nt_tb import RATE_NAMES, RATE_R106, RATE_R212, active_symbols
 from nt_tb_adapt import (RECOVERY_BOUND, AdaptBench, bring_up,
                          configure_sequencer, stuck_slice)
+from nt_tb_channel import BANK_FFE
 from nt_tb_loops import STATE_CODE
 
 SEED = 2671
@@ -32,7 +33,7 @@ LINK_BOUND = 6000
 # value through the forced step request, as in the fault campaign, and the
 # guard's restores follow.
 TAP_VALUES = (-361, 382)
-LIVE_FFE_LSB = 68           # FFE taps in the live bank, 10 bits each
+LIVE_FFE_LSB = BANK_FFE     # FFE taps in the live bank, 10 bits each
 TAP_BITS = 10
 
 # A host set of the old rate: its VGA and CTLE codes are those of no reset
