@@ -662,8 +662,13 @@ def frozen(config, index):
     return config.freeze_vga
 
 
-def apply_steps(live, up, down, config):
-    """Live set stepped by the masks, and whether a non-VGA field moved."""
+def apply_steps(live, up, down, config, pending=False):
+    """Live set stepped by the masks, and whether a non-VGA field moved.
+
+    The core rules alone apply, so a forced request takes the same ones:
+    frozen coefficients hold, every field stops at the end of its range, and
+    while the MLSE switch is pending h2 steps only toward zero.
+    """
     taps = list(live.ffe)
     h1, h2, a = live.h1, live.h2, live.a
     level, vga = list(live.level), live.vga
@@ -671,6 +676,8 @@ def apply_steps(live, up, down, config):
         if frozen(config, index):
             continue
         delta = 1 if index in up else -1
+        if index == H2 and pending and delta * live.h2 >= 0:
+            continue
         if index < N_TAPS:
             taps[index] = min(max(taps[index] + delta, TAP_RANGE[0]),
                               TAP_RANGE[1])
@@ -829,7 +836,8 @@ class Adaptation:
             committed = pending
             new_live, switching = switch_entry(pending)
         elif request is not None and (request[0] or request[1]):
-            new_live, moved = apply_steps(live, request[0], request[1], config)
+            new_live, moved = apply_steps(live, request[0], request[1], config,
+                                          switching)
             if switching and new_live.h2 == 0:
                 new_live = replace(new_live, mode=MODE_MLSE)
                 switching = False
@@ -1112,22 +1120,28 @@ class ClosedLane(Lane):
         self.registers = Registers(self.rate)
         self.shadow = Banks(self.rate)
         self.restart_units()
+        self.lane_reset_phase = 0
 
     def restart(self, rate, held_commit=None):
         """Rate change: every unit but the registers restarts in the new rate.
 
-        The configuration registers and the shadow bank are kept. The next
-        step_closed() is the cycle of the first receive word of the new rate,
-        and a commit held during the change (held_commit, a set) is applied
-        in the cycle after it.
+        The configuration registers and the shadow bank are kept, and so is
+        the CDR phase that the last step_closed(), the lane reset cycle,
+        showed on o_pi_code: the loop makes no update in that cycle. The
+        next step_closed() is the cycle of the first receive word of the new
+        rate, and a commit held during the change (held_commit, a set) is
+        applied in the cycle after it.
         """
         registers, shadow = self.registers, self.shadow
+        phase = self.lane_reset_phase
         self.set_rate(rate)
         Lane.reset(self)
         registers.set_rate(rate)
         shadow.restart(rate, 0)
         self.registers, self.shadow = registers, shadow
         self.restart_units()
+        self.cdr.loop.phase = phase
+        self.lane_reset_phase = phase
         self.held_restart_commit = held_commit
 
     def restart_units(self):
@@ -1194,6 +1208,7 @@ class ClosedLane(Lane):
         self.mse.outputs(cycle)
         self.sigdet.outputs(cycle)
         adapt = self.adapt
+        self.lane_reset_phase = self.cdr.loop.phase
         seq_inputs = SeqInputs(
             enable=config.seq_en, restart=commands["restart"],
             clear=commands["clear"], to_sd=config.to_sd,

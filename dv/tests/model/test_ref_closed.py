@@ -375,6 +375,38 @@ def test_h2_steps_clamp_and_move():
     assert stepped == RESET_SET and not moved
 
 
+def test_forced_step_takes_only_the_core_rules():
+    """A forced request steps every unfrozen coefficient of its masks within
+    the clamps, whatever the engine's own limits."""
+    frozen = replace(ROUND_CONFIG, freeze_taps=1 << 5, freeze_levels=1,
+                     main_en=1, cdr_en=1)
+    live = replace(RESET_SET.with_main(1), ffe=tuple(
+        511 if k == 7 else (-512 if k == 8 else v)
+        for k, v in enumerate(RESET_SET.with_main(1).ffe)))
+    up = {0, 2, 5, 6, 7, LEVEL + 3, H2}
+    down = {8, LEVEL}
+    stepped, moved = apply_steps(live, up, down, frozen)
+    wanted = list(live.ffe)
+    wanted[0] += 1
+    wanted[2] += 1
+    wanted[6] += 1
+    assert stepped.ffe == tuple(wanted) and moved
+    assert stepped.level == live.level and stepped.h2 == live.h2 + 1
+
+
+def test_forced_h2_step_keeps_the_drain():
+    live = replace(RESET_SET, h2=3)
+    stepped, _ = apply_steps(live, {H2}, set(), ROUND_CONFIG, pending=True)
+    assert stepped.h2 == 3
+    stepped, _ = apply_steps(live, set(), {H2}, ROUND_CONFIG, pending=True)
+    assert stepped.h2 == 2
+    live = replace(RESET_SET, h2=-3)
+    stepped, _ = apply_steps(live, set(), {H2}, ROUND_CONFIG, pending=True)
+    assert stepped.h2 == -3
+    stepped, _ = apply_steps(live, {H2}, set(), ROUND_CONFIG, pending=True)
+    assert stepped.h2 == -2
+
+
 def test_h2_allowed_like_h1():
     adapt = Adaptation()
     for stage, allowed in ((0, False), (1, True), (2, True)):

@@ -16,7 +16,7 @@ from nt_ref import (LOOPBACK_SET, N_TAPS, RATE_R106, RATE_R212, RESET_SET,
                     RESET_SETS, SRC_HOST, SRC_PRBS15, SRC_PRBS31, Ctrl, Lane,
                     Prbs, Transmitter, active_symbols, to_port)
 from nt_ref_slice import SliceBanks
-from nt_ref_cdr import LockDetector, SlipDetector, word_vote
+from nt_ref_cdr import PHASE_FRAC, LockDetector, SlipDetector, word_vote
 import nt_ref_closed
 from nt_ref_closed import (LOCK_DELAY, CdrLoop, CdrWord, ClosedLane,
                            Registers, SignalDetect)
@@ -430,6 +430,27 @@ def test_closed_restart_keeps_registers_and_shadow():
     assert lane.adapt.committed == RESET_SETS[RATE_R212]
     assert (lane.preset_flag, lane.preset_index, lane.cycle) == (1, 0, 0)
     assert lane.mse.symbols == 64
+
+
+def test_closed_restart_keeps_the_cdr_phase():
+    """The lane reset keeps the phase shown in its own cycle, makes no loop
+    update there, and clears the integrator and the rest of the CDR."""
+    lane = ClosedLane(n_sym=64)
+    lane.step_closed(np.zeros(64))
+    shown = (120 << PHASE_FRAC) + 12345
+    lane.cdr.loop.phase = shown
+    lane.cdr.loop.integ = 1 << 20
+    # the lane reset cycle: the model's own update there is discarded
+    out = lane.step_closed(np.zeros(64))
+    assert out.pi_code == 120
+    lane.cdr.loop.phase += 1 << PHASE_FRAC
+    lane.restart(RATE_R212)
+    assert lane.cdr.loop.phase == shown and lane.cdr.loop.integ == 0
+    assert (lane.cdr.loop_flag, lane.cdr.eye_flag) == (0, 0)
+    out = lane.step_closed(np.zeros(64))
+    assert out.pi_code == 120
+    lane.restart(RATE_R106)
+    assert lane.cdr.loop.phase == shown
 
 
 def test_closed_restart_applies_a_held_commit_once():
