@@ -1970,6 +1970,14 @@ The monitor and register test modules are listed below.
                                 committed bank)
    test_counters     1321-1324  CHK_ERR_BITS, CHK_ERR_WORDS, ADC_SAT_CNT, TX_UNDERRUN_CNT and
                                 BURST from a start value near 2^32 - 1
+   test_access       3401-3405  TX_UNDERRUN_CNT deposited in a run of cycles without a host
+                                word, counting on from the deposit; forced steps of taps 5 and 6
+                                and the four levels with tap 5 and the levels frozen, and of two
+                                taps at their clamps; taps 0 and 2 with m = 1 and the CDR loop
+                                enabled; L(3), L(0) and c(0) with ``ADAPT_CTRL.MAIN_EN`` set; h2
+                                up and down in STAGE0 with every other coefficient frozen. The
+                                live bank of ``nt_top`` is compared in every cycle around each
+                                step with the committed set stepped by the model's core rules
    ================  =========  ================================================================
 
 Limits of the monitor and register tests
@@ -2441,7 +2449,7 @@ measures targets and runs on the full-size top.
    ==================  =========  =============================================================
    Module              Seeds      Content
    ==================  =========  =============================================================
-   test_rate           2601-2611  changes R106 to R212 and back twice in loopback under host
+   test_rate           2601-2613  changes R106 to R212 and back twice in loopback under host
                                   traffic; ``CTRL.RATE`` written back in s + 1 (a restart in
                                   the old rate), in s + 3 (a second change from s + 5) and in
                                   the lane reset cycle (its access phase waits); ``STATUS.RATE``
@@ -2463,9 +2471,25 @@ measures targets and runs on the full-size top.
                                   zero and no ``INT_STATUS.TX_UNDERRUN`` after the DRAIN
                                   cycles, one underrun counted after; a fixed set
                                   on the channel models through changes to R212 and back, with
-                                  the closed lane model compared in every cycle. Every host word taken leaves ``o_dac_data`` exactly
-                                  once, in order and in its own rate (checked from the DAC
-                                  codes with the main FIR tap alone, apart from the model)
+                                  the closed lane model compared in every cycle, once with the
+                                  CDR loop enabled and the code away from 0 at each change; the
+                                  CDR loop in tracking on random ADC words of full range and
+                                  changes both ways with the code at least 8 steps from 0, the
+                                  code moving at most one step in every cycle out of reset and
+                                  equal in s + 4 and s + 5. Every host word taken leaves
+                                  ``o_dac_data`` exactly once, in order and in its own rate
+                                  (checked from the DAC codes with the main FIR tap alone,
+                                  apart from the model)
+   test_rate_events    3501-3507  with one ``INT_ENABLE`` bit set, ``INT_STATUS`` read after
+                                  every change and ``o_irq`` low in every cycle: the PRBS-31
+                                  checker locked on Gray-mapped ADC words, a change each way
+                                  with ``CHK_CTRL.LIMIT`` 0 and with every limit from 1 to 15,
+                                  the lock read after each lane reset against the checker
+                                  model restarted there; signal detect, the CDR lock, the rail
+                                  count and the divergence guard, each with 16-cycle windows
+                                  and changes both ways at each of the 16 window phases, with
+                                  the lock or flag in force before each change and an event
+                                  of the source itself seen at the end
    test_rate_faults    2671-2673  a host set of the old rate committed, a change both ways,
                                   then a stuck slice and a tap walked to a diverged value
                                   after TRACK until the restores end in a fallback; the VGA
@@ -2580,12 +2604,12 @@ shows. The points are listed below.
                                  ``CMD.CLR_CNT`` and an ``ADC_SAT_CNT`` increment
    Faults                3       entry into LOS, one slice holding one code in all its active
                                  samples for 64 words, ``STATUS.DIVERGED`` rising
-   Line rate             15      a valid host word in each rate, a change up and down, a
+   Line rate             16      a valid host word in each rate, a change up and down, a
                                  restart in the same rate, a change starting with host words
                                  valid, a commit request, restore, fallback and preset load
                                  during a change, a held commit applied as the change ends, a
                                  reset during a change, a restore, a fallback and TRACK in
-                                 R212
+                                 R212, and a lane reset cycle with ``o_pi_code`` not zero
    Eye bins              64      a stored window of the bin with a count above zero
    Burst bins            16      a rise of the ``BURST`` count
    PRBS checker          2       lock set and a loss-of-lock pulse

@@ -146,6 +146,8 @@ module nt_top_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && snap.fallback);
   c_rate_r212_link_up :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) rate == RATE_R212 && state == ST_TRACK);
+  c_rate_pi_kept :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rate_r != rate && o_pi_code != '0);
 
   // ===========================================================================
   // Corner cases of the requirements

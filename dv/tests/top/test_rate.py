@@ -35,6 +35,7 @@ class RateBench(Bench):
         self.forces = {}
         self.forced = []
         self.force_seen = []
+        self.pi_codes = {}
 
     def before_drive(self):
         """Test access nets forced in their cycle and released after it."""
@@ -50,6 +51,7 @@ class RateBench(Bench):
         for handle in self.forced:
             self.force_seen.append((self.cycle, uint(handle)))
         key = (self.resets, self.cycle)
+        self.pi_codes[key] = self.port("o_pi_code")
         self.dac_words.append((key, self.line_rate, self.port("o_dac_data")))
         if self.cycle in self.tx_taken:
             self.taken[key] = self.tx_taken[self.cycle]
@@ -475,6 +477,94 @@ async def test_rate_idle_half(dut):
         await bench.commit_loopback_set()
         await bench.run(60)
     check_words_once(bench)
+    bench.finish()
+
+
+# =============================================================================
+# Interpolator code through changes
+# =============================================================================
+PI_CODES = 128
+PI_AWAY = 8                 # distance from code 0, modulo 128
+PI_WAIT = 30000
+
+
+def pi_distance(code):
+    return min(code, PI_CODES - code)
+
+
+def check_pi_steps(bench, codes):
+    """At most one step, modulo 128, between any two cycles out of reset."""
+    for (reset, cycle), code in sorted(codes.items()):
+        before = codes.get((reset, cycle - 1))
+        if before is None:
+            continue
+        step = (code - before + PI_CODES // 2) % PI_CODES - PI_CODES // 2
+        bench.expect(abs(step) <= 1, f"o_pi_code from cycle {cycle - 1} to {cycle} "
+                     f"after reset {reset}", "-1, 0 or +1", f"{before} to {code}")
+
+
+def lane_reset_codes(bench, change):
+    """o_pi_code in the lane reset cycle of a change and in the cycle after."""
+    codes = bench.pi_codes
+    return (codes[(bench.resets, change.restart)],
+            codes[(bench.resets, change.restart + 1)])
+
+
+@cocotb.test()
+async def test_rate_pi_step(dut):
+    """The CDR loop in tracking on random full-range ADC words, then changes
+    to R212 and back with the code away from 0: o_pi_code moves at most one
+    step per cycle in every cycle out of reset, and shows its lane reset
+    value in the cycle after the lane reset."""
+    bench = await open_bench(dut, "test_rate_pi_step", SEED + 11, 2 * PI_WAIT + 2000,
+                             loopback=False)
+    bench.check_loops = False
+    bench.adc_source = lambda cycle: bench.random_adc()
+    await bench.set_ctrl(cdr_en=1, cdr_track=1)
+    for rate in (RATE_R212, RATE_R106):
+        start = bench.cycle
+        while pi_distance(bench.port("o_pi_code")) < PI_AWAY:
+            bench.expect(bench.cycle - start < PI_WAIT, "o_pi_code away from 0 before "
+                         f"the change to {RATE_NAMES[rate]}",
+                         f"{PI_AWAY} steps within {PI_WAIT} cycles", bench.port("o_pi_code"))
+            await bench.step()
+        change = await bench.set_rate(rate)
+        await bench.run(40)
+        check_pi_steps(bench, bench.pi_codes)
+        held, after = lane_reset_codes(bench, change)
+        bench.expect(after == held, f"o_pi_code in s + 5 of the change to "
+                     f"{RATE_NAMES[rate]} (cycle {change.first})", held, after)
+        dut._log.info(f"change to {RATE_NAMES[rate]}: o_pi_code {held} in the lane "
+                      f"reset cycle {change.restart}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_rate_cdr_closed_model(dut):
+    """The CDR loop enabled on the channel models, sampled away from code 0,
+    and the closed lane model compared in every cycle through changes to
+    R212 and back: the phase is kept through each lane reset."""
+    # sampled 1.1 UI from code 0, so that the acquiring loop walks away from it
+    bench = ChannelBench(dut, "test_rate_cdr_closed_model", SEED + 12, 8000,
+                         follow=True, phase=1.1)
+    await bench.start()
+    committed = bench.committed_set()
+    await bench.commit_set(committed)
+    await bench.set_ctrl(cdr_en=1)
+    for rate in (RATE_R212, RATE_R106):
+        start = bench.cycle
+        while pi_distance(bench.pi_codes[-1]) < PI_AWAY:
+            bench.expect(bench.cycle - start < 3000, "o_pi_code away from 0 before "
+                         f"the change to {RATE_NAMES[rate]}",
+                         f"{PI_AWAY} steps within 3000 cycles", bench.pi_codes[-1])
+            await bench.step()
+        await bench.set_rate(rate)
+        await bench.commit_set(committed)
+        await bench.run(300)
+    codes = {(0, cycle): code for cycle, code in enumerate(bench.pi_codes)}
+    check_pi_steps(bench, codes)
+    bench.expect(bench.model_words > 600, "host words compared with the closed lane "
+                 "model", "more than 600", bench.model_words)
     bench.finish()
 
 
