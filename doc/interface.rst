@@ -331,7 +331,10 @@ registers and the shadow bank kept:
 - the sequencer is in its reset state, so with ``CTRL.SEQ_EN`` set it starts
   again from RESET as after a reset;
 - every RW register, ``INT_STATUS``, the interrupt line and the shadow bank
-  keep their values.
+  keep their values. The lane reset sets no ``INT_STATUS`` bit. The signal
+  detect flag and the CDR and checker locks that it clears give no LOS, LOL
+  or CHK_LOL, and the bits set at the end of cycle s + 4 are those of events
+  that the units gave up to cycle s + 3, in the old rate.
 
 On the transmit side, every host word taken up to cycle s leaves
 ``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No

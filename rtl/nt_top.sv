@@ -519,6 +519,9 @@ module nt_top
   // ===========================================================================
   // Monitors
   // ===========================================================================
+  // The checker and the burst histogram take the host valid as the port shows
+  // it. The decoder still holds a word of the old rate in the lane reset cycle,
+  // and the checker would judge it with the new rate.
   nt_mon #(
       .N_SYM(N_SYM)
   ) u_mon (
@@ -526,7 +529,7 @@ module nt_top
       .i_rst_n     (lane_rst_n),
       .i_rate      (lane_rate),
       .i_bits      (o_rx_data),
-      .i_valid     (host_valid),
+      .i_valid     (o_rx_valid),
       .i_enable    (cfg.ctrl.chk_en),
       .i_pattern   (cfg.ctrl.chk_pat),
       .i_limit     (cfg.chk_limit),
@@ -629,6 +632,10 @@ module nt_top
 
   a_dac_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> o_dac_data == '0);
+
+  // No host word reaches the checker in the lane reset cycle
+  a_chk_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> !chk_lol);
 
   // A commit never reaches the live bank during a rate change
   a_commit_after_change :
