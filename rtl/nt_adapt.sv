@@ -548,6 +548,21 @@ module nt_adapt
       lastgood_r.coef.h2
   )));
 
+  // A step, the engine's or a forced one, leaves every frozen coefficient
+  for (genvar k = 0; k < NT_TAPS; k++) begin : g_frozen_tap
+    a_frozen_tap_still :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !bank_request && i_freeze.tap[k] |=> $stable(live_r.coef.ffe[k]));
+  end
+
+  a_frozen_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bank_request |=>
+      (!$past(i_freeze.h1) || $stable(live_r.coef.h1))
+      && (!$past(i_freeze.h2) || $stable(live_r.coef.h2))
+      && (!$past(i_freeze.a) || $stable(live_r.coef.a))
+      && (!$past(i_freeze.levels) || $stable(live_r.coef.level))
+      && (!$past(i_freeze.vga) || $stable(live_r.vga)));
+
   a_live_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bank_request && !step_valid |=> $stable(
       live_r

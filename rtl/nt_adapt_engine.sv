@@ -398,32 +398,35 @@ module nt_adapt_engine
   a_visit_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sums_valid |-> !visiting_r);
 
+  // The step rules below are on the step registers, the engine's own request,
+  // because the request at the outputs can also be forced from outside
   a_step_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_step_up & o_step_down) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_valid_r |-> (step_up_r & step_down_r) == '0);
 
   // c(m-1) stays put while the CDR loop runs
   a_first_pre_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && i_cdr_en && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && i_cdr_en && $past(
       i_cdr_en
   ) && $stable(
       i_main_pos
-  ) |-> ((o_step_up.tap | o_step_down.tap) & first_pre) == '0);
+  ) |-> ((step_up_r.tap | step_down_r.tap) & first_pre) == '0);
 
   a_frozen_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $stable(
       i_freeze
-  ) |-> ((o_step_up | o_step_down) & frozen) == '0);
+  ) |-> ((step_up_r | step_down_r) & frozen) == '0);
 
   a_outer_level_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
       i_main_en
-  ) |-> !o_step_up.level[NT_LEVELS-1] && !o_step_down.level[NT_LEVELS-1]);
+  ) |-> !step_up_r.level[NT_LEVELS-1] && !step_down_r.level[NT_LEVELS-1]);
 
   // h2 takes the stages of h1
   a_h2_staged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_step_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
       i_stage
-  ) == STAGE_LEVELS |-> !o_step_up.h2 && !o_step_down.h2);
+  ) == STAGE_LEVELS |-> !step_up_r.h2 && !step_down_r.h2);
 
   // DFE span rule, from the sums of the visit cycle
   acc_t              bound;
@@ -510,7 +513,6 @@ module nt_adapt_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_visit && drain_waited_r
       |-> !drain_waits);
 
-  // On the step registers, which a forced request at the outputs does not reach
   a_drain_direction :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r && $past(
       i_drain
@@ -522,7 +524,7 @@ module nt_adapt_engine
 
   a_step_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {o_step_valid, o_vga_settled}
+      {step_valid_r, o_vga_settled}
   ));
 `endif
 

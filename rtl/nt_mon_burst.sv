@@ -147,21 +147,26 @@ module nt_mon_burst
   // Stage 3: saturating counters
   // ===========================================================================
   logic [N_BURST-1:0][COUNT_W-1:0] count_r;
+  logic [N_BURST-1:0][COUNT_W-1:0] count_nxt;
   logic [N_BURST-1:0][  COUNT_W:0] count_sum;
 
   always_comb begin
     for (int l = 0; l < N_BURST; l++) begin
       count_sum[l] = {1'b0, count_r[l]} + (COUNT_W + 1)'(word2_r[l]);
+      count_nxt[l] = count_r[l];
+      if (i_clr) begin
+        count_nxt[l] = '0;
+      end else if (valid2_r) begin
+        count_nxt[l] = count_sum[l][COUNT_W] ? '1 : count_sum[l][COUNT_W-1:0];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clr) begin
+    if (!i_rst_n) begin
       count_r <= '0;
-    end else if (valid2_r) begin
-      for (int l = 0; l < N_BURST; l++) begin
-        count_r[l] <= count_sum[l][COUNT_W] ? '1 : count_sum[l][COUNT_W-1:0];
-      end
+    end else begin
+      count_r <= count_nxt;
     end
   end
 
@@ -193,11 +198,11 @@ module nt_mon_burst
   a_uncounted_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_count) |=> err0_r == '0);
 
+  // Each count only rises from the value it holds
   for (genvar l = 0; l < N_BURST; l++) begin : g_count_assert
     a_count_monotonic :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clr |=> count_r[l] >= $past(
-        count_r[l]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_clr |-> count_nxt[l] >= count_r[l] && (valid2_r || count_nxt[l] == count_r[l]));
   end
 
   a_burst_known :

@@ -170,6 +170,8 @@ module nt_mon_chk
 
   logic [COUNT_W-1:0]              err_bits_r;
   logic [COUNT_W-1:0]              err_words_r;
+  logic [COUNT_W-1:0]              err_bits_nxt;
+  logic [COUNT_W-1:0]              err_words_nxt;
   logic [  COUNT_W:0]              err_bits_sum;
   logic [  COUNT_W:0]              err_words_sum;
 
@@ -211,13 +213,25 @@ module nt_mon_chk
   assign err_bits_sum  = {1'b0, err_bits_r} + (COUNT_W + 1)'(word_bits_r);
   assign err_words_sum = {1'b0, err_words_r} + (COUNT_W + 1)'(word_error_r);
 
+  always_comb begin
+    err_bits_nxt  = err_bits_r;
+    err_words_nxt = err_words_r;
+    if (i_clr) begin
+      err_bits_nxt  = '0;
+      err_words_nxt = '0;
+    end else if (word_count_r) begin
+      err_bits_nxt  = err_bits_sum[COUNT_W] ? '1 : err_bits_sum[COUNT_W-1:0];
+      err_words_nxt = err_words_sum[COUNT_W] ? '1 : err_words_sum[COUNT_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clr) begin
+    if (!i_rst_n) begin
       err_bits_r  <= '0;
       err_words_r <= '0;
-    end else if (word_count_r) begin
-      err_bits_r  <= err_bits_sum[COUNT_W] ? '1 : err_bits_sum[COUNT_W-1:0];
-      err_words_r <= err_words_sum[COUNT_W] ? '1 : err_words_sum[COUNT_W-1:0];
+    end else begin
+      err_bits_r  <= err_bits_nxt;
+      err_words_r <= err_words_nxt;
     end
   end
 
@@ -246,15 +260,14 @@ module nt_mon_chk
   a_bad_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bad_r <= BAD_W'(WINDOW_LAST));
 
+  // The counts only rise from the values they hold, and only for counted words
   a_bits_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clr |=> o_err_bits >= $past(
-      o_err_bits
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clr |-> err_bits_nxt >= err_bits_r && (word_count_r || err_bits_nxt == err_bits_r));
 
   a_words_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clr |=> o_err_words >= $past(
-      o_err_words
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clr |-> err_words_nxt >= err_words_r && (word_count_r || err_words_nxt == err_words_r));
 
   a_word_has_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_error_r == (word_bits_r != '0));

@@ -169,7 +169,9 @@ module nt_rxfe
   logic [RAIL_W-1:0] rail_nxt;
   logic [RAIL_W-1:0] rail_r;
   logic [ CNT_W-1:0] sat_cnt_r;
+  logic [ CNT_W-1:0] sat_cnt_nxt;
   logic              sat_event_r;
+  logic              sat_event_nxt;
   logic [   CNT_W:0] sat_sum;
 
   always_comb begin
@@ -181,20 +183,25 @@ module nt_rxfe
 
   assign sat_sum = {1'b0, sat_cnt_r} + (CNT_W + 1)'(rail_r);
 
+  always_comb begin
+    if (i_clr_cnt) begin
+      sat_cnt_nxt   = '0;
+      sat_event_nxt = 1'b0;
+    end else begin
+      sat_cnt_nxt   = sat_sum[CNT_W] ? '1 : sat_sum[CNT_W-1:0];
+      sat_event_nxt = (rail_r != '0) && (sat_cnt_r != '1);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rail_r      <= '0;
       sat_cnt_r   <= '0;
       sat_event_r <= 1'b0;
     end else begin
-      rail_r <= in_valid_r ? rail_nxt : '0;
-      if (i_clr_cnt) begin
-        sat_cnt_r   <= '0;
-        sat_event_r <= 1'b0;
-      end else begin
-        sat_cnt_r   <= sat_sum[CNT_W] ? '1 : sat_sum[CNT_W-1:0];
-        sat_event_r <= (rail_r != '0) && (sat_cnt_r != '1);
-      end
+      rail_r      <= in_valid_r ? rail_nxt : '0;
+      sat_cnt_r   <= sat_cnt_nxt;
+      sat_event_r <= sat_event_nxt;
     end
   end
 
@@ -241,13 +248,12 @@ module nt_rxfe
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_loopback, i_clr_cnt}));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      sat_cnt_r
-  ) == '1 && !$past(
-      i_clr_cnt
-  ) |-> sat_cnt_r == '1);
+  // The count stays at the top, and the event is set exactly when it rises
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sat_cnt_r == '1 && !i_clr_cnt |-> sat_cnt_nxt == '1);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat_event |-> sat_cnt_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clr_cnt |-> sat_event_nxt == (sat_cnt_nxt > sat_cnt_r));
 `endif
 
 endmodule

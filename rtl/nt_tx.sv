@@ -86,12 +86,22 @@ module nt_tx
   // Underrun counter
   // ===========================================================================
   logic [CNT_W-1:0] underrun_cnt_r;
+  logic [CNT_W-1:0] underrun_cnt_nxt;
+
+  always_comb begin
+    underrun_cnt_nxt = underrun_cnt_r;
+    if (i_clr_cnt) begin
+      underrun_cnt_nxt = '0;
+    end else if (underrun_nxt && underrun_cnt_r != '1) begin
+      underrun_cnt_nxt = underrun_cnt_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clr_cnt) begin
+    if (!i_rst_n) begin
       underrun_cnt_r <= '0;
-    end else if (underrun_nxt && underrun_cnt_r != '1) begin
-      underrun_cnt_r <= underrun_cnt_r + 1'b1;
+    end else begin
+      underrun_cnt_r <= underrun_cnt_nxt;
     end
   end
 
@@ -253,12 +263,11 @@ module nt_tx
   a_ready_run :
   assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) |-> o_tx_ready);
 
+  // Each underrun adds one to the count as it stands
   a_underrun_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      underrun_nxt && !i_clr_cnt && underrun_cnt_r != '1
-  ) |-> underrun_cnt_r == $past(
-      underrun_cnt_r
-  ) + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_clr_cnt |-> underrun_cnt_nxt == underrun_cnt_r
+      + CNT_W'(underrun_nxt && underrun_cnt_r != '1));
 
   a_underrun_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_underrun |-> $past(

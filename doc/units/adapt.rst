@@ -759,7 +759,11 @@ Assertions
 ==========
 
 The modules carry the concurrent assertions below, which run in Verilator
-with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
+with ``--assert``. They are left out where ``SYNTHESIS`` is defined. The rules
+of the engine's own requests read its step registers, because a step can be
+forced at the engine outputs (Nitre-DSP Lane Interface Specification, section
+Test access), and ``a_frozen_still`` and ``a_frozen_tap_still`` check the
+live bank under any step.
 
 .. table:: Concurrent assertions
 
@@ -776,6 +780,9 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_h2_restore``            a restore takes h2 from the committed bank while
                                ``ADAPT_FREEZE.H2`` is set and from last-good otherwise
    ``a_live_hold``             live bank unchanged without a request
+   ``a_frozen_still``          no frozen h1, h2, a, level or VGA code of the live bank moves
+                               without a bank request, whatever the step request
+   ``a_frozen_tap_still``      the same for each frozen FFE tap
    ``a_commit_load``           live and last-good equal the committed bank after a commit,
                                the live mode DFE for an MLSE set with h2 not zero
    ``a_fallback_load``         live equals the committed bank after a fallback, with the
@@ -803,9 +810,11 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_clear_sums``            no window closes and the sums are zero after a bank request
    ``a_window_min``            no window is shorter than 16 words
    ``a_visit_done``            a window never closes while the previous one is visited
-   ``a_first_pre_held``        no step of c(m - 1) while the CDR loop is enabled
-   ``a_frozen_held``           no step of a frozen coefficient
-   ``a_outer_level_held``      no step of L(3) while ``ADAPT_CTRL.MAIN_EN`` is set
+   ``a_first_pre_held``        no step of c(m - 1) from the engine while the CDR loop is
+                               enabled
+   ``a_frozen_held``           no step of a frozen coefficient from the engine
+   ``a_outer_level_held``      no step of L(3) from the engine while ``ADAPT_CTRL.MAIN_EN``
+                               is set
    ``a_h2_staged``             no step of h2 from a visit in adaptation stage 0
    ``a_span_pair``             with the rule active and the link up, no request of a span tap
                                against its due, allowed partner

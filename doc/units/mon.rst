@@ -162,8 +162,10 @@ The checker carries the concurrent assertions below.
    ``a_lol_on_fall``      nt_mon_chk   a pulse comes only with the lock falling after it
    ``a_lol_pulse``        nt_mon_chk   the pulse lasts one cycle
    ``a_bad_bound``        nt_mon_chk   E never exceeds 15
-   ``a_bits_monotonic``   nt_mon_chk   bit count never falls without a clear
-   ``a_words_monotonic``  nt_mon_chk   word count never falls without a clear
+   ``a_bits_monotonic``   nt_mon_chk   without a clear the next bit count is at least the
+                                       count as it stands, and above it only for a
+                                       counted word
+   ``a_words_monotonic``  nt_mon_chk   the same for the word count
    ``a_word_has_bits``    nt_mon_chk   an erroneous word has a non-zero bit count
    ``a_unlocked_silent``  nt_mon_chk   only words checked while locked are counted
    ``a_status_known``     nt_mon       lock and pulse never unknown out of reset
@@ -381,7 +383,9 @@ assertions below.
    ``a_word_bound``         nt_mon_burst  a word ends at most A / 2 + 1 single bursts
    ``a_stale_silent``       nt_mon_burst  a word slot with no valid word counts nothing
    ``a_uncounted_clean``    nt_mon_burst  a word that is not counted enters clean
-   ``a_count_monotonic``    nt_mon_burst  a counter never falls without a clear
+   ``a_count_monotonic``    nt_mon_burst  without a clear the next count is at least the
+                                          count as it stands, and above it only for a
+                                          valid word
    ``a_burst_known``        nt_mon_burst  counts never unknown out of reset
    ``a_power_fits``         nt_mon_snr    S is at most 4 x 512^2
    ``a_normalized``         nt_mon_snr    the MSE leading one lies within its 16 bits

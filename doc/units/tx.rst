@@ -175,7 +175,8 @@ The concurrent assertions at the end of ``nt_tx``, ``nt_tx_fir`` and
    ========================  ===========================================================
    a_ready_reset             ready is low while ``i_rst_n`` is low
    a_ready_run               ready is high after two cycles with ``i_rst_n`` high
-   a_underrun_count          the counter follows every unsaturated, uncleared underrun
+   a_underrun_count          every unsaturated, uncleared underrun adds one to the count
+                             as it stands, and the count holds otherwise
    a_underrun_host           an underrun follows a cycle with the host selected and no word
    a_next_word_valid         the FIR stage always has a valid successor word
    a_carry_hold              the precoder carry holds while stage 1 is not valid
