@@ -2485,6 +2485,10 @@ measures targets and runs on the full-size top.
                                   ``o_dac_data`` exactly once, in order and in its own rate
                                   (checked from the DAC codes with the main FIR tap alone,
                                   apart from the model)
+   test_rate_checker   3407       a checker locked on PRBS-31 in loopback with ``CHK_CTRL.LIMIT``
+                                  0 and 15 through changes to R212 and back: no
+                                  ``INT_STATUS.CHK_LOL`` and ``o_irq`` low through each change,
+                                  ``STATUS.CHK_LOCK`` clear and ``CHK_ERR_BITS`` zero after it
    test_rate_events    3501-3507  with one ``INT_ENABLE`` bit set, ``INT_STATUS`` read after
                                   every change and ``o_irq`` low in every cycle: the PRBS-31
                                   checker locked on Gray-mapped ADC words, a change each way

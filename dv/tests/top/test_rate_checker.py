@@ -1,5 +1,5 @@
 # =============================================================================
-# test_rate_events_rtl.py : interrupt events at the lane reset
+# test_rate_checker.py : checker lock through rate changes
 # =============================================================================
 
 import cocotb
