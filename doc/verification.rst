@@ -2681,7 +2681,9 @@ register of the block. The kinds are listed below.
              differs from the drawn value, the testbench forces
              ``u_adapt.step_valid`` and one bit of ``u_adapt.step_up`` or
              ``step_down``, so the tap walks to the value at one LSB per cycle
-             and is held there
+             and is held there. A target with a step in place of a value
+             (``step=1``) forces ``step_valid`` and the bit of ``step_up`` in
+             every cycle of the fault, whatever the tap holds
    ========  ====================================================================
 
 The forced step enters the live bank of ``nt_adapt`` like an adaptation step,
@@ -2696,11 +2698,12 @@ do not fire.
 Campaign
 --------
 
-The campaign holds the twenty injections of the third use case. The list
-``dv/tests/cases/fault_campaign.txt`` was drawn once by
-``draw_fault_campaign.py`` beside it (seed 1109). It gives each injection's
-run, kind, anchor, cycle (the delay from the anchor), length and target. A
-signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
+The campaign holds the twenty injections of the third use case and the
+offset runs below. The list ``dv/tests/cases/fault_campaign.txt`` was drawn
+by ``draw_fault_campaign.py`` beside it (seed 1109 for runs a to d, seed 1110
+for runs f to i), and a new draw only adds rows. It gives each injection's
+run, far-end offset, detector mode, start, kind, anchor, cycle (the delay
+from the anchor), length and target. A signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
 the held one 12,000 to 16,000 cycles, past the sequencer's own recovery
 attempts. A tap is forced for 500 to 4,000 cycles to a value of 200 to 511 in
 magnitude. The anchors are listed below.
@@ -2720,12 +2723,27 @@ magnitude. The anchors are listed below.
                      injection before, which is then not waited for
    commit            cycle cycles after the access phase of a ``CMD.COMMIT`` that
                      recommits the committed set
+   settled           cycle cycles, 0 to 2,000, after the first poll that shows TRACK
+                     with ``SEQ_STATUS.SEARCH`` clear while ``o_link_up`` is high
    ================  ==============================================================
 
-The campaign runs as four test modules, one per run of five injections, so
-that they run side by side. Runs a and b are at 0 ppm, run c at +90 ppm and run
-d at -90 ppm. ``make fault-campaign`` runs the four modules alone, and
-``make test`` runs them with the rest. Each injection's record (fault cycles,
+Runs a to e start as in section `Fault recovery tests`_ (start ``commit``).
+Runs f to i check the recovery at the offsets of the lock range from a lane
+that comes up alone (start ``reset``). The ADC model adds uniform noise of
++/-4 LSB at its quantizer input in place of the Gaussian input noise. After
+reset one ``CTRL`` write sets ``SEQ_EN``, ``PROFILE`` (fast-acquire),
+``CHK_EN`` and ``CHK_PAT``, and every other register keeps its reset value.
+In MLSE mode the testbench first commits the reset set with ``CFG.MODE`` set,
+which also clears the preset flag. Each offset run holds one injection, a
+forced step up of one FFE tap c(k), k drawn from 5 to 12, in each of 600
+cycles from the anchor ``settled``. The 30,000-cycle bound applies to these
+runs as to the others.
+
+The campaign runs as six test modules. Runs a to d hold five injections each
+and run e one, and each has a module of its own. ``test_fault_campaign_f``
+holds runs f to i as four cases, and every case runs as its own simulation,
+so that they run side by side. ``make fault-campaign`` runs the six modules
+alone, and ``make test`` runs them with the rest. Each injection's record (fault cycles,
 rollbacks, fallbacks and timeouts from ``SEQ_STATUS``, recovery cycle and
 state trace) goes to ``fault_campaign.json`` in the module's run folder.
 
@@ -2739,7 +2757,21 @@ state trace) goes to ``fault_campaign.json`` in the module's run folder.
    test_fault_campaign_b   912   0       loss during the rollback of a loss
    test_fault_campaign_c   913   +90     --
    test_fault_campaign_d   914   -90     --
+   test_fault_campaign_e   913   +90     --
    ======================  ====  ======  ==============================================
+
+The cases of the offset runs are listed below.
+
+.. table:: Cases of test_fault_campaign_f
+
+   ======================  ====  ======  ====  ==============================
+   Case                    Seed  Offset  Mode  Injection
+   ======================  ====  ======  ====  ==============================
+   test_fault_campaign_f   915   +50     DFE   forced step up of c(10)
+   test_fault_campaign_g   916   -50     MLSE  forced step up of c(12)
+   test_fault_campaign_h   917   +90     MLSE  forced step up of c(8)
+   test_fault_campaign_i   918   -90     DFE   forced step up of c(12)
+   ======================  ====  ======  ====  ==============================
 
 Snapshots, recurring faults and restarts
 ----------------------------------------

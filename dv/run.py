@@ -136,7 +136,8 @@ FULL_SIZE = {
     # figures of the requirements and of the rate work
     "test_latency", "test_ser", "test_ser_closed", "test_cold_start",
     "test_fault_campaign_a", "test_fault_campaign_b", "test_fault_campaign_c",
-    "test_fault_campaign_d", "test_fault_campaign_e", "test_rate_figures",
+    "test_fault_campaign_d", "test_fault_campaign_e", "test_fault_campaign_f",
+    "test_rate_figures",
     # figures of the bring-up, tracking and link-up rules
     "test_bringup_ladder", "test_bringup_loss", "test_bringup_own",
     "test_bringup_retry", "test_tracking", "test_link_slip", "test_pi_wrap",
@@ -332,7 +333,8 @@ CLOCK_NS = 4
 LONG_MODULES = [
     "test_tracking", "test_fault_campaign_a", "test_fault_campaign_d",
     "test_bringup_ladder", "test_fault_campaign_b", "test_bringup_retry",
-    "test_fault_campaign_c", "test_cold_start", "test_visit_round",
+    "test_fault_campaign_c", "test_fault_campaign_f", "test_cold_start",
+    "test_visit_round",
     "test_bringup_loss", "test_bringup_own", "test_mode_switch", "test_faults",
     "test_probe", "test_ser_closed", "test_fault_campaign_e", "test_link_slip",
     "test_ser", "test_commit", "test_cdr_loop", "test_pi_wrap", "test_adapt",

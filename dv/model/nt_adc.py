@@ -30,7 +30,8 @@ class Adc:
     cycles earlier. A PI step of +1 delays sampling by 1/64 UI in R106 and
     1/32 UI in R212, whose word holds 320 samples. The signed code
     difference is accumulated, so the phase has no wrap. ppm, phase,
-    signal_on and stuck may be changed between words. The channel must be
+    signal_on, stuck and uniform may be changed between words. uniform is
+    the half-width in LSB of uniform noise added at the quantizer input. The channel must be
     made at the baud rate of the rate. syms sets another word size, such as
     the active word of a reduced build.
     """
@@ -50,6 +51,8 @@ class Adc:
 
         self.signal_on = True
         self.stuck = {}
+        self.uniform = 0.0
+        self.uniform_rng = np.random.default_rng(seed + 0x5EED)
 
         self.vga_code = vga_code
         self.ctle_code = ctle_code
@@ -124,6 +127,9 @@ class Adc:
 
         analog = self.channel.vga_gain(vga_code) * (signal + noise)
         value = self.gain[self.slice_index] * analog + self.offset[self.slice_index]
+        if self.uniform:
+            value = value + self.uniform_rng.uniform(-self.uniform, self.uniform,
+                                                     self.syms)
         word = np.minimum(np.maximum(np.floor(value + 0.5), ADC_MIN),
                           ADC_MAX).astype(np.int64)
         for slice_number, code in self.stuck.items():

@@ -10,8 +10,10 @@ import numpy as np
 
 from nt_adapt_loops import (MSE_MARGIN_DB, TAP_TOLERANCE, fir_response,  # noqa: F401
                             level_unit, mmse_reference, mse_limit)
-from nt_ref import N_SLICE, N_TAPS, SRC_PRBS31, CoefSet
-from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS,
+from dataclasses import replace
+
+from nt_ref import MODE_MLSE, N_SLICE, N_TAPS, RESET_SET, SRC_PRBS31, CoefSet
+from nt_tb_channel import (BANK_FFE, BANK_TAP_BITS, CLEAN_WORDS, RESET_CYCLES,
                            SequencerBench, record, results_file,
                            sequencer_start)
 from nt_tb_loops import STATE_CODE, LoopBench
@@ -237,6 +239,8 @@ CAMPAIGN_MSE_LIMIT = 512
 COLD_START_LIMIT = 40000
 SETTLE_CYCLES = 1024        # clean cycles after the window before the next fault
 LATE_WAIT = 30000           # extra wait for a missed recovery, to go on
+SETTLED_LIMIT = 20000       # link up to SEQ_STATUS.SEARCH clear
+UNIFORM_NOISE = 4.0         # LSB either side, runs from the reset set
 
 
 def campaign_rows(run):
@@ -248,9 +252,12 @@ def campaign_rows(run):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = line.split()
-        if len(fields) != 8:
+        if len(fields) != 10:
             raise ValueError(f"{CAMPAIGN_LIST}: unparsed line: {line!r}")
-        name, number, ppm, kind, anchor, cycle, length, target = fields
+        (name, number, ppm, mode, start, kind, anchor, cycle, length,
+         target) = fields
+        if mode not in ("dfe", "mlse") or start not in ("commit", "reset"):
+            raise ValueError(f"{CAMPAIGN_LIST}: unparsed line: {line!r}")
         if name != run:
             continue
         values = {}
@@ -258,7 +265,7 @@ def campaign_rows(run):
             values = {key: int(value) for key, value in
                       (item.split("=") for item in target.split(","))}
         rows.append({"run": name, "number": int(number), "ppm": int(ppm),
-                     "kind": kind, "anchor": anchor, "cycle": int(cycle),
+                     "mode": mode, "start": start, "kind": kind, "anchor": anchor, "cycle": int(cycle),
                      "length": int(length), "target": values})
     if not rows:
         raise ValueError(f"{CAMPAIGN_LIST}: no injections for run {run}")
@@ -291,9 +298,26 @@ class FaultPlan:
             bench.adc.signal_on = False
         elif kind == "stuck":
             bench.adc.stuck[target["slice"]] = target["code"]
+        elif kind == "tap" and "step" in target:
+            # the first forced cycle is the cycle of the start
+            bench.forces["tap"] = self.step_tap
+            self.step_tap(bench)
         elif kind == "tap":
             bench.forces["tap"] = self.hold_tap
         self.start = bench.time
+
+    def step_tap(self, bench):
+        """Force one step of the tap in every cycle of the fault."""
+        from cocotb.handle import Force
+        tap, step = self.row["target"]["tap"], self.row["target"]["step"]
+        up = 1 << tap if step > 0 else 0
+        down = 1 << tap if step < 0 else 0
+        adapt = bench.dut.u_adapt
+        for handle, word in zip((adapt.step_valid, adapt.step_up,
+                                 adapt.step_down), (1, up, down)):
+            handle.value = Force(word)
+        bench.forced_step = ({tap} if up else set(), {tap} if down else set())
+        self.forced += 1
 
     def hold_tap(self, bench):
         """Step the tap toward its value through the forced step request.
@@ -335,6 +359,11 @@ class FaultPlan:
             adapt = bench.dut.u_adapt
             for handle in (adapt.step_valid, adapt.step_up, adapt.step_down):
                 handle.value = Release()
+            # the force of this cycle ran before the release, so the lane
+            # sees no step in it
+            if bench.forced_step is not None:
+                bench.forced_step = None
+                self.forced -= 1
         self.end = bench.time
 
 
@@ -355,17 +384,38 @@ async def await_recovery(bench, since, bound):
     return None
 
 
+async def reset_start(bench, mode):
+    """Reset set, one CTRL write; MLSE mode first commits it in that mode."""
+    regs = bench.regs
+    await bench.start(RESET_CYCLES)
+    if mode == "mlse":
+        await bench.commit_set(replace(RESET_SET, mode=MODE_MLSE))
+    ctrl = 0
+    for name in ("SEQ_EN", "PROFILE", "CHK_EN", "CHK_PAT"):
+        ctrl = regs.put("CTRL", name, 1, ctrl)
+    transfer = await bench.write(regs.addr("CTRL"), ctrl)
+    return transfer.access_cycle + 1
+
+
 async def run_campaign(dut, run, seed):
     """Cold start, then the injections of one run; records every outcome."""
     rows = campaign_rows(run)
     results_file(CAMPAIGN_RESULTS).unlink(missing_ok=True)
-    ppm = rows[0]["ppm"]
+    ppm, mode, start = rows[0]["ppm"], rows[0]["mode"], rows[0]["start"]
     needed = CLEAN_WORDS + SETTLE_CYCLES
     budget = COLD_START_LIMIT + sum(row["cycle"] + row["length"]
                                     + RECOVERY_BOUND + needed + 2000
                                     for row in rows)
+    if start == "reset":
+        budget += len(rows) * (SETTLED_LIMIT + LATE_WAIT)
     test = f"test_fault_campaign_{run}"
-    bench = SequencerBench(dut, test, seed, budget, ppm=ppm, follow=True)
+    if start == "reset":
+        bench = SequencerBench(dut, test, seed, budget, ppm=ppm, noise=0.0,
+                               follow=True, mode=mode)
+        bench.adc.uniform = UNIFORM_NOISE
+    else:
+        bench = SequencerBench(dut, test, seed, budget, ppm=ppm, follow=True,
+                               mode=mode)
     bench.find_live("live_bank")
     regs = bench.regs
     wall = time.monotonic()
@@ -377,8 +427,11 @@ async def run_campaign(dut, run, seed):
                 for name in ("ROLLBACKS", "FALLBACKS", "TIMEOUTS")}
 
     # cold start, with a fault during acquisition where the list asks
-    enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT,
-                                   lock_window=None)
+    if start == "reset":
+        enable = await reset_start(bench, mode)
+    else:
+        enable = await sequencer_start(bench, CAMPAIGN_MSE_LIMIT,
+                                       lock_window=None)
     first = rows[0]
     if not first["anchor"].startswith("acquire"):
         ready = await await_recovery(bench, bench.time, COLD_START_LIMIT)
@@ -419,6 +472,16 @@ async def run_campaign(dut, run, seed):
             await bench.run(row["cycle"])
         elif anchor == "commit":
             await bench.run(CLEAN_WORDS)
+        elif anchor == "settled":
+            settled = await bench.wait_for(
+                lambda bench: (bench.link_now and bench.search_now == 0
+                               and bench.samples[-1][1] == STATE_CODE["TRACK"]),
+                SETTLED_LIMIT)
+            if settled is None:
+                misses.append(f"{name}: link up with SEQ_STATUS.SEARCH clear "
+                              f"within {SETTLED_LIMIT} cycles")
+                break
+            await bench.run(row["cycle"])
         else:
             await bench.run(row["cycle"])
 
@@ -468,10 +531,12 @@ async def run_campaign(dut, run, seed):
         outcome = {
             "kind": row["kind"], "anchor": anchor, "cycle": row["cycle"],
             "length": row["length"], "target": row["target"], "ppm": ppm,
+            "mode": mode, "start": start,
             "start": plan.start, "end": plan.end,
             "bad_words_during_fault": plan.bad_words,
             "forced_steps": plan.forced,
-            "tap_reached": plan.reached if row["kind"] == "tap" else None,
+            "tap_reached": (plan.reached if row["kind"] == "tap"
+                            and "value" in row["target"] else None),
             "rollbacks": after["ROLLBACKS"] - before["ROLLBACKS"],
             "fallbacks": after["FALLBACKS"] - before["FALLBACKS"],
             "timeouts": after["TIMEOUTS"] - before["TIMEOUTS"],
@@ -480,6 +545,7 @@ async def run_campaign(dut, run, seed):
             "recovered": "with the next injection" if follows else recovered,
             "recovery_cycles": (recovered - plan.end) if recovered else None,
             "late_recovery": late,
+            "late_recovery_cycles": (late - plan.end) if late else None,
             "slips": len(bench.stream.slips),
             "states": [(time_, STATE_NAME.get(state, state)) for time_, state
                        in bench.state_trace(plan.start - 64)],
@@ -504,7 +570,8 @@ async def run_campaign(dut, run, seed):
     bench.expect(bench.model_words > 0, f"run {run}: host words compared with the "
                  "closed lane model", "at least one", 0)
     bench.expect(len(results) == len(rows) and not misses,
-                 f"run {run} at {ppm:+d} ppm: {len(results)} of {len(rows)} "
+                 f"run {run} at {ppm:+d} ppm in {mode.upper()} mode: "
+                 f"{len(results)} of {len(rows)} "
                  f"injections ran", "every injection recovered",
                  "; ".join(misses) or "not all ran")
     return results

@@ -1187,9 +1187,9 @@ class SequencerBench(ChannelBench):
     """
 
     def __init__(self, dut, test, seed, max_cycles, ppm=0.0, start_error=16,
-                 noise=CDR_NOISE, follow=False):
-        super().__init__(dut, test, seed, max_cycles, noise=noise, ppm=ppm,
-                         follow=follow)
+                 noise=CDR_NOISE, follow=False, mode="dfe"):
+        super().__init__(dut, test, seed, max_cycles, mode=mode, noise=noise,
+                         ppm=ppm, follow=follow)
         self.adc.phase = ((self.pi_optimum + start_error) % PI_STEPS) / PI_STEPS
         self.keep_rx = True
         self.stream = RecoveryStream(self.tx, ALIGN_CENTRE)
@@ -1203,6 +1203,7 @@ class SequencerBench(ChannelBench):
         self.polling = True
         self.polls = []
         self.samples = []
+        self.search_now = None
         self.adc_step = self.adc.step
         self.adc.step = self.step_with_faults
 
@@ -1248,6 +1249,7 @@ class SequencerBench(ChannelBench):
         regs = self.regs
         while self.polls and self.polls[0].done:
             word = self.polls.pop(0).rdata
+            self.search_now = regs.get("SEQ_STATUS", "SEARCH", word)
             self.samples.append((self.time,
                                  regs.get("SEQ_STATUS", "STATE", word),
                                  regs.get("SEQ_STATUS", "ROLLBACKS", word),
