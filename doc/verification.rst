@@ -183,7 +183,15 @@ seed given below.
                                     8 above rejected, a fit rejection in CDR ahead of
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
-                                    before the last try. The detection depth is 21
+                                    before the last try. STAGE1 with the eye closed,
+                                    the guard armed and the MSE and steady flags set
+                                    stalls at exactly twice the dwell as a timeout
+                                    with a restore into STAGE0, or a load while
+                                    searching, and it does not stall with the MSE
+                                    falling by an eighth or more, above the limit,
+                                    with the guard disarmed, behind a loss of the
+                                    loop flag, a divergence or a loss of signal, or
+                                    with the eye open. The detection depth is 21
                                     from the detector depths, and an allowance below
                                     it is refused. The link-up output of the loop
                                     controls is high in TRACK only, as o_link_up

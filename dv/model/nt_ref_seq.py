@@ -128,6 +128,11 @@ def stage_dwell(adapt_win, windows=STAGE_WINDOWS):
     return windows << (adapt_win + 4)
 
 
+def stall_limit(adapt_win, windows=STAGE_WINDOWS):
+    """Twice the stage dwell, the STAGE1 time from which the stage can stall."""
+    return 2 * stage_dwell(adapt_win, windows)
+
+
 # =============================================================================
 # Sequencer
 # =============================================================================
@@ -159,6 +164,7 @@ class Sequencer:
         self.timeouts = 0
         self.timeout_event = 0
         self.link_event = 0
+        self.stall_event = 0
 
         self.mse_flag = 0
         self.steady = 0
@@ -207,6 +213,7 @@ class Sequencer:
         state = self.state
         command = None
         timeout = 0
+        stall = 0
         retry = False
         next_state = state
         streak = self.streak
@@ -299,6 +306,13 @@ class Sequencer:
             done = (self.timer >= stage_dwell(inputs.adapt_win,
                                               self.stage_windows)
                     and self.armed and not inputs.diverged)
+            # a STAGE1 whose eye stays closed with the MSE in limit and no
+            # longer falling stalls from twice the dwell, as a timeout
+            stalled = (state == STAGE1
+                       and self.timer >= stall_limit(inputs.adapt_win,
+                                                     self.stage_windows)
+                       and self.armed and self.mse_flag and self.steady
+                       and not inputs.cdr_lock)
             if state == STAGE1:
                 done = (done and self.mse_flag and self.steady
                         and inputs.cdr_lock)
@@ -310,8 +324,9 @@ class Sequencer:
                 rollback(STAGE0)
             elif done:
                 next_state = STAGE1 if state == STAGE0 else TRACK
-            elif timed_out(inputs.to_adapt):
+            elif timed_out(inputs.to_adapt) or stalled:
                 timeout = 1
+                stall = int(stalled and not timed_out(inputs.to_adapt))
                 rollback(STAGE0)
         elif state == TRACK:
             if los:
@@ -416,6 +431,7 @@ class Sequencer:
                                                       TIMER_MAX)
         self.link_event = int(next_state == TRACK and state != TRACK)
         self.timeout_event = timeout
+        self.stall_event = stall
         self.snap = command
         self.preset_load = int(load)
         self.found = found

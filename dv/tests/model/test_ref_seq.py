@@ -10,7 +10,8 @@ from nt_ref import LAT_DFE_ERR, LAT_FFE, LAT_RXFE
 from nt_ref_seq import (CAPTURE, CDR, DETECTION_DEPTH, DRAIN_CYCLES,
                         ERROR_DEPTH, FALLBACK, IDLE, LOS, PIPE_DEPTH, PROMOTE,
                         RESET, RESTORE, SIGDET, STAGE0, STAGE1, TRACK, VGA,
-                        SeqInputs, Sequencer, clean_period, stage_dwell)
+                        SeqInputs, Sequencer, clean_period, stage_dwell,
+                        stall_limit)
 
 WINDOW = 64
 HEALTHY = SeqInputs(enable=1, to_sd=1, to_vga=1, to_cdr=2, to_adapt=8,
@@ -174,6 +175,108 @@ def test_stage1_needs_steady_mse_and_lock():
     # flags of the last window are read in the cycle after it
     assert entered == 5 * WINDOW
     assert seq.link_up
+
+
+# -----------------------------------------------------------------------------
+# Stage stall
+# -----------------------------------------------------------------------------
+CLOSED = replace(HEALTHY, cdr_lock=0, to_adapt=64)
+
+
+def stage1_timer(seq, inputs, limit, mse=None):
+    """STAGE1 cycles until a decision leaves it; returns (timer, command).
+
+    mse, when given, is the window MSE by window number in the stage.
+    """
+    for cycle in range(limit):
+        valid = int(cycle % WINDOW == WINDOW - 1)
+        now = replace(inputs, mse_valid=valid)
+        if mse is not None:
+            now = replace(now, mse=mse(cycle // WINDOW))
+        timer = seq.timer
+        command = seq.step(now, cycle)
+        if seq.state != STAGE1 or command or seq.preset_load:
+            return timer, command
+    raise AssertionError("STAGE1 held to the limit")
+
+
+def test_stall_limit_is_twice_the_dwell():
+    for win in (0, 2, 4, 15):
+        assert stall_limit(win) == 2 * stage_dwell(win) == 8 << (win + 5)
+    assert stall_limit(4) == 4096
+
+
+def test_stage1_stalls_at_twice_the_dwell():
+    seq = Sequencer()
+    to_state(seq, STAGE1, CLOSED)
+    timeouts = seq.timeouts
+    timer, command = stage1_timer(seq, CLOSED, 64 * 256)
+    assert timer == stall_limit(CLOSED.adapt_win)
+    assert command == RESTORE and seq.state == STAGE0
+    assert seq.timeout_event and seq.stall_event
+    assert seq.timeouts == timeouts + 1 and seq.rollbacks == 1
+    assert not seq.armed
+
+
+def test_stage1_no_stall_while_the_mse_falls():
+    seq = Sequencer()
+    inputs = replace(CLOSED, to_adapt=2, mse_limit=4000)
+    to_state(seq, STAGE1, inputs)
+    # each window an eighth and more below the one before
+    timer, command = stage1_timer(seq, inputs, 4 * 256,
+                                  mse=lambda window: int(3000 * 0.8 ** window))
+    assert timer == 2 * 256 and command == RESTORE
+    assert seq.timeout_event and not seq.stall_event
+
+
+def test_stage1_no_stall_above_the_mse_limit():
+    seq = Sequencer()
+    inputs = replace(CLOSED, to_adapt=2)
+    to_state(seq, STAGE1, inputs)
+    timer, command = stage1_timer(seq, replace(inputs, mse=200), 4 * 256)
+    assert timer == 2 * 256 and not seq.stall_event
+
+
+def test_stage1_stall_needs_the_guard_armed():
+    seq = Sequencer()
+    inputs = replace(CLOSED, to_adapt=8)
+    to_state(seq, STAGE1, inputs)
+    seq.armed = 0
+    seq.arm_wait = 10 ** 6
+    timer, command = stage1_timer(seq, inputs, 9 * 256)
+    assert timer == 8 * 256 and seq.timeout_event and not seq.stall_event
+
+
+def test_stage1_stall_order_after_loss_and_divergence():
+    limit = stall_limit(CLOSED.adapt_win)
+    for fault, expected in ((dict(loop_lock=0), (CDR, RESTORE)),
+                            (dict(diverged=1), (STAGE0, RESTORE)),
+                            (dict(sig_det=0), (LOS, None))):
+        seq = Sequencer()
+        to_state(seq, STAGE1, CLOSED)
+        run(seq, CLOSED, limit - seq.timer)
+        assert seq.state == STAGE1 and seq.timer == limit
+        command = seq.step(replace(CLOSED, **fault))
+        assert (seq.state, command) == expected and not seq.stall_event
+
+
+def test_stage1_with_the_eye_open_enters_track():
+    seq = Sequencer()
+    to_state(seq, STAGE1, CLOSED)
+    run(seq, CLOSED, stall_limit(CLOSED.adapt_win) - seq.timer)
+    seq.step(HEALTHY)
+    assert seq.state == TRACK and not seq.stall_event
+
+
+def test_stall_while_searching_loads():
+    seq = Sequencer()
+    inputs = replace(SEARCHING, loop_lock=1, cdr_lock=0, to_adapt=64)
+    to_state(seq, STAGE1, inputs)
+    timer, command = stage1_timer(seq, inputs, 64 * 256)
+    assert timer == stall_limit(inputs.adapt_win)
+    assert seq.preset_load and command is None and seq.state == SIGDET
+    assert seq.timeout_event and seq.stall_event
+    assert (seq.rollbacks, seq.timeouts) == (0, 1)
 
 
 def test_capture_then_promote_after_clean_period():
