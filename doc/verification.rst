@@ -184,17 +184,19 @@ seed given below.
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
                                     before the last try. STAGE1 with the eye closed,
-                                    the guard armed and the MSE and steady flags set
-                                    stalls at exactly twice the dwell as a timeout
-                                    with a restore into STAGE0, or a load while
-                                    searching, and it does not stall with the MSE
-                                    falling by an eighth or more, above the limit,
-                                    with the guard disarmed, behind a loss of the
-                                    loop flag, a divergence or a loss of signal, or
-                                    with the eye open. The detection depth is 21
-                                    from the detector depths, and an allowance below
-                                    it is refused. The link-up output of the loop
-                                    controls is high in TRACK only, as o_link_up
+                                    the guard armed and the steady flag set stalls at
+                                    exactly twice the dwell as a timeout with a
+                                    restore into STAGE0, or a load while searching,
+                                    with the MSE above its limit too, and the limit
+                                    is that of the profile of the cycle before. It
+                                    does not stall with the MSE falling by an eighth
+                                    or more, with the guard disarmed, behind a loss
+                                    of the loop flag, a divergence or a loss of
+                                    signal, or with the eye open. The detection
+                                    depth is 21 from the detector depths, and an
+                                    allowance below it is refused. The link-up output
+                                    of the loop controls is high in TRACK only, as
+                                    o_link_up
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss

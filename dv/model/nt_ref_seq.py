@@ -165,6 +165,10 @@ class Sequencer:
         self.timeout_event = 0
         self.link_event = 0
         self.stall_event = 0
+        # dwell and stall limit registers, formed from the profile of the
+        # cycle before
+        self.dwell = TIMER_MAX
+        self.stall_limit = TIMER_MAX
 
         self.mse_flag = 0
         self.steady = 0
@@ -303,16 +307,12 @@ class Sequencer:
                 timeout = 1
                 rollback(CDR)
         elif state in (STAGE0, STAGE1):
-            done = (self.timer >= stage_dwell(inputs.adapt_win,
-                                              self.stage_windows)
-                    and self.armed and not inputs.diverged)
-            # a STAGE1 whose eye stays closed with the MSE in limit and no
-            # longer falling stalls from twice the dwell, as a timeout
-            stalled = (state == STAGE1
-                       and self.timer >= stall_limit(inputs.adapt_win,
-                                                     self.stage_windows)
-                       and self.armed and self.mse_flag and self.steady
-                       and not inputs.cdr_lock)
+            done = (self.timer >= self.dwell and self.armed
+                    and not inputs.diverged)
+            # a STAGE1 whose eye stays closed with the MSE no longer falling
+            # stalls from twice the dwell, as a timeout
+            stalled = (state == STAGE1 and self.timer >= self.stall_limit
+                       and self.armed and self.steady and not inputs.cdr_lock)
             if state == STAGE1:
                 done = (done and self.mse_flag and self.steady
                         and inputs.cdr_lock)
@@ -432,6 +432,8 @@ class Sequencer:
         self.link_event = int(next_state == TRACK and state != TRACK)
         self.timeout_event = timeout
         self.stall_event = stall
+        self.dwell = stage_dwell(inputs.adapt_win, self.stage_windows)
+        self.stall_limit = stall_limit(inputs.adapt_win, self.stage_windows)
         self.snap = command
         self.preset_load = int(load)
         self.found = found

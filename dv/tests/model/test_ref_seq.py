@@ -159,8 +159,8 @@ def test_guard_arms_after_pipe_and_two_windows():
 def test_stage1_needs_steady_mse_and_lock():
     seq = Sequencer()
     to_state(seq, STAGE1, HEALTHY)
-    dwell = stage_dwell(HEALTHY.adapt_win)
-    for cycle in range(2 * dwell):
+    # held past the dwell, and short of the stall limit
+    for cycle in range(stall_limit(HEALTHY.adapt_win) - 1):
         seq.step(replace(HEALTHY, cdr_lock=0, mse=200,
                          mse_valid=int(cycle % WINDOW == WINDOW - 1)))
     assert seq.state == STAGE1
@@ -229,12 +229,28 @@ def test_stage1_no_stall_while_the_mse_falls():
     assert seq.timeout_event and not seq.stall_event
 
 
-def test_stage1_no_stall_above_the_mse_limit():
+def test_stage1_stalls_above_the_mse_limit():
     seq = Sequencer()
-    inputs = replace(CLOSED, to_adapt=2)
+    inputs = replace(CLOSED, mse=200)
     to_state(seq, STAGE1, inputs)
-    timer, command = stage1_timer(seq, replace(inputs, mse=200), 4 * 256)
-    assert timer == 2 * 256 and not seq.stall_event
+    timer, command = stage1_timer(seq, inputs, 64 * 256)
+    assert timer == stall_limit(inputs.adapt_win) and command == RESTORE
+    assert seq.stall_event and not seq.mse_flag
+
+
+def test_stall_limit_of_the_cycle_before():
+    limit = stall_limit(CLOSED.adapt_win)
+    for early, stalled in ((False, True), (True, False)):
+        seq = Sequencer()
+        to_state(seq, STAGE1, CLOSED)
+        run(seq, CLOSED, limit - seq.timer - 1)
+        wider = replace(CLOSED, adapt_win=1)
+        # the profile of the cycle before decides, here at the old limit
+        seq.step(wider if early else CLOSED)
+        assert seq.state == STAGE1 and seq.timer == limit
+        seq.step(wider)
+        assert (seq.state == STAGE0) == stalled
+        assert seq.stall_event == int(stalled)
 
 
 def test_stage1_stall_needs_the_guard_armed():
