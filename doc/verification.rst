@@ -183,10 +183,20 @@ seed given below.
                                     8 above rejected, a fit rejection in CDR ahead of
                                     the loop flag, the fit check off after one round
                                     of three loads, and a fit rejection that restores
-                                    before the last try. The detection depth is 21
-                                    from the detector depths, and an allowance below
-                                    it is refused. The link-up output of the loop
-                                    controls is high in TRACK only, as o_link_up
+                                    before the last try. STAGE1 with the eye closed,
+                                    the guard armed and the steady flag set stalls at
+                                    exactly twice the dwell as a timeout with a
+                                    restore into STAGE0, or a load while searching,
+                                    with the MSE above its limit too, and the limit
+                                    is that of the profile of the cycle before. It
+                                    does not stall with the MSE falling by an eighth
+                                    or more, with the guard disarmed, behind a loss
+                                    of the loop flag, a divergence or a loss of
+                                    signal, or with the eye open. The detection
+                                    depth is 21 from the detector depths, and an
+                                    allowance below it is refused. The link-up output
+                                    of the loop controls is high in TRACK only, as
+                                    o_link_up
    test_ref_closed                  closed lane with its loops off against the open lane,  2201        closed lane model
                                     cold start on the channel and ADC models through
                                     every state to TRACK with no rollback, signal loss
@@ -2714,7 +2724,9 @@ register of the block. The kinds are listed below.
              differs from the drawn value, the testbench forces
              ``u_adapt.step_valid`` and one bit of ``u_adapt.step_up`` or
              ``step_down``, so the tap walks to the value at one LSB per cycle
-             and is held there
+             and is held there. A target with a step in place of a value
+             (``step=1``) forces ``step_valid`` and the bit of ``step_up`` in
+             every cycle of the fault, whatever the tap holds
    ========  ====================================================================
 
 The forced step enters the live bank of ``nt_adapt`` like an adaptation step,
@@ -2729,11 +2741,12 @@ do not fire.
 Campaign
 --------
 
-The campaign holds the twenty injections of the third use case. The list
-``dv/tests/cases/fault_campaign.txt`` was drawn once by
-``draw_fault_campaign.py`` beside it (seed 1109). It gives each injection's
-run, kind, anchor, cycle (the delay from the anchor), length and target. A
-signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
+The campaign holds the twenty injections of the third use case and the
+offset runs below. The list ``dv/tests/cases/fault_campaign.txt`` was drawn
+by ``draw_fault_campaign.py`` beside it (seed 1109 for runs a to d, seed 1110
+for runs f to i), and a new draw only adds rows. It gives each injection's
+run, far-end offset, detector mode, start, kind, anchor, cycle (the delay
+from the anchor), length and target. A signal loss lasts 2,000 cycles. A stuck slice lasts 500 to 6,000 cycles, and
 the held one 12,000 to 16,000 cycles, past the sequencer's own recovery
 attempts. A tap is forced for 500 to 4,000 cycles to a value of 200 to 511 in
 magnitude. The anchors are listed below.
@@ -2753,12 +2766,27 @@ magnitude. The anchors are listed below.
                      injection before, which is then not waited for
    commit            cycle cycles after the access phase of a ``CMD.COMMIT`` that
                      recommits the committed set
+   settled           cycle cycles, 0 to 2,000, after the first poll that shows TRACK
+                     with ``SEQ_STATUS.SEARCH`` clear while ``o_link_up`` is high
    ================  ==============================================================
 
-The campaign runs as four test modules, one per run of five injections, so
-that they run side by side. Runs a and b are at 0 ppm, run c at +90 ppm and run
-d at -90 ppm. ``make fault-campaign`` runs the four modules alone, and
-``make test`` runs them with the rest. Each injection's record (fault cycles,
+Runs a to e start as in section `Fault recovery tests`_ (start ``commit``).
+Runs f to i check the recovery at the offsets of the lock range from a lane
+that comes up alone (start ``reset``). The ADC model adds uniform noise of
++/-4 LSB at its quantizer input in place of the Gaussian input noise. After
+reset one ``CTRL`` write sets ``SEQ_EN``, ``PROFILE`` (fast-acquire),
+``CHK_EN`` and ``CHK_PAT``, and every other register keeps its reset value.
+In MLSE mode the testbench first commits the reset set with ``CFG.MODE`` set,
+which also clears the preset flag. Each offset run holds one injection, a
+forced step up of one FFE tap c(k), k drawn from 5 to 12, in each of 600
+cycles from the anchor ``settled``. The 30,000-cycle bound applies to these
+runs as to the others.
+
+The campaign runs as six test modules. Runs a to d hold five injections each
+and run e one, and each has a module of its own. ``test_fault_campaign_f``
+holds runs f to i as four cases, and every case runs as its own simulation,
+so that they run side by side. ``make fault-campaign`` runs the six modules
+alone, and ``make test`` runs them with the rest. Each injection's record (fault cycles,
 rollbacks, fallbacks and timeouts from ``SEQ_STATUS``, recovery cycle and
 state trace) goes to ``fault_campaign.json`` in the module's run folder.
 
@@ -2772,7 +2800,21 @@ state trace) goes to ``fault_campaign.json`` in the module's run folder.
    test_fault_campaign_b   912   0       loss during the rollback of a loss
    test_fault_campaign_c   913   +90     --
    test_fault_campaign_d   914   -90     --
+   test_fault_campaign_e   913   +90     --
    ======================  ====  ======  ==============================================
+
+The cases of the offset runs are listed below.
+
+.. table:: Cases of test_fault_campaign_f
+
+   ======================  ====  ======  ====  ==============================
+   Case                    Seed  Offset  Mode  Injection
+   ======================  ====  ======  ====  ==============================
+   test_fault_campaign_f   915   +50     DFE   forced step up of c(10)
+   test_fault_campaign_g   916   -50     MLSE  forced step up of c(12)
+   test_fault_campaign_h   917   +90     MLSE  forced step up of c(8)
+   test_fault_campaign_i   918   -90     DFE   forced step up of c(12)
+   ======================  ====  ======  ====  ==============================
 
 Snapshots, recurring faults and restarts
 ----------------------------------------
@@ -2821,56 +2863,69 @@ Results
 
 The results below were measured on the full-size ``nt_top`` by the modules of
 ``make fault-campaign`` (also in ``make test``), run two at a time on a shared
-machine. Cycles count from
-the first reset cycle. Rollbacks, fallbacks and timeouts are the changes of
-the ``SEQ_STATUS`` counts from the fault start to the recovery, and the
-recovery is counted from the last faulted cycle.
+machine, with the closed lane model equal to the lane in every cycle of every
+run. Cycles count from the first reset cycle. Rollbacks, fallbacks and
+timeouts are the changes of the ``SEQ_STATUS`` counts from the fault start to
+the recovery, and the recovery is counted from the last faulted cycle.
 
-.. table:: Campaign results (``test_fault_campaign_a`` to ``_e``)
+.. table:: Campaign results (``test_fault_campaign_a`` to ``_f``)
 
-   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
-   Inj.  Offset  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
-   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
-   a1    0       loss   acquire:STAGE0    3,844   2,000   1          0          0         11,349
-   a2    0       stuck  held              26,924  12,119  1          0          0         2,965
-   a3    0       tap    track             44,265  2,217   3          0          1         22,167
-   a4    0       loss   commit            70,193  2,000   0          1          0         6,440
-   a5    0       loss   track             89,513  2,000   1          0          0         6,064
-   b1    0       loss   track             16,448  2,000   1          0          0         5,657
-   b2    0       loss   track             28,785  2,000   --         --         --        with b3
-   b3    0       loss   rollback          31,317  2,000   1          0          0         5,892
-   b4    0       stuck  track             45,327  1,221   1          0          0         3,652
-   b5    0       tap    track             53,184  2,397   3          0          1         22,540
-   c1    +90     stuck  track             18,322  2,639   1          0          0         3,639
-   c2    +90     loss   track             28,055  2,000   1          0          0         6,338
-   c3    +90     loss   track             42,351  2,000   1          0          0         5,610
-   c4    +90     stuck  track             59,201  5,061   0          0          0         14
-   c5    +90     stuck  track             74,170  1,914   1          0          0         3,812
-   d1    -90     loss   track             13,036  2,000   1          0          0         5,997
-   d2    -90     tap    track             24,463  1,754   3          0          1         22,720
-   d3    -90     loss   track             62,220  2,000   1          0          0         7,757
-   d4    -90     stuck  track             81,579  5,887   1          0          0         2,670
-   d5    -90     tap    track             95,999  1,038   3          0          1         23,324
-   e1    +90     stuck  track             13,122  2,639   2          0          0         3,974
-   ====  ======  =====  ================  ======  ======  =========  =========  ========  ========
+   ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
+   Inj.  Offset  Mode  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
+   ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
+   a1    0       DFE   loss   acquire:STAGE0    2,820   2,000   1          0          0         10,068
+   a2    0       DFE   stuck  held              24,619  12,119  1          0          0         2,198
+   a3    0       DFE   tap    track             41,193  2,217   2          0          1         8,344
+   a4    0       DFE   loss   commit            53,298  2,000   1          0          0         6,182
+   a5    0       DFE   loss   track             72,361  2,000   1          0          0         7,343
+   b1    0       DFE   loss   track             18,751  2,000   1          0          0         6,681
+   b2    0       DFE   loss   track             32,112  2,000   --         --         --        with b3
+   b3    0       DFE   loss   rollback          34,645  2,000   1          0          0         5,379
+   b4    0       DFE   stuck  track             48,142  1,221   1          0          0         3,909
+   b5    0       DFE   tap    track             56,256  2,397   3          0          1         10,763
+   c1    +90     DFE   stuck  track             18,322  2,639   1          0          0         3,639
+   c2    +90     DFE   loss   track             28,055  2,000   2          0          0         5,569
+   c3    +90     DFE   loss   track             41,582  2,000   2          0          0         5,610
+   c4    +90     DFE   stuck  track             58,432  5,061   0          0          0         14
+   c5    +90     DFE   stuck  track             73,401  1,914   1          0          0         3,557
+   d1    -90     DFE   loss   track             13,035  2,000   1          0          0         5,997
+   d2    -90     DFE   tap    track             24,462  1,754   3          0          1         9,664
+   d3    -90     DFE   loss   track             49,163  2,000   1          0          0         6,221
+   d4    -90     DFE   stuck  track             66,986  5,887   1          0          0         2,927
+   d5    -90     DFE   tap    track             81,663  1,038   3          0          1         10,523
+   e1    +90     DFE   stuck  track             13,122  2,639   2          0          0         6,791
+   f1    +50     DFE   tap    settled           12,792  600     4          0          1         21,702
+   g1    -50     MLSE  tap    settled           10,101  600     4          0          1         21,321
+   h1    +90     MLSE  tap    settled           9,769   600     3          0          1         16,277
+   i1    -90     DFE   tap    settled           11,828  600     4          0          1         21,642
+   ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
 
-All twenty injections and e1 recovered within the bound, with no slip of the
-host stream and no hang (b2 through b3, which started during its rollback).
-The four tap injections took longest, 22,167 to 23,324 cycles. In each the
-guard flagged the walking tap in TRACK through the MSE and the sequencer
-restored into STAGE0, but the forcing walked the tap back while the fault
-lasted. With the window MSE above ``GUARD.MSE_LIMIT`` the guard could not arm
-again, and the lane waited in the stages for an MSE window below the limit
-until an adaptation timeout (16,384 cycles of the fast profile, one counted in
-each). The restore of that timeout and the rollbacks after it brought the lane
-back. A tap that stays diverged past its first restore therefore recovers
-through the stage timeout, about 6,700 cycles inside the bound. Among the
-other kinds the worst recovery was a1 at 11,349 cycles. a4 recovered through a
-fallback with no restore counted in its own span, so the streak it found came
-from earlier injections. That rollback was not replayed against the streak
-rule here. Slice 23 stuck at code 12 (c4) raised no rollback and the lane was
-error-free 14 cycles after its release. The wall times were 185 s (a), 144 s
-(b), 146 s (c), 233 s (d) and 28 s (e), two runs side by side.
+Every injection recovered within the bound, with no slip of the host stream
+and no hang (b2 through b3, which started during its rollback). The cold
+starts of runs f to i began their first 1,280 good cycles 7,446 to 7,702
+cycles after reset. The worst recovery of each kind was 10,068 cycles for a
+signal loss (a1), 6,791 for a stuck slice (e1), 10,763 for a tap walked to a drawn
+value (b5) and 21,702 for the forced step of a tap at an offset (f1). At
++/-50 and +/-90 ppm the worst were 21,702 (+50), 21,321 (-50), 16,277 (+90)
+and 21,642 (-90).
+
+In the tap walks the guard flagged the tap in TRACK through the MSE and the
+sequencer restored into STAGE0. The forcing walked the tap back while the
+fault lasted, and STAGE1 then stalled at twice its dwell (4,096 cycles) with
+the eye closed and the window MSE no longer falling. Its restore, and in b5,
+d2 and d5 a restore into CDR acquisition for a loss of the loop flag, brought
+the lane back.
+
+In the forced steps at an offset two restores fell inside the 600 forced
+cycles, the second into CDR acquisition, so the tap was pushed off the
+restored set while the adaptation was off. In f1, g1 and i1 acquisition ran
+for 7,936 to 8,192 cycles and STAGE1 stalled at 4,096 cycles. The restore of
+the stall was followed by a loss of the loop flag, and a second acquisition of
+2,800 to 3,300 cycles brought the lane to TRACK. In h1 acquisition timed out
+once and locked at the second try, and STAGE1 reached TRACK at its dwell.
+Slice 23 stuck at code 12 (c4) raised no rollback and the lane was error-free
+14 cycles after its release. The wall times were 148 s (a), 128 s (b), 147 s (c),
+174 s (d), 44 s (e) and 62 to 75 s for each case of f.
 
 .. table:: Results of the tests in test_faults
 
