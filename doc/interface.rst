@@ -1335,9 +1335,16 @@ before it in that stage. ``o_link_up`` is high in tracking.
 The sequencer watches the loop flag during the adaptation stages and the
 reported lock in tracking. A set that does not fit the channel can leave the
 eye closed at the settled phase until the FFE has adapted, so a closed eye
-holds the lane in the second stage, where it keeps adapting until its timeout,
-but never lets it reach tracking. In tracking a closed eye or a slip clears
-lock, and the lane rolls back as for any loss of lock.
+holds the lane in the second stage, where it keeps adapting, but never lets it
+reach tracking. The second stage ends at its timeout, or earlier when its
+adaptation stalls. It stalls once it has run twice its dwell with the eye
+still closed, a window MSE at or below ``GUARD.MSE_LIMIT`` and the last window
+MSE fallen by less than an eighth, and a stall counts and rolls back as the
+stage timeout. A set moved far off the restored set, for example one FFE tap
+pushed tens of LSB away during CDR acquisition, is then restored after twice
+the dwell (4,096 cycles with the fast-acquire profile) rather than after the
+stage timeout (16,384 cycles). In tracking a closed eye or a slip clears lock,
+and the lane rolls back as for any loss of lock.
 
 ``o_link_up`` is low from the fourth cycle after the last counted cycle of a
 lock window that is bad for either flag in tracking. The flags change in the
@@ -1430,8 +1437,8 @@ preset in the committed bank:
 - a CDR acquisition timeout;
 - a rollback to CDR acquisition for a loss of the loop flag in STAGE0 or
   STAGE1, or a loss of lock in tracking before the lane settles;
-- a rollback to STAGE0 for a divergence or a stage timeout, in the stages or
-  in tracking before the lane settles;
+- a rollback to STAGE0 for a divergence or a stage timeout, a stall
+  included, in the stages or in tracking before the lane settles;
 - a fit rejection in VGA or CDR acquisition (section `Fit check`_).
 
 The rollback that follows a loss of signal is not a try, because it says

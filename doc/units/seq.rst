@@ -31,9 +31,10 @@ The unit is one module with three parts:
 2. The candidate logic of the tracking state, with an interval counter and a
    clean-period counter, and the preset search with its count of tries, its
    fit check and its count of fit rejections.
-3. Limit registers that form the clean period, the stage dwell and the MSE
-   health flags from the profile and the programmed window sizes. They depend
-   on registers only and are registered before the state logic uses them.
+3. Limit registers that form the clean period, the stage dwell, the stall
+   limit and the MSE health flags from the profile and the programmed window
+   sizes. They depend on registers only and are registered before the state
+   logic uses them.
 
 The snapshot commands, the preset load, the timeout and link events and the counts are
 registered. The state, ``o_link_up`` and the loop controls are decoded from the
@@ -183,10 +184,11 @@ phase and the integrator keep their values because a disabled loop does not
 update. The VGA and the slice adaptation stay enabled and are frozen by
 ``o_hold``. The sequencer reads ``i_loop_lock`` in CDR, where it is the exit
 condition, and in STAGE0 and STAGE1, where its loss is a fault. It reads
-``i_cdr_lock`` in STAGE1, where it gates the exit to TRACK, and in TRACK,
-where its loss is a fault. The eye of a set that does not fit the channel can
-stay closed at the settled phase until STAGE1 has adapted the FFE, so the
-stages watch the loop alone, and a closed eye keeps the lane in STAGE1.
+``i_cdr_lock`` in STAGE1, where it gates the exit to TRACK and marks a stall,
+and in TRACK, where its loss is a fault. The eye of a set that does not fit
+the channel can stay closed at the settled phase until STAGE1 has adapted the
+FFE, so the stages watch the loop alone, and a closed eye keeps the lane in
+STAGE1 until the stage times out or stalls (section `Stage stall`_).
 
 Priority in a cycle
 -------------------
@@ -235,6 +237,7 @@ state is described under Rollback.
    STAGE0/1    DIV                                 rollback to STAGE0
    STAGE0/1    stage done                          STAGE1 from STAGE0, TRACK from STAGE1
    STAGE0/1    timer >= ``to_adapt`` x 256         timeout, rollback to STAGE0
+   STAGE1      stall                               timeout, rollback to STAGE0
    TRACK       LOS                                 LOS
    TRACK       LOL                                 rollback to CDR
    TRACK       DIV                                 rollback to STAGE0
@@ -258,10 +261,38 @@ TRACK. The dwell
 is ``STAGE_WINDOWS`` x 2^(``adapt_win`` + 4) cycles. The profile must give
 ``to_adapt`` x 256 above the dwell, or every stage times out.
 
-Every timeout sets ``o_timeout_event`` for one cycle and adds one to
+Every timeout, a stall included, sets ``o_timeout_event`` for one cycle and adds one to
 ``o_timeouts``. TRACK is the only state without a timeout. IDLE does not wait,
 RESET leaves after a fixed time, and every state is entered only from RESET or
 from a waiting state, so the sequencer never hangs.
+
+Stage stall
+-----------
+
+STAGE1 stalls in a cycle in which the timer is at or above the stall limit,
+the guard is armed, the MSE flag and the steady flag are set and
+``i_cdr_lock`` is low. The stall limit is twice the dwell,
+``STAGE_WINDOWS`` x 2^(``adapt_win`` + 5) cycles. It is formed from the
+profile and registered in the same cycle as the dwell, so it is twice the
+dwell in force in every cycle, and it is the all-ones timer value in the first
+cycle after reset, as the dwell is. A stall is decided exactly as the STAGE1
+timeout: it sets ``o_timeout_event``, adds one to ``o_timeouts`` and is a
+rollback to STAGE0, which the search rules can turn into a load. It is tested
+in the place of the timeout, after the LOS, LOOP, DIV and stage-done rules.
+STAGE0 never stalls.
+
+The steady flag describes a window MSE that has fallen by less than an eighth
+from the window before it. A set whose eye is still closed at twice the dwell,
+with the MSE at or below the limit and no longer falling at that rate, is not
+being opened by the adaptation in a useful time. A set that a restore loaded
+and that a fault then moved, with one FFE tap tens of LSB off while the
+adaptation was off in CDR acquisition, is such a set. The adaptation
+moves the tap back by one LSB per adaptation window, which at the fast-acquire
+profile is about 85 windows, far past the timeout, so the stall restores the
+set instead. A set that opens its eye before the stall limit, or whose MSE
+still falls by an eighth or more per window, is left to the timeout. With the
+fast-acquire profile and the reset values the stall limit is 4,096 cycles
+(the timeout is 16,384).
 
 State timer
 -----------
@@ -271,7 +302,7 @@ cycle. It is 1 in the first cycle of a state and restarts at 1 after every
 change of state and after every timeout, restore, fallback or restart,
 including those that return to the same state. It saturates at its maximum. A waiting state
 with timeout field T therefore leaves, or retries, after exactly T x 256
-cycles. With T = 0 it times out in its first cycle, or in its second when it
+cycles, unless STAGE1 stalls before then. With T = 0 it times out in its first cycle, or in its second when it
 was entered by a restore or fallback (rule 3).
 
 Rollback
@@ -565,6 +596,8 @@ with ``--assert``. They are left out where ``SYNTHESIS`` is defined.
    ``a_capture_healthy``      a capture follows a cycle with lock, signal and the MSE flag
    ``a_promote_clean``        a promote follows a full clean period with no MSE fault
    ``a_waiting_leaves``       a waiting state at its timeout changes state, times out or rolls back
+   ``a_stall_closed``         a STAGE1 timeout before ``to_adapt`` x 256 comes with a closed eye,
+                              the MSE and steady flags set, the guard armed and the stall limit met
    ``a_disabled_idle``        IDLE in the cycle after ``i_enable`` is low
    ``a_idle_manual``          in IDLE the controls equal the CTRL bits
    ``a_streak_kept``          the streak holds in a TRACK cycle that does not settle the lane
