@@ -1338,8 +1338,8 @@ eye closed at the settled phase until the FFE has adapted, so a closed eye
 holds the lane in the second stage, where it keeps adapting, but never lets it
 reach tracking. The second stage ends at its timeout, or earlier when its
 adaptation stalls. It stalls once it has run twice its dwell with the eye
-still closed, a window MSE at or below ``GUARD.MSE_LIMIT`` and the last window
-MSE fallen by less than an eighth, and a stall counts and rolls back as the
+still closed and the last window MSE fallen by less than an eighth from the
+window before it, whatever its level, and a stall counts and rolls back as the
 stage timeout. A set moved far off the restored set, for example one FFE tap
 pushed tens of LSB away during CDR acquisition, is then restored after twice
 the dwell (4,096 cycles with the fast-acquire profile) rather than after the
