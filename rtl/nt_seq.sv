@@ -140,6 +140,7 @@ module nt_seq
   logic   [    CLEAN_W-1:0] bound_r;
   logic   [    CLEAN_W-1:0] period_r;
   logic   [    TIMER_W-1:0] dwell_r;
+  logic   [    TIMER_W-1:0] stall_limit_r;
 
   always_comb begin
     win_slowest = i_mse_win;
@@ -157,13 +158,15 @@ module nt_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bound_r  <= '0;
-      period_r <= CLEAN_MAX;
-      dwell_r  <= TIMER_MAX;
+      bound_r       <= '0;
+      period_r      <= CLEAN_MAX;
+      dwell_r       <= TIMER_MAX;
+      stall_limit_r <= TIMER_MAX;
     end else begin
-      bound_r  <= bound_nxt;
-      period_r <= (bound_r > clean_floor) ? bound_r : clean_floor;
-      dwell_r  <= dwell_nxt;
+      bound_r       <= bound_nxt;
+      period_r      <= (bound_r > clean_floor) ? bound_r : clean_floor;
+      dwell_r       <= dwell_nxt;
+      stall_limit_r <= dwell_nxt << 1;
     end
   end
 
@@ -245,6 +248,7 @@ module nt_seq
   logic               drained;
   logic               link_gate;
   logic               stage_done;
+  logic               stall;
   logic               restart_timer;
 
   always_comb begin
@@ -262,6 +266,12 @@ module nt_seq
   assign drained       = timer_r >= TIMER_W'(DRAIN_CYCLES);
   assign link_gate     = (mse_ok_r && mse_steady_r && i_cdr_lock) || state_r == ST_STAGE0;
   assign stage_done    = timer_r >= dwell_r && link_gate && armed && !i_diverged;
+
+  // A closed eye at twice the dwell, with an MSE that no longer falls by an
+  // eighth per window, is not being opened by the adaptation in time, so
+  // STAGE1 ends as at its timeout rather than waiting for it.
+  assign stall = state_r == ST_STAGE1 && timer_r >= stall_limit_r && armed && mse_steady_r
+      && !i_cdr_lock;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_timer) begin
@@ -435,7 +445,7 @@ module nt_seq
             rollback_to = ST_STAGE0;
           end else if (stage_done) begin
             state_nxt = (state_r == ST_STAGE0) ? ST_STAGE1 : ST_TRACK;
-          end else if (time_up) begin
+          end else if (time_up || stall) begin
             timeout     = 1'b1;
             rollback    = 1'b1;
             rollback_to = ST_STAGE0;
@@ -746,6 +756,11 @@ module nt_seq
     |=> state_r != $past(
       state_r
   ) || o_timeout_event || snap_r.restore || snap_r.fallback);
+
+  a_stall_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_STAGE1 && timeout && !time_up |-> !i_cdr_lock && mse_steady_r && armed
+        && timer_r >= stall_limit_r);
 
   a_disabled_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> state_r == ST_IDLE);

@@ -350,6 +350,18 @@ module nt_top_cover
 
   `undef NT_TRANSITION
 
+  // STAGE1 left by a stall before its timeout
+  logic stall_early_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) stall_early_r <= 1'b0;
+    else stall_early_r <= nt_top.u_seq.stall && !nt_top.u_seq.time_up;
+  end
+
+  c_trans_stage1_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_STAGE1 && state == ST_STAGE0 && rollback && timeout && stall_early_r);
+
   c_trans_fallback :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     fallback && state == ST_SIGDET && state_r != ST_SIGDET);
