@@ -1337,13 +1337,13 @@ reported lock in tracking. A set that does not fit the channel can leave the
 eye closed at the settled phase until the FFE has adapted, so a closed eye
 holds the lane in the second stage, where it keeps adapting, but never lets it
 reach tracking. The second stage ends at its timeout, or earlier when its
-adaptation stalls. It stalls once it has run twice its dwell with the eye
-still closed and the last window MSE fallen by less than an eighth from the
-window before it, whatever its level, and a stall counts and rolls back as the
-stage timeout. A set moved far off the restored set, for example one FFE tap
-pushed tens of LSB away during CDR acquisition, is then restored after twice
-the dwell (4,096 cycles with the fast-acquire profile) rather than after the
-stage timeout (16,384 cycles). In tracking a closed eye or a slip clears lock,
+adaptation stalls. It stalls once it has run half its timeout, or twice its
+dwell where that is longer, with the eye still closed and the last window MSE
+fallen by less than an eighth from the window before it, whatever its level,
+and a stall counts and rolls back as the stage timeout. A set moved far off
+the restored set, for example one FFE tap pushed tens of LSB away during CDR
+acquisition, is then restored after 8,192 cycles with the fast-acquire profile
+rather than after the stage timeout of 16,384 cycles. In tracking a closed eye or a slip clears lock,
 and the lane rolls back as for any loss of lock.
 
 ``o_link_up`` is low from the fourth cycle after the last counted cycle of a

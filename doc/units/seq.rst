@@ -272,32 +272,36 @@ Stage stall
 STAGE1 stalls in a cycle in which the timer is at or above the stall limit,
 the guard is armed, the steady flag is set and ``i_cdr_lock`` is low. The MSE
 flag takes no part, so a stall is decided whether the window MSE is above
-``i_mse_limit`` or not. The stall limit is twice the dwell, ``STAGE_WINDOWS``
-x 2^(``adapt_win`` + 5) cycles. The dwell and the stall limit are registers
-loaded in every cycle, so the values that a decision in cycle t uses are
-formed from ``i_profile`` of cycle t - 1, and both hold the all-ones timer
-value in the first cycle after reset. The stall reads the steady flag as
-registered at the start of the cycle, as the stage-done rule reads its flags,
-and ``i_cdr_lock`` of the cycle. A stall is decided exactly as the STAGE1
-timeout: it sets ``o_timeout_event``, adds one to ``o_timeouts`` and is a
-rollback to STAGE0, which the search rules can turn into a load. It is tested
-in the place of the timeout, after the LOS, LOOP, DIV and stage-done rules.
-STAGE0 never stalls.
+``i_mse_limit`` or not. The stall limit is the larger of twice the dwell,
+``STAGE_WINDOWS`` x 2^(``adapt_win`` + 5) cycles, and half the stage timeout,
+``to_adapt`` x 128 cycles. The dwell and the stall limit are registers loaded
+in every cycle, so the values that a decision in cycle t uses are formed from
+``i_profile`` of cycle t - 1, and both hold the all-ones timer value in the
+first cycle after reset. The stall reads the steady flag as registered at the
+start of the cycle, as the stage-done rule reads its flags, and ``i_cdr_lock``
+of the cycle. A stall is decided exactly as the STAGE1 timeout: it sets
+``o_timeout_event``, adds one to ``o_timeouts`` and is a rollback to STAGE0,
+which the search rules can turn into a load. It is tested in the place of the
+timeout, after the LOS, LOOP, DIV and stage-done rules. STAGE0 never stalls.
 
 The steady flag describes a window MSE that has fallen by less than an eighth
-from the window before it, or has risen. A set whose eye is still closed at
-twice the dwell, with the MSE no longer falling at that rate, is not being
-opened by the adaptation in a useful time. A set that a restore loaded and
-that a fault then moved, with one FFE tap tens of LSB off while the adaptation
-was off in CDR acquisition, is such a set. The adaptation moves the tap back
-by one LSB per adaptation window, which at the fast-acquire profile is about
-85 windows, far past the timeout, so the stall restores the set instead. A tap
-pushed much further raises the window MSE above the limit. The divergence
-guard of ``nt_adapt``, disarmed by the restore, is not armed again by such
-windows, so the stall is then the only early exit. A set that opens its eye
-before the stall limit, or whose MSE still falls by an eighth or more per
-window, is left to the timeout. With the fast-acquire profile and the reset
-values the stall limit is 4,096 cycles (the timeout is 16,384).
+from the window before it, or has risen. A set whose eye is still closed
+halfway through the stage timeout, with the MSE no longer falling at that
+rate, is not being opened by the adaptation in a useful time. A set that a
+restore loaded and that a fault then moved, with one FFE tap tens of LSB off
+while the adaptation was off in CDR acquisition, is such a set. The adaptation
+moves the tap back by one LSB per adaptation window, which at the fast-acquire
+profile is about 85 windows, far past the timeout, so the stall restores the
+set instead. A tap pushed much further raises the window MSE above the limit.
+The divergence guard of ``nt_adapt``, disarmed by the restore, is not armed
+again by such windows, so the stall is then the only early exit. A set that
+opens its eye before the stall limit, or whose MSE still falls by an eighth or
+more per window, is left to the timeout. The limit follows the timeout because
+the profile sets the timeout to the time that its adaptation needs. A set that
+needs more adaptation windows than twice the dwell gives, as with short
+adaptation windows, is therefore not cut short. With the fast-acquire profile
+and the reset values the stall limit is 8,192 cycles (the timeout is 16,384,
+the dwell 2,048).
 
 State timer
 -----------
