@@ -136,6 +136,8 @@ module nt_seq
   logic   [    CLEAN_W-1:0] bound_nxt;
   logic   [    CLEAN_W-1:0] clean_floor;
   logic   [    TIMER_W-1:0] dwell_nxt;
+  logic   [    TIMER_W-1:0] stall_nxt;
+  logic   [    TIMER_W-1:0] half_timeout;
 
   logic   [    CLEAN_W-1:0] bound_r;
   logic   [    CLEAN_W-1:0] period_r;
@@ -156,6 +158,10 @@ module nt_seq
   assign adapt_exp   = WIN_EXP_W'(i_profile.adapt_win) + WIN_EXP_W'(WIN_BASE);
   assign dwell_nxt   = TIMER_W'(STAGE_WINDOWS) << adapt_exp;
 
+  // Stall limit, the larger of twice the dwell and half the stage timeout
+  assign half_timeout = TIMER_W'({i_profile.to_adapt, (UNIT_SHIFT - 1)'(0)});
+  assign stall_nxt    = (dwell_nxt << 1) > half_timeout ? dwell_nxt << 1 : half_timeout;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bound_r       <= '0;
@@ -166,7 +172,7 @@ module nt_seq
       bound_r       <= bound_nxt;
       period_r      <= (bound_r > clean_floor) ? bound_r : clean_floor;
       dwell_r       <= dwell_nxt;
-      stall_limit_r <= dwell_nxt << 1;
+      stall_limit_r <= stall_nxt;
     end
   end
 
@@ -267,7 +273,7 @@ module nt_seq
   assign link_gate     = (mse_ok_r && mse_steady_r && i_cdr_lock) || state_r == ST_STAGE0;
   assign stage_done    = timer_r >= dwell_r && link_gate && armed && !i_diverged;
 
-  // A closed eye at twice the dwell, with an MSE that no longer falls by an
+  // A closed eye at the stall limit, with an MSE that no longer falls by an
   // eighth per window, is not being opened by the adaptation in time, so
   // STAGE1 ends as at its timeout rather than waiting for it.
   assign stall = state_r == ST_STAGE1 && timer_r >= stall_limit_r && armed && mse_steady_r
