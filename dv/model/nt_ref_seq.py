@@ -128,9 +128,10 @@ def stage_dwell(adapt_win, windows=STAGE_WINDOWS):
     return windows << (adapt_win + 4)
 
 
-def stall_limit(adapt_win, windows=STAGE_WINDOWS):
-    """Twice the stage dwell, the STAGE1 time from which the stage can stall."""
-    return 2 * stage_dwell(adapt_win, windows)
+def stall_limit(adapt_win, to_adapt, windows=STAGE_WINDOWS):
+    """The STAGE1 time from which the stage can stall: twice the dwell or
+    half the stage timeout, whichever is longer."""
+    return max(2 * stage_dwell(adapt_win, windows), to_adapt * TIMEOUT_UNIT // 2)
 
 
 # =============================================================================
@@ -310,7 +311,7 @@ class Sequencer:
             done = (self.timer >= self.dwell and self.armed
                     and not inputs.diverged)
             # a STAGE1 whose eye stays closed with the MSE no longer falling
-            # stalls from twice the dwell, as a timeout
+            # stalls from its stall limit, as a timeout
             stalled = (state == STAGE1 and self.timer >= self.stall_limit
                        and self.armed and self.steady and not inputs.cdr_lock)
             if state == STAGE1:
@@ -433,7 +434,8 @@ class Sequencer:
         self.timeout_event = timeout
         self.stall_event = stall
         self.dwell = stage_dwell(inputs.adapt_win, self.stage_windows)
-        self.stall_limit = stall_limit(inputs.adapt_win, self.stage_windows)
+        self.stall_limit = stall_limit(inputs.adapt_win, inputs.to_adapt,
+                                       self.stage_windows)
         self.snap = command
         self.preset_load = int(load)
         self.found = found

@@ -160,7 +160,7 @@ def test_stage1_needs_steady_mse_and_lock():
     seq = Sequencer()
     to_state(seq, STAGE1, HEALTHY)
     # held past the dwell, and short of the stall limit
-    for cycle in range(stall_limit(HEALTHY.adapt_win) - 1):
+    for cycle in range(stall_limit(HEALTHY.adapt_win, HEALTHY.to_adapt) - 1):
         seq.step(replace(HEALTHY, cdr_lock=0, mse=200,
                          mse_valid=int(cycle % WINDOW == WINDOW - 1)))
     assert seq.state == STAGE1
@@ -200,18 +200,21 @@ def stage1_timer(seq, inputs, limit, mse=None):
     raise AssertionError("STAGE1 held to the limit")
 
 
-def test_stall_limit_is_twice_the_dwell():
+def test_stall_limit_of_the_dwell_and_the_timeout():
     for win in (0, 2, 4, 15):
-        assert stall_limit(win) == 2 * stage_dwell(win) == 8 << (win + 5)
-    assert stall_limit(4) == 4096
+        assert stall_limit(win, 0) == 2 * stage_dwell(win) == 8 << (win + 5)
+        assert stall_limit(win, 255) == max(8 << (win + 5), 255 * 128)
+    # fast-acquire profile at its reset values
+    assert stall_limit(4, 64) == 8192
+    assert stall_limit(4, 16) == 4096
 
 
-def test_stage1_stalls_at_twice_the_dwell():
+def test_stage1_stalls_at_the_stall_limit():
     seq = Sequencer()
     to_state(seq, STAGE1, CLOSED)
     timeouts = seq.timeouts
     timer, command = stage1_timer(seq, CLOSED, 64 * 256)
-    assert timer == stall_limit(CLOSED.adapt_win)
+    assert timer == stall_limit(CLOSED.adapt_win, CLOSED.to_adapt)
     assert command == RESTORE and seq.state == STAGE0
     assert seq.timeout_event and seq.stall_event
     assert seq.timeouts == timeouts + 1 and seq.rollbacks == 1
@@ -234,17 +237,17 @@ def test_stage1_stalls_above_the_mse_limit():
     inputs = replace(CLOSED, mse=200)
     to_state(seq, STAGE1, inputs)
     timer, command = stage1_timer(seq, inputs, 64 * 256)
-    assert timer == stall_limit(inputs.adapt_win) and command == RESTORE
+    assert timer == stall_limit(inputs.adapt_win, inputs.to_adapt) and command == RESTORE
     assert seq.stall_event and not seq.mse_flag
 
 
 def test_stall_limit_of_the_cycle_before():
-    limit = stall_limit(CLOSED.adapt_win)
+    limit = stall_limit(CLOSED.adapt_win, CLOSED.to_adapt)
     for early, stalled in ((False, True), (True, False)):
         seq = Sequencer()
         to_state(seq, STAGE1, CLOSED)
         run(seq, CLOSED, limit - seq.timer - 1)
-        wider = replace(CLOSED, adapt_win=1)
+        wider = replace(CLOSED, to_adapt=CLOSED.to_adapt + 1)
         # the profile of the cycle before decides, here at the old limit
         seq.step(wider if early else CLOSED)
         assert seq.state == STAGE1 and seq.timer == limit
@@ -264,7 +267,7 @@ def test_stage1_stall_needs_the_guard_armed():
 
 
 def test_stage1_stall_order_after_loss_and_divergence():
-    limit = stall_limit(CLOSED.adapt_win)
+    limit = stall_limit(CLOSED.adapt_win, CLOSED.to_adapt)
     for fault, expected in ((dict(loop_lock=0), (CDR, RESTORE)),
                             (dict(diverged=1), (STAGE0, RESTORE)),
                             (dict(sig_det=0), (LOS, None))):
@@ -279,7 +282,7 @@ def test_stage1_stall_order_after_loss_and_divergence():
 def test_stage1_with_the_eye_open_enters_track():
     seq = Sequencer()
     to_state(seq, STAGE1, CLOSED)
-    run(seq, CLOSED, stall_limit(CLOSED.adapt_win) - seq.timer)
+    run(seq, CLOSED, stall_limit(CLOSED.adapt_win, CLOSED.to_adapt) - seq.timer)
     seq.step(HEALTHY)
     assert seq.state == TRACK and not seq.stall_event
 
@@ -289,7 +292,7 @@ def test_stall_while_searching_loads():
     inputs = replace(SEARCHING, loop_lock=1, cdr_lock=0, to_adapt=64)
     to_state(seq, STAGE1, inputs)
     timer, command = stage1_timer(seq, inputs, 64 * 256)
-    assert timer == stall_limit(inputs.adapt_win)
+    assert timer == stall_limit(inputs.adapt_win, inputs.to_adapt)
     assert seq.preset_load and command is None and seq.state == SIGDET
     assert seq.timeout_event and seq.stall_event
     assert (seq.rollbacks, seq.timeouts) == (0, 1)
