@@ -185,7 +185,7 @@ seed given below.
                                     of three loads, and a fit rejection that restores
                                     before the last try. STAGE1 with the eye closed,
                                     the guard armed and the steady flag set stalls at
-                                    exactly twice the dwell as a timeout with a
+                                    exactly its stall limit as a timeout with a
                                     restore into STAGE0, or a load while searching,
                                     with the MSE above its limit too, and the limit
                                     is that of the profile of the cycle before. It
