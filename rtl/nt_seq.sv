@@ -276,8 +276,10 @@ module nt_seq
   // A closed eye at the stall limit, with an MSE that no longer falls by an
   // eighth per window, is not being opened by the adaptation in time, so
   // STAGE1 ends as at its timeout rather than waiting for it.
-  assign stall = state_r == ST_STAGE1 && timer_r >= stall_limit_r && armed && mse_steady_r
-      && !i_cdr_lock;
+  always_comb begin
+    stall = state_r == ST_STAGE1 && timer_r >= stall_limit_r && armed && mse_steady_r
+        && !i_cdr_lock;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || restart_timer) begin
