@@ -2862,7 +2862,7 @@ Results
 -------
 
 The results below were measured on the full-size ``nt_top`` by the modules of
-``make fault-campaign`` (also in ``make test``), run two at a time on a shared
+``make fault-campaign`` (also in ``make test``), run three at a time on a shared
 machine, with the closed lane model equal to the lane in every cycle of every
 run. Cycles count from the first reset cycle. Rollbacks, fallbacks and
 timeouts are the changes of the ``SEQ_STATUS`` counts from the fault start to
@@ -2875,57 +2875,58 @@ the recovery, and the recovery is counted from the last faulted cycle.
    ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
    a1    0       DFE   loss   acquire:STAGE0    2,820   2,000   1          0          0         10,068
    a2    0       DFE   stuck  held              24,619  12,119  1          0          0         2,198
-   a3    0       DFE   tap    track             41,193  2,217   2          0          1         8,344
-   a4    0       DFE   loss   commit            53,298  2,000   1          0          0         6,182
-   a5    0       DFE   loss   track             72,361  2,000   1          0          0         7,343
+   a3    0       DFE   tap    track             41,193  2,217   3          0          1         13,974
+   a4    0       DFE   loss   commit            58,928  2,000   0          1          0         5,160
+   a5    0       DFE   loss   track             76,969  2,000   1          0          0         5,295
    b1    0       DFE   loss   track             18,751  2,000   1          0          0         6,681
    b2    0       DFE   loss   track             32,112  2,000   --         --         --        with b3
    b3    0       DFE   loss   rollback          34,645  2,000   1          0          0         5,379
    b4    0       DFE   stuck  track             48,142  1,221   1          0          0         3,909
-   b5    0       DFE   tap    track             56,256  2,397   3          0          1         10,763
+   b5    0       DFE   tap    track             56,256  2,397   3          0          1         18,171
    c1    +90     DFE   stuck  track             18,322  2,639   1          0          0         3,639
    c2    +90     DFE   loss   track             28,055  2,000   2          0          0         5,569
    c3    +90     DFE   loss   track             41,582  2,000   2          0          0         5,610
    c4    +90     DFE   stuck  track             58,432  5,061   0          0          0         14
    c5    +90     DFE   stuck  track             73,401  1,914   1          0          0         3,557
    d1    -90     DFE   loss   track             13,035  2,000   1          0          0         5,997
-   d2    -90     DFE   tap    track             24,462  1,754   3          0          1         9,664
-   d3    -90     DFE   loss   track             49,163  2,000   1          0          0         6,221
-   d4    -90     DFE   stuck  track             66,986  5,887   1          0          0         2,927
-   d5    -90     DFE   tap    track             81,663  1,038   3          0          1         10,523
+   d2    -90     DFE   tap    track             24,462  1,754   3          0          1         13,504
+   d3    -90     DFE   loss   track             53,003  2,000   1          0          0         6,221
+   d4    -90     DFE   stuck  track             70,826  5,887   1          0          0         2,159
+   d5    -90     DFE   tap    track             84,735  1,038   3          0          1         14,619
    e1    +90     DFE   stuck  track             13,122  2,639   2          0          0         6,791
-   f1    +50     DFE   tap    settled           12,792  600     4          0          1         21,702
-   g1    -50     MLSE  tap    settled           10,101  600     4          0          1         21,321
+   f1    +50     DFE   tap    settled           12,792  600     3          0          0         22,472
+   g1    -50     MLSE  tap    settled           10,101  600     4          0          1         24,649
    h1    +90     MLSE  tap    settled           9,769   600     3          0          1         16,277
-   i1    -90     DFE   tap    settled           11,828  600     4          0          1         21,642
+   i1    -90     DFE   tap    settled           11,828  600     4          0          1         25,226
    ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
 
 Every injection recovered within the bound, with no slip of the host stream
 and no hang (b2 through b3, which started during its rollback). The cold
 starts of runs f to i began their first 1,280 good cycles 7,446 to 7,702
 cycles after reset. The worst recovery of each kind was 10,068 cycles for a
-signal loss (a1), 6,791 for a stuck slice (e1), 10,763 for a tap walked to a drawn
-value (b5) and 21,702 for the forced step of a tap at an offset (f1). At
-+/-50 and +/-90 ppm the worst were 21,702 (+50), 21,321 (-50), 16,277 (+90)
-and 21,642 (-90).
+signal loss (a1), 6,791 for a stuck slice (e1), 18,171 for a tap walked to a
+drawn value (b5) and 25,226 for the forced step of a tap at an offset (i1). At
++/-50 and +/-90 ppm the worst were 22,472 (+50), 24,649 (-50), 16,277 (+90)
+and 25,226 (-90).
 
 In the tap walks the guard flagged the tap in TRACK through the MSE and the
 sequencer restored into STAGE0. The forcing walked the tap back while the
-fault lasted, and STAGE1 then stalled at twice its dwell (4,096 cycles) with
-the eye closed and the window MSE no longer falling. Its restore, and in b5,
-d2 and d5 a restore into CDR acquisition for a loss of the loop flag, brought
-the lane back.
+fault lasted, and STAGE1 then stalled at its stall limit (8,192 cycles) with
+the eye closed and the window MSE no longer falling. Its restore, followed by
+a restore into CDR acquisition for a loss of the loop flag, brought the lane
+back.
 
 In the forced steps at an offset two restores fell inside the 600 forced
 cycles, the second into CDR acquisition, so the tap was pushed off the
-restored set while the adaptation was off. In f1, g1 and i1 acquisition ran
-for 7,936 to 8,192 cycles and STAGE1 stalled at 4,096 cycles. The restore of
-the stall was followed by a loss of the loop flag, and a second acquisition of
-2,800 to 3,300 cycles brought the lane to TRACK. In h1 acquisition timed out
-once and locked at the second try, and STAGE1 reached TRACK at its dwell.
-Slice 23 stuck at code 12 (c4) raised no rollback and the lane was error-free
-14 cycles after its release. The wall times were 148 s (a), 128 s (b), 147 s (c),
-174 s (d), 44 s (e) and 62 to 75 s for each case of f.
+restored set while the adaptation was off. Acquisition then ran for 7,936 to
+8,192 cycles (12,288 in h1, whose first try timed out). In g1 and i1 STAGE1
+stalled at 8,192 cycles, and its restore was followed by a loss of the loop
+flag and a second acquisition of 2,048 and 2,560 cycles. In f1 the loop flag
+fell 5,376 cycles into STAGE1, and a second acquisition of 3,072 cycles
+followed. In h1 STAGE1 reached TRACK at its dwell. Slice 23 stuck at code 12
+(c4) raised no rollback and the lane was error-free 14 cycles after its
+release. The wall times were 155 s (a), 144 s (b), 148 s (c), 191 s (d), 49 s
+(e) and 63 to 84 s for each case of f.
 
 .. table:: Results of the tests in test_faults
 
