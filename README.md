@@ -74,7 +74,8 @@ register header `sw/nt_regs.h`.
 - Start-up and recovery sequencer with staged adaptation, candidate and
   last-good snapshots, rollback and fallback to the committed set. Link-up
   needs lock, an open eye and a steady MSE, and a slip or a closed eye in
-  tracking takes the link down.
+  tracking takes the link down. The second adaptation stage ends early,
+  as a stage timeout, when its adaptation stalls with the eye closed.
 - Bring-up without the host: a ladder of three channel-class presets (25, 20
   and 15 dB at the Nyquist frequency of each rate, each a whole coefficient set with its VGA target and
   CTLE code) that the sequencer steps on failed acquisition tries, with a VGA
@@ -128,7 +129,7 @@ Test command: `make ci`
 | `make pnr-report UNIT=<unit>` | layout figures of a finished unit; fails on a missing report or a missed target |
 | `make eqy UNIT=<unit> REV=<commit>` | eqy between the unit's RTL at the commit and in the working tree, at the `PNR_SIZE` and `PNR_PARAMS` of a layout form (outside CI) |
 | `make netlist-test`, `make netlist-x` | the synthesized 64-symbol top level in Icarus: one top-level test, and reset from X (outside CI) |
-| `make fault-campaign` | the five fault campaign modules alone (they also run in `make test`) |
+| `make fault-campaign` | the six fault campaign modules alone (they also run in `make test`) |
 | `make cdr-sweep` | closed-loop offset sweep at both signs (outside CI, about 10 minutes) |
 | `make cdr-acq` | frequency acquisition on the channel and float models (outside CI) |
 | `make sweep` | sequence-detector metric sweep (outside CI, about 20 minutes) |
@@ -193,7 +194,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start, host SER after link-up | within 1.2x of the one-tap model | 0 ppm 0.642x, +50 0.644x, -50 0.659x, +90 0.552x, -90 0.685x; MLSE 0 ppm 1.037x, +90 0.972x | `test_cold_start` |
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
 | Tracking 150,000 cycles, every coefficient but c(m-1) adapting, h2 included | no loss of lock or link, no host error beyond the receiver's, window MSE in a 0.5 dB band, bounds of the test plan | 15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm met: MSE band 0.077, 0.263 and 0.085 dB, phase within -0.78 to +0.22, -0.53 to +1.75 and -0.58 to +0.63 steps, no host or receiver error, no step reversal of any coefficient in tracking; with h1 frozen and lowered by 6 codes in tracking, c(m+2) free to step (47 to 38) with the link held | `test_tracking` |
-| Fault campaign, 20 injections and one kept case | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 23,958 cycles (a forced tap divergence), 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
+| Fault campaign, 20 injections, one kept case and four offset runs (+/-50 and +/-90 ppm, a forced step of one FFE tap in 600 cycles, DFE and MLSE modes) | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 25,226 cycles (forced tap step at -90 ppm; +50 ppm 22,472, -50 ppm 24,649, +90 ppm 16,277), 18,171 for a tap walked to a drawn value, 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
 | Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
 | Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 2,068 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 16,404 / 17,197, -90 6,958 / 10,260 / 11,054; 15 dB on P2: 0 ppm 4,938 / 7,188 / 9,034, +90 15,690 / 18,452 / 19,785, -90 9,290 / 11,284 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
@@ -203,7 +204,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
 | SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
 | SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
-| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any case of the modules named (the cases that fail do so on other criteria) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_bringup_ladder`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `e` |
+| Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any case of the modules named (the cases that fail do so on other criteria) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_bringup_ladder`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `f` |
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets with h2 adapting (manual adaptation), MSE against the MMSE margin, the split against the receiver where the rule fixes it | within the margin | m = 0, 3, 7 and MLSE m = 0 within it; MLSE m = 3 within the MSE margin, its split check missed (a 30 against 35.4 +/- 5.1) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
@@ -564,9 +565,16 @@ Missed targets and open items:
   like the reset set have a level spacing of 153 to 178 LSB on the 15 to 25 dB
   channels once `ADAPT_CTRL.VGA_TARGET` matches the set, but a committed set
   with a very different spacing changes how strict the eye test is.
-- A forced tap that stays diverged past its first restore recovers only
-  through the adaptation timeout, 23,324 cycles in the campaign, against the
-  30,000-cycle bound.
+- A tap pushed off the restored set while the adaptation is off, with the
+  eye closed, the window MSE under its limit and the tap inside its clamps,
+  is restored by the stall of STAGE1 at half the stage timeout (8,192 cycles
+  with the fast-acquire profile). The offset runs of the campaign recover in
+  16,277 to 25,226 cycles, inside the 30,000 but with 4,774 cycles of margin
+  at -90 ppm, and the campaign draws four such runs, one tap each.
+- On the 64-symbol top the -50 and -90 ppm cold starts in DFE mode stall in
+  STAGE1, load P1 and P2 and return to P0. They miss the 20,000-cycle lock on
+  that top with or without the stall, and no full-size cold start stalls
+  (`test_cold_start`).
 - The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
   older than the release RTL, whose changes in that unit are only in form. A
   full-size synthesis of the release RTL (414e728 files) was run beside the
