@@ -565,12 +565,26 @@ Missed targets and open items:
   like the reset set have a level spacing of 153 to 178 LSB on the 15 to 25 dB
   channels once `ADAPT_CTRL.VGA_TARGET` matches the set, but a committed set
   with a very different spacing changes how strict the eye test is.
-- A tap pushed off the restored set while the adaptation is off, with the
-  eye closed, the window MSE under its limit and the tap inside its clamps,
-  is restored by the stall of STAGE1 at half the stage timeout (8,192 cycles
-  with the fast-acquire profile). The offset runs of the campaign recover in
-  16,277 to 25,226 cycles, inside the 30,000 but with 4,774 cycles of margin
-  at -90 ppm, and the campaign draws four such runs, one tap each.
+- The live bank takes forced and faulty steps while the adaptation is off,
+  so a step fault that outlasts a restore leaves the lane in CDR acquisition
+  on the moved set, with the eye closed, the window MSE under its limit and
+  the tap inside its clamps. Such a lane returns only through the stall of
+  STAGE1 at half the stage timeout (8,192 cycles with the fast-acquire
+  profile): worst 25,226 cycles in the campaign (run i1, -90 ppm) and 26,788
+  in a probe of taps 5 to 12 at +/-50 and +/-90 ppm, about 3,200 cycles
+  inside the 30,000-cycle bound. The campaign draws four such runs, one tap
+  each.
+- The stall of STAGE1 restores a set whose eye is still closed at its stall
+  limit while its window MSE falls by less than an eighth per window, even
+  where the eye would have opened before the stage timeout. No cold-start,
+  bring-up, retry, loss, link-slip or tracking case at full size stalls.
+- The divergence guard of `nt_adapt` is armed only by a window MSE at or
+  below `GUARD.MSE_LIMIT`, so after a restore into a set whose MSE stays
+  above the limit it never fires, and the stall or the timeout of STAGE1
+  ends the try.
+- The `nt_seq_progress` proof runs with timeout fields of 0 and 1, at which
+  the STAGE1 timeout comes at or before the smallest stall limit, so no proof
+  covers a stall; `a_stall_closed` and the sequencer model do.
 - On the 64-symbol top the -50 and -90 ppm cold starts in DFE mode stall in
   STAGE1, load P1 and P2 and return to P0. They miss the 20,000-cycle lock on
   that top with or without the stall, and no full-size cold start stalls
