@@ -570,10 +570,10 @@ Missed targets and open items:
   on the moved set, with the eye closed, the window MSE under its limit and
   the tap inside its clamps. Such a lane returns only through the stall of
   STAGE1 at half the stage timeout (8,192 cycles with the fast-acquire
-  profile): worst 25,226 cycles in the campaign (run i1, -90 ppm) and 26,788
-  in a probe of taps 5 to 12 at +/-50 and +/-90 ppm, about 3,200 cycles
-  inside the 30,000-cycle bound. The campaign draws four such runs, one tap
-  each.
+  profile): worst 25,226 cycles in the campaign (run i1, -90 ppm, `make
+  fault-campaign`), 4,774 cycles inside the 30,000-cycle bound. The campaign
+  draws four such runs, one tap each, so other taps and streams at an offset
+  are not measured and may come closer to the bound.
 - The stall of STAGE1 restores a set whose eye is still closed at its stall
   limit while its window MSE falls by less than an eighth per window, even
   where the eye would have opened before the stage timeout. No cold-start,
