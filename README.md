@@ -164,13 +164,14 @@ DFE). The second, not yet complete, is the 212.5 Gb/s mode: the block is
 now 320 symbols wide and carries both rates.
 
 The R106 figures below were measured on the 320-symbol block in R106, in
-the `bash .ci/run` run of 1d669d2. Every case passed or failed as listed,
-and the figures of `test_ser`, `test_ser_closed`, `test_cold_start` and
-`test_latency` read from that run are those of the one-rate 160-symbol block
-case for case, because in R106 the lane is the 160-symbol lane on the lower
-half of every word. The other figures of the table were read from the run of
-a49eb58 on the one-rate block, whose cases passed again in the run of
-1d669d2. The layout and synthesis tables say which revision each row is of.
+the `bash .ci/run` run of f255035. Every case passed or failed as listed,
+and the figures of `test_ser`, `test_ser_closed`, `test_cold_start`,
+`test_latency` and the fault campaign read from that run are those of the
+table. Those of the first four are the figures of the one-rate 160-symbol
+block case for case, because in R106 the lane is the 160-symbol lane on the
+lower half of every word. The other figures of the table were read from the
+run of a49eb58 on the one-rate block, whose cases passed again in the run of
+f255035. The layout and synthesis tables say which revision each row is of.
 The 200 ppm cold start conflicts with the one-step limit of the PI code and
 stays listed as a missed figure, and the known issues list the weaknesses
 that remain.
@@ -208,11 +209,11 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
 | Adaptation from random sets with h2 adapting (manual adaptation), MSE against the MMSE margin, the split against the receiver where the rule fixes it | within the margin | m = 0, 3, 7 and MLSE m = 0 within it; MLSE m = 3 within the MSE margin, its split check missed (a 30 against 35.4 +/- 5.1) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
-| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 97.7 % (294 test cases) | `make coverage` |
-| Cover points of the test plan | every point hit | 179 of 180, among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain and the six points of the DFE span rule; `c_trans_stage1_lol` not hit (known issues) | `make coverage` |
-| Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 39 in CI: 37 killed and M16 waived in the run of a49eb58, M41 (drawn on the transfer) survived there and is killed by the case added for it, run alone | `make mutants` |
+| Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 98.7 % (384 test cases, f255035) | `make coverage` |
+| Cover points of the test plan | every point hit | 197 of 197 (f255035), among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain, the six points of the DFE span rule, the rate change and its meetings, the kept PI code at a lane reset and the STAGE1 stall | `make coverage` |
+| Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 37 in CI: 36 killed and M16 waived in the run of f255035 | `make mutants` |
 | Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | 40.9 minutes (2,453 s) on 1d669d2 beside a layout on two threads and a synthesis; not measured on an unloaded machine or on two cores | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | missed: 49.2 minutes (2,953 s) on f255035 beside two layouts on two threads each and other simulations; not measured on an unloaded machine or on two cores | `make ci` |
 
 The R212 figures measured so far are listed below. The requirements' R212
 figures that are not yet measured are listed in the known issues.
@@ -367,21 +368,16 @@ Icarus (`make netlist-test`, 849 s) and, started from X, leaves reset with
 every control output known (`make netlist-x`, 146 s). The release RTL and
 08a8995 passed the same checks.
 
-`bash .ci/run` on a clean clone of 1d669d2 with an empty HOME on this 8-core
-machine took 2,453 s while the `nt_regs` layout ran on two threads and an
-`nt_rxfe` synthesis beside it: lint 33 s, elab 923 s, formal 389 s, the 364
-test cases 2,065 s and the mutants 2,444 s, side by side, each step's wall
-time in `build/ci-times.txt`. The 127 top-level cases on the full-size top
-took 6,531 s of CPU time and the 128 on the 64-symbol top 403 s. Every test
-case passed or failed as listed except
-`test_commit_bank::test_random_commits`, whose assertion `a_load_copy`
-compared a preset load with the rate of the cycle after it; the assertion was
-corrected after that run (6fab7cf), and the harness then passed
-(`dv/run.py commit`) and the proof `nt_commit` passed again, but the whole
-run was not repeated. Because the test step failed, the run did not write
-its coverage report, and `make coverage-report` on its build gave 99.7 % of
-lines and 98.7 % of branches, and 194 of 195 cover points with the one miss
-listed. Of the 37 mutants 36 were killed and M16 is waived.
+`bash .ci/run` on a clean clone of f255035 with an empty HOME on this 8-core
+machine took 2,953 s while two layouts ran on two threads each and other
+simulations beside them: lint 66 s, elab 1,139 s, formal 631 s, the 384 test
+cases 2,593 s and the mutants 2,943 s, side by side, each step's wall time in
+`build/ci-times.txt`. The full-size top simulated 3,132,331 cycles in 6,324 s
+of CPU time and the 64-symbol top 444,926 cycles in 445 s. Every test case
+passed or failed as listed, the coverage report gave 99.7 % of lines, 98.7 %
+of branches and 197 of 197 cover points, and of the 37 mutants 36 were
+killed and M16 is waived. The earlier two-rate run of 1d669d2 took 2,453 s
+beside one layout and a synthesis.
 
 The one-rate block (a49eb58) took 2,176 s beside a layout on four threads and
 a synthesis.
@@ -460,14 +456,6 @@ Failing tests:
   per word), so in R212 a slip takes the lock away through the eye and
   movement tests, not the balance test.
 
-Cover points not hit:
-
-- `cover:c_trans_stage1_lol`: no case takes the lock away while the sequencer
-  is in STAGE1. Before h2 adapted from reset a closed-loop case lost its lock
-  in STAGE1 unprompted and hit the point, and since then none does. The
-  transition is checked by the sequencer model tests and the progress proof,
-  but no top-level case drives it.
-
 Missed targets and open items:
 
 - The 212.5 Gb/s mode is not complete. Built and run: every unit, the rate
@@ -502,11 +490,11 @@ Missed targets and open items:
 
 - The 200 ppm cold start is a missed figure that waits for the customer's
   ruling on the conflict with the one-step PI limit (failing tests above).
-- CI time: the half hour is not shown on this machine. The two-rate block
-  took 40.9 minutes beside a layout on two threads and a synthesis (tests
-  2,065 s, mutants 2,444 s, elab 923 s), against 36.3 minutes for the
-  one-rate block beside a layout and a synthesis; no run was made on an
-  unloaded machine. Held to two CPUs a release run took 89 minutes, inside
+- CI time: the half hour is not shown on this machine. The run of f255035
+  took 49.2 minutes beside two layouts and other simulations (tests
+  2,593 s, mutants 2,943 s, elab 1,139 s), the earlier two-rate run 40.9
+  minutes beside a layout and a synthesis, and the one-rate block 36.3
+  minutes; no run was made on an unloaded machine. Held to two CPUs a release run took 89 minutes, inside
   the two hours; that run was not repeated since, and an estimate from the
   CPU time of the present tests (about 7,300 s) and mutants puts the
   two-rate block near 100 minutes, with little margin.
