@@ -48,8 +48,10 @@ corner with the constraints below, which are in ``syn/nt.sdc``.
    input and output delay     300 ps      a tenth of the cycle for the neighbouring unit
    input driving cell         BUFx2       a buffered unit output
    output load                2 fF        a short wire and a few gate inputs
-   ``i_rst_n``                false path  unbuffered before placement
    =========================  ==========  ================================================
+
+Every input other than the clock has these delays, ``i_rst_n`` included,
+because ABC buffers the reset net like any other port net.
 
 The timing is taken before placement, with ideal clocks and no wires. The
 layout runs below add the wires, the clock tree and the hold repair.
@@ -211,8 +213,10 @@ one configuration (``syn/pnr/config.mk``) and one constraint file
 script, places it at 45 % utilization (lower for the two port-limited units
 below), builds the clock tree, repairs setup and hold at the slow (WC) and
 fast (BC) corners and routes it. At the end of
-the flow ``syn/pnr/corners.tcl`` counts the routed signal nets and reports the
-worst setup and hold slack at each corner with the extracted parasitics, and
+the flow ``syn/pnr/corners.tcl`` counts the routed signal nets, reports the
+worst setup and hold slack at each corner with the extracted parasitics, the
+port hold slack against each corner's own figures and the insertion delay of
+the clock tree (Section Constraints), and
 ``make pnr-report`` prints the figures with ``syn/pnr/report.py``, which fails
 on a missing report or section and on any miss of the targets below.
 
@@ -225,7 +229,10 @@ which must have a wire.
 Constraints
 -----------
 
-The layout constraints differ from the synthesis constraints as listed below.
+The layout constraints (``syn/pnr/constraint.sdc``) keep the clock, the
+driving cell and the load of the synthesis constraints and differ from them as
+listed below. Every input other than the clock is constrained alike,
+``i_rst_n`` included.
 
 .. table:: Layout constraints
 
@@ -236,9 +243,54 @@ The layout constraints differ from the synthesis constraints as listed below.
    hold uncertainty           10 ps       jitter cancels on one edge, the propagated tree
                                           gives the skew
    input and output maximum   600 ps      a fifth of the cycle for the neighbouring unit
-   input and output minimum   350 ps      the neighbour's flops sit on the same clock tree
-   ``i_rst_n``                timed       the flow buffers the reset
+   input minimum              106.8 ps    the launching flop of the neighbour, fast corner
+   output minimum             -328.1 ps   the capturing flop of the neighbour, slow corner
    =========================  ==========  ==================================================
+
+The minimum delays model the flop of the neighbouring unit on a clock tree of
+its own, whose root is at the same time as the clock port of the unit. An
+input is launched at the smallest insertion delay of that tree plus the
+shortest clock-to-Q of the flop, and an output must arrive after the largest
+insertion delay plus the hold time, so the output minimum is negative. The
+figures at each corner are given below. The flop is DFFHQx4, the only flop
+that the flow maps to, and its clock-to-Q and hold time are read from the
+ASAP7 RVT Liberty of the corner (SEQ, SS for WC and FF for BC) at a clock
+transition of 20 ps, the clock-to-Q at the smallest load of the table (1.44 fF)
+and the hold time at the fastest data transition (5 ps), each the worse of
+rise and fall.
+
+.. table:: Neighbour flop figures per corner
+
+   ===================================  ==========  ==========  ===============================
+   Figure                               WC          BC          Source
+   ===================================  ==========  ==========  ===============================
+   smallest insertion delay             110.1 ps    56.5 ps     ``nt_seq`` tree, routed
+   largest insertion delay              304.3 ps    218.4 ps    ``nt_mon`` 32-symbol tree, CTS
+   clock-to-Q, shortest                 98.1 ps     50.3 ps     DFFHQx4 Liberty
+   hold time                            23.8 ps     11.5 ps     DFFHQx4 Liberty
+   input minimum                        208.2 ps    106.8 ps    smallest insertion + clock-to-Q
+   output minimum                       -328.1 ps   -229.9 ps   -(largest insertion + hold)
+   ===================================  ==========  ==========  ===============================
+
+The insertion delays are those of the layout forms. ``nt_seq`` has the smallest
+tree of any unit (219 flops, three buffer levels), so its earliest flop clock
+bounds the launch of an input from below. The 32-symbol ``nt_mon`` (3,818
+flops, four levels) was the largest tree measured when the figures were set,
+read after clock tree synthesis with placement parasitics, and its latest flop
+clock bounds the capture of an output from above. ``syn/pnr/corners.tcl``
+also reports the largest insertion delay of every layout, and Section Results
+compares them with the figure above. At full size the trees are deeper than in
+any layout form.
+
+The flow reads one constraint file for both corners (``CORNERS`` in
+``syn/pnr/config.mk``), and OpenSTA gives a port delay no corner. Separate
+constraints per corner would need a mode per corner, which the stock flow does
+not define. Both corners therefore check the ports against the bound that is
+the harder one for each check, the input minimum of the fast corner and the
+output minimum of the slow corner. ``syn/pnr/corners.tcl`` reports in addition
+the worst hold slack of the paths from the inputs and to the outputs against
+the figures of each corner's own column, and ``make pnr-report`` prints them
+for information. The targets are the slacks against the bound.
 
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
 ``nt_cdr`` have more ports than the die edge of their cells holds at 45 %

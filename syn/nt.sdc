@@ -13,7 +13,8 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 # Jitter and clock tree variation
 set_clock_uncertainty 50.0 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
+# The reset is a data input, because ABC buffers it with the other ports
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk $data_inputs
 set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
@@ -21,6 +22,3 @@ set_output_delay -min $io_min -clock clk [all_outputs]
 # Unit inputs come from buffered flops, and outputs drive a short wire
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
-
-# The reset is unbuffered before placement, so it is not timed here
-set_false_path -from [get_ports i_rst_n]

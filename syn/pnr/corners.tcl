@@ -51,4 +51,33 @@ foreach corner $::env(CORNERS) {
     puts $out "corner $corner $check $slack endpoint $endpoint"
   }
 }
+
+# -----------------------------------------------------------------------------
+# Port hold against each corner's own neighbour figures
+# -----------------------------------------------------------------------------
+# The constraint file is read again for its per-corner figures, which replace
+# the bound of both corners here.
+source $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+foreach corner $::env(CORNERS) {
+  set_input_delay -min $input_min($corner) -clock clk [all_inputs -no_clocks]
+  set_output_delay -min $output_min($corner) -clock clk [all_outputs]
+  foreach {side ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    set option [expr {$side eq "input" ? "-from" : "-to"}]
+    set paths [find_timing_paths -path_delay min $option $ports -scenes $corner -sort_by_slack]
+    if {[llength $paths] == 0} {
+      puts $out "corner $corner $side hold none"
+      continue
+    }
+    set path [lindex $paths 0]
+    set slack [sta::format_time [$path slack] 1]
+    puts $out "corner $corner $side hold $slack endpoint [get_full_name [$path pin]]"
+  }
+}
 close $out
+
+# Insertion delay of the tree per corner
+file delete -force $::env(REPORTS_DIR)/6_clock_latency.rpt
+foreach corner $::env(CORNERS) {
+  report_clock_latency -scenes $corner -digits 1 >> $::env(REPORTS_DIR)/6_clock_latency.rpt
+}

@@ -10,6 +10,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+SIDES = ("input", "output")
 
 
 def fail(message):
@@ -45,7 +46,15 @@ def corner_report(path):
             if not match:
                 fail(f"no {check} slack at corner {corner} in {path}")
             slack[corner, check] = (float(match.group(1)), match.group(2))
-    return nets, routed, slack
+    ports = {}
+    for corner in CORNERS:
+        for side in SIDES:
+            match = re.search(rf"^corner {corner} {side} hold (none|-?[\d.]+)(?: endpoint (\S+))?$",
+                              text, re.M)
+            if not match:
+                fail(f"no {side} port hold slack at corner {corner} in {path}")
+            ports[corner, side] = match.groups()
+    return nets, routed, slack, ports
 
 
 def main():
@@ -55,7 +64,7 @@ def main():
     logs = work / "logs" / "asap7" / name / "base"
     reports = work / "reports" / "asap7" / name / "base"
 
-    nets, routed, slack = corner_report(reports / "6_corners.rpt")
+    nets, routed, slack, ports = corner_report(reports / "6_corners.rpt")
     drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     cells = int(metric(logs / "6_report.json", "finish__design__instance__count__stdcell"))
     area = float(metric(logs / "6_report.json", "finish__design__instance__area__stdcell"))
@@ -74,6 +83,13 @@ def main():
             print(f"  {check:5s} {corner}         {value:+9.1f} ps  {endpoint}")
             if value < 0:
                 misses.append(f"negative {check} slack at {corner}")
+    # Port hold against each corner's own neighbour figures, for information;
+    # the checks above hold the ports to the bound of both corners
+    for corner in CORNERS:
+        for side in SIDES:
+            value, endpoint = ports[corner, side]
+            figure = "none" if value == "none" else f"{float(value):+9.1f} ps  {endpoint}"
+            print(f"  {side:6s} {corner} own   {figure}")
     print(f"  cells            {cells:,d}")
     print(f"  area             {area:,.1f} um2")
     if misses:
