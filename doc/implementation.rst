@@ -244,7 +244,7 @@ listed below. Every input other than the clock is constrained alike,
                                           gives the skew
    input and output maximum   600 ps      a fifth of the cycle for the neighbouring unit
    input minimum              106.8 ps    the launching flop of the neighbour, fast corner
-   output minimum             -328.1 ps   the capturing flop of the neighbour, slow corner
+   output minimum             -146.0 ps   the capturing flop of the neighbour, slow corner
    =========================  ==========  ==================================================
 
 The minimum delays model the flop of the neighbouring unit on a clock tree of
@@ -265,22 +265,26 @@ rise and fall.
    Figure                               WC          BC          Source
    ===================================  ==========  ==========  ===============================
    smallest insertion delay             110.1 ps    56.5 ps     ``nt_seq`` tree, routed
-   largest insertion delay              304.3 ps    218.4 ps    ``nt_mon`` 32-symbol tree, CTS
+   largest insertion delay              122.2 ps    63.3 ps     ``nt_seq`` tree, routed
    clock-to-Q, shortest                 98.1 ps     50.3 ps     DFFHQx4 Liberty
    hold time                            23.8 ps     11.5 ps     DFFHQx4 Liberty
    input minimum                        208.2 ps    106.8 ps    smallest insertion + clock-to-Q
-   output minimum                       -328.1 ps   -229.9 ps   -(largest insertion + hold)
+   output minimum                       -146.0 ps   -74.8 ps    -(largest insertion + hold)
    ===================================  ==========  ==========  ===============================
 
-The insertion delays are those of the layout forms. ``nt_seq`` has the smallest
-tree of any unit (219 flops, three buffer levels), so its earliest flop clock
-bounds the launch of an input from below. The 32-symbol ``nt_mon`` (3,818
-flops, four levels) was the largest tree measured when the figures were set,
-read after clock tree synthesis with placement parasitics, and its latest flop
-clock bounds the capture of an output from above. ``syn/pnr/corners.tcl``
-also reports the largest insertion delay of every layout, and Section Results
-compares them with the figure above. At full size the trees are deeper than in
-any layout form.
+The insertion delays are those of the routed ``nt_seq`` (219 flops, three
+buffer levels), the smallest tree of any unit, whose root is the clock port of
+the unit. Its earliest flop clock bounds the launch of an input from below, so
+the input figure is the pessimistic one for every neighbour. For an output the
+deeper tree of a larger neighbour is the pessimistic side, and the trees of the
+larger layout forms are deeper: the 32-symbol ``nt_mon`` (3,818 flops, four
+levels) reaches 304.3 ps at WC and 218.4 ps at BC after clock tree synthesis.
+The output figure therefore assumes a neighbour whose flops are clocked no
+later than those of ``nt_seq``, which holds where the clock ports of the units
+are balanced for equal insertion at the flops. With the figure of the
+``nt_mon`` tree (-328.1 ps at both corners), the hold repair of ``nt_seq``
+reaches its buffer limit with -137.5 ps left on its outputs. ``syn/pnr/corners.tcl``
+reports the insertion delay of every layout, and Section Results lists them.
 
 The flow reads one constraint file for both corners (``CORNERS`` in
 ``syn/pnr/config.mk``), and OpenSTA gives a port delay no corner. Separate

@@ -17,8 +17,8 @@ set io_max       600.0
 # each corner.
 set insertion_min(WC) 110.1
 set insertion_min(BC) 56.5
-set insertion_max(WC) 304.3
-set insertion_max(BC) 218.4
+set insertion_max(WC) 122.2
+set insertion_max(BC) 63.3
 set clock_to_q(WC)    98.1
 set clock_to_q(BC)    50.3
 set hold_time(WC)     23.8
