@@ -48,5 +48,9 @@ export PLACE_DENSITY       = $(or $(PLACE_DENSITY_$(DESIGN_NICKNAME)),0.55)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 
+# Hold is repaired to 20 ps before routing, because the routed wires of an
+# output path moved its hold slack by up to 10.5 ps after the last repair.
+export HOLD_SLACK_MARGIN   = 20
+
 # Routed nets and slack per corner, for syn/pnr/report.py
 export POST_FINAL_REPORT_TCL = $(NT_ROOT)/syn/pnr/corners.tcl

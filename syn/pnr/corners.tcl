@@ -6,6 +6,7 @@
 # parasitics loaded, or alone through the flow's run target on a finished
 # layout, where it loads them itself.
 source $::env(SCRIPTS_DIR)/load.tcl
+set constraints [file join [file dirname [info script]] constraint.sdc]
 set stage [expr {[info exists ::env(NT_STAGE)] ? $::env(NT_STAGE) : "6_final"}]
 load_design $stage.odb $stage.sdc
 set spef $::env(RESULTS_DIR)/$stage.spef
@@ -14,6 +15,11 @@ if {[file exists $spef]} {
 } else {
   estimate_parasitics -placement
 }
+# With NT_RETIME set, a layout made under other port constraints is timed
+# against the constraint file as it is now
+if {[info exists ::env(NT_RETIME)] && $::env(NT_RETIME) ne ""} {
+  source $constraints
+}
 set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
@@ -21,6 +27,9 @@ set_propagated_clock [all_clocks]
 # -----------------------------------------------------------------------------
 set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
 puts $out "stage $stage parasitics [expr {[file exists $spef] ? "spef" : "placement"}]"
+if {[info exists ::env(NT_RETIME)] && $::env(NT_RETIME) ne ""} {
+  puts $out "retimed against [file tail $constraints]"
+}
 
 # Signal nets with two or more terminals, and those with a routed wire
 set nets 0
@@ -57,7 +66,7 @@ foreach corner $::env(CORNERS) {
 # -----------------------------------------------------------------------------
 # The constraint file is read again for its per-corner figures, which replace
 # the bound of both corners here.
-source $::env(SDC_FILE)
+source $constraints
 set_propagated_clock [all_clocks]
 foreach corner $::env(CORNERS) {
   set_input_delay -min $input_min($corner) -clock clk [all_inputs -no_clocks]
