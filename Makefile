@@ -100,10 +100,11 @@ PARAMS    ?=
 BOXES     ?=
 SPLIT     ?=
 THROUGH   ?=
+CONE      ?=
 SPACE     := $(subst ,, )
-SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst $(SPACE),,$(subst =,,$(subst -G ,_,$(PARAMS))))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))
+SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst $(SPACE),,$(subst =,,$(subst -G ,_,$(PARAMS))))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))$(if $(CONE),_cone)
 SYN_ENV    = NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" \
-             NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)"
+             NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" NT_CONE="$(CONE)"
 SYN_TIME   = /usr/bin/time -f "%M kB peak, %e s" -o
 SYN_LIBS   = $(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)
 
@@ -133,6 +134,24 @@ synth-link: $(BUILD)/lib/.done
 	  $(SYN_TIME) $(SYN_LINKED)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_LINKED)/sta.log
 	@echo "nt_top" > $(SYN_LINKED)/config.txt
 	$(PYTHON) syn/table.py $(SYN_LINKED)
+
+# The lane reset at full size, from restart_r in nt_regs through the top
+# level's own logic to the flops of every unit, timed as one design. The units
+# in RESET_CONES are too large to synthesize whole at full size here and are
+# linked as the cone of their reset input (make synth UNIT=<unit> CONE=i_rst_n).
+RESET_CONES := nt_rxfe nt_ffe nt_lbdfe nt_mlse
+RESET_UNITS := nt_seq nt_adapt nt_tx nt_dec nt_cdr nt_mon
+RESET_PINS  := u_seq u_adapt u_tx u_rxfe u_ffe u_lbdfe u_mlse u_dec u_cdr u_mon
+SYN_RESET    = $(BUILD)/syn/nt_top_reset
+
+.PHONY: synth-reset
+synth-reset: $(BUILD)/lib/.done
+	@mkdir -p $(SYN_RESET)
+	NT_TOP=nt_top NT_OUT=$(SYN_RESET) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
+	NT_NETLISTS="$(foreach run,nt_top_own nt_regs $(RESET_UNITS) $(addsuffix _cone,$(RESET_CONES)),$(BUILD)/syn/$(run)/netlist.v)" \
+	NT_THROUGH="u_regs/o_restart $(foreach unit,$(RESET_PINS),u_regs/o_restart,$(unit)/i_rst_n)" \
+	  $(SYN_TIME) $(SYN_RESET)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_RESET)/sta.log
+	@grep -H "^Startpoint\|slack" $(SYN_RESET)/through.txt
 
 ifeq ($(UNIT),)
 # One unit at a time, because the largest take about half the memory

@@ -24,10 +24,20 @@ report_checks -path_delay max -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
 
-# Worst path through each pin in NT_THROUGH, for paths that cross units
+# Worst path through each pin in NT_THROUGH, for paths that cross units. An
+# entry of pins joined by commas is a path through each of them in turn.
 if {[info exists ::env(NT_THROUGH)]} {
   file delete -force $out/through.txt
-  foreach pin $::env(NT_THROUGH) {
-    report_checks -path_delay max -through [get_pins $pin] -fields {fanout} -digits 1 >> $out/through.txt
+  foreach entry $::env(NT_THROUGH) {
+    set through {}
+    foreach pin [split $entry ","] {
+      lappend through -through [get_pins $pin]
+    }
+    report_checks -path_delay max {*}$through -fields {fanout} -digits 1 >> $out/through.txt
   }
+}
+
+# Worst path from the reset, which the flow buffers like any other input
+if {[llength [get_ports -quiet i_rst_n]] > 0} {
+  report_checks -path_delay max -from [get_ports i_rst_n] -fields {fanout} -digits 1 > $out/reset.txt
 }

@@ -26,6 +26,33 @@ eval read_slang -F $filelist --top $top $params $box_args $keep_args --unroll-li
 hierarchy -top $top
 
 # -----------------------------------------------------------------------------
+# Fan-out cone of one input
+# -----------------------------------------------------------------------------
+# With NT_CONE set to an input, only the logic from that input to the flops
+# it reaches is kept, so a unit too large to synthesize whole at full size
+# can still have that input timed at full size. The other inputs of the cone
+# become ports without a driver in the linked design, the flop outputs become
+# ports so that the flops are kept, and the outputs outside the cone are left
+# without a driver.
+set cone [expr {[info exists ::env(NT_CONE)] ? $::env(NT_CONE) : ""}]
+if {$cone ne ""} {
+  yosys proc
+  flatten
+  opt_clean
+  memory
+  dffunmap
+  select -set cone w:$cone %coe*
+  select -set ends @cone %co1 t:\$dff t:\$mem* %u %i
+  select -set state @ends %co1 w:* %i
+  delete c:* @cone @ends %u %d
+  setundef -undriven -expose w:* o:* %d
+  setattr -set keep 1 @state
+  expose @state
+  opt_clean
+  tee -o $out/cone.txt stat
+}
+
+# -----------------------------------------------------------------------------
 # One module of a split unit
 # -----------------------------------------------------------------------------
 # A unit too large for one run is split at its module boundaries. Every run
