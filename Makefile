@@ -149,7 +149,7 @@ synth-reset: $(BUILD)/lib/.done
 	@mkdir -p $(SYN_RESET)
 	NT_TOP=nt_top NT_OUT=$(SYN_RESET) NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" \
 	NT_NETLISTS="$(foreach run,nt_top_own nt_regs $(RESET_UNITS) $(addsuffix _cone,$(RESET_CONES)),$(BUILD)/syn/$(run)/netlist.v)" \
-	NT_THROUGH="u_regs/o_restart $(foreach unit,$(RESET_PINS),u_regs/o_restart,$(unit)/i_rst_n)" \
+	NT_THROUGH="u_regs/o_restart $(foreach unit,$(RESET_PINS),u_regs/o_restart,$(unit)/i_*rst_n,$(unit)/*/D)" \
 	  $(SYN_TIME) $(SYN_RESET)/sta_usage.txt sta -no_init -exit syn/sta.tcl > $(SYN_RESET)/sta.log
 	@grep -H "^Startpoint\|slack" $(SYN_RESET)/through.txt
 

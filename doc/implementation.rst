@@ -75,6 +75,26 @@ and every path between units is timed from flop to flop with its actual
 drivers and loads. Note that each unit was mapped on its own, with its port
 nets sized for a BUFx2 driver and a 2 fF load.
 
+The lane reset (``i_rst_n`` and not ``restart``) is driven by the flop
+``restart_r`` of ``nt_regs_rate`` for one cycle at each rate change, and in
+the top level it reaches the reset input of every unit but ``nt_regs``.
+``make synth-reset`` times it at full size as one design. It links the
+full-size netlists of ``nt_regs``, of the top level's own logic (``make synth
+UNIT=nt_top BOXES=...``) and of ``nt_seq``, ``nt_adapt``, ``nt_tx``,
+``nt_dec``, ``nt_cdr`` and ``nt_mon``, and reports for each unit the worst
+path from ``restart_r`` through the unit's reset input to a flop of the unit.
+``nt_rxfe``, ``nt_ffe``, ``nt_lbdfe`` and ``nt_mlse`` are too large to
+synthesize whole at 320 symbols on a shared machine, so each is linked as the
+fan-out cone of its reset input (``make synth UNIT=<unit> CONE=i_rst_n``). That
+run elaborates the whole unit at full size, keeps the logic from ``i_rst_n``
+to the flops it reaches and those flops, makes the other inputs of that logic
+ports without a driver and maps the rest with the script above. The cone has
+the full fan-out of the reset, so ABC buffers it as in the whole unit, but it
+is mapped without the logic beside it. On the units synthesized both ways
+(``nt_seq``, ``nt_dec``, ``nt_cdr``, ``nt_tx`` and ``nt_mon``) the cone gave
+between 20.1 ps less and 155.3 ps more slack from ``i_rst_n`` than the whole
+unit, so a cone figure is read with that error.
+
 Results
 -------
 
@@ -181,6 +201,68 @@ comparison with the host word, the reduction of the 320 mismatch bits and the
 error count limit. In the linked top level, with ``nt_mon`` mapped in one run,
 the worst path through the loss of lock has +1,603.9 ps.
 
+Two-rate block at full size
+---------------------------
+
+The units of the two-rate block synthesized at 320 symbols with the current
+constraints, in which ``i_rst_n`` is timed as an input, are listed below
+(``make synth UNIT=<unit>``). The RTL is that of 1e5d02c, except ``nt_seq``,
+which is that of 41cf571. The last column is the worst slack from
+``i_rst_n`` with its input delay of 300 ps. In every unit the worst path is
+elsewhere, so timing the reset left each worst slack as it was.
+
+.. table:: Synthesis at 320 symbols with the reset timed
+
+   ==============  ========  =======  =========  ===========  ================
+   Unit            Run       Cells    Area um2   Worst slack  From ``i_rst_n``
+   ==============  ========  =======  =========  ===========  ================
+   nt_seq          full      1,542    211        +1,614.4 ps  +2,372.9 ps
+   nt_regs         full      11,230   1,504      +1,902.8 ps  +1,930.4 ps
+   nt_dec          full      7,013    928        +2,057.3 ps  +2,547.3 ps
+   nt_cdr          full      8,764    1,135      +1,334.9 ps  +2,455.8 ps
+   nt_tx           full      101,221  11,558     +330.2 ps    +2,060.4 ps
+   nt_mon          full      123,130  17,086     +707.6 ps    +2,184.7 ps
+   nt_adapt        full      127,087  17,063     +330.8 ps    +2,244.3 ps
+   nt_top          own       2,434    212        +2,261.5 ps  +2,261.5 ps
+   ==============  ========  =======  =========  ===========  ================
+
+The own logic of the two-rate top level holds the gates that clear the DAC
+word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
+outputs that it holds low in reset.
+
+The lane reset was timed at full size by ``make synth-reset`` on the same RTL.
+Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the slow corner),
+runs through the inverter, the buffers and the AND gate of the top level's
+own logic to the reset inputs of the units (282.4 ps), and then through the
+buffer tree of each unit to its flops. The worst slack per unit is listed
+below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
+
+.. table:: Lane reset from ``restart_r`` to the flops of each unit (``make synth-reset``)
+
+   ==========  ==================================  ===========
+   Unit        Netlist                             Worst slack
+   ==========  ==================================  ===========
+   nt_seq      whole, 320                          +2,377.2 ps
+   nt_adapt    whole, 320                          +2,248.0 ps
+   nt_tx       whole, 320                          +2,224.4 ps
+   nt_rxfe     reset cone, 320                     +2,299.2 ps
+   nt_lbdfe    reset cone, 320                     +2,584.6 ps
+   nt_mlse     reset cone, 320                     +2,516.5 ps
+   nt_dec      whole, 320                          +2,554.8 ps
+   nt_cdr      whole, 320                          +2,271.0 ps
+   nt_mon      whole, 320                          +2,188.5 ps
+   nt_ffe      reset cone, 64, alone               +2,437.8 ps
+   ==========  ==================================  ===========
+
+The worst path of the lane reset to a block output ends at ``o_tx_ready``
+with +2,018.9 ps. The reset cone of ``nt_ffe`` at 320 symbols did not fit in
+the memory left beside the layouts (it stopped at 9 GB in the memory pass),
+so ``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
+tail, whose widths do not depend on ``N_SYM``, and at 32 and 64 symbols it
+has the same 328 flops and the same slack from ``i_rst_n``, timed alone with
+the input delay of 300 ps, which is later than the 282.4 ps at which the lane
+reset reaches the other units.
+
 Pipelining for timing
 ---------------------
 
@@ -212,7 +294,10 @@ one configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/constraint.sdc``). The flow synthesizes the unit again with its own
 script, places it at 45 % utilization (lower for the two port-limited units
 below), builds the clock tree, repairs setup and hold at the slow (WC) and
-fast (BC) corners and routes it. At the end of
+fast (BC) corners and routes it. Hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), because the routed wires of a path to an output can
+take about 10 ps of hold slack after the last repair, which runs on the
+global routes. At the end of
 the flow ``syn/pnr/corners.tcl`` counts the routed signal nets, reports the
 worst setup and hold slack at each corner with the extracted parasitics, the
 port hold slack against each corner's own figures and the insertion delay of

@@ -41,6 +41,11 @@ PLACE_DENSITY_nt_lbdfe_12  = 0.45
 IO_PLACER_H_nt_regs        = M4 M6
 IO_PLACER_V_nt_regs        = M5 M7
 
+# At 320 symbols nt_cdr has 4,624 ports, past the 3,108 slots of its die on
+# M4 and M5 at 27 %, so its pins also use M6 and M7, as for nt_regs.
+IO_PLACER_H_nt_cdr         = M4 M6
+IO_PLACER_V_nt_cdr         = M5 M7
+
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NICKNAME)),45)
 export IO_PLACER_H         = $(or $(IO_PLACER_H_$(DESIGN_NICKNAME)),M4)
 export IO_PLACER_V         = $(or $(IO_PLACER_V_$(DESIGN_NICKNAME)),M5)
