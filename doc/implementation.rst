@@ -230,9 +230,16 @@ The own logic of the two-rate top level holds the gates that clear the DAC
 word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
 outputs that it holds low in reset.
 
-The lane reset was timed at full size by ``make synth-reset`` on the same RTL.
+The lane reset was timed at full size on the same RTL, without ``nt_ffe``, as
+below.
+
+.. code-block:: sh
+
+   make synth-reset RESET_CONES="nt_rxfe nt_lbdfe nt_mlse" \
+     RESET_PINS="u_seq u_adapt u_tx u_rxfe u_lbdfe u_mlse u_dec u_cdr u_mon"
+
 Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the slow corner),
-runs through the inverter, the buffers and the AND gate of the top level's
+runs through an inverter, a buffer and the AND gate of the top level's
 own logic to the reset inputs of the units (282.4 ps), and then through the
 buffer tree of each unit to its flops. The worst slack per unit is listed
 below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
@@ -255,9 +262,10 @@ below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
    ==========  ==================================  ===========
 
 The worst path of the lane reset to a block output ends at ``o_tx_ready``
-with +2,018.9 ps. The reset cone of ``nt_ffe`` at 320 symbols did not fit in
-the memory left beside the layouts (it stopped at 9 GB in the memory pass),
-so ``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
+with +2,018.9 ps. The reset cone of ``nt_ffe`` at 320 symbols was not finished,
+because the memory pass, which maps its delay arrays to flops before the cone
+is cut, did not end within 17 minutes at 6.7 GB beside the layouts, so
+``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
 tail, whose widths do not depend on ``N_SYM``, and at 32 and 64 symbols it
 has the same 328 flops and the same slack from ``i_rst_n``, timed alone with
 the input delay of 300 ps, which is later than the 282.4 ps at which the lane
@@ -382,15 +390,14 @@ the figures of each corner's own column, and ``make pnr-report`` prints them
 for information. The targets are the slacks against the bound.
 
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
-``nt_cdr`` have more ports than the die edge of their cells holds at 45 %
-(2,768 and 1,920 slots), and the pin placement stops with an error there.
-``nt_cdr`` is placed at a lower utilization, which sizes the die for its
-ports. A die sized in the same way for the ports of ``nt_regs`` (10 %, a side
-of 139.6 um) ran out of memory in detailed routing, so its pins are placed on
-M4 and M6 at the left and right edges and on M5 and M7 at the top and bottom.
-The two upper layers add 0.75 times the slots per micron of edge, which lets
-the die shrink to a third of the area with the same share of spare slots.
-Their cells are not changed. The two units are listed below.
+``nt_cdr`` have more ports than the die edge of their cells holds at 45 %,
+and the pin placement stops with an error there. A die sized for the ports
+of ``nt_regs`` on M4 and M5 alone (10 %, a side of 139.6 um) ran out of memory
+in detailed routing, so the pins of both units are placed on M4 and M6 at the
+left and right edges and on M5 and M7 at the top and bottom, at a lower
+utilization. The two upper layers add 0.75 times the slots per micron of edge,
+which lets the die shrink to a third of the area with the same share of spare
+slots. Their cells are not changed. The two units are listed below.
 
 .. table:: Pin placement of port-limited units
 
@@ -398,8 +405,11 @@ Their cells are not changed. The two units are listed below.
    Unit        Pins   Layers      Utilization  Slots  Die side
    ==========  =====  ==========  ===========  =====  ========
    nt_regs     5,434  M4 to M7    32 %         5,776  80.9 um
-   nt_cdr      2,356  M4, M5      27 %         2,452  60.3 um
+   nt_cdr      4,624  M4 to M7    27 %         5,424  76.0 um
    ==========  =====  ==========  ===========  =====  ========
+
+The ``nt_regs`` row is its 160-symbol layout. At 320 symbols it has 5,477
+ports.
 
 Forms
 -----
@@ -463,10 +473,58 @@ short OpenSTA script of the same constraints.
 Results
 -------
 
-The results are listed below (``make pnr-report UNIT=<unit>``, with
-``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced form, for example
-``PNR_SIZE=4 PNR_PARAMS="BLK 4"`` for ``nt_mlse``). Slack is given in
-picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
+The layouts made with the current constraints are listed below (``make
+pnr-report UNIT=<unit>``, with ``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced
+form, for example ``PNR_SIZE=4 PNR_PARAMS="BLK 2"`` for ``nt_mlse``). Slack is
+given in picoseconds at 3011.8 ps, the commit is that of the RTL of the unit,
+and the run time is that of the flow on two threads beside simulations.
+
+.. table:: Layout results with the current constraints
+
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   Unit        Form              RTL      Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Insertion
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   nt_seq      full              41cf571  2,208        0    +1,557.5  +40.1    +1,671.3  +9.6     2,259   122.4
+   nt_tx       32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
+   nt_lbdfe    12, SEG 6         ece4469  50,036       0    +429.6    +39.6    +1,502.6  +8.9     51,974  279.2
+   nt_cdr      full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
+   nt_dec      full              ece4469  12,536       0    +1,312.4  +51.6    +1,528.3  +2.4     11,745  134.5
+   nt_mlse     4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+
+The last column is the largest insertion delay of the clock tree at WC, in
+picoseconds. Every row meets the targets. The port hold slack against each
+corner's own figures (Section Constraints) is positive in every row, and its
+smallest value is that of ``nt_tx`` at BC, +53.6 ps on an input.
+
+``nt_cdr`` is the unit that keeps its phase through the lane reset
+(21a4b8f), with its pins on M4 to M7 (Section Constraints), and ``nt_seq`` is
+the unit of the recovery RTL (41cf571). The first run of ``nt_seq``, with the
+hold repaired to a margin of 0, met every target but BC hold (-10.5 ps on
+``o_rollbacks[3]``), which the margin of 20 ps removed. ``nt_tx``, ``nt_dec``
+and ``nt_mlse`` were laid out from ece4469. The ``nt_dec`` and ``nt_mlse`` RTL
+of ece4469 is that of 1e5d02c, and ``make eqy UNIT=nt_tx REV=1e5d02c
+PNR_SIZE=32`` proves the ``nt_tx`` RTL of the two commits equivalent at the
+form (354 partitions, 141 s).
+
+``nt_lbdfe`` was laid out from ece4469, whose ``nt_lbdfe`` RTL is that of
+1e5d02c, with an output minimum of -328.1 ps, which is harder on hold than the
+current -146.0 ps, and with the hold margin at 0. ``syn/pnr/corners.tcl``
+timed the routed design against the current constraints (``NT_RETIME``).
+Against its own constraints the layout had -49.4 ps of BC hold on
+``o_dec[8]``. The hold repair after clock tree synthesis inserted 7,462
+buffers in ``nt_lbdfe`` and 508 in ``nt_tx``.
+
+The other forms have no finished layout with the current constraints.
+``nt_ffe`` (4 symbols, ``PHASE_GROUP`` 4) was placed from ece4469 with the
+output minimum of -328.1 ps, its clock tree built (five buffer levels) and its
+hold repaired with 5,931 buffers, but its detailed routing was not finished.
+``nt_rxfe``, ``nt_mon``, ``nt_regs`` and ``nt_adapt`` were not laid out with
+the current constraints.
+
+The layouts below were made with the earlier constraints, a minimum delay of
++350 ps on every port and no driving cell or load, and their hold figures do
+not carry over to the current constraints.
 
 .. table:: Layout results
 
@@ -680,8 +738,9 @@ others keep their form.
    ==========  ===========================================  ========================================
 
 ``nt_mlse`` is laid out in smaller blocks rather than by sub-module, and the
-tail rate mux is part of the form. The two-rate forms laid out so far are
-listed below (``make pnr-report``), at the same targets as the earlier table.
+tail rate mux is part of the form. The two-rate forms laid out with the
+earlier constraints are listed below (``make pnr-report``), at the same
+targets as the earlier table.
 
 .. table:: Layout results of the two-rate block
 
