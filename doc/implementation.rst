@@ -48,8 +48,10 @@ corner with the constraints below, which are in ``syn/nt.sdc``.
    input and output delay     300 ps      a tenth of the cycle for the neighbouring unit
    input driving cell         BUFx2       a buffered unit output
    output load                2 fF        a short wire and a few gate inputs
-   ``i_rst_n``                false path  unbuffered before placement
    =========================  ==========  ================================================
+
+Every input other than the clock has these delays, ``i_rst_n`` included,
+because ABC buffers the reset net like any other port net.
 
 The timing is taken before placement, with ideal clocks and no wires. The
 layout runs below add the wires, the clock tree and the hold repair.
@@ -72,6 +74,26 @@ as one design. The constraints then apply at the ports of the top level only,
 and every path between units is timed from flop to flop with its actual
 drivers and loads. Note that each unit was mapped on its own, with its port
 nets sized for a BUFx2 driver and a 2 fF load.
+
+The lane reset (``i_rst_n`` and not ``restart``) is driven by the flop
+``restart_r`` of ``nt_regs_rate`` for one cycle at each rate change, and in
+the top level it reaches the reset input of every unit but ``nt_regs``.
+``make synth-reset`` times it at full size as one design. It links the
+full-size netlists of ``nt_regs``, of the top level's own logic (``make synth
+UNIT=nt_top BOXES=...``) and of ``nt_seq``, ``nt_adapt``, ``nt_tx``,
+``nt_dec``, ``nt_cdr`` and ``nt_mon``, and reports for each unit the worst
+path from ``restart_r`` through the unit's reset input to a flop of the unit.
+``nt_rxfe``, ``nt_ffe``, ``nt_lbdfe`` and ``nt_mlse`` are too large to
+synthesize whole at 320 symbols on a shared machine, so each is linked as the
+fan-out cone of its reset input (``make synth UNIT=<unit> CONE=i_rst_n``). That
+run elaborates the whole unit at full size, keeps the logic from ``i_rst_n``
+to the flops it reaches and those flops, makes the other inputs of that logic
+ports without a driver and maps the rest with the script above. The cone has
+the full fan-out of the reset, so ABC buffers it as in the whole unit, but it
+is mapped without the logic beside it. On the units synthesized both ways
+(``nt_seq``, ``nt_dec``, ``nt_cdr``, ``nt_tx`` and ``nt_mon``) the cone gave
+between 20.1 ps less and 155.3 ps more slack from ``i_rst_n`` than the whole
+unit, so a cone figure is read with that error.
 
 Results
 -------
@@ -179,6 +201,76 @@ comparison with the host word, the reduction of the 320 mismatch bits and the
 error count limit. In the linked top level, with ``nt_mon`` mapped in one run,
 the worst path through the loss of lock has +1,603.9 ps.
 
+Two-rate block at full size
+---------------------------
+
+The units of the two-rate block synthesized at 320 symbols with the current
+constraints, in which ``i_rst_n`` is timed as an input, are listed below
+(``make synth UNIT=<unit>``). The RTL is that of 1e5d02c, except ``nt_seq``,
+which is that of 41cf571. The last column is the worst slack from
+``i_rst_n`` with its input delay of 300 ps. In every unit the worst path is
+elsewhere, so timing the reset left each worst slack as it was.
+
+.. table:: Synthesis at 320 symbols with the reset timed
+
+   ==============  ========  =======  =========  ===========  ================
+   Unit            Run       Cells    Area um2   Worst slack  From ``i_rst_n``
+   ==============  ========  =======  =========  ===========  ================
+   nt_seq          full      1,542    211        +1,614.4 ps  +2,372.9 ps
+   nt_regs         full      11,230   1,504      +1,902.8 ps  +1,930.4 ps
+   nt_dec          full      7,013    928        +2,057.3 ps  +2,547.3 ps
+   nt_cdr          full      8,764    1,135      +1,334.9 ps  +2,455.8 ps
+   nt_tx           full      101,221  11,558     +330.2 ps    +2,060.4 ps
+   nt_mon          full      123,130  17,086     +707.6 ps    +2,184.7 ps
+   nt_adapt        full      127,087  17,063     +330.8 ps    +2,244.3 ps
+   nt_top          own       2,434    212        +2,261.5 ps  +2,261.5 ps
+   ==============  ========  =======  =========  ===========  ================
+
+The own logic of the two-rate top level holds the gates that clear the DAC
+word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
+outputs that it holds low in reset.
+
+The lane reset was timed at full size on the same RTL, without ``nt_ffe``, as
+below.
+
+.. code-block:: sh
+
+   make synth-reset RESET_CONES="nt_rxfe nt_lbdfe nt_mlse" \
+     RESET_PINS="u_seq u_adapt u_tx u_rxfe u_lbdfe u_mlse u_dec u_cdr u_mon"
+
+Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the slow corner),
+runs through an inverter, a buffer and the AND gate of the top level's
+own logic to the reset inputs of the units (282.4 ps), and then through the
+buffer tree of each unit to its flops. The worst slack per unit is listed
+below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
+
+.. table:: Lane reset from ``restart_r`` to the flops of each unit (``make synth-reset``)
+
+   ==========  ==================================  ===========
+   Unit        Netlist                             Worst slack
+   ==========  ==================================  ===========
+   nt_seq      whole, 320                          +2,377.2 ps
+   nt_adapt    whole, 320                          +2,248.0 ps
+   nt_tx       whole, 320                          +2,224.4 ps
+   nt_rxfe     reset cone, 320                     +2,299.2 ps
+   nt_lbdfe    reset cone, 320                     +2,584.6 ps
+   nt_mlse     reset cone, 320                     +2,516.5 ps
+   nt_dec      whole, 320                          +2,554.8 ps
+   nt_cdr      whole, 320                          +2,271.0 ps
+   nt_mon      whole, 320                          +2,188.5 ps
+   nt_ffe      reset cone, 64, alone               +2,437.8 ps
+   ==========  ==================================  ===========
+
+The worst path of the lane reset to a block output ends at ``o_tx_ready``
+with +2,018.9 ps. The reset cone of ``nt_ffe`` at 320 symbols was not finished,
+because the memory pass, which maps its delay arrays to flops before the cone
+is cut, did not end within 17 minutes at 6.7 GB beside the layouts, so
+``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
+tail, whose widths do not depend on ``N_SYM``, and at 32 and 64 symbols it
+has the same 328 flops and the same slack from ``i_rst_n``, timed alone with
+the input delay of 300 ps, which is later than the 282.4 ps at which the lane
+reset reaches the other units.
+
 Pipelining for timing
 ---------------------
 
@@ -210,9 +302,14 @@ one configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/constraint.sdc``). The flow synthesizes the unit again with its own
 script, places it at 45 % utilization (lower for the two port-limited units
 below), builds the clock tree, repairs setup and hold at the slow (WC) and
-fast (BC) corners and routes it. At the end of
-the flow ``syn/pnr/corners.tcl`` counts the routed signal nets and reports the
-worst setup and hold slack at each corner with the extracted parasitics, and
+fast (BC) corners and routes it. Hold is repaired to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), because the routed wires of a path to an output can
+take about 10 ps of hold slack after the last repair, which runs on the
+global routes. At the end of
+the flow ``syn/pnr/corners.tcl`` counts the routed signal nets, reports the
+worst setup and hold slack at each corner with the extracted parasitics, the
+port hold slack against each corner's own figures and the insertion delay of
+the clock tree (Section Constraints), and
 ``make pnr-report`` prints the figures with ``syn/pnr/report.py``, which fails
 on a missing report or section and on any miss of the targets below.
 
@@ -225,7 +322,10 @@ which must have a wire.
 Constraints
 -----------
 
-The layout constraints differ from the synthesis constraints as listed below.
+The layout constraints (``syn/pnr/constraint.sdc``) keep the clock, the
+driving cell and the load of the synthesis constraints and differ from them as
+listed below. Every input other than the clock is constrained alike,
+``i_rst_n`` included.
 
 .. table:: Layout constraints
 
@@ -236,20 +336,68 @@ The layout constraints differ from the synthesis constraints as listed below.
    hold uncertainty           10 ps       jitter cancels on one edge, the propagated tree
                                           gives the skew
    input and output maximum   600 ps      a fifth of the cycle for the neighbouring unit
-   input and output minimum   350 ps      the neighbour's flops sit on the same clock tree
-   ``i_rst_n``                timed       the flow buffers the reset
+   input minimum              106.8 ps    the launching flop of the neighbour, fast corner
+   output minimum             -146.0 ps   the capturing flop of the neighbour, slow corner
    =========================  ==========  ==================================================
 
+The minimum delays model the flop of the neighbouring unit on a clock tree of
+its own, whose root is at the same time as the clock port of the unit. An
+input is launched at the smallest insertion delay of that tree plus the
+shortest clock-to-Q of the flop, and an output must arrive after the largest
+insertion delay plus the hold time, so the output minimum is negative. The
+figures at each corner are given below. The flop is DFFHQx4, the only flop
+that the flow maps to, and its clock-to-Q and hold time are read from the
+ASAP7 RVT Liberty of the corner (SEQ, SS for WC and FF for BC) at a clock
+transition of 20 ps, the clock-to-Q at the smallest load of the table (1.44 fF)
+and the hold time at the fastest data transition (5 ps), each the worse of
+rise and fall.
+
+.. table:: Neighbour flop figures per corner
+
+   ===================================  ==========  ==========  ===============================
+   Figure                               WC          BC          Source
+   ===================================  ==========  ==========  ===============================
+   smallest insertion delay             110.1 ps    56.5 ps     ``nt_seq`` tree, routed
+   largest insertion delay              122.2 ps    63.3 ps     ``nt_seq`` tree, routed
+   clock-to-Q, shortest                 98.1 ps     50.3 ps     DFFHQx4 Liberty
+   hold time                            23.8 ps     11.5 ps     DFFHQx4 Liberty
+   input minimum                        208.2 ps    106.8 ps    smallest insertion + clock-to-Q
+   output minimum                       -146.0 ps   -74.8 ps    -(largest insertion + hold)
+   ===================================  ==========  ==========  ===============================
+
+The insertion delays are those of the routed ``nt_seq`` (219 flops, three
+buffer levels), the smallest tree of any unit, whose root is the clock port of
+the unit. Its earliest flop clock bounds the launch of an input from below, so
+the input figure is the pessimistic one for every neighbour. For an output the
+deeper tree of a larger neighbour is the pessimistic side, and the trees of the
+larger layout forms are deeper: the 32-symbol ``nt_mon`` (3,818 flops, four
+levels) reaches 304.3 ps at WC and 218.4 ps at BC after clock tree synthesis.
+The output figure therefore assumes a neighbour whose flops are clocked no
+later than those of ``nt_seq``, which holds where the clock ports of the units
+are balanced for equal insertion at the flops. With the figure of the
+``nt_mon`` tree (-328.1 ps at both corners), the hold repair of ``nt_seq``
+reaches its buffer limit with -137.5 ps left on its outputs. ``syn/pnr/corners.tcl``
+reports the insertion delay of every layout, and Section Results lists them.
+
+The flow reads one constraint file for both corners (``CORNERS`` in
+``syn/pnr/config.mk``), and OpenSTA gives a port delay no corner. Separate
+constraints per corner would need a mode per corner, which the stock flow does
+not define. Both corners therefore check the ports against the bound that is
+the harder one for each check, the input minimum of the fast corner and the
+output minimum of the slow corner. ``syn/pnr/corners.tcl`` reports in addition
+the worst hold slack of the paths from the inputs and to the outputs against
+the figures of each corner's own column, and ``make pnr-report`` prints them
+for information. The targets are the slacks against the bound.
+
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
-``nt_cdr`` have more ports than the die edge of their cells holds at 45 %
-(2,768 and 1,920 slots), and the pin placement stops with an error there.
-``nt_cdr`` is placed at a lower utilization, which sizes the die for its
-ports. A die sized in the same way for the ports of ``nt_regs`` (10 %, a side
-of 139.6 um) ran out of memory in detailed routing, so its pins are placed on
-M4 and M6 at the left and right edges and on M5 and M7 at the top and bottom.
-The two upper layers add 0.75 times the slots per micron of edge, which lets
-the die shrink to a third of the area with the same share of spare slots.
-Their cells are not changed. The two units are listed below.
+``nt_cdr`` have more ports than the die edge of their cells holds at 45 %,
+and the pin placement stops with an error there. A die sized for the ports
+of ``nt_regs`` on M4 and M5 alone (10 %, a side of 139.6 um) ran out of memory
+in detailed routing, so the pins of both units are placed on M4 and M6 at the
+left and right edges and on M5 and M7 at the top and bottom, at a lower
+utilization. The two upper layers add 0.75 times the slots per micron of edge,
+which lets the die shrink to a third of the area with the same share of spare
+slots. Their cells are not changed. The two units are listed below.
 
 .. table:: Pin placement of port-limited units
 
@@ -257,8 +405,11 @@ Their cells are not changed. The two units are listed below.
    Unit        Pins   Layers      Utilization  Slots  Die side
    ==========  =====  ==========  ===========  =====  ========
    nt_regs     5,434  M4 to M7    32 %         5,776  80.9 um
-   nt_cdr      2,356  M4, M5      27 %         2,452  60.3 um
+   nt_cdr      4,624  M4 to M7    27 %         5,424  76.0 um
    ==========  =====  ==========  ===========  =====  ========
+
+The ``nt_regs`` row is its 160-symbol layout. At 320 symbols it has 5,477
+ports.
 
 Forms
 -----
@@ -322,10 +473,58 @@ short OpenSTA script of the same constraints.
 Results
 -------
 
-The results are listed below (``make pnr-report UNIT=<unit>``, with
-``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced form, for example
-``PNR_SIZE=4 PNR_PARAMS="BLK 4"`` for ``nt_mlse``). Slack is given in
-picoseconds at 3011.8 ps, and each unit was laid out from the commit named.
+The layouts made with the current constraints are listed below (``make
+pnr-report UNIT=<unit>``, with ``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced
+form, for example ``PNR_SIZE=4 PNR_PARAMS="BLK 2"`` for ``nt_mlse``). Slack is
+given in picoseconds at 3011.8 ps, the commit is that of the RTL of the unit,
+and the run time is that of the flow on two threads beside simulations.
+
+.. table:: Layout results with the current constraints
+
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   Unit        Form              RTL      Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Insertion
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   nt_seq      full              41cf571  2,208        0    +1,557.5  +40.1    +1,671.3  +9.6     2,259   122.4
+   nt_tx       32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
+   nt_lbdfe    12, SEG 6         ece4469  50,036       0    +429.6    +39.6    +1,502.6  +8.9     51,974  279.2
+   nt_cdr      full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
+   nt_dec      full              ece4469  12,536       0    +1,312.4  +51.6    +1,528.3  +2.4     11,745  134.5
+   nt_mlse     4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
+   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+
+The last column is the largest insertion delay of the clock tree at WC, in
+picoseconds. Every row meets the targets. The port hold slack against each
+corner's own figures (Section Constraints) is positive in every row, and its
+smallest value is that of ``nt_tx`` at BC, +53.6 ps on an input.
+
+``nt_cdr`` is the unit that keeps its phase through the lane reset
+(21a4b8f), with its pins on M4 to M7 (Section Constraints), and ``nt_seq`` is
+the unit of the recovery RTL (41cf571). The first run of ``nt_seq``, with the
+hold repaired to a margin of 0, met every target but BC hold (-10.5 ps on
+``o_rollbacks[3]``), which the margin of 20 ps removed. ``nt_tx``, ``nt_dec``
+and ``nt_mlse`` were laid out from ece4469. The ``nt_dec`` and ``nt_mlse`` RTL
+of ece4469 is that of 1e5d02c, and ``make eqy UNIT=nt_tx REV=1e5d02c
+PNR_SIZE=32`` proves the ``nt_tx`` RTL of the two commits equivalent at the
+form (354 partitions, 141 s).
+
+``nt_lbdfe`` was laid out from ece4469, whose ``nt_lbdfe`` RTL is that of
+1e5d02c, with an output minimum of -328.1 ps, which is harder on hold than the
+current -146.0 ps, and with the hold margin at 0. ``syn/pnr/corners.tcl``
+timed the routed design against the current constraints (``NT_RETIME``).
+Against its own constraints the layout had -49.4 ps of BC hold on
+``o_dec[8]``. The hold repair after clock tree synthesis inserted 7,462
+buffers in ``nt_lbdfe`` and 508 in ``nt_tx``.
+
+The other forms have no finished layout with the current constraints.
+``nt_ffe`` (4 symbols, ``PHASE_GROUP`` 4) was placed from ece4469 with the
+output minimum of -328.1 ps, its clock tree built (five buffer levels) and its
+hold repaired with 5,931 buffers, but its detailed routing was not finished.
+``nt_rxfe``, ``nt_mon``, ``nt_regs`` and ``nt_adapt`` were not laid out with
+the current constraints.
+
+The layouts below were made with the earlier constraints, a minimum delay of
++350 ps on every port and no driving cell or load, and their hold figures do
+not carry over to the current constraints.
 
 .. table:: Layout results
 
@@ -539,8 +738,9 @@ others keep their form.
    ==========  ===========================================  ========================================
 
 ``nt_mlse`` is laid out in smaller blocks rather than by sub-module, and the
-tail rate mux is part of the form. The two-rate forms laid out so far are
-listed below (``make pnr-report``), at the same targets as the earlier table.
+tail rate mux is part of the form. The two-rate forms laid out with the
+earlier constraints are listed below (``make pnr-report``), at the same
+targets as the earlier table.
 
 .. table:: Layout results of the two-rate block
 

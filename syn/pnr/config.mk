@@ -41,12 +41,21 @@ PLACE_DENSITY_nt_lbdfe_12  = 0.45
 IO_PLACER_H_nt_regs        = M4 M6
 IO_PLACER_V_nt_regs        = M5 M7
 
+# At 320 symbols nt_cdr has 4,624 ports, past the 3,108 slots of its die on
+# M4 and M5 at 27 %, so its pins also use M6 and M7, as for nt_regs.
+IO_PLACER_H_nt_cdr         = M4 M6
+IO_PLACER_V_nt_cdr         = M5 M7
+
 export CORE_UTILIZATION    = $(or $(UTILIZATION_$(DESIGN_NICKNAME)),45)
 export IO_PLACER_H         = $(or $(IO_PLACER_H_$(DESIGN_NICKNAME)),M4)
 export IO_PLACER_V         = $(or $(IO_PLACER_V_$(DESIGN_NICKNAME)),M5)
 export PLACE_DENSITY       = $(or $(PLACE_DENSITY_$(DESIGN_NICKNAME)),0.55)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
+
+# Hold is repaired to 20 ps before routing, because the routed wires of an
+# output path moved its hold slack by up to 10.5 ps after the last repair.
+export HOLD_SLACK_MARGIN   = 20
 
 # Routed nets and slack per corner, for syn/pnr/report.py
 export POST_FINAL_REPORT_TCL = $(NT_ROOT)/syn/pnr/corners.tcl
