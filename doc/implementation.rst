@@ -207,7 +207,7 @@ Two-rate block at full size
 The units of the two-rate block synthesized at 320 symbols with the current
 constraints, in which ``i_rst_n`` is timed as an input, are listed below
 (``make synth UNIT=<unit>``). The RTL is that of 1e5d02c, except ``nt_seq``,
-which is that of 41cf571. The last column is the worst slack from
+which is that of 2a3151e, and each is the RTL of main in its unit. The last column is the worst slack from
 ``i_rst_n`` with its input delay of 300 ps. In every unit the worst path is
 elsewhere, so timing the reset left each worst slack as it was.
 
@@ -216,7 +216,7 @@ elsewhere, so timing the reset left each worst slack as it was.
    ==============  ========  =======  =========  ===========  ================
    Unit            Run       Cells    Area um2   Worst slack  From ``i_rst_n``
    ==============  ========  =======  =========  ===========  ================
-   nt_seq          full      1,542    211        +1,614.4 ps  +2,372.9 ps
+   nt_seq          full      1,632    224        +1,695.3 ps  +2,404.2 ps
    nt_regs         full      11,230   1,504      +1,902.8 ps  +1,930.4 ps
    nt_dec          full      7,013    928        +2,057.3 ps  +2,547.3 ps
    nt_cdr          full      8,764    1,135      +1,334.9 ps  +2,455.8 ps
@@ -240,7 +240,7 @@ below.
 
 Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the slow corner),
 runs through an inverter, a buffer and the AND gate of the top level's
-own logic to the reset inputs of the units (282.4 ps), and then through the
+own logic to the reset inputs of the units (289.7 ps), and then through the
 buffer tree of each unit to its flops. The worst slack per unit is listed
 below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
 
@@ -249,26 +249,26 @@ below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
    ==========  ==================================  ===========
    Unit        Netlist                             Worst slack
    ==========  ==================================  ===========
-   nt_seq      whole, 320                          +2,377.2 ps
-   nt_adapt    whole, 320                          +2,248.0 ps
-   nt_tx       whole, 320                          +2,224.4 ps
-   nt_rxfe     reset cone, 320                     +2,299.2 ps
-   nt_lbdfe    reset cone, 320                     +2,584.6 ps
-   nt_mlse     reset cone, 320                     +2,516.5 ps
-   nt_dec      whole, 320                          +2,554.8 ps
-   nt_cdr      whole, 320                          +2,271.0 ps
-   nt_mon      whole, 320                          +2,188.5 ps
+   nt_seq      whole, 320                          +2,404.6 ps
+   nt_adapt    whole, 320                          +2,236.3 ps
+   nt_tx       whole, 320                          +2,247.8 ps
+   nt_rxfe     reset cone, 320                     +2,287.7 ps
+   nt_lbdfe    reset cone, 320                     +2,574.3 ps
+   nt_mlse     reset cone, 320                     +2,505.0 ps
+   nt_dec      whole, 320                          +2,543.3 ps
+   nt_cdr      whole, 320                          +2,273.1 ps
+   nt_mon      whole, 320                          +2,171.7 ps
    nt_ffe      reset cone, 64, alone               +2,437.8 ps
    ==========  ==================================  ===========
 
 The worst path of the lane reset to a block output ends at ``o_tx_ready``
-with +2,018.9 ps. The reset cone of ``nt_ffe`` at 320 symbols was not finished,
+with +2,042.2 ps. The reset cone of ``nt_ffe`` at 320 symbols was not finished,
 because the memory pass, which maps its delay arrays to flops before the cone
 is cut, did not end within 17 minutes at 6.7 GB beside the layouts, so
 ``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
 tail, whose widths do not depend on ``N_SYM``, and at 32 and 64 symbols it
 has the same 328 flops and the same slack from ``i_rst_n``, timed alone with
-the input delay of 300 ps, which is later than the 282.4 ps at which the lane
+the input delay of 300 ps, which is later than the 289.7 ps at which the lane
 reset reaches the other units.
 
 Pipelining for timing
@@ -357,16 +357,16 @@ rise and fall.
    ===================================  ==========  ==========  ===============================
    Figure                               WC          BC          Source
    ===================================  ==========  ==========  ===============================
-   smallest insertion delay             110.1 ps    56.5 ps     ``nt_seq`` tree, routed
-   largest insertion delay              122.2 ps    63.3 ps     ``nt_seq`` tree, routed
+   smallest insertion delay             110.1 ps    56.5 ps     ``nt_seq`` tree of 41cf571
+   largest insertion delay              122.2 ps    63.3 ps     ``nt_seq`` tree of 41cf571
    clock-to-Q, shortest                 98.1 ps     50.3 ps     DFFHQx4 Liberty
    hold time                            23.8 ps     11.5 ps     DFFHQx4 Liberty
    input minimum                        208.2 ps    106.8 ps    smallest insertion + clock-to-Q
    output minimum                       -146.0 ps   -74.8 ps    -(largest insertion + hold)
    ===================================  ==========  ==========  ===============================
 
-The insertion delays are those of the routed ``nt_seq`` (219 flops, three
-buffer levels), the smallest tree of any unit, whose root is the clock port of
+The insertion delays are those of the routed ``nt_seq`` of 41cf571 (219
+flops, three buffer levels), the smallest tree of any unit, whose root is the clock port of
 the unit. Its earliest flop clock bounds the launch of an input from below, so
 the input figure is the pessimistic one for every neighbour. For an output the
 deeper tree of a larger neighbour is the pessimistic side, and the trees of the
@@ -484,12 +484,13 @@ and the run time is that of the flow on two threads beside simulations.
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
    Unit        Form              RTL      Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Insertion
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
-   nt_seq      full              41cf571  2,208        0    +1,557.5  +40.1    +1,671.3  +9.6     2,259   122.4
+   nt_seq      full              2a3151e  2,359        0    +1,574.7  +23.3    +1,674.8  +10.3    2,417   126.9
    nt_tx       32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
    nt_lbdfe    12, SEG 6         ece4469  50,036       0    +429.6    +39.6    +1,502.6  +8.9     51,974  279.2
    nt_cdr      full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
    nt_dec      full              ece4469  12,536       0    +1,312.4  +51.6    +1,528.3  +2.4     11,745  134.5
    nt_mlse     4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
+   nt_rxfe     20, N_SLICE 2     ece4469  33,199       0    +1,125.6  +52.6    +1,888.3  +9.4     33,802  200.0
    ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
 
 The last column is the largest insertion delay of the clock tree at WC, in
@@ -499,9 +500,9 @@ smallest value is that of ``nt_tx`` at BC, +53.6 ps on an input.
 
 ``nt_cdr`` is the unit that keeps its phase through the lane reset
 (21a4b8f), with its pins on M4 to M7 (Section Constraints), and ``nt_seq`` is
-the unit of the recovery RTL (41cf571). The first run of ``nt_seq``, with the
-hold repaired to a margin of 0, met every target but BC hold (-10.5 ps on
-``o_rollbacks[3]``), which the margin of 20 ps removed. ``nt_tx``, ``nt_dec``
+the unit of the recovery RTL (2a3151e). A run of the first form of that RTL
+(41cf571), with the hold repaired to a margin of 0, met every target but BC
+hold (-10.5 ps on ``o_rollbacks[3]``), which the margin of 20 ps removed. ``nt_tx``, ``nt_dec``
 and ``nt_mlse`` were laid out from ece4469. The ``nt_dec`` and ``nt_mlse`` RTL
 of ece4469 is that of 1e5d02c, and ``make eqy UNIT=nt_tx REV=1e5d02c
 PNR_SIZE=32`` proves the ``nt_tx`` RTL of the two commits equivalent at the
@@ -515,12 +516,20 @@ Against its own constraints the layout had -49.4 ps of BC hold on
 ``o_dec[8]``. The hold repair after clock tree synthesis inserted 7,462
 buffers in ``nt_lbdfe`` and 508 in ``nt_tx``.
 
+``nt_rxfe`` was laid out from ece4469, whose saturation counter the RTL of
+main writes with a named next value. ``make eqy UNIT=nt_rxfe REV=ece4469
+PNR_SIZE=20 PNR_PARAMS="N_SLICE 2"`` was stopped after 10 minutes on its first
+multiplier partitions, so the row is not shown to be of the RTL of main.
+
 The other forms have no finished layout with the current constraints.
 ``nt_ffe`` (4 symbols, ``PHASE_GROUP`` 4) was placed from ece4469 with the
 output minimum of -328.1 ps, its clock tree built (five buffer levels) and its
-hold repaired with 5,931 buffers, but its detailed routing was not finished.
-``nt_rxfe``, ``nt_mon``, ``nt_regs`` and ``nt_adapt`` were not laid out with
-the current constraints.
+hold repaired with 5,931 buffers, but its detailed routing was ended in its
+second iteration with 8,082 violations to free memory for the other forms. A
+first run of ``nt_mon`` (32) was stopped by the kernel for memory in detailed
+routing beside two other routes. A second run of ``nt_mon`` and a run of
+``nt_regs``, both from main, had not finished detailed routing when the runs
+ended, and ``nt_adapt`` was not started.
 
 The layouts below were made with the earlier constraints, a minimum delay of
 +350 ps on every port and no driving cell or load, and their hold figures do

@@ -281,22 +281,36 @@ of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
 
 The two-rate block was synthesized at its full size of 320 symbols unit by
 unit as far as listed below (`make synth UNIT=<unit>`, `nt_lbdfe` split into
-its modules, method in the Implementation document). `nt_rxfe` was stopped
-in ABC mapping after 46 minutes (it took 82 minutes at 160 symbols), and
-`nt_ffe`, `nt_mlse` and the linked top level were not run at 320 symbols
-(known issues). The `nt_cdr` netlist is of 1c60d76, before the R212 balance
-thresholds of the lock detector were raised to four times.
+its modules, method in the Implementation document), with `i_rst_n` timed as
+an input like the others (`syn/nt.sdc`). Timing the reset changed no unit's
+worst path. `nt_rxfe` was stopped in ABC mapping after 46 minutes (it took 82
+minutes at 160 symbols), and `nt_ffe`, `nt_mlse` and the linked top level
+were not run whole at 320 symbols (known issues). The RTL column gives the
+commit of each netlist, and each is the RTL of main in its unit (1e5d02c has
+the RTL of main in every unit but `nt_seq`).
 
-| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
-|---|---|---|---|---|---|
-| `nt_seq` | full, 320 | 1c60d76 | 1,484 | 205 | +1,676.9 ps |
-| `nt_regs` | full, 320 | 1c60d76 | 11,230 | 1,504 | +1,902.8 ps |
-| `nt_dec` | full, 320 | 1c60d76 | 7,013 | 928 | +2,057.3 ps |
-| `nt_cdr` | full, 320 | 1c60d76 | 8,739 | 1,135 | +1,221.4 ps |
-| `nt_tx` | full, 320 | 1c60d76 | 101,411 | 11,563 | +322.5 ps |
-| `nt_mon` | full, 320 | 1c60d76 | 123,121 | 17,084 | +674.8 ps |
-| `nt_adapt` | full, 320 | 1c60d76 | 127,087 | 17,063 | +330.8 ps |
-| `nt_lbdfe` | full, 320, split into its modules | 6352943 | 856,431 | 105,057 | +803.2 ps |
+| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack | From `i_rst_n` |
+|---|---|---|---|---|---|---|
+| `nt_seq` | full, 320 | 2a3151e | 1,632 | 224 | +1,695.3 ps | +2,404.2 ps |
+| `nt_regs` | full, 320 | 1e5d02c | 11,230 | 1,504 | +1,902.8 ps | +1,930.4 ps |
+| `nt_dec` | full, 320 | 1e5d02c | 7,013 | 928 | +2,057.3 ps | +2,547.3 ps |
+| `nt_cdr` | full, 320 | 21a4b8f | 8,764 | 1,135 | +1,334.9 ps | +2,455.8 ps |
+| `nt_tx` | full, 320 | 1e5d02c | 101,221 | 11,558 | +330.2 ps | +2,060.4 ps |
+| `nt_mon` | full, 320 | 1e5d02c | 123,130 | 17,086 | +707.6 ps | +2,184.7 ps |
+| `nt_adapt` | full, 320 | 1e5d02c | 127,087 | 17,063 | +330.8 ps | +2,244.3 ps |
+| `nt_lbdfe` | full, 320, split into its modules | 6352943 | 856,431 | 105,057 | +803.2 ps | not timed |
+| `nt_top` | own logic, 320 | 1e5d02c | 2,434 | 212 | +2,261.5 ps | +2,261.5 ps |
+
+The lane reset of a rate change, from `restart_r` in `nt_regs` through the
+top level's own logic to the flops of every unit, has at least +2,171.7 ps
+at full size (`make synth-reset` with `nt_ffe` left out of `RESET_CONES` and
+`RESET_PINS`, worst into `nt_mon`), and +2,042.2 ps to `o_tx_ready`. It links the full-size netlists of `nt_regs`, the top level's
+own logic, `nt_seq`, `nt_adapt`, `nt_tx`, `nt_dec`, `nt_cdr` and `nt_mon`
+with the reset cones of `nt_rxfe`, `nt_lbdfe` and `nt_mlse` at 320 symbols
+(`make synth UNIT=<unit> CONE=i_rst_n`, method in the Implementation
+document), on the RTL of main. `nt_ffe` is timed only
+as its reset cone at 64 symbols (+2,437.8 ps), whose flops do not depend on
+the word size (known issues).
 
 The worst path of `nt_tx` at 320 symbols is the precoder's prefix sum, now
 nine levels deep. In `nt_cdr`, `nt_mon` and `nt_adapt` it starts at the rate
@@ -307,12 +321,52 @@ Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
 corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). Units past
 about 40,000 cells are laid out in a reduced form that keeps every stage
 (`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon` and `nt_tx` at 32
-symbols, the two-tap `nt_lbdfe` at 12 symbols in two segments of 6 (the
-one-tap unit of release 1.0 was laid out at 32 symbols), `nt_rxfe` at 20 symbols in 4 slices (five symbols per slice, as
-at full size), `nt_mlse` as one 4-symbol block and `nt_ffe` as one 4-symbol
-phase group. The Implementation document gives the revision of each run and
-the eqy check (`make eqy`) of each layout made from an older commit against
-the final RTL.
+symbols, `nt_lbdfe` at 12 symbols in two segments of 6, `nt_rxfe` at 20
+symbols in 2 slices (five samples per slice in R106 and ten in R212),
+`nt_mlse` as 4 symbols in blocks of 2 and `nt_ffe` as one 4-symbol phase
+group. The layouts below use the sign-off constraints of the Implementation
+document (section Constraints): port maximums of 600 ps, an input minimum of
++106.8 ps and an output minimum of -146.0 ps modelled on the flop of a
+neighbouring unit, a BUFx2 driving cell and a 2 fF load, and the reset timed
+as a data input. The last two columns give the worst hold slack of the ports
+against each corner's own neighbour figures (`syn/pnr/corners.tcl`). Every
+row but `nt_rxfe` is of the RTL of main in its unit: `nt_seq` and `nt_cdr`
+were laid out from main, the others from ece4469, whose RTL of `nt_dec`,
+`nt_mlse` and `nt_lbdfe` is that of main, and whose `nt_tx` is proved
+equivalent to main at the form by `make eqy`. The `nt_rxfe` of ece4469 differs from
+main only in how its saturation counter is written (the flop loads a named
+next value), and `make eqy` of the whole unit at the form did not finish
+(known issues).
+
+| Unit | Word | RTL | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Port hold WC in / out | Port hold BC in / out |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `nt_seq` | full | 2a3151e | 2,359 of 2,359 | 0 | +1,574.7 ps | +23.3 ps | +1,674.8 ps | +10.3 ps | 2,417 | +124.7 / +183.1 ps | +56.4 / +81.5 ps |
+| `nt_cdr` | full | 21a4b8f | 13,229 of 13,229 | 0 | +1,167.0 ps | +49.7 ps | +1,831.1 ps | +4.7 ps | 12,965 | +151.1 / +144.9 ps | +59.1 / +75.9 ps |
+| `nt_dec` | full | ece4469 | 12,536 of 12,536 | 0 | +1,312.4 ps | +51.6 ps | +1,528.3 ps | +2.4 ps | 11,745 | +153.0 / +153.8 ps | +64.4 / +73.6 ps |
+| `nt_tx` | 32 | ece4469 | 13,469 of 13,469 | 0 | +1,439.4 ps | +43.1 ps | +1,679.4 ps | +1.7 ps | 14,058 | +144.5 / +148.7 ps | +53.6 / +72.9 ps |
+| `nt_rxfe` | 20, 2 slices | ece4469 | 33,199 of 33,199 | 0 | +1,125.6 ps | +52.6 ps | +1,888.3 ps | +9.4 ps | 33,802 | +162.8 / +145.9 ps | +57.8 / +80.6 ps |
+| `nt_mlse` | 4, blocks of 2 | ece4469 | 27,195 of 27,195 | 0 | +836.5 ps | +50.8 ps | +1,675.3 ps | +4.5 ps | 28,365 | +187.7 / +140.9 ps | +67.5 / +75.7 ps |
+| `nt_lbdfe` | 12, two segments of 6 | ece4469 | 50,036 of 50,036 | 0 | +429.6 ps | +39.6 ps | +1,502.6 ps | +8.9 ps | 51,974 | +188.4 / +380.3 ps | +65.5 / +203.9 ps |
+
+`nt_lbdfe` was laid out against an earlier output minimum of -328.1 ps,
+taken from the deepest tree measured (the 32-symbol `nt_mon`), which it
+missed at BC hold by 49.4 ps, and its row is the finished layout timed again
+against the final constraints by `corners.tcl`. Against that earlier figure
+the hold repair of `nt_seq` stopped at its buffer limit with -137.5 ps left,
+so the output minimum was taken from the routed `nt_seq` tree (known
+issues). The layouts of `nt_ffe`, `nt_mon`, `nt_regs` and `nt_adapt` under
+these constraints did not finish (known issues), and their rows in the
+tables below were made with the earlier constraints.
+
+The tables below were made with the earlier layout constraints (port
+minimums of +350 ps, no driving cell or load, the reset timed), whose hold
+figures on the ports no longer apply.
+
+Release 1.0 laid out the one-tap `nt_lbdfe` at 32 symbols, `nt_rxfe` at 20
+symbols in 4 slices and `nt_mlse` as one 4-symbol block. The
+Implementation document gives the revision of each run and the eqy check
+(`make eqy`) of each layout made from an older commit against the RTL of its
+release.
 
 | Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
 |---|---|---|---|---|---|---|---|---|
@@ -480,10 +534,35 @@ Missed targets and open items:
   margin (closed lane model).
 - Full-size synthesis of the 320-symbol block: `nt_lbdfe` (split) and the
   units in the synthesis table only; `nt_ffe`, `nt_mlse` and the linked top
-  level were not synthesized at 320 symbols. Layout of the two-rate forms:
-  only `nt_mlse` (4 symbols in blocks of 2) and `nt_lbdfe` (12 symbols in
-  two segments of 6) as the layout table gives. The gate-level checks were
-  not run on the two-rate RTL.
+  level were not synthesized whole at 320 symbols, and `nt_rxfe`, `nt_lbdfe`
+  and `nt_mlse` are timed at 320 only as their reset cones. The gate-level
+  checks were not run on the two-rate RTL.
+- Layout with the sign-off constraints: `nt_ffe`, `nt_mon`, `nt_regs` and
+  `nt_adapt` have no finished layout. `nt_ffe` was placed and its clock tree
+  built against the earlier output minimum of -328.1 ps, and its detailed
+  routing was ended in its second iteration (8,082 violations) to free
+  memory for the other forms. A first `nt_mon` run was stopped by the kernel
+  for memory in detailed routing beside two other routes, and a second run of
+  `nt_mon` and a run of `nt_regs` from main were still in detailed routing at
+  the end of the session. `nt_adapt` was not started. Their rows in the
+  layout tables are of the earlier constraints.
+- The `nt_rxfe` layout is of ece4469, whose saturation counter main writes
+  with a named next value. `make eqy UNIT=nt_rxfe REV=ece4469 PNR_SIZE=20
+  PNR_PARAMS="N_SLICE 2"` was stopped after 10 minutes on its first
+  multiplier partitions, and at 64 symbols only the partitions of the
+  changed flops (`sat_cnt_r`, `sat_event_r`, `rail_r`) were proved, so the
+  row is not shown to be of the RTL of main.
+- The output minimum of the layout constraints (-146.0 ps) assumes a
+  neighbouring unit whose flops are clocked no later than those of the
+  routed `nt_seq` tree, which holds where the clock ports of the units are
+  balanced for equal insertion at the flops. The deeper trees of the larger
+  forms reach 279.2 ps at WC (`nt_lbdfe`), and with the figure of the
+  32-symbol `nt_mon` tree (-328.1 ps) the stock hold repair of `nt_seq`
+  stopped at its buffer limit with -137.5 ps left.
+- The lane reset of `nt_ffe` at 320 symbols is not timed: the synthesis of
+  its reset cone at full size did not finish beside the layouts. It was
+  timed alone at 32 and 64 symbols, where the cone has the same 328 flops
+  (+2,437.8 ps).
 - In R106 the upper half of the FFE, DFE and sequence detector keeps
   switching on the zero upper half of the corrected word, with no clock or
   data gating.
@@ -541,7 +620,7 @@ Missed targets and open items:
   lane it goes from about 183 after lock to about 200 at the end, 0.4 dB,
   inside the 0.5 dB band, and with one of the engine changes above it fell
   from about 183 to 171 and settled only at 37,908 cycles.
-- The `nt_rxfe` layout form has 4 slices, so the full-length sum of the
+- The `nt_rxfe` layout form has 2 slices, so the full-length sum of the
   slice gain deviations (32 slices) is timed before placement only. It is now
   registered before re-centering: +1,243.7 ps into the registered mean and
   +1,642.3 ps from it to the gains at full size (`make synth UNIT=nt_rxfe`).
