@@ -349,8 +349,8 @@ Faults found by the tests after the review changed the design as listed below.
        the noise alone gave block balances of 7 to 12 against a limit of 8.
      - medium
      - ``CDR_LOCK0.BAL_LOCK`` resets to 16.
-     - ``test_cold_start::test_cold_start_0ppm`` (lock at 1,554 cycles) and
-       the fault campaign modules, which now keep the reset lock window.
+     - ``test_cold_start::test_cold_start_0ppm`` (lock within the budget) and
+       the fault campaign modules, which keep the reset lock window.
    * - DR-22
      - On 20 dB channels the lane reached tracking while adaptation was still
        opening the eye, and made 2 and 9 host errors where the
@@ -471,9 +471,8 @@ found and their fixes are listed below.
        Bring-up section states that the 25 dB target holds for a lane whose
        first try at P0 succeeds. The fit check in CDR acquisition makes P1
        and P2 leave the 25 dB lane from VGA or CDR acquisition. A second try
-       for a preset that passes the fit check was built and dropped, because
-       at +90 ppm it repeated a CDR timeout and the 20 and 15 dB lanes then
-       locked past 20,000 cycles.
+       for a preset that passes the fit check would repeat a CDR timeout at
+       +90 ppm and bring the 20 and 15 dB lanes to lock past 20,000 cycles.
      - ``test_bringup_retry::test_bringup_retry_25db_freq_step`` (a
        frequency step fails the first CDR acquisition on P0, the fit check
        rejects P1 and P2, and the lane is in VGA on P0 again by
@@ -525,11 +524,12 @@ The cold starts of the preset ladder found the fault below after the review.
        codes below or 7 codes above the code of the committed bank, in VGA or
        CDR acquisition, is a try, so the preset is left before its stages,
        and one round of three such rejections in a row turns the check off
-       until the search starts again. A first form, 6 codes either side and
-       in VGA only, kept P0 on the 20 dB lane at exactly 6 codes and let
-       the VGA state end on the settled flag at +/-90 ppm before the code had
-       left the window. The asymmetric window rejects P0 on the 20 dB lane
-       and still tiles 21.5 to 55.4 LSB of mean magnitude with no gap.
+       until the search starts again. A window of 6 codes either side would
+       keep P0 on the 20 dB lane at exactly 6 codes, and a check in VGA alone
+       would let the VGA state end on the settled flag at +/-90 ppm before
+       the code has left the window. The asymmetric window rejects P0 on the
+       20 dB lane and still tiles the mean magnitudes of the three classes
+       with no gap (Lane Interface Specification, section Fit check).
      - ``test_seqprog::test_fit_rejection_round``,
        ``test_seqprog::test_fit_window_edge`` (both edges),
        ``test_seqprog::test_fit_rejection_in_cdr``,
@@ -664,7 +664,7 @@ faults found and their fixes are listed below.
        reaches zero makes the switch, which is then the seamless switch of a
        set with h2 = 0 (Lane Interface Specification, section Detector mode
        change). The plan's fix, a link drop and a STAGE1 re-run in MLSE
-       mode, was built and dropped because of DR-41.
+       mode, does not converge (DR-41).
      - ``test_mode_switch`` (switches in both directions with h2 zero and not
        zero on the echo channel, with the sequencer running),
        ``test_h2_drain`` (six cases), ``test_mlse::test_mlse_mode_switch_h2``,
@@ -805,14 +805,14 @@ included. The faults and their fixes are listed below.
        channel a switch back to DFE mode with h2 = 5 lost the link.
      - medium
      - The drain waits for T. h2 does not step on a window on which T is
-       allowed and due. A first form that waited on every such window never
-       ended on the echo channel, where T stepped on every window, so h2
-       never waits twice in a row and a drain of n LSB takes between n and 2n
+       allowed and due. A drain that waited on every such window would never
+       end on the echo channel, where T steps on every window, so h2 never
+       waits twice in a row and a drain of n LSB takes between n and 2n
        windows.
      - ``test_h2_drain::test_drain_paced``,
-       ``test_ser_closed::test_ser_closed_mlse`` (1.163 times the model, 0.977
-       with the first form), the assertions ``a_drain_paced`` and
-       ``a_drain_wait_once`` and the model tests. On the echo channel
+       ``test_ser_closed::test_ser_closed_mlse``, the assertions
+       ``a_drain_paced`` and ``a_drain_wait_once`` and the model tests. On the
+       echo channel
        ``test_mode_switch::test_mode_switch_h2_drain`` and ``_h2_frozen``
        still lose the link during the drain and are listed as known failures.
    * - DR-47

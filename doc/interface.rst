@@ -1521,7 +1521,7 @@ of the three classes are listed below.
 
 The fit window reaches 5 codes below the VGA code of the committed bank and 7
 codes above it (``PRESET_FIT_BELOW`` and ``PRESET_FIT_ABOVE`` of the preset
-package, given per rate and equal in both rates in this revision). While the search is active and the fit check is on, a cycle in VGA
+package, given per rate and equal in both rates). While the search is active and the fit check is on, a cycle in VGA
 or CDR acquisition in which the live VGA code (``o_vga_code``) lies more than
 5 codes below or more than 7 codes above the VGA code of the committed bank is
 a fit rejection. It takes the place of the other rules of VGA and CDR

@@ -184,9 +184,7 @@ and is split across stages 3 and 4. It walks the whole word in both rates. The
 segments are placed in groups of G = min(7, max(1, ``N_SYM``/``SEG``/3)),
 with the division rounded down, and the last group takes the segments left
 over. The full-size word has six groups (five of 7 segments and one of 5), and
-the group of segments 14 to 20 spans the boundary between the halves. At
-160 symbols the rule gives the four groups of 6, 6, 6 and 2 segments of the
-one-rate unit.
+the group of segments 14 to 20 spans the boundary between the halves.
 
 In stage 3 a mux chain walks the seed register through the overlap maps of
 group 0, giving the seeds of its segments and of the first segment of group 1.
@@ -199,9 +197,9 @@ segment then selects the segment seed from its map, and the post-cell picks
 every symbol of a segment from the sub-chain of its seed, all segments in
 parallel.
 
-With the grouping of the one-rate unit, 40 segments would give groups of 13
-and a chain of 13 muxes in stage 3. Groups of at most seven keep stage 3 near
-the depth of the seed loop and leave six muxes in stage 4.
+Without the limit of seven, 40 segments would give groups of 13 and a chain
+of 13 muxes in stage 3. Groups of at most seven keep stage 3 near the depth of
+the seed loop and leave six muxes in stage 4.
 
 Error stage
 -----------
@@ -240,8 +238,8 @@ the look-ahead trees and both pre-cell stages, which are the paths that grow
 with the 16 states and with the word. Timed alone, its inputs carry the 300 ps
 external delay of the port constraints, while in the unit they come from the
 overlap and sub-chain registers, so its figure is conservative. Its worst path
-also ends at the seed register. Every stage closes with the depths of the
-one-rate unit, so ``DFE_LATENCY`` stays 4.
+also ends at the seed register. Every stage closes at the clock with four
+stages to the decisions, so ``DFE_LATENCY`` is 4.
 
 The layout size is ``N_SYM`` = 12 with ``SEG`` = 6 (one segment in each half,
 every stage and the rate mux), which stays under 40,000 cells.

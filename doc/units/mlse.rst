@@ -86,7 +86,7 @@ general, and at ``BLK`` = 16 an elaboration check holds it equal to
 holds at most one composition level or one vector step. The end, block-end and
 block-start states are chosen in a stage of their own (stage 9), because with
 the window end state in the tail step and the other two in the expansion, both
-of those stages kept less than 300 ps of slack at the slow corner before
+of those stages keep less than 300 ps of slack at the slow corner before
 placement. The stages are listed below, numbered by the register that ends
 them.
 
@@ -193,7 +193,7 @@ and ``LAST_R212`` is ``N_SYM``/``BLK`` - 1.
    ======================  ==============================  ==============================  =================
 
 Block ``LAST_R212`` always takes block 0 of the next word, so in R212 the tail
-path is the one of the one-rate unit. The tail mux adds one 2:1 mux between
+path has no rate mux. The tail mux adds one 2:1 mux between
 the stage 6 register of block 0 and the tail step of block ``LAST_R106``, and
 neither mux is on a feedback path. In R106 the upper half of the word is still
 scored and stepped, and it may hold anything. Its warm-up reads block

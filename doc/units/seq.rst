@@ -43,9 +43,7 @@ state register. Every input is used in the cycle in which it is presented.
 Ports
 =====
 
-The ports of ``nt_seq`` are listed below. The MSE and window inputs and
-``i_clear``, ``i_vga_settled`` and ``o_vga_en`` come in addition to the ports of
-the first top-level instance.
+The ports of ``nt_seq`` are listed below.
 
 .. table:: nt_seq ports
 
@@ -540,12 +538,10 @@ out of tracking.
 A preset that passes the check gets no second try before a load. The open
 loop of CDR acquisition at a frequency offset changes the mean magnitude that
 the VGA sees, so at +90 ppm P0 keeps its code inside the window on the 20 dB
-channel, and its loop cannot acquire there. A second try for every preset
-that passes the check was built and run with ``make test``
-(``test_bringup_loss``). At +90 ppm it repeated a CDR timeout of 8,192 cycles
-on the 20 and 15 dB channels and took both lanes past the cold-start target
-(lock at 21,806 and 23,626 cycles from reset). A 25 dB lane whose first try at P0
-fails is therefore loaded with P1 and P2 as before. The check can now reject
+channel, and its loop cannot acquire there. A second try at such a preset
+would repeat a CDR timeout of 8,192 cycles on the 20 and 15 dB channels at
++90 ppm and take both lanes past the cold-start target. A 25 dB lane whose
+first try at P0 fails is therefore loaded with P1 and P2. The check rejects
 both in CDR acquisition as well as in VGA, so the lane returns to P0 sooner
 than through two CDR timeouts.
 
