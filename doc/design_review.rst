@@ -38,15 +38,14 @@ The findings of the first review are listed below.
        at the slow corner against a 3.0 ns cycle, and a loop cannot be
        pipelined.
      - high
-     - A look-ahead tree composes the 20 overlap maps into one word map, so
-       the loop is one mux. The pre-cell chain is feed-forward from the seed
-       register and has its own stage.
-     - ``make synth UNIT=nt_lbdfe``: full size, +994.5 ps worst slack at the
-       slow corner before placement. ``make pnr UNIT=nt_lbdfe PNR_SIZE=32``:
-       every net routed, no router violation, worst setup and hold slack
-       +700.6 and +32.0 ps (WC), +1,622.4 and +10.7 ps (BC). ``test_lbdfe``
-       (unit testbench against the serial DFE, with the equivalence also as
-       concurrent SVA) and the 16-way proof ``nt_lbdfe_eq``.
+     - A look-ahead tree composes the overlap maps of the word into one word
+       map, so the loop is one mux. The pre-cell chain is feed-forward from
+       the seed register and has its own stage.
+     - ``make synth UNIT=nt_lbdfe`` at full size and ``make pnr UNIT=nt_lbdfe``
+       at the layout form (Implementation document, sections Synthesis and
+       Layout). ``test_lbdfe`` (unit testbench against the serial DFE, with
+       the equivalence also as concurrent SVA) and the 16-way proof
+       ``nt_lbdfe_eq``.
    * - DR-2
      - With 4- or 8-step look-ahead the sequence detector needed 11 to 17
        cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
@@ -56,10 +55,10 @@ The findings of the first review are listed below.
        The end, block-end and block-start states have a stage of their own,
        because the tail step and the expansion kept less than 300 ps of
        slack with them.
-     - ``test_latency::test_latency_per_symbol`` (MLSE mode, 21 cycles worst
-       symbol, the same table after three resets).
-       ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks, +1,289.0 ps
-       worst slack at the slow corner before placement.
+     - ``test_latency::test_latency_per_symbol`` (MLSE mode, worst symbol
+       within 22 cycles, the same after three resets).
+       ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"`` at two blocks (nt_mlse
+       Sequence Detector document, section Timing and area).
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric
@@ -98,13 +97,13 @@ The findings of the first review are listed below.
      - The code is the accumulator's integer part. Each increment is clamped
        to one step and the integrator is held in the clamped direction. The
        slip detector acts on the integrator only.
-     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 2,370 cycles, no
-       reversal, no slip, eight wraps after lock) and
-       ``test_cdr_loop::test_lock_minus_90ppm`` (eight wraps after lock). Step
+     - ``test_cdr_loop::test_wrap_start_90ppm`` (lock, no reversal, no slip,
+       wraps after lock) and ``test_cdr_loop::test_lock_minus_90ppm`` (wraps
+       after lock). Step
        property as SVA in every simulation and as the unbounded proof
        ``nt_cdr_step`` (abc pdr) with the slip detector in place.
        ``test_pi_wrap::test_pi_wrap_plus_90ppm`` and
-       ``test_pi_wrap::test_pi_wrap_minus_90ppm``: 30 wraps each way with every
+       ``test_pi_wrap::test_pi_wrap_minus_90ppm``: wraps each way with every
        coefficient that may adapt adapting, no error or slip, and the
        testbench's step check in every cycle.
    * - DR-6
@@ -411,7 +410,7 @@ Faults found by the tests after the review changed the design as listed below.
      - low
      - The Sequencer section bounds it at s + 2^(n+1) + 20 cycles from the
        first ADC word of the fault, n = ``CDR_LOCK1.WIN`` + 4.
-     - ``test_link_slip`` (three cases, bound 148 cycles, 63 measured).
+     - ``test_link_slip`` (three cases, each within the bound).
    * - DR-28
      - The adaptation windows ran 283 cycles apart against 282 in the
        Adaptation Unit document, because the closed-sums strobe was registered
@@ -907,8 +906,9 @@ planned.
      - medium
      - The groups are re-cut to at most seven segments (about 2.5 ns), and
        the decision stage's group chain grows to about six muxes.
-     - Full-size synthesis of the 320-symbol ``nt_lbdfe`` at the slow corner
-       (+803.2 ps, split into its modules, Implementation document) and
+     - Full-size synthesis of the 320-symbol ``nt_lbdfe`` at the slow corner,
+       split into its modules (Implementation document, section Two-rate
+       forms), and
        ``test_rate_figures::test_rate_latency_r106`` and ``_r212``.
    * - DR-53
      - A PHY interpolator built at 64 steps per UI in either rate caps R212

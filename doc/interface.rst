@@ -349,12 +349,11 @@ a vote word that enters ``nt_cdr`` up to cycle s + 4 makes none later.
 cycle. From s + 5 it holds that value until the first update of the new rate,
 which is made by the first valid vote word entering ``nt_cdr`` from s + 5 on
 with the loop enabled and not held (section `Loop filter`_). Every other state
-of ``nt_cdr`` takes its reset value at the end of s + 4: the vote carry, the
-vote, gain and valid registers of the pipeline, the integrator I and its
-candidate and last-good copies, the slip detector, the eye count and the lock
-detector with its window, sums, good counts and both flags. The new rate
-therefore starts from the kept phase with I = 0, and the code moves at most
-one step per cycle in every cycle with ``i_rst_n`` high.
+of ``nt_cdr``, the integrator I and its copies among them, takes its reset
+value at the end of s + 4, as listed in the nt_cdr Clock Recovery document,
+section Ports. The new rate therefore starts from the kept phase with I = 0,
+and the code moves at most one step per cycle in every cycle with ``i_rst_n``
+high.
 
 On the transmit side, every host word taken up to cycle s leaves
 ``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No
@@ -1376,14 +1375,11 @@ reported lock in tracking. A set that does not fit the channel can leave the
 eye closed at the settled phase until the FFE has adapted, so a closed eye
 holds the lane in the second stage, where it keeps adapting, but never lets it
 reach tracking. The second stage ends at its timeout, or earlier when its
-adaptation stalls. It stalls once it has run half its timeout, or twice its
-dwell where that is longer, with the eye still closed and the last window MSE
-fallen by less than an eighth from the window before it, whatever its level,
-and a stall counts and rolls back as the stage timeout. A set moved far off
-the restored set, for example one FFE tap pushed tens of LSB away during CDR
-acquisition, is then restored after 8,192 cycles with the fast-acquire profile
-rather than after the stage timeout of 16,384 cycles. In tracking a closed eye or a slip clears lock,
-and the lane rolls back as for any loss of lock.
+adaptation stalls with the eye still closed and the window MSE no longer
+falling, whatever its level. A stall counts and rolls back as the stage
+timeout, and its limit and conditions are given in the nt_seq Start-up and
+Recovery document, section Stage stall. In tracking a closed eye or a slip
+clears lock, and the lane rolls back as for any loss of lock.
 
 ``o_link_up`` is low from the fourth cycle after the last counted cycle of a
 lock window that is bad for either flag in tracking. The flags change in the

@@ -138,16 +138,12 @@ and the lock state and has no register of its own.
 Error counters
 ==============
 
-A word is counted when it is valid, ``i_enable`` is high, ``i_reseed`` is low
-and ``o_lock`` is high in the cycle in which it is presented. A counted word
-adds its number of mismatched active bits (0 to 2A) to ``o_err_bits`` and one
-to ``o_err_words`` if that number is not zero. Both counters saturate at
-2^32 - 1.
-
-The count of a word presented in cycle t is included in the outputs from cycle
-t + 3. ``i_clr`` in cycle c clears both counters at the end of the cycle, so the
-words presented up to cycle c - 2 are discarded and the words from cycle c - 1
-on are counted.
+``o_err_bits`` and ``o_err_words`` are ``CHK_ERR_BITS`` and
+``CHK_ERR_WORDS``. Their counting rule, their saturation and the cycles in
+which a count and a clear (``i_clr``) take effect are those of the Nitre-DSP
+Lane Interface Specification, section Monitors, with the ports of section
+`PRBS checker rules`_. A counted word is a valid word with ``i_enable`` high,
+``i_reseed`` low and ``o_lock`` high in the cycle in which it is presented.
 
 Assertions
 ==========
