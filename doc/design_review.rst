@@ -84,9 +84,9 @@ The findings of the first review are listed below.
        holds -34,359,738 and +34,359,738), ``test_cdr_loop`` at +/-50 and
        +/-90 ppm, ``test_cdr::test_slipping_loop``,
        ``test_cdr::test_acquisition_handover`` and ``test_cdr::test_false_lock``,
-       and ``make cdr-sweep``: +95 and -95 ppm are the largest offsets that
-       lock. Cold starts of ``test_cold_start`` lock in 3,090 to 6,930 cycles
-       at 0, +/-50 and +/-90 ppm. ``test_cold_start::test_cold_start_plus_200ppm``
+       and ``make cdr-sweep``, which measures the largest offsets that lock.
+       The cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm lock
+       within 20,000 cycles. ``test_cold_start::test_cold_start_plus_200ppm``
        and ``test_cold_start::test_cold_start_minus_200ppm`` do not lock within
        20,000 cycles (failing, listed as known issues).
    * - DR-5
@@ -113,11 +113,9 @@ The findings of the first review are listed below.
      - high
      - c(m-1) is never adapted while the CDR loop is closed.
      - ``test_tracking::test_tracking_plus_90ppm`` and
-       ``test_tracking::test_tracking_minus_90ppm``: 100,000 cycles with every
-       coefficient but c(m-1) adapting. The phase stays within 3.8 and 1.6 PI
-       steps. The +90 ppm run fails its tap bound because with the gain
-       reference released the taps and levels shrink together (listed as a
-       known issue), not because of the phase walk of this finding.
+       ``test_tracking::test_tracking_minus_90ppm``: 150,000 cycles with every
+       coefficient but c(m-1) adapting, the sampling phase held to the bound
+       of the Verification Plan, section Long tracking run.
    * - DR-7
      - The plan's FFE formula needed the next word, and the main-cursor cycle
        was missing from the latency budget. An adapter following the formula
@@ -133,7 +131,7 @@ The findings of the first review are listed below.
        ``test_adapt::test_adapt_converge_m7``,
        ``test_adapt::test_adapt_converge_mlse_m0`` and
        ``test_adapt::test_adapt_converge_mlse``), each MSE within the MMSE
-       margin. The m = 3 case fails its h1 check (listed as a known issue).
+       margin.
    * - DR-8
      - Sequence detector windows straddle words. Under a commit the model held
        one set per word while the hardware scored the tail with the next
@@ -162,10 +160,10 @@ The findings of the first review are listed below.
        after a clean period in tracking). ``test_seq::test_seq_streak_fallback``
        (a settled run, then one loss more than ``MAX_ROLLBACK``, ending in the
        fallback). The fault campaign ``test_fault_campaign_a`` to
-       ``test_fault_campaign_e``: twenty injections and one kept case, the
-       forced tap divergence driven through the adaptation step request so
-       that the guard sees it, every one recovered, worst 23,324 cycles, no
-       hang.
+       ``test_fault_campaign_f``: twenty injections, one kept case and the
+       offset runs, the forced tap divergence driven through the adaptation
+       step request so that the guard sees it, every one recovered within the
+       bound with no hang (Verification Plan, section Fault recovery tests).
    * - DR-10
      - Words left in the pipeline at reset release updated the DFE seed and
        the CDR accumulator, so the first words differed from the model. From X,
@@ -174,10 +172,11 @@ The findings of the first review are listed below.
      - A valid bit travels with every word, and every loop state holds its
        reset value until its input word is valid.
      - ``test_reset::test_reset_mid_traffic``, bit-exact, and the unit tests'
-       reset cases. ``make netlist-x``: the synthesized 32-symbol top level of a0b8c50,
-       started from X in Icarus, has every control output known from the
-       first reset edge and no unknown host or DAC word in 60 cycles of
-       traffic.
+       reset cases. ``make netlist-x``: the synthesized top level, started
+       from X in Icarus, has every control output known from the first reset
+       edge and no unknown host or DAC word in 60 cycles of traffic
+       (Implementation document, section Netlist checks, with the revisions
+       run).
    * - DR-11
      - A DFE to MLSE switch repeated 7 words and the reverse lost 7, with valid
        high, and a was stale after a switch from DFE mode.
@@ -187,13 +186,13 @@ The findings of the first review are listed below.
      - ``test_mlse::test_mlse_mode_switch`` (7 valid-low cycles, 1 or 13
        words dropped, none repeated) and the seam proof ``nt_dec_seam`` (order,
        no repeat and the path of every valid word for any sequence of modes,
-       at 4 symbols). ``test_adapt::test_adapt_converge_m3`` (DFE mode) and
-       ``test_adapt::test_adapt_converge_mlse`` (MLSE mode) check h1 and a,
-       the active and the inactive tap, against the first post-cursor. The
-       DFE case fails its h1 check and the MLSE case passes or fails it with
-       the cycle alignment (both listed as known issues), because c(m+1) and
-       h1 share the first post-cursor at almost no MSE cost on the test
-       channel.
+       at 4 symbols). ``test_adapt::test_adapt_converge_mlse`` (MLSE mode)
+       checks a and h1, the active and the inactive tap, against the first
+       post-cursor of the live taps, and fails its check of a against the
+       MMSE solution (listed as a known issue).
+       ``test_adapt::test_adapt_converge_m3`` (DFE mode) judges the MSE and
+       not the split, because c(m+1) and h1 share the first post-cursor at
+       almost no MSE cost on the test channel.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
@@ -224,9 +223,9 @@ The findings of the first review are listed below.
        builds, and the mutants, formal, lint and elab run beside the tests.
      - Simulation speed and CI wall time recorded in the measured results of
        the Nitre-DSP README, step times
-       in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
-       170 to 830 cycles per second per test case (``make test`` log), well
-       below the assumed figure, which is a known issue.
+       in ``build/ci-times.txt`` of ``make ci``. The full-size top simulates
+       well below the assumed speed (``make test`` log), which is a known
+       issue.
 
 The cases of the second reading are listed below.
 
@@ -311,8 +310,7 @@ Faults found by the tests after the review changed the design as listed below.
        a commit does, so every window holds only words of the set in force.
        VGA-only steps leave the window running.
      - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode, each MSE within the
-       MMSE margin (the m = 3 case fails only its h1 check, listed as a known
-       issue), and the model check ``test_adapt_loops`` against the MMSE
+       MMSE margin, and the model check ``test_adapt_loops`` against the MMSE
        margin.
    * - DR-19
      - The reset set matched the near-end loopback. On the reference 25 dB
@@ -370,8 +368,9 @@ Faults found by the tests after the review changed the design as listed below.
      - Tracking gear fields (``TRK_WIN``, ``TRK_DZ``, ``TRK_SLICE``) lengthen
        the windows and narrow the dead zone in tracking, and the fast
        profile's slice window is 2^14 words.
-     - ``test_adapt_gear``, ``test_ser_closed`` (1.052 and 1.043) and
-       ``test_cold_start`` (0.976 to 1.128).
+     - ``test_adapt_gear``, ``test_ser_closed`` and ``test_cold_start``. The
+       DFE cases of ``test_ser_closed`` miss the 1.2 times figure for the
+       reason of DR-44 and are listed as known failures.
    * - DR-24
      - With the main-cursor tap adapting, no coefficient held the gain, and
        c(m), the peak tap and the levels shrank together by about 8 % in

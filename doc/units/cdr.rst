@@ -293,34 +293,35 @@ The modules carry the concurrent assertions below, which run in Verilator with
 
 .. table:: Concurrent assertions
 
-   =======================  ===========  =======================================================
-   Assertion                Module       Property
-   =======================  ===========  =======================================================
-   ``a_pi_step``            nt_cdr_loop  PI code moves by -1, 0 or +1 modulo 128 after a cycle
-                                         out of the block reset, lane reset included
-   ``a_lane_phase``         nt_cdr_loop  phase unchanged after a lane reset cycle
-   ``a_hold_phase``         nt_cdr_loop  phase unchanged after a held or disabled cycle
-   ``a_hold_integ``         nt_cdr_loop  integrator unchanged likewise, unless restored
-   ``a_integ_range``        nt_cdr_loop  saturated integrator sum within the signed 27-bit range
-   ``a_windup_up``          nt_cdr_loop  integrator does not rise while clamped upward
-   ``a_windup_down``        nt_cdr_loop  integrator does not fall while clamped downward
-   ``a_slip_quiet``         nt_cdr_slip  no step while the loop does not acquire
-   ``a_slip_sign``          nt_cdr_slip  a step opposes the sign of the strong vote
-   ``a_slip_clear``         nt_cdr_slip  counts cleared after a locked or disabled cycle
-   ``a_vote_exclusive``     nt_cdr_vote  no symbol votes both ways
-   ``a_group_range``        nt_cdr_vote  each group sum within +/- the group size
-   ``a_lol_on_fall``        nt_cdr_lock  a pulse comes only with lock falling
-   ``a_lol_pulse``          nt_cdr_lock  the pulse lasts one cycle
-   ``a_disable_unlock``     nt_cdr_lock  no lock and no pulse after a disabled cycle
-   ``a_lock_needs_window``  nt_cdr_lock  lock rises only after a window evaluation
-   ``a_lock_needs_loop``    nt_cdr_lock  lock only with the loop flag
-   ``a_balance_range``      nt_cdr_lock  block balance at most 256
-   ``a_count_range``        nt_cdr_eye   eye count at most the number of eye symbols
-   ``a_pi_known``           nt_cdr       PI code never unknown out of reset
-   ``a_status_known``       nt_cdr       flags and pulse never unknown out of reset
-   ``a_rate_stable``        nt_cdr       ``i_rate`` unchanged between two cycles out of the
-                                         lane reset
-   =======================  ===========  =======================================================
+   =========================  ===========  =======================================================
+   Assertion                  Module       Property
+   =========================  ===========  =======================================================
+   ``a_pi_step``              nt_cdr_loop  PI code moves by -1, 0 or +1 modulo 128 after a cycle
+                                           out of the block reset, lane reset included
+   ``a_lane_phase``           nt_cdr_loop  phase unchanged after a lane reset cycle
+   ``a_hold_phase``           nt_cdr_loop  phase unchanged after a held or disabled cycle
+   ``a_hold_integ``           nt_cdr_loop  integrator unchanged likewise, unless restored
+   ``a_integ_range``          nt_cdr_loop  saturated integrator sum within the signed 27-bit range
+   ``a_windup_up``            nt_cdr_loop  integrator does not rise while clamped upward
+   ``a_windup_down``          nt_cdr_loop  integrator does not fall while clamped downward
+   ``a_slip_quiet``           nt_cdr_slip  no step while the loop does not acquire
+   ``a_slip_sign``            nt_cdr_slip  a step opposes the sign of the strong vote
+   ``a_slip_clear``           nt_cdr_slip  counts cleared after a locked or disabled cycle
+   ``a_vote_exclusive``       nt_cdr_vote  no symbol votes both ways
+   ``a_group_range``          nt_cdr_vote  each group sum within +/- the group size
+   ``a_lol_on_fall``          nt_cdr_lock  a pulse comes only with lock falling
+   ``a_lol_pulse``            nt_cdr_lock  the pulse lasts one cycle
+   ``a_disable_unlock``       nt_cdr_lock  no lock and no pulse after a disabled cycle
+   ``a_lock_needs_window``    nt_cdr_lock  lock rises only after a window evaluation
+   ``a_lock_needs_loop``      nt_cdr_lock  lock only with the loop flag
+   ``a_balance_range``        nt_cdr_lock  block balance at most 256
+   ``a_count_range``          nt_cdr_eye   eye count at most the number of eye symbols
+   ``a_pi_known``             nt_cdr       PI code never unknown out of reset
+   ``a_status_known``         nt_cdr       flags and pulse never unknown out of the lane reset
+   ``a_rate_stable``          nt_cdr       ``i_rate`` unchanged between two cycles out of the
+                                           lane reset
+   ``a_lane_in_block_reset``  nt_cdr       the lane reset low whenever the block reset is low
+   =========================  ===========  =======================================================
 
 The step property is also proved with SymbiYosys at ``N_SYM`` = 32. The
 harness ``nt_cdr_step_fv`` starts the design from any state with the block

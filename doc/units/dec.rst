@@ -112,6 +112,8 @@ The concurrent assertions at the end of ``nt_dec`` are listed below.
    a_valid_reset             valid and seam are low after a reset cycle
    a_seam_not_valid          a seam slot is never valid
    a_after_seam              the slot after a seam slot is not valid
+   a_carry_path              a valid word took the carry of its own path or was the first after
+                             reset, and an MLSE word had no DFE word decoded in the D cycles before
    a_valid_source            a valid word came from valid words of the DFE and selected paths
    a_carry_hold              the carry holds in cycles that decode nothing
    a_dfe_mode_known          the DFE path mode is known while its word is valid
