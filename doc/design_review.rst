@@ -919,8 +919,8 @@ planned.
        rates. The Lane Interface Specification states it as a requirement on
        the PHY, to be confirmed by the customer.
      - The acquisition model in R212 at 0 and +/-90 ppm with 32 steps per
-       UI (channel model document). Planned: cold start and tracking in R212
-       on the top level and the CDR sweep in R212.
+       UI (Channel and Receiver Models document). Planned: cold start and
+       tracking in R212 on the top level and the CDR sweep in R212.
    * - DR-54
      - No layout form of ``nt_mlse`` with both rates legal fits under 40,000
        cells, because a word of two 16-symbol blocks is 32 symbols, about

@@ -928,8 +928,8 @@ symbol n for that transition is
 
    BM(n, p, q) = min( ((abs(y(n) - E(p, q)) + R) >> S)^2, 2^W - 1 )
 
-with S = 3, W = 8 and R = 2^(S-1). S and W were fixed by the metric sweep
-described in the channel model document.
+with S = 3, W = 8 and R = 2^(S-1). S and W come from the metric sweep
+of the Channel and Receiver Models document.
 
 Symbol n of a word belongs to block b(n) = floor(n / 16). The block matrix of
 a block is the (min, +) product of its 16 branch matrices, and the detector

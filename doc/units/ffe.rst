@@ -11,7 +11,7 @@ Feed-Forward Equalizer Microarchitecture
 Design
 ======
 
-``nt_ffe`` computes the 24-tap FFE of the interface specification (section
+``nt_ffe`` computes the 24-tap FFE of the Lane Interface Specification (section
 Receive datapath, Feed-forward equalizer) for every symbol of a word in one
 pass. The word holds ``N_SYM`` phases (320 at full size, 7,680 products per
 word), and every phase is computed in both rates. Each output phase is a

@@ -101,8 +101,8 @@ Line rates
 
 ``i_rate`` selects the active samples of every word. In R212 all ``N_SYM``
 samples are active, and in R106 samples 0 to ``N_SYM``/2 - 1 are active. The
-number of active samples of a word is written A below, as in the interface
-specification, and P = A / ``N_SLICE`` is the number of active samples of each
+number of active samples of a word is written A below, as in the Lane Interface
+Specification, and P = A / ``N_SLICE`` is the number of active samples of each
 slice in a word. Their values at full size are listed below.
 
 .. table:: Active samples per word at full size
@@ -303,7 +303,7 @@ in cycle t + 5, the mean deviation is
 
    r = rnd(E / N_SLICE)
 
-where rnd() is the rounding of the interface specification (half away from
+where rnd() is the rounding of the Lane Interface Specification (half away from
 zero) and N_SLICE is a power of two, so the division is a shift.
 
 Re-centering is applied at the end of cycle t + 6 when the gain steps of the
