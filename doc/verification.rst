@@ -77,7 +77,7 @@ of ``nt_ref`` (front end 3, FFE 6 and DFE error stage 5 cycles), as are the
 term delay of ``nt_adapt_loops`` and the detection depth H = 21 of
 ``nt_ref_seq``, below which the sequencer model refuses its pipeline allowance
 ``PIPE_DEPTH`` of 32, so a change of the DFE stage count moves them together.
-The vector DFE of a word was measured slower than the serial loop of 160
+A vector DFE over the word runs slower in NumPy than the serial loop of 160
 symbols, so the closed lane keeps a serial chain of its own. It compares
 every symbol against the thresholds of all 16 states (d(n-1), d(n-2)) at once
 and leaves one table lookup per symbol in the chain, with the seed pair of
@@ -1179,9 +1179,8 @@ following:
 The FFE taps from c(m+2) on, h1 and h2 have no code bound, because the
 transfer of the DFE span rule (Adaptation Unit document, section DFE span)
 goes on moving the second post-cursor from the FFE to h2 after link-up and
-reshapes the FFE behind the cursor as it does. On the reference channel at
-+90 ppm T = c(m+3) went from -47 to 0 and c(m+4) from -2 to -26 while h2 rose
-to 19. These coefficients are held to the window MSE band and the clamps.
+reshapes the FFE behind the cursor by tens of codes as it does. These
+coefficients are held to the window MSE band and the clamps.
 
 Besides the bounds, the run requires ``STATUS.CDR_LOCK`` set in every read
 from link-up, ``o_link_up`` rising once and never falling, no rollback,
