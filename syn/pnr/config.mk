@@ -24,18 +24,18 @@ UTILIZATION_nt_regs        = 32
 UTILIZATION_nt_cdr         = 27
 
 # The 4-symbol phase group of nt_ffe is a dense multiplier array whose
-# detailed routing did not converge at 45 %; its die is sized for routing.
+# detailed routing does not converge at 45 %, so its die is sized for routing.
 UTILIZATION_nt_ffe_4       = 30
 PLACE_DENSITY_nt_ffe_4     = 0.36
 
 # The 12-symbol form of the two-tap nt_lbdfe carries 16 sub-chains and a
-# 16:1 seed mux per segment; at 45 % its detailed routing left thousands of
+# 16:1 seed mux per segment. At 45 % its detailed routing leaves thousands of
 # violations after two iterations, so its die is sized for routing.
 UTILIZATION_nt_lbdfe_12    = 35
 PLACE_DENSITY_nt_lbdfe_12  = 0.45
 
 # nt_regs has 5,434 ports. On M4 and M5 alone they need a die of about ten
-# times its cell area, whose detailed routing ran out of memory, so its pins
+# times its cell area, too large to route in memory, so its pins
 # also use M6 and M7. That gives 1.75 times the slots per micron of edge, and
 # at 32 % the die holds 5,776 slots, 6 % spare as on the one-layer die at 10 %.
 IO_PLACER_H_nt_regs        = M4 M6
@@ -54,7 +54,7 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 
 # Hold is repaired to 20 ps before routing, because the routed wires of an
-# output path moved its hold slack by up to 10.5 ps after the last repair.
+# output path can move its hold slack by up to 10.5 ps after the last repair.
 export HOLD_SLACK_MARGIN   = 20
 
 # Routed nets and slack per corner, for syn/pnr/report.py

@@ -71,8 +71,8 @@ def draw_row(rng, kind, anchor):
     return anchor, cycle, length, draw_target(rng, kind)
 
 
-# Run e keeps an injection of an earlier draw (delays up to 4,000 cycles),
-# which missed the recovery bound at +90 ppm; its run uses the seed of run c
+# Run e keeps one injection of an earlier draw (delays up to 4,000 cycles), a
+# slice stuck in tracking at +90 ppm; its run uses the seed of run c
 KEPT = [("e", 1, 90, "dfe", "commit", "stuck", "track", 2600, 2639,
          "slice=13,code=80")]
 
