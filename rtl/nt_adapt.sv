@@ -548,7 +548,7 @@ module nt_adapt
       lastgood_r.coef.h2
   )));
 
-  // A step, the engine's or a forced one, leaves every frozen coefficient
+  // Frozen coefficients hold under any step request
   for (genvar k = 0; k < NT_TAPS; k++) begin : g_frozen_tap
     a_frozen_tap_still :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -398,8 +398,8 @@ module nt_adapt_engine
   a_visit_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sums_valid |-> !visiting_r);
 
-  // The step rules below are on the step registers, the engine's own request,
-  // because the request at the outputs can also be forced from outside
+  // The step registers hold the engine's own request. The outputs can also
+  // carry a request forced at the test access nets.
   a_step_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_valid_r |-> (step_up_r & step_down_r) == '0);
