@@ -203,7 +203,8 @@ The findings of the first review are listed below.
        thresholds saturate exactly and the error is formed at 12 bits.
      - ``test_max_tap::test_max_tap_loopback`` and
        ``test_max_tap::test_max_tap_random`` (precoding on and off),
-       ``test_lbdfe::test_max_tap``, ``test_adapt::test_adapt_max_tap_guard``
+       ``test_lbdfe::test_max_tap_r106`` and ``_r212``,
+       ``test_adapt::test_adapt_max_tap_guard``
        (h1 = 511 frozen, clamp test armed by the MSE, no flag).
        ``test_adapt::test_adapt_guard_acquire`` shows that the guard, which is
        armed only by an MSE window at or below ``GUARD.MSE_LIMIT``, stays quiet
@@ -248,8 +249,8 @@ The cases of the second reading are listed below.
      - The decision is defined on the serial DFE without saturation. The
        hardware compares 2y with doubled thresholds saturated to -1024 ..
        +1024, which is exact because 2y lies in -1024 .. +1022.
-     - ``test_max_tap::test_max_tap_rails`` and ``test_lbdfe::test_rail_case``,
-       against the serial DFE reference.
+     - ``test_max_tap::test_max_tap_rails`` and ``test_lbdfe::test_rail_case_r106``
+       and ``_r212``, against the serial DFE reference.
    * - DR-15
      - A rollback restored a last-good set captured before a host commit. The
        mode bit and c(m-1), which never adapts in tracking, went back to the
@@ -678,7 +679,7 @@ faults found and their fixes are listed below.
        saturate. The error is formed exactly (-4,095 to +4,095) before its
        12-bit saturation, in ``nt_lbdfe`` and for the inactive-mode error in
        ``nt_adapt``.
-     - ``test_lbdfe::test_feedback_past_12_bits``,
+     - ``test_lbdfe::test_feedback_past_12_bits_r106`` and ``_r212``,
        ``test_max_tap::test_max_tap_wide_feedback`` (four commits whose first
        symbol meets F past 12 bits), the h2 cases of ``test_max_tap`` with
        precoding on and off and no rollback, and the proof ``nt_lbdfe_eq``.
