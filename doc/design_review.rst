@@ -38,15 +38,14 @@ The findings of the first review are listed below.
        at the slow corner against a 3.0 ns cycle, and a loop cannot be
        pipelined.
      - high
-     - A look-ahead tree composes the 20 overlap maps into one word map, so
-       the loop is one mux. The pre-cell chain is feed-forward from the seed
-       register and has its own stage.
-     - ``make synth UNIT=nt_lbdfe``: full size, +994.5 ps worst slack at the
-       slow corner before placement. ``make pnr UNIT=nt_lbdfe PNR_SIZE=32``:
-       every net routed, no router violation, worst setup and hold slack
-       +700.6 and +32.0 ps (WC), +1,622.4 and +10.7 ps (BC). ``test_lbdfe``
-       (unit testbench against the serial DFE, with the equivalence also as
-       concurrent SVA) and the 16-way proof ``nt_lbdfe_eq``.
+     - A look-ahead tree composes the overlap maps of the word into one word
+       map, so the loop is one mux. The pre-cell chain is feed-forward from
+       the seed register and has its own stage.
+     - ``make synth UNIT=nt_lbdfe`` at full size and ``make pnr UNIT=nt_lbdfe``
+       at the layout form (Implementation document, sections Synthesis and
+       Layout). ``test_lbdfe`` (unit testbench against the serial DFE, with
+       the equivalence also as concurrent SVA) and the 16-way proof
+       ``nt_lbdfe_eq``.
    * - DR-2
      - With 4- or 8-step look-ahead the sequence detector needed 11 to 17
        cycles, which put MLSE mode at 22 to 28 cycles against a limit of 22.
@@ -56,10 +55,10 @@ The findings of the first review are listed below.
        The end, block-end and block-start states have a stage of their own,
        because the tail step and the expansion kept less than 300 ps of
        slack with them.
-     - ``test_latency::test_latency_per_symbol`` (MLSE mode, 21 cycles worst
-       symbol, the same table after three resets).
-       ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"``: two blocks, +1,289.0 ps
-       worst slack at the slow corner before placement.
+     - ``test_latency::test_latency_per_symbol`` (MLSE mode, worst symbol
+       within 22 cycles, the same after three resets).
+       ``make synth UNIT=nt_mlse PARAMS="-G N_SYM=32"`` at two blocks (nt_mlse
+       Sequence Detector document, section Timing and area).
    * - DR-3
      - The squared branch metric in FFE output LSB, capped at a few bits,
        saturated on the correct branch at the target SNR, so every metric
@@ -85,9 +84,9 @@ The findings of the first review are listed below.
        holds -34,359,738 and +34,359,738), ``test_cdr_loop`` at +/-50 and
        +/-90 ppm, ``test_cdr::test_slipping_loop``,
        ``test_cdr::test_acquisition_handover`` and ``test_cdr::test_false_lock``,
-       and ``make cdr-sweep``: +95 and -95 ppm are the largest offsets that
-       lock. Cold starts of ``test_cold_start`` lock in 3,090 to 6,930 cycles
-       at 0, +/-50 and +/-90 ppm. ``test_cold_start::test_cold_start_plus_200ppm``
+       and ``make cdr-sweep``, which measures the largest offsets that lock.
+       The cold starts of ``test_cold_start`` at 0, +/-50 and +/-90 ppm lock
+       within 20,000 cycles. ``test_cold_start::test_cold_start_plus_200ppm``
        and ``test_cold_start::test_cold_start_minus_200ppm`` do not lock within
        20,000 cycles (failing, listed as known issues).
    * - DR-5
@@ -98,13 +97,13 @@ The findings of the first review are listed below.
      - The code is the accumulator's integer part. Each increment is clamped
        to one step and the integrator is held in the clamped direction. The
        slip detector acts on the integrator only.
-     - ``test_cdr_loop::test_wrap_start_90ppm`` (locks in 2,370 cycles, no
-       reversal, no slip, eight wraps after lock) and
-       ``test_cdr_loop::test_lock_minus_90ppm`` (eight wraps after lock). Step
+     - ``test_cdr_loop::test_wrap_start_90ppm`` (lock, no reversal, no slip,
+       wraps after lock) and ``test_cdr_loop::test_lock_minus_90ppm`` (wraps
+       after lock). Step
        property as SVA in every simulation and as the unbounded proof
        ``nt_cdr_step`` (abc pdr) with the slip detector in place.
        ``test_pi_wrap::test_pi_wrap_plus_90ppm`` and
-       ``test_pi_wrap::test_pi_wrap_minus_90ppm``: 30 wraps each way with every
+       ``test_pi_wrap::test_pi_wrap_minus_90ppm``: wraps each way with every
        coefficient that may adapt adapting, no error or slip, and the
        testbench's step check in every cycle.
    * - DR-6
@@ -114,11 +113,9 @@ The findings of the first review are listed below.
      - high
      - c(m-1) is never adapted while the CDR loop is closed.
      - ``test_tracking::test_tracking_plus_90ppm`` and
-       ``test_tracking::test_tracking_minus_90ppm``: 100,000 cycles with every
-       coefficient but c(m-1) adapting. The phase stays within 3.8 and 1.6 PI
-       steps. The +90 ppm run fails its tap bound because with the gain
-       reference released the taps and levels shrink together (listed as a
-       known issue), not because of the phase walk of this finding.
+       ``test_tracking::test_tracking_minus_90ppm``: 150,000 cycles with every
+       coefficient but c(m-1) adapting, the sampling phase held to the bound
+       of the Verification Plan, section Long tracking run.
    * - DR-7
      - The plan's FFE formula needed the next word, and the main-cursor cycle
        was missing from the latency budget. An adapter following the formula
@@ -134,7 +131,7 @@ The findings of the first review are listed below.
        ``test_adapt::test_adapt_converge_m7``,
        ``test_adapt::test_adapt_converge_mlse_m0`` and
        ``test_adapt::test_adapt_converge_mlse``), each MSE within the MMSE
-       margin. The m = 3 case fails its h1 check (listed as a known issue).
+       margin.
    * - DR-8
      - Sequence detector windows straddle words. Under a commit the model held
        one set per word while the hardware scored the tail with the next
@@ -163,10 +160,10 @@ The findings of the first review are listed below.
        after a clean period in tracking). ``test_seq::test_seq_streak_fallback``
        (a settled run, then one loss more than ``MAX_ROLLBACK``, ending in the
        fallback). The fault campaign ``test_fault_campaign_a`` to
-       ``test_fault_campaign_e``: twenty injections and one kept case, the
-       forced tap divergence driven through the adaptation step request so
-       that the guard sees it, every one recovered, worst 23,324 cycles, no
-       hang.
+       ``test_fault_campaign_f``: twenty injections, one kept case and the
+       offset runs, the forced tap divergence driven through the adaptation
+       step request so that the guard sees it, every one recovered within the
+       bound with no hang (Verification Plan, section Fault recovery tests).
    * - DR-10
      - Words left in the pipeline at reset release updated the DFE seed and
        the CDR accumulator, so the first words differed from the model. From X,
@@ -175,10 +172,11 @@ The findings of the first review are listed below.
      - A valid bit travels with every word, and every loop state holds its
        reset value until its input word is valid.
      - ``test_reset::test_reset_mid_traffic``, bit-exact, and the unit tests'
-       reset cases. ``make netlist-x``: the synthesized 32-symbol top level of a0b8c50,
-       started from X in Icarus, has every control output known from the
-       first reset edge and no unknown host or DAC word in 60 cycles of
-       traffic.
+       reset cases. ``make netlist-x``: the synthesized top level, started
+       from X in Icarus, has every control output known from the first reset
+       edge and no unknown host or DAC word in 60 cycles of traffic
+       (Implementation document, section Netlist checks, with the revisions
+       run).
    * - DR-11
      - A DFE to MLSE switch repeated 7 words and the reverse lost 7, with valid
        high, and a was stale after a switch from DFE mode.
@@ -188,13 +186,13 @@ The findings of the first review are listed below.
      - ``test_mlse::test_mlse_mode_switch`` (7 valid-low cycles, 1 or 13
        words dropped, none repeated) and the seam proof ``nt_dec_seam`` (order,
        no repeat and the path of every valid word for any sequence of modes,
-       at 4 symbols). ``test_adapt::test_adapt_converge_m3`` (DFE mode) and
-       ``test_adapt::test_adapt_converge_mlse`` (MLSE mode) check h1 and a,
-       the active and the inactive tap, against the first post-cursor. The
-       DFE case fails its h1 check and the MLSE case passes or fails it with
-       the cycle alignment (both listed as known issues), because c(m+1) and
-       h1 share the first post-cursor at almost no MSE cost on the test
-       channel.
+       at 4 symbols). ``test_adapt::test_adapt_converge_mlse`` (MLSE mode)
+       checks a and h1, the active and the inactive tap, against the first
+       post-cursor of the live taps, and fails its check of a against the
+       MMSE solution (listed as a known issue).
+       ``test_adapt::test_adapt_converge_m3`` (DFE mode) judges the MSE and
+       not the split, because c(m+1) and h1 share the first post-cursor at
+       almost no MSE cost on the test channel.
    * - DR-12
      - The divergence guard flagged a tap held at its clamp, which defeated the
        maximum-DFE-tap case. At h1 = 511 the shifted threshold wrapped in 11
@@ -205,7 +203,8 @@ The findings of the first review are listed below.
        thresholds saturate exactly and the error is formed at 12 bits.
      - ``test_max_tap::test_max_tap_loopback`` and
        ``test_max_tap::test_max_tap_random`` (precoding on and off),
-       ``test_lbdfe::test_max_tap``, ``test_adapt::test_adapt_max_tap_guard``
+       ``test_lbdfe::test_max_tap_r106`` and ``_r212``,
+       ``test_adapt::test_adapt_max_tap_guard``
        (h1 = 511 frozen, clamp test armed by the MSE, no flag).
        ``test_adapt::test_adapt_guard_acquire`` shows that the guard, which is
        armed only by an MSE window at or below ``GUARD.MSE_LIMIT``, stays quiet
@@ -225,9 +224,9 @@ The findings of the first review are listed below.
        builds, and the mutants, formal, lint and elab run beside the tests.
      - Simulation speed and CI wall time recorded in the measured results of
        the Nitre-DSP README, step times
-       in ``build/ci-times.txt`` of ``make ci``. The full-size top runs at
-       170 to 830 cycles per second per test case (``make test`` log), well
-       below the assumed figure, which is a known issue.
+       in ``build/ci-times.txt`` of ``make ci``. The full-size top simulates
+       well below the assumed speed (``make test`` log), which is a known
+       issue.
 
 The cases of the second reading are listed below.
 
@@ -250,8 +249,8 @@ The cases of the second reading are listed below.
      - The decision is defined on the serial DFE without saturation. The
        hardware compares 2y with doubled thresholds saturated to -1024 ..
        +1024, which is exact because 2y lies in -1024 .. +1022.
-     - ``test_max_tap::test_max_tap_rails`` and ``test_lbdfe::test_rail_case``,
-       against the serial DFE reference.
+     - ``test_max_tap::test_max_tap_rails`` and ``test_lbdfe::test_rail_case_r106``
+       and ``_r212``, against the serial DFE reference.
    * - DR-15
      - A rollback restored a last-good set captured before a host commit. The
        mode bit and c(m-1), which never adapts in tracking, went back to the
@@ -312,8 +311,7 @@ Faults found by the tests after the review changed the design as listed below.
        a commit does, so every window holds only words of the set in force.
        VGA-only steps leave the window running.
      - ``test_adapt`` at m = 0, 3 and 7 and in MLSE mode, each MSE within the
-       MMSE margin (the m = 3 case fails only its h1 check, listed as a known
-       issue), and the model check ``test_adapt_loops`` against the MMSE
+       MMSE margin, and the model check ``test_adapt_loops`` against the MMSE
        margin.
    * - DR-19
      - The reset set matched the near-end loopback. On the reference 25 dB
@@ -349,8 +347,8 @@ Faults found by the tests after the review changed the design as listed below.
        the noise alone gave block balances of 7 to 12 against a limit of 8.
      - medium
      - ``CDR_LOCK0.BAL_LOCK`` resets to 16.
-     - ``test_cold_start::test_cold_start_0ppm`` (lock at 1,554 cycles) and
-       the fault campaign modules, which now keep the reset lock window.
+     - ``test_cold_start::test_cold_start_0ppm`` (lock within the budget) and
+       the fault campaign modules, which keep the reset lock window.
    * - DR-22
      - On 20 dB channels the lane reached tracking while adaptation was still
        opening the eye, and made 2 and 9 host errors where the
@@ -371,8 +369,9 @@ Faults found by the tests after the review changed the design as listed below.
      - Tracking gear fields (``TRK_WIN``, ``TRK_DZ``, ``TRK_SLICE``) lengthen
        the windows and narrow the dead zone in tracking, and the fast
        profile's slice window is 2^14 words.
-     - ``test_adapt_gear``, ``test_ser_closed`` (1.052 and 1.043) and
-       ``test_cold_start`` (0.976 to 1.128).
+     - ``test_adapt_gear``, ``test_ser_closed`` and ``test_cold_start``. The
+       DFE cases of ``test_ser_closed`` miss the 1.2 times figure for the
+       reason of DR-44 and are listed as known failures.
    * - DR-24
      - With the main-cursor tap adapting, no coefficient held the gain, and
        c(m), the peak tap and the levels shrank together by about 8 % in
@@ -411,7 +410,7 @@ Faults found by the tests after the review changed the design as listed below.
      - low
      - The Sequencer section bounds it at s + 2^(n+1) + 20 cycles from the
        first ADC word of the fault, n = ``CDR_LOCK1.WIN`` + 4.
-     - ``test_link_slip`` (three cases, bound 148 cycles, 63 measured).
+     - ``test_link_slip`` (three cases, each within the bound).
    * - DR-28
      - The adaptation windows ran 283 cycles apart against 282 in the
        Adaptation Unit document, because the closed-sums strobe was registered
@@ -471,9 +470,8 @@ found and their fixes are listed below.
        Bring-up section states that the 25 dB target holds for a lane whose
        first try at P0 succeeds. The fit check in CDR acquisition makes P1
        and P2 leave the 25 dB lane from VGA or CDR acquisition. A second try
-       for a preset that passes the fit check was built and dropped, because
-       at +90 ppm it repeated a CDR timeout and the 20 and 15 dB lanes then
-       locked past 20,000 cycles.
+       for a preset that passes the fit check would repeat a CDR timeout at
+       +90 ppm and bring the 20 and 15 dB lanes to lock past 20,000 cycles.
      - ``test_bringup_retry::test_bringup_retry_25db_freq_step`` (a
        frequency step fails the first CDR acquisition on P0, the fit check
        rejects P1 and P2, and the lane is in VGA on P0 again by
@@ -525,11 +523,12 @@ The cold starts of the preset ladder found the fault below after the review.
        codes below or 7 codes above the code of the committed bank, in VGA or
        CDR acquisition, is a try, so the preset is left before its stages,
        and one round of three such rejections in a row turns the check off
-       until the search starts again. A first form, 6 codes either side and
-       in VGA only, kept P0 on the 20 dB lane at exactly 6 codes and let
-       the VGA state end on the settled flag at +/-90 ppm before the code had
-       left the window. The asymmetric window rejects P0 on the 20 dB lane
-       and still tiles 21.5 to 55.4 LSB of mean magnitude with no gap.
+       until the search starts again. A window of 6 codes either side would
+       keep P0 on the 20 dB lane at exactly 6 codes, and a check in VGA alone
+       would let the VGA state end on the settled flag at +/-90 ppm before
+       the code has left the window. The asymmetric window rejects P0 on the
+       20 dB lane and still tiles the mean magnitudes of the three classes
+       with no gap (Lane Interface Specification, section Fit check).
      - ``test_seqprog::test_fit_rejection_round``,
        ``test_seqprog::test_fit_window_edge`` (both edges),
        ``test_seqprog::test_fit_rejection_in_cdr``,
@@ -664,7 +663,7 @@ faults found and their fixes are listed below.
        reaches zero makes the switch, which is then the seamless switch of a
        set with h2 = 0 (Lane Interface Specification, section Detector mode
        change). The plan's fix, a link drop and a STAGE1 re-run in MLSE
-       mode, was built and dropped because of DR-41.
+       mode, does not converge (DR-41).
      - ``test_mode_switch`` (switches in both directions with h2 zero and not
        zero on the echo channel, with the sequencer running),
        ``test_h2_drain`` (six cases), ``test_mlse::test_mlse_mode_switch_h2``,
@@ -680,7 +679,7 @@ faults found and their fixes are listed below.
        saturate. The error is formed exactly (-4,095 to +4,095) before its
        12-bit saturation, in ``nt_lbdfe`` and for the inactive-mode error in
        ``nt_adapt``.
-     - ``test_lbdfe::test_feedback_past_12_bits``,
+     - ``test_lbdfe::test_feedback_past_12_bits_r106`` and ``_r212``,
        ``test_max_tap::test_max_tap_wide_feedback`` (four commits whose first
        symbol meets F past 12 bits), the h2 cases of ``test_max_tap`` with
        precoding on and off and no rollback, and the proof ``nt_lbdfe_eq``.
@@ -805,14 +804,14 @@ included. The faults and their fixes are listed below.
        channel a switch back to DFE mode with h2 = 5 lost the link.
      - medium
      - The drain waits for T. h2 does not step on a window on which T is
-       allowed and due. A first form that waited on every such window never
-       ended on the echo channel, where T stepped on every window, so h2
-       never waits twice in a row and a drain of n LSB takes between n and 2n
+       allowed and due. A drain that waited on every such window would never
+       end on the echo channel, where T steps on every window, so h2 never
+       waits twice in a row and a drain of n LSB takes between n and 2n
        windows.
      - ``test_h2_drain::test_drain_paced``,
-       ``test_ser_closed::test_ser_closed_mlse`` (1.163 times the model, 0.977
-       with the first form), the assertions ``a_drain_paced`` and
-       ``a_drain_wait_once`` and the model tests. On the echo channel
+       ``test_ser_closed::test_ser_closed_mlse``, the assertions
+       ``a_drain_paced`` and ``a_drain_wait_once`` and the model tests. On the
+       echo channel
        ``test_mode_switch::test_mode_switch_h2_drain`` and ``_h2_frozen``
        still lose the link during the drain and are listed as known failures.
    * - DR-47
@@ -907,8 +906,9 @@ planned.
      - medium
      - The groups are re-cut to at most seven segments (about 2.5 ns), and
        the decision stage's group chain grows to about six muxes.
-     - Full-size synthesis of the 320-symbol ``nt_lbdfe`` at the slow corner
-       (+803.2 ps, split into its modules, Implementation document) and
+     - Full-size synthesis of the 320-symbol ``nt_lbdfe`` at the slow corner,
+       split into its modules (Implementation document, section Two-rate
+       forms), and
        ``test_rate_figures::test_rate_latency_r106`` and ``_r212``.
    * - DR-53
      - A PHY interpolator built at 64 steps per UI in either rate caps R212
@@ -920,8 +920,8 @@ planned.
        rates. The Lane Interface Specification states it as a requirement on
        the PHY, to be confirmed by the customer.
      - The acquisition model in R212 at 0 and +/-90 ppm with 32 steps per
-       UI (channel model document). Planned: cold start and tracking in R212
-       on the top level and the CDR sweep in R212.
+       UI (Channel and Receiver Models document). Planned: cold start and
+       tracking in R212 on the top level and the CDR sweep in R212.
    * - DR-54
      - No layout form of ``nt_mlse`` with both rates legal fits under 40,000
        cells, because a word of two 16-symbol blocks is 32 symbols, about

@@ -349,12 +349,11 @@ a vote word that enters ``nt_cdr`` up to cycle s + 4 makes none later.
 cycle. From s + 5 it holds that value until the first update of the new rate,
 which is made by the first valid vote word entering ``nt_cdr`` from s + 5 on
 with the loop enabled and not held (section `Loop filter`_). Every other state
-of ``nt_cdr`` takes its reset value at the end of s + 4: the vote carry, the
-vote, gain and valid registers of the pipeline, the integrator I and its
-candidate and last-good copies, the slip detector, the eye count and the lock
-detector with its window, sums, good counts and both flags. The new rate
-therefore starts from the kept phase with I = 0, and the code moves at most
-one step per cycle in every cycle with ``i_rst_n`` high.
+of ``nt_cdr``, the integrator I and its copies among them, takes its reset
+value at the end of s + 4, as listed in the nt_cdr Clock Recovery document,
+section Ports. The new rate therefore starts from the kept phase with I = 0,
+and the code moves at most one step per cycle in every cycle with ``i_rst_n``
+high.
 
 On the transmit side, every host word taken up to cycle s leaves
 ``o_dac_data`` exactly once, in order and in the old rate, by cycle s + 3. No
@@ -929,8 +928,8 @@ symbol n for that transition is
 
    BM(n, p, q) = min( ((abs(y(n) - E(p, q)) + R) >> S)^2, 2^W - 1 )
 
-with S = 3, W = 8 and R = 2^(S-1). S and W were fixed by the metric sweep
-described in the channel model document.
+with S = 3, W = 8 and R = 2^(S-1). S and W come from the metric sweep
+of the Channel and Receiver Models document.
 
 Symbol n of a word belongs to block b(n) = floor(n / 16). The block matrix of
 a block is the (min, +) product of its 16 branch matrices, and the detector
@@ -1376,14 +1375,11 @@ reported lock in tracking. A set that does not fit the channel can leave the
 eye closed at the settled phase until the FFE has adapted, so a closed eye
 holds the lane in the second stage, where it keeps adapting, but never lets it
 reach tracking. The second stage ends at its timeout, or earlier when its
-adaptation stalls. It stalls once it has run half its timeout, or twice its
-dwell where that is longer, with the eye still closed and the last window MSE
-fallen by less than an eighth from the window before it, whatever its level,
-and a stall counts and rolls back as the stage timeout. A set moved far off
-the restored set, for example one FFE tap pushed tens of LSB away during CDR
-acquisition, is then restored after 8,192 cycles with the fast-acquire profile
-rather than after the stage timeout of 16,384 cycles. In tracking a closed eye or a slip clears lock,
-and the lane rolls back as for any loss of lock.
+adaptation stalls with the eye still closed and the window MSE no longer
+falling, whatever its level. A stall counts and rolls back as the stage
+timeout, and its limit and conditions are given in the nt_seq Start-up and
+Recovery document, section Stage stall. In tracking a closed eye or a slip
+clears lock, and the lane rolls back as for any loss of lock.
 
 ``o_link_up`` is low from the fourth cycle after the last counted cycle of a
 lock window that is bad for either flag in tracking. The flags change in the
@@ -1521,7 +1517,7 @@ of the three classes are listed below.
 
 The fit window reaches 5 codes below the VGA code of the committed bank and 7
 codes above it (``PRESET_FIT_BELOW`` and ``PRESET_FIT_ABOVE`` of the preset
-package, given per rate and equal in both rates in this revision). While the search is active and the fit check is on, a cycle in VGA
+package, given per rate and equal in both rates). While the search is active and the fit check is on, a cycle in VGA
 or CDR acquisition in which the live VGA code (``o_vga_code``) lies more than
 5 codes below or more than 7 codes above the VGA code of the committed bank is
 a fit rejection. It takes the place of the other rules of VGA and CDR
