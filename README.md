@@ -5,8 +5,8 @@ Gb/s (R212), written in SystemVerilog. It moves a word of 320 symbol positions
 per cycle in each direction at 332.03 MHz, the only clock in the block, which
 is the 53.125 GBd line rate divided by 160 and the 106.25 GBd line rate
 divided by 320. The rate is a register field (`CTRL.RATE`): in R106 the lower
-160 symbols of every word are active and the lane behaves as the 160-symbol
-lane of release 1.0 with the two-tap DFE, and in R212 all 320 are. The block
+160 symbols of every word are active and the lane behaves as a 160-symbol
+lane with the two-tap DFE, and in R212 all 320 are. The block
 is built once for both rates. The interface is specified in the Nitre-DSP Lane
 Interface Specification (in `doc/`), and software sees the block through the
 register header `sw/nt_regs.h`.
@@ -161,7 +161,7 @@ adds the first two later features of the requirements. The first is the
 two-tap loop-break DFE, with h2 adapting from reset under the DFE span rule
 of the Adaptation Unit document (with h2 = 0 the DFE decides as the one-tap
 DFE). The second, not yet complete, is the 212.5 Gb/s mode: the block is
-now 320 symbols wide and carries both rates.
+320 symbols wide and carries both rates.
 
 The R106 figures below were measured on the 320-symbol block in R106, in
 the `bash .ci/run` run of f255035. Every case passed or failed as listed,
@@ -187,7 +187,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | SER, DFE mode, fixed one-tap set, 2,000,000 symbols, 25 dB channel | within 1.2x of the one-tap model | 1.093x (212 against 194) | `test_ser::test_ser_dfe_one_tap` |
 | SER, DFE mode, fixed two-tap set, 2,000,000 symbols, 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model and below the one-tap model | 1.159x (219 against 189); one-tap model 1,010 | `test_ser::test_ser_echo_dfe` |
 | SER, MLSE mode, fixed set, 2,000,000 symbols | within 1.2x of the model | 1.186x | `test_ser::test_ser_mlse` |
-| SER, DFE mode, loops closed after a cold start from the reset set, h2 adapting, 2,000,000 symbols, 25 dB channel | within 1.2x of the model with 24 FFE and two DFE taps | missed: 0 ppm 1.46x (365 against 250 errors), +90 ppm 1.61x (349 against 217), -90 ppm 1.49x (450 against 303); before the DFE span rule about 2.7x | `test_ser_closed::test_ser_closed_dfe`, `_plus_90ppm`, `_minus_90ppm` |
+| SER, DFE mode, loops closed after a cold start from the reset set, h2 adapting, 2,000,000 symbols, 25 dB channel | within 1.2x of the model with 24 FFE and two DFE taps | missed: 0 ppm 1.46x (365 against 250 errors), +90 ppm 1.61x (349 against 217), -90 ppm 1.49x (450 against 303) | `test_ser_closed::test_ser_closed_dfe`, `_plus_90ppm`, `_minus_90ppm` |
 | The same on the 25 dB channel with a 0.5 echo two symbols behind | within 1.2x of the two-tap model | missed: no link-up from the reset set | `test_ser_closed::test_ser_closed_dfe_echo` |
 | SER, MLSE mode, loops closed after a cold start, the adapted set committed in MLSE mode (h2 drained first) | within 1.2x of the model | 1.163x (242 against 208 errors), h2 = 7 drained in 14,720 cycles | `test_ser_closed::test_ser_closed_mlse` |
 | Largest frequency offset that locks | 200 ppm | +90 and -95 ppm | `make cdr-sweep` |
@@ -212,7 +212,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 98.7 % (384 test cases, f255035) | `make coverage` |
 | Cover points of the test plan | every point hit | 197 of 197 (f255035), among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain, the six points of the DFE span rule, the rate change and its meetings, the kept PI code at a lane reset and the STAGE1 stall | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 37 in CI: 36 killed and M16 waived in the run of f255035 | `make mutants` |
-| Simulation speed, full-size top | | about 390 to 780 cycles per second per test, 19 % less CPU time per case than before the testbench changes of main | `make test` log |
+| Simulation speed, full-size top | | about 390 to 780 cycles per second per test | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | missed: 49.2 minutes (2,953 s) on f255035 beside two layouts on two threads each and other simulations; not measured on an unloaded machine or on two cores | `make ci` |
 
 The R212 figures measured so far are listed below. The requirements' R212
@@ -467,34 +467,29 @@ Failing tests:
   the count and -24 by its end, h2 to 7 and 11). In the closed lane model
   even a set limited only by that rate stays about 0.17 dB short of the
   two-tap optimum at the start of the count (1.4 to 1.5 times), and a set
-  started at the two-tap split holds 1.14 to 1.29 times. Two designs of the
-  rule were built (a give-way rule alone gave 2.9 to 3.3 times), and before
-  the rule h2 adapting gave 2.6 to 2.7 times. Against the one-tap receiver
+  started at the two-tap split holds 1.14 to 1.29 times.  Against the one-tap receiver
   the cold starts are at 0.55 to 0.69 times (`test_cold_start`).
 - `test_ser_closed::test_ser_closed_dfe_echo`: on the 25 dB channel with a
   0.5 echo two symbols behind, the reset set leaves an SNR of about 4.9 dB,
   so the eye stays closed, the CDR never locks, the preset search walks its
-  ladder and the lane never links up. Every rule variant studied fails the
-  same way. Such a channel needs a preset of its own class, which the ladder
+  ladder and the lane never links up.  Such a channel needs a preset of its own class, which the ladder
   does not have; with a committed two-tap set the lane runs within 1.2 times
   (`test_ser::test_ser_echo_dfe`).
 - `test_mode_switch::test_mode_switch_h2_drain` and
   `test_mode_switch::test_mode_switch_h2_frozen`: on the echo channel a live
   set adapted in DFE mode with h2 = 22 (18 in the frozen case, drained once
-  the freeze is released) is committed in MLSE mode. The transfer of the DFE
-  span rule had moved c(m+3) toward zero before the commit, and the drain,
-  which waits for c(m+3) at most one window per LSB of h2, outpaces it: the
-  link falls at h2 = 1 (at h2 = 12 in the frozen case) and the rollback
-  reloads the committed h2. Every cycle equals the closed lane model. Before
-  the DFE span rule both cases passed, and on the reference channel the
-  same switch passes (`test_ser_closed::test_ser_closed_mlse`). A drain that
-  waited on every window on which c(m+3) was due never ended on this channel.
+  the freeze is released) is committed in MLSE mode. On this channel the
+  transfer of the DFE span rule has moved c(m+3) toward zero before the
+  commit, and the drain, which waits for c(m+3) at most one window per LSB of
+  h2, outpaces it: the link falls at h2 = 1 (h2 = 12 in the frozen case) and
+  the rollback reloads the committed h2. Every cycle equals the closed lane
+  model. On the reference channel the same switch passes
+  (`test_ser_closed::test_ser_closed_mlse`).
 - `test_adapt::test_adapt_converge_mlse`: with h2 adapting, the MSE is within
   the margin but a ends at 30 against the MMSE target 35.4 +/- 5.1. In MLSE
   mode the DFE span rule does not act, and h1 and h2 adapt on the decimated
   subset; every step of h2 restarts the window, so a gets fewer full
-  windows. With h2 frozen, as before h2 adapted from reset, the case passed.
-
+  windows.
 - `test_cdr::test_random_slips_r212`: the unit case's own stimulus goal of at
   least 10 slip steps each way is not reached in R212 (5 up, 16 down); every
   cycle equals the testbench's reference. The goal is fragile in both rates:
@@ -504,9 +499,8 @@ Failing tests:
   the R212 unlock threshold of 4 x `BAL_UNLOCK` (128) with the eye test off,
   so the slip does not take the lock away. The R212 balance thresholds are
   four times those of R106 because the balance of a locked loop grows with
-  the active count and with the UI share of one PI step; with only twice,
-  the R212 lane did not lock on the 20 and 15 dB classes in the closed lane
-  model. The same holds on the channel model's R212 lobes (+83.5 and -122.7
+  the active count and with the UI share of one PI step (design review,
+  DR-56). The same holds on the channel model's R212 lobes (+83.5 and -122.7
   per word), so in R212 a slip takes the lock away through the eye and
   movement tests, not the balance test.
 
@@ -567,8 +561,6 @@ Missed targets and open items:
   switching on the zero upper half of the corrected word, with no clock or
   data gating.
 
-- The 200 ppm cold start is a missed figure that waits for the customer's
-  ruling on the conflict with the one-step PI limit (failing tests above).
 - CI time: the half hour is not shown on this machine. The run of f255035
   took 49.2 minutes beside two layouts and other simulations (tests
   2,593 s, mutants 2,943 s, elab 1,139 s), the earlier two-rate run 40.9
@@ -581,14 +573,13 @@ Missed targets and open items:
   is up. Manual adaptation (sequencer idle, stage 2) keeps the plain tracking
   gear, so there h1 and the FFE tap on the first post-cursor can still step
   on one window and toggle, as in release 1.0. With the parts acting in
-  manual adaptation, sets adapted from random starts climbed away from the
+  manual adaptation, a set adapted from a random start climbs away from the
   optimum (design review, DR-49).
 - A recorded direction of the reversal part lasts until the link falls or a
   bank request. A coefficient whose last step was up is then held on every
   later window whose sum lies between -4D and -D, so after a short excursion
-  (a VGA step, say) it can rest up to that band away from its optimum. The
-  150,000-cycle tracking runs show a lower and steadier window MSE than
-  without the rule, but no case drives such an excursion.
+  (a VGA step, say) it can rest up to that band away from its optimum. No
+  tracking case drives such an excursion.
 - The span taps of the rule are c(m+2) and c(m+3), because in the reset set
   and the presets the main-cursor sample lies one UI after the pulse peak.
   On a host set whose largest tap is c(m) the rule acts on the second and
@@ -600,9 +591,10 @@ Missed targets and open items:
   return are measured and not checked. In `test_bringup_retry` the lane whose
   CDR try failed was back on P0 at 12,876 and locked at 15,206, settled at
   18,452 and linked up at 19,476, and the lane whose try failed in STAGE0
-  linked up at 12,392 but settled only at 56,340. A second try for a preset that passes the fit check was built
-  and dropped, because at +90 ppm it repeated a CDR timeout and the 20 and
-  15 dB lanes then locked past 20,000 cycles.
+  linked up at 12,392 but settled only at 56,340. A second try for a preset that passes the fit check would repeat
+  a CDR timeout at +90 ppm and bring the 20 and 15 dB lanes to lock past
+  20,000 cycles (nt_seq Start-up and Recovery document, section Fit
+  check and second try).
 - At +90 ppm the open loop keeps the VGA code of a preset ahead of the class
   inside its fit window (P0 on the 20 dB channel, P1 on the 15 dB channel),
   so that preset leaves only by its CDR timeout. This is inside the class
@@ -618,8 +610,7 @@ Missed targets and open items:
   run, so the settle cycle of a case depends on its run length. In tracking
   the window MSE still drifts slowly: in the 87,040-cycle run of the 20 dB
   lane it goes from about 183 after lock to about 200 at the end, 0.4 dB,
-  inside the 0.5 dB band, and with one of the engine changes above it fell
-  from about 183 to 171 and settled only at 37,908 cycles.
+  inside the 0.5 dB band.
 - The `nt_rxfe` layout form has 2 slices, so the full-length sum of the
   slice gain deviations (32 slices) is timed before placement only. It is now
   registered before re-centering: +1,243.7 ps into the registered mean and
@@ -636,9 +627,9 @@ Missed targets and open items:
   so a step fault that outlasts a restore leaves the lane in CDR acquisition
   on the moved set, with the eye closed, the window MSE under its limit and
   the tap inside its clamps. Such a lane returns only through the stall of
-  STAGE1 at half the stage timeout (8,192 cycles with the fast-acquire
-  profile): worst 25,226 cycles in the campaign (run i1, -90 ppm, `make
-  fault-campaign`), 4,774 cycles inside the 30,000-cycle bound. The campaign
+  STAGE1 (nt_seq Start-up and Recovery document, section Stage stall),
+  and its recovery is the worst of the campaign (Measured results), 4,774
+  cycles inside the 30,000-cycle bound. The campaign
   draws four such runs, one tap each, so other taps and streams at an offset
   are not measured and may come closer to the bound.
 - The stall of STAGE1 restores a set whose eye is still closed at its stall
