@@ -492,37 +492,66 @@ The test modules are listed below.
                                  set with h2 = 8
    ==================  ========  =============================================================
 
-No result against the RTL is claimed here for the other modules. The results
-of a run are those that ``make test`` reports. The cases of ``test_max_tap``
-and ``test_random_ffe`` were run with ``python3 dv/run.py top -k <module> -j 2``
-on the full-size ``nt_top`` with the two-tap DFE and on the one-tap RTL of
-release 1.0, with the results below.
+Results
+-------
+
+Unless a table names another run, the results of this plan are those of one
+``bash .ci/run`` of a clean clone of f255035, whose RTL and tests differ from
+the present ones only in comments. That run took every case of the modules
+above on the 64-symbol top, except ``test_latency`` and
+``test_apb::test_apb_int_status``, which ran on the full-size top. Cycles and
+seconds are those that ``dv/run.py`` reports from the results file of a case,
+that is, simulated cycles and wall time on a machine shared with two layouts
+and other simulations. Every case of the modules above passed, as listed
+below.
+
+.. table:: Top-level results (f255035)
+
+   ==================  =====  ===========  ======  ==============================================
+   Module              Cases  Build        Result  Figures
+   ==================  =====  ===========  ======  ==============================================
+   test_loopback       2      64           pass    --
+   test_random_ffe     4      64           pass    --
+   test_commit         4      64           pass    ``test_commit_h2_adapting`` in section
+                                                   `Two-tap DFE tests`_
+   test_max_tap        6      64           pass    --
+   test_reset          3      64           pass    --
+   test_latency        1      full-size    pass    worst symbol 15 cycles in DFE mode and 21 in
+                                                   MLSE mode, the same after three resets
+   test_apb            8      64, one      pass    --
+                              full-size
+   test_mlse           5      64           pass    --
+   ==================  =====  ===========  ======  ==============================================
+
+The maximum-tap and random-set cases were also run on the one-tap RTL of
+release 1.0 (159ab63), on its full-size top with ``python3 dv/run.py top -k
+<module> -j 2``. Both runs are compared below.
 
 .. table:: Results of the maximum-tap and random-set cases
 
-   ================================  =========  =========  ========
-   Test                              Two-tap    One-tap    CPU time
-                                     RTL        RTL
-   ================================  =========  =========  ========
-   test_max_tap_loopback             pass       pass       3 s
-   test_max_tap_random               pass       pass       4 s
-   test_max_tap_rails                pass       pass       2 s
-   test_max_tap_h2_loopback          pass       fail       4 s
-   test_max_tap_h2_random            pass       fail       7 s
-   test_max_tap_wide_feedback        pass       pass       3 s
-   test_random_ffe_dfe               pass       pass       4 s
-   test_random_ffe_small_signals     pass       pass       3 s
-   test_random_ffe_h2                pass       fail       4 s
-   test_random_ffe_h2_seed_pairs     pass       fail       4 s
-   ================================  =========  =========  ========
+   ================================  ========  ======  =============
+   Test                              f255035   Cycles  One-tap RTL
+                                                       (159ab63)
+   ================================  ========  ======  =============
+   test_max_tap_loopback             pass      342     pass
+   test_max_tap_random               pass      710     pass
+   test_max_tap_rails                pass      132     pass
+   test_max_tap_h2_loopback          pass      904     fail
+   test_max_tap_h2_random            pass      1,828   fail
+   test_max_tap_wide_feedback        pass      492     pass
+   test_random_ffe_dfe               pass      844     pass
+   test_random_ffe_small_signals     pass      324     pass
+   test_random_ffe_h2                pass      848     fail
+   test_random_ffe_h2_seed_pairs     pass      642     fail
+   ================================  ========  ======  =============
 
 On the one-tap RTL the h2 cases fail at the first word after the commit of a
 set with h2 not zero, because that lane ignores h2.
-test_max_tap_wide_feedback passes there too, because with h1 at its limit the
-decisions alternate between the outer levels whatever h2 is. A lane that
+``test_max_tap_wide_feedback`` passes there too, because with h1 at its limit
+the decisions alternate between the outer levels whatever h2 is. A lane that
 wrapped F to 12 bits would decide 3 instead of 0 (or 0 instead of 3) on the
-first symbol of each of its four cases, which the case would report. This was
-worked out on the model and not run against a faulty RTL. A lane that
+first symbol of each of its four cases, which the case would report. This
+was worked out on the model and not run against a faulty RTL. A lane that
 saturates F decides as the exact one, and its wrong errors are not visible at
 the ports of ``nt_top``, so that fault is left to the unit testbench of
 ``nt_lbdfe`` and the model checks.
@@ -633,6 +662,19 @@ The loop and monitor test modules are listed below.
                                   its requests to meet re-centerings as the model predicts, and
                                   the clamp case at least 10 re-centerings with the stuck slice
                                   held at 576 against a negative shift
+   test_slice_offset    431       slice adaptation with the gains frozen on words with a DC of
+                                  +3, -2 and +1.5 LSB on slices 2, 7 and 20. The offset of
+                                  slice 2 must climb one code per window, every offset must
+                                  settle within one code of four times the DC of its slice
+                                  (0 for the others) with every gain at 512, and with the DC of
+                                  slice 2 removed its offset must step back one code per window
+   test_sigdet          1901 to   signal detect with the reset ``SIGDET.WIN`` of 4, windows of
+                        1904      256 words from the first valid word, sums exactly at, just
+                                  under and just over the set and clear thresholds, then WIN 0
+                                  and 1 with their own thresholds, hysteresis and LOS, the flag
+                                  read within the latency that the specification allows.
+                                  ``ADC_SAT_CNT`` counted exactly over bursts of rail samples,
+                                  ``INT_STATUS.ADC_SAT`` set, and ``CMD.CLR_CNT``
    ===================  ========  =============================================================
 
 Limits of the loop and monitor tests
@@ -650,6 +692,35 @@ of its setup phase.
 Each sequencer dwell is checked between the two polls that bracket its start
 and its end. A timeout must fall exactly at the profile field times 256
 cycles, and a dwell that ends another way must not be longer.
+
+Results
+-------
+
+Every case of these modules passed in the run of f255035, as listed below.
+
+.. table:: Loop and monitor results (f255035)
+
+   ===================  =====  ===========  ======  ==========================================
+   Module               Cases  Build        Result  Figures
+   ===================  =====  ===========  ======  ==========================================
+   test_prbs_checker    2      full-size    pass    --
+   test_seq             8      64, one      pass    level test of the guard restoring 4 cycles
+                               full-size            after the ``GUARD`` write, four restores
+                                                    and then the fallback of the streak rule
+   test_slice           2      full-size    pass    stuck slice at gain 576 and offset -12 in
+                               and 64               its four reads from cycle 1,567 on
+   test_slice_fields    1      full-size    pass    offset 0 to 3 and 4 to 7 under the
+                                                    gain-only writes
+   test_slice_offset    1      full-size    pass    offsets 12, -8 and 6 on slices 2, 7 and
+                                                    20, every other offset 0
+   test_sigdet          4      full-size    pass    --
+   test_slice_traffic   2      64           pass    1,721 host words, 109 windows, 92
+                                                    re-centerings and 70 timed writes running,
+                                                    1,576 host words in 92 windows frozen
+   test_slice_recenter  4      64           pass    176 re-centerings in the clamp case, 33 of
+                                                    them with the stuck slice at 576 and a
+                                                    negative shift
+   ===================  =====  ===========  ======  ==========================================
 
 Adaptation and fault tests
 ==========================
@@ -735,6 +806,11 @@ set, so the stage is 2 and the CDR loop is open.
                                         c(m) = 144 and levels (-430, -143, 143, 430) committed, h2
                                         adapting, 3,000 cycles of adaptation: L(3) unchanged, c(m) above
                                         144 and three 256-cycle MSE windows within the limit below
+   test_adapt_gear_slice_window  1904   manual slice adaptation with the gains frozen, ``SLICE_WIN`` 0
+                                        and ``TRK_SLICE`` 2 in the normal profile, slice 2 carrying a
+                                        DC of +3 LSB. At least five gaps between its offset steps must
+                                        each be 2^(min(``SLICE_WIN`` + ``TRK_SLICE``, 15) + 4) cycles
+                                        within the period of the SLICE reads
    test_fault_before_capture     907    on the channel, section `Fault recovery tests`_
    test_fault_campaign           908    three injections in seeded random order, each 2,000 cycles: no
                                         signal, one slice stuck at a random code, and the signal cut
@@ -777,35 +853,58 @@ the rule there. A residual post-cursor of
 0.02 level units adds 5 x 0.02^2 of a level unit squared to the MSE, which is
 inside the 1.5 dB margin at this noise.
 
-The h2 cases were run on the two-tap RTL with ``python dv/run.py top -k
-test_adapt``, and their results are listed below.
-
-.. table:: Second-tap adaptation results
-
-   ============================  ======  ======  =============================================
-   Test                          Result  Cycles  Figures
-   ============================  ======  ======  =============================================
-   test_adapt_h2_echo            pass    5,076   cursors of the frozen FFE 76.5, 51.6 and 19.4,
-                                                 live h1 52 and h2 19, MSE 1,198
-   test_adapt_h2_converge_mlse   pass    3,142   post-cursors of the live taps 0.4 and 22.0,
-                                                 live h1 1 and h2 21
-   test_adapt_h2_clamps          pass    288     LIVE h2 as listed above
-   test_adapt_h2_max_guard       pass    2,270   --
-   test_adapt_h2_min_guard       pass    2,270   --
-   ============================  ======  ======  =============================================
-
-In the same run ``test_adapt_converge_mlse`` failed its check of a against
-the first post-cursor of the MMSE solution (30 against 35.4 +/- 5.1), which
-it passed on the one-tap RTL. Its MSE and its check against the post-cursor
-of the live taps pass. h2 is a coefficient of the set in MLSE mode too, so its
-steps restart the windows and move the path of the other loops, and the check
-depends on the split of the first post-cursor between c(m+1) and a.
-
 ``test_fault_campaign`` has three injections on the external loopback. The
 twenty of the requirements run on the channel (section `Fault recovery
 tests`_). The recovery bound is the 30,000 cycles of the requirements, counted
 here from the start of the injection.
 
+Results
+-------
+
+The results of the run of f255035 are listed below. The MSE figures are the
+three window MSE values against the limit of section `Limits of the
+adaptation and fault tests`_, in FFE output LSB squared.
+
+.. table:: Adaptation and fault results (f255035)
+
+   ============================  =========  ======  ======  ==========================================
+   Test                          Build      Result  Cycles  Figures
+   ============================  =========  ======  ======  ==========================================
+   test_adapt_converge_m0        full-size  pass    4,218   MSE 586, 591 and 595 against 814.4
+   test_adapt_converge_m3        full-size  pass    4,222   MSE 129, 128 and 131 against 151.1
+   test_adapt_converge_m7        full-size  pass    4,222   MSE 115, 120 and 119 against 154.9
+   test_adapt_converge_mlse_m0   full-size  pass    4,218   MSE 579, 575 and 584 against 835.9
+   test_adapt_converge_mlse      full-size  fail    3,916   MSE 111, 111 and 109 against 154.9, a
+                                                            30 against 35.4 +/- 5.1
+   test_adapt_guard_acquire      full-size  pass    3,866   MSE from 9,403 down to 104 in
+                                                            acquisition against a limit of 296 with
+                                                            the guard quiet, flag 280 cycles after
+                                                            the cut
+   test_adapt_commit_visit       64         pass    3,279   --
+   test_adapt_max_tap_guard      64         pass    2,272   --
+   test_adapt_h2_echo            full-size  pass    5,076   cursors of the frozen FFE 76.5, 51.6 and
+                                                            19.4, live h1 52 and h2 19, MSE 1,198
+   test_adapt_h2_converge_mlse   full-size  pass    3,142   post-cursors of the live taps 0.4 and
+                                                            22.0, live h1 1 and h2 21
+   test_adapt_h2_clamps          64         pass    288     LIVE h2 as listed above
+   test_adapt_h2_max_guard       64         pass    2,270   --
+   test_adapt_h2_min_guard       64         pass    2,270   --
+   test_adapt_gear_window        64         pass    1,476   --
+   test_adapt_gear_vga_zone      64         pass    332     --
+   test_adapt_main_en_anchor     full-size  pass    3,918   --
+   test_adapt_gear_slice_window  full-size  pass    520     --
+   test_fault_campaign           64         pass    10,114  error-free windows 2,001, 2,349 and 2,527
+                                                            cycles after the start of the stuck
+                                                            slice, the signal loss and the cut
+   ============================  =========  ======  ======  ==========================================
+
+``test_adapt_converge_mlse`` fails its check of a against the first
+post-cursor of the MMSE solution, which it passed on the one-tap RTL of
+release 1.0. Its MSE and its check against the post-cursor of the live taps
+pass. h2 is a coefficient of the set in MLSE mode too, so its steps restart
+the windows and move the path of the other loops, and the check depends on
+the split of the first post-cursor between c(m+1) and a. The result of
+``test_fault_before_capture`` is in section `Fault recovery tests`_.
 
 Closed-loop and accuracy tests
 ==============================
@@ -958,65 +1057,75 @@ second tap does work that the FFE cannot do at the same cost.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` by ``make test``
-(module and test named in each table) and by ``make cdr-sweep``. The lock cycle is
-counted from ``CTRL.CDR_EN``.
+The results below are those of the run of f255035, which took
+``test_lock_0ppm`` on the 64-symbol top and the other clock recovery and
+accuracy cases on the full-size top. The lock cycle is counted from
+``CTRL.CDR_EN``.
 
-.. table:: Clock recovery results (``test_cdr_loop``)
+.. table:: Clock recovery results (``test_cdr_loop``, f255035)
 
    ==========================  ======  ==========  ============  ====================================
    Test                        Result  Lock cycle  Integrator    Failure case
    ==========================  ======  ==========  ============  ====================================
-   test_lock_0ppm              pass    514         -64           --
-   test_lock_plus_50ppm        pass    2,306       -8,584,640    --
-   test_lock_minus_50ppm       pass    1,538       8,591,040     --
-   test_lock_plus_90ppm        pass    2,050       -15,463,488   --
-   test_lock_minus_90ppm       pass    1,602       15,454,912    --
-   test_wrap_start_90ppm       pass    2,370       -15,417,280   --
-   test_lock_plus_200ppm       fail    none        -18,235,072   no lock, one-step limit
-   test_lock_minus_200ppm      fail    none        18,960,192    no lock, one-step limit
+   test_lock_0ppm              pass    962         314,944       --
+   test_lock_plus_50ppm        pass    1,218       -8,534,400    --
+   test_lock_minus_50ppm       pass    1,538       8,586,240     --
+   test_lock_plus_90ppm        pass    2,434       -15,491,072   --
+   test_lock_minus_90ppm       pass    1,474       15,456,576    --
+   test_wrap_start_90ppm       pass    2,434       -15,455,040   --
+   test_lock_plus_200ppm       fail    none        -19,556,736   no lock, one-step limit
+   test_lock_minus_200ppm      fail    none        18,981,696    no lock, one-step limit
    ==========================  ======  ==========  ============  ====================================
 
 Every passing run checked 1,001 words without a symbol error, slip or PI step
-against the drift, with the phase within 1.1 PI steps of its value at lock.
+against the drift. The phase stayed within 1.12 PI steps of its value at lock
+on the full-size top and within 2.0 steps at 0 ppm on the 64-symbol top.
 Lock cycles move by a few hundred cycles between builds of the same design,
 because the register start values drawn by the simulator change the first
-words. At +/-200 ppm the integrator
-is read at the end of the budget, held near one step by the clamp.
+words. At +/-200 ppm the integrator is read at the end of the budget, held
+near one step by the clamp.
 
-In ``make cdr-sweep`` the largest offset held was +95 ppm and -95 ppm. The lock
-cycles at +/-20, 40, 60, 80, 90 and 95 ppm were 2,306, 2,050, 2,562, 3,586,
-2,818 and 7,682 at the positive sign and 1,282, 2,306, 2,306, 2,562, 3,330 and
-5,890 at the negative sign. From 97 ppm on no lock was reported within the
-budget, because the one-step limit of 97.7 ppm leaves no margin for the
-proportional path.
+``make cdr-sweep`` runs outside CI and was not part of that run. Its last run,
+on 7db54ca with the lock detector requiring an open eye, held +90 ppm and
+-95 ppm as the largest offsets. On 45729cb, before lock required an open eye,
+it held +95 ppm and -95 ppm, with lock cycles at +/-20, 40, 60, 80, 90 and
+95 ppm of 2,306, 2,050, 2,562, 3,586, 2,818 and 7,682 at the positive sign
+and 1,282, 2,306, 2,306, 2,562, 3,330 and 5,890 at the negative sign. In both
+runs no lock was reported within the budget from 97 ppm on, because the
+one-step limit of 97.7 ppm leaves no margin for the proportional path.
 
-The ``test_ser`` results below were measured on the full-size ``nt_top`` with
-the two-tap DFE, two cases at a time. Every case passes, and in every case
-the host words equal those of the lane model over the whole run.
+The unit testbench of ``nt_cdr`` ran 33 cases in the run of f255035: every
+case of the table above in R106 and, except ``test_lane_reset_keeps_phase``,
+in R212, and the clamp, code wrap, hold, random word, reset and snapshot
+cases in both rates. 31 passed, among them ``test_lane_reset_keeps_phase``.
+``test_acquisition_handover_r212`` and ``test_random_slips_r212`` failed, as
+the known issues of the Nitre-DSP README list.
 
-.. table:: Accuracy results (``test_ser``)
+In the run of f255035 every ``test_ser`` case passed on the full-size top,
+and in every case the host words equal those of the lane model over the whole
+run.
+
+.. table:: Accuracy results (``test_ser``, f255035)
 
    ====================  ======  ============  ============  =====  =============  ========
-   Test                  Result  Lane errors   Model errors  Ratio  One-tap model  CPU time
+   Test                  Result  Lane errors   Model errors  Ratio  One-tap model  Seconds
    ====================  ======  ============  ============  =====  =============  ========
-   test_ser_dfe          pass    251           215           1.167  --             28 s
-   test_ser_dfe_one_tap  pass    212           194           1.093  --             28 s
-   test_ser_mlse         pass    280           236           1.186  --             49 s
-   test_ser_echo_dfe     pass    219           189           1.159  1,010          33 s
+   test_ser_dfe          pass    251           215           1.167  --             41
+   test_ser_dfe_one_tap  pass    212           194           1.093  --             38
+   test_ser_mlse         pass    280           236           1.186  --             53
+   test_ser_echo_dfe     pass    219           189           1.159  1,010          34
    ====================  ======  ============  ============  =====  =============  ========
 
 The margin of test_ser_dfe to the limit is small. Over 40,000,000 symbols
 ``make sweep`` puts the fixed-point lane model at 1.088 times the two-tap
-double-precision receiver (1.063 and 1.115 on its two seeds), and the
-2,000,000 symbols of one test case spread more widely, because the error
-bursts of a DFE make the counts of the two receivers differ by more than their
-Poisson spread. On the
-one-tap RTL of release 1.0, test_ser_dfe_one_tap and test_ser_mlse pass, and
-test_ser_dfe and test_ser_echo_dfe fail at their first host word, which has
-more than 40 symbol errors because that lane ignores h2. The full-size top
-simulated 250 to 580 cycles per second with the channel models in the loop.
-
+double-precision receiver (1.063 and 1.115 on its two seeds), measured on
+1a98d31 outside CI. The 2,000,000 symbols of one test case spread more
+widely, because the error bursts of a DFE make the counts of the two
+receivers differ by more than their Poisson spread. On the one-tap RTL of
+release 1.0, test_ser_dfe_one_tap and test_ser_mlse pass, and test_ser_dfe
+and test_ser_echo_dfe fail at their first host word, which has more than 40
+symbol errors because that lane ignores h2. The full-size top simulated 350
+to 449 cycles per second in these cases with the channel models in the loop.
 
 Cold start and tracking tests
 =============================
@@ -1250,81 +1359,75 @@ guard criteria of the cold start also apply. The cases are listed below.
 Results
 -------
 
-The figures below were measured on the full-size ``nt_top`` by ``make test``
-(module and test named in each table), which runs every test case as its own
-simulation and writes its figures to a JSON file in the case's run folder. Cycles are counted from the end of reset.
+The figures below are those of the run of f255035, on the full-size
+``nt_top``. Each case writes its figures to a JSON file in its run folder.
+Cycles are counted from the end of reset.
 
-.. table:: Cold-start results (``test_cold_start``)
+.. table:: Cold-start results (``test_cold_start``, f255035)
 
-   ================================  ======  ======  ======  =======  ==========  =====
-   Test                              Result  Lock    Settle  Link-up  Final MSE   SER
-                                                                                  ratio
-   ================================  ======  ======  ======  =======  ==========  =====
-   test_cold_start_0ppm              pass    1,554   11,284  5,650    303         1.123
-   test_cold_start_plus_50ppm        pass    3,602   7,188   7,698    329         0.982
-   test_cold_start_minus_50ppm       pass    3,602   13,332  7,698    305         1.046
-   test_cold_start_plus_90ppm        pass    4,114   9,236   8,210    328         1.068
-   test_cold_start_minus_90ppm       pass    3,090   8,212   7,186    328         1.069
-   test_cold_start_plus_200ppm       fail    none    --      none     --          --
-   test_cold_start_minus_200ppm      fail    none    --      none     --          --
-   ================================  ======  ======  ======  =======  ==========  =====
+   ================================  ======  ======  ======  =======  =====  ============  =====
+   Test                              Result  Lock    Settle  Link-up  Final  Host / model  SER
+                                                                      MSE    errors        ratio
+   ================================  ======  ======  ======  =======  =====  ============  =====
+   test_cold_start_0ppm              pass    1,554   5,140   5,650    314.5  368 / 573     0.642
+   test_cold_start_plus_50ppm        pass    3,602   7,188   7,698    338.8  363 / 564     0.644
+   test_cold_start_minus_50ppm       pass    3,602   4,116   7,698    318.5  342 / 519     0.659
+   test_cold_start_plus_90ppm        pass    4,114   8,212   8,210    333.6  333 / 603     0.552
+   test_cold_start_minus_90ppm       pass    3,090   6,164   7,186    335.3  331 / 483     0.685
+   test_cold_start_mlse_0ppm         pass    3,090   15,384  7,186    301.5  28 / 27       1.037
+   test_cold_start_mlse_plus_90ppm   pass    3,858   11,288  7,954    323.0  35 / 36       0.972
+   test_cold_start_plus_200ppm       fail    none    --      none     --     --            --
+   test_cold_start_minus_200ppm      fail    none    --      none     --     --            --
+   ================================  ======  ======  ======  =======  =====  ============  =====
 
-The figures are those of the ``bash .ci/run`` of the final revision. Every
-run from 0 to +/-90 ppm locked, settled and reached link-up inside the
+Every run from 0 to +/-90 ppm locked, settled and reached link-up inside the
 20,000-cycle budget with the guard quiet, no slip and the checker locked, and
-its host SER is within 1.2 times the model's. At +/-200 ppm no lock came
-within 20,000 cycles (integrator at -20,030,208 and +19,962,624 of the
-+/-34,359,738 needed).
+its host SER is within 1.2 times that of the double-precision receiver of
+its mode, which has 24 FFE taps and one DFE tap in DFE mode. At +/-200 ppm no
+lock came within 20,000 cycles (integrator at -19,746,304 and +18,668,800 of
+the +/-34,359,738 needed).
 
-.. table:: Wrap, tracking and closed-loop results
+The wrap, tracking and closed-loop results of the same run are listed below.
+
+.. table:: Wrap, tracking and closed-loop results (f255035)
 
    =================================  ======  ================================================
    Test                               Result  Figures
    =================================  ======  ================================================
-   test_pi_wrap_plus_90ppm            pass    30 wraps 0 to 127, 665,600 symbols, no error
-   test_pi_wrap_minus_90ppm           pass    30 wraps 127 to 0, 665,600 symbols, no error
-   test_tracking_plus_90ppm           fail    window MSE 124 to 146 (0.71 dB), phase within
-                                              1.51 steps, no error (receiver none), no
-                                              rollback, 137 reversals of h1 and of c(m+1),
-                                              135 of h2 and 137 of c(m+2)
-   test_tracking_minus_90ppm          pass    window MSE 116 to 122 (0.22 dB), phase within
-                                              1.66 steps, no error (receiver none), no
-                                              rollback, 138 reversals of each of the four
-                                              taps
-   test_tracking_15db_0ppm            fail    on P2, window MSE 110 to 129 (0.69 dB), phase
-                                              within 0.59 steps, no error (receiver none),
-                                              137 reversals of c(m+1), h1, h2 and c(m+2)
-                                              never stepped
+   test_pi_wrap_plus_90ppm            pass    30 wraps 0 to 127, 665,760 symbols, no error
+   test_pi_wrap_minus_90ppm           pass    30 wraps 127 to 0, 665,760 symbols, no error
+   test_tracking_plus_90ppm           pass    window MSE 96 to 102 (0.263 dB), phase -0.53
+                                              to +1.75 steps, no error (receiver none), no
+                                              rollback, no step reversal, 6 steps of c(m+1),
+                                              3 of c(m+2), 2 of h1 and 17 of h2
+   test_tracking_minus_90ppm          pass    window MSE 101 to 103 (0.085 dB), phase -0.58
+                                              to +0.63 steps, no error (receiver none), no
+                                              rollback, no step reversal, one step of h2 and
+                                              none of c(m+1), c(m+2) or h1
+   test_tracking_15db_0ppm            pass    on P2, window MSE 112 to 114 (0.077 dB), phase
+                                              -0.78 to +0.22 steps, no error (receiver none),
+                                              no rollback, no step reversal, two steps of h2
+                                              and none of c(m+1), c(m+2) or h1
    test_tracking_pair_frozen_partner  pass    h1 lowered by 6 and frozen: link held, c(m+2)
-                                              47 to 38 in 9 down steps, h1 held at 45,
-                                              LIVE reads match the model
-   test_ser_closed_dfe                fail    717 against 262 model errors, ratio 2.737
-   test_ser_closed_dfe_plus_90ppm     fail    600 against 228 model errors, ratio 2.632
-   test_ser_closed_dfe_minus_90ppm    fail    851 against 317 model errors, ratio 2.685
-   test_ser_closed_dfe_echo           fail    no link-up in 41,984 cycles: STAGE1 timed out
-                                              at 27,410 with the window MSE still falling
-                                              (2,543 to 1,332), then P1 and P2
-   test_ser_closed_mlse               pass    228 against 215 model errors, ratio 1.060
+                                              47 to 38 in 9 down steps, h1 held at 45, 49
+                                              LIVE reads equal to the model
+   test_ser_closed_dfe                fail    365 against 250 model errors, ratio 1.46
+   test_ser_closed_dfe_plus_90ppm     fail    349 against 217 model errors, ratio 1.608
+   test_ser_closed_dfe_minus_90ppm    fail    450 against 303 model errors, ratio 1.485
+   test_ser_closed_dfe_echo           fail    no link-up in 41,984 cycles: STAGE1 from 11,026
+                                              ended by its stall limit at 19,218 with the
+                                              window MSE at about 1,800, then P1 and P2
+                                              left and P0 back in STAGE1 at 41,322
+   test_ser_closed_mlse               pass    242 against 208 model errors, ratio 1.163,
+                                              h2 = 7 drained, LIVE in MLSE mode 14,720
+                                              cycles (13.5 windows) after the commit
    =================================  ======  ================================================
 
-The tracking and closed-loop rows were measured on the RTL of 08a8995 with
-h2 free, on which h1 and c(m+1), and h2 and c(m+2), step on the same
-tracking window. In the tracking cases on the 25 dB channel h1 and c(m+1)
-moved in the same 256-cycle read 134 and 135 times, and the window MSE
-alternates between two values from window to window. The gain drift that an
-earlier revision showed in tracking (DR-24) is gone, because the outer level
-holds the gain while ``ADAPT_CTRL.MAIN_EN`` is set. The cases took 40 to 90 s
-each in ``test_cold_start``, 480 to 490 s each in ``test_tracking`` (about
-320 s of CPU time), 54 to 72 s each in ``test_ser_closed`` and 15 s each in
-``test_pi_wrap``, at 320 to 830 simulated cycles per second.
-
-A first form of ``test_tracking_pair_frozen_partner`` lowered h1 by 12
-codes. The lane then lost its CDR lock 165 cycles after the commit, as the
-closed lane model did in the same cycle, before the first window of the new
-set closed, so the pair part never acted with the link up and the case
-tested nothing of it. With h1 lowered by 6 codes the link holds and c(m+2)
-steps down while h1 is frozen.
-
+In the tracking cases h1 and c(m+1) moved in the same 256-cycle read twice,
+both at +90 ppm, and h2 and c(m+2) never did. The cases took 117 to 150 s
+each in ``test_cold_start``, 698 to 704 s each in ``test_tracking`` (109 s
+for the pair case), 93 to 152 s each in ``test_ser_closed`` and 31 to 41 s
+each in ``test_pi_wrap``, at 206 to 373 simulated cycles per second.
 
 Two-tap DFE tests
 =================
@@ -1414,6 +1517,76 @@ between abs(h2) and 2 abs(h2) windows. The tests allow 64 cycles a window for th
 visit round and settle of the update engine. The waits are counted by the
 closed lane model, which runs in lockstep. The reset ``GUARD.MSE_LIMIT``
 (4,096) is kept on this channel, as a host would keep it.
+
+The drain itself is checked cycle by cycle on the loop testbench by
+``test_h2_drain`` (seed 2417). Its cases commit a DFE set with h2 = 6 at
+m = 2 (or h2 = -4 or 2 where stated) in MLSE mode on the looped-back DAC word
+of a (-1, 14, 3, 1) TX FIR with 2 LSB of noise, with manual adaptation in
+16-word windows, and compare the live bank of ``nt_top`` in every cycle with
+the drain rule of the Adaptation Unit document (section Loop timing). The
+cases are listed below.
+
+.. table:: Drain tests (``test_h2_drain``)
+
+   =======================  ===============================================================
+   Test                     Stimulus and checks
+   =======================  ===============================================================
+   test_drain_tracking      every coefficient but the VGA code and T adapting with the
+                            tracking dead zone: h2 one LSB toward zero on every window
+                            whatever its sum, LIVE in DFE mode while the switch is
+                            pending, and MLSE mode from the cycle in which h2 reaches 0
+   test_drain_paced         T free with a dead zone of 2, so that T is due on many
+                            windows: h2 waits on a round with a step of T unless it
+                            waited in the round before, and the drain takes between 6
+                            and 12 windows
+   test_drain_frozen        ``ADAPT_FREEZE.H2`` set: h2 and DFE mode held for eight
+                            windows, then the drain going on from the next visit of h2
+                            once the freeze is cleared
+   test_drain_restore       a restore during the drain of h2 = -4: h2 = -4 loaded again in
+                            DFE mode with the switch pending, and the drain starting over
+   test_drain_fallback      the same with a fallback
+   test_drain_ended         a commit of the DFE set ending the drain, and an MLSE set with
+                            h2 = 0 switching at its load
+   test_drain_forced_steps  the loops off and h2 = 2: h2 held in DFE mode, a forced step
+                            away from zero not taken while the switch is pending, a forced
+                            step to zero switching the mode in its cycle, and a later step
+                            an ordinary one in MLSE mode
+   =======================  ===============================================================
+
+Results
+-------
+
+The results of the run of f255035 are listed below. Every case ran on the
+full-size top except the drain cases other than ``test_drain_paced``, which
+ran on the 64-symbol top.
+
+.. table:: Two-tap DFE results (f255035)
+
+   ==========================  ======  ======  ================================================
+   Test                        Result  Cycles  Figures
+   ==========================  ======  ======  ================================================
+   test_mode_switch_h2_zero    pass    13,224  switches at 7,542, 8,934, 10,319 and 11,695, the
+                                               link up through each
+   test_mode_switch_h2_drain   fail    54,461  h2 = 22 committed in MLSE mode at 7,542, LIVE h2
+                                               down to 1 by 50,971 with 21 waits, then the link
+                                               low from 51,730 and a rollback (LIVE h2 4 at
+                                               51,751), the lane in STAGE1 at the end
+   test_mode_switch_h2_frozen  fail    25,044  h2 = 18 held until the freeze was cleared at
+                                               10,610, LIVE h2 down to 12 by 22,580 with 7
+                                               waits, then the link low from 23,314 and a
+                                               rollback (LIVE h2 16 at 23,360)
+   test_commit_h2_adapting     pass    11,273  six commits from 7,604 to 10,813, h2 committed
+                                               at 20, 24, 18, 28, 20 and 28
+   test_h2_drain (seven)       pass    500 to  ``test_drain_paced`` 6 steps of h2 and 5 waits,
+                                       754     switch 462 cycles after the load
+   ==========================  ======  ======  ================================================
+
+In the two failing cases the link falls before h2 reaches zero, and the
+rollback ends the pending switch. Both cases, with their cause, are in the
+known issues of the Nitre-DSP README. The 7-cycle seam of the switch to MLSE
+mode was never reached, and the switch back to DFE mode of
+``test_mode_switch_h2_drain`` (h2 = 8 at 53,198) found the link already
+down.
 
 
 Link-up integrity tests
@@ -1710,141 +1883,138 @@ of all waits.
 Results
 -------
 
-The figures below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_bringup_loss``, ``-k test_bringup_own``,
-``-k test_bringup_ladder``, ``-k test_bringup_retry`` and ``-k
-test_link_slip``. Each case writes its figures to ``bringup_loss.json``,
+The figures below are those of the run of f255035 on the full-size
+``nt_top``. Each case writes its figures to ``bringup_loss.json``,
 ``bringup_own.json``, ``bringup_ladder.json``, ``bringup_retry.json`` or
 ``link_slip.json`` in its run folder. Cycles are counted from the end of
-reset. The host and model errors are those of the link-up rule. The
-``test_bringup_loss``, ``test_bringup_ladder`` and ``test_bringup_retry``
-and ``test_bringup_own`` figures are those of the release revision, with the
-fit window of 5 codes below and 7 above and the fit check in VGA and CDR
-acquisition. The ``test_link_slip`` figures come from an earlier revision and
-were not measured again.
+reset. The host and model errors are those of the link-up rule.
 
-.. table:: Lower-loss cold-start results (``test_bringup_loss``)
+.. table:: Lower-loss cold-start results (``test_bringup_loss``, f255035)
 
    ===================================  ======  ======  =======  ======  ============
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
    test_bringup_loss_20db_0ppm          pass    2,606   6,702    3,092   0 / 0
-   test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   14,356  0 / 0
-   test_bringup_loss_20db_minus_90ppm   pass    6,958   11,054   8,212   0 / 0
+   test_bringup_loss_20db_plus_90ppm    pass    13,102  17,197   16,404  0 / 0
+   test_bringup_loss_20db_minus_90ppm   pass    6,958   11,054   10,260  0 / 0
    test_bringup_loss_15db_0ppm          pass    4,938   9,034    7,188   0 / 0
-   test_bringup_loss_15db_plus_90ppm    pass    15,690  19,785   17,428  0 / 0
+   test_bringup_loss_15db_plus_90ppm    pass    15,690  19,785   18,452  0 / 0
    test_bringup_loss_15db_minus_90ppm   pass    9,290   13,130   11,284  0 / 0
    ===================================  ======  ======  =======  ======  ============
 
-.. table:: Own-set cold-start results (``test_bringup_own``)
+.. table:: Own-set cold-start results (``test_bringup_own``, f255035)
 
    ===================================  ======  ======  =======  ======  ============
    Test                                 Result  Lock    Link-up  Settle  Host / model
                                                                          errors
    ===================================  ======  ======  =======  ======  ============
    test_bringup_own_20db_0ppm           pass    1,044   5,138    2,074   0 / 0
-   test_bringup_own_20db_plus_90ppm     pass    3,092   7,186    5,146   0 / 0
-   test_bringup_own_20db_minus_90ppm    pass    3,604   7,698    5,146   0 / 0
+   test_bringup_own_20db_plus_90ppm     pass    3,092   7,186    6,170   0 / 0
+   test_bringup_own_20db_minus_90ppm    pass    3,604   7,698    6,170   0 / 0
    test_bringup_own_15db_0ppm           pass    1,554   5,650    2,076   0 / 0
    test_bringup_own_15db_plus_90ppm     pass    4,114   8,210    6,172   0 / 0
-   test_bringup_own_15db_minus_90ppm    pass    3,602   7,698    5,148   0 / 0
+   test_bringup_own_15db_minus_90ppm    pass    3,602   7,698    6,172   0 / 0
    ===================================  ======  ======  =======  ======  ============
 
 Every ``test_bringup_loss`` run came up on the preset of its class, error-free
 and with no slip, and every run met the 20,000 cycles that this module
 keeps. The 15 dB run at +90 ppm came nearest, with link-up at 19,785. The
-20 dB run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm left
-P1 at its CDR timeout, because the open loop at +90 ppm kept the VGA code of
-that preset inside the fit window. The own-set runs, with the VGA target of
-their channel, all locked and came up error-free without a timeout or a
-rollback.
+20 dB run at +90 ppm left P0 at its CDR timeout and the 15 dB run at +90 ppm
+left P1 at its CDR timeout, because the open loop at +90 ppm kept the VGA
+code of that preset inside the fit window. The own-set runs, with the VGA
+target of their channel, all locked and came up error-free without a timeout
+or a rollback.
 
 The preset ladder results are listed below. Lock, MSE settled, link-up and
 search ended are in cycles from reset. v0, the first VGA cycle of the closed
 lane model, was cycle 262 in every case, so each figure is 262 cycles more
 than its count from v0. The loads are those of SEQ_STATUS.PRESET.
 
-.. table:: Preset ladder results (``test_bringup_ladder``)
+.. table:: Preset ladder results (``test_bringup_ladder``, f255035)
 
    ====================================  ======  ======  =======  =======  ======  ======  =====  ============
    Test                                  Result  Lock    MSE      Link-up  Search  Preset  Loads  Host / model
                                                          settled           ended                  errors
    ====================================  ======  ======  =======  =======  ======  ======  =====  ============
-   test_bringup_ladder_25db_0ppm         pass    1,554   3,092    5,650    9,756   P0      0      465 / 404
-   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188    8,210    12,316  P0      0      402 / 382
-   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164    7,186    11,292  P0      0      385 / 334
+   test_bringup_ladder_25db_0ppm         pass    1,554   2,068    5,650    9,756   P0      0      285 / 421
+   test_bringup_ladder_25db_plus_90ppm   pass    4,114   7,188    8,210    12,316  P0      0      219 / 392
+   test_bringup_ladder_25db_minus_90ppm  pass    3,090   6,164    7,186    11,292  P0      0      232 / 347
    test_bringup_ladder_20db_0ppm         pass    2,606   3,092    6,702    10,812  P1      1      0 / 0
-   test_bringup_ladder_20db_0ppm_long    pass    2,606   3,092    6,702    10,812  P1      1      0 / 2
-   test_bringup_ladder_20db_plus_90ppm   pass    13,102  14,356   17,197   21,308  P1      1      0 / 0
-   test_bringup_ladder_20db_minus_90ppm  pass    6,958   8,212    11,054   15,164  P1      1      0 / 0
-   test_bringup_ladder_15db_0ppm         pass    4,938   10,260   9,034    13,132  P2      2      0 / 0
-   test_bringup_ladder_15db_plus_90ppm   pass    15,690  21,524   19,785   23,884  P2      2      0 / 0
-   test_bringup_ladder_15db_minus_90ppm  pass    9,290   10,260   13,130   17,228  P2      2      0 / 0
+   test_bringup_ladder_20db_0ppm_long    pass    2,606   3,092    6,702    10,812  P1      1      0 / 0
+   test_bringup_ladder_20db_plus_90ppm   pass    13,102  16,404   17,197   21,308  P1      1      0 / 0
+   test_bringup_ladder_20db_minus_90ppm  pass    6,958   10,260   11,054   15,164  P1      1      0 / 0
+   test_bringup_ladder_15db_0ppm         pass    4,938   7,188    9,034    13,132  P2      2      0 / 0
+   test_bringup_ladder_15db_plus_90ppm   pass    15,690  18,452   19,785   23,884  P2      2      0 / 0
+   test_bringup_ladder_15db_minus_90ppm  pass    9,290   11,284   13,130   17,228  P2      2      0 / 0
    ====================================  ======  ======  =======  =======  ======  ======  =====  ============
 
 Every cold start came up on the preset of its class, which is the preset that
-the fit windows predict, and met every bound of its class. In every case the host words, PI, VGA and CTLE codes and
-``o_link_up`` were equal to the closed lane model in every cycle. The presets ahead were left by a fit rejection in every case but
-two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles) and P1 on the
-15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR timeouts,
-which the bounds allow. No preset ahead reached a stage, and no try restored.
-The figure nearest its bound was the first VGA read on P1 of the 20 dB lane
-at +90 ppm, v0 + 9,494 against v0 + 12,290, and the next was the hold of P1
-on the 15 dB channel at +90 ppm, 9,248 against 12,290 cycles. Every other
-figure used at most 58 % of its bound.
+the fit windows predict, and met every bound of its class. In every case the
+host words, PI, VGA and CTLE codes and ``o_link_up`` were equal to the closed
+lane model in every cycle. The presets ahead were left by a fit rejection in
+every case but two: P0 on the 20 dB channel at +90 ppm (held 9,488 cycles)
+and P1 on the 15 dB channel at +90 ppm (held 9,248 cycles) left at their CDR
+timeouts, which the bounds allow. No preset ahead reached a stage, and no try
+restored. The figure nearest its bound was the first VGA read on P1 of the
+20 dB lane at +90 ppm, v0 + 9,494 against v0 + 12,290, and the next was the
+hold of P1 on the 15 dB channel at +90 ppm, 9,248 against 12,290 cycles.
+Every other figure used at most 58 % of its bound.
 
-The 25 dB runs carry the channel's own errors at this noise, within 1.2
-times the double-precision receiver.
+The 25 dB runs carry the channel's own errors at this noise, fewer than the
+double-precision receiver makes on the same samples.
 
 ``test_bringup_ladder_20db_0ppm_long`` runs the 20 dB lane at 0 ppm for
-87,040 cycles. It comes up on P1 and stays up with no host symbol error, where
-the double-precision receiver on the same samples makes 2. The window MSE
-drifts from about 183 FFE output LSB squared after lock to about 200 at the
-end, inside the 0.5 dB band, so the MSE settles at 3,092.
+87,040 cycles. It comes up on P1 and stays up with no host symbol error, and
+the double-precision receiver makes none on the same samples either. The
+window MSE goes from 183 FFE output LSB squared in the first window after
+lock to a final value of 175.75, inside the 0.5 dB band, so the MSE settles
+at 3,092.
 
 In the fit rejection case the model loaded P1 at 1,808 and P2 at 3,372, and
 every rejection came at 6 codes below 32. Every short case of the module
-passed. The cold starts other than the long one took 84 to 217 s each at 265
-to 392 simulated cycles per second, beside a layout and two syntheses.
+passed. The ladder cold starts other than the long one took 120 to 249 s
+each at 232 to 276 simulated cycles per second and the long one 358 s, and
+the cases of ``test_bringup_loss`` and ``test_bringup_own`` took 110 to 124 s
+each at 344 to 388 cycles per second.
 
 The stay-up part of a run is eight MSE windows past the end of the search at
 its bound, so a loss of lock or a host error that comes later in a link-up is
 outside these cases, except in the long 20 dB case.
 
-The case with a failed first try is listed below, in cycles from reset.
+The cases with a failed first try are listed below, in cycles from reset.
 
-.. table:: Failed first try result (``test_bringup_retry``)
+.. table:: Failed first try results (``test_bringup_retry``, f255035)
 
    ==================================  ======  ======  =======  =======  ======  =====  ============
    Test                                Result  Lock    MSE      Link-up  Search  Loads  Host / model
                                                        settled           ended          errors
    ==================================  ======  ======  =======  =======  ======  =====  ============
-   test_bringup_retry_25db_freq_step   pass    15,206  18,452   19,476   23,580  3      1,357 / 1,308
-   test_bringup_retry_25db_stage_step  pass    8,298   56,340   12,392   16,492  3      1,571 / 1,502
+   test_bringup_retry_25db_freq_step   pass    15,206  20,500   19,476   23,580  3      642 / 1,236
+   test_bringup_retry_25db_stage_step  pass    8,298   12,308   12,392   16,492  3      682 / 1,366
    ==================================  ======  ======  =======  =======  ======  =====  ============
 
-The step ran from cycle 531 to 8,211, and the first CDR timeout showed at
-8,732. The lane was loaded with P1 and P2, whose VGA codes rose to 40, 8
-codes above 32, where the fit check rejected each (holds of 2,080 and 2,064
-cycles), and it was in VGA on P0 again at 12,876, v0 + 12,614 against the
-bound of v0 + 59,398. It locked 2,330 cycles and came up 6,600 cycles after
-that return, and it was on P0 with no wrong host word to the end of the run.
-Lock and link-up at v0 + 14,944 and v0 + 19,214 are within the 20,000 cycles
-that the 25 dB class gives a first try, but the specification bounds neither
-for this case. The MSE settled at 18,452.
+In ``test_bringup_retry_25db_freq_step`` the step ran from cycle 531 to
+8,211, and the first CDR timeout showed at 8,732. The lane was loaded with P1
+and P2, whose VGA codes rose to 40, 8 codes above 32, where the fit check
+rejected each (holds of 2,080 and 2,064 cycles), and it was in VGA on P0
+again at 12,876, v0 + 12,614 against the bound of v0 + 59,398. It locked
+2,330 cycles and came up 6,600 cycles after that return, and it was on P0
+with no wrong host word to the end of the run. Lock and link-up at v0 +
+14,944 and v0 + 19,214 are within the 20,000 cycles that the 25 dB class
+gives a first try, and the MSE settled at v0 + 20,238, past them. The
+specification bounds none of the three for this case.
 
 ``test_bringup_retry_25db_stage_step`` steps the far-end clock by +150 ppm
 from the first STATUS read in a stage (cycle 1,555, after lock at 1,554) for
 4,096 cycles. The loop flag fell in STAGE0, and that try loaded P1 at 2,076
 in place of a restore. The fit check rejected P1 and P2 (holds of 2,080 and
 2,064 cycles), and the lane was in VGA on P0 again at 6,220, locked at 8,298
-and came up at 12,392 with no wrong host word. Its window MSE drifted down
-slowly in tracking, so the in-band tail of the run started only at 56,340.
-This case is the one that decides a load in place of a restore in a stage,
-the cover point ``c_search_step_rollback``.
+and came up at 12,392 with no wrong host word. This case is the one that
+decides a load in place of a restore in a stage, the cover point
+``c_search_step_rollback``.
 
-.. table:: Slip results (``test_link_slip``)
+.. table:: Slip results (``test_link_slip``, f255035)
 
    =============================  ======  ==========  ===================  ==========
    Test                           Result  Link-up     Link-up cycles with  Recovery
@@ -1852,23 +2022,23 @@ the cover point ``c_search_step_rollback``.
    =============================  ======  ==========  ===================  ==========
    test_link_slip_freq_step       pass    63          29                   5,711
    test_link_slip_phase_jump      pass    63          49                   6,527
-   test_link_slip_phase_quarter   pass    63          49                   4,671
+   test_link_slip_phase_quarter   pass    63          49                   5,183
    =============================  ======  ==========  ===================  ==========
 
 In every slip case ``o_link_up`` fell 63 cycles after the fault, inside F
-(148 cycles), and stayed high after the recovery. The sequencer left TRACK for
-CDR (a loss of lock) after the frequency step and the 0.25 UI jump, and for
-STAGE0 (a divergence) after the 0.5 UI jump. The slip cases took 20 to
-35 s each and the cold-start cases 70 to 130 s each at 450 to 700 simulated
-cycles per second.
+(148 cycles), and stayed high after the recovery. In every case the sequencer
+made two restores, from TRACK into STAGE0 and then into CDR acquisition,
+before the lane came up again. The slip cases took 62 to 94 s each at 237 to
+257 simulated cycles per second.
 
 Monitor and register tests
 ==========================
 
 These tests drive the eye scanner, the burst histogram, the MSE and SNR
 estimates, the interrupt sources, the snapshot banks and the requests that
-meet on one resource, all on the full-size ``nt_top``. They use the loop
-testbench with a monitor extension in ``nt_tb_mon.py``.
+meet on one resource. They use the loop testbench with a monitor extension
+in ``nt_tb_mon.py``, and CI runs most of their cases on the 64-symbol top
+(section `Top-level tests`_).
 
 Monitor models
 --------------
@@ -2008,33 +2178,31 @@ need. That meeting is tested with a commit held behind a restore instead.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` by ``make test``
-(module and test named in the table), which runs every test case as its own
-simulation. The seven modules simulated about 50,000 cycles in
-about 2 minutes of test time, the longest case being
-``test_eye::test_eye_full_scans`` with 5,630 cycles.
-``test_snapshot::test_snapshot_h2`` was run on the two-tap RTL with
-``python dv/run.py top -k test_snapshot`` (5,478 cycles). In it h2 was
-promoted at 2 after its commit at 30, drifted to 5 under the second
-post-cursor, and was restored to 2 with ``ADAPT_FREEZE.H2`` clear and to 30
-with it set.
+The results below are those of the run of f255035. In that run the 58 cases
+of these modules simulated 58,643 cycles in 158 s of test time, the longest
+being ``test_snapshot::test_snapshot_readback`` with 7,770 cycles, and every
+case passed.
 
-.. table:: Monitor and register results
+.. table:: Monitor and register results (f255035)
 
-   ============================================  ======  ===============================================
-   Test                                          Result  Failure case
-   ============================================  ======  ===============================================
-   test_eye (all five)                           pass    --
-   test_burst (both)                             pass    --
-   test_mse_snr (all five)                       pass    --
-   test_irq (all twelve)                         pass    --
-   test_meetings (all 22)                        pass    --
-   test_snapshot::test_promote_after_commit      pass    --
-   test_snapshot::test_snapshot_readback         pass    --
-   test_snapshot::test_snapshot_h2               pass    --
-   test_counters (all four)                      pass    --
-   ============================================  ======  ===============================================
-
+   ===============  =====  ===========  ======  ================================================
+   Module           Cases  Build        Result  Figures
+   ===============  =====  ===========  ======  ================================================
+   test_eye         5      64, one      pass    reference channel scan equal to the model, the
+                           full-size            level bins 17, 27, 36 and 46
+   test_burst       2      full-size    pass    --
+   test_mse_snr     5      full-size    pass    MSE 965 to 1,029 and SNR 342 to 346 at 9 LSB of
+                                                noise, MSE 115 to 119 and SNR 491 to 494 at 3
+   test_irq         12     64, two      pass    each source set at the end of the cycle that
+                           full-size            the specification gives, where it gives one
+   test_meetings    22     64           pass    --
+   test_snapshot    3      64           pass    h2 committed at 30 and promoted at 2, live
+                                                h2 5 before the restores, which gave 2 with
+                                                ``ADAPT_FREEZE.H2`` clear and 30 with it set
+   test_counters    4      64, two      pass    --
+                           full-size
+   test_access      5      64           pass    --
+   ===============  =====  ===========  ======  ================================================
 
 Feature combination tests
 =========================
@@ -2284,86 +2452,71 @@ The tests are listed below.
 
 The sensitivity of the checks was tried on copies of the test module with
 one expectation moved: ``COMMIT_DONE`` and ``ADC_SAT`` one cycle late, the
-first-word-after-a-seam rule dropped from the decoder, the held commit on time,
-the IDLE state one cycle late, the gains of a vote word one cycle late or its
-enable one cycle early, the lock window doubled and the eye threshold raised
-by 30. Each copy
-failed its test.
+first-word-after-a-seam rule dropped from the decoder, the held commit on
+time, the IDLE state one cycle late, the gains of a vote word one cycle late
+or its enable one cycle early, the lock window doubled and the eye threshold
+raised by 30. Each copy failed its test. The copies are not part of CI and
+were not run on f255035.
 
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` with
-``python dv/run.py top -k test_probe``, two cases at a time on a shared
-machine. The cycles are those that ``run.py`` reports for each case.
+The results below are those of the run of f255035.
 
-.. table:: Feature combination results
+.. table:: Feature combination results (f255035)
 
-   =================================  ======  =======  =============================================
-   Test                               Result  Cycles   Figures
-   =================================  ======  =======  =============================================
-   test_probe_mode_seams              pass    2,380    80 mode changes, one word dropped by the
-                                                       D-cycle rule alone
-   test_probe_apb_traffic             pass    11,189   2,198 reads and 11,185 ``o_irq`` cycles
-                                                       checked, 232 commits
-   test_probe_reset_loops             pass    5,066    five resets, 1,560 reads checked
-   test_probe_restart_commit          pass    2,462    all 32 LIVE words read before STAGE0 in each
-                                                       of the four cases
-   test_probe_checker_seams           pass    2,692    1,134 checker reads, 38 losses of lock, 249
-                                                       words ending bursts
-   test_probe_seq_disable             pass    4,162    three disables in TRACK
-   test_probe_held_commit_seams       pass    1,339    ten held commits, ten words dropped by the
-                                                       D-cycle rule alone
-   test_probe_cdr_manual              pass    3,497    3,261 loop updates, all 128 codes
-   test_probe_cdr_lock                pass    4,241    1,666 lock reads compared, 8 locks and 6
-                                                       losses of lock in the model
-   test_probe_adapt_exact             pass    3,603    L(3) steps first read at 284, 566 and 848
-                                                       against 282, 564 and 846 in the model
-                                                       (polls every second and third cycle)
-   test_probe_adapt_frozen_levels     pass    4,005    ``LIVE.A`` steps first read at 557, 839,
-                                                       1,121 and 1,400 against 557, 838, 1,119 and
-                                                       1,400 in the model (polls every third
-                                                       cycle), 300 LIVE reads compared, model
-                                                       windows 276 then 281 cycles apart
-   test_probe_adapt_h2                pass    4,005    DFE register steps first read at 284, 563,
-                                                       566, 848, 1,127 and 1,130 against 282, 563,
-                                                       564, 846, 1,127 and 1,128 in the model, h1
-                                                       and h2 stepping one cycle apart, 295 LIVE
-                                                       reads compared
-   test_probe_adapt_h2_mlse           pass    4,005    h1 steps in the model at 352, 634, 916 and
-                                                       1,198 and h2 steps one cycle later, first
-                                                       read at 353, 635, 917 and 1,199 (polls
-                                                       every third cycle), 286 LIVE reads compared
-   test_probe_adapt_h2_drain          pass    4,009    h2 read 3, 2, 1 and 0 from cycles 353,
-                                                       635, 917 and 1,199 as in the model, which
-                                                       switches to MLSE mode in cycle 1,199 with
-                                                       h2 = 0 and ends with h2 = 9, 285 LIVE
-                                                       reads compared
-   test_probe_adapt_transfer_outward  pass    6,904    T read 3 to 11 and back to 7 from cycles
-                                                       345 to 4,293 against 345 to 4,292 in the
-                                                       model (polls every third cycle), 300 LIVE
-                                                       reads compared. Model windows with T > 0:
-                                                       five in the hold band, nine beyond four
-                                                       times the bound
-   =================================  ======  =======  =============================================
+   =================================  =========  ======  ======  =============================================
+   Test                               Build      Result  Cycles  Figures
+   =================================  =========  ======  ======  =============================================
+   test_probe_mode_seams              64         pass    2,367   81 mode changes, one word dropped by the
+                                                                 D-cycle rule alone
+   test_probe_apb_traffic             64         pass    11,112  2,232 reads and 11,108 ``o_irq`` cycles
+                                                                 checked, 207 commits
+   test_probe_reset_loops             64         pass    5,263   five resets, 1,570 reads checked
+   test_probe_restart_commit          64         pass    2,336   all 32 LIVE words read before STAGE0 in each
+                                                                 of the four cases
+   test_probe_checker_seams           64         pass    2,794   1,205 checker reads, 31 losses of lock, 346
+                                                                 words ending bursts
+   test_probe_seq_disable             64         pass    4,053   three disables in TRACK
+   test_probe_held_commit_seams       64         pass    1,374   ten held commits, ten words dropped by the
+                                                                 D-cycle rule alone
+   test_probe_cdr_manual              64         pass    2,867   2,584 loop updates, all 128 codes
+   test_probe_cdr_lock                64         pass    4,401   1,705 lock reads compared, 8 locks and 6
+                                                                 losses of lock in the model
+   test_probe_adapt_exact             full-size  pass    3,603   L(3) steps first read at 284, 566 and 848
+                                                                 against 282, 564 and 846 in the model
+                                                                 (polls every second and third cycle), 275
+                                                                 LIVE reads compared
+   test_probe_adapt_frozen_levels     full-size  pass    4,005   ``LIVE.A`` steps first read at 557, 839,
+                                                                 1,121 and 1,400 against 557, 838, 1,119 and
+                                                                 1,400 in the model (polls every third
+                                                                 cycle), 300 LIVE reads compared, model
+                                                                 windows 276 then 281 cycles apart
+   test_probe_adapt_h2                full-size  pass    4,005   DFE register steps first read at 284, 563,
+                                                                 566, 848, 1,127 and 1,130 against 282, 563,
+                                                                 564, 846, 1,127 and 1,128 in the model, h1
+                                                                 and h2 stepping one cycle apart, 295 LIVE
+                                                                 reads compared
+   test_probe_adapt_h2_mlse           full-size  pass    4,005   h1 steps in the model at 352, 634, 916 and
+                                                                 1,198 and h2 steps one cycle later, first
+                                                                 read at 353, 635, 917 and 1,199 (polls
+                                                                 every third cycle), 286 LIVE reads compared
+   test_probe_adapt_h2_drain          full-size  pass    4,009   h2 read 3, 2, 1 and 0 from cycles 353,
+                                                                 635, 917 and 1,199 as in the model, which
+                                                                 switches to MLSE mode in cycle 1,199 with
+                                                                 h2 = 0 and ends with h2 = 9, 285 LIVE
+                                                                 reads compared
+   test_probe_adapt_transfer_outward  full-size  pass    6,904   T read 3 to 11 and back to 7 from cycles
+                                                                 345 to 4,293 against 345 to 4,292 in the
+                                                                 model (polls every third cycle), 300 LIVE
+                                                                 reads compared. Model windows with T > 0:
+                                                                 five in the hold band, nine beyond four
+                                                                 times the bound
+   =================================  =========  ======  ======  =============================================
 
-The first nine cases took 112 s of test time together, the longest being
-``test_probe_apb_traffic`` with 38 s, and ``test_probe_adapt_exact`` 53 s.
-The three h2 cases were run on the two-tap RTL and took 85 s, 103 s and
-110 s of CPU time. ``test_probe_adapt_h2_drain`` failed on an earlier two-tap
-RTL, which stepped h2 by its sign-sign decision after the commit of a set in
-MLSE mode with h2 not zero. With the drain of the Lane Interface
-Specification, section Detector mode change, in the design and
-``ADAPT_FREEZE.H2`` set at reset, all fourteen cases were run again on the
-full-size ``nt_top`` and pass. The drain case took 104 s of CPU time.
-
-``test_probe_adapt_exact`` found that the windows of the design ran 283
-cycles apart against 282 in the Adaptation Unit document (sections Window and
-Update engine), because the closed-sums strobe was registered twice before the
-first group visit. The design was corrected to visit the first group in the
-cycle in which the closed sums arrive, and the document gives the loop timing
-as numbers (section Loop timing). The test passes since.
-
+The nine cases on the 64-symbol top took 122 s of test time together, the
+longest being ``test_probe_apb_traffic`` with 38 s, and the six adaptation
+cases on the full-size top took 27 to 108 s each.
 
 Visit round tests
 =================
@@ -2424,32 +2577,24 @@ The tests are listed below.
 Results
 -------
 
-The results below were measured with ``python3 dv/run.py top -k
-test_visit_round -j 2`` on the release RTL (Verilator 5.052, plain top build),
-with the closed lane model ending the visit round at a bank request as the
-Adaptation Unit document gives in section Update engine.
+The results below are those of the run of f255035, which took both tests on
+the 64-symbol top.
 
-.. table:: Visit round results
+.. table:: Visit round results (f255035)
 
    ==========================  ======  =======
    Test                        Result  Cycles
    ==========================  ======  =======
    test_visit_round_manual     pass    10,364
-   test_visit_round_sequencer  pass    58,122
+   test_visit_round_sequencer  pass    88,057
    ==========================  ======  =======
 
 Every placement of both tests matched the model in every cycle, including the
-banks, the step requests at the bank core and the LIVE reads. Each request at
-k = 1 + g landed with the visits of groups g to 7 of the model pending, so it
-ended a round with 8 - g visits left, and the requests at k = 0 and 9 had none.
-Before the rule was written, the model went on stepping the new live bank with
-the groups left in the round, and every request at k = 1 to 7 differed from
-the design by one LSB in the coefficients of those groups (21 of 30 manual
-and 18 of 36 sequencer placements).
-
-Both tests also passed on the two-tap RTL, where the last group holds levels
-2 and 3, the VGA code and h2, with 10,364 and 66,763 cycles.
-
+banks, the step requests at the bank core and the LIVE reads. The manual test
+placed all 30 requests, and the sequencer test its 36, three of them placed
+again in a later round. Each request at k = 1 + g landed with the visits of
+groups g to 7 of the model pending, so it ended a round with 8 - g visits
+left, and the requests at k = 0 and 9 had none.
 
 Line rate tests
 ===============
@@ -2533,6 +2678,94 @@ signal, so it forces no restore there. The tap walk of the fault campaign is
 added to every injection for that reason. The recovery time is the
 campaign's figure and is not checked here.
 
+Results
+-------
+
+Every case of the line rate modules passed in the run of f255035, as listed
+below.
+
+.. table:: Line rate results (f255035)
+
+   ==================  =====  =========  ======  ==============================================
+   Module              Cases  Build      Result  Figures
+   ==================  =====  =========  ======  ==============================================
+   test_rate           12     64         pass    ``o_pi_code`` 120 in the lane reset cycle of a
+                                                 change each way
+   test_rate_checker   1      64         pass    --
+   test_rate_events    7      64         pass    --
+   test_rate_faults    3      64         pass    after the change to R106 slice 18 stuck at -32
+                                                 and tap 7 walked to -361, after the change to
+                                                 R212 slice 16 at 106 and tap 16 walked to
+                                                 382, with 3 rollbacks and one fallback
+                                                 counted in each
+   test_rate_figures   4      full-size  pass    worst latency 15 cycles in DFE mode and 21 in
+                                                 MLSE mode in both rates, and in R212 19 symbol
+                                                 errors in DFE mode and 13 in MLSE mode in
+                                                 128,000 symbols, every host word equal to the
+                                                 lane model of R212
+   ==================  =====  =========  ======  ==============================================
+
+Unit testbenches and harness simulations
+========================================
+
+Three units have a testbench of their own, which drives the ports of the unit
+with cocotb on Verilator and compares every output word with a reference:
+``nt_lbdfe`` with a serial two-tap DFE written in the testbench, at full size
+and in its layout form of two segments of 6 symbols, ``nt_mlse`` with the
+sequence detector of the model and a serial Viterbi search, and ``nt_cdr``
+with a cycle model built from ``nt_ref_cdr`` (section `Clock recovery
+tests`_). The proof harnesses of ``make formal`` also run as simulations on
+random stimulus, so that their concurrent assertions run in Verilator. A case
+whose name ends in ``_r106`` or ``_r212`` runs in that rate.
+
+.. table:: Unit testbenches and harness simulations
+
+   ================  ==========  ==============================================================
+   Module            Seeds       Content
+   ================  ==========  ==============================================================
+   test_lbdfe        in each     random sets on every word and held for 40 words in both modes
+                     case        on channel, uniform and edge words, every seed pair carried
+                                 across gaps, h1 and h2 at -512 and 511 together, h1 = 511 and
+                                 h2 = 200 with F(3, 3) = 2,133 and an error of -1,703, h2 = 0
+                                 against the one-tap DFE, levels out of order, y at both rails,
+                                 invalid words, resets with words in every stage, every pair at
+                                 the end of the lower half, and rate changes in reset
+   test_mlse_unit    in each     random sets on every word and held, uniform words, set changes
+                     case        under traffic, resets under traffic, a set in the reset cycle,
+                                 the tail carried across words, and rate changes in reset, the
+                                 words in flight dropped and the first word of the new rate
+                                 started from a zero warm-up
+   test_txwords      4101        host traffic with gaps and resets, and rates and
+                                 configurations changed in reset, through the harness of
+                                 ``nt_tx_words``
+   test_seam         4201        single mode changes, bursts of close changes, resets and both
+                                 rates through the harness of ``nt_dec_seam``
+   test_seqprog      4301, 4302  random loop status in spells with restarts and resets through
+                                 the harness of ``nt_seq_progress``, and every output of
+                                 ``nt_seq`` against the sequencer model in every cycle on random
+                                 inputs, also with small timeouts. Directed cases of the preset
+                                 search: timeouts per load of min(max(N, 1), MAX_ROLLBACK + 1),
+                                 a load for each STAGE1 timeout and for a loss of lock in TRACK
+                                 before the lane settles, a round of fit rejections, the edges
+                                 of the fit window (5 codes below and 7 above fit, 6 and 8
+                                 rejected), a rejection in CDR, two tries, the search off with
+                                 a host set, and the fit count cleared by a failed CDR try
+   test_commit_bank  4401        commits that meet restores, fallbacks and rate changes on the
+                                 shadow and committed banks of the harness of ``nt_commit``
+   test_rate_seam    4501        rate requests in every phase of a change, with resets, through
+                                 the harness of ``nt_rate_seam``, against a scoreboard of the
+                                 host words
+   ================  ==========  ==============================================================
+
+Results
+-------
+
+Every case of these modules passed in the run of f255035: 23 cases of
+``test_lbdfe`` on each of its two builds, 15 of ``test_mlse_unit``, 12 of
+``test_seqprog`` and the one case of each other harness simulation. The
+results of the unit testbench of ``nt_cdr`` are in section `Closed-loop and
+accuracy tests`_.
+
 Coverage
 ========
 
@@ -2557,8 +2790,8 @@ The measures and their targets are listed below.
    ============  ============================================================  ==========
    Line          every statement block of an ``rtl/`` file that Verilator      90 %
                  instruments, merged over the full-size and 64-symbol tops
-                 and the unit testbenches of ``nt_lbdfe``, ``nt_mlse`` and
-                 ``nt_cdr``
+                 and the unit testbenches and harness simulations of
+                 section `Unit testbenches and harness simulations`_
    Branch        every arm of an if, case and conditional operator in          90 %
                  ``rtl/``
    Cover points  every point of the table below                                all hit
@@ -2596,6 +2829,8 @@ shows. The points are listed below.
    ====================  ======  ===============================================================
    Seed across words     4       two valid DFE words in a row in DFE mode with h1 not zero, one
                                  point per level of the last active decision of the first word
+   Seed pair             16      the same with h2 also not zero, one point per pair of the last
+                                 two active decisions of the first word
    PI code wrap          2       ``o_pi_code`` from 127 to 0 and from 0 to 127 while the
                                  adaptation is enabled
    Maximum DFE tap       2       h1 at +511 or -512 in DFE mode for 16 host words, with receive
@@ -2604,9 +2839,14 @@ shows. The points are listed below.
    Sequencer restart     1       ``CMD.SEQ_RESTART`` in STAGE0, STAGE1 or TRACK with the
                                  adaptation enabled
    Sequencer states      9       every state of ``SEQ_STATUS.STATE``
-   Transitions           28      every row of the sequencer's transition table, each timeout and
-                                 rollback to the same state, a fallback, a disable and a restart
+   Transitions           29      every row of the sequencer's transition table, each timeout and
+                                 rollback to the same state, a fallback, a disable, a restart,
+                                 and a restore from STAGE1 into STAGE0 by the stall, before the
+                                 stage timeout
    Detector mode         2       DFE to MLSE and MLSE to DFE on consecutive valid words
+   Second tap            4       h2 at 511 and at -512 in the live bank, a pending switch to MLSE
+                                 mode entered, and the switch at the end of a drain with a
+                                 valid host word
    DFE span              6       the transfer of T = c(m + 3) stepping toward zero and away
                                  from zero, the pair part withholding a step of c(m + 2) and
                                  of c(m + 3), and the reversal part dropping a request of h1
@@ -2643,27 +2883,25 @@ while a candidate is pending and a capture only while none is).
 Results
 -------
 
-The figures below were measured by ``make coverage`` in a ``bash .ci/run`` of
-a clean clone of the release (42f6e7d), over the 243 test cases of the
-top-level and unit tests and the proof harness simulations. The figures
-before exclusions were not recorded in that run. The one cover point not hit
-there, ``c_search_step_rollback``, is hit by
-``test_bringup_retry_25db_stage_step``, which was added after that run and
-was measured on the coverage build alone.
+The figures below were measured by ``make coverage`` in the ``bash .ci/run``
+of f255035, over its 384 test cases: 131 on the full-size top, 143 on the
+64-symbol top, and 110 of the unit testbenches and harness simulations. The 8
+exclusion rows removed 34 points. The figures before exclusions were not
+recorded in that run.
 
-.. table:: Coverage results (``make coverage``)
+.. table:: Coverage results (``make coverage``, f255035)
 
    ============  ===================  ==========
    Measure       After exclusions     Target
    ============  ===================  ==========
-   Line          2,355 of 2,363       90 %
+   Line          2,682 of 2,690       90 %
                  (99.7 %)
-   Branch        1,173 of 1,205       90 %
-                 (97.3 %)
-   Cover points  153 of 154, and the  all hit
-                 last in the added
-                 case
+   Branch        2,335 of 2,366       90 %
+                 (98.7 %)
+   Cover points  197 of 197           all hit
    ============  ===================  ==========
+
+No cover point is listed as known.
 
 Fault recovery tests
 ====================
@@ -2860,14 +3098,14 @@ cycles later, with I = ``snap_interval`` x 256 and P the clean period.
 Results
 -------
 
-The results below were measured on the full-size ``nt_top`` by the modules of
-``make fault-campaign`` (also in ``make test``), run three at a time on a shared
-machine, with the closed lane model equal to the lane in every cycle of every
-run. Cycles count from the first reset cycle. Rollbacks, fallbacks and
-timeouts are the changes of the ``SEQ_STATUS`` counts from the fault start to
-the recovery, and the recovery is counted from the last faulted cycle.
+The results below are those of the run of f255035, which took the campaign
+modules on the full-size ``nt_top``. The closed lane model was equal to the
+lane in every cycle of every run. Cycles count from the first reset cycle.
+Rollbacks, fallbacks and timeouts are the changes of the ``SEQ_STATUS``
+counts from the fault start to the recovery, and the recovery is counted from
+the last faulted cycle.
 
-.. table:: Campaign results (``test_fault_campaign_a`` to ``_f``)
+.. table:: Campaign results (``test_fault_campaign_a`` to ``_f``, f255035)
 
    ====  ======  ====  =====  ================  ======  ======  =========  =========  ========  ========
    Inj.  Offset  Mode  Kind   Anchor            Start   Length  Rollbacks  Fallbacks  Timeouts  Recovery
@@ -2924,20 +3162,24 @@ flag and a second acquisition of 2,048 and 2,560 cycles. In f1 the loop flag
 fell 5,376 cycles into STAGE1, and a second acquisition of 3,072 cycles
 followed. In h1 STAGE1 reached TRACK at its dwell. Slice 23 stuck at code 12
 (c4) raised no rollback and the lane was error-free 14 cycles after its
-release. The wall times were 155 s (a), 144 s (b), 148 s (c), 191 s (d), 49 s
-(e) and 63 to 84 s for each case of f.
+release. The wall times were 349 s (a), 317 s (b), 302 s (c), 415 s (d), 96 s
+(e) and 100 to 181 s for each case of f, at 202 to 331 simulated cycles per
+second.
 
-.. table:: Results of the tests in test_faults
+The tests of ``test_faults`` ran on the 64-symbol top in the same run, with
+the results below.
+
+.. table:: Results of the tests in test_faults (f255035)
 
    ==============================  ======  ==============================================================
    Test                            Result  Outcome
    ==============================  ======  ==============================================================
    test_fault_before_capture       pass    LASTGOOD kept the promoted set through both faults, and the
-                                           lane recovered within the bound after each (63 s)
+                                           lane recovered within the bound after each (43 s)
    test_recurring_fault_fallback   pass    four restores, then the fallback, LASTGOOD equal to COMMITTED,
-                                           and a restore again after a clean period (109 s)
+                                           and a restore again after a clean period (70 s)
    test_restart_mid_adaptation     pass    no change of LIVE or LASTGOOD after any restart, the promotion
                                            decided in the restart cycle dropped and the one issued in it
                                            applied, reset values after the reset, the lane up again each
-                                           time (110 s)
+                                           time (74 s)
    ==============================  ======  ==============================================================
