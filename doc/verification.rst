@@ -2188,8 +2188,8 @@ case passed.
    ===============  =====  ===========  ======  ================================================
    Module           Cases  Build        Result  Figures
    ===============  =====  ===========  ======  ================================================
-   test_eye         5      64, one      pass    reference channel scan equal to the model, the
-                           full-size            level bins 17, 27, 36 and 46
+   test_eye         5      64, one      pass    reference channel scan equal to the model,
+                           full-size            with the four levels in bins 17, 27, 36 and 46
    test_burst       2      full-size    pass    --
    test_mse_snr     5      full-size    pass    MSE 965 to 1,029 and SNR 342 to 346 at 9 LSB of
                                                 noise, MSE 115 to 119 and SNR 491 to 494 at 3
@@ -2207,9 +2207,10 @@ case passed.
 Feature combination tests
 =========================
 
-The tests of ``test_probe`` run several features of the lane at once on the
-full-size ``nt_top``, where the tests above take one feature, or one meeting
-of two requests, at a time. Each test draws its stimulus from one seeded
+The tests of ``test_probe`` run several features of the lane at once, where
+the tests above take one feature, or one meeting of two requests, at a time.
+CI runs the adaptation cases on the full-size top and the others on the
+64-symbol top. Each test draws its stimulus from one seeded
 NumPy generator. Expected values come from the models of ``nt_ref``,
 ``nt_ref_cdr`` and ``nt_ref_mon`` and from the register map, extended where
 stated below.
