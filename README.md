@@ -164,14 +164,11 @@ DFE). The second, not yet complete, is the 212.5 Gb/s mode: the block is
 320 symbols wide and carries both rates.
 
 The R106 figures below were measured on the 320-symbol block in R106, in
-the `bash .ci/run` run of f255035. Every case passed or failed as listed,
-and the figures of `test_ser`, `test_ser_closed`, `test_cold_start`,
-`test_latency` and the fault campaign read from that run are those of the
-table. Those of the first four are the figures of the one-rate 160-symbol
-block case for case, because in R106 the lane is the 160-symbol lane on the
-lower half of every word. The other figures of the table were read from the
-run of a49eb58 on the one-rate block, whose cases passed again in the run of
-f255035. The layout and synthesis tables say which revision each row is of.
+the `bash .ci/run` run of f255035, whose RTL and tests are those of main,
+except the rows of make targets outside CI (`make cdr-sweep` and `make
+sweep`), whose revisions the Verification Plan gives. Every case passed or
+failed as listed. The layout and synthesis tables say which revision each
+row is of.
 The 200 ppm cold start conflicts with the one-step limit of the PI code and
 stays listed as a missed figure, and the known issues list the weaknesses
 that remain.
@@ -196,23 +193,23 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | PI code wrap while adapting, +90 and -90 ppm | no error or slip | 30 wraps each way, no error, no slip | `test_pi_wrap` |
 | Tracking 150,000 cycles, every coefficient but c(m-1) adapting, h2 included | no loss of lock or link, no host error beyond the receiver's, window MSE in a 0.5 dB band, bounds of the test plan | 15 dB on P2 at 0 ppm, 25 dB at +90 and -90 ppm met: MSE band 0.077, 0.263 and 0.085 dB, phase within -0.78 to +0.22, -0.53 to +1.75 and -0.58 to +0.63 steps, no host or receiver error, no step reversal of any coefficient in tracking; with h1 frozen and lowered by 6 codes in tracking, c(m+2) free to step (47 to 38) with the link held | `test_tracking` |
 | Fault campaign, 20 injections, one kept case and four offset runs (+/-50 and +/-90 ppm, a forced step of one FFE tap in 600 cycles, DFE and MLSE modes) | error-free PRBS within 30,000 cycles, no hang | every injection recovered; worst 25,226 cycles (forced tap step at -90 ppm; +50 ppm 22,472, -50 ppm 24,649, +90 ppm 16,277), 18,171 for a tap walked to a drawn value, 10,068 for the other kinds | `make fault-campaign` (also in `make test`) |
-| Link-up with wrong host data, 15 cold starts on 15 and 20 dB channels and slips after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
+| Link-up with wrong host data, 12 cold starts on 15 and 20 dB channels and 3 slip cases after link-up | none | none | `test_bringup_loss`, `test_bringup_own`, `test_link_slip` |
 | Fall of `o_link_up` after a slip, phase jump or frequency step in tracking | by s + 2^(n+1) + 20 cycles (148 at the test's lock window) | 63 cycles | `test_link_slip` |
 | Cold start with only the bring-up write on 15, 20 and 25 dB channels, 0 and +/-90 ppm (preset ladder), lock / MSE settled / link-up (cycles from reset) | bounds of the Bring-up section from v0 (cycle 262): 25 dB 20,000; 20 dB 32,290; 15 dB 44,580 | 25 dB on P0: 0 ppm 1,554 / 2,068 / 5,650, +90 4,114 / 7,188 / 8,210, -90 3,090 / 6,164 / 7,186; 20 dB on P1: 0 ppm 2,606 / 3,092 / 6,702, +90 13,102 / 16,404 / 17,197, -90 6,958 / 10,260 / 11,054; 15 dB on P2: 0 ppm 4,938 / 7,188 / 9,034, +90 15,690 / 18,452 / 19,785, -90 9,290 / 11,284 / 13,130; one link-up each, no wrong host word, every host word equal to the model | `test_bringup_ladder` |
 | Cold start on the 20 dB channel at 0 ppm for 87,040 cycles | host SER within 1.2x of the double-precision receiver | on P1, 0 host errors against 0 of the receiver | `test_bringup_ladder::test_bringup_ladder_20db_0ppm_long` |
 | Cold start with the reset set on 20 and 15 dB channels, against the 20,000 cycles of the cold-start requirement | within 20,000 cycles | every case locks, settles and links up with no error; latest 15 dB +90 ppm, lock 15,690, MSE settled 18,452, link-up 19,785 | `test_bringup_loss` |
 | Cold start on the 25 dB channel whose first try fails (+150 ppm step in CDR acquisition, or in STAGE0 after lock) | back in VGA on P0 by v0 + 59,398 | P1 and P2 left by fit rejections; back on P0 at 12,876 and 6,220, lock 15,206 and 8,298, link-up 19,476 and 12,392, MSE settled 20,500 and 12,308; one link-up each, no wrong host word | `test_bringup_retry` |
 | Cold start with the channel's own set and VGA target on 20 and 15 dB channels, 0 and +/-90 ppm | within 20,000 cycles | lock 1,044 to 4,114, MSE settled 2,074 to 6,172, link-up 5,138 to 8,210, no error | `test_bringup_own` |
-| SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,514 and 1,660 words, no mismatch | `test_slice_traffic` |
+| SLICE writes under traffic, random fields and strobes, slice adaptation frozen and running | every host word and SLICE read equal to the model | 1,721 and 1,576 words (adaptation running and frozen), no mismatch | `test_slice_traffic` |
 | SLICE writes, snapshot commands, freezes and a stuck slice in every cycle from a gain step to its re-centering | every host word and SLICE read equal to the model | 4 cases, no mismatch | `test_slice_recenter` |
 | Host words, PI, VGA and CTLE codes and `o_link_up` with the sequencer and every loop running | every cycle equal to the closed lane model | no mismatch in any case of the modules named (the cases that fail do so on other criteria) | `test_cold_start`, `test_bringup_loss`, `test_bringup_own`, `test_bringup_ladder`, `test_tracking`, `test_link_slip`, `test_fault_campaign_a` to `f` |
-| Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 11 cases, no mismatch | `test_probe` |
+| Features that meet under traffic (mode seams, random APB, resets with every loop running, restart with commit, checker seams, manual CDR and adaptation cycle by cycle) | equal to the model and the specification | 15 cases, no mismatch | `test_probe` |
 | Adaptation from random sets with h2 adapting (manual adaptation), MSE against the MMSE margin, the split against the receiver where the rule fixes it | within the margin | m = 0, 3, 7 and MLSE m = 0 within it; MLSE m = 3 within the MSE margin, its split check missed (a 30 against 35.4 +/- 5.1) | `test_adapt` |
 | Branch metric S and W | SER within 1.05x of the best point | S = 3, W = 8 (1.041x) | `make sweep` |
 | Line and branch coverage of `rtl/` | 90 % each | 99.7 % and 98.7 % (384 test cases, f255035) | `make coverage` |
 | Cover points of the test plan | every point hit | 197 of 197 (f255035), among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain, the six points of the DFE span rule, the rate change and its meetings, the kept PI code at a lane reset and the STAGE1 stall | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 37 in CI: 36 killed and M16 waived in the run of f255035 | `make mutants` |
-| Simulation speed, full-size top | | about 390 to 780 cycles per second per test | `make test` log |
+| Simulation speed, full-size top | | 202 to 562 cycles per second per full-size case beside two layouts | `make test` log |
 | CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | missed: 49.2 minutes (2,953 s) on f255035 beside two layouts on two threads each and other simulations; not measured on an unloaded machine or on two cores | `make ci` |
 
 The R212 figures measured so far are listed below. The requirements' R212
@@ -482,7 +479,7 @@ Failing tests:
   transfer of the DFE span rule has moved c(m+3) toward zero before the
   commit, and the drain, which waits for c(m+3) at most one window per LSB of
   h2, outpaces it: the link falls at h2 = 1 (h2 = 12 in the frozen case) and
-  the rollback reloads the committed h2. Every cycle equals the closed lane
+  the lane rolls back. Every cycle equals the closed lane
   model. On the reference channel the same switch passes
   (`test_ser_closed::test_ser_closed_mlse`).
 - `test_adapt::test_adapt_converge_mlse`: with h2 adapting, the MSE is within
@@ -588,10 +585,8 @@ Missed targets and open items:
   fit check rejects, and the specification bounds its return to VGA on P0 by
   v0 + 59,398 cycles only, so in the worst case it misses the 20,000 cycles
   of the cold-start target, and lock, MSE settling and link-up after the
-  return are measured and not checked. In `test_bringup_retry` the lane whose
-  CDR try failed was back on P0 at 12,876 and locked at 15,206, settled at
-  18,452 and linked up at 19,476, and the lane whose try failed in STAGE0
-  linked up at 12,392 but settled only at 56,340. A second try for a preset that passes the fit check would repeat
+  return are measured and not checked. The figures of `test_bringup_retry` are in
+  Measured results. A second try for a preset that passes the fit check would repeat
   a CDR timeout at +90 ppm and bring the 20 and 15 dB lanes to lock past
   20,000 cycles (nt_seq Start-up and Recovery document, section Fit
   check and second try).
@@ -609,7 +604,7 @@ Missed targets and open items:
 - MSE settling is measured against the mean of the last eight windows of the
   run, so the settle cycle of a case depends on its run length. In tracking
   the window MSE still drifts slowly: in the 87,040-cycle run of the 20 dB
-  lane it goes from about 183 after lock to about 200 at the end, 0.4 dB,
+  lane it goes from 183 in the first window after lock to 175.75 at the end,
   inside the 0.5 dB band.
 - The `nt_rxfe` layout form has 2 slices, so the full-length sum of the
   slice gain deviations (32 slices) is timed before placement only. It is now
@@ -658,9 +653,9 @@ Missed targets and open items:
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
-- The full-size top simulates at about 390 to 780 cycles per second per test
-  case, so closed-loop runs take minutes (a 150,000-cycle tracking case about
-  290 s of CPU time). A sampled profile of a tracking case puts 42 % in the
+- The full-size top simulates at a few hundred cycles per second per test
+  case (Measured results), so closed-loop runs take minutes (a 150,000-cycle
+  tracking case about 700 s beside two layouts). A sampled profile of a tracking case puts 42 % in the
   Verilated model, 27 % in the closed lane model, 14 % in the ADC model and
   about 17 % in the bench and cocotb. Verilator threads are not used, because
   CI runs one simulation per core.
