@@ -691,7 +691,8 @@ All four cases pass. On the one-tap RTL of release 1.0 the two cases with
 h2 = 0 pass as well, while the two-tap cases fail their first alignment,
 because that lane ignores h2.
 
-The clock recovery figures below were measured by ``make cdr-sweep`` with the
+The clock recovery figures below were measured by ``make cdr-sweep`` on
+45729cb, before the lock detector required an open eye, with the
 fast-acquire gains and slip detector fields at reset, the reset lock window of
 256 cycles and 0.02 TX units of noise. The lock cycle is counted from
 ``CTRL.CDR_EN``.
@@ -714,5 +715,7 @@ fast-acquire gains and slip detector fields at reset, the reset lock window of
 
 Every offset that locked was also held (no loss of lock, slip or symbol error
 in 300 words). The largest offset held within the lock budget of 17,952 cycles
-is 95 ppm at both signs. From 97 ppm on the one-step limit of 97.7 ppm leaves
+is 95 ppm at both signs in that run. With the open eye required, the largest
+offsets held are +90 and -95 ppm (Verification Plan, section Results). From
+97 ppm on the one-step limit of 97.7 ppm leaves
 the proportional path too little room, and the integrator stays near one step.
