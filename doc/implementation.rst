@@ -88,12 +88,24 @@ synthesize whole at 320 symbols on a shared machine, so each is linked as the
 fan-out cone of its reset input (``make synth UNIT=<unit> CONE=i_rst_n``). That
 run elaborates the whole unit at full size, keeps the logic from ``i_rst_n``
 to the flops it reaches and those flops, makes the other inputs of that logic
-ports without a driver and maps the rest with the script above. The cone has
-the full fan-out of the reset, so ABC buffers it as in the whole unit, but it
-is mapped without the logic beside it. On the units synthesized both ways
-(``nt_seq``, ``nt_dec``, ``nt_cdr``, ``nt_tx`` and ``nt_mon``) the cone gave
-between 20.1 ps less and 155.3 ps more slack from ``i_rst_n`` than the whole
-unit, so a cone figure is read with that error.
+ports without a driver and maps the rest with the script above. The memory
+pass, which maps memories to flops and moves a flop that drives a read address
+behind the read, runs on the whole unit before the cut only when ``i_rst_n``
+reaches a memory or ROM port or one of its flops drives one, as in
+``nt_rxfe``, ``nt_lbdfe``, ``nt_tx`` and ``nt_mon``. Otherwise the memories lie
+outside the cone and are removed unmapped with the rest, which keeps the port
+merging of that pass off the delay arrays of ``nt_ffe``. The cut design is
+then the same as with every memory mapped first. That was checked on
+``nt_ffe`` at 64 symbols and on ``nt_mlse``, ``nt_seq``, ``nt_dec`` and
+``nt_cdr`` at 320, which have the same cells and flops in the cut design and
+the same slack from ``i_rst_n`` both ways. Note that ABC can map the same cut
+design differently when only the order of its objects changes, which moved
+the slack from ``i_rst_n`` of ``nt_mon`` by 30.8 ps. The cone has the full
+fan-out of the reset, so ABC buffers it as in the whole unit, but it is
+mapped without the logic beside it. On the units synthesized both ways (``nt_seq``, ``nt_dec``, ``nt_cdr``,
+``nt_tx`` and ``nt_mon``) the cone gave between 22.3 ps less and 119.7 ps more
+slack from ``i_rst_n`` than the whole unit, so a cone figure is read with that
+error.
 
 Results
 -------
@@ -230,46 +242,37 @@ The own logic of the two-rate top level holds the gates that clear the DAC
 word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
 outputs that it holds low in reset.
 
-The lane reset was timed at full size on the same RTL, without ``nt_ffe``, as
-below.
-
-.. code-block:: sh
-
-   make synth-reset RESET_CONES="nt_rxfe nt_lbdfe nt_mlse" \
-     RESET_PINS="u_seq u_adapt u_tx u_rxfe u_lbdfe u_mlse u_dec u_cdr u_mon"
-
-Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the slow corner),
-runs through an inverter, a buffer and the AND gate of the top level's
-own logic to the reset inputs of the units (289.7 ps), and then through the
-buffer tree of each unit to its flops. The worst slack per unit is listed
-below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
+The lane reset was timed at full size by ``make synth-reset``, which links
+the reset cones of all four large units, with every netlist made from the RTL
+of 59140bb. Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the
+slow corner), runs through an inverter, a buffer and the AND gate of the top
+level's own logic to the reset inputs of the units (291.4 ps), and then
+through the buffer tree of each unit to its flops. The worst slack per unit
+is listed below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
 
 .. table:: Lane reset from ``restart_r`` to the flops of each unit (``make synth-reset``)
 
    ==========  ==================================  ===========
    Unit        Netlist                             Worst slack
    ==========  ==================================  ===========
-   nt_seq      whole, 320                          +2,404.6 ps
-   nt_adapt    whole, 320                          +2,236.3 ps
-   nt_tx       whole, 320                          +2,247.8 ps
-   nt_rxfe     reset cone, 320                     +2,287.7 ps
-   nt_lbdfe    reset cone, 320                     +2,574.3 ps
-   nt_mlse     reset cone, 320                     +2,505.0 ps
-   nt_dec      whole, 320                          +2,543.3 ps
-   nt_cdr      whole, 320                          +2,273.1 ps
-   nt_mon      whole, 320                          +2,171.7 ps
-   nt_ffe      reset cone, 64, alone               +2,437.8 ps
+   nt_seq      whole, 320                          +2,401.4 ps
+   nt_adapt    whole, 320                          +2,233.7 ps
+   nt_tx       whole, 320                          +2,210.4 ps
+   nt_rxfe     reset cone, 320                     +2,285.1 ps
+   nt_ffe      reset cone, 320                     +2,427.6 ps
+   nt_lbdfe    reset cone, 320                     +2,571.9 ps
+   nt_mlse     reset cone, 320                     +2,502.4 ps
+   nt_dec      whole, 320                          +2,540.7 ps
+   nt_cdr      whole, 320                          +2,256.8 ps
+   nt_mon      whole, 320                          +2,174.4 ps
    ==========  ==================================  ===========
 
-The worst path of the lane reset to a block output ends at ``o_tx_ready``
-with +2,042.2 ps. The reset cone of ``nt_ffe`` at 320 symbols was not finished,
-because the memory pass, which maps its delay arrays to flops before the cone
-is cut, did not end within 17 minutes at 6.7 GB beside the layouts, so
-``nt_ffe`` is not linked. Its cone holds the valid pipeline and the tap
-tail, whose widths do not depend on ``N_SYM``, and at 32 and 64 symbols it
-has the same 328 flops and the same slack from ``i_rst_n``, timed alone with
-the input delay of 300 ps, which is later than the 289.7 ps at which the lane
-reset reaches the other units.
+The worst path of the lane reset ends at the block output ``o_tx_ready``,
+with +2,004.9 ps. The cone of ``nt_ffe`` holds the valid pipeline and the
+tap tail, whose widths do not depend on ``N_SYM``, so at 64 and at 320
+symbols it has the same 328 flops and, timed alone, +2,437.8 ps from
+``i_rst_n``. At 320 symbols its run took 4.8 minutes and 5.3 GB (``make synth
+UNIT=nt_ffe CONE=i_rst_n``), and the linked timing took 1.3 GB.
 
 Pipelining for timing
 ---------------------

@@ -39,8 +39,22 @@ if {$cone ne ""} {
   yosys proc
   flatten
   opt_clean
-  memory
+
+  # The memory pass maps memories to flops and moves a flop that drives a
+  # read address behind the read. It runs on the whole unit before the cut
+  # when the input reaches a memory or ROM port or one of its flops drives
+  # one. Otherwise every memory lies outside the cone and is cut unmapped,
+  # because the port merging on the delay arrays of a wide unit takes more
+  # time and memory than the rest of the run.
+  select -set cone w:$cone %coe*
+  select -set flops @cone %co1 t:\$*dff* %i
+  select -set ports @cone %co1 t:\$mem* t:\$bmux %u %i @flops %co2 t:\$memrd* t:\$bmux %u %i %u
+  if {[lindex [yosys tee -q -s result.string select -count @ports] 0] > 0} {
+    memory
+  }
   dffunmap
+
+  # Cut at the flops that the input reaches
   select -set cone w:$cone %coe*
   select -set ends @cone %co1 t:\$dff t:\$mem* %u %i
   select -set state @ends %co1 w:* %i
