@@ -14,11 +14,11 @@ Design
 The lane is implemented in the ASAP7 PDK at 332.03 MHz (3011.8 ps), its only
 clock. Every unit is synthesized and timed on its own at full size, and the
 full-size top level is timed by linking the unit netlists with the netlist of
-its own logic. A flattened top level at a reduced word of 32 symbols is
-synthesized for the netlist checks. Each unit is to be laid out on its own
-with the stock OpenROAD flow, at full size where it has fewer than about
-40,000 cells and at a reduced word otherwise. Section Layout lists the units
-laid out so far and those that are not.
+its own logic. Section Synthesis says which units of the 320-symbol block
+have been synthesized whole. A top level at a reduced word of 64 symbols is
+synthesized for the netlist checks. Each unit is laid out on its own with the
+stock OpenROAD flow, at full size where it has fewer than about 40,000 cells
+and at a reduced word otherwise.
 
 The clock is never relaxed. A path that fails is fixed in the RTL, and the
 only timing exceptions are those listed in the constraint files, each with its
@@ -110,13 +110,93 @@ error.
 Results
 -------
 
-Every unit was synthesized and timed at full size by ``make synth
-UNIT=<unit>``. ``nt_mlse`` was split into its ten modules, because its branch
-metric module alone took 5.1 GB, and in one run it had passed 8.4 GB before
-mapping. ``nt_ffe`` is one module and was mapped in one run. The results are
+The units synthesized whole at 320 symbols are listed below (``make synth
+UNIT=<unit>``), every one from the RTL of 59140bb, whose RTL is that of main.
+The last column is the worst slack from ``i_rst_n`` with its input delay of
+300 ps. In every unit the worst path is elsewhere.
+
+.. table:: Synthesis at 320 symbols
+
+   ==============  ========  =======  =========  ===========  ================
+   Unit            Run       Cells    Area um2   Worst slack  From ``i_rst_n``
+   ==============  ========  =======  =========  ===========  ================
+   nt_seq          full      1,632    224        +1,695.3 ps  +2,404.2 ps
+   nt_regs         full      11,230   1,504      +1,902.8 ps  +1,930.4 ps
+   nt_dec          full      7,013    928        +2,057.3 ps  +2,547.3 ps
+   nt_cdr          full      8,764    1,135      +1,334.9 ps  +2,455.8 ps
+   nt_tx           full      101,221  11,558     +330.2 ps    +2,060.4 ps
+   nt_mon          full      123,130  17,086     +707.6 ps    +2,184.7 ps
+   nt_adapt        full      127,087  17,063     +330.8 ps    +2,244.3 ps
+   nt_top          own       2,434    212        +2,261.5 ps  +2,261.5 ps
+   ==============  ========  =======  =========  ===========  ================
+
+The own logic of the two-rate top level holds the gates that clear the DAC
+word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
+outputs that it holds low in reset. The worst path of ``nt_tx`` is the
+precoder's prefix sum, nine levels deep. In ``nt_cdr``, ``nt_mon`` and
+``nt_adapt`` it starts at the rate input, whose fanout ABC buffers as a chain
+(24 buffers, about 1.9 ns, in ``nt_mon``), which placement rebuilds as a
+tree.
+
+``nt_lbdfe`` at 320 symbols was synthesized split into its modules
+(``make synth UNIT=nt_lbdfe SPLIT=split``) from 6352943, whose ``nt_lbdfe``
+RTL is that of main, because the single run stops at the machine's memory at
+8.9 GB: 856,431 cells, 105,057 um2 and +803.2 ps at the slow corner, with a
+peak of 8.0 GB in its largest module and 34 minutes. Its worst path runs from
+a sub-chain register of segment 28 through the upper tree, the root and the
+rate mux into the seed register, and the group-0 pre-cell chain follows at
++850.2 ps. The select cell alone has 137,857 cells and +516.4 ps.
+
+``nt_rxfe``, ``nt_ffe``, ``nt_mlse`` and the linked top level have not been
+synthesized whole at 320 symbols. The ABC mapping of ``nt_rxfe`` was stopped
+after 46 minutes, against 82 minutes for the whole run at 160 symbols. Their
+160-symbol results are in Section One-rate block at 160 symbols.
+
+Lane reset
+----------
+
+The lane reset was timed at full size by ``make synth-reset``, which links
+the reset cones of all four large units, with every netlist made from the RTL
+of 59140bb. Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the
+slow corner), runs through an inverter, a buffer and the AND gate of the top
+level's own logic to the reset inputs of the units (291.4 ps), and then
+through the buffer tree of each unit to its flops. The worst slack per unit
+is listed below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
+
+.. table:: Lane reset from ``restart_r`` to the flops of each unit (``make synth-reset``)
+
+   ==========  ==================================  ===========
+   Unit        Netlist                             Worst slack
+   ==========  ==================================  ===========
+   nt_seq      whole, 320                          +2,401.4 ps
+   nt_adapt    whole, 320                          +2,233.7 ps
+   nt_tx       whole, 320                          +2,210.4 ps
+   nt_rxfe     reset cone, 320                     +2,285.1 ps
+   nt_ffe      reset cone, 320                     +2,427.6 ps
+   nt_lbdfe    reset cone, 320                     +2,571.9 ps
+   nt_mlse     reset cone, 320                     +2,502.4 ps
+   nt_dec      whole, 320                          +2,540.7 ps
+   nt_cdr      whole, 320                          +2,256.8 ps
+   nt_mon      whole, 320                          +2,174.4 ps
+   ==========  ==================================  ===========
+
+The worst path of the lane reset ends at the block output ``o_tx_ready``,
+with +2,004.9 ps. The cone of ``nt_ffe`` holds the valid pipeline and the
+tap tail, whose widths do not depend on ``N_SYM``, so at 64 and at 320
+symbols it has the same 328 flops and, timed alone, +2,437.8 ps from
+``i_rst_n``. At 320 symbols its run took 4.8 minutes and 5.3 GB (``make synth
+UNIT=nt_ffe CONE=i_rst_n``), and the linked timing took 1.3 GB.
+
+One-rate block at 160 symbols
+-----------------------------
+
+Every unit of the one-rate block, 160 symbols wide, was synthesized and
+timed at full size by ``make synth UNIT=<unit>``. ``nt_mlse`` was split into its ten modules, because its branch
+metric module alone takes 5.1 GB. ``nt_ffe`` is one module and was mapped in
+one run. The results are
 listed below, each with the commit whose RTL it was made from.
 
-.. table:: Synthesis results at the slow corner before placement
+.. table:: Synthesis of the one-rate block at the slow corner before placement
 
    ==========  ==================  =======  ===========  =========  =============  =======
    Unit        Run                 RTL      Cells        Area um2   Worst slack    Memory
@@ -138,28 +218,17 @@ listed below, each with the commit whose RTL it was made from.
    ==========  ==================  =======  ===========  =========  =============  =======
 
 The memory is the peak of the largest Yosys run, and for the linked top level
-that of OpenSTA. The 32-symbol top level took 42 minutes in Yosys beside a
-layout and a synthesis,
+that of OpenSTA. The 32-symbol top level took 42 minutes in Yosys,
 ``nt_rxfe`` 82 minutes, ``nt_mlse`` 45 minutes and the linked timing
 4 minutes.
 
-``nt_mlse`` was synthesized from 414e728, whose RTL is that of a0b8c50, by
-``make synth UNIT=nt_mlse SPLIT=split``. Its earlier netlist of 2ecf214, made
-before the lowest-candidate function of the compose and step modules moved
-into the package, had 1,027,742 cells (141,225 um2) and the same worst path
-and slack.
-
-The ``nt_ffe`` netlist is older than a0b8c50, because its run takes
-88 minutes, and its RTL has since changed only in form. The phase group became
-the parameter ``PHASE_GROUP``, whose default is the former constant 16, and the
-3:2 compressor levels of stages 2 and 3 became calls of one function with the
-same logic. The mapping script of that run differs from the current one only
-in the split option.
-
-The linked top level was timed before the ``nt_mlse`` run above and was not
-linked again. It joined the ``nt_mlse`` and ``nt_ffe`` netlists of 2ecf214,
-the ``nt_rxfe`` netlist of 3259d5d, which is identical byte for byte to that
-of a0b8c50, and the netlists of a0b8c50 for the other units.
+The ``nt_ffe`` netlist of 2ecf214 took 88 minutes. Its RTL differs from
+that of a0b8c50 only in form (the phase group as the parameter
+``PHASE_GROUP`` with the former constant 16 as its default, and the 3:2
+compressor levels of stages 2 and 3 as calls of one function). The linked top
+level joined the ``nt_mlse`` and ``nt_ffe`` netlists of 2ecf214, the
+``nt_rxfe`` netlist of 3259d5d, which is identical byte for byte to that of
+a0b8c50, and the netlists of a0b8c50 for the other units.
 
 The worst path of ``nt_mlse`` runs from the coefficient input through the
 arithmetic of the expected levels to a flop. The worst path of ``nt_ffe``
@@ -213,67 +282,6 @@ comparison with the host word, the reduction of the 320 mismatch bits and the
 error count limit. In the linked top level, with ``nt_mon`` mapped in one run,
 the worst path through the loss of lock has +1,603.9 ps.
 
-Two-rate block at full size
----------------------------
-
-The units of the two-rate block synthesized at 320 symbols with the current
-constraints, in which ``i_rst_n`` is timed as an input, are listed below
-(``make synth UNIT=<unit>``). The RTL is that of 1e5d02c, except ``nt_seq``,
-which is that of 2a3151e, and each is the RTL of main in its unit. The last column is the worst slack from
-``i_rst_n`` with its input delay of 300 ps. In every unit the worst path is
-elsewhere, so timing the reset left each worst slack as it was.
-
-.. table:: Synthesis at 320 symbols with the reset timed
-
-   ==============  ========  =======  =========  ===========  ================
-   Unit            Run       Cells    Area um2   Worst slack  From ``i_rst_n``
-   ==============  ========  =======  =========  ===========  ================
-   nt_seq          full      1,632    224        +1,695.3 ps  +2,404.2 ps
-   nt_regs         full      11,230   1,504      +1,902.8 ps  +1,930.4 ps
-   nt_dec          full      7,013    928        +2,057.3 ps  +2,547.3 ps
-   nt_cdr          full      8,764    1,135      +1,334.9 ps  +2,455.8 ps
-   nt_tx           full      101,221  11,558     +330.2 ps    +2,060.4 ps
-   nt_mon          full      123,130  17,086     +707.6 ps    +2,184.7 ps
-   nt_adapt        full      127,087  17,063     +330.8 ps    +2,244.3 ps
-   nt_top          own       2,434    212        +2,261.5 ps  +2,261.5 ps
-   ==============  ========  =======  =========  ===========  ================
-
-The own logic of the two-rate top level holds the gates that clear the DAC
-word while ``restart`` is high, so it has a timed path from ``i_rst_n`` to the
-outputs that it holds low in reset.
-
-The lane reset was timed at full size by ``make synth-reset``, which links
-the reset cones of all four large units, with every netlist made from the RTL
-of 59140bb. Every path starts at ``restart_r`` (91.2 ps clock-to-Q at the
-slow corner), runs through an inverter, a buffer and the AND gate of the top
-level's own logic to the reset inputs of the units (291.4 ps), and then
-through the buffer tree of each unit to its flops. The worst slack per unit
-is listed below. ``nt_cdr`` takes the lane reset at ``i_lane_rst_n``.
-
-.. table:: Lane reset from ``restart_r`` to the flops of each unit (``make synth-reset``)
-
-   ==========  ==================================  ===========
-   Unit        Netlist                             Worst slack
-   ==========  ==================================  ===========
-   nt_seq      whole, 320                          +2,401.4 ps
-   nt_adapt    whole, 320                          +2,233.7 ps
-   nt_tx       whole, 320                          +2,210.4 ps
-   nt_rxfe     reset cone, 320                     +2,285.1 ps
-   nt_ffe      reset cone, 320                     +2,427.6 ps
-   nt_lbdfe    reset cone, 320                     +2,571.9 ps
-   nt_mlse     reset cone, 320                     +2,502.4 ps
-   nt_dec      whole, 320                          +2,540.7 ps
-   nt_cdr      whole, 320                          +2,256.8 ps
-   nt_mon      whole, 320                          +2,174.4 ps
-   ==========  ==================================  ===========
-
-The worst path of the lane reset ends at the block output ``o_tx_ready``,
-with +2,004.9 ps. The cone of ``nt_ffe`` holds the valid pipeline and the
-tap tail, whose widths do not depend on ``N_SYM``, so at 64 and at 320
-symbols it has the same 328 flops and, timed alone, +2,437.8 ps from
-``i_rst_n``. At 320 symbols its run took 4.8 minutes and 5.3 GB (``make synth
-UNIT=nt_ffe CONE=i_rst_n``), and the linked timing took 1.3 GB.
-
 Pipelining for timing
 ---------------------
 
@@ -293,6 +301,12 @@ The slice gain re-centering of ``nt_rxfe`` had +369.5 ps at full size and
 +305.4 ps in the 32-symbol top level, 5.4 ps above the limit. It is now split
 over two cycles, which leaves the unit at +674.6 ps. No other unit is below
 the limit.
+
+One path of the linked lane reset design is below it. The block reset
+reaches the rate input of ``nt_adapt`` through the rate gate of the top
+level's own logic (the rate in force, forced to R106 while ``i_rst_n`` is
+low) with +227.7 ps, most of it a chain of 18 buffers that ABC builds on the
+rate fanout and that placement rebuilds as a tree (``make synth-reset``).
 
 Layout
 ======
