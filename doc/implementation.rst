@@ -317,18 +317,18 @@ Method
 ``make pnr`` runs the stock OpenROAD flow on every unit, one at a time, from
 one configuration (``syn/pnr/config.mk``) and one constraint file
 (``syn/pnr/constraint.sdc``). The flow synthesizes the unit again with its own
-script, places it at 45 % utilization (lower for the two port-limited units
-below), builds the clock tree, repairs setup and hold at the slow (WC) and
-fast (BC) corners and routes it. Hold is repaired to a margin of 20 ps
-(``HOLD_SLACK_MARGIN``), because the routed wires of a path to an output can
-take about 10 ps of hold slack after the last repair, which runs on the
-global routes. At the end of
-the flow ``syn/pnr/corners.tcl`` counts the routed signal nets, reports the
-worst setup and hold slack at each corner with the extracted parasitics, the
-port hold slack against each corner's own figures and the insertion delay of
-the clock tree (Section Constraints), and
-``make pnr-report`` prints the figures with ``syn/pnr/report.py``, which fails
-on a missing report or section and on any miss of the targets below.
+script, places it at 45 % utilization (lower for the units named in Sections
+Constraints and Forms), builds the clock tree, repairs setup and hold at the
+slow (WC) and fast (BC) corners and routes it. Hold is repaired to a margin of
+20 ps (``HOLD_SLACK_MARGIN``), because the routed wires of a path to an
+output can take about 10 ps of hold slack after the last repair, which runs
+on the global routes. At the end of the flow ``syn/pnr/corners.tcl`` counts
+the routed signal nets and reports the worst setup and hold slack at each
+corner with the extracted parasitics, the port hold slack against each
+corner's own figures and the insertion delay of the clock tree (Section
+Constraints). ``make pnr-report`` prints the figures with
+``syn/pnr/report.py``, which fails on a missing report or section and on any
+miss of the targets below.
 
 - every signal net routed and no violation left by the detailed router;
 - no negative setup or hold slack at either corner at 3011.8 ps.
@@ -382,19 +382,18 @@ rise and fall.
    output minimum                       -146.0 ps   -74.8 ps    -(largest insertion + hold)
    ===================================  ==========  ==========  ===============================
 
-The insertion delays are those of the routed ``nt_seq`` of 41cf571 (219
-flops, three buffer levels), the smallest tree of any unit, whose root is the clock port of
-the unit. Its earliest flop clock bounds the launch of an input from below, so
-the input figure is the pessimistic one for every neighbour. For an output the
-deeper tree of a larger neighbour is the pessimistic side, and the trees of the
-larger layout forms are deeper: the 32-symbol ``nt_mon`` (3,818 flops, four
-levels) reaches 304.3 ps at WC and 218.4 ps at BC after clock tree synthesis.
-The output figure therefore assumes a neighbour whose flops are clocked no
-later than those of ``nt_seq``, which holds where the clock ports of the units
-are balanced for equal insertion at the flops. With the figure of the
-``nt_mon`` tree (-328.1 ps at both corners), the hold repair of ``nt_seq``
-reaches its buffer limit with -137.5 ps left on its outputs. ``syn/pnr/corners.tcl``
-reports the insertion delay of every layout, and Section Results lists them.
+The insertion delays are those of a routed ``nt_seq`` (219 flops, three
+buffer levels), the smallest tree of any unit, whose root is the clock port
+of the unit. Its earliest flop clock bounds the launch of an input from
+below, so the input figure is the pessimistic one for every neighbour. For an
+output the deeper tree of a larger neighbour is the pessimistic side, and the
+trees of the larger forms are deeper (Section Results). The output figure
+therefore assumes a neighbour whose flops are clocked no later than those of
+``nt_seq``, which holds where the clock ports of the units are balanced for
+equal insertion at the flops. The figure of the 32-symbol ``nt_mon`` tree
+after clock tree synthesis (304.3 ps at WC, -328.1 ps as an output minimum)
+is past what the hold repair of ``nt_seq`` meets: the repair stops at its
+buffer limit with -137.5 ps left on the outputs.
 
 The flow reads one constraint file for both corners (``CORNERS`` in
 ``syn/pnr/config.mk``), and OpenSTA gives a port delay no corner. Separate
@@ -408,25 +407,23 @@ for information. The targets are the slacks against the bound.
 
 The flow places the pins two tracks apart on M4 and M5. ``nt_regs`` and
 ``nt_cdr`` have more ports than the die edge of their cells holds at 45 %,
-and the pin placement stops with an error there. A die sized for the ports
-of ``nt_regs`` on M4 and M5 alone (10 %, a side of 139.6 um) ran out of memory
-in detailed routing, so the pins of both units are placed on M4 and M6 at the
-left and right edges and on M5 and M7 at the top and bottom, at a lower
-utilization. The two upper layers add 0.75 times the slots per micron of edge,
-which lets the die shrink to a third of the area with the same share of spare
-slots. Their cells are not changed. The two units are listed below.
+and the pin placement stops with an error there. A die sized for the ports of
+``nt_regs`` on M4 and M5 alone (10 %, a side of 139.6 um) is too large to
+route in the memory of the machine, so the pins of both units are placed on
+M4 and M6 at the left and right edges and on M5 and M7 at the top and bottom,
+at a lower utilization. The two upper layers add 0.75 times the slots per
+micron of edge, which lets the die shrink to a third of the area with the same
+share of spare slots. Their cells are not changed. The two units are listed
+below.
 
 .. table:: Pin placement of port-limited units
 
-   ==========  =====  ==========  ===========  =====  ========
-   Unit        Pins   Layers      Utilization  Slots  Die side
-   ==========  =====  ==========  ===========  =====  ========
-   nt_regs     5,434  M4 to M7    32 %         5,776  80.9 um
-   nt_cdr      4,624  M4 to M7    27 %         5,424  76.0 um
-   ==========  =====  ==========  ===========  =====  ========
-
-The ``nt_regs`` row is its 160-symbol layout. At 320 symbols it has 5,477
-ports.
+   ==========  =====  ==========  ===========  =====
+   Unit        Pins   Layers      Utilization  Slots
+   ==========  =====  ==========  ===========  =====
+   nt_regs     5,477  M4 to M7    32 %         5,976
+   nt_cdr      4,624  M4 to M7    27 %         5,424
+   ==========  =====  ==========  ===========  =====
 
 Forms
 -----
@@ -434,245 +431,161 @@ Forms
 A unit with more than about 40,000 cells at full size is laid out in a
 reduced form, which keeps every stage of the unit and shortens the run. The
 form is set by ``N_SYM`` and, where the structure needs it, by a further
-parameter (``PNR_UNITS`` in the Makefile lists both). The forms are given
-below with the full-size cell counts of the synthesis results.
+parameter (``PNR_UNITS`` in the Makefile lists both). Every form carries both
+rates, so its word must leave both rates legal: a multiple of twice the DFE
+segment, the MLSE block and the slice count of the form. The forms are given
+below with the cell counts of the synthesis at full size (Section Synthesis).
 
 .. table:: Layout forms
 
-   ==========  ==================  ==========================================
-   Unit        Cells at full size  Layout form
-   ==========  ==================  ==========================================
-   nt_regs     10,540              full
-   nt_seq      1,236               full
-   nt_adapt    70,113              32 symbols
-   nt_rxfe     183,805             20 symbols in 4 slices (``N_SLICE`` 4)
-   nt_dec      3,781               full
-   nt_cdr      4,972               full
-   nt_mon      67,149              32 symbols
-   nt_tx       50,591              32 symbols
-   nt_lbdfe    416,260             12 symbols in two segments (``SEG`` 6)
-   nt_mlse     about 960,000       4 symbols in one block (``BLK`` 4)
-   nt_ffe      about 1,100,000     4 symbols in one group (``PHASE_GROUP`` 4)
-   ==========  ==================  ==========================================
+   ========  ==================  ================================================
+   Unit      Cells at full size  Layout form
+   ========  ==================  ================================================
+   nt_regs   11,230              full
+   nt_seq    1,632               full
+   nt_adapt  127,087             32 symbols
+   nt_rxfe   not synthesized     20 symbols in 2 slices (``N_SLICE`` 2)
+   nt_dec    7,013               full
+   nt_cdr    8,764               full
+   nt_mon    123,130             32 symbols
+   nt_tx     101,221             32 symbols
+   nt_lbdfe  856,431             12 symbols in two segments of 6 (``SEG`` 6)
+   nt_mlse   not synthesized     4 symbols in blocks of 2 (``BLK`` 2)
+   nt_ffe    not synthesized     4 symbols in one phase group (``PHASE_GROUP`` 4)
+   ========  ==================  ================================================
 
-``nt_rxfe`` keeps five symbols per slice, as at full size, and every stage.
-Its 32 slices cannot be kept, because each slice costs about 1,370 cells, so
-32 slices at one symbol each are 73,784 cells. The slice gain re-centering
-runs from the gain register of every slice through the sum of the gain
-deviations to the gain of every slice, so its length follows the number of
-slices and not the symbols per slice. The table below gives its slack before
-placement (``make synth UNIT=nt_rxfe``). The layout of the 4-slice form
-therefore does not time this path at its full length, which is timed before
-placement only.
+``nt_rxfe``, ``nt_mlse`` and ``nt_ffe`` have not been synthesized whole at
+320 symbols. At 160 symbols they had 182,939, 1,026,735 and 1,084,470 cells.
 
-.. table:: Slice gain path of ``nt_rxfe`` before placement
-
-   =======  ======  ========  =================  =========  ===========
-   Symbols  Slices  Commit    Path               Cells      Worst slack
-   =======  ======  ========  =================  =========  ===========
-   160      32      a0b8c50   one cycle          183,805    +369.5 ps
-   32       32      a0b8c50   one cycle          73,784     +346.0 ps
-   160      32      36f837c   sum to mean        182,939    +1,243.7 ps
-   160      32      36f837c   mean to the gains  182,939    +1,642.3 ps
-   32       32      36f837c   sum to mean        73,331     +1,176.2 ps
-   32       32      36f837c   mean to the gains  73,331     +1,625.0 ps
-   =======  ======  ========  =================  =========  ===========
-
-Since 36f837c the mean deviation of the gains is registered one cycle before
-it is taken from every gain (Receive Front End document, section Gain
+``nt_rxfe`` keeps five samples per slice in R106 and ten in R212. Its 32
+slices cannot be kept, because each slice costs about 1,370 cells, so 32
+slices at one symbol each are 73,784 cells. The slice gain re-centering runs
+from the gain register of every slice through the sum of the gain deviations
+to the gain of every slice, so its length follows the number of slices and
+not the symbols per slice, and the 2-slice form does not time it at its full
+length. The mean deviation of the gains is registered one cycle before it is
+taken from every gain (Receive Front End document, section Gain
 re-centering), so the sum over the slices and the move of every slice fall in
-separate cycles. The worst path of the unit is then elsewhere (+674.6 ps at
-full size and +958.2 ps at 32 symbols, from the window restart flop through a
-chain of buffers to an accumulator flop, a chain that placement rebuilds as a
-tree). The two re-centering paths were timed on the same netlists with a
-short OpenSTA script of the same constraints.
+separate cycles. The two paths were timed before placement on the one-rate
+unit of 36f837c (``make synth UNIT=nt_rxfe``, with a short OpenSTA script of
+the same constraints), as below.
+
+.. table:: Slice gain path of ``nt_rxfe`` before placement (36f837c)
+
+   =======  ======  =================  =========  ===========
+   Symbols  Slices  Path               Cells      Worst slack
+   =======  ======  =================  =========  ===========
+   160      32      sum to mean        182,939    +1,243.7 ps
+   160      32      mean to the gains  182,939    +1,642.3 ps
+   32       32      sum to mean        73,331     +1,176.2 ps
+   32       32      mean to the gains  73,331     +1,625.0 ps
+   =======  ======  =================  =========  ===========
+
+``nt_mlse`` is laid out in blocks of 2 rather than in one block of 4, so that
+R106 keeps one block per word, and the tail rate mux is part of the form.
+``nt_lbdfe`` keeps one segment per half word. The 4-symbol phase group of
+``nt_ffe`` is a dense multiplier array and the 12-symbol ``nt_lbdfe`` carries
+16 sub-chains and a 16:1 seed mux per segment, both dense in M2 and M3, so
+their dies are sized for routing: ``nt_ffe`` at 30 % utilization with a
+placement density of 0.36 and ``nt_lbdfe`` at 35 % with 0.45
+(``syn/pnr/config.mk``).
 
 Results
 -------
 
-The layouts made with the current constraints are listed below (``make
-pnr-report UNIT=<unit>``, with ``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced
-form, for example ``PNR_SIZE=4 PNR_PARAMS="BLK 2"`` for ``nt_mlse``). Slack is
-given in picoseconds at 3011.8 ps, the commit is that of the RTL of the unit,
-and the run time is that of the flow on two threads beside simulations.
-
-.. table:: Layout results with the current constraints
-
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
-   Unit        Form              RTL      Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Insertion
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
-   nt_seq      full              2a3151e  2,359        0    +1,574.7  +23.3    +1,674.8  +10.3    2,417   126.9
-   nt_tx       32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
-   nt_lbdfe    12, SEG 6         ece4469  50,036       0    +429.6    +39.6    +1,502.6  +8.9     51,974  279.2
-   nt_cdr      full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
-   nt_dec      full              ece4469  12,536       0    +1,312.4  +51.6    +1,528.3  +2.4     11,745  134.5
-   nt_mlse     4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
-   nt_rxfe     20, N_SLICE 2     ece4469  33,199       0    +1,125.6  +52.6    +1,888.3  +9.4     33,802  200.0
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
-
-The last column is the largest insertion delay of the clock tree at WC, in
-picoseconds. Every row meets the targets. The port hold slack against each
-corner's own figures (Section Constraints) is positive in every row, and its
-smallest value is that of ``nt_tx`` at BC, +53.6 ps on an input.
-
-``nt_cdr`` is the unit that keeps its phase through the lane reset
-(21a4b8f), with its pins on M4 to M7 (Section Constraints), and ``nt_seq`` is
-the unit of the recovery RTL (2a3151e). A run of the first form of that RTL
-(41cf571), with the hold repaired to a margin of 0, met every target but BC
-hold (-10.5 ps on ``o_rollbacks[3]``), which the margin of 20 ps removed. ``nt_tx``, ``nt_dec``
-and ``nt_mlse`` were laid out from ece4469. The ``nt_dec`` and ``nt_mlse`` RTL
-of ece4469 is that of 1e5d02c, and ``make eqy UNIT=nt_tx REV=1e5d02c
-PNR_SIZE=32`` proves the ``nt_tx`` RTL of the two commits equivalent at the
-form (354 partitions, 141 s).
-
-``nt_lbdfe`` was laid out from ece4469, whose ``nt_lbdfe`` RTL is that of
-1e5d02c, with an output minimum of -328.1 ps, which is harder on hold than the
-current -146.0 ps, and with the hold margin at 0. ``syn/pnr/corners.tcl``
-timed the routed design against the current constraints (``NT_RETIME``).
-Against its own constraints the layout had -49.4 ps of BC hold on
-``o_dec[8]``. The hold repair after clock tree synthesis inserted 7,462
-buffers in ``nt_lbdfe`` and 508 in ``nt_tx``.
-
-``nt_rxfe`` was laid out from ece4469, whose saturation counter the RTL of
-main writes with a named next value. ``make eqy UNIT=nt_rxfe REV=ece4469
-PNR_SIZE=20 PNR_PARAMS="N_SLICE 2"`` was stopped after 10 minutes on its first
-multiplier partitions, so the row is not shown to be of the RTL of main.
-
-The other forms have no finished layout with the current constraints.
-``nt_ffe`` (4 symbols, ``PHASE_GROUP`` 4) was placed from ece4469 with the
-output minimum of -328.1 ps, its clock tree built (five buffer levels) and its
-hold repaired with 5,931 buffers, but its detailed routing was ended in its
-second iteration with 8,082 violations to free memory for the other forms. A
-first run of ``nt_mon`` (32) was stopped by the kernel for memory in detailed
-routing beside two other routes. A second run of ``nt_mon`` and a run of
-``nt_regs``, both from main, had not finished detailed routing when the runs
-ended, and ``nt_adapt`` was not started.
-
-The layouts below were made with the earlier constraints, a minimum delay of
-+350 ps on every port and no driving cell or load, and their hold figures do
-not carry over to the current constraints.
+The layouts are listed below (``make pnr-report UNIT=<unit>``, with
+``PNR_SIZE`` and ``PNR_PARAMS`` for a reduced form, for example
+``PNR_SIZE=4 PNR_PARAMS="BLK 2"`` for ``nt_mlse``). Slack is given in
+picoseconds at 3011.8 ps, the RTL column gives the commit the unit was laid
+out from, and the last column is the largest insertion delay of the clock
+tree at WC.
 
 .. table:: Layout results
 
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   Unit        Form              Commit   Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Area um2
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
-   nt_seq      full              159ab63  2,051        0    +1,566.3  +89.1    +1,677.5  +36.3    2,099   255
-   nt_dec      full              2ecf214  6,377        0    +1,626.0  +77.1    +2,000.2  +32.4    6,098   704
-   nt_cdr      full              7db54ca  9,133        0    +1,396.2  +88.2    +1,933.0  +39.1    9,060   1,052
-   nt_mon      32                2ecf214  32,869       0    +745.6    +69.0    +1,295.6  +23.8    33,617  4,400
-   nt_tx       32                21034e3  13,252       0    +1,650.5  +74.0    +1,711.4  +30.5    13,873  1,686
-   nt_lbdfe    32                21034e3  27,026       0    +700.6    +32.0    +1,622.4  +10.7    27,869  4,261
-   nt_lbdfe    12, SEG 6         31f08ac  40,143       0    +669.6    +43.1    +1,616.9  +11.9    42,076  5,720
-   nt_adapt    32                219c3b0  36,948       0    +858.6    +43.4    +1,599.5  +13.0    37,822  5,096
-   nt_adapt    32                ec343eb  42,396       0    +649.2    +45.4    +1,617.9  +15.7    43,366  5,770
-   nt_rxfe     20, N_SLICE 4     83f7c50  31,582       0    +1,244.9  +48.0    +1,993.0  +17.0    32,266  4,115
-   nt_mlse     4, BLK 4          6e55dde  27,938       0    +896.3    +39.2    +1,710.4  +12.2    29,131  3,719
-   nt_regs     full              ec4cef6  26,954       0    +752.0    +96.8    +1,281.5  +41.3    23,256  2,255
-   nt_ffe      4, PHASE_GROUP 4  414e728  31,211       0    +1,858.6  +40.2    +2,128.0  +7.6     33,223  5,046
-   ==========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  ========
+   ========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   Unit      Form              RTL      Routed nets  DRC  WC setup  WC hold  BC setup  BC hold  Cells   Insertion
+   ========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
+   nt_regs   full              b5c6fba  27,917       0    +850.8    +44.8    +1,341.2  +2.7     24,230  172.0
+   nt_seq    full              2a3151e  2,359        0    +1,574.7  +23.3    +1,674.8  +10.3    2,417   126.9
+   nt_adapt  32                59140bb  50,492       0    +458.5    +50.0    +1,532.3  +20.4    51,475  244.3
+   nt_rxfe   20, N_SLICE 2     59140bb  33,663       0    +1,100.9  +54.4    +1,902.8  +8.3     34,276  195.2
+   nt_dec    full              ece4469  12,536       0    +1,312.4  +51.6    +1,528.3  +2.4     11,745  134.5
+   nt_cdr    full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
+   nt_mon    32                b5c6fba  36,990       0    +393.7    +68.1    +1,130.9  +16.3    37,754  220.8
+   nt_tx     32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
+   nt_mlse   4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
+   nt_ffe    4, PHASE_GROUP 4  59140bb  36,670       0    +1,619.1  +53.0    +2,035.0  +19.1    38,695  251.1
+   ========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
 
-Every unit in the table meets the targets. The table is of release 1.0,
-except the second ``nt_lbdfe`` and ``nt_adapt`` rows. The second ``nt_adapt``
-row is the unit with the DFE span rule and the paced drain of a pending MLSE
-switch, from ec343eb, whose ``nt_adapt`` RTL is that of main (41,896 cells at
-synthesis, 4 threads, 59 minutes, 12.8 GB peak). Its worst setup path at the
-slow corner ends at the step strobe of the update engine. The second
-``nt_lbdfe`` row is the two-tap unit laid out at 12
-symbols in two segments of 6 (37,888 cells at synthesis, 42,076 with the
-tap, filler and buffer cells of the layout). The first ``nt_lbdfe`` row is
-the one-tap unit of release 1.0. Two earlier runs of the two-tap form at
-45 % utilization did not finish: one was stopped for memory in detailed
-routing, and the other still had 8,190 violations in its second iteration
-when it was stopped. Its 16 sub-chains and 16:1 seed mux per segment are
-dense in M2 and M3, so the form is laid out at 35 % with a placement density
-of 0.45 (``UTILIZATION_nt_lbdfe_12`` and ``PLACE_DENSITY_nt_lbdfe_12`` in
-``syn/pnr/config.mk``). Detailed routing went from 10,783 violations after
-its first iteration to 0. The worst setup path at the slow corner ends at a
-threshold register of the pre-cell, and the worst hold paths at the feedback
-registers. ``nt_cdr`` was laid out again with
-the eye qualifier of its lock detector (``nt_cdr_eye``) at 3 threads in 21
-minutes. The RTL of ``nt_dec`` and ``nt_rxfe`` is the same in the release
-revision as in the commit it was laid out from. ``nt_seq`` was laid out from
-159ab63, the release RTL of the unit, with the asymmetric fit window, the fit
-check in CDR acquisition and the MSE fault cleared on entry to a stage. A
-layout of 165dfef, before that clear, had also met every target. ``nt_adapt`` was laid out
-again from 219c3b0, whose ``nt_adapt`` RTL is the release RTL. In the others,
-later changes left the following files different: ``nt_cdr_loop.sv`` (one
-saturation function), the ``nt_mlse`` compose and step modules with their
-package (one lowest-candidate function), ``nt_pkg.sv`` (reset set and detector
-depth) for ``nt_tx`` and ``nt_lbdfe``, and ``nt_regs_pkg.sv`` for ``nt_mon``.
-These units were not laid out again after those changes, and Section
-Equivalence of layout revisions compares their RTL at the two commits.
-``nt_tx`` and
-``nt_lbdfe`` were laid out before the corner report joined the flow, so
-``syn/pnr/corners.tcl`` was run on their finished layouts through the flow's
-``run`` target.
+Every row meets the targets. The port hold slack against each corner's own
+figures (Section Constraints) is listed below, in picoseconds. It is positive
+in every row.
+
+.. table:: Port hold slack against each corner's own figures
+
+   ========  ========  =========  ========  =========
+   Unit      WC input  WC output  BC input  BC output
+   ========  ========  =========  ========  =========
+   nt_regs   +146.2    +135.0     +54.4     +73.9
+   nt_seq    +124.7    +183.1     +56.4     +81.5
+   nt_adapt  +195.7    +193.5     +76.9     +91.6
+   nt_rxfe   +170.5    +144.7     +63.6     +79.5
+   nt_dec    +153.0    +153.8     +64.4     +73.6
+   nt_cdr    +151.1    +144.9     +59.1     +75.9
+   nt_mon    +200.0    +156.7     +72.9     +87.5
+   nt_tx     +144.5    +148.7     +53.6     +72.9
+   nt_mlse   +187.7    +140.9     +67.5     +75.7
+   nt_ffe    +276.0    +195.1     +105.1    +111.7
+   ========  ========  =========  ========  =========
 
 The worst setup path of ``nt_mon`` runs from the ``i_pattern`` input to the
 ``o_lol`` output with no flop in the unit, so both port delays apply to it.
-The worst setup path of ``nt_rxfe`` ends at the offset and gain product of a
-symbol, and that of ``nt_mlse`` at the expected levels.
+The worst setup paths of ``nt_regs`` end at the committed-bank outputs, and
+that of ``nt_adapt`` at the step strobe of the update engine.
 
-``nt_ffe`` in one 4-symbol phase group was laid out in its third attempt,
-from 414e728, whose ``nt_ffe`` RTL is the release RTL. The first two attempts
-at 45 % utilization and a placement density of 0.55 did not finish detailed
-routing: the first was stopped in its second iteration, and the second still
-had 2,328 violations after its fourth iteration. The multiplier array of the
-phase group is dense in M2 and M3, so the third attempt sizes the die for
-routing, at 30 % utilization with a placement density of 0.36
-(``UTILIZATION_nt_ffe_4`` and ``PLACE_DENSITY_nt_ffe_4`` in
-``syn/pnr/config.mk``). Global routing then had no overflow (35 % of M2 and
-30 % of M3 in use), and detailed routing went from 9,750 violations after its
-first iteration to 0 after its fifth. The worst setup path at the slow corner
-ends at a flop of the second adder stage, and the worst hold paths at the
-coefficient pipeline.
-
-``nt_rxfe`` was laid out again from 83f7c50, with the mean gain deviation
-registered before re-centering. Its first run was stopped in detailed routing,
-and the flow went on from the saved global routing, so its run time in the
-table below adds the two runs. Detailed routing took 79 minutes of the second.
-
-``nt_regs`` was laid out again with the preset ladder from ec4cef6, with the
-pins on M4 to M7 at 32 % as before. Its worst setup paths end at the
-committed-bank outputs, so both port delays apply to them. The earlier layout
-from 39eba6d had needed three attempts: the first (45 %) stopped in pin
-placement with the error above, and the detailed router of the second (10 %)
-ran out of memory in its first iteration at 11.4 GB.
+The RTL of every unit at the commit it was laid out from is that of main,
+with two exceptions. The ``nt_tx`` RTL of ece4469 differs from main in how its
+underrun counter is written, and ``make eqy UNIT=nt_tx REV=ece4469
+PNR_SIZE=32`` on main proves the two equivalent at the form (Section
+Equivalence of layout revisions). The ``nt_adapt`` files of 59140bb differ
+from main in two comments only. The run time of ``nt_cdr`` includes a pause
+of 9 minutes and that of ``nt_tx`` one of 24 minutes, in which their routes
+were stopped to free memory for other runs. The ``nt_mon`` and ``nt_regs``
+runs are the finished flows, whose detailed routing ran on three threads,
+after an earlier route of each was stopped.
 
 The run time and the peak memory of each layout are listed below, for
-planning further runs.
+planning further runs. Where two thread counts are given, the second is that
+of detailed routing. The runs shared the machine with other layouts,
+syntheses and simulations.
 
 .. table:: Layout runs
 
-   ==========  =======  ==========  ===========
-   Unit        Threads  Run time    Peak memory
-   ==========  =======  ==========  ===========
-   nt_seq      2        8 min       1.6 GB
-   nt_dec      2        24 min      2.2 GB
-   nt_cdr      2        40 min      3.4 GB
-   nt_mon      4, 2     105 min     9.1 GB
-   nt_tx       4        28 min      4.9 GB
-   nt_lbdfe    4        98 min      9.3 GB
-   nt_lbdfe    5        63 min      14.7 GB
-   nt_adapt    3        87 min      11.0 GB
-   nt_rxfe     3        103 min     9.2 GB
-   nt_mlse     3        73 min      8.8 GB
-   nt_regs     2        103 min     6.9 GB
-   nt_ffe      4        131 min     14.1 GB
-   ==========  =======  ==========  ===========
+   ========  =======  ========  ===========
+   Unit      Threads  Run time  Peak memory
+   ========  =======  ========  ===========
+   nt_regs   2, 3     43 min    7.2 GB
+   nt_seq    2        4 min     1.4 GB
+   nt_adapt  2, 3     66 min    13.2 GB
+   nt_rxfe   2, 3     42 min    8.9 GB
+   nt_dec    2        17 min    3.3 GB
+   nt_cdr    2        30 min    4.2 GB
+   nt_mon    2, 3     39 min    9.9 GB
+   nt_tx     2        50 min    4.2 GB
+   nt_mlse   2        37 min    7.8 GB
+   nt_ffe    2, 5     48 min    14.5 GB
+   ========  =======  ========  ===========
 
 Equivalence of layout revisions
 -------------------------------
 
-A layout made from an older commit stands for the final RTL when the RTL of
-the unit at that commit is equivalent to the final RTL at the size and
-parameters of the layout form. ``make eqy`` checks this with eqy, for example
-as below.
+A layout made from an older commit stands for the RTL of main when the RTL of
+the unit at that commit is equivalent to it at the size and parameters of the
+layout form. ``make eqy`` checks this with eqy, for example as below.
 
 .. code-block:: sh
 
-   make eqy UNIT=nt_mlse REV=6e55dde PNR_SIZE=4 PNR_PARAMS="BLK 4"
+   make eqy UNIT=nt_tx REV=ece4469 PNR_SIZE=32
 
 The target extracts ``rtl/`` of the commit with ``git archive`` into
 ``build/eqy`` and reads that revision and the working tree with the slang
@@ -682,116 +595,28 @@ ports and state and proves each partition of logic between them. A partition
 is tried by SAT induction to depth 5 with a limit of 600 s and then by
 SymbiYosys (smtbmc with bitwuzla, depth 5, 1,800 s). A partition that neither
 strategy proves fails the check, and so does a run that stops on an error.
-The runs used 2 threads beside two layouts in detailed routing.
 
-The results are listed below, against the RTL of 414e728, which is that of
-a0b8c50. In every run each port and flop of one revision matched one of the
-other, and the SAT strategy proved every partition. The run time is the wall
-time of eqy.
+The run against the layout commit of ``nt_tx`` is listed below. The run
+time is the wall time of eqy, beside two layouts in detailed routing.
 
-.. table:: Layout revisions against the final RTL (``make eqy``)
+.. table:: Layout revisions against the RTL of main (``make eqy``)
 
    ==========  ==========  =============  ==========  ======  ========
    Unit        Form        Layout commit  Partitions  Result  Run time
    ==========  ==========  =============  ==========  ======  ========
-   nt_dec      full        2ecf214        329         pass    24 s
-   nt_cdr      full        7db54ca        88          pass    46 s
-   nt_mon      32          2ecf214        2,931       pass    781 s
-   nt_tx       32          21034e3        354         pass    222 s
-   nt_lbdfe    32          21034e3        1,056       pass    89 s
-   nt_mlse     4, BLK 4    6e55dde        463         pass    62 s
-   nt_mon      32          2ecf214        2,931       pass    1,767 s
-   nt_regs     full        ec4cef6        319         pass    68 s
-   nt_regs     full        ec4cef6        319         pass    121 s
+   nt_tx       32          ece4469        354         pass    73 s
    ==========  ==========  =============  ==========  ======  ========
-
-The last row compares against the release RTL, after the fit window of
-``nt_preset_pkg.sv`` became asymmetric, which ``nt_regs`` does not use. The
-second ``nt_mon`` row is the check run again on c9f8232, after the preset
-ladder added register fields to ``nt_regs_pkg.sv``, beside two layouts and a
-synthesis. The ``nt_regs`` row compares its new layout revision with the
-release RTL, which differs from it only by a constant of ``nt_preset_pkg.sv``
-that ``nt_regs`` does not use. The layouts of these seven units therefore
-stand for the release RTL. The files of
-``nt_dec`` are the same at both commits. A result holds for the RTL it was run
-on, so a unit is checked again after any later change to a file in its list,
-such as ``nt_regs_pkg.sv`` for ``nt_mon``.
-
-A first run that kept the names of every wire failed 37 partitions of
-``nt_mlse``. The add-and-select loop of the step module assigns its candidate
-sums again for every block and state, and eqy matched that variable at its last value
-and cut the partitions that read an earlier one. A copy of the final RTL with
-one comparison of the lowest-candidate function changed, so that a tie selects
-the higher index, failed the ``nt_mlse`` check in 56 partitions.
-
-An earlier layout of ``nt_adapt``, from 6e55dde, was made before the
-adaptation engine visited its first group in the cycle in which the closed
-sums arrive. Its check at 32 symbols against the final RTL failed in 5 of
-1,302 partitions (the group and step registers of the engine) in 619 s, so
-the unit was laid out again from 219c3b0, whose ``nt_adapt`` files are those
-of the release. The same check run between 414e728 and itself (``make eqy
-UNIT=nt_adapt REV=414e728 PNR_SIZE=32``) passed in 1,302 partitions in 854 s.
 
 Larger forms
 ------------
 
-Every unit has a finished layout in the form above. The smallest forms that
-keep the full word of a slice, block or phase group are larger than the forms
-laid out: 32 symbols for the 32 slices of
+The smallest forms that keep the full word of a slice, block or phase group
+are larger than the forms laid out: 32 symbols for the 32 slices of
 ``nt_rxfe`` (73,784 cells in ``make synth``), one 16-symbol block of
 ``nt_mlse`` (89,700 cells) and one 16-phase group of ``nt_ffe`` (111,276 cells
 in the flow's own synthesis). At the 0.3 GB per thousand cells that detailed
-routing took here, they would need about 22 to 33 GB, against the 24 GB of a
+routing takes here, they would need about 22 to 33 GB, against the 24 GB of a
 machine that also runs synthesis and simulation.
-
-Two-rate forms
---------------
-
-The block carries both rates at 320 symbols, so every layout form must keep
-the rate muxes, and its word must leave both rates legal: a multiple of
-twice the DFE segment, the MLSE block and the slice count of the form. The
-forms of the earlier table that break this rule change as listed below. The
-others keep their form.
-
-.. table:: Layout forms of the two-rate block
-
-   ==========  ===========================================  ========================================
-   Unit        Form                                         Reason
-   ==========  ===========================================  ========================================
-   nt_mlse     4 symbols in blocks of 2 (``BLK`` 2)         one block per word leaves R106 no block
-   nt_rxfe     20 symbols in 2 slices (``N_SLICE`` 2)       5 samples per slice in R106, 10 in R212
-   nt_lbdfe    12 symbols in two segments (``SEG`` 6)       unchanged, one segment per half
-   ==========  ===========================================  ========================================
-
-``nt_mlse`` is laid out in smaller blocks rather than by sub-module, and the
-tail rate mux is part of the form. The two-rate forms laid out with the
-earlier constraints are listed below (``make pnr-report``), at the same
-targets as the earlier table.
-
-.. table:: Layout results of the two-rate block
-
-   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
-   Unit        Commit   Routed nets   DRC  WC setup   WC hold   BC setup   BC hold   Cells   Time
-   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
-   nt_mlse     98973f0  27,054        0    +850.6     +49.0     +1,674.8   +16.5     28,225  36 min
-   nt_lbdfe    1617bee  40,620        0    +622.3     +41.0     +1,590.2   +12.9     42,562  44 min
-   ==========  =======  ============  ===  =========  ========  =========  ========  ======  ======
-
-``nt_mlse`` ran on three threads and ``nt_lbdfe`` on four, beside simulations
-and a synthesis. The ``nt_lbdfe`` form has 37,950 cells at synthesis and
-42,562 with the tap, filler and buffer cells of the layout. The ``nt_mlse`` and
-``nt_lbdfe`` RTL of both commits is that of the two-rate block. The other units
-were not laid out in their two-rate RTL.
-
-At full size the 320-symbol ``nt_lbdfe`` was synthesized split into its
-modules and timed together, because the single run was stopped by the
-machine's memory at 8.9 GB: 856,431 cells, 105,057 um2 and +803.2 ps at the
-slow corner, with a peak of 8.0 GB in its largest module and 34 minutes. Its
-worst path runs from a sub-chain register of segment 28 through the upper
-tree, the root and the rate mux into the seed register, and the group-0
-pre-cell chain follows at +850.2 ps. The select cell alone has 137,857 cells
-and +516.4 ps. The pre-cell groups are five of seven segments and one of
-five.
 
 Netlist checks
 ==============

@@ -238,180 +238,70 @@ simulation of the proof harness on random stimulus (`dv/tests/unit`).
 | `nt_seq_progress` | every waiting state left within its timeout, RESET within its drain, TRACK on a loss of signal | timeout fields 0 or 1 | unbounded (k-induction, depth 4) |
 
 Synthesis results are Yosys with ABC on the ASAP7 RVT slow-corner libraries
-and OpenSTA at 3011.8 ps before placement (`make synth`, method and
-constraints in the Implementation document). The first table is of the
-one-rate block at 160 symbols, of which every unit was synthesized at full
-size. `nt_mlse` was split into its ten modules, each elaborated with the
-whole unit and timed together, because its branch-metric module alone peaks
-at 5.1 GB. The full-size linked top level (`make synth-link`) joins the
-full-size netlists of every unit and times every path between units. The RTL
-column gives the commit each netlist was made from, and the RTL of 414e728 is
-that of a0b8c50. The `nt_ffe` netlist is older than the final RTL, whose
-changes in that unit are only in form (a function shared by two stages, a
-parameter whose default is the former constant), and the Implementation
-document lists them. The linked top level was timed on a0b8c50, before the
-slice gain pipeline of `nt_rxfe` and the preset ladder, and was not linked
-again. The 32-symbol top level was synthesized again on the release RTL.
+and OpenSTA at 3011.8 ps before placement (`make synth UNIT=<unit>`, method
+and constraints in the Implementation document), with `i_rst_n` timed as an
+input like the others. The units below were synthesized whole at their full
+size of 320 symbols from the RTL of 59140bb, which is that of main, and
+`nt_lbdfe` split into its modules from 6352943, whose `nt_lbdfe` RTL is that
+of main. `nt_rxfe`, `nt_ffe`, `nt_mlse` and the linked top level have not
+been synthesized whole at 320 symbols (known issues), and the Implementation
+document gives the 160-symbol figures of the one-rate block.
 
-| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack |
+| Unit | Run | Cells | Area (um2) | Worst setup slack | From `i_rst_n` |
 |---|---|---|---|---|---|
-| `nt_regs` | full | 1c7c885 | 10,540 | 1,418 | +1,964.3 ps |
-| `nt_seq` | full | 159ab63 | 1,484 | 205 | +1,676.9 ps |
-| `nt_adapt` | full | a49eb58 | 72,500 | 10,113 | +765.4 ps |
-| `nt_tx` | full | a0b8c50 | 50,591 | 5,760 | +727.7 ps |
-| `nt_rxfe` | full | 36f837c | 182,939 | 24,362 | +674.6 ps |
-| `nt_dec` | full | a0b8c50 | 3,781 | 502 | +2,104.4 ps |
-| `nt_cdr` | full | a0b8c50 | 6,541 | 850 | +1,386.0 ps |
-| `nt_mon` | full | a0b8c50 | 67,149 | 9,487 | +1,140.9 ps |
-| `nt_lbdfe` | full | 12b1af2 | 416,260 | 50,530 | +966.4 ps |
-| `nt_mlse` | full, split into its 10 modules | 414e728 | 1,026,735 | 141,119 | +1,350.1 ps |
-| `nt_ffe` | full | 2ecf214 | 1,084,470 | 143,041 | +1,625.2 ps |
-| `nt_top` | own logic | a0b8c50 | 22 | 1 | no path |
-| `nt_top` | full, linked, every unit | a0b8c50, `nt_mlse` and `nt_ffe` of 2ecf214 | 2,601,474 | 351,209 | +374.3 ps |
-| `nt_top` | 32 symbols, flattened | 159ab63 | 573,780 | 78,492 | +974.5 ps |
-
-The worst path of the linked top level of a0b8c50 is the slice gain path
-inside `nt_rxfe`, which is now registered (+674.6 ps in the unit), and the
-worst path between units has +963.4 ps (from `nt_regs`
-into `nt_adapt`). The path from a host word through the PRBS checker's loss
-of lock to `INT_STATUS` has +1,603.9 ps in the linked top level.
-
-The two-rate block was synthesized at its full size of 320 symbols unit by
-unit as far as listed below (`make synth UNIT=<unit>`, `nt_lbdfe` split into
-its modules, method in the Implementation document), with `i_rst_n` timed as
-an input like the others (`syn/nt.sdc`). Timing the reset changed no unit's
-worst path. `nt_rxfe` was stopped in ABC mapping after 46 minutes (it took 82
-minutes at 160 symbols), and `nt_ffe`, `nt_mlse` and the linked top level
-were not run whole at 320 symbols (known issues). The RTL column gives the
-commit of each netlist, and each is the RTL of main in its unit (1e5d02c has
-the RTL of main in every unit but `nt_seq`).
-
-| Unit | Run | RTL | Cells | Area (um2) | Worst setup slack | From `i_rst_n` |
-|---|---|---|---|---|---|---|
-| `nt_seq` | full, 320 | 2a3151e | 1,632 | 224 | +1,695.3 ps | +2,404.2 ps |
-| `nt_regs` | full, 320 | 1e5d02c | 11,230 | 1,504 | +1,902.8 ps | +1,930.4 ps |
-| `nt_dec` | full, 320 | 1e5d02c | 7,013 | 928 | +2,057.3 ps | +2,547.3 ps |
-| `nt_cdr` | full, 320 | 21a4b8f | 8,764 | 1,135 | +1,334.9 ps | +2,455.8 ps |
-| `nt_tx` | full, 320 | 1e5d02c | 101,221 | 11,558 | +330.2 ps | +2,060.4 ps |
-| `nt_mon` | full, 320 | 1e5d02c | 123,130 | 17,086 | +707.6 ps | +2,184.7 ps |
-| `nt_adapt` | full, 320 | 1e5d02c | 127,087 | 17,063 | +330.8 ps | +2,244.3 ps |
-| `nt_lbdfe` | full, 320, split into its modules | 6352943 | 856,431 | 105,057 | +803.2 ps | not timed |
-| `nt_top` | own logic, 320 | 1e5d02c | 2,434 | 212 | +2,261.5 ps | +2,261.5 ps |
+| `nt_seq` | full | 1,632 | 224 | +1,695.3 ps | +2,404.2 ps |
+| `nt_regs` | full | 11,230 | 1,504 | +1,902.8 ps | +1,930.4 ps |
+| `nt_dec` | full | 7,013 | 928 | +2,057.3 ps | +2,547.3 ps |
+| `nt_cdr` | full | 8,764 | 1,135 | +1,334.9 ps | +2,455.8 ps |
+| `nt_tx` | full | 101,221 | 11,558 | +330.2 ps | +2,060.4 ps |
+| `nt_mon` | full | 123,130 | 17,086 | +707.6 ps | +2,184.7 ps |
+| `nt_adapt` | full | 127,087 | 17,063 | +330.8 ps | +2,244.3 ps |
+| `nt_lbdfe` | full, split into its modules | 856,431 | 105,057 | +803.2 ps | not timed |
+| `nt_top` | own logic | 2,434 | 212 | +2,261.5 ps | +2,261.5 ps |
 
 The lane reset of a rate change, from `restart_r` in `nt_regs` through the
-top level's own logic to the flops of every unit, has at least +2,171.7 ps
-at full size (`make synth-reset` with `nt_ffe` left out of `RESET_CONES` and
-`RESET_PINS`, worst into `nt_mon`), and +2,042.2 ps to `o_tx_ready`. It links the full-size netlists of `nt_regs`, the top level's
-own logic, `nt_seq`, `nt_adapt`, `nt_tx`, `nt_dec`, `nt_cdr` and `nt_mon`
-with the reset cones of `nt_rxfe`, `nt_lbdfe` and `nt_mlse` at 320 symbols
-(`make synth UNIT=<unit> CONE=i_rst_n`, method in the Implementation
-document), on the RTL of main. `nt_ffe` is timed only
-as its reset cone at 64 symbols (+2,437.8 ps), whose flops do not depend on
-the word size (known issues).
-
-The worst path of `nt_tx` at 320 symbols is the precoder's prefix sum, now
-nine levels deep. In `nt_cdr`, `nt_mon` and `nt_adapt` it starts at the rate
-input, whose fanout ABC buffers as a chain (24 buffers, about 1.9 ns, in
-`nt_mon`), which placement rebuilds as a tree.
+top level's own logic to the flops of every unit, has at least +2,174.4 ps
+into a unit at full size (worst into `nt_mon`) and +2,004.9 ps to
+`o_tx_ready`, the worst of all (`make synth-reset`). It links the full-size
+netlists of `nt_regs`, the top level's own logic, `nt_seq`, `nt_adapt`,
+`nt_tx`, `nt_dec`, `nt_cdr` and `nt_mon` with the reset cones of `nt_rxfe`,
+`nt_ffe`, `nt_lbdfe` and `nt_mlse` at 320 symbols (`make synth UNIT=<unit>
+CONE=i_rst_n`, method in the Implementation document), all made from the
+RTL of 59140bb.
 
 Layout results are the stock OpenROAD flow at the slow (WC) and fast (BC)
-corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`). Units past
-about 40,000 cells are laid out in a reduced form that keeps every stage
-(`PNR_UNITS` in the Makefile): `nt_adapt`, `nt_mon` and `nt_tx` at 32
-symbols, `nt_lbdfe` at 12 symbols in two segments of 6, `nt_rxfe` at 20
-symbols in 2 slices (five samples per slice in R106 and ten in R212),
-`nt_mlse` as 4 symbols in blocks of 2 and `nt_ffe` as one 4-symbol phase
-group. The layouts below use the sign-off constraints of the Implementation
-document (section Constraints): port maximums of 600 ps, an input minimum of
-+106.8 ps and an output minimum of -146.0 ps modelled on the flop of a
-neighbouring unit, a BUFx2 driving cell and a 2 fF load, and the reset timed
-as a data input. The last two columns give the worst hold slack of the ports
-against each corner's own neighbour figures (`syn/pnr/corners.tcl`). Every
-row but `nt_rxfe` is of the RTL of main in its unit: `nt_seq` and `nt_cdr`
-were laid out from main, the others from ece4469, whose RTL of `nt_dec`,
-`nt_mlse` and `nt_lbdfe` is that of main, and whose `nt_tx` is proved
-equivalent to main at the form by `make eqy`. The `nt_rxfe` of ece4469 differs from
-main only in how its saturation counter is written (the flop loads a named
-next value), and `make eqy` of the whole unit at the form did not finish
-(known issues).
+corners at 3011.8 ps (`make pnr`, figures by `make pnr-report`), from one
+configuration (`syn/pnr/config.mk`) and one constraint file
+(`syn/pnr/constraint.sdc`). Units past about 40,000 cells are laid out in a
+reduced form that keeps every stage and both rates (`PNR_UNITS` in the
+Makefile): `nt_adapt`, `nt_mon` and `nt_tx` at 32 symbols, `nt_lbdfe` at 12
+symbols in two segments of 6, `nt_rxfe` at 20 symbols in 2 slices (five
+samples per slice in R106 and ten in R212), `nt_mlse` as 4 symbols in blocks
+of 2 and `nt_ffe` as one 4-symbol phase group. The constraints are those of
+the Implementation document (section Constraints): port maximums of 600 ps,
+an input minimum of +106.8 ps and an output minimum of -146.0 ps modelled on
+the flop of a neighbouring unit, a BUFx2 driving cell and a 2 fF load, and
+the reset timed as a data input. The last two columns give the worst hold
+slack of the ports against each corner's own neighbour figures
+(`syn/pnr/corners.tcl`). The RTL column gives the commit each unit was laid
+out from. The RTL of every unit at its commit is
+that of main, except `nt_tx` of ece4469, which `make eqy UNIT=nt_tx
+REV=ece4469 PNR_SIZE=32` proves equivalent to main at the form, and
+`nt_adapt` of 59140bb, whose files differ from main in two comments only.
+Every row meets the targets.
 
 | Unit | Word | RTL | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells | Port hold WC in / out | Port hold BC in / out |
 |---|---|---|---|---|---|---|---|---|---|---|---|
+| `nt_regs` | full | b5c6fba | 27,917 of 27,917 | 0 | +850.8 ps | +44.8 ps | +1,341.2 ps | +2.7 ps | 24,230 | +146.2 / +135.0 ps | +54.4 / +73.9 ps |
 | `nt_seq` | full | 2a3151e | 2,359 of 2,359 | 0 | +1,574.7 ps | +23.3 ps | +1,674.8 ps | +10.3 ps | 2,417 | +124.7 / +183.1 ps | +56.4 / +81.5 ps |
-| `nt_cdr` | full | 21a4b8f | 13,229 of 13,229 | 0 | +1,167.0 ps | +49.7 ps | +1,831.1 ps | +4.7 ps | 12,965 | +151.1 / +144.9 ps | +59.1 / +75.9 ps |
+| `nt_adapt` | 32 | 59140bb | 50,492 of 50,492 | 0 | +458.5 ps | +50.0 ps | +1,532.3 ps | +20.4 ps | 51,475 | +195.7 / +193.5 ps | +76.9 / +91.6 ps |
+| `nt_rxfe` | 20, 2 slices | 59140bb | 33,663 of 33,663 | 0 | +1,100.9 ps | +54.4 ps | +1,902.8 ps | +8.3 ps | 34,276 | +170.5 / +144.7 ps | +63.6 / +79.5 ps |
 | `nt_dec` | full | ece4469 | 12,536 of 12,536 | 0 | +1,312.4 ps | +51.6 ps | +1,528.3 ps | +2.4 ps | 11,745 | +153.0 / +153.8 ps | +64.4 / +73.6 ps |
+| `nt_cdr` | full | 21a4b8f | 13,229 of 13,229 | 0 | +1,167.0 ps | +49.7 ps | +1,831.1 ps | +4.7 ps | 12,965 | +151.1 / +144.9 ps | +59.1 / +75.9 ps |
+| `nt_mon` | 32 | b5c6fba | 36,990 of 36,990 | 0 | +393.7 ps | +68.1 ps | +1,130.9 ps | +16.3 ps | 37,754 | +200.0 / +156.7 ps | +72.9 / +87.5 ps |
 | `nt_tx` | 32 | ece4469 | 13,469 of 13,469 | 0 | +1,439.4 ps | +43.1 ps | +1,679.4 ps | +1.7 ps | 14,058 | +144.5 / +148.7 ps | +53.6 / +72.9 ps |
-| `nt_rxfe` | 20, 2 slices | ece4469 | 33,199 of 33,199 | 0 | +1,125.6 ps | +52.6 ps | +1,888.3 ps | +9.4 ps | 33,802 | +162.8 / +145.9 ps | +57.8 / +80.6 ps |
 | `nt_mlse` | 4, blocks of 2 | ece4469 | 27,195 of 27,195 | 0 | +836.5 ps | +50.8 ps | +1,675.3 ps | +4.5 ps | 28,365 | +187.7 / +140.9 ps | +67.5 / +75.7 ps |
-| `nt_lbdfe` | 12, two segments of 6 | ece4469 | 50,036 of 50,036 | 0 | +429.6 ps | +39.6 ps | +1,502.6 ps | +8.9 ps | 51,974 | +188.4 / +380.3 ps | +65.5 / +203.9 ps |
-
-`nt_lbdfe` was laid out against an earlier output minimum of -328.1 ps,
-taken from the deepest tree measured (the 32-symbol `nt_mon`), which it
-missed at BC hold by 49.4 ps, and its row is the finished layout timed again
-against the final constraints by `corners.tcl`. Against that earlier figure
-the hold repair of `nt_seq` stopped at its buffer limit with -137.5 ps left,
-so the output minimum was taken from the routed `nt_seq` tree (known
-issues). The layouts of `nt_ffe`, `nt_mon`, `nt_regs` and `nt_adapt` under
-these constraints did not finish (known issues), and their rows in the
-tables below were made with the earlier constraints.
-
-The tables below were made with the earlier layout constraints (port
-minimums of +350 ps, no driving cell or load, the reset timed), whose hold
-figures on the ports no longer apply.
-
-Release 1.0 laid out the one-tap `nt_lbdfe` at 32 symbols, `nt_rxfe` at 20
-symbols in 4 slices and `nt_mlse` as one 4-symbol block. The
-Implementation document gives the revision of each run and the eqy check
-(`make eqy`) of each layout made from an older commit against the RTL of its
-release.
-
-| Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
-|---|---|---|---|---|---|---|---|---|
-| `nt_seq` | full | 2,051 | 0 | +1,566.3 ps | +89.1 ps | +1,677.5 ps | +36.3 ps | 2,099 |
-| `nt_dec` | full | 6,377 | 0 | +1,626.0 ps | +77.1 ps | +2,000.2 ps | +32.4 ps | 6,098 |
-| `nt_cdr` | full | 9,133 | 0 | +1,396.2 ps | +88.2 ps | +1,933.0 ps | +39.1 ps | 9,060 |
-| `nt_mon` | 32 | 32,869 | 0 | +745.6 ps | +69.0 ps | +1,295.6 ps | +23.8 ps | 33,617 |
-| `nt_tx` | 32 | 13,252 | 0 | +1,650.5 ps | +74.0 ps | +1,711.4 ps | +30.5 ps | 13,873 |
-| `nt_lbdfe` | 32 | 27,026 | 0 | +700.6 ps | +32.0 ps | +1,622.4 ps | +10.7 ps | 27,869 |
-| `nt_lbdfe`, two-tap | 12, two segments of 6 | 40,143 | 0 | +669.6 ps | +43.1 ps | +1,616.9 ps | +11.9 ps | 42,076 |
-| `nt_adapt` | 32 | 36,948 | 0 | +858.6 ps | +43.4 ps | +1,599.5 ps | +13.0 ps | 37,822 |
-| `nt_adapt`, DFE span rule | 32 | 42,396 | 0 | +649.2 ps | +45.4 ps | +1,617.9 ps | +15.7 ps | 43,366 |
-| `nt_rxfe` | 20, 4 slices | 31,582 | 0 | +1,244.9 ps | +48.0 ps | +1,993.0 ps | +17.0 ps | 32,266 |
-| `nt_mlse` | 4, one block | 27,938 | 0 | +896.3 ps | +39.2 ps | +1,710.4 ps | +12.2 ps | 29,131 |
-| `nt_regs` | full | 26,954 | 0 | +752.0 ps | +96.8 ps | +1,281.5 ps | +41.3 ps | 23,256 |
-| `nt_ffe` | 4, one phase group | 31,211 | 0 | +1,858.6 ps | +40.2 ps | +2,128.0 ps | +7.6 ps | 33,223 |
-
-Every row is a layout of the release RTL of its unit, or of an older commit
-whose RTL `make eqy` proves equivalent to the release RTL at the layout form.
-`nt_seq` (159ab63), `nt_adapt` (219c3b0), `nt_rxfe` (83f7c50) and `nt_ffe`
-(414e728, at 30 % utilization) were laid out from the release RTL of the
-unit, and `nt_regs` from ec4cef6, whose RTL `make eqy` proves equivalent to
-the release RTL. The Implementation document gives the commit and the eqy run
-of every row. The table is of release 1.0 except the two-tap `nt_lbdfe` row,
-which is the 12-symbol form of the unit on main (31f08ac, 37,888 cells at
-synthesis, 42,076 with the layout's tap, filler and buffer cells), laid out at
-35 % utilization with a placement density of 0.45 (`syn/pnr/config.mk`)
-after two runs at 45 % did not finish routing. The second `nt_adapt` row is
-the unit on main with the DFE span rule and the paced drain, laid out from
-ec343eb, whose `nt_adapt` RTL is that of main (41,896 cells at synthesis,
-past the 40,000 of the other forms, at the 32 symbols of the release form).
-The two-tap DFE
-also changed `nt_regs` and widened the coefficient set that the datapath
-units carry, and of that RTL only the full-size synthesis was run (table
-above).
-
-The two-rate block changes the layout forms of `nt_mlse` (4 symbols in
-blocks of 2, smaller blocks rather than sub-modules, so that R106 keeps one
-block and the tail rate mux is in the form) and `nt_rxfe` (20 symbols in 2
-slices, five samples per slice in R106 and ten in R212). Of the two-rate
-RTL, the forms below were laid out (`make pnr`, figures by `make
-pnr-report`); the Implementation document gives the commits.
-
-| Unit | Word | Routed nets | DRC | WC setup | WC hold | BC setup | BC hold | Cells |
-|---|---|---|---|---|---|---|---|---|
-| `nt_mlse`, two rates | 4, blocks of 2 | 27,054 | 0 | +850.6 ps | +49.0 ps | +1,674.8 ps | +16.5 ps | 28,225 |
-| `nt_lbdfe`, two rates | 12, two segments of 6 | 40,620 | 0 | +622.3 ps | +41.0 ps | +1,590.2 ps | +12.9 ps | 42,562 |
-
+| `nt_ffe` | 4, one phase group | 59140bb | 36,670 of 36,670 | 0 | +1,619.1 ps | +53.0 ps | +2,035.0 ps | +19.1 ps | 38,695 | +276.0 / +195.1 ps | +105.1 / +111.7 ps |
 The synthesized 32-symbol top level of 06fbc97, whose RTL is that of main
 (640,300 cells, 86,289 um2, +680.9 ps before placement, 24.9 minutes and 5.7
 GB, `make netlist`) passes `test_random_ffe::test_random_ffe_small_signals` in
