@@ -413,11 +413,18 @@ Missed targets and open items:
 - In R212 the largest window balance of a locked loop is 57 to 59 on the
   15 dB class at 0 ppm against the lock limit of 64 (4 x `BAL_LOCK`), a thin
   margin (closed lane model).
-- Full-size synthesis of the 320-symbol block: `nt_lbdfe` (split) and the
-  units in the synthesis table only; `nt_ffe`, `nt_mlse` and the linked top
-  level were not synthesized whole at 320 symbols, and `nt_rxfe`, `nt_lbdfe`
-  and `nt_mlse` are timed at 320 only as their reset cones. The gate-level
-  checks were not run on the two-rate RTL.
+- Full-size synthesis of the 320-symbol block: only the units of the
+  synthesis table. `nt_rxfe`, `nt_ffe`, `nt_mlse` and the linked top level
+  (`make synth-link`) have not been synthesized whole at 320 symbols, so no
+  run times the paths between units at full size, and `nt_rxfe`, `nt_ffe`,
+  `nt_lbdfe` and `nt_mlse` are timed at 320 only as their reset cones. At
+  160 symbols the one-rate block was synthesized whole, unit by unit and
+  linked (Implementation document).
+- In the linked lane reset design the block reset reaches the rate input of
+  `nt_adapt` through the rate gate of the top level's own logic with
+  +227.7 ps before placement, below the 300 ps under which a unit is
+  pipelined, most of it a chain of 18 buffers that ABC builds on the rate
+  fanout (`make synth-reset`).
 - Layout with the sign-off constraints: `nt_ffe`, `nt_mon`, `nt_regs` and
   `nt_adapt` have no finished layout. `nt_ffe` was placed and its clock tree
   built against the earlier output minimum of -328.1 ps, and its detailed
@@ -427,12 +434,6 @@ Missed targets and open items:
   `nt_mon` and a run of `nt_regs` from main were still in detailed routing at
   the end of the session. `nt_adapt` was not started. Their rows in the
   layout tables are of the earlier constraints.
-- The `nt_rxfe` layout is of ece4469, whose saturation counter main writes
-  with a named next value. `make eqy UNIT=nt_rxfe REV=ece4469 PNR_SIZE=20
-  PNR_PARAMS="N_SLICE 2"` was stopped after 10 minutes on its first
-  multiplier partitions, and at 64 symbols only the partitions of the
-  changed flops (`sat_cnt_r`, `sat_event_r`, `rail_r`) were proved, so the
-  row is not shown to be of the RTL of main.
 - The output minimum of the layout constraints (-146.0 ps) assumes a
   neighbouring unit whose flops are clocked no later than those of the
   routed `nt_seq` tree, which holds where the clock ports of the units are
@@ -440,10 +441,6 @@ Missed targets and open items:
   forms reach 279.2 ps at WC (`nt_lbdfe`), and with the figure of the
   32-symbol `nt_mon` tree (-328.1 ps) the stock hold repair of `nt_seq`
   stopped at its buffer limit with -137.5 ps left.
-- The lane reset of `nt_ffe` at 320 symbols is not timed: the synthesis of
-  its reset cone at full size did not finish beside the layouts. It was
-  timed alone at 32 and 64 symbols, where the cone has the same 328 flops
-  (+2,437.8 ps).
 - In R106 the upper half of the FFE, DFE and sequence detector keeps
   switching on the zero upper half of the corrected word, with no clock or
   data gating.
@@ -501,7 +498,7 @@ Missed targets and open items:
   registered before re-centering: +1,243.7 ps into the registered mean and
   +1,642.3 ps from it to the gains at full size (`make synth UNIT=nt_rxfe`).
 - `nt_mon` has a path from the `i_pattern` input to the `o_lol` output with no
-  flop (+745.6 ps at 32 symbols after layout with both port delays).
+  flop (+393.7 ps at 32 symbols after layout with both port delays).
 - Lock range +90 and -95 ppm (`make cdr-sweep`); +95 ppm held before lock
   also needed an open eye.
 - The eye threshold of the lock detector is an absolute 40 LSB. Sets scaled
@@ -532,14 +529,6 @@ Missed targets and open items:
   STAGE1, load P1 and P2 and return to P0. They miss the 20,000-cycle lock on
   that top with or without the stall, and no full-size cold start stalls
   (`test_cold_start`).
-- The full-size `nt_ffe` netlist (88 minutes of synthesis) is from 2ecf214,
-  older than the release RTL, whose changes in that unit are only in form. A
-  full-size synthesis of the release RTL (414e728 files) was run beside the
-  layouts and did not finish: its ABC mapping was still running after more
-  than four hours.
-- The full-size linked top level (`make synth-link`) was timed on a0b8c50 and
-  not linked again on the release RTL. The 32-symbol top level was
-  synthesized on the release RTL.
 - `nt_mlse` is synthesized split, so logic is not optimized across its module
   boundaries. ABC buffers large fanouts as chains (twelve buffers on the
   worst `nt_ffe` path), which placement must rebuild as trees.
