@@ -513,6 +513,7 @@ tree at WC.
    nt_cdr    full              21a4b8f  13,229       0    +1,167.0  +49.7    +1,831.1  +4.7     12,965  131.9
    nt_mon    32                b5c6fba  36,990       0    +393.7    +68.1    +1,130.9  +16.3    37,754  220.8
    nt_tx     32                ece4469  13,469       0    +1,439.4  +43.1    +1,679.4  +1.7     14,058  143.6
+   nt_lbdfe  12, SEG 6         59140bb  45,650       0    +412.0    +46.4    +1,488.8  +16.9    47,588  277.8
    nt_mlse   4, BLK 2          ece4469  27,195       0    +836.5    +50.8    +1,675.3  +4.5     28,365  189.6
    nt_ffe    4, PHASE_GROUP 4  59140bb  36,670       0    +1,619.1  +53.0    +2,035.0  +19.1    38,695  251.1
    ========  ================  =======  ===========  ===  ========  =======  ========  =======  ======  =========
@@ -534,6 +535,7 @@ in every row.
    nt_cdr    +151.1    +144.9     +59.1     +75.9
    nt_mon    +200.0    +156.7     +72.9     +87.5
    nt_tx     +144.5    +148.7     +53.6     +72.9
+   nt_lbdfe  +239.1    +187.9     +91.7     +107.6
    nt_mlse   +187.7    +140.9     +67.5     +75.7
    nt_ffe    +276.0    +195.1     +105.1    +111.7
    ========  ========  =========  ========  =========
@@ -572,6 +574,7 @@ syntheses and simulations.
    nt_cdr    2        30 min    4.2 GB
    nt_mon    2, 3     39 min    9.9 GB
    nt_tx     2        50 min    4.2 GB
+   nt_lbdfe  2, 5     43 min    14.9 GB
    nt_mlse   2        37 min    7.8 GB
    nt_ffe    2, 5     48 min    14.5 GB
    ========  =======  ========  ===========

@@ -300,14 +300,9 @@ Every row meets the targets.
 | `nt_cdr` | full | 21a4b8f | 13,229 of 13,229 | 0 | +1,167.0 ps | +49.7 ps | +1,831.1 ps | +4.7 ps | 12,965 | +151.1 / +144.9 ps | +59.1 / +75.9 ps |
 | `nt_mon` | 32 | b5c6fba | 36,990 of 36,990 | 0 | +393.7 ps | +68.1 ps | +1,130.9 ps | +16.3 ps | 37,754 | +200.0 / +156.7 ps | +72.9 / +87.5 ps |
 | `nt_tx` | 32 | ece4469 | 13,469 of 13,469 | 0 | +1,439.4 ps | +43.1 ps | +1,679.4 ps | +1.7 ps | 14,058 | +144.5 / +148.7 ps | +53.6 / +72.9 ps |
+| `nt_lbdfe` | 12, two segments of 6 | 59140bb | 45,650 of 45,650 | 0 | +412.0 ps | +46.4 ps | +1,488.8 ps | +16.9 ps | 47,588 | +239.1 / +187.9 ps | +91.7 / +107.6 ps |
 | `nt_mlse` | 4, blocks of 2 | ece4469 | 27,195 of 27,195 | 0 | +836.5 ps | +50.8 ps | +1,675.3 ps | +4.5 ps | 28,365 | +187.7 / +140.9 ps | +67.5 / +75.7 ps |
 | `nt_ffe` | 4, one phase group | 59140bb | 36,670 of 36,670 | 0 | +1,619.1 ps | +53.0 ps | +2,035.0 ps | +19.1 ps | 38,695 | +276.0 / +195.1 ps | +105.1 / +111.7 ps |
-The synthesized 32-symbol top level of 06fbc97, whose RTL is that of main
-(640,300 cells, 86,289 um2, +680.9 ps before placement, 24.9 minutes and 5.7
-GB, `make netlist`) passes `test_random_ffe::test_random_ffe_small_signals` in
-Icarus (`make netlist-test`, 849 s) and, started from X, leaves reset with
-every control output known (`make netlist-x`, 146 s). The release RTL and
-08a8995 passed the same checks.
 
 `bash .ci/run` on a clean clone of f255035 with an empty HOME on this 8-core
 machine took 2,953 s while two layouts ran on two threads each and other
@@ -425,22 +420,13 @@ Missed targets and open items:
   +227.7 ps before placement, below the 300 ps under which a unit is
   pipelined, most of it a chain of 18 buffers that ABC builds on the rate
   fanout (`make synth-reset`).
-- Layout with the sign-off constraints: `nt_ffe`, `nt_mon`, `nt_regs` and
-  `nt_adapt` have no finished layout. `nt_ffe` was placed and its clock tree
-  built against the earlier output minimum of -328.1 ps, and its detailed
-  routing was ended in its second iteration (8,082 violations) to free
-  memory for the other forms. A first `nt_mon` run was stopped by the kernel
-  for memory in detailed routing beside two other routes, and a second run of
-  `nt_mon` and a run of `nt_regs` from main were still in detailed routing at
-  the end of the session. `nt_adapt` was not started. Their rows in the
-  layout tables are of the earlier constraints.
 - The output minimum of the layout constraints (-146.0 ps) assumes a
   neighbouring unit whose flops are clocked no later than those of the
   routed `nt_seq` tree, which holds where the clock ports of the units are
   balanced for equal insertion at the flops. The deeper trees of the larger
-  forms reach 279.2 ps at WC (`nt_lbdfe`), and with the figure of the
+  forms reach 277.8 ps at WC (`nt_lbdfe`), and with the figure of the
   32-symbol `nt_mon` tree (-328.1 ps) the stock hold repair of `nt_seq`
-  stopped at its buffer limit with -137.5 ps left.
+  stops at its buffer limit with -137.5 ps left.
 - In R106 the upper half of the FFE, DFE and sequence detector keeps
   switching on the zero upper half of the corrected word, with no clock or
   data gating.
