@@ -103,8 +103,10 @@ THROUGH   ?=
 CONE      ?=
 SPACE     := $(subst ,, )
 SYN_OUT    = $(BUILD)/syn/$(UNIT)$(subst $(SPACE),,$(subst =,,$(subst -G ,_,$(PARAMS))))$(if $(BOXES),_own)$(if $(SPLIT),_$(SPLIT))$(if $(CONE),_cone)
+FRAIG_CONFLICTS ?=
 SYN_ENV    = NT_TOP=$(UNIT) NT_FILELIST=rtl/$(UNIT).f NT_PARAMS="$(PARAMS)" \
-             NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" NT_CONE="$(CONE)"
+             NT_PERIOD_PS=$(PERIOD_PS) NT_LIBERTY="$(SYN_LIBS)" NT_BLACKBOX="$(BOXES)" NT_CONE="$(CONE)" \
+             NT_FRAIG_CONFLICTS="$(FRAIG_CONFLICTS)"
 SYN_TIME   = /usr/bin/time -f "%M kB peak, %e s" -o
 SYN_LIBS   = $(foreach l,$(SS_LIBS),$(abspath $(BUILD))/lib/$(l).lib)
 
@@ -196,8 +198,13 @@ endif
 # Netlist checks: the top level at a reduced word, synthesized and simulated
 # in Icarus with the ASAP7 cell models, outside per-landing CI
 # -----------------------------------------------------------------------------
+# The top level is synthesized one module at a time and the module netlists
+# are joined into one file, because the flat run at 64 symbols needs more
+# than 8 GB. The SAT sweep of ABC is bounded to 10,000 conflicts per node,
+# which takes the signal detector from about 11 minutes to seconds.
 NETLIST_SYM := 64
-NETLIST_DIR  = $(BUILD)/syn/nt_top_N_SYM$(NETLIST_SYM)
+NETLIST_FRAIG := 10000
+NETLIST_DIR  = $(BUILD)/syn/nt_top_N_SYM$(NETLIST_SYM)_split
 NETLIST_RUN  = $(PYTHON) syn/netlist.py $(NETLIST_DIR)/netlist.v --n-sym $(NETLIST_SYM) \
                --build $(BUILD)/netlist
 
@@ -206,7 +213,10 @@ NETLIST_RUN  = $(PYTHON) syn/netlist.py $(NETLIST_DIR)/netlist.v --n-sym $(NETLI
 netlist: $(NETLIST_DIR)/netlist.v
 
 $(NETLIST_DIR)/netlist.v: $(wildcard rtl/*.sv rtl/*.f)
-	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=$(NETLIST_SYM)"
+	$(MAKE) --no-print-directory synth UNIT=nt_top PARAMS="-G N_SYM=$(NETLIST_SYM)" SPLIT=split \
+	  FRAIG_CONFLICTS=$(NETLIST_FRAIG)
+	sed 's|.*|$(NETLIST_DIR)/&/netlist.v|' $(NETLIST_DIR)/parts.txt | xargs cat > $@.tmp
+	mv $@.tmp $@
 
 netlist-test: netlist
 	$(NETLIST_RUN) --module test_random_ffe --test test_random_ffe_small_signals

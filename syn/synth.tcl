@@ -101,7 +101,14 @@ set constr [open $out/abc.constr w]
 puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constr "set_load 2.0"
 close $constr
-set script [join [list strash "&get -n" "&fraig -x" &put scorr dc2 dretime strash \
+# NT_FRAIG_CONFLICTS bounds the SAT sweep per node, because unbounded it takes
+# about 11 minutes on nt_rxfe_sigdet alone at 64 symbols. A node left
+# undecided is kept and not merged.
+set fraig "&fraig -x"
+if {[info exists ::env(NT_FRAIG_CONFLICTS)] && $::env(NT_FRAIG_CONFLICTS) ne ""} {
+  append fraig " -C $::env(NT_FRAIG_CONFLICTS)"
+}
+set script [join [list strash "&get -n" $fraig &put scorr dc2 dretime strash \
   "&get -n" "&dch -f" "&nf -D $period" &put "buffer -p -N 16" "upsize -D $period" \
   "dnsize -D $period" "stime -p"] ";"]
 eval abc -D $period -constr $out/abc.constr \

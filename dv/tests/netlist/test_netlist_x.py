@@ -17,8 +17,10 @@ SEED = 801
 
 # Outputs that must be known in every cycle once reset has been seen
 CONTROL = ("o_tx_ready", "o_rx_valid", "o_link_up", "o_irq", "o_pready",
-           "o_pslverr", "o_pi_code", "o_vga_code", "o_ctle_code")
-LOW_IN_RESET = ("o_tx_ready", "o_pready", "o_rx_valid", "o_link_up", "o_irq")
+           "o_pslverr", "o_pi_code", "o_vga_code", "o_ctle_code", "o_rate")
+# o_rate low is R106, the rate in force after reset
+LOW_IN_RESET = ("o_tx_ready", "o_pready", "o_rx_valid", "o_link_up", "o_irq",
+                "o_rate")
 
 
 def unknown(dut, names):
