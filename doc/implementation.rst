@@ -779,12 +779,23 @@ five.
 Netlist checks
 ==============
 
-The top level is synthesized flattened at ``N_SYM`` = 64, the smallest word
-in which the 32 ADC slices allow both rates, by ``make netlist``, with the synthesis script
-above. The netlist is simulated in Icarus with the ASAP7 RVT cell models and
+The top level is synthesized at ``N_SYM`` = 64, the smallest word in which the
+32 ADC slices allow both rates, by ``make netlist``. It is split at its module
+boundaries as described above, and the 54 module netlists are joined into one
+file for the simulator. A flat run at this word does not fit in 8 GB, and one
+stopped in the generic mapping at 7.3 GB after 9 minutes. For this target the
+SAT sweep of ABC is bounded to 10,000 conflicts per node
+(``FRAIG_CONFLICTS``), because unbounded it takes about 11 minutes on the
+signal detector of ``nt_rxfe`` alone. A node left undecided is only not
+merged, and the 16 modules seen in both a bounded and an unbounded run have
+the same cell counts.
+
+The netlist is simulated in Icarus with the ASAP7 RVT cell models and
 ``empty.v`` of the flow, under cocotb, by ``syn/netlist.py``. The model runs at
-the same word when ``NT_N_SYM`` is set, which the runner does. Neither target
-is part of the per-landing CI, because each takes more than two minutes.
+the same word when ``NT_N_SYM`` is set, which the runner does. Both targets
+share one Icarus build in ``build/netlist``, so the second target is started
+once the first has built it. Neither target is part of the per-landing CI,
+because each takes more than two minutes.
 
 ``make netlist-test`` runs ``test_random_ffe::test_random_ffe_small_signals``,
 with the testbench comparing every output against the model in every cycle.
@@ -792,34 +803,58 @@ with the testbench comparing every output against the model in every cycle.
 the inputs, so every register starts at X, holds ``i_rst_n`` low for three
 rising edges and checks that the control outputs (``o_tx_ready``,
 ``o_rx_valid``, ``o_link_up``, ``o_irq``, ``o_pready``, ``o_pslverr``,
-``o_pi_code``, ``o_vga_code`` and ``o_ctle_code``) are known after every edge
-and low where the specification requires it. It then sends 60 random ADC and
-host words and checks the control outputs in every cycle and the host words
-whenever ``o_rx_valid`` is high, counts the cycles with an unknown DAC word and
-reads ``CTRL`` over APB. The results are listed below.
+``o_pi_code``, ``o_vga_code``, ``o_ctle_code`` and ``o_rate``) are known after
+every edge, and that the five gated outputs and ``o_rate`` are low. It then
+sends 60 random ADC and host words and checks the control outputs in every
+cycle and the host words whenever ``o_rx_valid`` is high, counts the cycles
+with an unknown DAC word and reads ``CTRL`` over APB. Both tests run in R106,
+the rate after reset, so the upper half of the word and a rate change are not
+exercised on the netlist.
 
-.. table:: Netlist results (Icarus, 32-symbol top level of 159ab63, 573,780 cells, before the two rates)
+The netlist of the two-rate RTL of 59140bb is described below.
 
-   ===================================================  ======  =================================
-   Test                                                 Result  Run
-   ===================================================  ======  =================================
-   ``test_netlist_x::test_reset_from_x``                pass    268 ns simulated in 373 s
-   ``test_random_ffe::test_random_ffe_small_signals``   pass    1,298 ns simulated in 1,540 s
-   ===================================================  ======  =================================
+.. table:: Synthesized 64-symbol top level (``make netlist``, slow corner before placement)
 
-From X, every control output was known after the first reset edge and stayed
-known, the host words were known whenever ``o_rx_valid`` was high, no DAC word
-was unknown in the 60 cycles of traffic, and ``CTRL`` read its reset value.
-The gate-level simulation ran at about 0.2 to 0.3 cycles per second beside
-a layout and a synthesis. The netlist was synthesized from the RTL of 159ab63,
-the release RTL, in 2,536 s at a peak of 5.1 GB, with a worst setup slack of
-+974.5 ps before placement (a fanout that ABC buffers as a chain). The runs on
-a0b8c50 before the preset ladder had passed the same two tests. Both targets share one
-Icarus build in ``build/netlist``, whose compilation took about a minute and
-6.3 GB, so the second target is started once the first has built it.
+   ================================  ====================================
+   Quantity                          Value
+   ================================  ====================================
+   Cells                             1,246,231
+   Area                              167,421 um2
+   Worst setup slack                 +463.3 ps
+   Total negative slack              0.0 ps
+   Yosys time, sum of the 54 runs    25.1 min
+   Wall time of ``make netlist``     26.4 min
+   Peak memory of one Yosys run      2.2 GB (``nt_mlse`` branch metrics)
+   Peak memory of the timing         3.8 GB (OpenSTA)
+   ================================  ====================================
 
-The 32-symbol top level of 06fbc97, the one-rate block with the two-tap DFE
-and the DFE span rule, was synthesized in 24.9 minutes at a peak of 5.7 GB
-(640,300 cells, 86,289 um2, +680.9 ps) and passed both tests (``make
-netlist-test`` in 849 s, ``make netlist-x`` in 146 s). The two-rate RTL has
-not been through the netlist checks at 64 symbols.
+The worst path starts at ``i_rst_n`` and runs through the reset buffers, which
+ABC builds as a chain of 16-load buffers in the correlator of ``nt_adapt``,
+into one of its flops.
+
+The Icarus build of this netlist took about 100 s at a peak of about 13.5 GB,
+and each simulation holds about 5.1 GB. The results are listed below.
+
+.. table:: Netlist results (Icarus, 64-symbol top level of 59140bb)
+
+   ===================================================  ======  =========================  ======================================
+   Test                                                 Result  Target                     Run
+   ===================================================  ======  =========================  ======================================
+   ``test_netlist_x::test_reset_from_x``                pass    ``make netlist-x``         268 ns simulated in 907 s, 18.0 min
+   ``test_random_ffe::test_random_ffe_small_signals``   fail    ``make netlist-test``      14 ns simulated in 2 s, 1.1 min
+   ===================================================  ======  =========================  ======================================
+
+The minutes are the wall time of the target, with the Icarus build in
+``make netlist-x``. From X, every control output was known after the first
+reset edge and stayed known, ``o_rate`` was low in reset, the host words were
+known whenever ``o_rx_valid`` was high, no DAC word was unknown in the 60
+cycles of traffic, and ``CTRL`` read its reset value. The simulation ran at
+about 0.07 cycles per second beside a second one.
+
+``test_random_ffe_small_signals`` stops in the first cycle after the bench
+starts, with ``o_rx_valid`` low, because the testbench converts all of
+``o_rx_data`` to an integer in every cycle to check that its upper half is
+zero in R106. In the netlist the lower half of ``o_rx_data`` is X until the
+first valid word, which the Lane Interface Specification allows, because the
+port has no reset value, and the upper half is zero. The RTL simulations are
+two-state and never show this.
