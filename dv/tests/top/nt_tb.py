@@ -375,6 +375,15 @@ class Bench:
             self.fail(f"{name} symbol {symbol} in R106 (upper half)", 0,
                       (word >> (width * symbol)) & ((1 << width) - 1))
 
+    def check_upper_bits_zero(self, name):
+        """An output port's upper half is 0 in every bit in R106, X failing."""
+        if self.line_rate != RATE_R106:
+            return
+        bits = getattr(self.dut, name)._handle.get_signal_val_binstr()
+        upper = bits[:len(bits) // 2]
+        if upper.strip("0"):
+            self.fail(f"{name} upper half in R106", "0" * len(upper), upper)
+
     def check_rate(self, wanted):
         seen = self.port("o_rate")
         self.expect(seen == wanted, "o_rate", wanted, seen)
@@ -805,9 +814,13 @@ class Bench:
                       int(seen[symbol]))
 
         valid = port("o_rx_valid")
-        data = port("o_rx_data")
-        self.check_upper_zero("o_rx_data", data, 2)
-        if not valid:
+        if valid:
+            data = port("o_rx_data")
+            self.check_upper_zero("o_rx_data", data, 2)
+        else:
+            # no value is defined for a word that is not valid, except the
+            # zero upper half in R106
+            self.check_upper_bits_zero("o_rx_data")
             data = None
         irq = port("o_irq")
         self.log.append(Observation(self.time, self.cycle, valid, data, irq,
