@@ -210,7 +210,7 @@ The lane figures below come from the cocotb tests on the full-size `nt_top`
 | Cover points of the test plan | every point hit | 197 of 197 (f255035), among them the 16 seed pairs of the two-tap DFE, h2 at both clamps, the drain, the six points of the DFE span rule, the rate change and its meetings, the kept PI code at a lane reset and the STAGE1 stall | `make coverage` |
 | Mutants | 30, each caught, at most two waived, and the rows drawn on the two-tap change and on the DFE span rule | 37 in CI: 36 killed and M16 waived in the run of f255035 | `make mutants` |
 | Simulation speed, full-size top | | 202 to 562 cycles per second per full-size case beside two layouts | `make test` log |
-| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | missed: 49.2 minutes (2,953 s) on f255035 beside two layouts on two threads each and other simulations; not measured on an unloaded machine or on two cores | `make ci` |
+| CI wall time, `make ci` run by `bash .ci/run` on a clean clone | half an hour here, two hours on two cores | missed: 35.2 minutes (2,109 s) on 79a72bf beside a gate-level simulation; not measured on an unloaded machine or on two cores | `make ci` |
 
 The R212 figures measured so far are listed below. The requirements' R212
 figures that are not yet measured are listed in the known issues.
@@ -304,23 +304,18 @@ Every row meets the targets.
 | `nt_mlse` | 4, blocks of 2 | ece4469 | 27,195 of 27,195 | 0 | +836.5 ps | +50.8 ps | +1,675.3 ps | +4.5 ps | 28,365 | +187.7 / +140.9 ps | +67.5 / +75.7 ps |
 | `nt_ffe` | 4, one phase group | 59140bb | 36,670 of 36,670 | 0 | +1,619.1 ps | +53.0 ps | +2,035.0 ps | +19.1 ps | 38,695 | +276.0 / +195.1 ps | +105.1 / +111.7 ps |
 
-`bash .ci/run` on a clean clone of f255035 with an empty HOME on this 8-core
-machine took 2,953 s while two layouts ran on two threads each and other
-simulations beside them: lint 66 s, elab 1,139 s, formal 631 s, the 384 test
-cases 2,593 s and the mutants 2,943 s, side by side, each step's wall time in
-`build/ci-times.txt`. The full-size top simulated 3,132,331 cycles in 6,324 s
-of CPU time and the 64-symbol top 444,926 cycles in 445 s. Every test case
-passed or failed as listed, the coverage report gave 99.7 % of lines, 98.7 %
-of branches and 197 of 197 cover points, and of the 37 mutants 36 were
-killed and M16 is waived. The earlier two-rate run of 1d669d2 took 2,453 s
-beside one layout and a synthesis.
-
-The one-rate block (a49eb58) took 2,176 s beside a layout on four threads and
-a synthesis.
-
-Release 1.0 (42f6e7d) took 2,407 s beside a full-size synthesis, and 5,347 s
-(89 minutes) held to two CPUs (`taskset -c 6,7`) on 66f270b. The two-CPU run
-was not repeated with the two-tap DFE.
+`bash .ci/run` on a clean clone of 79a72bf with an empty HOME on this 8-core
+machine took 2,109 s beside a gate-level simulation: lint 28 s, elab 787 s,
+formal 376 s, the 384 test cases 1,781 s and the mutants 2,099 s, side by
+side, each step's wall time in `build/ci-times.txt`. The full-size top
+simulated 3,132,331 cycles in 6,478 s of CPU time and the 64-symbol top
+444,926 cycles in 461 s. Every test case passed or failed as listed, the
+coverage report gave 99.7 % of lines, 98.7 % of branches and 197 of 197
+cover points, and of the 37 mutants 36 were killed and M16 is waived. The
+RTL and tests of f255035, whose run the measured results above are read
+from, differ from those of 79a72bf only in comments and in the top-level
+testbench's check of a host word that is not valid, and the cycle counts of
+the two runs are equal.
 
 ## Known issues
 
@@ -431,14 +426,11 @@ Missed targets and open items:
   switching on the zero upper half of the corrected word, with no clock or
   data gating.
 
-- CI time: the half hour is not shown on this machine. The run of f255035
-  took 49.2 minutes beside two layouts and other simulations (tests
-  2,593 s, mutants 2,943 s, elab 1,139 s), the earlier two-rate run 40.9
-  minutes beside a layout and a synthesis, and the one-rate block 36.3
-  minutes; no run was made on an unloaded machine. Held to two CPUs a release run took 89 minutes, inside
-  the two hours; that run was not repeated since, and an estimate from the
-  CPU time of the present tests (about 7,300 s) and mutants puts the
-  two-rate block near 100 minutes, with little margin.
+- CI time: the half hour is not shown on this machine. The run of 79a72bf
+  took 35.2 minutes beside a gate-level simulation (Measured results), and
+  no run was made on an unloaded machine or on two cores. An estimate from
+  the CPU time of the present tests (about 7,000 s) and mutants puts a
+  two-core run near 100 minutes, inside the two hours with little margin.
 - The pair and reversal parts of the DFE span rule act only while the link
   is up. Manual adaptation (sequencer idle, stage 2) keeps the plain tracking
   gear, so there h1 and the FFE tap on the first post-cursor can still step
