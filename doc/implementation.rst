@@ -686,20 +686,21 @@ and each simulation holds about 5.1 GB. The results are listed below.
    Test                                                 Result  Target                     Run
    ===================================================  ======  =========================  ======================================
    ``test_netlist_x::test_reset_from_x``                pass    ``make netlist-x``         268 ns simulated in 907 s, 18.0 min
-   ``test_random_ffe::test_random_ffe_small_signals``   fail    ``make netlist-test``      14 ns simulated in 2 s, 1.1 min
+   ``test_random_ffe::test_random_ffe_small_signals``   pass    ``make netlist-test``      1,298 ns simulated in 5,804 s, 99 min
    ===================================================  ======  =========================  ======================================
 
-The minutes are the wall time of the target, with the Icarus build in
-``make netlist-x``. From X, every control output was known after the first
+The minutes are the wall time of the target, with the Icarus build in each.
+``make netlist-test`` ran the command of the target on this netlist with the
+testbench of 79a72bf, whose RTL differs from 59140bb in comments only. From X, every control output was known after the first
 reset edge and stayed known, ``o_rate`` was low in reset, the host words were
 known whenever ``o_rx_valid`` was high, no DAC word was unknown in the 60
 cycles of traffic, and ``CTRL`` read its reset value. The simulation ran at
 about 0.07 cycles per second beside a second one.
 
-``test_random_ffe_small_signals`` stops in the first cycle after the bench
-starts, with ``o_rx_valid`` low, because the testbench converts all of
-``o_rx_data`` to an integer in every cycle to check that its upper half is
-zero in R106. In the netlist the lower half of ``o_rx_data`` is X until the
-first valid word, which the Lane Interface Specification allows, because the
-port has no reset value, and the upper half is zero. The RTL simulations are
-two-state and never show this.
+``test_random_ffe_small_signals`` compares every output with the model in
+every cycle. A host word that is not valid has no defined value, so the
+testbench checks only its upper half while ``o_rx_valid`` is low, bit by bit
+and failing on X, and the whole word when it is valid. The lower half of
+``o_rx_data`` is X in the netlist until the first valid word, which the port
+allows, because it has no reset value. The netlist run shared the machine
+with a run of the per-landing CI.

@@ -304,6 +304,14 @@ Every row meets the targets.
 | `nt_mlse` | 4, blocks of 2 | ece4469 | 27,195 of 27,195 | 0 | +836.5 ps | +50.8 ps | +1,675.3 ps | +4.5 ps | 28,365 | +187.7 / +140.9 ps | +67.5 / +75.7 ps |
 | `nt_ffe` | 4, one phase group | 59140bb | 36,670 of 36,670 | 0 | +1,619.1 ps | +53.0 ps | +2,035.0 ps | +19.1 ps | 38,695 | +276.0 / +195.1 ps | +105.1 / +111.7 ps |
 
+The synthesized 64-symbol top level of 59140bb, whose RTL is that of main
+(1,246,231 cells, 167,421 um2, +463.3 ps before placement, synthesized one
+module at a time in 26.4 minutes with at most 2.2 GB per run, `make
+netlist`), passes `test_random_ffe::test_random_ffe_small_signals` in Icarus
+(`make netlist-test`, 99 minutes) and, started from X, leaves reset with
+every control output known (`make netlist-x`, 18.0 minutes). Both run in
+R106 (known issues).
+
 `bash .ci/run` on a clean clone of 79a72bf with an empty HOME on this 8-core
 machine took 2,109 s beside a gate-level simulation: lint 28 s, elab 787 s,
 formal 376 s, the 384 test cases 1,781 s and the mutants 2,099 s, side by
@@ -410,6 +418,9 @@ Missed targets and open items:
   `nt_lbdfe` and `nt_mlse` are timed at 320 only as their reset cones. At
   160 symbols the one-rate block was synthesized whole, unit by unit and
   linked (Implementation document).
+- Neither gate-level check exercises R212, the upper half of the word or a
+  rate change: both run in R106, the rate after reset, and a netlist
+  simulation runs at about 0.06 cycles per second.
 - In the linked lane reset design the block reset reaches the rate input of
   `nt_adapt` through the rate gate of the top level's own logic with
   +227.7 ps before placement, below the 300 ps under which a unit is
